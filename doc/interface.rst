@@ -1,0 +1,842 @@
+Tabernas-UWB interface specification
+====================================
+
+Tabernas-UWB runs on one clock, ``clk`` at 360 MHz, with one active-low reset. Each cycle
+it takes four converter samples, which is two chips of a 720 Mchip/s code. It averages
+P periods of a code of N chips into one of two buffers, correlates the average with up
+to K = 4 codes, and writes one record per capture into a ring of slots in system memory.
+Software programs it through 32-bit registers and reads the records. This document is
+what an integrator, a driver writer and a verification engineer need, and the reference
+model is written from it. Where it and any other document disagree, this one decides.
+
+Two modes exist. In shared-reference mode the transmitter and the block run from one
+reference, the DC, carrier and timing loops are off, and every integer up to compression
+is exact. In tracking mode acquisition, the PLL and the DLL follow the transmitter. The
+current build contains the shared-reference chain. Acquisition, tracking and the
+first-path estimator are specified here but not built, so every record carries the
+TOA-not-computed flag (see Known issues).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - port
+     - dir
+     - description
+   * - ``clk``
+     - in
+     - 360 MHz clock. Every port is synchronous to it except ``rst_n`` and ``trigger_in``.
+   * - ``rst_n``
+     - in
+     - Asynchronous assert, deasserted inside the block through a two-flop synchronizer.
+   * - ``adc_data[63:0]``
+     - in
+     - Four samples. Sample l sits in bits [16l+15:16l], with I in the low byte and Q in
+       the high byte, two's complement. Sample 0 is the earliest.
+   * - ``adc_valid``
+     - in
+     - The four samples are valid. There is no ready, because a converter cannot wait.
+   * - ``trigger_in``
+     - in
+     - Asynchronous trigger. A rising edge starts a run when armed.
+   * - ``s_axil_*``
+     - slave
+     - AXI4-Lite, 16-bit address, 32-bit data: ``awaddr awprot awvalid awready wdata
+       wstrb wvalid wready bresp bvalid bready araddr arprot arvalid arready rdata rresp
+       rvalid rready``.
+   * - ``m_axi_aw*``
+     - master
+     - ``awid[3:0] awaddr[39:0] awlen[7:0] awsize[2:0] awburst[1:0] awlock awcache[3:0]
+       awprot[2:0] awqos[3:0] awvalid awready``
+   * - ``m_axi_w*``
+     - master
+     - ``wdata[127:0] wstrb[15:0] wlast wvalid wready``
+   * - ``m_axi_b*``
+     - master
+     - ``bid[3:0] bresp[1:0] bvalid bready``. There is no read channel.
+   * - ``irq``
+     - out
+     - Level interrupt, high while any enabled status bit is set.
+
+The write master issues INCR bursts of 16-byte beats (``awsize`` = 4, ``awburst`` = 1) of
+1 to 16 beats that never cross a 4 KB boundary, with every strobe set, ``awlock`` = 0,
+``awcache`` = 4'b0011, ``awprot`` = 3'b000 and ``awqos`` = 0. At most 16 bursts are
+outstanding. Burst IDs are the burst's position modulo 16 in issue order, so no two
+outstanding bursts share an ID. W beats follow AW order.
+
+Reset
+-----
+
+The block has one clock domain and one reset, so a reset always resets the whole block.
+While ``rst_n`` is low and for the two cycles the synchronizer adds, every register and
+every control flop holds its reset value, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid`` and ``irq`` are low, ``m_axi_bready`` is low, and the sample port is
+ignored. No port accepts a transfer while the logic behind it is in reset. A burst that was
+in flight when reset arrived is abandoned, so the interconnect must be reset with the block.
+
+After reset the accumulator clears both buffers, which takes 512 cycles, and the
+sequencer sits in CLEAR. ``STATUS.READY`` rises when the clear is done. Register accesses
+are served from the first cycle after reset ends, including during CLEAR. A START written
+during CLEAR is held and acts when READY rises.
+
+Sample chain
+------------
+
+Every stage below is exact integer arithmetic. ``>>>`` is an arithmetic right shift, which
+rounds toward minus infinity. ``clamp(v)`` limits v to the symmetric range -511..+511.
+
+Ingress
+~~~~~~~
+
+Each rail of each sample becomes a 10-bit chip sample with two fraction bits,
+``c = clamp(4*s - dc)``. In shared-reference mode ``dc`` is the programmed
+``DC_OFFSET`` value of that rail. In tracking mode it is the DC loop's estimate, which
+only learns while ``DC_CONTROL.MEASURE`` is set and holds its value otherwise, so
+software measures DC with the transmitter off and then holds it through acquisition,
+tracking and capture. The loop keeps ``E`` per rail with 12 fraction bits. On every valid
+cycle while measuring, with ``m`` the sum of the four values ``4*s`` of that rail,
+``E <= E + ((m << 10) - E) >>> DC_SHIFT``, and the estimate is ``(E + 2048) >>> 12``.
+MEASURE cleared to set holds E, it is not reset.
+
+A cycle with ``adc_valid`` low does not advance anything downstream. If it falls inside a
+capture, that capture's sample-gap flag is set.
+
+The ingress also keeps free-running statistics: the power (sum over every valid sample of
+``I^2 + Q^2`` in converter units over ``2^STAT_WINDOW`` valid cycles, snapshotted at the
+end of each window), the peak (largest ``|I|`` or ``|Q|`` in the same window), and the total
+clip count.
+
+Clip counting
+~~~~~~~~~~~~~
+
+A rail value counts as clipped when it is -128 or +127 at the converter or when any later
+clamp (ingress, derotator or resampler) changes it. Each rail value counts at most once
+per stage. The counts of every stage add into the capture's clip count in its record and
+into ``CLIP_TOTAL``.
+
+Carrier NCO and derotator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The NCO phase is 32 bits, a full turn being 2^32. On the beat that starts a run, lane l
+(sample l) gets ``theta = CARRIER_PHASE + l*CARRIER_FREQ``, and every later valid beat adds
+``4*CARRIER_FREQ`` to every lane. ``CARRIER_FREQ`` is the phase step per sample, so a
+carrier offset of f Hz is removed by ``round(f / 1.44e9 * 2^32)``.
+
+The sine table is a quarter wave of 1025 entries,
+``T[k] = round(8192 * sin(pi/2 * k/1024))``, so ``T[1024] = 8192`` represents 1.0 exactly.
+With ``idx = theta[31:20]``, ``q = idx[11:10]`` and ``a = idx[9:0]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - sin
+     - cos
+   * - 0
+     - T[a]
+     - T[1024-a]
+   * - 1
+     - T[1024-a]
+     - -T[a]
+   * - 2
+     - -T[a]
+     - -T[1024-a]
+   * - 3
+     - -T[1024-a]
+     - T[a]
+
+The rotation is ``yi = clamp((xi*cos + xq*sin + 4096) >>> 13)`` and
+``yq = clamp((xq*cos - xi*sin + 4096) >>> 13)``. At phase 0 this passes the sample through
+unchanged. In tracking mode both table values are first scaled by about 1/sqrt(2),
+``v' = (v*5793 + 4096) >>> 13``, because the PLL turns a signal at 45 degrees onto one rail,
+where it would otherwise clip by up to 3 dB. The table is a generated constant table.
+
+Resampler
+~~~~~~~~~
+
+The timing NCO holds ``T``, the next chip instant in samples counted from sample 0 of the
+current beat, with 32 fraction bits. Its step ``S`` is ``TIMING_STEP`` (3 integer and 32
+fraction bits), the chip period in samples, nominally 2.0. On the beat that starts a run
+``T = TIMING_PHASE / 2^32``. During every valid beat, each instant with ``T < 4`` produces a
+chip and adds S to T, and at the end of the beat 4 is subtracted. A chip's on-time value is
+taken at T and its mid-chip value at ``T + (S >> 1)``, which may fall in the next beat.
+With offsets up to +/-200 ppm a beat produces one to three chips.
+
+The value at an instant ``t = n + mu`` (n the global sample index, 0 <= mu < 1) comes from
+a cubic Farrow filter with eight taps per branch, applied to each rail::
+
+  mu16 = floor(mu * 2^16)
+  v_b  = sum over k = 0..7 of C[b][k] * x[n-3+k]        (b = 0..3)
+  a3 = v_3
+  a2 = ((a3 * mu16) >>> 16) + v_2
+  a1 = ((a2 * mu16) >>> 16) + v_1
+  a0 = ((a1 * mu16) >>> 16) + v_0
+  y  = clamp((a0 + 8192) >>> 14)
+
+``C`` is a generated table of signed 16-bit coefficients with scale 2^14, designed for the
+model's pulse (see the first-path study). Branch 0 is the unit impulse
+``[0, 0, 0, 16384, 0, 0, 0, 0]``, so mu = 0 reproduces the input sample exactly. In
+shared-reference mode with ``TIMING_STEP`` = 2.0 and ``TIMING_PHASE`` = 0, chip k takes
+sample 2k as its on-time value and sample 2k+1 as its mid-chip value, bit for bit.
+
+Chip numbering and captures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Chips are numbered from 0 at the run start. A chip's bin is ``(k + D) mod N``, where D is
+0 in shared-reference mode and ``BIN_OFFSET`` in tracking mode. A period starts at bin 0.
+A capture always starts at bin 0 and takes its configuration, its tag and its timestamp
+there. It ends after P periods, or at the end of the current period when control asks it
+to end (lock lost), and the next capture, if the run continues, starts on the very next
+chip. The capture timestamp is the time of its first chip's on-time instant at the
+converter port: the time of the beat's sample 0 plus ``floor(32 * t)``, where t is the
+instant within the beat in samples.
+
+Elastic buffer and slips
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The elastic buffer holds 32 chips and hands the accumulator up to two consecutive chips a
+cycle. It admits or drops whole slip units, which are the bin pairs {2i, 2i+1} and, for odd
+N, the single bin N-1. A unit that finds too few free entries is dropped whole, counted in
+the capture that owns its period, and logged (``SLIP_LAST`` holds the period within the
+capture and the bin of the unit's first chip). Its period-start and capture-start marks move
+to the next admitted chip, and a capture-end mark moves to the youngest chip still in the
+buffer, so a capture always ends. Outside captures the buffer drains at up to three chips a
+cycle. In shared-reference mode with ``TIMING_STEP`` = 2.0 the buffer never slips.
+
+Accumulation
+~~~~~~~~~~~~
+
+Every bin starts a capture at zero. Each chip adds its on-time value to ``B[bin]`` and its
+mid-chip value to ``Bm[bin]``, as 26-bit signed integers per rail. Because every chip
+sample lies in -511..+511, 65,536 periods cannot overflow, and nothing is rounded or
+saturated.
+
+Correlation
+~~~~~~~~~~~
+
+Code chips take the values +1, -1 and 0. For a code c of period N the on-time tap t and
+the mid-chip tap t + 1/2, for t = 0..N-1, are::
+
+  R[t] = sum over m = 0..N-1 of B[(t+m) mod N] * c[m]
+  M[t] = sum over m = 0..N-1 of Bm[(t+m) mod N] * c[m]
+
+Both are 36-bit signed. With floor removal enabled for the code's slot, let S be the sum of
+the code's N chips. When S is +1 or -1 the taps leave as ``R[t] + S * sum(B)`` and
+``M[t] + S * sum(Bm)``. For an m-sequence this equals (N+1) times the channel tap, so a
+single path leaves every other tap exactly zero. When S is neither, the taps leave
+unchanged and the record's floor-not-applied flag is set. Floor-removed taps stay inside 36
+bits.
+
+Compression
+~~~~~~~~~~~
+
+The on-time taps of each code are written in the capture's format. ``rne(v / 2^e)`` rounds
+to the nearest integer with ties to even.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - format
+     - value of a tap
+   * - raw (0)
+     - I and Q as 36-bit two's complement.
+   * - per-tap float (1)
+     - The exponent e is the smallest value in 0..31 at which ``rne(I / 2^e)`` and
+       ``rne(Q / 2^e)`` both fit in 13-bit signed (-4096..4095). Each mantissa is
+       ``rne(v / 2^e)``, rounded once. The decoded value is m * 2^e and lies within half
+       an ulp (2^(e-1)) of the tap.
+   * - block float (2)
+     - One exponent for each block of 16 taps (16g..16g+15 of a code, a last partial
+       block counting only its taps), chosen by the same rule over all its values.
+
+The exponent is always chosen from the unrounded values. Rounding first and renormalizing
+on a carry would round twice, for example I = 16382, Q = 21, where the carry moves e from
+2 to 3 and a twice-rounded Q decodes to 16.
+
+Statistics are gathered per code on the on-time taps as they leave the correlator: the
+tap power ``p[t] = I^2 + Q^2``, the noise mean
+``(sum of p[t] for t = NOISE_START .. NOISE_START + 2^NOISE_LOG2 - 1, stopping at N-1) >> NOISE_LOG2``,
+and the peak ``max p[t]``. The header carries both as IEEE 754 single precision rounded
+toward zero: 0 stays 0, otherwise the exponent is 127 + floor(log2 v) and the mantissa is
+the 23 bits below the leading one.
+
+First path
+~~~~~~~~~~
+
+Not built. The record's TOA word is 0 and flag 6 is set. The algorithm, its registers and
+its measured accuracy are in the first-path study. The TOA counts 1/64 chip,
+``TOA = capture timestamp + 64 * tap + fraction``.
+
+Records and the ring
+--------------------
+
+Records are written into a ring of ``RING_COUNT`` slots of ``RING_STRIDE`` bytes from
+``RING_BASE``. Slot i starts at ``RING_BASE + i * RING_STRIDE``. A record is a header of
+2 + K beats at the slot start followed by the payload, code after code. Beats are 16
+bytes, little-endian (byte 0 holds bits 7:0).
+
+.. list-table:: Payload beats per code
+   :header-rows: 1
+
+   * - format
+     - beats
+     - packing
+   * - raw
+     - 9 * ceil(N/16)
+     - 16 taps in 9 beats. Tap i of a group is at bits [72i+35:72i] (I) and [72i+71:72i+36]
+       (Q) of the group's 1152 bits. The last group is padded with zeros.
+   * - per-tap float
+     - ceil(N/4)
+     - Four taps a beat. Tap 4j+i is word i (bits [32i+31:32i]) of beat j, laid out as
+       mI in bits 12:0, mQ in 25:13, e in 30:26, bit 31 zero. The last beat is padded with
+       zeros.
+   * - block float
+     - 4 * ceil(N/16)
+     - 16 taps in 4 beats. Tap i is at bits [26i+12:26i] (mI) and [26i+25:26i+13] (mQ) of
+       the group's 512 bits, the exponent at bits [420:416], the rest zero.
+
+A record therefore takes ``16 * (2 + K + K * beats)`` bytes, and ``RING_STRIDE`` must be at
+least that and a multiple of 16.
+
+.. list-table:: Header
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 31:0
+     - sequence number of the capture (counts every capture started, dropped ones too)
+   * - 0
+     - 42:32
+     - N
+   * - 0
+     - 50:48
+     - K
+   * - 0
+     - 53:52
+     - format
+   * - 0
+     - 56
+     - mode
+   * - 0
+     - 80:64
+     - periods done (1..65,536)
+   * - 0
+     - 103:96
+     - flags: 0 lock lost, 1 sample gap, 2 slips, 3 captures dropped, 4 records
+       discarded, 5 bus error, 6 TOA not computed, 7 floor not applied
+   * - 0
+     - 127:112
+     - captures dropped since the previous record (saturating)
+   * - 1
+     - 63:0
+     - capture timestamp, 1/64 chip
+   * - 1
+     - 79:64
+     - slips in this capture (saturating)
+   * - 1
+     - 95:80
+     - records discarded since the previous record (saturating)
+   * - 1
+     - 127:96
+     - clip count of this capture (saturating)
+   * - 2 + k
+     - 63:0
+     - TOA of code k, 1/64 chip (0 when not computed)
+   * - 2 + k
+     - 95:64
+     - noise mean of code k, float32
+   * - 2 + k
+     - 127:96
+     - peak tap power of code k, float32
+
+The readout writes the payload first and the header last. It publishes records strictly in
+order: ``RING_PRODUCER`` moves past a record, and ``IRQ_STATUS.RECORD`` is set, only after
+every B response of that record and of all earlier records has returned. Software owns
+``RING_CONSUMER`` and advances it past the records it has read. The ring is full when the
+next slot to allocate is the one before ``RING_CONSUMER``, so it holds at most
+``RING_COUNT - 1`` records.
+
+The readout decides when a record's first payload beat arrives whether a slot is free. If
+the ring is full the whole record is discarded, never written in part, counted in the next
+record's header and in ``RECORDS_DISCARDED``, and ``IRQ_STATUS.DISCARD`` is set. A consumer
+write that frees a slot is seen by the next record's decision.
+
+If a payload burst returns SLVERR or DECERR, the record becomes a header-only stub: its
+header, with flag 5 set, no payload promised and the TOA and statistics words zero, is
+written only after every earlier B response of that record has returned, so the stub can
+never be overtaken by the original header. It is published in its turn with
+``IRQ_STATUS.BUS_ERROR``. If a header write fails, the ring halts: ``STATUS.RING_HALTED`` and
+``IRQ_STATUS.FATAL`` are set, nothing more is published, and later records are discarded and
+counted until software writes ``CTRL.RING_INIT``.
+
+``CTRL.RING_INIT`` loads ``RING_BASE``, ``RING_STRIDE`` and ``RING_COUNT``, sets producer and
+consumer to 0 and clears the halt. It is refused with SLVERR while a record is in flight
+(``STATUS.READOUT_BUSY``).
+
+Gap-free capture
+~~~~~~~~~~~~~~~~
+
+Capture has no gaps, so no period is dropped, whenever all of the following hold:
+
+* ``P >= 2 * K * ceil(N/128)``,
+* the W channel accepts, over every window of 1,024 cycles, at least the fraction
+  ``(payload beats + header beats) / (K * N * ceil(N/128))`` of cycles,
+* every B response returns within 64 cycles of its burst's last W beat, and
+* software keeps at least one slot free.
+
+For example, raw output at N = 127, K = 1 needs 75 beats in 127 cycles, and raw at N = 15,
+K = 1 needs 12 beats in 15 cycles. The correlator spends ``ceil(N/2) * ceil(N/128)`` cycles
+on each code and the readout FIFO holds 64 beats.
+
+Capture sequencer
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - state
+     - meaning
+   * - CLEAR
+     - After reset, until both buffers are clear.
+   * - IDLE
+     - No run.
+   * - PENDING
+     - A start is held until the block is ready, a clean buffer exists and a context is
+       free, so a start is never lost to a drop.
+   * - ACQUIRE, PULL_IN
+     - Tracking mode only: acquisition, then loop pull-in until lock (not built).
+   * - RUN
+     - Captures follow each other with no gap.
+   * - STOPPING
+     - The current capture completes, then IDLE.
+   * - RESTART
+     - A committed run-level change: the current capture completes, the back end finishes
+       every capture of the old run, then the run restarts as if from a start.
+
+``CTRL.START`` (or a trigger edge while armed) begins a run of the kind in ``RUN_CONTROL``:
+single (one capture), counted (``CAPTURE_COUNT`` captures) or continuous. In
+shared-reference mode capture 0 starts on the first cycle after PENDING ends, with bin 0 on
+sample 0 of that cycle's beat (or of the next valid beat), and the NCO phases restart from
+their programmed values. A dropped capture does not count toward a counted run.
+
+A capture that finds no clean buffer or no free context later in a run is dropped whole.
+Its chips are discarded at full rate for its P periods, the next capture starts on the
+period boundary after it, and the drop is counted in the next record, in
+``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``.
+
+``CTRL.STOP`` ends the run after the current capture. ``CTRL.ABORT`` ends it at once: the
+capture being accumulated is discarded and its buffer gets a clear-only pass, captures
+already correlating still produce their records, and the sequencer goes to IDLE.
+
+Configuration and commit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration registers are shadowed. Software writes the shadow set, then
+``CTRL.COMMIT``, which checks it and copies it into the committed set in one cycle. A
+capture start loads the committed set atomically into a new capture context, so a capture
+never sees half a configuration. A commit that fails its checks is refused whole: the
+committed set is unchanged and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_ERROR`` are
+set. The checks are 15 <= N <= 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots
+0..K-1 defined with LFSR degrees 4..10, and a ring stride of at least the record size.
+
+Registers marked C below are capture-level: a committed change takes effect at the next
+capture start with no gap. Registers marked R are run-level: a committed change ends the
+run at the next capture boundary and the sequencer goes through RESTART. Registers marked I
+act at once.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests
+     - outcome
+   * - shadow write and capture start
+     - Shadow writes never reach a capture. Only COMMIT does.
+   * - COMMIT in the same cycle as a capture start
+     - The start loads the set committed before, and the new set applies from the next
+       start. ``STATUS.COMMIT_PENDING`` shows that a committed set has not yet been
+       taken.
+   * - code-memory write while a run is active or a context is live, with a memory slot
+       among the committed slots 0..K-1
+     - Refused with SLVERR and no change, so a capture never sees a half-written code.
+   * - consumer write and publication in the same cycle
+     - Both take effect. The ring-full decision of the next record uses the new consumer.
+   * - trigger edge while not armed or not IDLE
+     - Timestamped in ``TRIGGER_TIME``, otherwise ignored.
+   * - START while a run is active
+     - Ignored.
+   * - ABORT while captures are correlating
+     - Only the capture being accumulated is discarded. Correlating captures finish.
+   * - RING_INIT while a record is in flight
+     - Refused with SLVERR.
+   * - two AXI4-Lite writes
+     - Served in order of arrival, one at a time. The write and read channels are
+       independent, and a read in the cycle of a write to the same register returns either
+       value (order free).
+
+Registers
+---------
+
+Every register is 32 bits. Unused bits read 0 and writes to them are ignored. An address
+outside the map returns DECERR. Shadowed registers read back the shadow value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 9 8 54
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x54425355
+     - block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - major [31:16], minor [15:0]
+   * - 0x008
+     - CTRL
+     - WO, I
+     - 0
+     - write 1 to act: 0 START, 1 STOP, 2 ABORT, 3 COMMIT, 4 ARM, 5 DISARM, 6 RING_INIT
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - 0 READY, 1 COMMIT_PENDING, 2 COMMIT_ERROR, 3 ARMED, 4 RING_HALTED, 5 READOUT_BUSY,
+       6 CODE_LOCK, 7 CARRIER_LOCK, 8 CORRELATING, [14:12] state (0 CLEAR, 1 IDLE,
+       2 PENDING, 3 ACQUIRE, 4 PULL_IN, 5 RUN, 6 STOPPING, 7 RESTART)
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - 0 RECORD, 1 DISCARD, 2 DROP, 3 BUS_ERROR, 4 FATAL, 5 LOCK_LOST, 6 SLIP,
+       7 COMMIT_ERROR, 8 TRIGGER, 9 RUN_DONE
+   * - 0x014
+     - IRQ_ENABLE
+     - RW, I
+     - 0
+     - one enable per IRQ_STATUS bit
+   * - 0x018
+     - RUN_CONTROL
+     - RW, I
+     - 0
+     - [1:0] run kind: 0 single, 1 counted, 2 continuous. Sampled at START.
+   * - 0x01C
+     - CAPTURE_COUNT
+     - RW, I
+     - 1
+     - captures of a counted run. Sampled at START.
+   * - 0x020
+     - TIME_LO
+     - RO
+     - 0
+     - timestamp counter [31:0], 128 counts a cycle. Reading it latches TIME_HI.
+   * - 0x024
+     - TIME_HI
+     - RO
+     - 0
+     - timestamp [63:32] as latched
+   * - 0x028
+     - TRIGGER_TIME_LO
+     - RO
+     - 0
+     - time of the last trigger edge at the pin [31:0], corrected for the synchronizer
+   * - 0x02C
+     - TRIGGER_TIME_HI
+     - RO
+     - 0
+     - [63:32]
+   * - 0x030
+     - CAPTURES_STARTED
+     - RO
+     - 0
+     - captures started, dropped ones included
+   * - 0x034
+     - CAPTURES_DROPPED
+     - RO
+     - 0
+     - captures dropped
+   * - 0x038
+     - RECORDS_PUBLISHED
+     - RO
+     - 0
+     - records published
+   * - 0x03C
+     - RECORDS_DISCARDED
+     - RO
+     - 0
+     - records discarded
+   * - 0x040
+     - SLIP_TOTAL
+     - RO
+     - 0
+     - slip units dropped
+   * - 0x044
+     - SLIP_LAST
+     - RO
+     - 0
+     - [9:0] bin, [26:10] period within its capture
+   * - 0x048
+     - DC_CONTROL
+     - RW, I
+     - 0
+     - 0 MEASURE
+   * - 0x050
+     - STAT_POWER_LO
+     - RO
+     - 0
+     - power snapshot [31:0]
+   * - 0x054
+     - STAT_POWER_HI
+     - RO
+     - 0
+     - power snapshot [39:32]
+   * - 0x058
+     - STAT_PEAK
+     - RO
+     - 0
+     - [7:0] peak magnitude in the last window
+   * - 0x05C
+     - CLIP_TOTAL
+     - RO
+     - 0
+     - clipped rail values since reset (saturating)
+   * - 0x060
+     - STAT_DC
+     - RO
+     - 0
+     - [11:0] DC estimate I, [27:16] Q
+   * - 0x064
+     - STAT_WINDOW
+     - RW, I
+     - 10
+     - [4:0] log2 of the power window in valid cycles
+   * - 0x100
+     - MODE
+     - RW, R
+     - 0
+     - 0 mode: 0 shared reference, 1 tracking
+   * - 0x104
+     - CODE_LENGTH
+     - RW, R
+     - 255
+     - [10:0] N
+   * - 0x108
+     - CODE_COUNT
+     - RW, C
+     - 1
+     - [2:0] K
+   * - 0x10C
+     - PERIODS
+     - RW, C
+     - 1
+     - [16:0] P
+   * - 0x110
+     - FORMAT
+     - RW, C
+     - 0
+     - [1:0] format
+   * - 0x114
+     - FLOOR_REMOVAL
+     - RW, C
+     - 0
+     - [3:0] one enable per slot
+   * - 0x118
+     - BIN_OFFSET
+     - RW, R
+     - 0
+     - [9:0] D, tracking mode
+   * - 0x11C
+     - NOISE_WINDOW
+     - RW, C
+     - 0
+     - [9:0] start tap, [19:16] log2 length
+   * - 0x120
+     - CARRIER_FREQ
+     - RW, R
+     - 0
+     - phase step per sample
+   * - 0x124
+     - CARRIER_PHASE
+     - RW, R
+     - 0
+     - phase at the run start
+   * - 0x128
+     - TIMING_STEP_LO
+     - RW, R
+     - 0
+     - step fraction [31:0]
+   * - 0x12C
+     - TIMING_STEP_HI
+     - RW, R
+     - 2
+     - [2:0] step integer part
+   * - 0x130
+     - TIMING_PHASE
+     - RW, R
+     - 0
+     - first chip instant, fraction of a sample
+   * - 0x134
+     - DC_SHIFT
+     - RW, R
+     - 8
+     - [3:0] DC loop shift
+   * - 0x138
+     - DC_OFFSET
+     - RW, R
+     - 0
+     - [11:0] I, [27:16] Q, signed, chip-sample units
+   * - 0x140
+     - FP_CONTROL
+     - RW, C
+     - 0x00200400
+     - [15:0] threshold factor, unsigned 8.8; [22:16] search-back window in chips
+   * - 0x160
+     - ACQ_CONTROL
+     - RW, R
+     - 0x00000004
+     - [3:0] segments per dwell M
+   * - 0x164
+     - ACQ_DETECT
+     - RW, R
+     - 0x00000400
+     - [15:0] detect threshold factor, unsigned 8.8
+   * - 0x168
+     - ACQ_BIT
+     - RW, R
+     - 0x00000200
+     - [15:0] bit threshold factor, unsigned 8.8
+   * - 0x16C
+     - ACQ_COUNTS
+     - RW, R
+     - 0x00040303
+     - [7:0] lock count, [15:8] loss count, [19:16] noise smoothing shift
+   * - 0x180
+     - TRACK_CONTROL
+     - RW, R
+     - 0x00000002
+     - [3:0] log2 periods per update, 4 FLL enable
+   * - 0x184
+     - PLL_GAINS
+     - RW, R
+     - 0x00000C06
+     - [4:0] proportional shift, [12:8] integral shift
+   * - 0x188
+     - DLL_GAINS
+     - RW, R
+     - 0x00000C06
+     - [4:0] proportional shift, [12:8] integral shift
+   * - 0x18C
+     - FLL_GAIN
+     - RW, R
+     - 0x00000008
+     - [4:0] shift
+   * - 0x190
+     - LOCK_THRESHOLD
+     - RW, R
+     - 0x00000040
+     - [15:0] carrier-lock phase threshold
+   * - 0x200 + 16s
+     - SLOT_KIND
+     - RW, R
+     - 3
+     - [1:0] 0 m-sequence, 1 Gold, 2 memory, 3 unused
+   * - 0x204 + 16s
+     - SLOT_LFSR_A
+     - RW, R
+     - 0
+     - [9:0] taps, [19:10] seed, [27:24] degree
+   * - 0x208 + 16s
+     - SLOT_LFSR_B
+     - RW, R
+     - 0
+     - same, second LFSR of a Gold code
+   * - 0x20C + 16s
+     - SLOT_MEM_BASE
+     - RW, R
+     - 0
+     - [9:0] first chip of a memory code
+   * - 0x300
+     - RING_BASE_LO
+     - RW
+     - 0
+     - [31:4] base, 16-byte aligned
+   * - 0x304
+     - RING_BASE_HI
+     - RW
+     - 0
+     - [7:0] base [39:32]
+   * - 0x308
+     - RING_STRIDE
+     - RW
+     - 0
+     - [23:4] stride in bytes, a multiple of 16
+   * - 0x30C
+     - RING_COUNT
+     - RW
+     - 0
+     - [15:0] slots
+   * - 0x310
+     - RING_PRODUCER
+     - RO
+     - 0
+     - [15:0] next slot to be published
+   * - 0x314
+     - RING_CONSUMER
+     - RW, I
+     - 0
+     - [15:0] next slot software will read
+   * - 0x1000
+     - CODE_MEM
+     - RW
+     - 0
+     - 64 words, 0x1000..0x10FC, 16 chips a word
+
+Ring registers take effect at ``CTRL.RING_INIT``. The ring stride is also checked at commit.
+
+Codes
+-----
+
+A slot holds an m-sequence (LFSR A), a Gold code (LFSR A and LFSR B added modulo 2) or a
+span of the code memory. An LFSR of degree k has stages s[0..k-1]. Bit j of the taps field
+is the coefficient of stage j and bit j of the seed is the initial s[j]. Each step outputs
+s[k-1], forms the feedback as the XOR of the tapped stages, shifts s[j] into s[j+1] and puts
+the feedback into s[0]. Output bit 0 is chip +1 and bit 1 is chip -1. With taps 0b1100
+(stages 2 and 3) and seed 0b0001 a degree-4 LFSR gives 000100110101111, and with taps
+0b1001 it gives 000111101011001, the two 15-chip sequences of section 2.4 of the reference
+thesis. Under this mapping an m-sequence's chips sum to -1.
+
+Every code of a capture has period N. A generator restarts from its seed or base address
+after N chips, so N need not equal 2^k - 1. Chip c of the code memory is bits
+[2(c mod 16)+1 : 2(c mod 16)] of word c/16, with 01 = +1, 11 = -1 and 00 = 0 (10 reads as
+0). A memory slot's code is chips ``MEM_BASE``, ``MEM_BASE + 1``, ... modulo 1024.
+
+Interrupt
+---------
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. Each status bit is set by its
+event and cleared by writing 1. An event in the same cycle as the clearing write leaves the
+bit set.
+
+Known issues
+------------
+
+The project's list of known issues is in the README.

@@ -1,0 +1,126 @@
+Tabernas-UWB microarchitecture
+==============================
+
+The block is a chain of units on one clock. Their boundaries, the nets between them and the
+shared types are fixed in ``rtl/tbs_top.sv`` and ``rtl/tbs_pkg.sv``. This page gives the
+rules of each internal interface, which both sides of it must keep. Every stream handshake
+is valid/ready: a transfer happens in a cycle with both high, and valid, once high, stays
+high with its payload unchanged until the transfer.
+
+Sample chain
+------------
+
+``sample_beat_t`` carries one cycle of four chip samples from the ingress through the
+derotator to the resampler. ``valid`` is the converter's ``adc_valid``, delayed. The
+ingress sets ``run_start`` on the first valid beat after ``control_ingress_run_start`` and
+stamps every beat with ``time_stamp``, the timestamp counter value of the cycle in which its
+samples were at the port. ``clip_count`` accumulates the clipped rail values of every stage
+so far. There is no backpressure anywhere in this chain.
+
+The derotator restarts its lane phases on a ``run_start`` beat. The resampler restarts its
+timing NCO and chip counter on the same beat.
+
+Chip numberer and control
+-------------------------
+
+``control_resampler_capture_enable`` is high while the sequencer wants captures. A capture
+can start only on a chip with bin 0, and only while enable is high. On the ``run_start``
+beat with enable high, capture 0 starts on chip 0. At every later period boundary the
+running capture either continues, ends (P periods done, or
+``control_resampler_end_request`` high) or gives way to the next one, which starts on the
+same boundary when enable is still high.
+
+At a capture start the resampler takes ``control_resampler_tag`` if
+``control_resampler_tag_valid`` is high and signals ``resampler_control_start`` with that
+tag and the timestamp. Control loads ``control_capture_cfg`` into context ``tag`` in that
+cycle and offers a new tag from the next cycle. The resampler latches P from
+``control_capture_cfg`` at the start. If ``tag_valid`` is low the capture is dropped: the
+resampler raises ``resampler_control_dropped`` (its tag field is unused) and discards that
+capture's chips for P periods.
+
+``resampler_control_end`` is raised when the capture's last chip has been numbered, with
+the number of complete periods. ``control_resampler_abort`` ends the running capture at
+once: chips already numbered for it still flow, and the accumulator discards them because
+control also sends ``control_accumulator_abort`` with that tag. No end mark is sent for an
+aborted capture.
+
+``resampler_control_slip``, ``_gap`` and ``_clip`` report events against the capture that
+owns them. Control adds them into the context's status. Slip and gap events may occur in
+the same cycle as a start or an end of another capture.
+
+Elastic buffer to accumulator
+-----------------------------
+
+``resampler_accumulator_valid[1:0]`` qualifies ``resampler_accumulator_chip[1:0]``. Chip 0 is
+older than chip 1, valid[1] is never high without valid[0], and the two are consecutive
+admitted chips of the stream, so they never fall on the same bank. There is no ready: the
+accumulator takes up to two chips every cycle. ``capture_start`` is set on the first chip of
+a capture, ``capture_end`` on its last, ``period_start`` on the first chip of each period.
+Chips outside any capture carry none of these flags and have ``tag`` of the last capture;
+the accumulator ignores chips that are not between a start and an end of a capture it has
+accepted.
+
+Accumulator and post-correlator
+-------------------------------
+
+The accumulator owns two buffers. Each has four banks (on-time even, on-time odd, mid-chip
+even, mid-chip odd) of 512 words of ``bin_t`` (52 bits), word i of an even bank holding bin
+2i and of an odd bank bin 2i+1, and two wrap registers that hold bin N-1 for odd N. Each
+bank is four ``tbs_ram_1r1w`` of 128 x 52 bits, which map onto fakeregfile_128x64 macros.
+
+A buffer is ACCUMULATE (clean and idle, or accumulating) or CORRELATE (queued, correlating
+or clearing). When the last chip of a capture has entered the read-modify-write pipeline,
+the buffer becomes CORRELATE and a job is offered on ``accumulator_postcorr_job_*`` with its
+tag. An aborted capture's buffer also becomes CORRELATE and its job has ``clear_only`` set.
+A capture start that finds no clean buffer is dropped (``accumulator_control_dropped``).
+``accumulator_control_clean`` is high while a clean ACCUMULATE buffer exists.
+
+The post-correlator reads a CORRELATE buffer through the read port. A request
+(``postcorr_accumulator_read_valid``, ``_buffer``, ``_pair``) asks for pair i, which is bins
+2i and 2i+1 of the on-time and mid-chip banks. The data returns exactly
+``ACC_READ_LATENCY`` cycles later on ``accumulator_postcorr_read_*`` with
+``accumulator_postcorr_read_valid``, element 0 being bin 2i and element 1 bin 2i+1. For odd N
+the pair (N-1)/2 returns bin N-1 from the wrap register in element 0 and zero in
+element 1. One request can be made every cycle. ``_clear`` asks the accumulator to write zero
+to every bin the request reads, after reading it, so the correlator's last pass leaves the
+buffer clean. ``postcorr_accumulator_release_*`` is raised once, after the last clear request
+of the job has been issued, and the buffer returns to ACCUMULATE. The accumulator guarantees
+that its first write to a bin of the next capture lands after that clear. A clear-only job
+is served by the post-correlator with clearing reads of every pair 0..511 and of the wrap
+register, and produces no taps.
+
+The correlator's first read of a bin waits until the accumulator's last write to that bin
+has landed. The accumulator offers the job only when that holds for every bin.
+
+Code streams
+------------
+
+Each of the four stream engines of the code generator gives a sequential run of one slot's
+chips. ``<user>_codegen_restart`` with ``_slot`` restarts the engine at chip 0 of that slot.
+``codegen_<user>_chip[0..2]`` are the next three chips, chip 0 first, valid while
+``codegen_<user>_valid`` is high. ``<user>_codegen_take`` (0..3) consumes that many chips in
+the cycle, and the following cycle shows the next ones. Take must be 0 while valid is low.
+The period is the run's N: after chip N-1 comes chip 0 again. The first chips after a
+restart are valid at most 4 cycles later. A memory engine shares the code memory's read port
+with the others and with register reads, and it is never starved for more than a cycle
+while it consumes at most two chips a cycle.
+
+Tap stream
+----------
+
+``tap_pair_t`` carries taps ``index`` and ``index + 1`` of code ``code`` (on-time and
+mid-chip), ``index`` even. For odd N the last transfer of a code has ``upper_valid`` low.
+Taps of a code come in order 0..N-1, codes in order 0..K-1, and ``code_last`` and
+``capture_last`` mark the last transfer of a code and of the capture. ``floor_applied`` is
+high when floor removal was requested for the slot and applied. The post-correlator stalls
+only when its holding bank has not drained.
+
+Payload stream
+--------------
+
+``payload_beat_t`` carries one 128-bit record beat in the order it sits in the payload, code
+after code. ``code_last`` and ``capture_last`` mark the last beat of a code and of the
+capture, and the code's ``noise_mean`` and ``peak_power`` (float32) are valid on its last beat.
+The readout decides ring space on a capture's first beat and writes the header after its
+last. It releases the context (``readout_control_release``) once it has copied the header
+fields from ``control_ctx_cfg`` and ``control_ctx_status``.
