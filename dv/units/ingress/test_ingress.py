@@ -1,0 +1,376 @@
+"""Tests of tbs_ingress against a Python model written from the specification.
+
+Cycle k is the k-th cycle after reset ends, and the timestamp of its samples is 128 * k. A
+beat leaves exactly LATENCY cycles after its samples were at the port.
+"""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, Timer
+
+from front_bench import TYPES, beat_value, reset, signed, start_clock, value
+
+LATENCY = 2
+CHIP_MAX = 511
+
+
+def clamp(value):
+    return max(-CHIP_MAX, min(CHIP_MAX, value))
+
+
+def rail_values(data):
+    """(I, Q) of the four samples of a 64-bit port word."""
+    samples = []
+    for lane in range(4):
+        word = (data >> (16 * lane)) & 0xFFFF
+        samples.append((signed(word & 0xFF, 8), signed(word >> 8, 8)))
+    return samples
+
+
+class IngressModel:
+    """The ingress as the specification describes it, with the pipeline timing of this design.
+
+    Inputs and the run configuration are recorded per cycle, and every output of cycle t is
+    computed from them when it is checked:
+    * the samples of cycle c leave in cycle c + 2 and use the configuration of cycle c + 1;
+    * the loop estimate they use holds the updates of cycles up to c - 3, and the update of
+      cycle c uses the shift of cycle c + 2;
+    * statistics see the samples of cycle c in cycle c + 3 and show a finished window a cycle
+      later; a change of the window length in cycle u restarts the window and drops the
+      samples of cycle u - 3;
+    * the clip total holds the beats up to cycle t - 1 and the reported DC value is the one in
+      use a cycle earlier.
+    """
+
+    def __init__(self):
+        self.configs = []
+        self.inputs = []
+        self.acc_after = []  # loop accumulators after the update of each cycle
+        self.pending = [False]  # run start pending at the start of each cycle
+        self.times = []  # timestamp counter of each cycle
+        self.time_deposit = None
+        self.window = {"power": 0, "peak": 0, "count": 0, "log2": 0}
+        self.window_cycle = 0  # next statistics cycle to evaluate
+        self.snapshot = (0, 0)
+        self.clip_total = 0
+        self.clip_cycle = 0  # next output cycle to add into the clip total
+
+    @property
+    def cycle(self):
+        return len(self.inputs)
+
+    def record_config(self, config):
+        self.configs.append(dict(config))
+
+    def record_inputs(self, valid, data, run_start, measure):
+        cycle = len(self.inputs)
+        if self.time_deposit is not None:
+            self.times.append(self.time_deposit)
+            self.time_deposit = None
+        else:
+            self.times.append(self.times[-1] + 128 if self.times else 0)
+        self.inputs.append((valid, data, run_start, measure))
+        self.pending.append(run_start or (self.pending[cycle] and not valid))
+
+    def _accumulator(self, cycle):
+        """Loop accumulators after the update of a cycle (needs the configuration of cycle + 2)."""
+        if cycle < 0:
+            return [0, 0]
+        while len(self.acc_after) <= cycle:
+            index = len(self.acc_after)
+            acc = list(self._accumulator(index - 1))
+            valid, data, _, measure = self.inputs[index]
+            if valid and measure:
+                samples = rail_values(data)
+                shift = self.configs[index + 2]["dc_shift"]
+                for rail in range(2):
+                    total = sum(4 * rails[rail] for rails in samples)
+                    acc[rail] += ((total << 10) - acc[rail]) >> shift
+            self.acc_after.append(acc)
+        return self.acc_after[cycle]
+
+    def estimate(self, cycle):
+        """Loop estimate used for the samples of a cycle."""
+        return [(value + 2048) >> 12 for value in self._accumulator(cycle - 3)]
+
+    def beat(self, cycle):
+        """Expected beat from the samples of a cycle, or None when they were not valid."""
+        valid, data, _, _ = self.inputs[cycle]
+        if not valid:
+            return None
+        config = self.configs[cycle + 1]
+        if config["mode"] == 1:
+            dc = self.estimate(cycle)
+        else:
+            dc = [config["dc_offset_i"], config["dc_offset_q"]]
+        chips = []
+        clipped = 0
+        for rails in rail_values(data):
+            out = []
+            for rail, sample in enumerate(rails):
+                raw = 4 * sample - dc[rail]
+                chip = clamp(raw)
+                out.append(chip)
+                if sample in (-128, 127) or chip != raw:
+                    clipped += 1
+            chips.append({"i": out[0], "q": out[1]})
+        return {"run_start": int(self.pending[cycle]), "time_stamp": self.times[cycle],
+                "clip_count": clipped, "sample": chips}
+
+    def _advance_statistics(self, until):
+        """Evaluate the statistics stage for every cycle below until."""
+        window = self.window
+        while self.window_cycle < until:
+            cycle = self.window_cycle
+            log2 = self.configs[cycle]["stat_log2_window"]
+            if log2 != window["log2"]:
+                window.update(power=0, peak=0, count=0, log2=log2)
+            elif cycle >= 3 and self.inputs[cycle - 3][0]:
+                samples = rail_values(self.inputs[cycle - 3][1])
+                window["power"] = min(window["power"] + sum(i * i + q * q for i, q in samples),
+                                      (1 << 40) - 1)
+                window["peak"] = max([window["peak"]] + [max(abs(i), abs(q)) for i, q in samples])
+                window["count"] += 1
+                if window["count"] == 1 << log2:
+                    self.snapshot = (window["power"], window["peak"])
+                    window.update(power=0, peak=0, count=0)
+            self.window_cycle += 1
+
+    def stats(self, cycle):
+        self._advance_statistics(cycle)
+        while self.clip_cycle < cycle:
+            if self.clip_cycle >= LATENCY:
+                beat = self.beat(self.clip_cycle - LATENCY)
+                if beat is not None:
+                    self.clip_total = min(self.clip_total + beat["clip_count"], (1 << 32) - 1)
+            self.clip_cycle += 1
+        if cycle == 0:
+            dc = [0, 0]
+        elif self.configs[cycle - 1]["mode"] == 1:
+            dc = self.estimate(cycle - 2)
+        else:
+            dc = [self.configs[cycle - 1]["dc_offset_i"], self.configs[cycle - 1]["dc_offset_q"]]
+        return {"power": self.snapshot[0], "peak": self.snapshot[1], "clip_total": self.clip_total,
+                "dc_i": dc[0], "dc_q": dc[1]}
+
+
+def default_config(**changes):
+    config = {
+        "mode": 0, "code_length": 255, "dc_shift": 8, "dc_offset_i": 0, "dc_offset_q": 0,
+        "stat_log2_window": 3,
+    }
+    config.update(changes)
+    return config
+
+
+class IngressBench:
+    def __init__(self, dut, seed, config):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.config = config
+        self.model = None
+        self.beats_seen = 0
+        self.run_starts_seen = 0
+        self.clips_seen = 0
+        self.snapshots_seen = 0
+        self.last_power = 0
+
+    def apply_config(self):
+        self.dut.control_run_cfg.value = TYPES.pack("run_cfg_t", self.config)
+
+    async def start(self):
+        self.dut.adc_valid.value = 0
+        self.dut.adc_data.value = 0
+        self.dut.control_ingress_run_start.value = 0
+        self.dut.control_ingress_dc_measure.value = 0
+        self.apply_config()
+        await start_clock(self.dut)
+        await self.reset()
+
+    async def reset(self):
+        await reset(self.dut)
+        self.model = IngressModel()
+
+    def check_outputs(self):
+        model = self.model
+        cycle = model.cycle
+        beat = beat_value(self.dut.ingress_derotator_beat)
+        expected = model.beat(cycle - LATENCY) if cycle >= LATENCY else None
+        assert beat["valid"] == int(expected is not None), (
+            f"cycle {cycle}: valid {beat['valid']}, model expects {int(expected is not None)}")
+        if expected is not None:
+            for name in ("run_start", "time_stamp", "clip_count"):
+                assert beat[name] == expected[name], (
+                    f"cycle {cycle}: {name} {beat[name]}, expected {expected[name]}")
+            assert beat["sample"] == expected["sample"], (
+                f"cycle {cycle}: samples {beat['sample']}, expected {expected['sample']}")
+            self.beats_seen += 1
+            self.run_starts_seen += beat["run_start"]
+            self.clips_seen += beat["clip_count"]
+        stats = TYPES.unpack("ingress_stats_t", value(self.dut.ingress_control_stats))
+        expected_stats = model.stats(cycle)
+        assert stats == expected_stats, f"cycle {cycle}: stats {stats}, expected {expected_stats}"
+        if stats["power"] != self.last_power:
+            self.snapshots_seen += 1
+            self.last_power = stats["power"]
+
+    async def cycle(self, valid, data, run_start=False, measure=False):
+        """Check this cycle's outputs, then drive the port for one cycle."""
+        self.model.record_config(self.config)
+        self.check_outputs()
+        self.dut.adc_valid.value = int(valid)
+        self.dut.adc_data.value = data
+        self.dut.control_ingress_run_start.value = int(run_start)
+        self.dut.control_ingress_dc_measure.value = int(measure)
+        self.model.record_inputs(valid, data, run_start, measure)
+        await FallingEdge(self.dut.clk)
+
+    async def change_config(self, **changes):
+        """Change the run configuration from the next cycle on, as a commit would."""
+        self.config.update(changes)
+        self.apply_config()
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.cycle(False, self.rng.getrandbits(64))
+
+    def random_word(self, full_scale=False):
+        if full_scale:
+            rails = [self.rng.choice([-128, 127, -127, 126, self.rng.randint(-128, 127)])
+                     for _ in range(8)]
+        else:
+            rails = [self.rng.randint(-128, 127) for _ in range(8)]
+        word = 0
+        for index, rail in enumerate(rails):
+            word |= (rail & 0xFF) << (8 * index)
+        return word
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_shared_reference_random(dut):
+    """Random samples and offsets in shared-reference mode, bit for bit, with gaps and starts."""
+    bench = IngressBench(dut, 11, default_config(dc_offset_i=37, dc_offset_q=-150))
+    await bench.start()
+    for segment in range(6):
+        offsets = [bench.rng.randint(-2048, 2047) for _ in range(2)]
+        if segment % 2:
+            offsets = [bench.rng.randint(-300, 300) for _ in range(2)]
+        await bench.change_config(dc_offset_i=offsets[0], dc_offset_q=offsets[1])
+        for _ in range(400):
+            valid = bench.rng.random() < 0.8
+            start = bench.rng.random() < 0.02
+            await bench.cycle(valid, bench.random_word(), run_start=start,
+                              measure=bench.rng.random() < 0.5)
+    await bench.idle(LATENCY + 6)
+    assert bench.beats_seen > 1500, f"only {bench.beats_seen} beats checked"
+    assert bench.run_starts_seen > 5, f"only {bench.run_starts_seen} run starts checked"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_full_scale_clip_counts(dut):
+    """Rail values at the converter limits and offsets that force the clamp both ways."""
+    bench = IngressBench(dut, 12, default_config())
+    await bench.start()
+    for offsets in ((0, 0), (-2048, 2047), (2047, -2048), (-4, 5), (700, -700)):
+        await bench.change_config(dc_offset_i=offsets[0], dc_offset_q=offsets[1])
+        for _ in range(200):
+            await bench.cycle(True, bench.random_word(full_scale=True))
+    await bench.idle(LATENCY + 6)
+    assert bench.clips_seen > 1000, f"only {bench.clips_seen} clipped values checked"
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_dc_loop_tracking(dut):
+    """Tracking mode: the loop learns only while measuring, holds otherwise, at several shifts."""
+    bench = IngressBench(dut, 13, default_config(mode=1, dc_shift=4))
+    await bench.start()
+    for shift, bias in ((4, (20, -35)), (0, (-60, 7)), (9, (3, 90)), (15, (-128, 127)), (2, (0, 0))):
+        await bench.change_config(dc_shift=shift)
+        for phase in range(3):
+            measure = phase != 1
+            for _ in range(150):
+                rails = [max(-128, min(127, bias[index % 2] + bench.rng.randint(-25, 25)))
+                         for index in range(8)]
+                word = 0
+                for index, rail in enumerate(rails):
+                    word |= (rail & 0xFF) << (8 * index)
+                await bench.cycle(bench.rng.random() < 0.9, word, measure=measure)
+    await bench.idle(LATENCY + 6)
+    learned = bench.model.estimate(bench.model.cycle)
+    assert learned != [0, 0], "the loop never moved"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_run_start_rules(dut):
+    """A start marks the first valid beat from the next cycle on, never the beat of its own cycle."""
+    bench = IngressBench(dut, 14, default_config())
+    await bench.start()
+    # Start in a valid cycle: the next valid beat carries it
+    await bench.cycle(True, bench.random_word(), run_start=True)
+    await bench.cycle(True, bench.random_word())
+    # Start during a gap: held until valid returns
+    await bench.cycle(False, 0, run_start=True)
+    for _ in range(5):
+        await bench.cycle(False, 0)
+    await bench.cycle(True, bench.random_word())
+    # Back-to-back starts mark back-to-back beats
+    for _ in range(4):
+        await bench.cycle(True, bench.random_word(), run_start=True)
+    await bench.cycle(True, bench.random_word())
+    # Start while one is pending across a gap
+    await bench.cycle(False, 0, run_start=True)
+    await bench.cycle(True, bench.random_word(), run_start=True)
+    await bench.cycle(True, bench.random_word())
+    await bench.cycle(True, bench.random_word())
+    await bench.idle(LATENCY + 2)
+    assert bench.run_starts_seen == 8, f"{bench.run_starts_seen} run starts, expected 8"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_statistics_windows(dut):
+    """Power and peak windows of several lengths, a length change in mid-window, saturation-free."""
+    bench = IngressBench(dut, 15, default_config(stat_log2_window=0))
+    await bench.start()
+    for window in (0, 1, 4, 2, 6, 5):
+        await bench.change_config(stat_log2_window=window)
+        for _ in range(300 + bench.rng.randint(0, 7)):
+            await bench.cycle(bench.rng.random() < 0.7, bench.random_word())
+    await bench.idle(LATENCY + 6)
+    assert bench.snapshots_seen > 100, f"only {bench.snapshots_seen} snapshots checked"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_reset_in_traffic(dut):
+    """Reset in mid-traffic clears time, loop and statistics, and a beat in the first cycle after
+    reset is taken."""
+    bench = IngressBench(dut, 16, default_config(mode=1, dc_shift=3, stat_log2_window=2))
+    await bench.start()
+    for round_index in range(4):
+        for _ in range(100 + 37 * round_index):
+            await bench.cycle(bench.rng.random() < 0.85, bench.random_word(),
+                              run_start=bench.rng.random() < 0.05, measure=True)
+        # Reset lands mid-cycle with the port busy
+        await Timer(0.7, unit="ns")
+        dut.adc_valid.value = 1
+        await bench.reset()
+        await bench.cycle(True, bench.random_word(), measure=True)
+        await bench.cycle(True, bench.random_word(), run_start=True)
+    await bench.idle(LATENCY + 6)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_timestamp_carry(dut):
+    """The split timestamp counter carries into its upper half exactly at the wrap of the lower."""
+    bench = IngressBench(dut, 17, default_config())
+    await bench.start()
+    for _ in range(10):
+        await bench.cycle(True, bench.random_word())
+    for low_bits, high in ((25, 0), (25, 7), (25, (1 << 32) - 2)):
+        # Move the counter to a few cycles before a wrap of its low half
+        dut.time_low_q.value = (1 << low_bits) - 6
+        dut.time_high_q.value = high
+        bench.model.time_deposit = (((high << low_bits) | ((1 << low_bits) - 6)) << 7)
+        for _ in range(20):
+            await bench.cycle(bench.rng.random() < 0.9, bench.random_word())
+    await bench.idle(LATENCY + 6)

@@ -1,0 +1,384 @@
+// Converter ingress
+//
+// We register the four converter samples, scale every rail to chip-sample units, subtract the DC
+// value and clamp to the symmetric chip range, so a beat leaves two cycles after its samples were
+// at the port. The DC value is the programmed offset in shared-reference mode and the loop
+// estimate in tracking mode, and the loop only learns while control asks it to measure. Power,
+// peak and clip statistics run freely on every valid cycle.
+module tbs_ingress
+  import tbs_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic           [63:0] adc_data,
+    input  logic                  adc_valid,
+    // Only the mode, DC and statistics fields of the run configuration act here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  run_cfg_t              control_run_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  control_ingress_run_start,
+    input  logic                  control_ingress_dc_measure,
+    output sample_beat_t          ingress_derotator_beat,
+    output ingress_stats_t        ingress_control_stats
+);
+
+  localparam int unsigned RAILS = 2 * SAMPLES_PER_CYCLE;
+  localparam int unsigned DIFF_W = 13;
+  localparam int unsigned DC_W = 12;
+  localparam int unsigned DC_SUM_W = 12;
+  localparam int unsigned DC_ACC_W = 24;
+  localparam int unsigned DC_FRACTION = 12;
+  localparam int unsigned TIME_SHIFT = $clog2(TIME_COUNTS_PER_CYCLE);
+  localparam int unsigned TIME_LOW_W = 25;
+  localparam int unsigned TIME_HIGH_W = TIME_W - TIME_LOW_W - TIME_SHIFT;
+  localparam int unsigned SAMPLE_POWER_W = 16;
+  localparam int unsigned CYCLE_POWER_W = 18;
+  localparam int unsigned POWER_W = 40;
+  localparam int unsigned WINDOW_W = 32;
+  localparam int unsigned CLIP_TOTAL_W = 32;
+
+  typedef logic signed [ADC_W-1:0] adc_rail_t;
+  typedef logic signed [DC_W-1:0] dc_t;
+
+  function automatic logic signed [CHIP_W-1:0] clamp_chip(input logic signed [DIFF_W-1:0] value);
+    if (value > DIFF_W'(CHIP_MAX)) begin
+      return CHIP_W'(CHIP_MAX);
+    end else if (value < DIFF_W'(CHIP_MIN)) begin
+      return CHIP_W'(CHIP_MIN);
+    end
+    return value[CHIP_W-1:0];
+  endfunction
+
+  function automatic logic [ADC_W-1:0] magnitude(input adc_rail_t value);
+    return value[ADC_W-1] ? ADC_W'(-value) : ADC_W'(value);
+  endfunction
+
+  // Timestamp counter
+  // This counts exactly like control's timestamp counter: 0 in the first cycle after reset and
+  // 128 more every cycle. The carry into the upper half is predicted a cycle early so that
+  // neither half needs a wide increment.
+  logic [ TIME_LOW_W-1:0] time_low_q;
+  logic [TIME_HIGH_W-1:0] time_high_q;
+  logic                   time_carry_q;
+  logic [     TIME_W-1:0] time_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_low_q   <= '0;
+      time_high_q  <= '0;
+      time_carry_q <= 1'b0;
+    end else begin
+      time_low_q   <= time_low_q + 1'b1;
+      time_carry_q <= time_low_q == {{(TIME_LOW_W - 1) {1'b1}}, 1'b0};
+      if (time_carry_q) begin
+        time_high_q <= time_high_q + 1'b1;
+      end
+    end
+  end
+
+  assign time_now = {time_high_q, time_low_q, TIME_SHIFT'(0)};
+
+  // Run start request
+  logic run_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_pending_q <= 1'b0;
+    end else begin
+      run_pending_q <= control_ingress_run_start || (run_pending_q && !adc_valid);
+    end
+  end
+
+  // Port register
+  logic                                valid_s0;
+  logic                                run_start_s0;
+  logic                                measure_s0;
+  logic        [           TIME_W-1:0] time_s0;
+  adc_sample_t [SAMPLES_PER_CYCLE-1:0] sample_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s0 <= 1'b0;
+    end else begin
+      valid_s0 <= adc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adc_valid) begin
+      run_start_s0 <= run_pending_q;
+      measure_s0   <= control_ingress_dc_measure;
+      time_s0      <= time_now;
+      sample_s0    <= adc_data;
+    end
+  end
+
+  // DC value in use
+  logic tracking_mode;
+  dc_t  dc_loop_i_q;
+  dc_t  dc_loop_q_q;
+  dc_t  dc_use_i;
+  dc_t  dc_use_q;
+
+  assign tracking_mode = control_run_cfg.mode == MODE_TRACKING;
+  assign dc_use_i = tracking_mode ? dc_loop_i_q : control_run_cfg.dc_offset_i;
+  assign dc_use_q = tracking_mode ? dc_loop_q_q : control_run_cfg.dc_offset_q;
+
+  // Scale, subtract and clamp
+  chip_sample_t [SAMPLES_PER_CYCLE-1:0] chip_s0;
+  logic         [            RAILS-1:0] clipped_s0;
+  logic         [     CLIP_COUNT_W-1:0] clip_count_s0;
+
+  always_comb begin
+    clip_count_s0 = '0;
+    for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
+      logic signed [DIFF_W-1:0] diff_i;
+      logic signed [DIFF_W-1:0] diff_q;
+      diff_i = (DIFF_W'(sample_s0[lane].i) <<< 2) - DIFF_W'(dc_use_i);
+      diff_q = (DIFF_W'(sample_s0[lane].q) <<< 2) - DIFF_W'(dc_use_q);
+      chip_s0[lane].i = clamp_chip(diff_i);
+      chip_s0[lane].q = clamp_chip(diff_q);
+      clipped_s0[2*lane] = (sample_s0[lane].i == adc_rail_t'(-128))
+          || (sample_s0[lane].i == adc_rail_t'(127)) || (DIFF_W'(chip_s0[lane].i) != diff_i);
+      clipped_s0[2*lane+1] = (sample_s0[lane].q == adc_rail_t'(-128))
+          || (sample_s0[lane].q == adc_rail_t'(127)) || (DIFF_W'(chip_s0[lane].q) != diff_q);
+    end
+    for (int rail = 0; rail < RAILS; rail++) begin
+      clip_count_s0 = clip_count_s0 + CLIP_COUNT_W'(clipped_s0[rail]);
+    end
+  end
+
+  // Beat register
+  logic                                 beat_valid_q;
+  logic                                 beat_run_start_q;
+  logic         [           TIME_W-1:0] beat_time_q;
+  logic         [     CLIP_COUNT_W-1:0] beat_clip_count_q;
+  chip_sample_t [SAMPLES_PER_CYCLE-1:0] beat_sample_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= valid_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s0) begin
+      beat_run_start_q  <= run_start_s0;
+      beat_time_q       <= time_s0;
+      beat_clip_count_q <= clip_count_s0;
+      beat_sample_q     <= chip_s0;
+    end
+  end
+
+  assign ingress_derotator_beat.valid      = beat_valid_q;
+  assign ingress_derotator_beat.run_start  = beat_run_start_q;
+  assign ingress_derotator_beat.time_stamp = beat_time_q;
+  assign ingress_derotator_beat.clip_count = beat_clip_count_q;
+  assign ingress_derotator_beat.sample     = beat_sample_q;
+
+  // DC loop input
+  logic                       dc_update_q;
+  logic signed [DC_SUM_W-1:0] dc_sum_i_q;
+  logic signed [DC_SUM_W-1:0] dc_sum_q_q;
+  logic signed [DC_SUM_W-1:0] dc_sum_i;
+  logic signed [DC_SUM_W-1:0] dc_sum_q;
+
+  always_comb begin
+    dc_sum_i = '0;
+    dc_sum_q = '0;
+    for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
+      dc_sum_i = dc_sum_i + (DC_SUM_W'(sample_s0[lane].i) <<< 2);
+      dc_sum_q = dc_sum_q + (DC_SUM_W'(sample_s0[lane].q) <<< 2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_update_q <= 1'b0;
+    end else begin
+      dc_update_q <= valid_s0 && measure_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s0 && measure_s0) begin
+      dc_sum_i_q <= dc_sum_i;
+      dc_sum_q_q <= dc_sum_q;
+    end
+  end
+
+  // DC loop
+  // The update is defined per valid cycle, so the recurrence closes in one cycle: a 24-bit
+  // subtract, a four-level shifter and a 24-bit add.
+  logic signed [DC_ACC_W-1:0] dc_acc_i_q;
+  logic signed [DC_ACC_W-1:0] dc_acc_q_q;
+  logic signed [DC_ACC_W-1:0] dc_step_i;
+  logic signed [DC_ACC_W-1:0] dc_step_q;
+
+  assign dc_step_i = ((DC_ACC_W'(dc_sum_i_q) <<< 10) - dc_acc_i_q) >>> control_run_cfg.dc_shift;
+  assign dc_step_q = ((DC_ACC_W'(dc_sum_q_q) <<< 10) - dc_acc_q_q) >>> control_run_cfg.dc_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_acc_i_q <= '0;
+      dc_acc_q_q <= '0;
+    end else if (dc_update_q) begin
+      dc_acc_i_q <= dc_acc_i_q + dc_step_i;
+      dc_acc_q_q <= dc_acc_q_q + dc_step_q;
+    end
+  end
+
+  // Rounded estimate, (E + 2048) >>> 12
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_loop_i_q <= '0;
+      dc_loop_q_q <= '0;
+    end else begin
+      dc_loop_i_q <= dc_acc_i_q[DC_FRACTION+:DC_W] + DC_W'(dc_acc_i_q[DC_FRACTION-1]);
+      dc_loop_q_q <= dc_acc_q_q[DC_FRACTION+:DC_W] + DC_W'(dc_acc_q_q[DC_FRACTION-1]);
+    end
+  end
+
+  // Sample power and peak
+  logic                                             stat_valid_s1;
+  logic [SAMPLES_PER_CYCLE-1:0][SAMPLE_POWER_W-1:0] sample_power_s1;
+  logic [SAMPLES_PER_CYCLE-1:0][         ADC_W-1:0] sample_peak_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_valid_s1 <= 1'b0;
+    end else begin
+      stat_valid_s1 <= valid_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s0) begin
+      for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
+        logic [ADC_W-1:0] magnitude_i;
+        logic [ADC_W-1:0] magnitude_q;
+        magnitude_i = magnitude(sample_s0[lane].i);
+        magnitude_q = magnitude(sample_s0[lane].q);
+        sample_power_s1[lane] <= SAMPLE_POWER_W'(magnitude_i) * SAMPLE_POWER_W'(magnitude_i)
+            + SAMPLE_POWER_W'(magnitude_q) * SAMPLE_POWER_W'(magnitude_q);
+        sample_peak_s1[lane] <= (magnitude_i > magnitude_q) ? magnitude_i : magnitude_q;
+      end
+    end
+  end
+
+  // Cycle power and peak
+  logic                     stat_valid_s2;
+  logic [CYCLE_POWER_W-1:0] cycle_power_s2;
+  logic [        ADC_W-1:0] cycle_peak_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_valid_s2 <= 1'b0;
+    end else begin
+      stat_valid_s2 <= stat_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stat_valid_s1) begin
+      logic [CYCLE_POWER_W-1:0] lane_power_sum;
+      logic [        ADC_W-1:0] lane_peak_max;
+      lane_power_sum = '0;
+      lane_peak_max  = '0;
+      for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
+        lane_power_sum = lane_power_sum + CYCLE_POWER_W'(sample_power_s1[lane]);
+        if (sample_peak_s1[lane] > lane_peak_max) begin
+          lane_peak_max = sample_peak_s1[lane];
+        end
+      end
+      cycle_power_s2 <= lane_power_sum;
+      cycle_peak_s2  <= lane_peak_max;
+    end
+  end
+
+  // Statistics window
+  // A change of the window length restarts the window, so every snapshot covers exactly 2^W
+  // valid cycles of one setting.
+  logic [         4:0] window_log2_q;
+  logic [WINDOW_W-1:0] window_count_q;
+  logic [WINDOW_W-1:0] window_last;
+  logic                window_restart;
+  logic                window_end;
+  logic [   POWER_W:0] power_sum;
+  logic [ POWER_W-1:0] power_acc_q;
+  logic [ POWER_W-1:0] power_next;
+  logic [ POWER_W-1:0] power_snap_q;
+  logic [   ADC_W-1:0] peak_acc_q;
+  logic [   ADC_W-1:0] peak_next;
+  logic [   ADC_W-1:0] peak_snap_q;
+
+  assign window_last = ~({WINDOW_W{1'b1}} << control_run_cfg.stat_log2_window);
+  assign window_restart = window_log2_q != control_run_cfg.stat_log2_window;
+  assign window_end = stat_valid_s2 && (window_count_q == window_last);
+  assign power_sum = {1'b0, power_acc_q} + (POWER_W + 1)'(cycle_power_s2);
+  assign power_next = power_sum[POWER_W] ? {POWER_W{1'b1}} : power_sum[POWER_W-1:0];
+  assign peak_next = (cycle_peak_s2 > peak_acc_q) ? cycle_peak_s2 : peak_acc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_log2_q  <= '0;
+      window_count_q <= '0;
+      power_acc_q    <= '0;
+      peak_acc_q     <= '0;
+      power_snap_q   <= '0;
+      peak_snap_q    <= '0;
+    end else if (window_restart) begin
+      window_log2_q  <= control_run_cfg.stat_log2_window;
+      window_count_q <= '0;
+      power_acc_q    <= '0;
+      peak_acc_q     <= '0;
+    end else if (window_end) begin
+      window_count_q <= '0;
+      power_acc_q    <= '0;
+      peak_acc_q     <= '0;
+      power_snap_q   <= power_next;
+      peak_snap_q    <= peak_next;
+    end else if (stat_valid_s2) begin
+      window_count_q <= window_count_q + 1'b1;
+      power_acc_q    <= power_next;
+      peak_acc_q     <= peak_next;
+    end
+  end
+
+  // Clip total
+  logic [  CLIP_TOTAL_W:0] clip_sum;
+  logic [CLIP_TOTAL_W-1:0] clip_total_q;
+
+  assign clip_sum = {1'b0, clip_total_q} + (CLIP_TOTAL_W + 1)'(beat_clip_count_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_total_q <= '0;
+    end else if (beat_valid_q) begin
+      clip_total_q <= clip_sum[CLIP_TOTAL_W] ? {CLIP_TOTAL_W{1'b1}} : clip_sum[CLIP_TOTAL_W-1:0];
+    end
+  end
+
+  // DC in use, as reported
+  dc_t dc_report_i_q;
+  dc_t dc_report_q_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_report_i_q <= '0;
+      dc_report_q_q <= '0;
+    end else begin
+      dc_report_i_q <= dc_use_i;
+      dc_report_q_q <= dc_use_q;
+    end
+  end
+
+  assign ingress_control_stats.power      = power_snap_q;
+  assign ingress_control_stats.peak       = peak_snap_q;
+  assign ingress_control_stats.clip_total = clip_total_q;
+  assign ingress_control_stats.dc_i       = dc_report_i_q;
+  assign ingress_control_stats.dc_q       = dc_report_q_q;
+
+endmodule

@@ -1,0 +1,2 @@
+// ingress
+../tbs_ingress.sv
