@@ -1,0 +1,90 @@
+// Assertions for tbs_derotator: fixed latency, pass-through fields, chip range, clip counts
+module tbs_derotator_checker
+  import tbs_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            in_valid,
+    input logic                            in_run_start,
+    input logic         [      TIME_W-1:0] in_time_stamp,
+    input logic         [CLIP_COUNT_W-1:0] in_clip_count,
+    input sample_beat_t                    derotator_resampler_beat
+);
+
+  localparam int unsigned LATENCY = 6;
+  localparam int unsigned RAILS = 2 * SAMPLES_PER_CYCLE;
+
+  logic       range_ok;
+  logic [3:0] up_cycles_q;
+  logic       settled;
+
+  // Cycles since reset ended, so that a delayed comparison never reaches into reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_cycles_q <= '0;
+    end else if (!settled) begin
+      up_cycles_q <= up_cycles_q + 1'b1;
+    end
+  end
+
+  assign settled = up_cycles_q >= 4'(LATENCY);
+
+  always_comb begin
+    range_ok = 1'b1;
+    for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
+      range_ok &= derotator_resampler_beat.sample[lane].i >= CHIP_W'(CHIP_MIN);
+      range_ok &= derotator_resampler_beat.sample[lane].q >= CHIP_W'(CHIP_MIN);
+    end
+  end
+
+  // Known outputs
+  valid_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(derotator_resampler_beat.valid))
+  else $error("tbs_derotator: unknown beat valid");
+
+  payload_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      derotator_resampler_beat.valid |-> !$isunknown(
+      derotator_resampler_beat
+  ))
+  else $error("tbs_derotator: unknown payload on a valid beat");
+
+  // Fixed latency, fields that pass through
+  latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled |-> derotator_resampler_beat.valid == $past(
+      in_valid, LATENCY
+  ))
+  else $error("tbs_derotator: beat valid does not follow the input by %0d cycles", LATENCY);
+
+  pass_through_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled && derotator_resampler_beat.valid
+      |-> derotator_resampler_beat.time_stamp == $past(
+      in_time_stamp, LATENCY
+  ) && derotator_resampler_beat.run_start == $past(
+      in_run_start, LATENCY
+  ))
+  else $error("tbs_derotator: time stamp or run start changed on the way through");
+
+  clip_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled && derotator_resampler_beat.valid
+      |-> derotator_resampler_beat.clip_count >= $past(
+      in_clip_count, LATENCY
+  ) && derotator_resampler_beat.clip_count <= $past(
+      in_clip_count, LATENCY
+  ) + CLIP_COUNT_W'(RAILS))
+  else $error("tbs_derotator: clip count did not grow by 0..%0d", RAILS);
+
+  // Chip range
+  chip_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) derotator_resampler_beat.valid |-> range_ok)
+  else $error("tbs_derotator: chip sample at -512");
+
+  // Reset
+  idle_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !derotator_resampler_beat.valid)
+  else $error("tbs_derotator: beat valid during reset");
+
+endmodule

@@ -1,0 +1,369 @@
+// Carrier NCO and derotator
+//
+// A 32-bit phase accumulator gives each of the four lanes its own phase, which indexes a
+// quarter-wave sine table. Every sample is then rotated by that phase with four multiplies,
+// rounded, clamped to the chip range and counted if the clamp changed it. The pipeline is six
+// stages deep and never stalls, and the phase restarts on run_start beats and advances only on
+// valid beats.
+module tbs_derotator
+  import tbs_pkg::*;
+  import tbs_sine_table_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    // Only the mode and carrier words of the run configuration act here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  run_cfg_t            control_run_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic signed  [31:0] tracking_derotator_freq,
+    input  logic         [31:0] tracking_derotator_phase,
+    input  logic                tracking_derotator_update,
+    input  sample_beat_t        ingress_derotator_beat,
+    output sample_beat_t        derotator_resampler_beat
+);
+
+  localparam int unsigned PHASE_W = 32;
+  localparam int unsigned INDEX_W = 12;
+  localparam int unsigned ANGLE_W = 10;
+  localparam int unsigned INDEX_LSB = PHASE_W - INDEX_W;
+  localparam int unsigned MAGNITUDE_W = SINE_W;
+  localparam int unsigned PRODUCT_W = CHIP_W + MAGNITUDE_W + 1;
+  localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned ROUND_SHIFT = 13;
+  localparam int unsigned ROUNDED_W = SUM_W - ROUND_SHIFT;
+  localparam int unsigned SCALE_FACTOR = 5793;
+  localparam int unsigned SCALE_W = MAGNITUDE_W + 13;
+  localparam int unsigned SAMPLE_LANES = SAMPLES_PER_CYCLE;
+  localparam int unsigned RAILS = 2 * SAMPLE_LANES;
+
+  typedef logic [MAGNITUDE_W-1:0] magnitude_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  function automatic logic signed [CHIP_W-1:0] clamp_chip(input logic signed [ROUNDED_W-1:0] value);
+    if (value > ROUNDED_W'(CHIP_MAX)) begin
+      return CHIP_W'(CHIP_MAX);
+    end else if (value < ROUNDED_W'(CHIP_MIN)) begin
+      return CHIP_W'(CHIP_MIN);
+    end
+    return value[CHIP_W-1:0];
+  endfunction
+
+  // Signed rotation term: the product, or its complement when the table value is negative.
+  // The missing +1 of each negation is added with the rounding constant.
+  function automatic sum_t signed_term(input product_t product, input logic negate);
+    return negate ? ~SUM_W'(product) : SUM_W'(product);
+  endfunction
+
+  logic tracking_mode;
+
+  assign tracking_mode = control_run_cfg.mode == MODE_TRACKING;
+
+  // Frequency correction
+  // A correction presented with update in cycle t is in force for every beat that enters from
+  // cycle t+2 on. Both corrections act in tracking mode only and are cleared in shared-reference
+  // mode, so the programmed words stay exact there.
+  logic [PHASE_W-1:0] freq_correction_q;
+  logic [PHASE_W-1:0] freq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_correction_q <= '0;
+      freq_q            <= '0;
+    end else begin
+      if (!tracking_mode) begin
+        freq_correction_q <= '0;
+      end else if (tracking_derotator_update) begin
+        freq_correction_q <= tracking_derotator_freq;
+      end
+      freq_q <= control_run_cfg.carrier_freq + freq_correction_q;
+    end
+  end
+
+  // Phase correction
+  logic               phase_update_q;
+  logic [PHASE_W-1:0] phase_step_q;
+  logic [PHASE_W-1:0] phase_pending_q;
+  logic [PHASE_W-1:0] phase_pending_kept;
+
+  assign phase_pending_kept = ingress_derotator_beat.valid ? '0 : phase_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_update_q  <= 1'b0;
+      phase_step_q    <= '0;
+      phase_pending_q <= '0;
+    end else begin
+      phase_update_q <= tracking_mode && tracking_derotator_update;
+      if (tracking_derotator_update) begin
+        phase_step_q <= tracking_derotator_phase;
+      end
+      if (!tracking_mode) begin
+        phase_pending_q <= '0;
+      end else if (phase_update_q) begin
+        phase_pending_q <= phase_pending_kept + phase_step_q;
+      end else begin
+        phase_pending_q <= phase_pending_kept;
+      end
+    end
+  end
+
+  // Lane phases
+  logic [     PHASE_W-1:0]              phase_q;
+  logic [     PHASE_W-1:0]              phase_base;
+  logic [     PHASE_W-1:0]              phase_next;
+  logic [SAMPLE_LANES-1:0][PHASE_W-1:0] lane_phase;
+
+  assign phase_base = ingress_derotator_beat.run_start ? control_run_cfg.carrier_phase : phase_q;
+  assign lane_phase[0] = phase_base + phase_pending_q;
+  assign lane_phase[1] = phase_base + phase_pending_q + freq_q;
+  assign lane_phase[2] = phase_base + phase_pending_q + (freq_q << 1);
+  assign lane_phase[3] = phase_base + phase_pending_q + freq_q + (freq_q << 1);
+  assign phase_next = phase_base + phase_pending_q + (freq_q << 2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else if (ingress_derotator_beat.valid) begin
+      phase_q <= phase_next;
+    end
+  end
+
+  // Stage 1: table index
+  logic                                         valid_s1;
+  logic                                         run_start_s1;
+  logic                                         scale_s1;
+  logic         [      TIME_W-1:0]              time_s1;
+  logic         [CLIP_COUNT_W-1:0]              clip_s1;
+  chip_sample_t [SAMPLE_LANES-1:0]              sample_s1;
+  logic         [SAMPLE_LANES-1:0][INDEX_W-1:0] index_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= ingress_derotator_beat.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ingress_derotator_beat.valid) begin
+      run_start_s1 <= ingress_derotator_beat.run_start;
+      scale_s1     <= tracking_mode;
+      time_s1      <= ingress_derotator_beat.time_stamp;
+      clip_s1      <= ingress_derotator_beat.clip_count;
+      sample_s1    <= ingress_derotator_beat.sample;
+      for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
+        index_s1[lane] <= lane_phase[lane][INDEX_LSB+:INDEX_W];
+      end
+    end
+  end
+
+  // Stage 2: table lookup
+  logic                            valid_s2;
+  logic                            run_start_s2;
+  logic                            scale_s2;
+  logic         [      TIME_W-1:0] time_s2;
+  logic         [CLIP_COUNT_W-1:0] clip_s2;
+  chip_sample_t [SAMPLE_LANES-1:0] sample_s2;
+  magnitude_t   [SAMPLE_LANES-1:0] sin_s2;
+  magnitude_t   [SAMPLE_LANES-1:0] cos_s2;
+  logic         [SAMPLE_LANES-1:0] sin_negative_s2;
+  logic         [SAMPLE_LANES-1:0] cos_negative_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      run_start_s2 <= run_start_s1;
+      scale_s2     <= scale_s1;
+      time_s2      <= time_s1;
+      clip_s2      <= clip_s1;
+      sample_s2    <= sample_s1;
+      for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
+        logic [1:0] quadrant;
+        logic [ANGLE_W-1:0] angle;
+        magnitude_t rising;
+        magnitude_t falling;
+        quadrant = index_s1[lane][INDEX_W-1-:2];
+        angle = index_s1[lane][ANGLE_W-1:0];
+        rising = SINE_TABLE[{1'b0, angle}];
+        falling = SINE_TABLE[(ANGLE_W+1)'(1<<ANGLE_W)-(ANGLE_W+1)'(angle)];
+        sin_s2[lane] <= quadrant[0] ? falling : rising;
+        cos_s2[lane] <= quadrant[0] ? rising : falling;
+        sin_negative_s2[lane] <= quadrant[1];
+        cos_negative_s2[lane] <= quadrant[1] ^ quadrant[0];
+      end
+    end
+  end
+
+  // Stage 3: tracking-mode scale by 1/sqrt(2)
+  logic                            valid_s3;
+  logic                            run_start_s3;
+  logic         [      TIME_W-1:0] time_s3;
+  logic         [CLIP_COUNT_W-1:0] clip_s3;
+  chip_sample_t [SAMPLE_LANES-1:0] sample_s3;
+  magnitude_t   [SAMPLE_LANES-1:0] sin_s3;
+  magnitude_t   [SAMPLE_LANES-1:0] cos_s3;
+  logic         [SAMPLE_LANES-1:0] sin_negative_s3;
+  logic         [SAMPLE_LANES-1:0] cos_negative_s3;
+
+  function automatic magnitude_t scale_magnitude(input magnitude_t value);
+    return MAGNITUDE_W'((SCALE_W'(value) * SCALE_W'(SCALE_FACTOR)
+                         + SCALE_W'(1 << (ROUND_SHIFT - 1))) >> ROUND_SHIFT);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      run_start_s3    <= run_start_s2;
+      time_s3         <= time_s2;
+      clip_s3         <= clip_s2;
+      sample_s3       <= sample_s2;
+      sin_negative_s3 <= sin_negative_s2;
+      cos_negative_s3 <= cos_negative_s2;
+      for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
+        sin_s3[lane] <= scale_s2 ? scale_magnitude(sin_s2[lane]) : sin_s2[lane];
+        cos_s3[lane] <= scale_s2 ? scale_magnitude(cos_s2[lane]) : cos_s2[lane];
+      end
+    end
+  end
+
+  // Stage 4: products
+  logic                        valid_s4;
+  logic                        run_start_s4;
+  logic     [      TIME_W-1:0] time_s4;
+  logic     [CLIP_COUNT_W-1:0] clip_s4;
+  logic     [SAMPLE_LANES-1:0] sin_negative_s4;
+  logic     [SAMPLE_LANES-1:0] cos_negative_s4;
+  product_t [SAMPLE_LANES-1:0] i_cos_s4;
+  product_t [SAMPLE_LANES-1:0] q_sin_s4;
+  product_t [SAMPLE_LANES-1:0] q_cos_s4;
+  product_t [SAMPLE_LANES-1:0] i_sin_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      run_start_s4    <= run_start_s3;
+      time_s4         <= time_s3;
+      clip_s4         <= clip_s3;
+      sin_negative_s4 <= sin_negative_s3;
+      cos_negative_s4 <= cos_negative_s3;
+      for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
+        product_t rail_i;
+        product_t rail_q;
+        product_t sin_value;
+        product_t cos_value;
+        rail_i = PRODUCT_W'(sample_s3[lane].i);
+        rail_q = PRODUCT_W'(sample_s3[lane].q);
+        sin_value = PRODUCT_W'(sin_s3[lane]);
+        cos_value = PRODUCT_W'(cos_s3[lane]);
+        i_cos_s4[lane] <= rail_i * cos_value;
+        q_sin_s4[lane] <= rail_q * sin_value;
+        q_cos_s4[lane] <= rail_q * cos_value;
+        i_sin_s4[lane] <= rail_i * sin_value;
+      end
+    end
+  end
+
+  // Stage 5: sum, round and clamp
+  // yi = xi*cos + xq*sin and yq = xq*cos - xi*sin, where the signs come from the quadrant.
+  logic                            valid_s5;
+  logic                            run_start_s5;
+  logic         [      TIME_W-1:0] time_s5;
+  logic         [CLIP_COUNT_W-1:0] clip_s5;
+  chip_sample_t [SAMPLE_LANES-1:0] rotated_s5;
+  logic         [       RAILS-1:0] clamped_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      run_start_s5 <= run_start_s4;
+      time_s5      <= time_s4;
+      clip_s5      <= clip_s4;
+      for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
+        logic i_sin_negate;
+        logic signed [ROUNDED_W-1:0] rounded_i;
+        logic signed [ROUNDED_W-1:0] rounded_q;
+        i_sin_negate = !sin_negative_s4[lane];
+        rounded_i = ROUNDED_W
+            '((signed_term(i_cos_s4[lane], cos_negative_s4[lane]) +
+               signed_term(q_sin_s4[lane], sin_negative_s4[lane]) +
+               (SUM_W'(1 << (ROUND_SHIFT - 1)) | SUM_W
+                '({1'b0, cos_negative_s4[lane]} + {1'b0, sin_negative_s4[lane]}))) >>> ROUND_SHIFT);
+        rounded_q = ROUNDED_W
+            '((signed_term(q_cos_s4[lane], cos_negative_s4[lane]) +
+               signed_term(i_sin_s4[lane], i_sin_negate) +
+               (SUM_W'(1 << (ROUND_SHIFT - 1)) |
+                SUM_W'({1'b0, cos_negative_s4[lane]} + {1'b0, i_sin_negate}))) >>> ROUND_SHIFT);
+        rotated_s5[lane].i   <= clamp_chip(rounded_i);
+        rotated_s5[lane].q   <= clamp_chip(rounded_q);
+        clamped_s5[2*lane]   <= ROUNDED_W'(clamp_chip(rounded_i)) != rounded_i;
+        clamped_s5[2*lane+1] <= ROUNDED_W'(clamp_chip(rounded_q)) != rounded_q;
+      end
+    end
+  end
+
+  // Stage 6: clip count and output beat
+  logic                            valid_s6;
+  logic                            run_start_s6;
+  logic         [      TIME_W-1:0] time_s6;
+  logic         [CLIP_COUNT_W-1:0] clip_s6;
+  chip_sample_t [SAMPLE_LANES-1:0] sample_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      logic [CLIP_COUNT_W-1:0] clip_sum;
+      clip_sum = clip_s5;
+      for (int rail = 0; rail < RAILS; rail++) begin
+        clip_sum = clip_sum + CLIP_COUNT_W'(clamped_s5[rail]);
+      end
+      run_start_s6 <= run_start_s5;
+      time_s6      <= time_s5;
+      clip_s6      <= clip_sum;
+      sample_s6    <= rotated_s5;
+    end
+  end
+
+  assign derotator_resampler_beat.valid      = valid_s6;
+  assign derotator_resampler_beat.run_start  = run_start_s6;
+  assign derotator_resampler_beat.time_stamp = time_s6;
+  assign derotator_resampler_beat.clip_count = clip_s6;
+  assign derotator_resampler_beat.sample     = sample_s6;
+
+endmodule

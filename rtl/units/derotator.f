@@ -1,0 +1,2 @@
+// derotator
+../tbs_derotator.sv
