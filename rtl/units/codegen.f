@@ -1,0 +1,3 @@
+// codegen
+../tbs_codegen_engine.sv
+../tbs_codegen.sv
