@@ -1,0 +1,251 @@
+// Ownership and per-bin order of the accumulator, checked by the formal proof
+//
+// We follow which buffers the post-correlator holds from the job and release handshakes and
+// keep the post-correlator to its side of the protocol. The accumulation pipeline is read from
+// its stage registers, so the per-bin orders need no counters that could start out of step.
+module tbs_accumulator_ownership_props
+  import tbs_pkg::*;
+#(
+    parameter  int unsigned PAIRS  = 4,
+    localparam int unsigned WORD_W = (PAIRS > 1) ? $clog2(PAIRS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic [1:0] chip_valid,
+    input logic       job_valid,
+    input logic       job_ready,
+    input logic       job_buffer,
+    input logic       request_valid,
+    input logic       request_buffer,
+    input logic       response_valid,
+    input logic       release_valid,
+    input logic       release_buffer,
+
+    // Ownership state
+    input logic [BUFFERS-1:0] buffer_correlate,
+    input logic [BUFFERS-1:0] job_pending,
+    input logic               job_head,
+    input logic               accepted,
+    input logic               buffer,
+    input logic [BUFFERS-1:0] clean,
+    input logic [        1:0] chip_accept_s0,
+    input logic [        1:0] chip_buffer_s0,
+
+    // Accumulation pipeline, s1 to s3 of each RAM lane and s1 to s2 of the wrap lane
+    input logic [BUFFERS-1:0]             rmw_write_inflight,
+    input logic                           clear_done_q,
+    input logic [        1:0]             rmw_bank_read_valid,
+    input logic [        1:0]             rmw_bank_read_buffer,
+    input logic [        1:0][WORD_W-1:0] rmw_bank_read_word,
+    input logic [        1:0]             rmw_valid_s2,
+    input logic [        1:0]             rmw_buffer_s2,
+    input logic [        1:0][WORD_W-1:0] rmw_word_s2,
+    input logic [        1:0]             rmw_bank_write_valid,
+    input logic [        1:0]             rmw_bank_write_buffer,
+    input logic [        1:0][WORD_W-1:0] rmw_bank_write_word,
+    input logic                           rmw_wrap_valid_s1,
+    input logic                           rmw_wrap_buffer_s1,
+    input logic                           rmw_wrap_valid,
+    input logic                           rmw_wrap_buffer,
+
+    // Read port
+    input logic              read_valid_s1,
+    input logic              read_buffer_s1,
+    input logic [WORD_W-1:0] read_pair_s1,
+    input logic              read_clear_s1,
+    input logic              read_wrap_hit_s1,
+    input logic              read_valid_s2
+);
+
+  // Buffers the post-correlator holds, and the cycle after a release
+  logic [BUFFERS-1:0] held_q;
+  logic [BUFFERS-1:0] released_q;
+  logic [BUFFERS-1:0] accepting;
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_accepting
+    assign accepting[b] = job_valid && job_ready && (job_buffer == 1'(b));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q     <= '0;
+      released_q <= '0;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        released_q[b] <= release_valid && (release_buffer == 1'(b));
+        if (accepting[b]) begin
+          held_q[b] <= 1'b1;
+        end else if (release_valid && (release_buffer == 1'(b))) begin
+          held_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Post-correlator and chip stream side of the protocol
+  always_comb begin
+    if (rst_n) begin
+      assume (!chip_valid[1] || chip_valid[0]);
+      if (request_valid) begin
+        assume (held_q[request_buffer] || accepting[request_buffer]);
+      end
+      if (release_valid) begin
+        assume (held_q[release_buffer]);
+      end
+    end
+  end
+
+  // Words the accumulator reached since the post-correlator last took the buffer
+  logic [PAIRS-1:0] touched_q[BUFFERS];
+  logic [BUFFERS-1:0] wrap_touched_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touched_q      <= '{default: '0};
+      wrap_touched_q <= '0;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (accepting[b]) begin
+          touched_q[b]      <= '0;
+          wrap_touched_q[b] <= 1'b0;
+        end else begin
+          for (int lane = 0; lane < 2; lane++) begin
+            if (rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b))) begin
+              touched_q[b][rmw_bank_read_word[lane]] <= 1'b1;
+            end
+          end
+          if (rmw_wrap_valid_s1 && (rmw_wrap_buffer_s1 == 1'(b))) begin
+            wrap_touched_q[b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Request to response distance
+  logic [ACC_READ_LATENCY-1:0] request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else begin
+      request_q <= {request_q[ACC_READ_LATENCY-2:0], request_valid};
+    end
+  end
+
+  // Any accumulation operation of a buffer still in flight, from the stage registers
+  function automatic logic wrap_in_flight(input logic b);
+    return (rmw_wrap_valid_s1 && (rmw_wrap_buffer_s1 == b))
+        || (rmw_wrap_valid && (rmw_wrap_buffer == b));
+  endfunction
+
+  function automatic logic buffer_in_flight(input logic b);
+    logic busy;
+    busy = wrap_in_flight(b);
+    for (int lane = 0; lane < 2; lane++) begin
+      busy |= (rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == b))
+          || (rmw_valid_s2[lane] && (rmw_buffer_s2[lane] == b))
+          || (rmw_bank_write_valid[lane] && (rmw_bank_write_buffer[lane] == b));
+    end
+    return busy;
+  endfunction
+
+  // An accumulation read, add or write of a word still in flight
+  function automatic logic word_in_flight(input logic b, input logic [WORD_W-1:0] w,
+                                          input int lane);
+    return (rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == b)
+            && (rmw_bank_read_word[lane] == w))
+        || (rmw_valid_s2[lane] && (rmw_buffer_s2[lane] == b) && (rmw_word_s2[lane] == w))
+        || (rmw_bank_write_valid[lane] && (rmw_bank_write_buffer[lane] == b)
+            && (rmw_bank_write_word[lane] == w));
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        // Exactly one owner: CORRELATE means queued for or held by the post-correlator
+        assert (buffer_correlate[b] == (job_pending[b] || held_q[b]));
+        assert (!(job_pending[b] && held_q[b]));
+
+        // A clean buffer is idle and owned by the accumulator
+        assert (!clean[b] || (!buffer_correlate[b] && !(accepted && (buffer == 1'(b)))));
+
+        // Nothing of the accumulator is in flight in a held buffer
+        assert (!buffer_in_flight(1'(b)) || !held_q[b]);
+        assert (rmw_write_inflight[b] == buffer_in_flight(1'(b)));
+        for (int lane = 0; lane < 2; lane++) begin
+          if (rmw_valid_s2[lane] && (rmw_buffer_s2[lane] == 1'(b))) begin
+            assert (!held_q[b]);
+          end
+          if (rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b))) begin
+            assert (!held_q[b]);
+            assert (!(read_valid_s1 && (read_buffer_s1 == 1'(b))));
+          end
+          if (rmw_bank_write_valid[lane] && (rmw_bank_write_buffer[lane] == 1'(b))) begin
+            assert (!held_q[b]);
+            assert (clear_done_q);
+            assert (!(read_valid_s1 && read_clear_s1 && (read_buffer_s1 == 1'(b))));
+          end
+        end
+        if (wrap_in_flight(1'(b))) begin
+          assert (!held_q[b]);
+        end
+        if (rmw_wrap_valid && (rmw_wrap_buffer == 1'(b))) begin
+          assert (!(read_valid_s1 && read_clear_s1 && (read_buffer_s1 == 1'(b))
+                    && read_wrap_hit_s1));
+        end
+
+        // Words reached since the last take belong to the next capture
+        assert (!(|touched_q[b]) || !held_q[b]);
+        assert (!wrap_touched_q[b] || !held_q[b]);
+        assert (!released_q[b] || (!(|touched_q[b]) && !wrap_touched_q[b] && !held_q[b]));
+      end
+
+      // The capture being accumulated owns its buffer
+      assert (!accepted || !buffer_correlate[buffer]);
+      for (int c = 0; c < 2; c++) begin
+        assert (!chip_accept_s0[c] || !buffer_correlate[chip_buffer_s0[c]]);
+      end
+
+      // A job is offered for a queued buffer whose writes have all landed, in hand-over order
+      assert (!job_valid || (job_pending[job_buffer] && !buffer_in_flight(job_buffer)));
+      assert (!(|job_pending) || job_pending[job_head]);
+
+      // The post-correlator reads a bin only after its last accumulation write has landed
+      if (read_valid_s1) begin
+        assert (held_q[read_buffer_s1] || released_q[read_buffer_s1]);
+        assert (!word_in_flight(read_buffer_s1, read_pair_s1, 0));
+        assert (!word_in_flight(read_buffer_s1, read_pair_s1, 1));
+        assert (!(read_wrap_hit_s1 && wrap_in_flight(read_buffer_s1)));
+      end
+
+      // The next capture reaches a bin only after the post-correlator has cleared it
+      if (read_valid_s1 && read_clear_s1) begin
+        assert (!touched_q[read_buffer_s1][read_pair_s1]);
+        for (int lane = 0; lane < 2; lane++) begin
+          assert (!(rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == read_buffer_s1)
+                    && (rmw_bank_read_word[lane] == read_pair_s1)));
+        end
+        if (read_wrap_hit_s1) begin
+          assert (!wrap_touched_q[read_buffer_s1]);
+          assert (!wrap_in_flight(read_buffer_s1));
+        end
+      end
+
+      // Reachability of the cases above
+      cover (read_valid_s1 && read_clear_s1 && released_q[read_buffer_s1]);
+      cover (job_valid && job_ready && rmw_bank_write_valid[0] && rmw_bank_write_valid[1]);
+      cover (released_q[0] && chip_accept_s0[0] && (chip_buffer_s0[0] == 1'b0));
+      cover (read_valid_s1 && read_wrap_hit_s1 && read_clear_s1);
+      cover (&job_pending);
+
+      // Read data exactly ACC_READ_LATENCY cycles after the request
+      assert (read_valid_s1 == request_q[0]);
+      assert (read_valid_s2 == request_q[1]);
+      assert (response_valid == request_q[ACC_READ_LATENCY-1]);
+    end
+  end
+
+endmodule

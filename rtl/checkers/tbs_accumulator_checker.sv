@@ -1,0 +1,383 @@
+// Assertions for tbs_accumulator: chip stream, job and read handshakes, ownership, per-bin order
+//
+// The ownership and order properties are the ones the formal proof of the accumulator checks,
+// here as concurrent assertions over the full-size unit.
+module tbs_accumulator_checker
+  import tbs_pkg::*;
+#(
+    parameter  int unsigned PAIRS  = 512,
+    localparam int unsigned WORD_W = (PAIRS > 1) ? $clog2(PAIRS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic             resampler_accumulator_valid_0,
+    input logic             resampler_accumulator_valid_1,
+    input logic             accumulator_control_ready,
+    input logic             accumulator_control_clean,
+    input logic             accumulator_control_correlating,
+    input logic             accumulator_control_dropped_valid,
+    input logic             accumulator_postcorr_job_valid,
+    input logic             postcorr_accumulator_job_ready,
+    input logic             accumulator_postcorr_job_buffer,
+    input logic [TAG_W-1:0] accumulator_postcorr_job_tag,
+    input logic             accumulator_postcorr_job_clear_only,
+    input logic             postcorr_accumulator_read_valid,
+    input logic             postcorr_accumulator_read_buffer,
+    input logic             accumulator_postcorr_read_valid,
+    input bin_t [      1:0] accumulator_postcorr_read_ontime,
+    input bin_t [      1:0] accumulator_postcorr_read_midchip,
+    input logic             postcorr_accumulator_release_valid,
+    input logic             postcorr_accumulator_release_buffer,
+
+    // Chips in s0
+    input chip_t [1:0] chip_s0,
+    input logic  [1:0] chip_wrap_s0,
+    input logic  [1:0] chip_accept_s0,
+    input logic  [1:0] chip_buffer_s0,
+
+    // Ownership state
+    input logic [BUFFERS-1:0] buffer_correlate,
+    input logic [BUFFERS-1:0] buffer_job_pending,
+    input logic [BUFFERS-1:0] buffer_clean,
+    input logic               job_head,
+    input logic               accepted,
+    input logic               accepted_buffer,
+    input logic [BUFFERS-1:0] rmw_write_inflight,
+    input logic               clear_done_q,
+    input logic [        1:0] drop_event,
+    input logic               drop_held,
+
+    // Accumulation pipeline, s1 to s3 of each RAM lane and s1 to s2 of the wrap lane
+    input logic [1:0]             rmw_bank_read_valid,
+    input logic [1:0]             rmw_bank_read_buffer,
+    input logic [1:0][WORD_W-1:0] rmw_bank_read_word,
+    input logic [1:0]             rmw_valid_s2,
+    input logic [1:0]             rmw_buffer_s2,
+    input logic [1:0][WORD_W-1:0] rmw_word_s2,
+    input logic [1:0]             rmw_bank_write_valid,
+    input logic [1:0]             rmw_bank_write_buffer,
+    input logic [1:0][WORD_W-1:0] rmw_bank_write_word,
+    input logic                   rmw_wrap_valid_s1,
+    input logic                   rmw_wrap_buffer_s1,
+    input logic                   rmw_wrap_valid,
+    input logic                   rmw_wrap_buffer,
+
+    // Read port
+    input logic              read_valid_s1,
+    input logic              read_buffer_s1,
+    input logic [WORD_W-1:0] read_pair_s1,
+    input logic              read_clear_s1,
+    input logic              read_wrap_hit_s1
+);
+
+  // Buffers the post-correlator holds, and the cycle after a release
+  logic [BUFFERS-1:0] held_q;
+  logic [BUFFERS-1:0] released_q;
+  logic [BUFFERS-1:0] accepting;
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_held
+    assign accepting[b] = accumulator_postcorr_job_valid && postcorr_accumulator_job_ready
+        && (accumulator_postcorr_job_buffer == 1'(b));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[b]     <= 1'b0;
+        released_q[b] <= 1'b0;
+      end else begin
+        released_q[b] <= postcorr_accumulator_release_valid
+            && (postcorr_accumulator_release_buffer == 1'(b));
+        if (accepting[b]) begin
+          held_q[b] <= 1'b1;
+        end else if (postcorr_accumulator_release_valid
+                     && (postcorr_accumulator_release_buffer == 1'(b))) begin
+          held_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Accumulation in flight, per buffer and per word
+  logic [BUFFERS-1:0] wrap_busy;
+  logic [BUFFERS-1:0] buffer_busy;
+  logic [        1:0] read_word_busy;
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_busy
+    logic [1:0] lane_busy;
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      assign lane_busy[lane] = (rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b)))
+          || (rmw_valid_s2[lane] && (rmw_buffer_s2[lane] == 1'(b)))
+          || (rmw_bank_write_valid[lane] && (rmw_bank_write_buffer[lane] == 1'(b)));
+    end
+    assign wrap_busy[b] = (rmw_wrap_valid_s1 && (rmw_wrap_buffer_s1 == 1'(b)))
+        || (rmw_wrap_valid && (rmw_wrap_buffer == 1'(b)));
+    assign buffer_busy[b] = (|lane_busy) || wrap_busy[b];
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_word_busy
+    assign read_word_busy[lane] = (rmw_bank_read_valid[lane]
+        && (rmw_bank_read_buffer[lane] == read_buffer_s1)
+        && (rmw_bank_read_word[lane] == read_pair_s1))
+        || (rmw_valid_s2[lane] && (rmw_buffer_s2[lane] == read_buffer_s1)
+            && (rmw_word_s2[lane] == read_pair_s1))
+        || (rmw_bank_write_valid[lane] && (rmw_bank_write_buffer[lane] == read_buffer_s1)
+            && (rmw_bank_write_word[lane] == read_pair_s1));
+  end
+
+  // Words the accumulator reached since the post-correlator last took the buffer
+  logic [  PAIRS-1:0] touched_q      [BUFFERS];
+  logic [BUFFERS-1:0] wrap_touched_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touched_q      <= '{default: '0};
+      wrap_touched_q <= '0;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (accepting[b]) begin
+          touched_q[b]      <= '0;
+          wrap_touched_q[b] <= 1'b0;
+        end else begin
+          for (int lane = 0; lane < 2; lane++) begin
+            if (rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b))) begin
+              touched_q[b][rmw_bank_read_word[lane]] <= 1'b1;
+            end
+          end
+          if (rmw_wrap_valid_s1 && (rmw_wrap_buffer_s1 == 1'(b))) begin
+            wrap_touched_q[b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Chip stream
+  chip_pair_ordered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_accumulator_valid_1 |-> resampler_accumulator_valid_0)
+  else $error("tbs_accumulator: chip 1 valid without chip 0");
+
+  accepted_chips_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (&chip_accept_s0) && (chip_s0[0].ontime != '0 || chip_s0[0].midchip != '0)
+      && (chip_s0[1].ontime != '0 || chip_s0[1].midchip != '0)
+      |-> (chip_wrap_s0[0] != chip_wrap_s0[1])
+          || (!chip_wrap_s0[0] && (chip_s0[0].bin[0] != chip_s0[1].bin[0])))
+  else
+    $error(
+        "tbs_accumulator: two chips of one cycle on one bank (bins %0d and %0d)",
+        chip_s0[0].bin,
+        chip_s0[1].bin
+    );
+
+  // Post-correlator side of the protocol
+  read_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_accumulator_read_valid
+      |-> held_q[postcorr_accumulator_read_buffer] || accepting[postcorr_accumulator_read_buffer])
+  else
+    $error(
+        "tbs_accumulator: read of buffer %0d, which the post-correlator does not hold",
+        postcorr_accumulator_read_buffer
+    );
+
+  release_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_accumulator_release_valid |-> held_q[postcorr_accumulator_release_buffer])
+  else
+    $error(
+        "tbs_accumulator: release of buffer %0d, which the post-correlator does not hold",
+        postcorr_accumulator_release_buffer
+    );
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
+
+    // Exactly one owner: CORRELATE means queued for or held by the post-correlator
+    one_owner_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buffer_correlate[b] == (buffer_job_pending[b] || held_q[b])
+        && !(buffer_job_pending[b] && held_q[b]))
+    else $error("tbs_accumulator: buffer %0d state disagrees with the job handshakes", b);
+
+    clean_idle_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buffer_clean[b] |-> !buffer_correlate[b] && !(accepted && (accepted_buffer == 1'(b))))
+    else $error("tbs_accumulator: buffer %0d reported clean while busy", b);
+
+    // The accumulator stays out of a held buffer
+    accumulator_stays_out_a :
+    assert property (@(posedge clk) disable iff (!rst_n) buffer_busy[b] |-> !held_q[b])
+    else
+      $error("tbs_accumulator: accumulation on buffer %0d while the post-correlator holds it", b);
+
+    inflight_matches_a :
+    assert property (@(posedge clk) disable iff (!rst_n) rmw_write_inflight[b] == buffer_busy[b])
+    else $error("tbs_accumulator: in-flight flag of buffer %0d disagrees with the pipeline", b);
+
+    // Bank ports never shared
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      bank_read_single_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b))
+          |-> !(read_valid_s1 && (read_buffer_s1 == 1'(b))))
+      else
+        $error("tbs_accumulator: accumulation read meets a post-correlator read on buffer %0d", b);
+
+      bank_write_single_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rmw_bank_write_valid[lane] && (rmw_bank_write_buffer[lane] == 1'(b))
+          |-> clear_done_q && !(read_valid_s1 && read_clear_s1 && (read_buffer_s1 == 1'(b))))
+      else $error("tbs_accumulator: accumulation write meets a clear on buffer %0d", b);
+    end
+
+    wrap_single_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rmw_wrap_valid && (rmw_wrap_buffer == 1'(b))
+        |-> !(read_valid_s1 && read_clear_s1 && (read_buffer_s1 == 1'(b)) && read_wrap_hit_s1))
+    else $error("tbs_accumulator: wrap register of buffer %0d accumulated while cleared", b);
+
+    // Words reached since the last take belong to the next capture
+    touched_after_release_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((|touched_q[b]) || wrap_touched_q[b] |-> !held_q[b])
+        and (released_q[b] |-> !(|touched_q[b]) && !wrap_touched_q[b]))
+    else $error("tbs_accumulator: buffer %0d reached by accumulation while held", b);
+  end
+
+  // The capture being accumulated owns its buffer
+  accumulating_owns_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (accepted |-> !buffer_correlate[accepted_buffer])
+      and (chip_accept_s0[0] |-> !buffer_correlate[chip_buffer_s0[0]])
+      and (chip_accept_s0[1] |-> !buffer_correlate[chip_buffer_s0[1]]))
+  else $error("tbs_accumulator: chip accumulated into a buffer in CORRELATE");
+
+  // Jobs: offered when every write has landed, held until taken, in hand-over order
+  job_after_last_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accumulator_postcorr_job_valid
+      |-> buffer_job_pending[accumulator_postcorr_job_buffer]
+          && !buffer_busy[accumulator_postcorr_job_buffer])
+  else
+    $error(
+        "tbs_accumulator: job offered for buffer %0d before its writes landed",
+        accumulator_postcorr_job_buffer
+    );
+
+  job_held_until_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accumulator_postcorr_job_valid && !postcorr_accumulator_job_ready
+      |=> accumulator_postcorr_job_valid
+          && $stable(
+      {accumulator_postcorr_job_buffer, accumulator_postcorr_job_tag,
+                      accumulator_postcorr_job_clear_only}
+  ))
+  else $error("tbs_accumulator: job withdrawn or changed before it was taken");
+
+  job_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|buffer_job_pending) |-> buffer_job_pending[job_head])
+  else $error("tbs_accumulator: job queue head on a buffer with no job");
+
+  // Per-bin order: the post-correlator reads after the last accumulation write has landed
+  read_after_last_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_s1
+      |-> (held_q[read_buffer_s1] || released_q[read_buffer_s1]) && !(|read_word_busy)
+          && !(read_wrap_hit_s1 && wrap_busy[read_buffer_s1]))
+  else
+    $error(
+        "tbs_accumulator: buffer %0d pair %0d read before its last write landed",
+        read_buffer_s1,
+        read_pair_s1
+    );
+
+  // Per-bin order: the next capture reaches a bin only after its clear
+  first_write_after_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_s1 && read_clear_s1
+      |-> !touched_q[read_buffer_s1][read_pair_s1]
+          && !(rmw_bank_read_valid[0] && (rmw_bank_read_buffer[0] == read_buffer_s1)
+               && (rmw_bank_read_word[0] == read_pair_s1))
+          && !(rmw_bank_read_valid[1] && (rmw_bank_read_buffer[1] == read_buffer_s1)
+               && (rmw_bank_read_word[1] == read_pair_s1))
+          && !(read_wrap_hit_s1 && (wrap_touched_q[read_buffer_s1] || wrap_busy[read_buffer_s1])))
+  else
+    $error(
+        "tbs_accumulator: buffer %0d pair %0d cleared after the next capture reached it",
+        read_buffer_s1,
+        read_pair_s1
+    );
+
+  // Read port latency
+  logic [ACC_READ_LATENCY-1:0] request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else begin
+      request_q <= {request_q[ACC_READ_LATENCY-2:0], postcorr_accumulator_read_valid};
+    end
+  end
+
+  read_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accumulator_postcorr_read_valid == request_q[ACC_READ_LATENCY-1])
+  else
+    $error("tbs_accumulator: read data not exactly %0d cycles after the request", ACC_READ_LATENCY);
+
+  read_data_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accumulator_postcorr_read_valid && accumulator_control_ready
+      |-> !$isunknown(
+      {accumulator_postcorr_read_ontime, accumulator_postcorr_read_midchip}
+  ))
+  else $error("tbs_accumulator: unknown read data");
+
+  // Every drop is reported, the second of a cycle one cycle late
+  drop_report_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_held |-> !(&drop_event))
+  else $error("tbs_accumulator: drop report lost, three drops in two cycles");
+
+  // Status outputs
+  outputs_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        accumulator_control_ready,
+        accumulator_control_clean,
+        accumulator_control_correlating,
+        accumulator_control_dropped_valid,
+        accumulator_postcorr_job_valid,
+        accumulator_postcorr_read_valid
+      }
+  ))
+  else $error("tbs_accumulator: unknown status or handshake output");
+
+  ready_holds_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accumulator_control_ready |=> accumulator_control_ready)
+  else $error("tbs_accumulator: ready fell without a reset");
+
+  clean_matches_a :
+  assert property (@(posedge clk) disable iff (!rst_n) accumulator_control_clean == (|buffer_clean))
+  else $error("tbs_accumulator: clean output disagrees with the buffers");
+
+  clean_needs_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accumulator_control_clean |-> accumulator_control_ready)
+  else $error("tbs_accumulator: clean buffer reported during the reset clear");
+
+  correlating_matches_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accumulator_control_correlating == (|buffer_correlate))
+  else $error("tbs_accumulator: correlating output disagrees with the buffers");
+
+  idle_in_reset_a :
+  assert property (@(posedge clk)
+      !rst_n |-> !accumulator_control_ready && !accumulator_postcorr_job_valid
+                 && !accumulator_postcorr_read_valid && !accumulator_control_dropped_valid
+                 && !accumulator_control_correlating && !accumulator_control_clean)
+  else $error("tbs_accumulator: outputs active during reset");
+
+endmodule

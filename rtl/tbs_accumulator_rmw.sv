@@ -1,0 +1,276 @@
+// Read-modify-write pipelines of the accumulator
+//
+// Accepted chips are registered in s1 and steered there to the even lane, the odd lane or the
+// wrap lane by their bin. A RAM lane reads its word in s1, adds the chip in s2 and writes the
+// sum in s3, and s4 keeps the sum one more cycle. A read in s1 misses the sums still in s2 and
+// s3, so s2 takes the younger of those two from the forwarding registers instead of the RAM
+// word. The wrap lane adds into its register in s2.
+module tbs_accumulator_rmw
+  import tbs_pkg::*;
+#(
+    parameter  int unsigned PAIRS  = 512,
+    localparam int unsigned WORD_W = (PAIRS > 1) ? $clog2(PAIRS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Chips in s0
+    input chip_t [1:0] chip_s0,
+    input logic  [1:0] chip_valid_s0,
+    input logic  [1:0] chip_wrap_s0,
+    input logic  [1:0] chip_accept_s0,
+    input logic  [1:0] chip_buffer_s0,
+
+    // RAM lanes, even and odd
+    output logic [        1:0]             rmw_bank_read_valid,
+    output logic [        1:0]             rmw_bank_read_buffer,
+    output logic [        1:0][WORD_W-1:0] rmw_bank_read_word,
+    input  bin_t [BUFFERS-1:0][       1:0] bank_rmw_read_ontime,
+    input  bin_t [BUFFERS-1:0][       1:0] bank_rmw_read_midchip,
+    output logic [        1:0]             rmw_bank_write_valid,
+    output logic [        1:0]             rmw_bank_write_buffer,
+    output logic [        1:0][WORD_W-1:0] rmw_bank_write_word,
+    output bin_t [        1:0]             rmw_bank_write_ontime,
+    output bin_t [        1:0]             rmw_bank_write_midchip,
+
+    // Wrap lane, s2
+    output logic rmw_wrap_valid,
+    output logic rmw_wrap_buffer,
+    output bin_t rmw_wrap_add_ontime,
+    output bin_t rmw_wrap_add_midchip,
+
+    output logic [BUFFERS-1:0] rmw_write_inflight
+);
+
+  function automatic bin_t extend(input chip_sample_t sample);
+    bin_t result;
+    result.i = {{(BIN_W - CHIP_W) {sample.i[CHIP_W-1]}}, sample.i};
+    result.q = {{(BIN_W - CHIP_W) {sample.q[CHIP_W-1]}}, sample.q};
+    return result;
+  endfunction
+
+  function automatic bin_t add_bins(input bin_t a, input bin_t b);
+    bin_t result;
+    result.i = a.i + b.i;
+    result.q = a.q + b.q;
+    return result;
+  endfunction
+
+  // Chips in s1
+  // The ownership walk ends in s0, so we register each chip as it is and its few decision bits,
+  // and steer the chips to lanes from those registers. Steering in s0 would put the walk in
+  // front of the select of every data flop of the lanes.
+  logic         [1:0]             request_s1;
+  logic         [1:0]             buffer_chip_s1;
+  logic         [1:0]             wrap_chip_s1;
+  logic         [1:0]             parity_s1;
+  logic         [1:0][WORD_W-1:0] word_chip_s1;
+  chip_sample_t [1:0]             ontime_chip_s1;
+  chip_sample_t [1:0]             midchip_chip_s1;
+
+  for (genvar c = 0; c < 2; c++) begin : g_chip
+
+    // An all-zero chip changes no bin, so it is not sent down a lane. A bare end mark that
+    // repeats the previous chip's bin would otherwise share a lane with that chip.
+    logic nonzero;
+
+    assign nonzero = (chip_s0[c].ontime != '0) || (chip_s0[c].midchip != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_s1[c] <= 1'b0;
+      end else begin
+        request_s1[c] <= chip_accept_s0[c] && nonzero;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (chip_valid_s0[c]) begin
+        buffer_chip_s1[c]  <= chip_buffer_s0[c];
+        wrap_chip_s1[c]    <= chip_wrap_s0[c];
+        parity_s1[c]       <= chip_s0[c].bin[0];
+        word_chip_s1[c]    <= chip_s0[c].bin[WORD_W:1];
+        ontime_chip_s1[c]  <= chip_s0[c].ontime;
+        midchip_chip_s1[c] <= chip_s0[c].midchip;
+      end
+    end
+
+  end
+
+  // Lane steering
+  localparam int unsigned LANES_RAM = 2;
+
+  logic [LANES_RAM-1:0] lane_take_first;
+  logic [LANES_RAM-1:0] lane_take_second;
+  logic                 wrap_take_first;
+  logic                 wrap_take_second;
+
+  for (genvar lane = 0; lane < LANES_RAM; lane++) begin : g_steer
+    assign lane_take_first[lane] = request_s1[0] && !wrap_chip_s1[0] && (parity_s1[0] == 1'(lane));
+    assign lane_take_second[lane] = request_s1[1] && !wrap_chip_s1[1]
+        && (parity_s1[1] == 1'(lane)) && !lane_take_first[lane];
+  end
+
+  assign wrap_take_first  = request_s1[0] && wrap_chip_s1[0];
+  assign wrap_take_second = request_s1[1] && wrap_chip_s1[1] && !wrap_take_first;
+
+  // RAM lanes
+  logic         [LANES_RAM-1:0]             valid_s1;
+  logic         [LANES_RAM-1:0]             buffer_s1;
+  logic         [LANES_RAM-1:0][WORD_W-1:0] word_s1;
+  chip_sample_t [LANES_RAM-1:0]             add_ontime_s1;
+  chip_sample_t [LANES_RAM-1:0]             add_midchip_s1;
+
+  logic         [LANES_RAM-1:0]             valid_s2;
+  logic         [LANES_RAM-1:0]             buffer_s2;
+  logic         [LANES_RAM-1:0][WORD_W-1:0] word_s2;
+  chip_sample_t [LANES_RAM-1:0]             add_ontime_s2;
+  chip_sample_t [LANES_RAM-1:0]             add_midchip_s2;
+  logic         [LANES_RAM-1:0]             forward_s3_s2;
+  logic         [LANES_RAM-1:0]             forward_s4_s2;
+  bin_t         [LANES_RAM-1:0]             base_ontime_s2;
+  bin_t         [LANES_RAM-1:0]             base_midchip_s2;
+
+  logic         [LANES_RAM-1:0]             valid_s3;
+  logic         [LANES_RAM-1:0]             buffer_s3;
+  logic         [LANES_RAM-1:0][WORD_W-1:0] word_s3;
+  bin_t         [LANES_RAM-1:0]             sum_ontime_s3;
+  bin_t         [LANES_RAM-1:0]             sum_midchip_s3;
+
+  bin_t         [LANES_RAM-1:0]             sum_ontime_s4;
+  bin_t         [LANES_RAM-1:0]             sum_midchip_s4;
+
+  for (genvar lane = 0; lane < LANES_RAM; lane++) begin : g_lane
+
+    logic pick;
+
+    // s1, RAM read
+    assign pick                 = !lane_take_first[lane];
+    assign valid_s1[lane]       = lane_take_first[lane] || lane_take_second[lane];
+    assign buffer_s1[lane]      = buffer_chip_s1[pick];
+    assign word_s1[lane]        = word_chip_s1[pick];
+    assign add_ontime_s1[lane]  = ontime_chip_s1[pick];
+    assign add_midchip_s1[lane] = midchip_chip_s1[pick];
+
+    // s2, forward or RAM word, then add
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_s2[lane]      <= 1'b0;
+        forward_s3_s2[lane] <= 1'b0;
+        forward_s4_s2[lane] <= 1'b0;
+      end else begin
+        valid_s2[lane] <= valid_s1[lane];
+        forward_s3_s2[lane] <= valid_s1[lane] && valid_s2[lane]
+            && (buffer_s2[lane] == buffer_s1[lane]) && (word_s2[lane] == word_s1[lane]);
+        forward_s4_s2[lane] <= valid_s1[lane] && valid_s3[lane]
+            && (buffer_s3[lane] == buffer_s1[lane]) && (word_s3[lane] == word_s1[lane]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_s1[lane]) begin
+        buffer_s2[lane]      <= buffer_s1[lane];
+        word_s2[lane]        <= word_s1[lane];
+        add_ontime_s2[lane]  <= add_ontime_s1[lane];
+        add_midchip_s2[lane] <= add_midchip_s1[lane];
+      end
+    end
+
+    always_comb begin
+      if (forward_s3_s2[lane]) begin
+        base_ontime_s2[lane]  = sum_ontime_s3[lane];
+        base_midchip_s2[lane] = sum_midchip_s3[lane];
+      end else if (forward_s4_s2[lane]) begin
+        base_ontime_s2[lane]  = sum_ontime_s4[lane];
+        base_midchip_s2[lane] = sum_midchip_s4[lane];
+      end else begin
+        base_ontime_s2[lane]  = bank_rmw_read_ontime[buffer_s2[lane]][lane];
+        base_midchip_s2[lane] = bank_rmw_read_midchip[buffer_s2[lane]][lane];
+      end
+    end
+
+    // s3, RAM write
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_s3[lane] <= 1'b0;
+      end else begin
+        valid_s3[lane] <= valid_s2[lane];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_s2[lane]) begin
+        buffer_s3[lane]      <= buffer_s2[lane];
+        word_s3[lane]        <= word_s2[lane];
+        sum_ontime_s3[lane]  <= add_bins(base_ontime_s2[lane], extend(add_ontime_s2[lane]));
+        sum_midchip_s3[lane] <= add_bins(base_midchip_s2[lane], extend(add_midchip_s2[lane]));
+      end
+    end
+
+    // s4, last written sum
+    always_ff @(posedge clk) begin
+      if (valid_s3[lane]) begin
+        sum_ontime_s4[lane]  <= sum_ontime_s3[lane];
+        sum_midchip_s4[lane] <= sum_midchip_s3[lane];
+      end
+    end
+
+  end
+
+  assign rmw_bank_read_valid    = valid_s1;
+  assign rmw_bank_read_buffer   = buffer_s1;
+  assign rmw_bank_read_word     = word_s1;
+  assign rmw_bank_write_valid   = valid_s3;
+  assign rmw_bank_write_buffer  = buffer_s3;
+  assign rmw_bank_write_word    = word_s3;
+  assign rmw_bank_write_ontime  = sum_ontime_s3;
+  assign rmw_bank_write_midchip = sum_midchip_s3;
+
+  // Wrap lane, added into the wrap register in s2
+  logic         wrap_pick;
+  logic         wrap_valid_s1;
+  logic         wrap_buffer_s1;
+  logic         wrap_valid_s2;
+  logic         wrap_buffer_s2;
+  chip_sample_t wrap_ontime_s2;
+  chip_sample_t wrap_midchip_s2;
+
+  assign wrap_pick      = !wrap_take_first;
+  assign wrap_valid_s1  = wrap_take_first || wrap_take_second;
+  assign wrap_buffer_s1 = buffer_chip_s1[wrap_pick];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrap_valid_s2 <= 1'b0;
+    end else begin
+      wrap_valid_s2 <= wrap_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wrap_valid_s1) begin
+      wrap_buffer_s2  <= wrap_buffer_s1;
+      wrap_ontime_s2  <= ontime_chip_s1[wrap_pick];
+      wrap_midchip_s2 <= midchip_chip_s1[wrap_pick];
+    end
+  end
+
+  assign rmw_wrap_valid       = wrap_valid_s2;
+  assign rmw_wrap_buffer      = wrap_buffer_s2;
+  assign rmw_wrap_add_ontime  = extend(wrap_ontime_s2);
+  assign rmw_wrap_add_midchip = extend(wrap_midchip_s2);
+
+  // Writes still in flight
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_inflight
+    logic [LANES_RAM-1:0] lane_busy;
+    for (genvar lane = 0; lane < LANES_RAM; lane++) begin : g_lane_busy
+      assign lane_busy[lane] = (valid_s1[lane] && (buffer_s1[lane] == 1'(b)))
+          || (valid_s2[lane] && (buffer_s2[lane] == 1'(b)))
+          || (valid_s3[lane] && (buffer_s3[lane] == 1'(b)));
+    end
+    assign rmw_write_inflight[b] = (|lane_busy)
+        || (wrap_valid_s1 && (wrap_buffer_s1 == 1'(b)))
+        || (wrap_valid_s2 && (wrap_buffer_s2 == 1'(b)));
+  end
+
+endmodule
