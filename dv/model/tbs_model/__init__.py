@@ -1,0 +1,29 @@
+"""Transaction-level NumPy model of the Tabernas-UWB baseband.
+
+The shared-reference integer path (ingress to correlation) and compression are bit-exact
+against the interface specification. The first-path estimator is the study's behavioural
+reference. Acquisition, the tracking loops, slips and drops are not modelled.
+
+Typical use::
+
+    from tbs_model import Config, capture, mseq_slot, parse_record
+    config = Config(code_length=127, periods=8)
+    config.slots[0] = mseq_slot(7)
+    expected = capture(config, words=stream)   # one Capture per complete capture
+    expected[0].record                         # the bytes the ring slot must hold
+"""
+
+from .capture import MODE_SHARED_REF, MODE_TRACKING, Capture, Config, capture, capture_chips
+from .channel import Channel, Path, converter_samples, converter_words, pack_words, unpack_words
+from .codes import (GOLD7_TAPS, MSEQ_TAPS, SLOT_GOLD, SLOT_MEMORY, SLOT_MSEQ, SLOT_UNUSED, Lfsr, Slot,
+                    gold_slot, memory_slot, memory_words, mseq, mseq_slot)
+from .compress import (FORMAT_BLOCK_FLOAT, FORMAT_RAW, FORMAT_TAP_FLOAT, block_float, exponent_for,
+                       float32_truncated, rne, statistics, tap_float)
+from .core import accumulate, code_taps, correlate
+from .firstpath import FirstPath, FirstPathEstimator
+from .frontend import RunSettings, derotate, farrow, front_end, load_farrow_table, sin_cos
+from .pulse import ROLL_OFF, raised_cosine
+from .record import (Header, pack_record, pack_stub, parse_header, parse_payload, parse_record,
+                     payload_beats, record_bytes)
+
+__all__ = [name for name in dir() if not name.startswith("_")]

@@ -1,0 +1,241 @@
+"""Record layout in a ring slot: header beats, payload packing, and a parser."""
+
+from dataclasses import dataclass, field
+
+from .compress import (FORMAT_BLOCK_FLOAT, FORMAT_RAW, FORMAT_TAP_FLOAT, block_float,
+                       float32_truncated, tap_float)
+
+BEAT_BYTES = 16
+HEADER_FIXED_BEATS = 2
+RAW_GROUP_TAPS = 16
+RAW_GROUP_BEATS = 9
+TAP_FLOAT_PER_BEAT = 4
+BLOCK_GROUP_BEATS = 4
+
+FLAG_LOCK_LOST = 0
+FLAG_SAMPLE_GAP = 1
+FLAG_SLIPS = 2
+FLAG_CAPTURES_DROPPED = 3
+FLAG_RECORDS_DISCARDED = 4
+FLAG_BUS_ERROR = 5
+FLAG_TOA_NOT_COMPUTED = 6
+FLAG_FLOOR_NOT_APPLIED = 7
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def payload_beats(fmt, length):
+    """Payload beats of one code of N taps."""
+    if fmt == FORMAT_RAW:
+        return RAW_GROUP_BEATS * ceil_div(length, RAW_GROUP_TAPS)
+    if fmt == FORMAT_TAP_FLOAT:
+        return ceil_div(length, TAP_FLOAT_PER_BEAT)
+    if fmt == FORMAT_BLOCK_FLOAT:
+        return BLOCK_GROUP_BEATS * ceil_div(length, RAW_GROUP_TAPS)
+    raise ValueError(f"format {fmt} is not defined")
+
+
+def record_bytes(fmt, length, codes):
+    return BEAT_BYTES * (HEADER_FIXED_BEATS + codes + codes * payload_beats(fmt, length))
+
+
+def saturate(value, bits):
+    return min(int(value), (1 << bits) - 1)
+
+
+def beats_to_bytes(value, beats):
+    return int(value).to_bytes(BEAT_BYTES * beats, "little")
+
+
+def field_bits(value, low, width):
+    return (int(value) >> low) & ((1 << width) - 1)
+
+
+@dataclass
+class CodeResult:
+    """What the header and payload carry for one code."""
+
+    tap_i: list
+    tap_q: list
+    toa: int = 0
+    noise_mean: int = 0
+    peak: int = 0
+
+
+@dataclass
+class Header:
+    sequence: int
+    length: int
+    codes: int
+    fmt: int
+    mode: int
+    periods_done: int
+    flags: int = 0
+    dropped_before: int = 0
+    timestamp: int = 0
+    slips: int = 0
+    discarded_before: int = 0
+    clips: int = 0
+    toa: list = field(default_factory=list)
+    noise_mean: list = field(default_factory=list)
+    peak: list = field(default_factory=list)
+
+
+def pack_payload(fmt, tap_i, tap_q):
+    """Payload bytes of one code."""
+    length = len(tap_i)
+    if fmt == FORMAT_RAW:
+        out = b""
+        for start in range(0, length, RAW_GROUP_TAPS):
+            group = 0
+            group_i = tap_i[start:start + RAW_GROUP_TAPS]
+            group_q = tap_q[start:start + RAW_GROUP_TAPS]
+            for lane, (i, q) in enumerate(zip(group_i, group_q)):
+                group |= (int(i) & (2 ** 36 - 1)) << (72 * lane)
+                group |= (int(q) & (2 ** 36 - 1)) << (72 * lane + 36)
+            out += beats_to_bytes(group, RAW_GROUP_BEATS)
+        return out
+    if fmt == FORMAT_TAP_FLOAT:
+        words = [(e << 26) | ((mq & 0x1FFF) << 13) | (mi & 0x1FFF) for e, mi, mq in tap_float(tap_i, tap_q)]
+        words += [0] * (-len(words) % TAP_FLOAT_PER_BEAT)
+        out = b""
+        for start in range(0, len(words), TAP_FLOAT_PER_BEAT):
+            beat = 0
+            for lane, word in enumerate(words[start:start + TAP_FLOAT_PER_BEAT]):
+                beat |= word << (32 * lane)
+            out += beats_to_bytes(beat, 1)
+        return out
+    if fmt == FORMAT_BLOCK_FLOAT:
+        out = b""
+        for exponent, mantissas in block_float(tap_i, tap_q):
+            group = exponent << 416
+            for lane, (mi, mq) in enumerate(mantissas):
+                group |= (mi & 0x1FFF) << (26 * lane)
+                group |= (mq & 0x1FFF) << (26 * lane + 13)
+            out += beats_to_bytes(group, BLOCK_GROUP_BEATS)
+        return out
+    raise ValueError(f"format {fmt} is not defined")
+
+
+def pack_header(header):
+    beat0 = (saturate(header.sequence, 32)
+             | (header.length & 0x7FF) << 32
+             | (header.codes & 0x7) << 48
+             | (header.fmt & 0x3) << 52
+             | (header.mode & 0x1) << 56
+             | (header.periods_done & 0x1FFFF) << 64
+             | (header.flags & 0xFF) << 96
+             | saturate(header.dropped_before, 16) << 112)
+    beat1 = ((header.timestamp & (2 ** 64 - 1))
+             | saturate(header.slips, 16) << 64
+             | saturate(header.discarded_before, 16) << 80
+             | saturate(header.clips, 32) << 96)
+    out = beats_to_bytes(beat0, 1) + beats_to_bytes(beat1, 1)
+    for k in range(header.codes):
+        toa = header.toa[k] if k < len(header.toa) else 0
+        noise = header.noise_mean[k] if k < len(header.noise_mean) else 0
+        peak = header.peak[k] if k < len(header.peak) else 0
+        beat = (toa & (2 ** 64 - 1)) | float32_truncated(noise) << 64 | float32_truncated(peak) << 96
+        out += beats_to_bytes(beat, 1)
+    return out
+
+
+def pack_record(header, codes):
+    """Complete record bytes: header, then each code's payload. codes is a list of CodeResult."""
+    header.toa = [c.toa for c in codes]
+    header.noise_mean = [c.noise_mean for c in codes]
+    header.peak = [c.peak for c in codes]
+    out = pack_header(header)
+    for code in codes:
+        out += pack_payload(header.fmt, code.tap_i, code.tap_q)
+    return out
+
+
+def pack_stub(header):
+    """Header-only record of a payload that met a bus error: flag 5, TOA and statistics zero."""
+    header.flags |= 1 << FLAG_BUS_ERROR
+    header.toa = [0] * header.codes
+    header.noise_mean = [0] * header.codes
+    header.peak = [0] * header.codes
+    return pack_header(header)
+
+
+def signed(value, bits):
+    value = int(value)
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def float32_value(bits):
+    """Value of float32 bits produced by float32_truncated (integer for exponents >= 150)."""
+    if bits == 0:
+        return 0
+    exponent = (bits >> 23) & 0xFF
+    mantissa = (bits & 0x7FFFFF) | 0x800000
+    shift = exponent - 127 - 23
+    return mantissa << shift if shift >= 0 else mantissa / 2 ** -shift
+
+
+def parse_header(data):
+    beat0 = int.from_bytes(data[0:16], "little")
+    beat1 = int.from_bytes(data[16:32], "little")
+    codes = field_bits(beat0, 48, 3)
+    header = Header(
+        sequence=field_bits(beat0, 0, 32), length=field_bits(beat0, 32, 11), codes=codes,
+        fmt=field_bits(beat0, 52, 2), mode=field_bits(beat0, 56, 1),
+        periods_done=field_bits(beat0, 64, 17), flags=field_bits(beat0, 96, 8),
+        dropped_before=field_bits(beat0, 112, 16), timestamp=field_bits(beat1, 0, 64),
+        slips=field_bits(beat1, 64, 16), discarded_before=field_bits(beat1, 80, 16),
+        clips=field_bits(beat1, 96, 32))
+    for k in range(codes):
+        beat = int.from_bytes(data[16 * (2 + k):16 * (3 + k)], "little")
+        header.toa.append(field_bits(beat, 0, 64))
+        header.noise_mean.append(field_bits(beat, 64, 32))
+        header.peak.append(field_bits(beat, 96, 32))
+    return header
+
+
+def parse_payload(fmt, data, length):
+    """Decode one code's payload to (values_i, values_q, exponents) with decoded values m * 2^e."""
+    tap_i, tap_q, exponents = [], [], []
+    if fmt == FORMAT_RAW:
+        for group in range(ceil_div(length, RAW_GROUP_TAPS)):
+            bits = int.from_bytes(data[group * 144:(group + 1) * 144], "little")
+            for lane in range(RAW_GROUP_TAPS):
+                tap_i.append(signed(field_bits(bits, 72 * lane, 36), 36))
+                tap_q.append(signed(field_bits(bits, 72 * lane + 36, 36), 36))
+                exponents.append(0)
+    elif fmt == FORMAT_TAP_FLOAT:
+        for beat in range(ceil_div(length, TAP_FLOAT_PER_BEAT)):
+            bits = int.from_bytes(data[16 * beat:16 * (beat + 1)], "little")
+            for lane in range(TAP_FLOAT_PER_BEAT):
+                word = field_bits(bits, 32 * lane, 32)
+                exponent = field_bits(word, 26, 5)
+                tap_i.append(signed(field_bits(word, 0, 13), 13) << exponent)
+                tap_q.append(signed(field_bits(word, 13, 13), 13) << exponent)
+                exponents.append(exponent)
+    elif fmt == FORMAT_BLOCK_FLOAT:
+        for group in range(ceil_div(length, RAW_GROUP_TAPS)):
+            bits = int.from_bytes(data[group * 64:(group + 1) * 64], "little")
+            exponent = field_bits(bits, 416, 5)
+            for lane in range(RAW_GROUP_TAPS):
+                tap_i.append(signed(field_bits(bits, 26 * lane, 13), 13) << exponent)
+                tap_q.append(signed(field_bits(bits, 26 * lane + 13, 13), 13) << exponent)
+                exponents.append(exponent)
+    else:
+        raise ValueError(f"format {fmt} is not defined")
+    return tap_i[:length], tap_q[:length], exponents[:length]
+
+
+def parse_record(data):
+    """Parse record bytes into (Header, [(values_i, values_q, exponents) per code])."""
+    header = parse_header(data)
+    offset = BEAT_BYTES * (HEADER_FIXED_BEATS + header.codes)
+    size = BEAT_BYTES * payload_beats(header.fmt, header.length)
+    codes = []
+    if not header.flags & (1 << FLAG_BUS_ERROR):
+        for k in range(header.codes):
+            start = offset + k * size
+            codes.append(parse_payload(header.fmt, data[start:start + size], header.length))
+    return header, codes
