@@ -103,7 +103,8 @@ cycle while measuring, with ``m`` the sum of the four values ``4*s`` of that rai
 MEASURE cleared to set holds E, it is not reset.
 
 A cycle with ``adc_valid`` low does not advance anything downstream. If it falls inside a
-capture, that capture's sample-gap flag is set.
+capture, that capture's sample-gap flag is set. A gap between the last beat of one capture
+and the first beat of the next flags neither.
 
 The ingress also keeps free-running statistics: the power (sum over every valid sample of
 ``I^2 + Q^2`` in converter units over ``2^STAT_WINDOW`` valid cycles, snapshotted at the
@@ -115,8 +116,9 @@ Clip counting
 
 A rail value counts as clipped when it is -128 or +127 at the converter or when any later
 clamp (ingress, derotator or resampler) changes it. Each rail value counts at most once
-per stage. The counts of every stage add into the capture's clip count in its record and
-into ``CLIP_TOTAL``.
+per stage. The counts of every stage add into the capture's clip count in its record.
+``CLIP_TOTAL`` is free-running and counts the converter and ingress clips of every valid
+sample since reset, inside captures or not.
 
 Carrier NCO and derotator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -181,7 +183,10 @@ a cubic Farrow filter with eight taps per branch, applied to each rail::
 model's pulse (see the first-path study). Branch 0 is the unit impulse
 ``[0, 0, 0, 16384, 0, 0, 0, 0]``, so mu = 0 reproduces the input sample exactly. In
 shared-reference mode with ``TIMING_STEP`` = 2.0 and ``TIMING_PHASE`` = 0, chip k takes
-sample 2k as its on-time value and sample 2k+1 as its mid-chip value, bit for bit.
+sample 2k as its on-time value and sample 2k+1 as its mid-chip value, bit for bit. With any
+other phase or step the Farrow window of a run's first chips reaches back to samples that
+arrived before the run start, and those chips take whatever samples the chain held then.
+Bit-exact captures therefore use ``TIMING_PHASE`` = 0.
 
 Chip numbering and captures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -618,7 +623,7 @@ outside the map returns DECERR. Shadowed registers read back the shadow value.
      - CLIP_TOTAL
      - RO
      - 0
-     - clipped rail values since reset (saturating)
+     - converter and ingress clips since reset (saturating)
    * - 0x060
      - STAT_DC
      - RO
@@ -707,8 +712,9 @@ outside the map returns DECERR. Shadowed registers read back the shadow value.
    * - 0x140
      - FP_CONTROL
      - RW, C
-     - 0x00200400
-     - [15:0] threshold factor, unsigned 8.8; [22:16] search-back window in chips
+     - 0x00201800
+     - [15:0] threshold factor, unsigned 8.8; [22:16] search-back window in chips, values
+       above 64 acting as 64
    * - 0x160
      - ACQ_CONTROL
      - RW, R

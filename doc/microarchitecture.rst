@@ -100,8 +100,10 @@ chips. ``<user>_codegen_restart`` with ``_slot`` restarts the engine at chip 0 o
 ``codegen_<user>_chip[0..2]`` are the next three chips, chip 0 first, valid while
 ``codegen_<user>_valid`` is high. ``<user>_codegen_take`` (0..3) consumes that many chips in
 the cycle, and the following cycle shows the next ones. Take must be 0 while valid is low.
-The period is the run's N: after chip N-1 comes chip 0 again. The first chips after a
-restart are valid at most 4 cycles later. A memory engine shares the code memory's read port
+The period is the run's N: after chip N-1 comes chip 0 again. An LFSR slot's first
+chips are valid the cycle after a restart. A memory slot's are valid within 4 cycles when
+it restarts alone and within 12 when several memory engines restart together, so every
+consumer waits for valid. A memory engine shares the code memory's read port
 with the others and with register reads, and it is never starved for more than a cycle
 while it consumes at most two chips a cycle.
 

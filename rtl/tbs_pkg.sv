@@ -210,6 +210,13 @@ package tbs_pkg;
     logic [31:0] peak_power;
   } payload_beat_t;
 
+  // Noise mean of one code's on-time tap power, from the compressor's statistics
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [SLOT_IDX_W-1:0] code;
+    logic [2*TAP_W-1:0] mean;
+  } noise_result_t;
+
   // First-path result of one code
   typedef struct packed {
     logic [TAG_W-1:0] tag;
