@@ -1,0 +1,56 @@
+# Synthesis of one top at the slow corner, driven by tools/tools.mk
+
+proc filelist_sources {path} {
+  set sources {}
+  set folder [file dirname [file normalize $path]]
+  set stream [open $path]
+  set words {}
+  foreach line [split [read $stream] "\n"] {
+    regsub {//.*$} $line {} line
+    lappend words {*}[string trim $line]
+  }
+  close $stream
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-F" || $word eq "-f"} {
+      incr index
+      lappend sources {*}[filelist_sources [file join $folder [lindex $words $index]]]
+    } elseif {[string index $word 0] ne "-" && [string index $word 0] ne "+"} {
+      lappend sources [file normalize [file join $folder $word]]
+    }
+  }
+  return $sources
+}
+
+set top $::env(TBS_TOP)
+set out $::env(TBS_OUT)
+set_thread_count $::env(TBS_THREADS)
+
+# Libraries: standard cells first, since the first sets the time unit, macros last
+foreach library $::env(TBS_LIBS) {
+  read_liberty $library
+}
+
+set_design_rules -same_polarity
+set parameters {}
+if {[info exists ::env(TBS_PARAMETERS)]} {
+  foreach assignment $::env(TBS_PARAMETERS) {
+    lappend parameters -parameter $assignment
+  }
+}
+read_rtl -top $top {*}$parameters {*}[filelist_sources $::env(TBS_FILELIST)]
+link_design $top
+read_sdc $::env(TBS_SDC)
+
+# Hold is left to the layout, where the clock tree exists
+synthesize -stages $out/stages
+write_verilog $out/$top.v
+
+puts "==== area"
+report_design_area
+report_cell_usage
+puts "==== setup"
+report_wns -max
+report_tns -max
+report_checks -path_delay max -path_count 10 -format full
+puts "==== end"

@@ -1,0 +1,57 @@
+# Commands of the team's simulator, synthesis, synthesis lint, router and equivalence checker.
+# The root Makefile includes this file, and nothing outside tools/ names these programs.
+
+TOOLS_DIR ?= tools
+
+# Programs that CI needs and that no package registry carries
+CI_TOOLS := poppy gatesyn
+
+# Simulator hook for dv/run_tests.py
+export TBS_SIM_DRIVER := $(abspath $(TOOLS_DIR)/sim/driver.py)
+
+# Synthesis lint (make elab): refuses latches, combinational loops, undriven and multiply
+# driven nets. The macro model is trusted and stands in for the macro's ports.
+ELAB_LINT = gatesyn lint --rules chip --no-latches --ours $(MACRO_MODEL)
+
+# Synthesis (make synth, and each unit of make pnr)
+# synth_run TOP: netlist, stages, log and summary in build/synth/TOP
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_SCRIPT := $(TOOLS_DIR)/synth/synth.tcl
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(MACRO_LIBS)
+
+define synth_run
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@rm -rf build/synth/$(1) && mkdir -p build/synth/$(1)
+	@echo "synth: $(1)"
+	@TBS_TOP=$(1) TBS_FILELIST=$(abspath $(RTL_LIST)) TBS_SDC=$(abspath $(SDC)) \
+	  TBS_LIBS="$(SYNTH_LIBS)" TBS_OUT=$(abspath build/synth/$(1)) TBS_THREADS=$(SYNTH_THREADS) \
+	  gatesyn $(SYNTH_SCRIPT) > build/synth/$(1)/synth.log 2>&1 \
+	  || { tail -30 build/synth/$(1)/synth.log; echo "synth: $(1) failed"; exit 1; }
+	@$(PYTHON) $(TOOLS_DIR)/synth/summary.py build/synth/$(1) $(1)
+endef
+
+# Layout and equivalence (make pnr)
+# pnr_run DESIGN: synthesis, the stock flow on the router, sign-off checks, equivalence
+ROUTER_EXE ?= $(shell command -v laypnr)
+
+define pnr_run
+	$(call synth_run,$(1))
+	@test -n "$(ROUTER_EXE)" || { echo "pnr: the router is not on PATH"; exit 1; }
+	@rm -rf build/pnr/$(1) && mkdir -p build/pnr/$(1)
+	@echo "pnr: $(1)"
+	@$(MAKE) --no-print-directory -C build/pnr/$(1) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) \
+	  WORK_HOME=$(abspath build/pnr/$(1)) OPENROAD_EXE=$(ROUTER_EXE) \
+	  SYNTH_NETLIST_FILES=$(abspath build/synth/$(1)/$(1).v) NUM_CORES=$(shell nproc) \
+	  > build/pnr/$(1)/flow.log 2>&1 \
+	  || { tail -30 build/pnr/$(1)/flow.log; echo "pnr: the flow stopped on $(1)"; exit 1; }
+	@$(PYTHON) $(TOOLS_DIR)/flow/check_layout.py build/pnr/$(1)/logs/asap7/$(1)/base
+	@$(TOOLS_DIR)/equiv/run_equiv.sh $(1) \
+	  build/pnr/$(1)/results/asap7/$(1)/base/6_final.v build/synth/$(1)/stages \
+	  build/equiv/$(1) $(abspath $(RTL_LIST)) "$(SYNTH_LIBS)"
+endef
