@@ -1,0 +1,95 @@
+// Assertions for tbs_fifo
+module tbs_fifo_checker #(
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 16,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               push_valid,
+    input logic               push_ready,
+    input logic               pop_valid,
+    input logic               pop_ready,
+    input logic [  WIDTH-1:0] pop_data,
+    input logic [COUNT_W-1:0] count
+);
+
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
+
+  logic push_fire;
+  logic pop_fire;
+  logic pop_stall_q;
+  logic out_of_reset_q;
+  logic [WIDTH-1:0] pop_data_q;
+  logic [COUNT_W-1:0] count_expected_q;
+
+  assign push_fire = push_valid && push_ready;
+  assign pop_fire  = pop_valid && pop_ready;
+
+  // Reference count and last offered word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_expected_q <= '0;
+      pop_stall_q <= 1'b0;
+      out_of_reset_q <= 1'b0;
+    end else begin
+      count_expected_q <= count + COUNT_W'(push_fire) - COUNT_W'(pop_fire);
+      pop_stall_q <= pop_valid && !pop_ready;
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pop_data_q <= pop_data;
+  end
+
+  // Known handshakes
+  inputs_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_valid, pop_ready}))
+  else $error("tbs_fifo: unknown push_valid or pop_ready");
+
+  outputs_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_ready, pop_valid, count}))
+  else $error("tbs_fifo: unknown push_ready, pop_valid or count");
+
+  pop_data_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> !$isunknown(pop_data))
+  else $error("tbs_fifo: unknown pop_data while pop_valid");
+
+  // Nothing moves in reset
+  idle_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !push_ready && !pop_valid && count == '0)
+  else $error("tbs_fifo: handshake open during reset");
+
+  // Occupancy
+  count_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL)
+  else $error("tbs_fifo: count %0d past depth %0d", count, DEPTH);
+
+  count_follows_handshakes_a :
+  assert property (@(posedge clk) disable iff (!rst_n) count == count_expected_q)
+  else $error("tbs_fifo: count %0d, handshakes give %0d", count, count_expected_q);
+
+  push_ready_means_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push_ready |-> count < FULL)
+  else $error("tbs_fifo: push_ready with count %0d", count);
+
+  ready_when_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && count < FULL |-> push_ready)
+  else $error("tbs_fifo: push_ready low with room for a word");
+
+  empty_not_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == '0) |-> !pop_valid)
+  else $error("tbs_fifo: pop_valid with count zero");
+
+  // Offered word held until taken
+  pop_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_stall_q |-> pop_valid && pop_data == pop_data_q)
+  else $error("tbs_fifo: pop word dropped or changed before it was taken");
+
+  // A stored word reaches the output within two cycles
+  pop_progress_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (count != '0) |-> ##[0:2] pop_valid)
+  else $error("tbs_fifo: stored word not offered within two cycles");
+
+endmodule

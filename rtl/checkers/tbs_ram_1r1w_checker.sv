@@ -1,0 +1,74 @@
+// Assertions for tbs_ram_1r1w, with a shadow copy of the array
+module tbs_ram_1r1w_checker #(
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 128,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic              clk,
+    input logic              write_enable,
+    input logic [ADDR_W-1:0] write_addr,
+    input logic [ WIDTH-1:0] write_data,
+    input logic              read_enable,
+    input logic [ADDR_W-1:0] read_addr,
+    input logic [ WIDTH-1:0] read_data
+);
+
+  // Shadow array
+  // The RAM has no reset, so the shadow keeps a written flag per word and we only compare
+  // words that were written since time zero. The flags start from an initial block, which is
+  // fine here because checkers never reach synthesis.
+  logic [WIDTH-1:0] shadow[DEPTH];
+  bit written[DEPTH];
+  bit expect_valid;
+  logic [WIDTH-1:0] expect_data;
+
+  initial begin
+    expect_valid = 1'b0;
+    for (int word = 0; word < DEPTH; word++) begin
+      written[word] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_enable === 1'b1 && 32'(write_addr) < DEPTH) begin
+      shadow[write_addr]  <= write_data;
+      written[write_addr] <= 1'b1;
+    end
+    if (read_enable === 1'b1) begin
+      expect_valid <= (32'(read_addr) < DEPTH) && written[read_addr];
+      expect_data  <= shadow[read_addr];
+    end else if (read_enable === 1'b0) begin
+      expect_valid <= expect_valid;
+    end else begin
+      expect_valid <= 1'b0;
+    end
+  end
+
+  // Known controls
+  enables_known_a :
+  assert property (@(posedge clk) !$isunknown({write_enable, read_enable}))
+  else $error("tbs_ram_1r1w: unknown write_enable or read_enable");
+
+  write_addr_known_a :
+  assert property (@(posedge clk) write_enable |-> !$isunknown(write_addr))
+  else $error("tbs_ram_1r1w: write with an unknown address");
+
+  read_addr_known_a :
+  assert property (@(posedge clk) read_enable |-> !$isunknown(read_addr))
+  else $error("tbs_ram_1r1w: read with an unknown address");
+
+  // Addresses in range
+  write_addr_in_range_a :
+  assert property (@(posedge clk) write_enable |-> 32'(write_addr) < DEPTH)
+  else $error("tbs_ram_1r1w: write address %0d past depth %0d", write_addr, DEPTH);
+
+  read_addr_in_range_a :
+  assert property (@(posedge clk) read_enable |-> 32'(read_addr) < DEPTH)
+  else $error("tbs_ram_1r1w: read address %0d past depth %0d", read_addr, DEPTH);
+
+  // Read data, old word on a collision, held between reads
+  read_data_matches_a :
+  assert property (@(posedge clk) expect_valid |-> read_data === expect_data)
+  else $error("tbs_ram_1r1w: read data %h, expected %h", read_data, expect_data);
+
+endmodule

@@ -1,0 +1,176 @@
+// Synchronous FIFO on a one-read one-write RAM with a show-ahead output stage
+//
+// Words are stored in tbs_ram_1r1w and prefetched into a two-entry output stage (head and skid),
+// so pop_data is valid whenever pop_valid is, and a push and a pop can both complete every cycle.
+// A push into an empty FIFO bypasses the RAM and is visible on the next cycle. count covers every
+// word held, and push_ready is high while count is below DEPTH and the FIFO is out of reset.
+module tbs_fifo #(
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 16,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push_valid,
+    output logic               push_ready,
+    input  logic [  WIDTH-1:0] push_data,
+    output logic               pop_valid,
+    input  logic               pop_ready,
+    output logic [  WIDTH-1:0] pop_data,
+    output logic [COUNT_W-1:0] count
+);
+
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+
+  logic push_fire;
+  logic pop_fire;
+
+  logic [ADDR_W-1:0] write_addr_q;
+  logic [ADDR_W-1:0] read_addr_q;
+  logic [COUNT_W-1:0] stored_q;
+  logic [COUNT_W-1:0] count_q;
+  logic read_pending_q;
+  logic active_q;
+
+  logic head_valid_q;
+  logic skid_valid_q;
+  logic [WIDTH-1:0] head_data_q;
+  logic [WIDTH-1:0] skid_data_q;
+
+  logic [1:0] stage_used;
+  logic stage_room_after_pop;
+  logic bypass;
+  logic ram_write;
+  logic ram_read;
+  logic [WIDTH-1:0] ram_read_data;
+
+  logic arrive_valid;
+  logic [WIDTH-1:0] arrive_data;
+  logic head_load;
+  logic skid_load;
+  logic [WIDTH-1:0] head_next;
+
+  // Handshakes
+  assign push_ready = active_q && (count_q < COUNT_W'(DEPTH));
+  assign push_fire = push_valid && push_ready;
+  assign pop_valid = head_valid_q;
+  assign pop_fire = head_valid_q && pop_ready;
+  assign pop_data = head_data_q;
+  assign count = count_q;
+
+  // Stage room and RAM traffic
+  // A read issued now lands a cycle later. We count the word already in flight and take no
+  // credit for a pop in that later cycle, so the stage can never overflow. The pop of this
+  // cycle does count, which puts pop_ready one gate ahead of the RAM's read enable and keeps
+  // a two-entry stage enough for full rate.
+  assign stage_used = {1'b0, head_valid_q} + {1'b0, skid_valid_q} + {1'b0, read_pending_q}
+      - {1'b0, pop_fire};
+  assign stage_room_after_pop = (stage_used <= 2'd1);
+  assign ram_read = (stored_q != '0) && stage_room_after_pop;
+  assign bypass = push_fire && (stored_q == '0) && !read_pending_q && (stage_used <= 2'd1);
+  assign ram_write = push_fire && !bypass;
+
+  tbs_ram_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk         (clk),
+      .write_enable(ram_write),
+      .write_addr  (write_addr_q),
+      .write_data  (push_data),
+      .read_enable (ram_read),
+      .read_addr   (read_addr_q),
+      .read_data   (ram_read_data)
+  );
+
+  // Out of reset
+  // push_ready stays low until the first edge after reset, so no push is taken in reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // RAM pointers and fill
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_addr_q <= '0;
+    end else if (ram_write) begin
+      write_addr_q <= (write_addr_q == LAST_ADDR) ? '0 : write_addr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_addr_q <= '0;
+    end else if (ram_read) begin
+      read_addr_q <= (read_addr_q == LAST_ADDR) ? '0 : read_addr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_q <= '0;
+    end else if (ram_write != ram_read) begin
+      stored_q <= ram_write ? stored_q + 1'b1 : stored_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= ram_read;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (push_fire != pop_fire) begin
+      count_q <= push_fire ? count_q + 1'b1 : count_q - 1'b1;
+    end
+  end
+
+  // Output stage
+  // At most one word arrives a cycle, either from the RAM or by bypass, because a bypass
+  // needs an empty RAM with no read in flight.
+  assign arrive_valid = read_pending_q || bypass;
+  assign arrive_data = read_pending_q ? ram_read_data : push_data;
+
+  assign head_load = pop_fire ? (skid_valid_q || arrive_valid) : (!head_valid_q && arrive_valid);
+  assign head_next = skid_valid_q ? skid_data_q : arrive_data;
+  assign skid_load = arrive_valid && head_valid_q && (pop_fire ? skid_valid_q : !skid_valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (pop_fire || arrive_valid) begin
+      head_valid_q <= head_load || (head_valid_q && !pop_fire);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (pop_fire || arrive_valid) begin
+      skid_valid_q <= skid_load || (skid_valid_q && !pop_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_data_q <= head_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_load) begin
+      skid_data_q <= arrive_data;
+    end
+  end
+
+endmodule
