@@ -1,0 +1,123 @@
+# Tabernas-UWB build and verification targets. CI runs: make lint test elab mutants
+
+TOP := tbs_top
+RTL_LIST := rtl/tbs_rtl.f
+SIM_LIST := rtl/tbs_sim.f
+MACRO_MODEL := rtl/macros/fakeregfile_128x64.sv
+SDC := syn/constraints.sdc
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+# Wrapper builds checked on their own, at the sizes the units use
+COMMON_LIST := rtl/units/common.f
+COMMON_CHECKERS := rtl/checkers/common.f
+COMMON_CONFIGS := \
+  tbs_ram_1r1w:-GWIDTH=16,-GDEPTH=40 \
+  tbs_ram_1r1w:-GWIDTH=52,-GDEPTH=512 \
+  tbs_ram_1r1w:-GWIDTH=100,-GDEPTH=200 \
+  tbs_fifo:-GWIDTH=128,-GDEPTH=64 \
+  tbs_fifo:-GWIDTH=8,-GDEPTH=6 \
+  tbs_sync:-GWIDTH=4 \
+  tbs_reset_sync:
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet
+SLANG_LINT := slang -Werror --quiet
+
+.PHONY: check-tools help pnr-% lint lint-common lint-rtl lint-sim test elab elab-common elab-top mutants formal \
+  coverage synth pnr study
+
+help:
+	@echo "make lint      Verilator -Wall and slang on the synthesizable and simulation builds"
+	@echo "make test      all test suites (python3 dv/run_tests.py)"
+	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make mutants   mutation runs of the units in dv/mutants/ci_units.txt"
+	@echo "make formal    every proof in dv/formal/*.sby"
+	@echo "make coverage  line and branch coverage under Verilator (build/coverage)"
+	@echo "make synth     full-size synthesis of tbs_top at the slow corner (build/synth)"
+	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
+	@echo "make study     first-path estimator study"
+	@echo "CI runs: make lint test elab mutants"
+
+check-tools:
+	@for tool in $(CI_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }; \
+	done
+
+# Lint
+lint: lint-common lint-rtl lint-sim
+
+lint-common:
+	@set -e; for config in $(COMMON_CONFIGS); do \
+	  top=$${config%%:*}; params=$$(echo $${config#*:} | tr ',' ' '); \
+	  $(VERILATOR_LINT) --top-module $$top $$params rtl/lint/rtl.vlt -F $(COMMON_LIST) \
+	    -v $(MACRO_MODEL); \
+	  $(VERILATOR_LINT) --top-module $$top $$params rtl/lint/sim.vlt -F $(COMMON_LIST) \
+	    $(MACRO_MODEL) -F $(COMMON_CHECKERS); \
+	  $(SLANG_LINT) --top $$top $$params -F $(COMMON_LIST) -v $(MACRO_MODEL); \
+	  $(SLANG_LINT) --top $$top $$params -F $(COMMON_LIST) $(MACRO_MODEL) -F $(COMMON_CHECKERS); \
+	  echo "lint: $$top $$params clean"; \
+	done
+
+lint-rtl:
+	$(VERILATOR_LINT) --top-module $(TOP) rtl/lint/rtl.vlt -F $(RTL_LIST) -v $(MACRO_MODEL)
+	$(SLANG_LINT) --top $(TOP) -F $(RTL_LIST) -v $(MACRO_MODEL)
+	@echo "lint: $(TOP) synthesizable build clean"
+
+lint-sim:
+	$(VERILATOR_LINT) --top-module $(TOP) rtl/lint/sim.vlt -F $(SIM_LIST)
+	$(SLANG_LINT) --top $(TOP) -F $(SIM_LIST)
+	@echo "lint: $(TOP) simulation build clean"
+
+# Tests
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+# Synthesis lint
+elab: elab-common elab-top
+
+elab-common:
+	@mkdir -p build/elab
+	@set -e; for config in $(COMMON_CONFIGS); do \
+	  top=$${config%%:*}; params=$$(echo $${config#*:} | tr ',' ' '); \
+	  log=build/elab/$$top$$(echo $$params | tr -d ' =-').log; \
+	  $(ELAB_LINT) --top $$top $$params -F $(COMMON_LIST) > $$log 2>&1 \
+	    || { grep -v '^generated-by' $$log; echo "elab: $$top $$params refused"; exit 1; }; \
+	  echo "elab: $$top $$params clean"; \
+	done
+
+elab-top:
+	@mkdir -p build/elab
+	@$(ELAB_LINT) --top $(TOP) -F $(RTL_LIST) > build/elab/$(TOP).log 2>&1 \
+	  || { grep -v '^generated-by' build/elab/$(TOP).log; echo "elab: $(TOP) refused"; exit 1; }
+	@echo "elab: $(TOP) clean"
+
+# Mutation testing
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --ci -j $(JOBS)
+
+# Formal proofs
+formal:
+	$(PYTHON) dv/formal/run_formal.py
+
+# Coverage (Verilator)
+coverage:
+	@$(PYTHON) dv/run_tests.py --sim verilator --coverage -j $(JOBS); status=$$?; \
+	  $(PYTHON) dv/sim/coverage_report.py build/verilator build/coverage && exit $$status
+
+# Implementation
+# The whole design is far over 40,000 cells, so the layout runs unit by unit (syn/config.mk)
+PNR_DESIGNS ?= tbs_ingress tbs_derotator tbs_resampler tbs_codegen tbs_accumulator \
+  tbs_postcorr tbs_compressor tbs_readout tbs_control
+
+synth:
+	$(call synth_run,$(TOP))
+
+pnr: $(addprefix pnr-,$(PNR_DESIGNS))
+
+pnr-%:
+	$(call pnr_run,$*)
+
+study:
+	$(PYTHON) dv/study/firstpath_study.py

@@ -1,0 +1,16 @@
+# tbs_fifo on flops, four words deep: count and order proven by induction
+[options]
+mode prove
+depth 12
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top tbs_fifo_formal tbs_fifo_formal.sv tbs_fifo.sv tbs_ram_1r1w.sv
+prep -top tbs_fifo_formal
+
+[files]
+tbs_fifo_formal.sv
+../../rtl/tbs_fifo.sv
+../../rtl/tbs_ram_1r1w.sv

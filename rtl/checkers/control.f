@@ -1,0 +1,3 @@
+// control checkers
+tbs_control_checker.sv
+tbs_control_bind.sv

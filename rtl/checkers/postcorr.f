@@ -1,0 +1,3 @@
+// postcorr checkers
+tbs_postcorr_checker.sv
+tbs_postcorr_bind.sv

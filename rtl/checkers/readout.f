@@ -1,0 +1,3 @@
+// readout checkers
+tbs_readout_checker.sv
+tbs_readout_bind.sv

@@ -1,0 +1,3 @@
+// resampler checkers
+tbs_resampler_checker.sv
+tbs_resampler_bind.sv

@@ -1,0 +1,9 @@
+`verilator_config
+
+// Checkers sample rst_n at the clock in disable iff and in reset properties. That synchronous
+// use exists only in simulation, and the hardware takes rst_n asynchronously alone.
+lint_off -rule SYNCASYNCNET
+
+// tbs_pkg defines each shared format whole, so some of its constants are read by no module of
+// this build. Constants in the units' own packages are not waived.
+lint_off -rule UNUSEDPARAM -file "*/tbs_pkg.sv"

@@ -1,0 +1,39 @@
+# Timing constraints of tbs_top. ASAP7 works in picoseconds.
+
+# Clock: 360 MHz
+set clock_period 2777
+create_clock -name clk -period $clock_period [get_ports clk]
+# Jitter and margin against setup, skew margin alone against hold
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# Port budgets
+# The AXI peers and the converter launch and capture on clk. We give each side 30% of the
+# period and take the peer's fastest clock-to-output (inputs) and its hold time (outputs) as
+# the minimum delays.
+set input_max_delay [expr {0.3 * $clock_period}]
+set input_min_delay 40
+set output_max_delay [expr {0.3 * $clock_period}]
+set output_min_delay -30
+
+set clock_ports [get_ports clk]
+set data_inputs [delete_from_list [all_inputs] $clock_ports]
+
+set_input_delay -clock clk -max $input_max_delay $data_inputs
+set_input_delay -clock clk -min $input_min_delay $data_inputs
+set_output_delay -clock clk -max $output_max_delay [all_outputs]
+set_output_delay -clock clk -min $output_min_delay [all_outputs]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Asynchronous inputs
+# At the top, rst_n only reaches the asynchronous clear of the reset synchronizer and trigger_in
+# only the first flop of its two-flop synchronizer. Neither has a timing relation to clk, so both
+# are false paths, and the reset that the synchronizer releases is timed like any other signal.
+# A unit laid out alone takes its reset from that synchronizer, so there rst_n keeps its input
+# delays and its recovery and removal checks.
+if {[llength [get_ports -quiet trigger_in]] > 0} {
+  set_false_path -from [get_ports {rst_n trigger_in}]
+}
