@@ -114,9 +114,9 @@ clip count.
 Clip counting
 ~~~~~~~~~~~~~
 
-A rail value counts as clipped when it is -128 or +127 at the converter or when any later
-clamp (ingress, derotator or resampler) changes it. Each rail value counts at most once
-per stage. The counts of every stage add into the capture's clip count in its record.
+A rail value counts as clipped once at the ingress when it is -128 or +127 at the
+converter or the ingress clamp changes it, once more when the derotator's clamp changes it,
+and once more for each resampler output whose clamp changes it. The counts of every stage add into the capture's clip count in its record.
 ``CLIP_TOTAL`` is free-running and counts the converter and ingress clips of every valid
 sample since reset, inside captures or not.
 

@@ -156,7 +156,8 @@ def front_end(words, valid=None, settings=None, run_start_cycle=0, table=None, m
     run_beat = int(after[0])
 
     si, sq = unpack_rails(words[valid])
-    converter_clips = ((si == ADC_MIN) | (si == ADC_MAX)).astype(np.int64) + ((sq == ADC_MIN) | (sq == ADC_MAX))
+    converter_i = (si == ADC_MIN) | (si == ADC_MAX)
+    converter_q = (sq == ADC_MIN) | (sq == ADC_MAX)
 
     ci, ingress_i = ingress(si, settings.dc_offset_i)
     cq, ingress_q = ingress(sq, settings.dc_offset_q)
@@ -170,7 +171,10 @@ def front_end(words, valid=None, settings=None, run_start_cycle=0, table=None, m
     else:
         theta = np.int64(settings.carrier_phase & PHASE_MASK)
     xi, xq, rot_i, rot_q = derotate(ci, cq, theta, settings.tracking)
-    sample_clips = converter_clips + ingress_i + ingress_q + rot_i + rot_q
+    # The converter limits and the ingress clamp are one stage, so a rail counts there once
+    ingress_stage = (converter_i | (np.asarray(ingress_i) != 0)).astype(np.int64) + (
+        converter_q | (np.asarray(ingress_q) != 0)).astype(np.int64)
+    sample_clips = ingress_stage + rot_i + rot_q
     beat_clips = sample_clips.reshape(-1, SAMPLES_PER_BEAT).sum(axis=1)
 
     # Global sample index from the run start's sample 0; pad so every window is inside
