@@ -1,0 +1,235 @@
+"""Register map, field layouts and record rules of the interface specification, for the control tests."""
+
+import dataclasses
+
+ID_VALUE = 0x54425355
+VERSION_VALUE = 0x00010000
+
+OKAY, SLVERR, DECERR = 0, 2, 3
+
+
+@dataclasses.dataclass(frozen=True)
+class Register:
+    name: str
+    offset: int
+    access: str  # RO, RW, WO or W1C
+    reset: int
+    mask: int = 0xFFFFFFFF  # bits that exist
+
+
+def _slot_registers():
+    registers = []
+    for slot in range(4):
+        base = 0x200 + 16 * slot
+        registers += [
+            Register(f"SLOT{slot}_KIND", base + 0x0, "RW", 3, 0x3),
+            Register(f"SLOT{slot}_LFSR_A", base + 0x4, "RW", 0, 0x0F0FFFFF),
+            Register(f"SLOT{slot}_LFSR_B", base + 0x8, "RW", 0, 0x0F0FFFFF),
+            Register(f"SLOT{slot}_MEM_BASE", base + 0xC, "RW", 0, 0x3FF),
+        ]
+    return registers
+
+
+REGISTERS = [
+    Register("ID", 0x000, "RO", ID_VALUE),
+    Register("VERSION", 0x004, "RO", VERSION_VALUE),
+    Register("CTRL", 0x008, "WO", 0, 0x7F),
+    Register("STATUS", 0x00C, "RO", 0, 0x71FF),
+    Register("IRQ_STATUS", 0x010, "W1C", 0, 0x3FF),
+    Register("IRQ_ENABLE", 0x014, "RW", 0, 0x3FF),
+    Register("RUN_CONTROL", 0x018, "RW", 0, 0x3),
+    Register("CAPTURE_COUNT", 0x01C, "RW", 1),
+    Register("TIME_LO", 0x020, "RO", 0),
+    Register("TIME_HI", 0x024, "RO", 0),
+    Register("TRIGGER_TIME_LO", 0x028, "RO", 0),
+    Register("TRIGGER_TIME_HI", 0x02C, "RO", 0),
+    Register("CAPTURES_STARTED", 0x030, "RO", 0),
+    Register("CAPTURES_DROPPED", 0x034, "RO", 0),
+    Register("RECORDS_PUBLISHED", 0x038, "RO", 0),
+    Register("RECORDS_DISCARDED", 0x03C, "RO", 0),
+    Register("SLIP_TOTAL", 0x040, "RO", 0),
+    Register("SLIP_LAST", 0x044, "RO", 0, 0x07FFFFFF),
+    Register("DC_CONTROL", 0x048, "RW", 0, 0x1),
+    Register("STAT_POWER_LO", 0x050, "RO", 0),
+    Register("STAT_POWER_HI", 0x054, "RO", 0, 0xFF),
+    Register("STAT_PEAK", 0x058, "RO", 0, 0xFF),
+    Register("CLIP_TOTAL", 0x05C, "RO", 0),
+    Register("STAT_DC", 0x060, "RO", 0, 0x0FFF0FFF),
+    Register("STAT_WINDOW", 0x064, "RW", 10, 0x1F),
+    Register("MODE", 0x100, "RW", 0, 0x1),
+    Register("CODE_LENGTH", 0x104, "RW", 255, 0x7FF),
+    Register("CODE_COUNT", 0x108, "RW", 1, 0x7),
+    Register("PERIODS", 0x10C, "RW", 1, 0x1FFFF),
+    Register("FORMAT", 0x110, "RW", 0, 0x3),
+    Register("FLOOR_REMOVAL", 0x114, "RW", 0, 0xF),
+    Register("BIN_OFFSET", 0x118, "RW", 0, 0x3FF),
+    Register("NOISE_WINDOW", 0x11C, "RW", 0, 0x000F03FF),
+    Register("CARRIER_FREQ", 0x120, "RW", 0),
+    Register("CARRIER_PHASE", 0x124, "RW", 0),
+    Register("TIMING_STEP_LO", 0x128, "RW", 0),
+    Register("TIMING_STEP_HI", 0x12C, "RW", 2, 0x7),
+    Register("TIMING_PHASE", 0x130, "RW", 0),
+    Register("DC_SHIFT", 0x134, "RW", 8, 0xF),
+    Register("DC_OFFSET", 0x138, "RW", 0, 0x0FFF0FFF),
+    Register("FP_CONTROL", 0x140, "RW", 0x00201800, 0x007FFFFF),
+    Register("ACQ_CONTROL", 0x160, "RW", 0x4, 0xF),
+    Register("ACQ_DETECT", 0x164, "RW", 0x400, 0xFFFF),
+    Register("ACQ_BIT", 0x168, "RW", 0x200, 0xFFFF),
+    Register("ACQ_COUNTS", 0x16C, "RW", 0x00040303, 0x000FFFFF),
+    Register("TRACK_CONTROL", 0x180, "RW", 0x2, 0x1F),
+    Register("PLL_GAINS", 0x184, "RW", 0xC06, 0x1F1F),
+    Register("DLL_GAINS", 0x188, "RW", 0xC06, 0x1F1F),
+    Register("FLL_GAIN", 0x18C, "RW", 0x8, 0x1F),
+    Register("LOCK_THRESHOLD", 0x190, "RW", 0x40, 0xFFFF),
+    *_slot_registers(),
+    Register("RING_BASE_LO", 0x300, "RW", 0, 0xFFFFFFF0),
+    Register("RING_BASE_HI", 0x304, "RW", 0, 0xFF),
+    Register("RING_STRIDE", 0x308, "RW", 0, 0x00FFFFF0),
+    Register("RING_COUNT", 0x30C, "RW", 0, 0xFFFF),
+    Register("RING_PRODUCER", 0x310, "RO", 0, 0xFFFF),
+    Register("RING_CONSUMER", 0x314, "RW", 0, 0xFFFF),
+]
+
+BY_NAME = {register.name: register for register in REGISTERS}
+CODE_MEM_BASE = 0x1000
+CODE_MEM_WORDS = 64
+
+
+def addr(name):
+    return BY_NAME[name].offset
+
+
+def is_mapped(offset):
+    word = offset & ~3
+    if CODE_MEM_BASE <= word < CODE_MEM_BASE + 4 * CODE_MEM_WORDS:
+        return True
+    return any(register.offset == word for register in REGISTERS)
+
+
+# CTRL bits
+START, STOP, ABORT, COMMIT, ARM, DISARM, RING_INIT = (1 << bit for bit in range(7))
+
+# STATUS
+READY, COMMIT_PENDING, COMMIT_ERROR, ARMED, RING_HALTED, READOUT_BUSY = (1 << bit for bit in range(6))
+CORRELATING = 1 << 8
+CLEAR, IDLE, PENDING, ACQUIRE, PULL_IN, RUN, STOPPING, RESTART = range(8)
+
+
+def state_of(status):
+    return (status >> 12) & 7
+
+
+# IRQ bits
+IRQ_NAMES = ["RECORD", "DISCARD", "DROP", "BUS_ERROR", "FATAL", "LOCK_LOST", "SLIP",
+             "COMMIT_ERROR", "TRIGGER", "RUN_DONE"]
+IRQ = {name: 1 << bit for bit, name in enumerate(IRQ_NAMES)}
+
+SINGLE, COUNTED, CONTINUOUS = 0, 1, 2
+MSEQ, GOLD, MEMORY, UNUSED = 0, 1, 2, 3
+RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
+
+# Header flags and layout (32-bit words within the header)
+FLAGS = ["LOCK_LOST", "SAMPLE_GAP", "SLIPS", "CAPTURES_DROPPED", "RECORDS_DISCARDED", "BUS_ERROR",
+         "TOA_NOT_COMPUTED", "FLOOR_NOT_APPLIED"]
+
+
+def payload_beats(n, fmt):
+    groups = (n + 15) // 16
+    if fmt == RAW:
+        return 9 * groups
+    if fmt == TAP_FLOAT:
+        return (n + 3) // 4
+    return 4 * groups
+
+
+def record_bytes(n, k, fmt):
+    return 16 * (2 + k + k * payload_beats(n, fmt))
+
+
+def lfsr_word(taps, seed, degree):
+    return (taps & 0x3FF) | ((seed & 0x3FF) << 10) | ((degree & 0xF) << 24)
+
+
+def commit_ok(config):
+    """The specification's commit checks on a dict of shadow register values."""
+    n = config["CODE_LENGTH"] & 0x7FF
+    k = config["CODE_COUNT"] & 0x7
+    p = config["PERIODS"] & 0x1FFFF
+    fmt = config["FORMAT"] & 0x3
+    if not 15 <= n <= 1024 or not 1 <= k <= 4 or not 1 <= p <= 65536 or fmt == 3:
+        return False
+    for slot in range(k):
+        kind = config[f"SLOT{slot}_KIND"] & 3
+        degree_a = (config[f"SLOT{slot}_LFSR_A"] >> 24) & 0xF
+        degree_b = (config[f"SLOT{slot}_LFSR_B"] >> 24) & 0xF
+        if kind == UNUSED:
+            return False
+        if kind in (MSEQ, GOLD) and not 4 <= degree_a <= 10:
+            return False
+        if kind == GOLD and not 4 <= degree_b <= 10:
+            return False
+    stride = config["RING_STRIDE"] & 0x00FFFFF0
+    return stride >= record_bytes(n, k, fmt)
+
+
+# Packed structs of the shared package, fields from the most significant down
+class Struct:
+    def __init__(self, fields):
+        self.fields = fields
+        self.width = sum(width for _, width in fields)
+
+    def pack(self, **values):
+        unknown = set(values) - {name for name, _ in self.fields}
+        assert not unknown, f"unknown fields {unknown}"
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return word
+
+    def field(self, word, name):
+        shift = 0
+        for field_name, width in reversed(self.fields):
+            if field_name == name:
+                return (word >> shift) & ((1 << width) - 1)
+            shift += width
+        raise KeyError(name)
+
+    def unpack(self, word):
+        values = {}
+        for name, width in reversed(self.fields):
+            values[name] = word & ((1 << width) - 1)
+            word >>= width
+        return values
+
+
+CAPTURE_CFG = Struct([("mode", 1), ("code_length", 11), ("code_count", 3), ("periods", 17),
+                      ("format", 2), ("floor_removal", 4), ("bin_offset", 10), ("noise_start", 10),
+                      ("noise_log2", 4), ("fp_threshold", 16), ("fp_window", 7)])
+CAPTURE_STATUS = Struct([("sequence_number", 32), ("timestamp", 64), ("periods_done", 17),
+                         ("slip_count", 16), ("clip_count", 32), ("dropped_before", 16),
+                         ("lock_lost", 1), ("sample_gap", 1), ("ended", 1)])
+SLOT_CFG = Struct([("kind", 2), ("degree_a", 4), ("taps_a", 10), ("seed_a", 10), ("degree_b", 4),
+                   ("taps_b", 10), ("seed_b", 10), ("mem_base", 10)])
+RUN_CFG = Struct([("mode", 1), ("code_length", 11), ("carrier_freq", 32), ("carrier_phase", 32),
+                  ("timing_step", 35), ("timing_phase", 32), ("dc_shift", 4), ("dc_offset_i", 12),
+                  ("dc_offset_q", 12), ("stat_log2_window", 5), ("slots", 4 * SLOT_CFG.width)])
+CAPTURE_START = Struct([("valid", 1), ("tag", 3), ("timestamp", 64)])
+CAPTURE_END = Struct([("valid", 1), ("tag", 3), ("periods_done", 17)])
+CAPTURE_MARK = Struct([("valid", 1), ("tag", 3)])
+CAPTURE_SLIP = Struct([("valid", 1), ("tag", 3), ("period", 17), ("bin", 10)])
+CAPTURE_CLIP = Struct([("valid", 1), ("tag", 3), ("count", 5)])
+INGRESS_STATS = Struct([("power", 40), ("peak", 8), ("clip_total", 32), ("dc_i", 12), ("dc_q", 12)])
+RING_CFG = Struct([("base", 40), ("stride", 24), ("count", 16), ("consumer", 16)])
+
+CONTEXTS = 8
+
+
+def unpack_array(struct, word, count):
+    """Element i of a packed array [count-1:0] sits in the low bits for i = 0."""
+    mask = (1 << struct.width) - 1
+    return [struct.unpack((word >> (i * struct.width)) & mask) for i in range(count)]
+
+
+def run_slots(run_cfg):
+    return [SLOT_CFG.unpack((run_cfg["slots"] >> (s * SLOT_CFG.width)) & ((1 << SLOT_CFG.width) - 1))
+            for s in range(4)]

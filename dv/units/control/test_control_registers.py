@@ -1,0 +1,845 @@
+"""Register map of tbs_control: reset values, access, strobes, decode errors, commit checks, code
+memory, interrupts and reset. Expected values come from control_spec, typed from the specification."""
+
+import os
+import random
+import subprocess
+import tempfile
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+import control_spec as spec
+from control_bench import CLOCK_PERIOD_NS, TIME_PER_CYCLE, ControlBench, Inputs, Outputs, value
+
+LIVE = {"TIME_LO", "TIME_HI", "STATUS"}
+UNMAPPED_EDGES = [0x04C, 0x068, 0x0FC, 0x13C, 0x144, 0x15C, 0x170, 0x17C, 0x194, 0x1FC, 0x240, 0x2FC,
+                  0x318, 0x31C, 0xFFC, 0x1100, 0x1104, 0x2000, 0x8000, 0xFFFC]
+
+
+def random_unmapped(rng, count):
+    found = []
+    while len(found) < count:
+        offset = rng.randrange(0, 1 << 16) & ~3
+        if not spec.is_mapped(offset):
+            found.append(offset)
+    return found
+
+
+def rw_registers():
+    return [register for register in spec.REGISTERS if register.access == "RW"]
+
+
+async def check_reset_values(bench):
+    """Every register reads its reset value. TIME_LO is live and is checked against the cycle count,
+    and STATUS against whether the accumulator stand-in has reported ready."""
+    for register in spec.REGISTERS:
+        first = bench.cycle
+        observed = await bench.read(register.name)
+        last = bench.cycle
+        if register.name == "TIME_LO":
+            assert observed % TIME_PER_CYCLE == 0, f"TIME_LO {observed:#x} is not whole cycles"
+            assert TIME_PER_CYCLE * first <= observed <= TIME_PER_CYCLE * last, (
+                f"TIME_LO {observed} outside cycles {first}..{last}")
+            continue
+        expected = register.reset
+        if register.name == "STATUS":
+            ready_first = bench.accumulator.ready(first - 2)
+            if ready_first != bench.accumulator.ready(last):
+                continue
+            expected = (spec.READY | spec.IDLE << 12) if ready_first else 0
+        assert observed == expected, f"{register.name} reads {observed:#x} after reset, expected {expected:#x}"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def reset_values(dut):
+    """Reset value of every register, before and after the buffers are clear."""
+    bench = ControlBench(dut, seed=11)
+    await bench.start(clear_cycles=3000)
+    status = await bench.status()
+    assert status == 0, f"STATUS {status:#x} during CLEAR, expected 0"
+    await check_reset_values(bench)
+    await bench.wait_ready()
+    status = await bench.status()
+    assert status == spec.READY | spec.IDLE << 12, f"STATUS {status:#x} after the clear"
+    assert (await bench.read("TIME_HI")) == 0
+    out = bench.trace[-1][1]
+    assert out.capture_cfg == spec.CAPTURE_CFG.unpack(spec.CAPTURE_CFG.pack(
+        code_length=255, code_count=1, periods=1, fp_threshold=0x1800, fp_window=0x20)), out.capture_cfg
+    slots = spec.run_slots(out.run_cfg)
+    assert all(slot["kind"] == spec.UNUSED for slot in slots), slots
+    assert out.run_cfg["timing_step"] == 2 << 32 and out.run_cfg["dc_shift"] == 8
+    assert out.run_cfg["code_length"] == 255 and out.run_cfg["stat_log2_window"] == 10
+    assert out.irq == 0 and out.enable == 0 and out.tag_valid == 1
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def register_access(dut):
+    """RW registers keep their field bits, RO registers ignore writes, CTRL reads 0, statistics pass through."""
+    bench = ControlBench(dut, seed=12)
+    await bench.start()
+    await bench.wait_ready()
+    rng = random.Random(12)
+    shadow = {register.name: register.reset for register in rw_registers()}
+    for _ in range(3):
+        for register in rw_registers():
+            data = rng.getrandbits(32)
+            await bench.write(register.name, data)
+            shadow[register.name] = data & register.mask
+        for register in rw_registers():
+            observed = await bench.read(register.name)
+            assert observed == shadow[register.name], (
+                f"{register.name} reads {observed:#x}, expected {shadow[register.name]:#x}")
+
+    # Shadow writes never reach the committed set
+    out = bench.trace[-1][1]
+    assert out.capture_cfg["periods"] == 1 and out.capture_cfg["code_count"] == 1
+    assert out.run_cfg["code_length"] == 255
+    assert out.run_cfg["stat_log2_window"] == shadow["STAT_WINDOW"], "STAT_WINDOW acts at once"
+    assert out.dc_measure == shadow["DC_CONTROL"], "DC_CONTROL.MEASURE acts at once"
+    assert out.ring["consumer"] == shadow["RING_CONSUMER"], "RING_CONSUMER acts at once"
+
+    # Read-only registers
+    before = {register.name: await bench.read(register.name) for register in spec.REGISTERS
+              if register.access == "RO" and register.name not in LIVE}
+    for name in before:
+        await bench.write(name, rng.getrandbits(32))
+    for name, old in before.items():
+        assert (await bench.read(name)) == old, f"write changed read-only {name}"
+    assert (await bench.read("CTRL")) == 0
+
+    # Statistics and producer pass through
+    stats = {"power": rng.getrandbits(40), "peak": rng.getrandbits(8), "clip_total": rng.getrandbits(32),
+             "dc_i": rng.getrandbits(12), "dc_q": rng.getrandbits(12)}
+    bench.stats = spec.INGRESS_STATS.pack(**stats)
+    bench.producer = rng.getrandbits(16)
+    await bench.cycles(2)
+    assert (await bench.read("STAT_POWER_LO")) == stats["power"] & 0xFFFFFFFF
+    assert (await bench.read("STAT_POWER_HI")) == stats["power"] >> 32
+    assert (await bench.read("STAT_PEAK")) == stats["peak"]
+    assert (await bench.read("CLIP_TOTAL")) == stats["clip_total"]
+    assert (await bench.read("STAT_DC")) == stats["dc_i"] | stats["dc_q"] << 16
+    assert (await bench.read("RING_PRODUCER")) == bench.producer
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def write_strobes(dut):
+    """A write changes only the byte lanes its strobes select, on every RW register."""
+    bench = ControlBench(dut, seed=13, use_master=False)
+    await bench.start()
+    await bench.wait_ready()
+    rng = random.Random(13)
+    axil = bench.cycle_axil
+    for register in rw_registers():
+        current = register.reset
+        for strobe in [0xF, 0x0, 0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x6, 0x9, rng.randrange(16)]:
+            data = rng.getrandbits(32)
+            operation = await axil.write(register.offset, data, strobe)
+            assert operation["resp"] == spec.OKAY
+            lanes = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+            current = ((current & ~lanes) | (data & lanes)) & register.mask
+            operation = await axil.read(register.offset)
+            assert operation["rdata"] == current, (
+                f"{register.name} strobe {strobe:#x}: reads {operation['rdata']:#x}, expected {current:#x}")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def decode_errors(dut):
+    """Addresses outside the map answer DECERR with no side effect."""
+    bench = ControlBench(dut, seed=14)
+    await bench.start()
+    await bench.wait_ready()
+    rng = random.Random(14)
+    before = {register.name: await bench.read(register.name) for register in spec.REGISTERS
+              if register.name not in LIVE}
+    for offset in UNMAPPED_EDGES + random_unmapped(rng, 40):
+        assert not spec.is_mapped(offset)
+        data = await bench.read(offset, expect=spec.DECERR)
+        assert data == 0, f"DECERR read of {offset:#x} returned {data:#x}"
+        await bench.write(offset, rng.getrandbits(32), expect=spec.DECERR)
+    after = {register.name: await bench.read(register.name) for register in spec.REGISTERS
+             if register.name not in LIVE}
+    assert after == before, "a DECERR write changed a register"
+    assert not bench.memory.writes, "a DECERR write reached the code memory"
+
+
+def baseline_config():
+    config = {register.name: register.reset for register in rw_registers()}
+    config.update(CODE_LENGTH=63, CODE_COUNT=2, PERIODS=4, FORMAT=spec.RAW)
+    config["SLOT0_KIND"] = spec.MSEQ
+    config["SLOT0_LFSR_A"] = spec.lfsr_word(0x21, 1, 6)
+    config["SLOT1_KIND"] = spec.GOLD
+    config["SLOT1_LFSR_A"] = spec.lfsr_word(0x9, 1, 4)
+    config["SLOT1_LFSR_B"] = spec.lfsr_word(0xC, 3, 4)
+    config["RING_STRIDE"] = spec.record_bytes(63, 2, spec.RAW)
+    return config
+
+
+def boundary_cases():
+    """Shadow changes around every commit check, each applied to the baseline."""
+    cases = []
+    for n in (14, 15, 16, 1023, 1024, 1025, 0, 2047):
+        cases.append({"CODE_LENGTH": n, "RING_STRIDE": 0x00FFFFF0})
+    for k in (0, 1, 4, 5, 7):
+        cases.append({"CODE_COUNT": k, "RING_STRIDE": 0x00FFFFF0})
+    for p in (0, 1, 65535, 65536, 65537, 0x1FFFF):
+        cases.append({"PERIODS": p})
+    for fmt in (0, 1, 2, 3):
+        cases.append({"FORMAT": fmt, "RING_STRIDE": 0x00FFFFF0})
+    for degree in (0, 3, 4, 10, 11, 15):
+        cases.append({"SLOT0_LFSR_A": spec.lfsr_word(0x21, 1, degree)})
+        cases.append({"SLOT1_LFSR_B": spec.lfsr_word(0xC, 3, degree)})
+    cases.append({"SLOT1_KIND": spec.UNUSED})
+    cases.append({"SLOT1_KIND": spec.UNUSED, "CODE_COUNT": 1})
+    cases.append({"SLOT2_KIND": spec.UNUSED, "CODE_COUNT": 3, "RING_STRIDE": 0x00FFFFF0})
+    cases.append({"SLOT1_KIND": spec.MEMORY, "SLOT1_LFSR_A": 0, "SLOT1_LFSR_B": 0})
+    cases.append({"SLOT0_KIND": spec.MSEQ, "SLOT0_LFSR_B": 0})
+    cases.append({"SLOT1_KIND": spec.MSEQ, "SLOT1_LFSR_B": 0})
+    for n in (15, 16, 17, 127, 1024):
+        for k in (1, 4):
+            for fmt in (spec.RAW, spec.TAP_FLOAT, spec.BLOCK_FLOAT):
+                size = spec.record_bytes(n, k, fmt)
+                slots = {f"SLOT{s}_KIND": spec.MEMORY for s in range(k)}
+                cases.append({"CODE_LENGTH": n, "CODE_COUNT": k, "FORMAT": fmt, "RING_STRIDE": size, **slots})
+                cases.append({"CODE_LENGTH": n, "CODE_COUNT": k, "FORMAT": fmt, "RING_STRIDE": size - 16, **slots})
+    return cases
+
+
+CAPTURE_FIELDS = {"CODE_COUNT": "code_count", "PERIODS": "periods", "FORMAT": "format",
+                  "FLOOR_REMOVAL": "floor_removal"}
+
+
+def expected_capture_cfg(config):
+    return {
+        "code_count": config["CODE_COUNT"], "periods": config["PERIODS"], "format": config["FORMAT"],
+        "floor_removal": config["FLOOR_REMOVAL"], "noise_start": config["NOISE_WINDOW"] & 0x3FF,
+        "noise_log2": config["NOISE_WINDOW"] >> 16 & 0xF, "fp_threshold": config["FP_CONTROL"] & 0xFFFF,
+        "fp_window": config["FP_CONTROL"] >> 16 & 0x7F,
+    }
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def commit_checks(dut):
+    """COMMIT copies a shadow set that passes every check and refuses one that fails any, whole."""
+    bench = ControlBench(dut, seed=15)
+    await bench.start()
+    await bench.wait_ready()
+    rng = random.Random(15)
+    committed = {register.name: register.reset for register in rw_registers()}
+    written = dict(committed)
+
+    async def write_config(config):
+        for name, data in config.items():
+            if written.get(name) != data:
+                await bench.write(name, data)
+                written[name] = data
+
+    cases = [{}] + boundary_cases()
+    for _ in range(40):
+        change = {}
+        for name in rng.sample(["CODE_LENGTH", "CODE_COUNT", "PERIODS", "FORMAT", "SLOT0_KIND", "SLOT1_KIND",
+                                "SLOT2_KIND", "SLOT3_KIND", "RING_STRIDE", "FLOOR_REMOVAL", "NOISE_WINDOW",
+                                "FP_CONTROL", "CARRIER_FREQ"], 4):
+            register = spec.BY_NAME[name]
+            change[name] = rng.getrandbits(32) & register.mask
+        change["CODE_LENGTH"] = rng.choice([14, 15, 31, 255, 1024, 1025])
+        change["CODE_COUNT"] = rng.choice([0, 1, 2, 3, 4, 5])
+        change["PERIODS"] = rng.choice([0, 1, 7, 65536, 65537])
+        cases.append(change)
+
+    accepted = refused = 0
+    for case in cases:
+        config = baseline_config()
+        config.update(case)
+        await write_config(config)
+        irq_before = await bench.read("IRQ_STATUS")
+        await bench.write("IRQ_STATUS", irq_before)
+        await bench.ctrl(spec.COMMIT)
+        status = await bench.status()
+        irq = await bench.read("IRQ_STATUS")
+        out = bench.trace[-1][1]
+        if spec.commit_ok(config):
+            accepted += 1
+            assert not status & spec.COMMIT_ERROR, f"{case}: valid set refused, STATUS {status:#x}"
+            assert status & spec.COMMIT_PENDING, f"{case}: commit not shown as pending"
+            assert not irq & spec.IRQ["COMMIT_ERROR"], f"{case}: COMMIT_ERROR interrupt on a valid set"
+            committed = dict(config)
+        else:
+            refused += 1
+            assert status & spec.COMMIT_ERROR, f"{case}: invalid set accepted, STATUS {status:#x}"
+            assert irq & spec.IRQ["COMMIT_ERROR"], f"{case}: no COMMIT_ERROR interrupt"
+        observed = {name: out.capture_cfg[name] for name in expected_capture_cfg(committed)}
+        assert observed == expected_capture_cfg(committed), f"{case}: committed set {observed}"
+        # With no run, the run configuration follows the committed set once the chain is quiet
+        await bench.cycles(40)
+        out = bench.trace[-1][1]
+        assert out.run_cfg["code_length"] == committed["CODE_LENGTH"], f"{case}: run N {out.run_cfg}"
+        assert out.capture_cfg["code_length"] == committed["CODE_LENGTH"]
+        assert out.run_cfg["carrier_freq"] == committed["CARRIER_FREQ"]
+        kinds = [slot["kind"] for slot in spec.run_slots(out.run_cfg)]
+        assert kinds == [committed[f"SLOT{s}_KIND"] for s in range(4)], f"{case}: slot kinds {kinds}"
+    assert accepted > 20 and refused > 20, f"only {accepted} accepted and {refused} refused cases"
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def commit_meets_capture_start(dut):
+    """A start in the cycle of COMMIT takes the old set, a start one cycle later the new one."""
+    bench = ControlBench(dut, seed=16, use_master=False)
+    await bench.start()
+    await bench.wait_ready()
+    axil = bench.cycle_axil
+    bench.resampler.auto = False
+    rng = random.Random(16)
+
+    async def write(name, data):
+        operation = await axil.write(spec.addr(name), data)
+        assert operation["resp"] == spec.OKAY
+
+    config = baseline_config()
+    for name in ("CODE_LENGTH", "CODE_COUNT", "PERIODS", "SLOT0_KIND", "SLOT0_LFSR_A", "SLOT1_KIND",
+                 "SLOT1_LFSR_A", "SLOT1_LFSR_B", "RING_STRIDE"):
+        await write(name, config[name])
+    await write("RING_STRIDE", 0x00FFFFF0)
+    await write("CTRL", spec.COMMIT)
+    await write("RUN_CONTROL", spec.CONTINUOUS)
+    await write("CTRL", spec.START)
+    await bench.until(lambda: bench.trace[-1][1].enable, 200, "capture enable")
+
+    running = None
+    periods = 4
+    for same_cycle in (True, False, True, False):
+        periods += 1
+        await write("PERIODS", periods)
+        await bench.cycles(3)
+        operation = axil.submit("write", spec.addr("CTRL"), spec.COMMIT)
+        dispatch = bench.cycle + 2
+        start_cycle = dispatch if same_cycle else dispatch + 1
+        previous = running
+        forced = {"start": lambda out: (out.tag, rng.getrandbits(64))}
+        if previous is not None:
+            forced["end"] = (previous, 1)
+        bench.resampler.forced[start_cycle] = forced
+        await operation["event"].wait()
+        assert operation["handshake"] + 1 == dispatch, "COMMIT not served in the planned cycle"
+        await bench.cycles(2)
+        started = [tag for cycle, tag in bench.resampler.starts if cycle == start_cycle]
+        assert len(started) == 1
+        running = started[0]
+        out = bench.trace[-1][1]
+        taken = out.ctx_cfg[running]["periods"]
+        expected = periods - 1 if same_cycle else periods
+        assert taken == expected, f"start {'with' if same_cycle else 'after'} COMMIT took P = {taken}, expected {expected}"
+        status = (await axil.read(spec.addr("STATUS")))["rdata"]
+        assert bool(status & spec.COMMIT_PENDING) == same_cycle, (
+            f"COMMIT_PENDING {bool(status & spec.COMMIT_PENDING)} after a start {'with' if same_cycle else 'after'} COMMIT")
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def code_memory(dut):
+    """Code-memory window: writes, strobed writes, reads, and SLVERR while a capture may use a memory slot."""
+    bench = ControlBench(dut, seed=17)
+    await bench.start()
+    await bench.wait_ready()
+    rng = random.Random(17)
+    model = [0] * spec.CODE_MEM_WORDS
+
+    async def mem_write(word, data, first=0, last=3, expect=spec.OKAY):
+        offset = spec.CODE_MEM_BASE + 4 * word
+        if (first, last) == (0, 3):
+            await bench.write(offset, data, expect=expect)
+        else:
+            await bench.write_lanes(offset, data, first, last, expect=expect)
+        if expect == spec.OKAY:
+            lanes = sum(0xFF << (8 * lane) for lane in range(first, last + 1))
+            model[word] = (model[word] & ~lanes) | (data & lanes)
+
+    async def check_all():
+        for word in range(spec.CODE_MEM_WORDS):
+            observed = await bench.read(spec.CODE_MEM_BASE + 4 * word)
+            assert observed == model[word], f"code word {word} reads {observed:#x}, expected {model[word]:#x}"
+        assert bench.memory.words == model, "code memory differs from the writes that were accepted"
+
+    # Idle: every word, whole and strobed
+    for word in range(spec.CODE_MEM_WORDS):
+        await mem_write(word, rng.getrandbits(32))
+    for _ in range(40):
+        first = rng.randrange(4)
+        await mem_write(rng.randrange(64), rng.getrandbits(32), first, rng.randrange(first, 4))
+    await check_all()
+
+    # Reads and writes at once, on different words
+    async def writer():
+        for _ in range(30):
+            first = rng.randrange(4)
+            await mem_write(rng.randrange(32), rng.getrandbits(32), first, rng.randrange(first, 4))
+
+    async def reader():
+        for _ in range(30):
+            word = 32 + rng.randrange(32)
+            observed = await bench.read(spec.CODE_MEM_BASE + 4 * word)
+            assert observed == model[word]
+
+    tasks = [cocotb.start_soon(writer()), cocotb.start_soon(reader())]
+    for task in tasks:
+        await task
+    await check_all()
+
+    # A memory slot among 0..K-1 and a run active: refused
+    bench.accumulator.correlate = 30
+    memory_slot = (spec.MEMORY, 0, 0, 5)
+    mseq = (spec.MSEQ, spec.lfsr_word(0x9, 1, 4), 0, 0)
+    await bench.configure(n=31, k=2, periods=2, slots=[mseq, memory_slot])
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: bench.resampler.starts, 400, "first capture")
+    for _ in range(6):
+        first = rng.randrange(4)
+        await mem_write(rng.randrange(64), rng.getrandbits(32), first, rng.randrange(first, 4),
+                        expect=spec.SLVERR)
+    await check_all()
+
+    # Run over, but a context with the memory slot still live: refused until it is released
+    bench.readout.stalled = True
+    await bench.ctrl(spec.STOP)
+    await bench.until(lambda: bench.trace[-1][1].enable == 0, 100, "enable low")
+    await bench.cycles(150)
+    assert await bench.state() == spec.IDLE
+    assert (await bench.status()) & spec.READOUT_BUSY
+    await mem_write(3, 0x12345678, expect=spec.SLVERR)
+    bench.readout.stalled = False
+    await bench.until(lambda: not bench.model.allocated, 400, "contexts released")
+    await bench.cycles(3)
+    await mem_write(3, 0x12345678)
+
+    # Memory slot outside 0..K-1: allowed during a run
+    await bench.configure(n=31, k=1, periods=2, slots=[mseq, memory_slot])
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(bench.resampler.starts) > 2, 600, "captures of the second run")
+    assert await bench.state() == spec.RUN
+    await mem_write(7, 0xCAFEF00D)
+    await mem_write(8, 0x0BADBEEF, 1, 2)
+    await bench.ctrl(spec.ABORT)
+    await bench.cycles(60)
+    await check_all()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def interrupts(dut):
+    """Every source sets its IRQ_STATUS bit, W1C clears it, an event in the clearing cycle wins, and irq
+    follows IRQ_STATUS & IRQ_ENABLE in every cycle."""
+    bench = ControlBench(dut, seed=18, use_master=False)
+    await bench.start()
+    await bench.wait_ready()
+    axil = bench.cycle_axil
+    rng = random.Random(18)
+    pulses = {}  # cycle -> set of bit names
+
+    source_inputs = {"RECORD": "published", "DISCARD": "discarded", "BUS_ERROR": "bus_error", "FATAL": "fatal"}
+
+    def drive_events(cycle, out, inputs):
+        for name in pulses.pop(cycle, ()):
+            if name in source_inputs:
+                setattr(inputs, source_inputs[name], 1)
+            elif name == "SLIP":
+                inputs.slip = (rng.randrange(8), rng.randrange(1 << 17), rng.randrange(1024))
+
+    # Sources that need no run: readout flags and slips
+    bench.hooks.append(drive_events)
+    bench.check_model = False
+    expected_status = 0
+    for name in ("RECORD", "DISCARD", "BUS_ERROR", "FATAL", "SLIP"):
+        pulses[bench.cycle + 2] = {name}
+        await bench.cycles(4)
+        expected_status |= spec.IRQ[name]
+        observed = (await axil.read(spec.addr("IRQ_STATUS")))["rdata"]
+        assert observed == expected_status, f"{name}: IRQ_STATUS {observed:#x}, expected {expected_status:#x}"
+    assert bench.trace[-1][1].irq == 0, "irq high with IRQ_ENABLE zero"
+
+    # COMMIT_ERROR from a refused commit
+    await axil.write(spec.addr("CODE_LENGTH"), 3)
+    await axil.write(spec.addr("CTRL"), spec.COMMIT)
+    expected_status |= spec.IRQ["COMMIT_ERROR"]
+    # RUN_DONE from an empty counted run, TRIGGER from the pin
+    await axil.write(spec.addr("RUN_CONTROL"), spec.COUNTED)
+    await axil.write(spec.addr("CAPTURE_COUNT"), 0)
+    await axil.write(spec.addr("CTRL"), spec.START)
+    expected_status |= spec.IRQ["RUN_DONE"]
+    dut.trigger_in.value = 1
+    await bench.cycles(5)
+    dut.trigger_in.value = 0
+    expected_status |= spec.IRQ["TRIGGER"]
+    observed = (await axil.read(spec.addr("IRQ_STATUS")))["rdata"]
+    assert observed == expected_status, f"IRQ_STATUS {observed:#x}, expected {expected_status:#x}"
+    assert not observed & spec.IRQ["LOCK_LOST"]
+
+    # W1C, one bit at a time
+    for bit in range(10):
+        await axil.write(spec.addr("IRQ_STATUS"), 1 << bit)
+        expected_status &= ~(1 << bit)
+        observed = (await axil.read(spec.addr("IRQ_STATUS")))["rdata"]
+        assert observed == expected_status, f"clear bit {bit}: IRQ_STATUS {observed:#x}"
+    assert expected_status == 0
+
+    # Clearing write against an event one cycle before, in the same cycle and one cycle after
+    for offset, survives in ((-1, False), (0, True), (1, True)):
+        pulses[bench.cycle + 1] = {"RECORD"}
+        await bench.cycles(3)
+        operation = axil.submit("write", spec.addr("IRQ_STATUS"), spec.IRQ["RECORD"])
+        dispatch = bench.cycle + 2
+        pulses[dispatch + offset] = {"RECORD"}
+        await operation["event"].wait()
+        assert operation["handshake"] + 1 == dispatch
+        await bench.cycles(2)
+        observed = (await axil.read(spec.addr("IRQ_STATUS")))["rdata"]
+        assert bool(observed & spec.IRQ["RECORD"]) == survives, (
+            f"event {offset:+d} cycles from the clearing write: IRQ_STATUS {observed:#x}")
+        await axil.write(spec.addr("IRQ_STATUS"), spec.IRQ["RECORD"])
+
+    # Random race: events, clears and enables against a cycle model of the level
+    status_model = (await axil.read(spec.addr("IRQ_STATUS")))["rdata"]
+    enable_model = 0
+    writes = {}  # dispatch cycle -> (offset, data)
+    failures = []
+
+    def level_check(cycle, out, inputs):
+        nonlocal status_model, enable_model
+        expected = int(bool(status_model & enable_model))
+        if out.irq != expected:
+            failures.append((cycle, out.irq, expected))
+        events = 0
+        for name in pulses.get(cycle, ()):
+            events |= spec.IRQ[name]
+        write = writes.pop(cycle, None)
+        clear = 0
+        if write and write[0] == spec.addr("IRQ_STATUS"):
+            clear = write[1] & 0x3FF
+        status_model = (status_model & ~clear) | events
+        if write and write[0] == spec.addr("IRQ_ENABLE"):
+            enable_model = write[1] & 0x3FF
+
+    bench.hooks.insert(0, level_check)
+    names = ["RECORD", "DISCARD", "BUS_ERROR", "FATAL", "SLIP"]
+    for _ in range(60):
+        target = rng.choice([spec.addr("IRQ_STATUS"), spec.addr("IRQ_ENABLE")])
+        data = rng.getrandbits(10)
+        for delta in range(1, 6):
+            if rng.random() < 0.5:
+                pulses.setdefault(bench.cycle + delta, set()).add(rng.choice(names))
+        operation = axil.submit("write", target, data)
+        planned = bench.cycle + 2
+        writes[planned] = (target, data)
+        await operation["event"].wait()
+        assert operation["handshake"] + 1 == planned, "write not served in the planned cycle"
+    await bench.cycles(8)
+    assert not failures, f"irq level differs from the model: {failures[:5]}"
+    observed = (await axil.read(spec.addr("IRQ_STATUS")))["rdata"]
+    assert observed == status_model, f"IRQ_STATUS {observed:#x}, model {status_model:#x}"
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def reset_in_traffic(dut):
+    """Reset during a run and bus traffic returns every register to its reset value, and no port
+    accepts a transfer while reset is low."""
+    bench = ControlBench(dut, seed=19)
+    await bench.start()
+    await bench.wait_ready()
+    rng = random.Random(19)
+    bench.resampler.event_rate = 0.2
+    await bench.configure(n=31, k=1, periods=1)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.write("IRQ_ENABLE", 0x3FF)
+    await bench.write("DC_CONTROL", 1)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(bench.resampler.starts) > 3, 600, "captures")
+    stop = False
+
+    async def traffic():
+        while not stop:
+            register = rng.choice(rw_registers())
+            if rng.random() < 0.5:
+                await bench.axil.write(register.offset, rng.getrandbits(32).to_bytes(4, "little"))
+            else:
+                await bench.axil.read(register.offset, 4)
+
+    tasks = [cocotb.start_soon(traffic()) for _ in range(2)]
+    await bench.cycles(rng.randrange(5, 15))
+    violations = []
+
+    async def watch_reset():
+        while True:
+            await FallingEdge(dut.clk)
+            if value(dut.rst_n) == 0:
+                quiet = {name: value(getattr(dut, name)) for name in (
+                    "s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid",
+                    "irq", "control_resampler_capture_enable", "control_ingress_run_start",
+                    "control_codegen_mem_write", "control_codegen_mem_read", "control_readout_ring_init",
+                    "control_ingress_dc_measure", "control_resampler_abort")}
+                if any(quiet.values()):
+                    violations.append(quiet)
+
+    watcher = cocotb.start_soon(watch_reset())
+    stop = True
+    await bench.reset(cycles=4)
+    for task in tasks:
+        await task
+    watcher.cancel()
+    assert not violations, f"ports active during reset: {violations[:3]}"
+    await check_reset_values(bench)
+    out = bench.trace[-1][1]
+    assert out.tag_valid and out.enable == 0 and out.dc_measure == 0
+    assert not any(bench.model.allocated)
+    await bench.wait_ready()
+    assert await bench.state() == spec.IDLE
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def access_after_reset(dut):
+    """A write and a read held valid through reset are taken at the end of the first cycle after it."""
+    bench = ControlBench(dut, seed=20, use_master=False)
+    await bench.start()
+    await bench.cycles(5)
+    bench.master_in_use = True  # the bus is driven by hand below
+    for round_index, after_rise in enumerate((True, False)):
+        enable = 0x155 + round_index
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        bench.in_reset = True
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_awaddr.value = spec.addr("IRQ_ENABLE")
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_wdata.value = enable
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_arvalid.value = 1
+        dut.s_axil_araddr.value = spec.addr("ID")
+        dut.s_axil_bready.value = 1
+        dut.s_axil_rready.value = 1
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+            assert value(dut.s_axil_awready) == 0 and value(dut.s_axil_arready) == 0
+            assert value(dut.s_axil_wready) == 0
+        # Release just after a rising edge, as the reset synchronizer does, or at a falling edge
+        if after_rise:
+            await RisingEdge(dut.clk)
+            await Timer(0.1, unit="ns")
+            dut.rst_n.value = 1
+            bench._release_reset(first_cycle=-1)
+            await FallingEdge(dut.clk)
+        else:
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 1
+            bench._release_reset()
+            await Timer(0.1, unit="ns")
+        assert value(dut.s_axil_awready) == 1, "awready low in the first cycle after reset"
+        assert value(dut.s_axil_wready) == 1, "wready low in the first cycle after reset"
+        assert value(dut.s_axil_arready) == 1, "arready low in the first cycle after reset"
+        await RisingEdge(dut.clk)
+        await Timer(0.1, unit="ns")
+        assert value(dut.s_axil_awready) == 0, "write not taken at the end of the first cycle"
+        assert value(dut.s_axil_arready) == 0, "read not taken at the end of the first cycle"
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        dut.s_axil_arvalid.value = 0
+        bvalid = rvalid = False
+        for _ in range(6):
+            await FallingEdge(dut.clk)
+            if value(dut.s_axil_bvalid):
+                assert value(dut.s_axil_bresp) == spec.OKAY
+                bvalid = True
+            if value(dut.s_axil_rvalid):
+                assert value(dut.s_axil_rresp) == spec.OKAY
+                assert value(dut.s_axil_rdata) == spec.ID_VALUE
+                rvalid = True
+        assert bvalid and rvalid, "no response to the accesses taken after reset"
+    bench.master_in_use = False
+    operation = await bench.cycle_axil.read(spec.addr("IRQ_ENABLE"))
+    assert operation["rdata"] == 0x156, f"IRQ_ENABLE {operation['rdata']:#x} after the second reset"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def time_counter_wrap(dut):
+    """The timestamp counts 128 a cycle across the carry between its halves and across 2^64, TIME_LO
+    latches TIME_HI, and a trigger just after the carry is still taken back to its pin cycle."""
+    bench = ControlBench(dut, seed=21, use_master=False)
+    await bench.start()
+    bench.check_time = False
+    axil = bench.cycle_axil
+    low_bits, high_bits = 28, 29
+    low_last = (1 << low_bits) - 1
+    times = {}
+    bench.hooks.append(lambda cycle, out, inputs: times.__setitem__(cycle, out.time))
+    # The counter is loaded just as reset ends, which is the one moment its checker allows a jump
+    for high, pin_offset in ((5, 4), ((1 << high_bits) - 1, 5), (77, 6), (9, 3)):
+
+        def load(high=high):
+            dut.u_time.cycle_low_q.value = low_last - 5
+            dut.u_time.cycle_high_q.value = high
+
+        await bench.reset(on_release=load)
+        base = bench.cycle
+        expected = ((high << low_bits | (low_last - 5)) << 7)
+        # Raise the trigger in the cycle whose low half is low_last - 5 + pin_offset
+        await bench.until(lambda: bench.cycle >= base + pin_offset - 1, 20, "trigger cycle")
+        await RisingEdge(dut.clk)
+        await Timer(500, unit="ps")
+        dut.trigger_in.value = 1
+        pin_cycle = bench.cycle + 1
+        operation = axil.submit("read", spec.addr("TIME_LO"))
+        await operation["event"].wait()
+        dut.trigger_in.value = 0
+        await bench.cycles(12)
+        for cycle in range(base + 1, bench.cycle + 1):
+            want = (expected + TIME_PER_CYCLE * (cycle - base)) % (1 << 64)
+            assert times[cycle] == want, f"cycle {cycle}: time {times[cycle]:#x}, expected {want:#x}"
+        read_cycle = operation["handshake"] + 1
+        high_word = await axil.read_ok(spec.addr("TIME_HI"))
+        assert operation["rdata"] == times[read_cycle] & 0xFFFFFFFF
+        assert high_word == times[read_cycle] >> 32, f"TIME_HI {high_word:#x} not latched with TIME_LO"
+        trigger = await axil.read_ok(spec.addr("TRIGGER_TIME_HI")) << 32 | \
+            await axil.read_ok(spec.addr("TRIGGER_TIME_LO"))
+        assert trigger == times[pin_cycle], f"TRIGGER_TIME {trigger:#x}, pin cycle time {times[pin_cycle]:#x}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def code_memory_trigger_race(dut):
+    """A strobed code-memory write is checked again before its write half: a trigger that starts a run
+    while the word is being read makes it SLVERR with no change."""
+    bench = ControlBench(dut, seed=22, use_master=False)
+    await bench.start()
+    await bench.wait_ready()
+    axil = bench.cycle_axil
+    bench.memory.max_latency = 0
+    for name, data in (("CODE_LENGTH", 31), ("CODE_COUNT", 1), ("PERIODS", 2), ("SLOT0_KIND", spec.MEMORY),
+                       ("RING_STRIDE", 0x10000), ("RUN_CONTROL", spec.SINGLE)):
+        await axil.write_ok(name, data)
+    await axil.write_ok("CTRL", spec.COMMIT | spec.ARM)
+    address = spec.CODE_MEM_BASE + 4 * 5
+    await axil.write_ok(address, 0x11223344)
+    for race in (False, True):
+        await bench.cycles(3)
+        operation = axil.submit("write", address, 0xAABBCCDD if race else 0x55667788, 0x3)
+        dispatch = bench.cycle + 2
+        if race:
+            await bench.until(lambda: bench.cycle >= dispatch - 1, 10, "dispatch cycle")
+            await RisingEdge(dut.clk)
+            await Timer(500, unit="ps")
+            dut.trigger_in.value = 1
+        await operation["event"].wait()
+        dut.trigger_in.value = 0
+        assert operation["handshake"] + 1 == dispatch
+        if race:
+            assert operation["resp"] == spec.SLVERR, "write completed although a run started during it"
+            assert bench.memory.words[5] == 0x11227788
+            assert spec.state_of(await axil.read_ok("STATUS")) != spec.IDLE
+        else:
+            assert operation["resp"] == spec.OKAY
+            assert bench.memory.words[5] == 0x11227788
+
+
+def header_checks():
+    """C declarations that fail to compile if tbs_regs.h differs from the specification."""
+    checks = []
+
+    def equal(expression, expected):
+        checks.append((expression, expected))
+
+    for register in spec.REGISTERS:
+        if register.name.startswith("SLOT"):
+            continue
+        equal(f"TBS_REG_{register.name}", register.offset)
+    for slot in range(4):
+        for suffix, delta in (("KIND", 0), ("LFSR_A", 4), ("LFSR_B", 8), ("MEM_BASE", 12)):
+            equal(f"TBS_REG_SLOT_{suffix}({slot})", 0x200 + 16 * slot + delta)
+    equal("TBS_REG_CODE_MEM(0)", 0x1000)
+    equal("TBS_REG_CODE_MEM(63)", 0x10FC)
+    equal("TBS_CODE_MEM_WORDS", 64)
+    equal("TBS_BLOCK_ID", spec.ID_VALUE)
+    equal("TBS_BLOCK_VERSION", spec.VERSION_VALUE)
+    for bit, name in enumerate(["START", "STOP", "ABORT", "COMMIT", "ARM", "DISARM", "RING_INIT"]):
+        equal(f"TBS_CTRL_{name}", 1 << bit)
+    for bit, name in enumerate(["READY", "COMMIT_PENDING", "COMMIT_ERROR", "ARMED", "RING_HALTED",
+                                "READOUT_BUSY", "CODE_LOCK", "CARRIER_LOCK", "CORRELATING"]):
+        equal(f"TBS_STATUS_{name}", 1 << bit)
+    equal("TBS_STATUS_STATE_MASK", 0x7 << 12)
+    equal("TBS_STATUS_STATE_SHIFT", 12)
+    for code, name in enumerate(["CLEAR", "IDLE", "PENDING", "ACQUIRE", "PULL_IN", "RUN", "STOPPING", "RESTART"]):
+        equal(f"TBS_STATE_{name}", code)
+    for name, mask in spec.IRQ.items():
+        equal(f"TBS_IRQ_{name}", mask)
+    for bit, name in enumerate(spec.FLAGS):
+        equal(f"TBS_FLAG_{name}", 1 << bit)
+    for code, name in enumerate(["RAW", "TAP_FLOAT", "BLOCK_FLOAT"]):
+        equal(f"TBS_FORMAT_{name}", code)
+    for code, name in enumerate(["MSEQ", "GOLD", "MEMORY", "UNUSED"]):
+        equal(f"TBS_SLOT_{name}", code)
+    for code, name in enumerate(["SINGLE", "COUNTED", "CONTINUOUS"]):
+        equal(f"TBS_RUN_{name}", code)
+    masks = {
+        "TBS_RUN_KIND_MASK": 0x3, "TBS_SLIP_LAST_BIN_MASK": 0x3FF, "TBS_SLIP_LAST_PERIOD_MASK": 0x1FFFF << 10,
+        "TBS_CODE_LENGTH_MASK": 0x7FF, "TBS_CODE_COUNT_MASK": 0x7, "TBS_PERIODS_MASK": 0x1FFFF,
+        "TBS_FORMAT_MASK": 0x3, "TBS_FLOOR_REMOVAL_MASK": 0xF, "TBS_BIN_OFFSET_MASK": 0x3FF,
+        "TBS_NOISE_START_MASK": 0x3FF, "TBS_NOISE_LOG2_MASK": 0xF << 16, "TBS_TIMING_STEP_HI_MASK": 0x7,
+        "TBS_DC_SHIFT_MASK": 0xF, "TBS_DC_OFFSET_I_MASK": 0xFFF, "TBS_DC_OFFSET_Q_MASK": 0xFFF << 16,
+        "TBS_FP_THRESHOLD_MASK": 0xFFFF, "TBS_FP_WINDOW_MASK": 0x7F << 16, "TBS_ACQ_SEGMENTS_MASK": 0xF,
+        "TBS_ACQ_LOCK_COUNT_MASK": 0xFF, "TBS_ACQ_LOSS_COUNT_MASK": 0xFF00, "TBS_ACQ_NOISE_SHIFT_MASK": 0xF0000,
+        "TBS_TRACK_LOG2_PERIODS_MASK": 0xF, "TBS_TRACK_FLL_ENABLE": 0x10, "TBS_GAIN_PROPORTIONAL_MASK": 0x1F,
+        "TBS_GAIN_INTEGRAL_MASK": 0x1F00, "TBS_FLL_SHIFT_MASK": 0x1F, "TBS_LOCK_THRESHOLD_MASK": 0xFFFF,
+        "TBS_SLOT_KIND_MASK": 0x3, "TBS_LFSR_TAPS_MASK": 0x3FF, "TBS_LFSR_SEED_MASK": 0x3FF << 10,
+        "TBS_LFSR_DEGREE_MASK": 0xF << 24, "TBS_SLOT_MEM_BASE_MASK": 0x3FF, "TBS_RING_BASE_LO_MASK": 0xFFFFFFF0,
+        "TBS_RING_BASE_HI_MASK": 0xFF, "TBS_RING_STRIDE_MASK": 0x00FFFFF0, "TBS_RING_COUNT_MASK": 0xFFFF,
+        "TBS_STAT_DC_I_MASK": 0xFFF, "TBS_STAT_DC_Q_MASK": 0xFFF << 16, "TBS_STAT_WINDOW_MASK": 0x1F,
+        "TBS_DC_CONTROL_MEASURE": 1, "TBS_MODE_TRACKING": 1, "TBS_MODE_SHARED_REF": 0,
+        "TBS_CODE_CHIP_PLUS": 0x1, "TBS_CODE_CHIP_MINUS": 0x3, "TBS_CODE_CHIP_ZERO": 0x0,
+        "TBS_LFSR_SEED_SHIFT": 10, "TBS_LFSR_DEGREE_SHIFT": 24, "TBS_NOISE_LOG2_SHIFT": 16,
+        "TBS_FP_WINDOW_SHIFT": 16, "TBS_SLIP_LAST_PERIOD_SHIFT": 10, "TBS_GAIN_INTEGRAL_SHIFT": 8,
+    }
+    for name, mask in masks.items():
+        equal(name, mask)
+    # Header words: beat b bits [h:l] sit in word 4b + l/32
+    header = {
+        "TBS_HDR_SEQUENCE_WORD": 0, "TBS_HDR_N_WORD": 1, "TBS_HDR_N_MASK": 0x7FF, "TBS_HDR_K_WORD": 1,
+        "TBS_HDR_K_MASK": 0x7 << 16, "TBS_HDR_K_SHIFT": 16, "TBS_HDR_FORMAT_WORD": 1,
+        "TBS_HDR_FORMAT_MASK": 0x3 << 20, "TBS_HDR_FORMAT_SHIFT": 20, "TBS_HDR_MODE_WORD": 1,
+        "TBS_HDR_MODE_MASK": 1 << 24, "TBS_HDR_MODE_SHIFT": 24, "TBS_HDR_PERIODS_WORD": 2,
+        "TBS_HDR_PERIODS_MASK": 0x1FFFF, "TBS_HDR_FLAGS_WORD": 3, "TBS_HDR_FLAGS_MASK": 0xFF,
+        "TBS_HDR_DROPPED_WORD": 3, "TBS_HDR_DROPPED_MASK": 0xFFFF0000, "TBS_HDR_DROPPED_SHIFT": 16,
+        "TBS_HDR_TIMESTAMP_LO_WORD": 4, "TBS_HDR_TIMESTAMP_HI_WORD": 5, "TBS_HDR_SLIPS_WORD": 6,
+        "TBS_HDR_SLIPS_MASK": 0xFFFF, "TBS_HDR_DISCARDED_WORD": 6, "TBS_HDR_DISCARDED_MASK": 0xFFFF0000,
+        "TBS_HDR_DISCARDED_SHIFT": 16, "TBS_HDR_CLIPS_WORD": 7,
+    }
+    for k in range(4):
+        header[f"TBS_HDR_TOA_LO_WORD({k})"] = 4 * (2 + k)
+        header[f"TBS_HDR_TOA_HI_WORD({k})"] = 4 * (2 + k) + 1
+        header[f"TBS_HDR_NOISE_MEAN_WORD({k})"] = 4 * (2 + k) + 2
+        header[f"TBS_HDR_PEAK_POWER_WORD({k})"] = 4 * (2 + k) + 3
+    for name, word in header.items():
+        equal(name, word)
+    for n in (15, 16, 17, 255, 1023, 1024):
+        equal(f"TBS_RAW_BEATS({n}u)", spec.payload_beats(n, spec.RAW))
+        equal(f"TBS_TAP_FLOAT_BEATS({n}u)", spec.payload_beats(n, spec.TAP_FLOAT))
+        equal(f"TBS_BLOCK_FLOAT_BEATS({n}u)", spec.payload_beats(n, spec.BLOCK_FLOAT))
+    equal("TBS_HEADER_BEATS(4u)", 6)
+    equal("TBS_BEAT_BYTES", 16)
+    return checks
+
+
+@cocotb.test(timeout_time=10, timeout_unit="us")
+async def register_header(dut):
+    """sw/include/tbs_regs.h compiles as C99 with warnings as errors and matches the specification."""
+    root = Path(os.environ.get("TBS_REPO_ROOT", Path(__file__).resolve().parents[3]))
+    header = root / "sw" / "include" / "tbs_regs.h"
+    assert header.is_file(), f"{header} is missing"
+    checks = header_checks()
+    lines = ['#include "tbs_regs.h"']
+    for index, (expression, expected) in enumerate(checks):
+        lines.append(f"typedef char tbs_check_{index}[(({expression}) == {expected}u) ? 1 : -1];")
+    with tempfile.TemporaryDirectory() as folder:
+        for name, text in (("plain.c", lines[0]), ("checks.c", "\n".join(lines))):
+            source = Path(folder) / name
+            source.write_text(text + "\n")
+            result = subprocess.run(
+                ["gcc", "-std=c99", "-Wall", "-Werror", "-fsyntax-only", f"-I{header.parent}", str(source)],
+                capture_output=True, text=True)
+            assert result.returncode == 0, f"{name} of the header does not compile:\n{result.stderr[:3000]}"
+    assert len(checks) > 200, f"only {len(checks)} header checks"
+    await Timer(1, unit="ns")

@@ -1,0 +1,676 @@
+"""Capture sequencer, context table and trigger of tbs_control against stand-ins for the chip numberer,
+the accumulator and the readout. The context model in control_bench checks every context in every
+cycle in which something happened; the tests check the run rules of the specification."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+import control_spec as spec
+from control_bench import CLOCK_PERIOD_NS, TIME_PER_CYCLE, ControlBench, value
+
+
+def run_starts(bench, first=0):
+    return [moment for moment in bench.history if moment.run_start and moment.cycle >= first]
+
+
+def accepted_tags(bench, first=0):
+    """Captures that took a context and were not dropped by the accumulator, as (cycle, tag)."""
+    dropped = list(bench.accumulator.dropped)
+    accepted = []
+    for cycle, tag in bench.resampler.starts:
+        if cycle < first:
+            continue
+        drop = next((item for item in dropped if item[1] == tag and item[0] >= cycle), None)
+        if drop is not None:
+            dropped.remove(drop)
+        else:
+            accepted.append((cycle, tag))
+    return accepted
+
+
+def enable_at(bench, cycle):
+    return next(moment.enable for moment in bench.history if moment.cycle == cycle)
+
+
+async def start_bench(dut, seed, period=8, **kwargs):
+    bench = ControlBench(dut, seed=seed, period=period)
+    await bench.start(**kwargs)
+    await bench.wait_ready()
+    return bench
+
+
+async def wait_idle(bench, limit=3000):
+    for _ in range(limit // 20):
+        if await bench.state() == spec.IDLE:
+            return
+        await bench.cycles(20)
+    raise AssertionError(f"sequencer not IDLE within {limit} cycles")
+
+
+async def wait_released(bench, limit=2000):
+    await bench.until(lambda: not bench.model.allocated, limit, "every context released")
+    await bench.cycles(4)
+
+
+def check_run_start(bench, moment):
+    assert moment.enable, f"run start in cycle {moment.cycle} without capture enable"
+    before = [m for m in bench.history if m.cycle == moment.cycle - 1]
+    assert before and not before[0].enable, f"capture enable already high before run start {moment.cycle}"
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def single_run(dut):
+    """A single run starts the chain once, takes one capture and returns to IDLE with RUN_DONE."""
+    bench = await start_bench(dut, seed=31)
+    await bench.configure(n=31, k=1, periods=2)
+    await bench.write("RUN_CONTROL", spec.SINGLE)
+    await bench.write("IRQ_ENABLE", spec.IRQ["RUN_DONE"])
+    first = bench.cycle
+    await bench.ctrl(spec.START)
+    await wait_idle(bench)
+    await wait_released(bench)
+    starts = run_starts(bench, first)
+    assert len(starts) == 1, f"{len(starts)} run starts for one START"
+    check_run_start(bench, starts[0])
+    assert len(bench.resampler.starts) == 1, f"captures {bench.resampler.starts}"
+    start_cycle, tag = bench.resampler.starts[0]
+    assert not enable_at(bench, start_cycle + 1), "capture enable still high after the single capture started"
+    assert [t for _, t in bench.resampler.ends] == [tag]
+    assert [t for _, t in bench.readout.released] == [tag]
+    irq_status = await bench.read("IRQ_STATUS")
+    assert irq_status & spec.IRQ["RUN_DONE"] and bench.trace[-1][1].irq == 1
+    assert not irq_status & spec.IRQ["DROP"]
+    assert await bench.read("CAPTURES_STARTED") == 1
+    assert await bench.read("CAPTURES_DROPPED") == 0
+    assert await bench.read("RECORDS_PUBLISHED") == 1
+    assert not (await bench.status()) & spec.READOUT_BUSY
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def counted_run_with_drops(dut):
+    """A counted run delivers CAPTURE_COUNT captures; captures the accumulator drops are retaken and counted."""
+    bench = await start_bench(dut, seed=32)
+    bench.accumulator.correlate = 40
+    await bench.configure(n=31, k=1, periods=2)
+    await bench.write("RUN_CONTROL", spec.COUNTED)
+    await bench.write("CAPTURE_COUNT", 6)
+    await bench.ctrl(spec.START)
+    await wait_idle(bench)
+    await wait_released(bench)
+    drops = len(bench.accumulator.dropped)
+    accepted = accepted_tags(bench)
+    assert drops > 0, "the stand-in dropped no capture, so the test proves nothing"
+    assert len(accepted) == 6, f"{len(accepted)} captures delivered, {drops} dropped"
+    assert len(run_starts(bench)) == 1
+    assert await bench.read("CAPTURES_STARTED") == len(bench.resampler.starts)
+    assert await bench.read("CAPTURES_DROPPED") == drops == bench.model.dropped
+    assert await bench.read("RECORDS_PUBLISHED") == 6
+    irq_status = await bench.read("IRQ_STATUS")
+    assert irq_status & spec.IRQ["DROP"] and irq_status & spec.IRQ["RUN_DONE"]
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def continuous_then_stop(dut):
+    """STOP lets the capture in progress complete and starts no other."""
+    bench = await start_bench(dut, seed=33)
+    bench.resampler.event_rate = 0.1
+    await bench.configure(n=31, k=1, periods=3)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(bench.resampler.starts) >= 5, 1000, "five captures")
+    await bench.cycles(bench.rng.randrange(1, 20))
+    await bench.ctrl(spec.STOP)
+    await wait_idle(bench)
+    await wait_released(bench)
+    enable_low = next(m.cycle for m in reversed(bench.history) if m.enable) + 1
+    late = [cycle for cycle, _ in bench.resampler.starts if cycle >= enable_low]
+    assert not late, f"captures started after STOP: {late}"
+    last_cycle, last_tag = bench.resampler.starts[-1]
+    ends = [(cycle, tag) for cycle, tag in bench.resampler.ends if tag == last_tag and cycle > last_cycle]
+    assert ends, "the capture running at STOP did not complete"
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["RUN_DONE"]
+    assert len(bench.readout.released) == len(bench.resampler.starts)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def abort_run(dut):
+    """ABORT marks the running capture to the numberer and the accumulator at once, frees its context,
+    lets correlating captures finish, and returns to IDLE."""
+    bench = await start_bench(dut, seed=34)
+    bench.accumulator.correlate = 30
+    bench.resampler.event_rate = 0.2
+    await bench.configure(n=31, k=1, periods=3)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(bench.resampler.starts) >= 3 and bench.accumulator.correlating()
+                      and bench.resampler.capture is not None, 1000, "a capture running beside a correlating one")
+    correlating = [b["tag"] for b in bench.accumulator.buffers if b["state"] == "corr"]
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+    abort_moments = [m for m in bench.history if m.abort]
+    assert len(abort_moments) == 1, f"{len(abort_moments)} abort cycles"
+    moment = abort_moments[0]
+    running = [(cycle, tag) for cycle, tag in bench.resampler.starts if cycle < moment.cycle]
+    running_tag = running[-1][1]
+    ended_before = any(tag == running_tag and cycle < moment.cycle for cycle, tag in bench.resampler.ends)
+    assert not ended_before, "stimulus problem: the capture ended before the abort"
+    assert moment.acc_abort and moment.acc_abort_tag == running_tag, (
+        f"accumulator abort {moment.acc_abort}/{moment.acc_abort_tag}, running tag {running_tag}")
+    assert not any(tag == running_tag and cycle >= moment.cycle for cycle, tag in bench.resampler.ends)
+    assert not enable_at(bench, moment.cycle), "capture enable high in the abort cycle"
+    await wait_released(bench)
+    released = [tag for cycle, tag in bench.readout.released if cycle > moment.cycle]
+    for tag in correlating:
+        assert tag in released, f"correlating capture {tag} lost by ABORT"
+    assert not any(tag == running_tag and cycle > moment.cycle for cycle, tag in bench.accumulator.correlated)
+    assert not (await bench.status()) & spec.READOUT_BUSY
+
+    # ABORT while a start waits for a clean buffer: no capture, so no accumulator mark
+    bench.accumulator.held_clean = True
+    mark = len(bench.history)
+    await bench.write("RUN_CONTROL", spec.SINGLE)
+    await bench.ctrl(spec.START)
+    await bench.cycles(10)
+    assert await bench.state() == spec.PENDING
+    await bench.ctrl(spec.ABORT)
+    await bench.cycles(4)
+    assert await bench.state() == spec.IDLE
+    assert not any(m.acc_abort for m in bench.history[mark:])
+    assert not run_starts(bench, bench.history[mark].cycle)
+    bench.accumulator.held_clean = None
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def restart_on_commit(dut):
+    """A committed run-level change restarts the run after the current capture and the back end finish,
+    and only then changes the run configuration. A capture-level change applies at the next start."""
+    bench = await start_bench(dut, seed=35)
+    bench.accumulator.correlate = 25
+    run_n = []
+    bench.hooks.append(lambda cycle, out, inputs: run_n.append(
+        (cycle, spec.RUN_CFG.field(value(dut.control_run_cfg), "code_length"))))
+    await bench.configure(n=31, k=1, periods=2, stride=0x10000)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(bench.resampler.starts) >= 3, 1000, "three captures")
+
+    # N is run-level
+    await bench.write("CODE_LENGTH", 63)
+    commit_cycle = bench.cycle
+    await bench.ctrl(spec.COMMIT)
+    assert await bench.state() == spec.RESTART
+    await bench.until(lambda: len(run_starts(bench)) == 2, 1000, "restart")
+    restart = run_starts(bench)[1]
+    check_run_start(bench, restart)
+    before = [(c, t) for c, t in bench.resampler.starts if commit_cycle <= c < restart.cycle]
+    assert len(before) <= 1, f"captures started during RESTART: {before}"
+    last_start, last_tag = [(c, t) for c, t in bench.resampler.starts if c < restart.cycle][-1]
+    end = [c for c, t in bench.resampler.ends if t == last_tag and c > last_start]
+    assert end and end[0] < restart.cycle, "the capture running at the commit did not complete first"
+    quiet = [m for m in bench.history if end[0] < m.cycle < restart.cycle and not m.correlating]
+    assert quiet, "run restarted while the accumulator was correlating"
+    first_run = run_starts(bench)[0].cycle
+    assert all(n == 31 for c, n in run_n if first_run <= c < restart.cycle), "run N changed before the restart"
+    assert all(n == 63 for c, n in run_n if c >= restart.cycle), "run N not changed at the restart"
+    await bench.until(lambda: any(c > restart.cycle for c, _ in bench.resampler.starts), 200, "capture after restart")
+    await bench.cycles(2)
+    cycle, tag = [(c, t) for c, t in bench.resampler.starts if c > restart.cycle][0]
+    assert bench.trace[-1][1].ctx_cfg[tag]["code_length"] == 63
+
+    # P is capture-level
+    await bench.write("PERIODS", 3)
+    await bench.ctrl(spec.COMMIT)
+    commit_done = bench.cycle
+    assert await bench.state() == spec.RUN
+    await bench.until(lambda: len([c for c, _ in bench.resampler.ends if c > commit_done + 60]) >= 2, 1000,
+                      "captures with the new P")
+    late_ends = [item for item in bench.resampler.ends if item[0] > commit_done + 60]
+    assert len(run_starts(bench)) == 2, "capture-level commit restarted the run"
+    assert bench.resampler.capture is None or bench.resampler.capture["periods"] == 3
+    for cycle, tag in bench.resampler.starts:
+        if cycle > commit_done + 4:
+            assert bench.trace[-1][1].ctx_cfg[tag]["periods"] == 3 or tag not in bench.model.allocated
+
+    # Mode to tracking: the restart enters ACQUIRE and waits there
+    await bench.write("MODE", 1)
+    await bench.ctrl(spec.COMMIT)
+    await bench.until(lambda: len(run_starts(bench)) == 3, 1000, "restart into tracking")
+    acquire = run_starts(bench)[2]
+    assert not acquire.enable, "capture enable in a tracking run start"
+    await bench.cycles(100)
+    assert await bench.state() == spec.ACQUIRE
+    assert not any(c > acquire.cycle for c, _ in bench.resampler.starts), "capture started without lock"
+
+    # And back to shared reference
+    await bench.write("MODE", 0)
+    await bench.ctrl(spec.COMMIT)
+    await bench.until(lambda: len(run_starts(bench)) == 4, 1000, "restart into shared reference")
+    check_run_start(bench, run_starts(bench)[3])
+    await bench.until(lambda: any(c > run_starts(bench)[3].cycle for c, _ in bench.resampler.starts), 200,
+                      "capture after the second restart")
+    assert await bench.state() == spec.RUN
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def start_held_pending(dut):
+    """A START waits in CLEAR and in PENDING until the block can take its capture, and is then delivered."""
+    bench = ControlBench(dut, seed=36)
+    await bench.start(clear_cycles=400)
+    await bench.configure(n=31, k=1, periods=2)
+    await bench.write("RUN_CONTROL", spec.SINGLE)
+    assert not bench.accumulator.ready(bench.cycle), "configuration took longer than the clear"
+    await bench.ctrl(spec.START)
+    assert await bench.state() == spec.CLEAR
+    await bench.wait_ready()
+    await wait_idle(bench)
+    assert len(run_starts(bench)) == 1 and run_starts(bench)[0].cycle > 400
+    assert len(accepted_tags(bench)) == 1
+
+    # No clean buffer: PENDING, then delivered
+    bench.accumulator.held_clean = True
+    mark = bench.cycle
+    await bench.ctrl(spec.START)
+    await bench.cycles(200)
+    assert await bench.state() == spec.PENDING
+    assert not run_starts(bench, mark), "run started with no clean buffer"
+    bench.accumulator.held_clean = None
+    released = bench.cycle
+    await bench.until(lambda: run_starts(bench, mark), 10, "run start once a buffer is clean")
+    assert run_starts(bench, mark)[0].cycle <= released + 3
+    await wait_idle(bench)
+    assert len(accepted_tags(bench, mark)) == 1
+    assert not bench.accumulator.dropped
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def single_after_abort(dut):
+    """A single capture started just after an ABORT is neither dropped nor lost, although the aborted
+    capture reaches the accumulator only later and holds a buffer for a while. A single capture that
+    the accumulator drops anyway is retaken."""
+    bench = ControlBench(dut, seed=37)
+    await bench.start()
+    for gap in (0, 2, 5, 12):
+        await bench.wait_ready()
+        bench.accumulator.latency = 10
+        bench.accumulator.abort_latency = 12
+        bench.accumulator.correlate = 70
+        await bench.configure(n=31, k=1, periods=2)
+        await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+        await bench.ctrl(spec.START)
+        await bench.write("RUN_CONTROL", spec.SINGLE)
+        await bench.until(lambda: len(bench.resampler.starts) >= 2, 400, "second capture")
+        await bench.ctrl(spec.ABORT)
+        mark = bench.cycle
+        await bench.cycles(gap)
+        await bench.ctrl(spec.START)
+        await wait_idle(bench)
+        await wait_released(bench)
+        accepted = accepted_tags(bench, mark)
+        dropped = [item for item in bench.accumulator.dropped if item[0] > mark]
+        assert len(accepted) == 1, f"gap {gap}: {len(accepted)} captures delivered after the abort"
+        assert not dropped, f"gap {gap}: captures dropped after the abort {dropped}"
+        await bench.reset()
+
+    # The accumulator drops the only capture of a single run: the run takes another
+    await bench.wait_ready()
+    await bench.configure(n=31, k=1, periods=2)
+    await bench.write("RUN_CONTROL", spec.SINGLE)
+    bench.accumulator.drop_next = 1
+    await bench.ctrl(spec.START)
+    await wait_idle(bench)
+    await wait_released(bench)
+    assert len(bench.accumulator.dropped) == 1, bench.accumulator.dropped
+    assert len(accepted_tags(bench)) == 1, "dropped single capture was not retaken"
+    assert len(run_starts(bench)) == 1
+    assert await bench.read("CAPTURES_DROPPED") == 1
+    assert await bench.read("CAPTURES_STARTED") == 2
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def context_events(dut):
+    """Slip, gap, clip and end events land in the right context, and the counters follow them."""
+    bench = await start_bench(dut, seed=40)
+    bench.accumulator.correlate = 10
+    bench.resampler.event_rate = 0.3
+    await bench.configure(n=31, k=1, periods=3)
+    await bench.write("RUN_CONTROL", spec.COUNTED)
+    await bench.write("CAPTURE_COUNT", 12)
+    await bench.ctrl(spec.START)
+    await wait_idle(bench)
+    await wait_released(bench)
+    # A slip outside any capture still counts in the totals
+    bench.resampler.forced[bench.cycle + 2] = {"slip": (5, 77, 300)}
+    await bench.cycles(4)
+    model = bench.model
+    assert model.slip_total > 10, "too few slips to test"
+    assert await bench.read("CAPTURES_STARTED") == model.started == 12
+    assert await bench.read("CAPTURES_DROPPED") == model.dropped
+    assert await bench.read("SLIP_TOTAL") == model.slip_total
+    assert await bench.read("SLIP_LAST") == model.slip_last == (77 << 10) | 300
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["SLIP"]
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def eight_contexts(dut):
+    """With the readout stalled all eight contexts fill, the next captures are dropped and counted, and
+    the first record after carries the drop count. RING_INIT is refused while a record is in flight."""
+    bench = await start_bench(dut, seed=41)
+    bench.accumulator.correlate = 3
+    bench.readout.stalled = True
+    await bench.configure(n=31, k=1, periods=1)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.write("RING_BASE_LO", 0x12345670)
+    await bench.write("RING_BASE_HI", 0xAB)
+    await bench.write("RING_COUNT", 9)
+    await bench.write("RING_CONSUMER", 4)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(bench.resampler.drops) >= 4, 1000, "numberer drops")
+    assert len(bench.model.allocated) == 8
+    assert not bench.trace[-1][1].tag_valid
+    status = await bench.status()
+    assert status & spec.READOUT_BUSY
+    pulses = []
+    bench.hooks.append(lambda cycle, out, inputs: pulses.append(cycle) if out.ring_init else None)
+    await bench.write("CTRL", spec.RING_INIT, expect=spec.SLVERR)
+    await bench.cycles(2)
+    assert not pulses, "refused RING_INIT reached the readout"
+    drops = len(bench.resampler.drops)
+    bench.readout.stalled = False
+    await bench.until(lambda: any(c > bench.resampler.drops[-1] for c, _ in bench.resampler.starts), 400,
+                      "a capture after the drops")
+    cycle, tag = [(c, t) for c, t in bench.resampler.starts if c > bench.resampler.drops[-1]][0]
+    await bench.cycles(2)
+    assert bench.trace[-1][1].ctx_status[tag]["dropped_before"] == len(
+        [c for c in bench.resampler.drops if c < cycle])
+    await bench.ctrl(spec.STOP)
+    await wait_idle(bench)
+    await wait_released(bench)
+    assert await bench.read("CAPTURES_DROPPED") == len(bench.resampler.drops) >= drops
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["DROP"]
+
+    # Ring registers take effect at RING_INIT
+    ring = bench.trace[-1][1].ring
+    assert ring["base"] == 0 and ring["count"] == 0 and ring["consumer"] == 4
+    await bench.write("RING_STRIDE", 0x1230)
+    bench.readout_flags["fatal"] = 1
+    await bench.cycles(1)
+    bench.readout_flags["fatal"] = 0
+    assert (await bench.status()) & spec.RING_HALTED
+    await bench.ctrl(spec.RING_INIT)
+    await bench.cycles(2)
+    assert len(pulses) == 1, f"ring init pulses {pulses}"
+    ring = bench.trace[-1][1].ring
+    assert ring == {"base": 0xAB << 32 | 0x12345670, "stride": 0x1230, "count": 9, "consumer": 0}, ring
+    assert await bench.read("RING_CONSUMER") == 0
+    assert not (await bench.status()) & spec.RING_HALTED
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["FATAL"]
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def run_ends_from_every_state(dut):
+    """STOP and ABORT end a run from ACQUIRE, STOPPING and RESTART, with RUN_DONE, and an ABORT marks
+    the running capture only when there is one."""
+    bench = await start_bench(dut, seed=44)
+    bench.accumulator.correlate = 60
+    await bench.configure(n=31, k=1, periods=3, stride=0x10000)
+
+    async def check_end(command, mark, running_tag=None):
+        await bench.cycles(3)
+        assert await bench.state() == spec.IDLE, f"not IDLE after {command:#x}"
+        assert (await bench.read("IRQ_STATUS")) & spec.IRQ["RUN_DONE"]
+        await bench.write("IRQ_STATUS", spec.IRQ["RUN_DONE"])
+        aborts = [m for m in bench.history[mark:] if m.abort]
+        marks = [m for m in bench.history[mark:] if m.acc_abort]
+        assert len(aborts) == int(command == spec.ABORT)
+        if running_tag is None:
+            assert not marks
+        else:
+            assert len(marks) == 1 and marks[0].acc_abort_tag == running_tag
+
+    # Tracking mode waits in ACQUIRE
+    await bench.write("MODE", 1)
+    await bench.ctrl(spec.COMMIT)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    for command in (spec.STOP, spec.ABORT):
+        count = len(run_starts(bench))
+        await bench.ctrl(spec.START)
+        await bench.until(lambda: len(run_starts(bench)) > count, 200, "tracking run start")
+        await bench.cycles(5)
+        assert await bench.state() == spec.ACQUIRE
+        mark = len(bench.history)
+        await bench.ctrl(command)
+        await check_end(command, mark)
+    await bench.write("MODE", 0)
+    await bench.ctrl(spec.COMMIT)
+    await bench.cycles(40)
+
+    # ABORT in STOPPING
+    count = len(bench.resampler.starts)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(bench.resampler.starts) > count, 200, "capture")
+    await bench.ctrl(spec.STOP)
+    assert await bench.state() == spec.STOPPING
+    running_tag = bench.resampler.capture["tag"]
+    mark = len(bench.history)
+    await bench.ctrl(spec.ABORT)
+    await check_end(spec.ABORT, mark, running_tag)
+    await wait_released(bench)
+
+    # STOP and ABORT in RESTART
+    for command, length in ((spec.STOP, 63), (spec.ABORT, 31)):
+        count = len(bench.resampler.starts)
+        await bench.ctrl(spec.START)
+        await bench.until(lambda: len(bench.resampler.starts) > count, 200, "capture")
+        await bench.write("CODE_LENGTH", length)
+        await bench.ctrl(spec.COMMIT)
+        assert await bench.state() == spec.RESTART
+        running_tag = bench.resampler.capture["tag"]
+        mark = len(bench.history)
+        starts_before = len(run_starts(bench))
+        await bench.ctrl(command)
+        if command == spec.STOP:
+            assert await bench.state() == spec.STOPPING
+            await wait_idle(bench)
+            await check_end(command, mark)
+            assert any(t == running_tag for _, t in bench.resampler.ends[-1:]), "capture did not complete"
+        else:
+            await check_end(command, mark, running_tag)
+        assert len(run_starts(bench)) == starts_before, "run restarted after it was ended"
+        await wait_released(bench)
+    await bench.cycles(40)
+    assert bench.trace[-1][1].run_cfg["code_length"] == 31
+
+
+def preset_status(bench, dut, tag, **fields):
+    """Load fields of one context's status in the DUT and in the model alike, to reach saturation
+    without millions of events."""
+    word = value(dut.u_contexts.status_q)
+    width = spec.CAPTURE_STATUS.width
+    status = spec.CAPTURE_STATUS.unpack((word >> (tag * width)) & ((1 << width) - 1))
+    status.update(fields)
+    word &= ~(((1 << width) - 1) << (tag * width))
+    word |= spec.CAPTURE_STATUS.pack(**status) << (tag * width)
+    dut.u_contexts.status_q.value = word
+    bench.model.allocated[tag].update(fields)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def context_saturation(dut):
+    """Slip, clip and drop counts saturate, and events in the cycle of a capture start land in the new
+    context."""
+    bench = await start_bench(dut, seed=45)
+    bench.accumulator.correlate = 3
+    await bench.configure(n=31, k=1, periods=4)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: bench.resampler.capture is not None and bench.resampler.capture["done"] == 0,
+                      300, "a capture")
+    await FallingEdge(dut.clk)
+    await bench.cycle_event.wait()
+    tag = bench.resampler.capture["tag"]
+    preset_status(bench, dut, tag, clip_count=(1 << 32) - 40, slip_count=(1 << 16) - 3)
+    first = bench.cycle + 1
+    for offset in range(6):
+        bench.resampler.forced[first + offset] = {"clip": (tag, 31), "slip": (tag, 0, 2 * offset)}
+    await bench.cycles(8)
+    status = bench.trace[-1][1].ctx_status[tag]
+    assert status["clip_count"] == (1 << 32) - 1 and status["slip_count"] == (1 << 16) - 1, status
+
+    # Drop count since the last record saturates at 16 bits
+    bench.readout.stalled = True
+    await bench.until(lambda: len(bench.model.allocated) == 8, 600, "all contexts in use")
+    await FallingEdge(dut.clk)
+    await bench.cycle_event.wait()
+    dut.u_contexts.dropped_since_q.value = (1 << 16) - 3
+    bench.model.dropped_since = (1 << 16) - 3
+    await bench.until(lambda: len(bench.resampler.drops) >= 6, 600, "numberer drops")
+    bench.readout.stalled = False
+    last_drop = bench.resampler.drops[-1]
+    await bench.until(lambda: any(c > last_drop for c, _ in bench.resampler.starts), 400, "capture after drops")
+    cycle, tag = [(c, t) for c, t in bench.resampler.starts if c > last_drop][0]
+    await bench.cycles(2)
+    assert bench.trace[-1][1].ctx_status[tag]["dropped_before"] == (1 << 16) - 1
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+    await wait_released(bench)
+
+    # Events in the cycle of a start belong to the new capture
+    bench.resampler.auto = False
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: bench.trace[-1][1].enable, 200, "capture enable")
+    start_cycle = bench.cycle + 3
+    bench.resampler.forced[start_cycle] = {
+        "start": lambda out: (out.tag, 0x123456789),
+        "clip": lambda out: (out.tag, 21),
+        "slip": lambda out: (out.tag, 0, 4),
+        "gap": lambda out: out.tag,
+    }
+    await bench.cycles(5)
+    tag = [t for c, t in bench.resampler.starts if c == start_cycle][0]
+    status = bench.trace[-1][1].ctx_status[tag]
+    assert (status["clip_count"], status["slip_count"], status["sample_gap"]) == (21, 1, 1), status
+    bench.resampler.forced[bench.cycle + 2] = {"end": (tag, 1)}
+    await bench.cycles(4)
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+    await wait_released(bench)
+
+
+async def pulse_trigger(bench, dut, rng):
+    """Raise the trigger pin at a random point of a cycle; returns the cycle in which it rose."""
+    await RisingEdge(dut.clk)
+    fraction = rng.choice([rng.uniform(0.05, 0.45), rng.uniform(0.55, 0.95)])
+    await Timer(round(CLOCK_PERIOD_NS * fraction * 1000), unit="ps")
+    cycle = bench.cycle + 1 if value(dut.clk) else bench.cycle
+    dut.trigger_in.value = 1
+    await bench.cycles(rng.randrange(3, 8))
+    dut.trigger_in.value = 0
+    await bench.cycles(4)
+    return cycle
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def trigger(dut):
+    """An armed trigger starts a run from IDLE and disarms; any other edge is only timestamped.
+    TRIGGER_TIME is the time of the cycle in which the edge reached the pin."""
+    bench = await start_bench(dut, seed=42)
+    rng = random.Random(42)
+    await bench.configure(n=31, k=1, periods=4)
+    await bench.write("RUN_CONTROL", spec.SINGLE)
+
+    async def trigger_time():
+        low = await bench.read("TRIGGER_TIME_LO")
+        high = await bench.read("TRIGGER_TIME_HI")
+        return high << 32 | low
+
+    # Not armed: timestamp only
+    edge = await pulse_trigger(bench, dut, rng)
+    assert await trigger_time() == TIME_PER_CYCLE * edge
+    assert not run_starts(bench)
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["TRIGGER"]
+    await bench.write("IRQ_STATUS", spec.IRQ["TRIGGER"])
+
+    # Armed in IDLE: starts a run
+    await bench.ctrl(spec.ARM)
+    assert (await bench.status()) & spec.ARMED
+    edge = await pulse_trigger(bench, dut, rng)
+    assert await trigger_time() == TIME_PER_CYCLE * edge
+    assert len(run_starts(bench)) == 1, "armed trigger did not start a run"
+    assert run_starts(bench)[0].cycle <= edge + 8
+    status = await bench.status()
+    assert not status & spec.ARMED, "trigger did not disarm"
+    assert spec.state_of(status) == spec.RUN
+
+    # Armed while the run is busy: timestamped, otherwise ignored
+    await bench.ctrl(spec.ARM)
+    edge = await pulse_trigger(bench, dut, rng)
+    assert await trigger_time() == TIME_PER_CYCLE * edge
+    assert len(run_starts(bench)) == 1, "trigger acted while not IDLE"
+    assert (await bench.status()) & spec.ARMED
+    await wait_idle(bench)
+
+    # Still armed in IDLE: starts the next run; DISARM then stops that
+    edge = await pulse_trigger(bench, dut, rng)
+    assert len(run_starts(bench)) == 2
+    await wait_idle(bench)
+    await bench.ctrl(spec.ARM)
+    await bench.ctrl(spec.DISARM)
+    edge = await pulse_trigger(bench, dut, rng)
+    assert await trigger_time() == TIME_PER_CYCLE * edge
+    assert len(run_starts(bench)) == 2
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["TRIGGER"]
+    for _ in range(6):
+        edge = await pulse_trigger(bench, dut, rng)
+        assert await trigger_time() == TIME_PER_CYCLE * edge
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def random_commands(dut):
+    """Random START, STOP, ABORT, commits, stalls and drops, with the context model and the bound
+    assertions checking throughout. Every run ends and every context is released."""
+    bench = await start_bench(dut, seed=43)
+    rng = random.Random(43)
+    bench.resampler.event_rate = 0.15
+    await bench.configure(n=31, k=1, periods=2, stride=0x10000)
+    for step in range(120):
+        action = rng.random()
+        if action < 0.35:
+            await bench.write("RUN_CONTROL", rng.choice([0, 1, 2, 3]))
+            await bench.write("CAPTURE_COUNT", rng.randrange(0, 5))
+            await bench.ctrl(spec.START)
+        elif action < 0.4:
+            await bench.ctrl(spec.STOP)
+        elif action < 0.45:
+            await bench.ctrl(spec.ABORT)
+        elif action < 0.6:
+            await bench.write("PERIODS", rng.randrange(1, 4))
+            await bench.ctrl(spec.COMMIT)
+        elif action < 0.68:
+            await bench.write("CODE_LENGTH", rng.choice([31, 63]))
+            await bench.ctrl(spec.COMMIT)
+        elif action < 0.78:
+            bench.readout.stalled = not bench.readout.stalled
+        elif action < 0.86:
+            bench.accumulator.correlate = rng.choice([5, 20, 60])
+        else:
+            bench.accumulator.held_clean = None if bench.accumulator.held_clean else True
+        await bench.cycles(rng.randrange(1, 60))
+    bench.readout.stalled = False
+    bench.accumulator.held_clean = None
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+    await wait_released(bench)
+    await bench.cycles(40)
+    model = bench.model
+    assert model.started > 20, f"only {model.started} captures in the random run"
+    assert await bench.read("CAPTURES_STARTED") == model.started
+    assert await bench.read("CAPTURES_DROPPED") == model.dropped
+    assert await bench.read("SLIP_TOTAL") == model.slip_total
+    assert await bench.read("RECORDS_PUBLISHED") == model.published
+    assert not (await bench.status()) & spec.READOUT_BUSY
+    assert bench.trace[-1][1].tag_valid

@@ -1,0 +1,168 @@
+// Assertions for tbs_control
+module tbs_control_checker
+  import tbs_pkg::*;
+  import tbs_control_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         s_axil_awready,
+    input logic                         s_axil_wready,
+    input logic                         s_axil_arready,
+    input logic                         s_axil_bvalid,
+    input logic                         s_axil_bready,
+    input logic       [            1:0] s_axil_bresp,
+    input logic                         s_axil_rvalid,
+    input logic                         s_axil_rready,
+    input logic       [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic       [            1:0] s_axil_rresp,
+    input logic                         irq,
+    input logic                         reg_write_valid,
+    input logic                         regs_code_mem_write_allowed,
+    input logic                         control_codegen_mem_write,
+    input logic                         control_codegen_mem_read,
+    input logic                         codegen_control_mem_rvalid,
+    input logic                         mem_busy,
+    input logic       [   IRQ_BITS-1:0] irq_status,
+    input logic       [   IRQ_BITS-1:0] irq_enable,
+    input seq_state_e                   sequencer_state,
+    input logic                         control_ingress_run_start,
+    input logic                         control_resampler_capture_enable,
+    input logic                         control_resampler_abort,
+    input logic                         control_resampler_tag_valid,
+    input logic       [      TAG_W-1:0] control_resampler_tag,
+    input logic                         control_accumulator_abort_valid,
+    input logic       [   CONTEXTS-1:0] allocated,
+    input logic                         contexts_running,
+    input logic                         resampler_control_start_valid,
+    input logic       [      TAG_W-1:0] resampler_control_start_tag,
+    input logic                         resampler_control_end_valid,
+    input logic       [     TIME_W-1:0] control_time,
+    input logic                         commit_accept,
+    input logic                         commit_pending,
+    input mode_e                        run_mode
+);
+
+  // Nothing is accepted or offered during reset
+  reset_quiet_a :
+  assert property (@(posedge clk) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+      !s_axil_bvalid && !s_axil_rvalid && !irq)
+  else $error("tbs_control: bus port active or irq high during reset");
+
+  // Responses hold until taken
+  bresp_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("tbs_control: write response dropped or changed before bready");
+
+  rdata_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("tbs_control: read data dropped or changed before rready");
+
+  handshake_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, irq}
+  ))
+  else $error("tbs_control: unknown bus handshake or irq");
+
+  // The commit checks read a record size two flops behind the shadow set
+  write_spacing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_write_valid |=> !reg_write_valid ##1 !reg_write_valid)
+  else $error("tbs_control: register writes closer than three cycles");
+
+  // Code memory
+  mem_write_allowed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) control_codegen_mem_write |-> $past(
+      regs_code_mem_write_allowed
+  ))
+  else $error("tbs_control: code-memory write issued while refused");
+
+  mem_one_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (control_codegen_mem_write || control_codegen_mem_read) |-> !$past(
+      mem_busy
+  ) && !(control_codegen_mem_write && control_codegen_mem_read))
+  else $error("tbs_control: code-memory access issued while a read is outstanding");
+
+  mem_rvalid_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n) codegen_control_mem_rvalid |-> mem_busy)
+  else $error("tbs_control: code-memory read data with no read outstanding");
+
+  // Interrupt level
+  irq_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
+  else $error("tbs_control: irq differs from IRQ_STATUS & IRQ_ENABLE");
+
+  // Sequencer outputs
+  enable_in_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_resampler_capture_enable |-> sequencer_state == SEQ_RUN)
+  else $error("tbs_control: capture enable outside RUN");
+
+  run_start_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_ingress_run_start |=> !control_ingress_run_start)
+  else $error("tbs_control: run start held for more than a cycle");
+
+  run_start_with_enable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_ingress_run_start && run_mode == MODE_SHARED_REF |->
+      control_resampler_capture_enable)
+  else $error("tbs_control: shared-reference run start without capture enable");
+
+  abort_marks_together_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_accumulator_abort_valid |-> control_resampler_abort)
+  else $error("tbs_control: accumulator abort without resampler abort");
+
+  // Contexts
+  offer_is_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_resampler_tag_valid |-> !allocated[control_resampler_tag])
+  else $error("tbs_control: offered tag %0d is allocated", control_resampler_tag);
+
+  offer_when_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !control_resampler_tag_valid |-> &allocated)
+  else $error("tbs_control: no tag offered with a context free");
+
+  start_takes_offer_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_control_start_valid |-> control_resampler_tag_valid &&
+      resampler_control_start_tag == control_resampler_tag)
+  else $error("tbs_control: capture started on a tag that was not offered");
+
+  start_while_enabled_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_control_start_valid |-> control_resampler_capture_enable)
+  else $error("tbs_control: capture started without capture enable");
+
+  one_capture_running_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_control_start_valid |-> !contexts_running || resampler_control_end_valid)
+  else $error("tbs_control: capture started while another is running");
+
+  // Commit
+  commit_pending_set_a :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_accept |=> commit_pending)
+  else $error("tbs_control: accepted commit not shown as pending");
+
+  // Timestamp
+  time_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> control_time == $past(
+      control_time
+  ) + TIME_W'(TIME_COUNTS_PER_CYCLE))
+  else $error("tbs_control: timestamp did not advance by one cycle");
+
+endmodule

@@ -1,0 +1,290 @@
+// Capture context table
+//
+// Eight contexts, indexed by the capture tag, hold the configuration and the running status of
+// every capture between its start at the chip numberer and the moment the readout has copied its
+// header fields. We offer the lowest free tag to the resampler, load the committed capture set at
+// a start, fold slip, gap, clip and end events into the status, and free a context on release,
+// on an accumulator drop or one cycle after an abort. The capture counters live here as well.
+module tbs_control_contexts
+  import tbs_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  capture_cfg_t                   control_capture_cfg,
+    input  slot_kind_e      [   SLOTS-1:0] run_slot_kind,
+    input  capture_start_t                 resampler_control_start,
+    input  capture_end_t                   resampler_control_end,
+    input  logic                           resampler_control_dropped,
+    input  capture_slip_t                  resampler_control_slip,
+    input  capture_mark_t                  resampler_control_gap,
+    input  capture_clip_t                  resampler_control_clip,
+    input  capture_mark_t                  accumulator_control_dropped,
+    input  capture_mark_t                  readout_control_release,
+    input  logic                           sequencer_abort,
+    input  logic                           sequencer_counted,
+    output capture_cfg_t    [CONTEXTS-1:0] control_ctx_cfg,
+    output capture_status_t [CONTEXTS-1:0] control_ctx_status,
+    output logic            [   TAG_W-1:0] control_resampler_tag,
+    output logic                           control_resampler_tag_valid,
+    output capture_mark_t                  control_accumulator_abort,
+    output logic                           contexts_running,
+    output logic                           contexts_busy,
+    output logic                           contexts_memory_live,
+    output logic                           contexts_counted_drop,
+    output logic                           contexts_drop_event,
+    output logic            [        31:0] contexts_captures_started,
+    output logic            [        31:0] contexts_captures_dropped,
+    output logic            [        31:0] contexts_slip_total,
+    output logic            [        31:0] contexts_slip_last
+);
+
+  localparam logic [15:0] COUNT16_MAX = '1;
+  localparam logic [31:0] COUNT32_MAX = '1;
+
+  logic [CONTEXTS-1:0] allocated_q;
+  logic [CONTEXTS-1:0] counted_q;
+  logic [CONTEXTS-1:0] uses_memory_q;
+  capture_cfg_t [CONTEXTS-1:0] cfg_q;
+  capture_status_t [CONTEXTS-1:0] status_q;
+
+  logic running_valid_q;
+  logic [TAG_W-1:0] running_tag_q;
+  logic running_valid_next;
+  logic [TAG_W-1:0] running_tag_next;
+  capture_mark_t abort_q;
+
+  logic counted_drop_q;
+  logic [15:0] dropped_since_q;
+  logic [31:0] captures_started_q;
+  logic [31:0] captures_dropped_q;
+  logic [31:0] slip_total_q;
+  logic [31:0] slip_last_q;
+
+  logic [CONTEXTS-1:0] allocate_mask;
+  logic [CONTEXTS-1:0] free_mask;
+  logic [CONTEXTS-1:0] allocated_next;
+  logic [TAG_W-1:0] offer_tag;
+  logic offer_valid;
+
+  logic accumulator_drop_hit;
+  logic abort_hit;
+  logic [17:0] dropped_sum;
+  logic [15:0] dropped_pending;
+  logic [1:0] drops_now;
+  logic start_uses_memory;
+
+  capture_status_t start_status;
+
+  // Allocation and release
+  assign accumulator_drop_hit = accumulator_control_dropped.valid &&
+      allocated_q[accumulator_control_dropped.tag];
+  assign abort_hit = abort_q.valid && allocated_q[abort_q.tag] &&
+      !(accumulator_control_dropped.valid && accumulator_control_dropped.tag == abort_q.tag);
+
+  // A free request for a context that is not allocated is ignored, so a late mark can never
+  // take away the context of a capture that started in the same cycle.
+  always_comb begin
+    allocate_mask = '0;
+    free_mask = '0;
+    if (resampler_control_start.valid) begin
+      allocate_mask[resampler_control_start.tag] = 1'b1;
+    end
+    if (readout_control_release.valid && allocated_q[readout_control_release.tag]) begin
+      free_mask[readout_control_release.tag] = 1'b1;
+    end
+    if (accumulator_drop_hit) begin
+      free_mask[accumulator_control_dropped.tag] = 1'b1;
+    end
+    if (abort_q.valid && allocated_q[abort_q.tag]) begin
+      free_mask[abort_q.tag] = 1'b1;
+    end
+    allocated_next = (allocated_q | allocate_mask) & ~free_mask;
+  end
+
+  // Lowest free tag, offered from the cycle after a start
+  always_comb begin
+    offer_valid = 1'b0;
+    offer_tag   = '0;
+    for (int i = CONTEXTS - 1; i >= 0; i--) begin
+      if (!allocated_next[i]) begin
+        offer_valid = 1'b1;
+        offer_tag   = TAG_W'(i);
+      end
+    end
+  end
+
+  // Capture running at the chip numberer
+  always_comb begin
+    running_valid_next = running_valid_q;
+    running_tag_next   = running_tag_q;
+    if (resampler_control_end.valid && resampler_control_end.tag == running_tag_q) begin
+      running_valid_next = 1'b0;
+    end
+    if (resampler_control_start.valid) begin
+      running_valid_next = 1'b1;
+      running_tag_next   = resampler_control_start.tag;
+    end
+  end
+
+  // Drops since the last capture that took a context
+  // A capture that ends without a record hands its own count on, so none is lost.
+  always_comb begin
+    drops_now   = 2'(resampler_control_dropped) + 2'(accumulator_drop_hit);
+    dropped_sum = 18'(dropped_since_q) + 18'(drops_now);
+    if (accumulator_drop_hit) begin
+      dropped_sum = dropped_sum + 18'(status_q[accumulator_control_dropped.tag].dropped_before);
+    end
+    if (abort_hit) begin
+      dropped_sum = dropped_sum + 18'(status_q[abort_q.tag].dropped_before);
+    end
+    dropped_pending = (dropped_sum > 18'(COUNT16_MAX)) ? COUNT16_MAX : dropped_sum[15:0];
+  end
+
+  always_comb begin
+    start_uses_memory = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (CODE_COUNT_W'(s) < control_capture_cfg.code_count &&
+          run_slot_kind[s] == SLOT_MEMORY) begin
+        start_uses_memory = 1'b1;
+      end
+    end
+  end
+
+  // Status at a start, then the events of this cycle on top
+  always_comb begin
+    start_status = '0;
+    start_status.sequence_number = captures_started_q;
+    start_status.timestamp = resampler_control_start.timestamp;
+    start_status.dropped_before = dropped_pending;
+  end
+
+  // Table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+    end else begin
+      allocated_q <= allocated_next;
+    end
+  end
+
+  // Each field is updated from the stored status, and a start replaces the stored one, so no
+  // adder sits behind the start multiplexer.
+  for (genvar i = 0; i < CONTEXTS; i++) begin : g_context
+    logic start_hit;
+    logic live;
+    logic end_hit;
+    logic slip_hit;
+    logic gap_hit;
+    logic clip_hit;
+    logic update;
+    logic [32:0] clip_sum;
+    capture_status_t status_next;
+
+    assign start_hit = allocate_mask[i];
+    assign live = allocated_q[i] || start_hit;
+    assign end_hit = live && resampler_control_end.valid && resampler_control_end.tag == TAG_W'(i);
+    assign slip_hit = live && resampler_control_slip.valid &&
+        resampler_control_slip.tag == TAG_W'(i);
+    assign gap_hit = live && resampler_control_gap.valid && resampler_control_gap.tag == TAG_W'(i);
+    assign clip_hit = live && resampler_control_clip.valid &&
+        resampler_control_clip.tag == TAG_W'(i);
+    assign clip_sum = 33'(status_q[i].clip_count) + 33'(resampler_control_clip.count);
+    assign update = start_hit || end_hit || slip_hit || gap_hit || clip_hit;
+
+    always_comb begin
+      status_next = start_hit ? start_status : status_q[i];
+      if (end_hit) begin
+        status_next.periods_done = resampler_control_end.periods_done;
+        status_next.ended = 1'b1;
+      end
+      if (start_hit) begin
+        status_next.slip_count = 16'(slip_hit);
+      end else if (slip_hit && status_q[i].slip_count != COUNT16_MAX) begin
+        status_next.slip_count = status_q[i].slip_count + 1'b1;
+      end
+      if (gap_hit) begin
+        status_next.sample_gap = 1'b1;
+      end
+      if (start_hit) begin
+        status_next.clip_count = clip_hit ? 32'(resampler_control_clip.count) : '0;
+      end else if (clip_hit) begin
+        status_next.clip_count = clip_sum[32] ? COUNT32_MAX : clip_sum[31:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cfg_q[i] <= '0;
+        counted_q[i] <= 1'b0;
+        uses_memory_q[i] <= 1'b0;
+        status_q[i] <= '0;
+      end else begin
+        if (start_hit) begin
+          cfg_q[i] <= control_capture_cfg;
+          counted_q[i] <= sequencer_counted;
+          uses_memory_q[i] <= start_uses_memory;
+        end
+        if (update) begin
+          status_q[i] <= status_next;
+        end
+      end
+    end
+  end
+
+  // Offer, running capture and abort mark
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_resampler_tag <= '0;
+      control_resampler_tag_valid <= 1'b0;
+      running_valid_q <= 1'b0;
+      running_tag_q <= '0;
+      abort_q <= '0;
+    end else begin
+      control_resampler_tag <= offer_tag;
+      control_resampler_tag_valid <= offer_valid;
+      running_valid_q <= running_valid_next && !sequencer_abort;
+      running_tag_q <= running_tag_next;
+      abort_q.valid <= sequencer_abort && running_valid_next;
+      abort_q.tag <= running_tag_next;
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_drop_q <= 1'b0;
+      dropped_since_q <= '0;
+      captures_started_q <= '0;
+      captures_dropped_q <= '0;
+      slip_total_q <= '0;
+      slip_last_q <= '0;
+    end else begin
+      counted_drop_q  <= accumulator_drop_hit && counted_q[accumulator_control_dropped.tag];
+      dropped_since_q <= resampler_control_start.valid ? '0 : dropped_pending;
+      if (resampler_control_start.valid || resampler_control_dropped) begin
+        captures_started_q <= captures_started_q + 1'b1;
+      end
+      if (drops_now != 2'd0) begin
+        captures_dropped_q <= captures_dropped_q + 32'(drops_now);
+      end
+      if (resampler_control_slip.valid) begin
+        slip_total_q <= slip_total_q + 1'b1;
+        slip_last_q  <= {5'd0, resampler_control_slip.period, resampler_control_slip.bin};
+      end
+    end
+  end
+
+  assign control_ctx_cfg = cfg_q;
+  assign control_ctx_status = status_q;
+  assign control_accumulator_abort = abort_q;
+  assign contexts_running = running_valid_q;
+  assign contexts_busy = |allocated_q;
+  assign contexts_memory_live = |(allocated_q & uses_memory_q);
+  assign contexts_counted_drop = counted_drop_q;
+  assign contexts_drop_event = (drops_now != 2'd0);
+  assign contexts_captures_started = captures_started_q;
+  assign contexts_captures_dropped = captures_dropped_q;
+  assign contexts_slip_total = slip_total_q;
+  assign contexts_slip_last = slip_last_q;
+
+endmodule

@@ -1,0 +1,610 @@
+// Register file of the control unit
+//
+// We hold the shadow and committed configuration sets, the run configuration in force, the ring
+// registers, the interrupt status and the record counters, and decode CTRL into one-cycle
+// commands. COMMIT copies the shadow set into the committed set in one cycle when the checks of
+// tbs_control_commit pass, and a committed run-level change is flagged for the sequencer.
+module tbs_control_regs
+  import tbs_pkg::*;
+  import tbs_control_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             reg_write_valid,
+    input  logic           [AXIL_ADDR_W-1:0] reg_write_addr,
+    input  logic           [AXIL_DATA_W-1:0] reg_write_data,
+    input  logic           [            3:0] reg_write_strb,
+    output logic           [            1:0] reg_write_resp,
+    input  logic                             reg_read_valid,
+    input  logic           [AXIL_ADDR_W-1:0] reg_read_addr,
+    output logic           [AXIL_DATA_W-1:0] reg_read_data,
+    output logic           [            1:0] reg_read_resp,
+    output logic                             regs_code_mem_write_allowed,
+    output logic                             regs_start,
+    output logic                             regs_stop,
+    output logic                             regs_abort,
+    output logic                             regs_arm,
+    output logic                             regs_disarm,
+    output logic           [            1:0] regs_run_kind,
+    output logic           [           31:0] regs_capture_count,
+    output mode_e                            regs_committed_mode,
+    output logic                             regs_run_change,
+    input  seq_state_e                       sequencer_state,
+    input  logic                             sequencer_armed,
+    input  logic                             sequencer_run_active,
+    input  logic                             sequencer_run_cfg_load,
+    input  logic                             sequencer_run_done,
+    input  logic                             contexts_busy,
+    input  logic                             contexts_memory_live,
+    input  logic                             contexts_drop_event,
+    input  logic           [           31:0] contexts_captures_started,
+    input  logic           [           31:0] contexts_captures_dropped,
+    input  logic           [           31:0] contexts_slip_total,
+    input  logic           [           31:0] contexts_slip_last,
+    input  logic                             capture_started,
+    input  logic                             slip_event,
+    input  logic           [     TIME_W-1:0] control_time,
+    input  logic           [     TIME_W-1:0] trigger_time,
+    input  logic                             trigger_edge,
+    input  logic                             accumulator_control_ready,
+    input  logic                             accumulator_control_correlating,
+    input  ingress_stats_t                   ingress_control_stats,
+    input  logic           [           15:0] readout_control_producer,
+    input  logic                             readout_control_published,
+    input  logic                             readout_control_discarded,
+    input  logic                             readout_control_bus_error,
+    input  logic                             readout_control_fatal,
+    output run_cfg_t                         control_run_cfg,
+    output capture_cfg_t                     control_capture_cfg,
+    output ring_cfg_t                        control_readout_ring,
+    output logic                             control_readout_ring_init,
+    output logic                             control_ingress_dc_measure,
+    output logic                             irq
+);
+
+  localparam int unsigned PORT_READ = 0;
+  localparam int unsigned PORT_WRITE = 1;
+  localparam logic [4:0] STAT_WINDOW_RESET = 5'd10;
+
+  // Configuration sets
+  run_regs_t run_shadow_q;
+  run_regs_t run_committed_q;
+  capture_regs_t capture_shadow_q;
+  capture_regs_t capture_committed_q;
+  run_regs_t run_shadow_next;
+  capture_regs_t capture_shadow_next;
+
+  // Run configuration in force
+  mode_e force_mode_q;
+  logic [CODE_LEN_W-1:0] force_code_length_q;
+  logic [BIN_IDX_W-1:0] force_bin_offset_q;
+  logic [31:0] force_carrier_freq_q;
+  logic [31:0] force_carrier_phase_q;
+  logic [34:0] force_timing_step_q;
+  logic [31:0] force_timing_phase_q;
+  logic [3:0] force_dc_shift_q;
+  logic [11:0] force_dc_offset_i_q;
+  logic [11:0] force_dc_offset_q_q;
+  slot_cfg_t [SLOTS-1:0] force_slot_q;
+
+  // Registers that act at once
+  logic [IRQ_BITS-1:0] irq_enable_q;
+  logic [1:0] run_kind_q;
+  logic [31:0] capture_count_q;
+  logic dc_measure_q;
+  logic [4:0] stat_window_q;
+  logic [15:0] ring_consumer_q;
+
+  // Ring registers and the ring in force
+  logic [31:4] ring_base_lo_q;
+  logic [7:0] ring_base_hi_q;
+  logic [23:4] ring_stride_q;
+  logic [15:0] ring_count_q;
+  logic [AXI_ADDR_W-1:0] ring_force_base_q;
+  logic [23:0] ring_force_stride_q;
+  logic [15:0] ring_force_count_q;
+  logic ring_init_q;
+  logic ring_halted_q;
+
+  // Status and counters
+  logic [IRQ_BITS-1:0] irq_status_q;
+  logic [IRQ_BITS-1:0] irq_set;
+  logic [IRQ_BITS-1:0] irq_clear;
+  logic [IRQ_BITS-1:0] irq_status_next;
+  logic [IRQ_BITS-1:0] irq_enable_next;
+  logic irq_q;
+  logic commit_pending_q;
+  logic commit_error_q;
+  logic run_change_q;
+  logic [31:0] records_published_q;
+  logic [31:0] records_discarded_q;
+  logic [31:0] time_hi_q;
+
+  // Commit checks
+  logic run_differs;
+  logic shadow_valid;
+  logic committed_has_memory;
+
+  // Access decode
+  logic [1:0][AXIL_ADDR_W-1:0] port_addr;
+  logic [1:0][31:0] port_view;
+  logic [1:0] port_mapped;
+  logic [31:0] write_mask;
+  logic [31:0] write_merged;
+  logic write_ok;
+  logic ctrl_write;
+  logic ring_init_refused;
+  logic commit_request;
+  logic commit_accept;
+  logic commit_refuse;
+  logic ring_init_request;
+  logic [15:0] status_word;
+
+  // Register views, one decoder shared by the read and the write port
+  assign port_addr[PORT_READ]  = reg_read_addr;
+  assign port_addr[PORT_WRITE] = reg_write_addr;
+
+  always_comb begin
+    status_word = '0;
+    status_word[0] = accumulator_control_ready;
+    status_word[1] = commit_pending_q;
+    status_word[2] = commit_error_q;
+    status_word[3] = sequencer_armed;
+    status_word[4] = ring_halted_q;
+    status_word[5] = contexts_busy;
+    status_word[8] = accumulator_control_correlating;
+    status_word[14:12] = sequencer_state;
+  end
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      port_view[port]   = '0;
+      port_mapped[port] = 1'b1;
+      unique casez ({
+        port_addr[port][AXIL_ADDR_W-1:2], 2'b00
+      })
+        ADDR_ID: port_view[port] = BLOCK_ID;
+        ADDR_VERSION: port_view[port] = BLOCK_VERSION;
+        ADDR_CTRL: port_view[port] = '0;
+        ADDR_STATUS: port_view[port] = 32'(status_word);
+        ADDR_IRQ_STATUS: port_view[port] = 32'(irq_status_q);
+        ADDR_IRQ_ENABLE: port_view[port] = 32'(irq_enable_q);
+        ADDR_RUN_CONTROL: port_view[port] = 32'(run_kind_q);
+        ADDR_CAPTURE_COUNT: port_view[port] = capture_count_q;
+        ADDR_TIME_LO: port_view[port] = control_time[31:0];
+        ADDR_TIME_HI: port_view[port] = time_hi_q;
+        ADDR_TRIGGER_TIME_LO: port_view[port] = trigger_time[31:0];
+        ADDR_TRIGGER_TIME_HI: port_view[port] = trigger_time[63:32];
+        ADDR_CAPTURES_STARTED: port_view[port] = contexts_captures_started;
+        ADDR_CAPTURES_DROPPED: port_view[port] = contexts_captures_dropped;
+        ADDR_RECORDS_PUBLISHED: port_view[port] = records_published_q;
+        ADDR_RECORDS_DISCARDED: port_view[port] = records_discarded_q;
+        ADDR_SLIP_TOTAL: port_view[port] = contexts_slip_total;
+        ADDR_SLIP_LAST: port_view[port] = contexts_slip_last;
+        ADDR_DC_CONTROL: port_view[port] = 32'(dc_measure_q);
+        ADDR_STAT_POWER_LO: port_view[port] = ingress_control_stats.power[31:0];
+        ADDR_STAT_POWER_HI: port_view[port] = 32'(ingress_control_stats.power[39:32]);
+        ADDR_STAT_PEAK: port_view[port] = 32'(ingress_control_stats.peak);
+        ADDR_CLIP_TOTAL: port_view[port] = ingress_control_stats.clip_total;
+        ADDR_STAT_DC:
+        port_view[port] = {4'd0, ingress_control_stats.dc_q, 4'd0, ingress_control_stats.dc_i};
+        ADDR_STAT_WINDOW: port_view[port] = 32'(stat_window_q);
+        ADDR_MODE: port_view[port] = 32'(run_shadow_q.mode);
+        ADDR_CODE_LENGTH: port_view[port] = 32'(run_shadow_q.code_length);
+        ADDR_CODE_COUNT: port_view[port] = 32'(capture_shadow_q.code_count);
+        ADDR_PERIODS: port_view[port] = 32'(capture_shadow_q.periods);
+        ADDR_FORMAT: port_view[port] = 32'(capture_shadow_q.format);
+        ADDR_FLOOR_REMOVAL: port_view[port] = 32'(capture_shadow_q.floor_removal);
+        ADDR_BIN_OFFSET: port_view[port] = 32'(run_shadow_q.bin_offset);
+        ADDR_NOISE_WINDOW:
+        port_view[port] = {12'd0, capture_shadow_q.noise_log2, 6'd0, capture_shadow_q.noise_start};
+        ADDR_CARRIER_FREQ: port_view[port] = run_shadow_q.carrier_freq;
+        ADDR_CARRIER_PHASE: port_view[port] = run_shadow_q.carrier_phase;
+        ADDR_TIMING_STEP_LO: port_view[port] = run_shadow_q.timing_step[31:0];
+        ADDR_TIMING_STEP_HI: port_view[port] = 32'(run_shadow_q.timing_step[34:32]);
+        ADDR_TIMING_PHASE: port_view[port] = run_shadow_q.timing_phase;
+        ADDR_DC_SHIFT: port_view[port] = 32'(run_shadow_q.dc_shift);
+        ADDR_DC_OFFSET:
+        port_view[port] = {4'd0, run_shadow_q.dc_offset_q, 4'd0, run_shadow_q.dc_offset_i};
+        ADDR_FP_CONTROL:
+        port_view[port] = {9'd0, capture_shadow_q.fp_window, capture_shadow_q.fp_threshold};
+        ADDR_ACQ_CONTROL: port_view[port] = 32'(run_shadow_q.acq_segments);
+        ADDR_ACQ_DETECT: port_view[port] = 32'(run_shadow_q.acq_detect);
+        ADDR_ACQ_BIT: port_view[port] = 32'(run_shadow_q.acq_bit);
+        ADDR_ACQ_COUNTS:
+        port_view[port] = {
+          12'd0,
+          run_shadow_q.acq_noise_shift,
+          run_shadow_q.acq_loss_count,
+          run_shadow_q.acq_lock_count
+        };
+        ADDR_TRACK_CONTROL:
+        port_view[port] = {27'd0, run_shadow_q.track_fll_enable, run_shadow_q.track_log2_periods};
+        ADDR_PLL_GAINS:
+        port_view[port] = {19'd0, run_shadow_q.pll_integral, 3'd0, run_shadow_q.pll_proportional};
+        ADDR_DLL_GAINS:
+        port_view[port] = {19'd0, run_shadow_q.dll_integral, 3'd0, run_shadow_q.dll_proportional};
+        ADDR_FLL_GAIN: port_view[port] = 32'(run_shadow_q.fll_shift);
+        ADDR_LOCK_THRESHOLD: port_view[port] = 32'(run_shadow_q.lock_threshold);
+        {
+          ADDR_SLOT_BASE[15:6], 6'b??_??00
+        } : begin
+          unique case (port_addr[port][3:2])
+            SLOT_REG_KIND: port_view[port] = 32'(run_shadow_q.slot[port_addr[port][5:4]].kind);
+            SLOT_REG_LFSR_A:
+            port_view[port] = {
+              4'd0,
+              run_shadow_q.slot[port_addr[port][5:4]].lfsr_a.degree,
+              4'd0,
+              run_shadow_q.slot[port_addr[port][5:4]].lfsr_a.seed,
+              run_shadow_q.slot[port_addr[port][5:4]].lfsr_a.taps
+            };
+            SLOT_REG_LFSR_B:
+            port_view[port] = {
+              4'd0,
+              run_shadow_q.slot[port_addr[port][5:4]].lfsr_b.degree,
+              4'd0,
+              run_shadow_q.slot[port_addr[port][5:4]].lfsr_b.seed,
+              run_shadow_q.slot[port_addr[port][5:4]].lfsr_b.taps
+            };
+            SLOT_REG_MEM_BASE:
+            port_view[port] = 32'(run_shadow_q.slot[port_addr[port][5:4]].mem_base);
+          endcase
+        end
+        ADDR_RING_BASE_LO: port_view[port] = {ring_base_lo_q, 4'd0};
+        ADDR_RING_BASE_HI: port_view[port] = 32'(ring_base_hi_q);
+        ADDR_RING_STRIDE: port_view[port] = {8'd0, ring_stride_q, 4'd0};
+        ADDR_RING_COUNT: port_view[port] = 32'(ring_count_q);
+        ADDR_RING_PRODUCER: port_view[port] = 32'(readout_control_producer);
+        ADDR_RING_CONSUMER: port_view[port] = 32'(ring_consumer_q);
+        default: port_mapped[port] = 1'b0;
+      endcase
+    end
+  end
+
+  assign reg_read_data = port_view[PORT_READ];
+  assign reg_read_resp = port_mapped[PORT_READ] ? RESP_OKAY : RESP_DECERR;
+
+  // Write decode
+  assign ctrl_write = reg_write_valid && {reg_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_CTRL &&
+      reg_write_strb[0];
+  assign ring_init_request = ctrl_write && reg_write_data[CTRL_RING_INIT];
+  assign ring_init_refused = ring_init_request && contexts_busy;
+  assign write_ok = reg_write_valid && port_mapped[PORT_WRITE] && !ring_init_refused;
+
+  always_comb begin
+    if (!port_mapped[PORT_WRITE]) begin
+      reg_write_resp = RESP_DECERR;
+    end else if (ring_init_refused) begin
+      reg_write_resp = RESP_SLVERR;
+    end else begin
+      reg_write_resp = RESP_OKAY;
+    end
+  end
+
+  for (genvar b = 0; b < 4; b++) begin : g_write_mask
+    assign write_mask[8*b+:8] = {8{reg_write_strb[b]}};
+  end
+
+  assign write_merged = (port_view[PORT_WRITE] & ~write_mask) | (reg_write_data & write_mask);
+
+  // CTRL commands
+  assign regs_start = write_ok && ctrl_write && reg_write_data[CTRL_START];
+  assign regs_stop = write_ok && ctrl_write && reg_write_data[CTRL_STOP];
+  assign regs_abort = write_ok && ctrl_write && reg_write_data[CTRL_ABORT];
+  assign regs_arm = write_ok && ctrl_write && reg_write_data[CTRL_ARM];
+  assign regs_disarm = write_ok && ctrl_write && reg_write_data[CTRL_DISARM];
+  assign commit_request = write_ok && ctrl_write && reg_write_data[CTRL_COMMIT];
+  assign commit_accept = commit_request && shadow_valid;
+  assign commit_refuse = commit_request && !shadow_valid;
+  assign regs_run_kind = run_kind_q;
+  assign regs_capture_count = capture_count_q;
+  assign regs_committed_mode = run_committed_q.mode;
+  assign regs_run_change = run_change_q;
+
+  // Shadow writes
+  always_comb begin
+    run_shadow_next = run_shadow_q;
+    capture_shadow_next = capture_shadow_q;
+    if (write_ok) begin
+      unique casez ({
+        reg_write_addr[AXIL_ADDR_W-1:2], 2'b00
+      })
+        ADDR_MODE: run_shadow_next.mode = mode_e'(write_merged[0]);
+        ADDR_CODE_LENGTH: run_shadow_next.code_length = write_merged[CODE_LEN_W-1:0];
+        ADDR_CODE_COUNT: capture_shadow_next.code_count = write_merged[CODE_COUNT_W-1:0];
+        ADDR_PERIODS: capture_shadow_next.periods = write_merged[PERIOD_W-1:0];
+        ADDR_FORMAT: capture_shadow_next.format = write_merged[1:0];
+        ADDR_FLOOR_REMOVAL: capture_shadow_next.floor_removal = write_merged[SLOTS-1:0];
+        ADDR_BIN_OFFSET: run_shadow_next.bin_offset = write_merged[BIN_IDX_W-1:0];
+        ADDR_NOISE_WINDOW: begin
+          capture_shadow_next.noise_start = write_merged[BIN_IDX_W-1:0];
+          capture_shadow_next.noise_log2  = write_merged[19:16];
+        end
+        ADDR_CARRIER_FREQ: run_shadow_next.carrier_freq = write_merged;
+        ADDR_CARRIER_PHASE: run_shadow_next.carrier_phase = write_merged;
+        ADDR_TIMING_STEP_LO: run_shadow_next.timing_step[31:0] = write_merged;
+        ADDR_TIMING_STEP_HI: run_shadow_next.timing_step[34:32] = write_merged[2:0];
+        ADDR_TIMING_PHASE: run_shadow_next.timing_phase = write_merged;
+        ADDR_DC_SHIFT: run_shadow_next.dc_shift = write_merged[3:0];
+        ADDR_DC_OFFSET: begin
+          run_shadow_next.dc_offset_i = write_merged[11:0];
+          run_shadow_next.dc_offset_q = write_merged[27:16];
+        end
+        ADDR_FP_CONTROL: begin
+          capture_shadow_next.fp_threshold = write_merged[15:0];
+          capture_shadow_next.fp_window = write_merged[22:16];
+        end
+        ADDR_ACQ_CONTROL: run_shadow_next.acq_segments = write_merged[3:0];
+        ADDR_ACQ_DETECT: run_shadow_next.acq_detect = write_merged[15:0];
+        ADDR_ACQ_BIT: run_shadow_next.acq_bit = write_merged[15:0];
+        ADDR_ACQ_COUNTS: begin
+          run_shadow_next.acq_lock_count  = write_merged[7:0];
+          run_shadow_next.acq_loss_count  = write_merged[15:8];
+          run_shadow_next.acq_noise_shift = write_merged[19:16];
+        end
+        ADDR_TRACK_CONTROL: begin
+          run_shadow_next.track_log2_periods = write_merged[3:0];
+          run_shadow_next.track_fll_enable   = write_merged[4];
+        end
+        ADDR_PLL_GAINS: begin
+          run_shadow_next.pll_proportional = write_merged[4:0];
+          run_shadow_next.pll_integral = write_merged[12:8];
+        end
+        ADDR_DLL_GAINS: begin
+          run_shadow_next.dll_proportional = write_merged[4:0];
+          run_shadow_next.dll_integral = write_merged[12:8];
+        end
+        ADDR_FLL_GAIN: run_shadow_next.fll_shift = write_merged[4:0];
+        ADDR_LOCK_THRESHOLD: run_shadow_next.lock_threshold = write_merged[15:0];
+        {
+          ADDR_SLOT_BASE[15:6], 6'b??_??00
+        } : begin
+          unique case (reg_write_addr[3:2])
+            SLOT_REG_KIND:
+            run_shadow_next.slot[reg_write_addr[5:4]].kind = slot_kind_e'(write_merged[1:0]);
+            SLOT_REG_LFSR_A: begin
+              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_a.taps   = write_merged[9:0];
+              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_a.seed   = write_merged[19:10];
+              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_a.degree = write_merged[27:24];
+            end
+            SLOT_REG_LFSR_B: begin
+              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_b.taps   = write_merged[9:0];
+              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_b.seed   = write_merged[19:10];
+              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_b.degree = write_merged[27:24];
+            end
+            SLOT_REG_MEM_BASE:
+            run_shadow_next.slot[reg_write_addr[5:4]].mem_base = write_merged[9:0];
+          endcase
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  tbs_control_commit u_commit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .run_shadow          (run_shadow_q),
+      .shadow_code_count   (capture_shadow_q.code_count),
+      .shadow_periods      (capture_shadow_q.periods),
+      .shadow_format       (capture_shadow_q.format),
+      .run_committed       (run_committed_q),
+      .committed_code_count(capture_committed_q.code_count),
+      .ring_stride         (ring_stride_q),
+      .shadow_valid        (shadow_valid),
+      .run_differs         (run_differs),
+      .committed_has_memory(committed_has_memory)
+  );
+
+  assign regs_code_mem_write_allowed = !((sequencer_run_active || contexts_busy) &&
+      committed_has_memory) && !contexts_memory_live;
+
+  // Configuration flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_shadow_q <= RUN_REGS_RESET;
+      capture_shadow_q <= CAPTURE_REGS_RESET;
+      run_committed_q <= RUN_REGS_RESET;
+      capture_committed_q <= CAPTURE_REGS_RESET;
+      commit_pending_q <= 1'b0;
+      commit_error_q <= 1'b0;
+      run_change_q <= 1'b0;
+    end else begin
+      run_shadow_q <= run_shadow_next;
+      capture_shadow_q <= capture_shadow_next;
+      if (commit_accept) begin
+        run_committed_q <= run_shadow_q;
+        capture_committed_q <= capture_shadow_q;
+      end
+      if (commit_accept) begin
+        commit_pending_q <= 1'b1;
+      end else if (capture_started) begin
+        commit_pending_q <= 1'b0;
+      end
+      if (commit_accept) begin
+        commit_error_q <= 1'b0;
+      end else if (commit_refuse) begin
+        commit_error_q <= 1'b1;
+      end
+      if (commit_accept && run_differs) begin
+        run_change_q <= 1'b1;
+      end else if (sequencer_run_cfg_load) begin
+        run_change_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_mode_q <= RUN_REGS_RESET.mode;
+      force_code_length_q <= RUN_REGS_RESET.code_length;
+      force_bin_offset_q <= RUN_REGS_RESET.bin_offset;
+      force_carrier_freq_q <= RUN_REGS_RESET.carrier_freq;
+      force_carrier_phase_q <= RUN_REGS_RESET.carrier_phase;
+      force_timing_step_q <= RUN_REGS_RESET.timing_step;
+      force_timing_phase_q <= RUN_REGS_RESET.timing_phase;
+      force_dc_shift_q <= RUN_REGS_RESET.dc_shift;
+      force_dc_offset_i_q <= RUN_REGS_RESET.dc_offset_i;
+      force_dc_offset_q_q <= RUN_REGS_RESET.dc_offset_q;
+      force_slot_q <= RUN_REGS_RESET.slot;
+    end else if (sequencer_run_cfg_load) begin
+      force_mode_q <= run_committed_q.mode;
+      force_code_length_q <= run_committed_q.code_length;
+      force_bin_offset_q <= run_committed_q.bin_offset;
+      force_carrier_freq_q <= run_committed_q.carrier_freq;
+      force_carrier_phase_q <= run_committed_q.carrier_phase;
+      force_timing_step_q <= run_committed_q.timing_step;
+      force_timing_phase_q <= run_committed_q.timing_phase;
+      force_dc_shift_q <= run_committed_q.dc_shift;
+      force_dc_offset_i_q <= run_committed_q.dc_offset_i;
+      force_dc_offset_q_q <= run_committed_q.dc_offset_q;
+      force_slot_q <= run_committed_q.slot;
+    end
+  end
+
+  always_comb begin
+    control_run_cfg.mode = force_mode_q;
+    control_run_cfg.code_length = force_code_length_q;
+    control_run_cfg.carrier_freq = force_carrier_freq_q;
+    control_run_cfg.carrier_phase = force_carrier_phase_q;
+    control_run_cfg.timing_step = force_timing_step_q;
+    control_run_cfg.timing_phase = force_timing_phase_q;
+    control_run_cfg.dc_shift = force_dc_shift_q;
+    control_run_cfg.dc_offset_i = force_dc_offset_i_q;
+    control_run_cfg.dc_offset_q = force_dc_offset_q_q;
+    control_run_cfg.stat_log2_window = stat_window_q;
+    control_run_cfg.slot = force_slot_q;
+  end
+
+  // The capture set takes mode, N and D from the run in force, so a capture always matches its run
+  always_comb begin
+    control_capture_cfg.mode = force_mode_q;
+    control_capture_cfg.code_length = force_code_length_q;
+    control_capture_cfg.code_count = capture_committed_q.code_count;
+    control_capture_cfg.periods = capture_committed_q.periods;
+    control_capture_cfg.format = format_e'(capture_committed_q.format);
+    control_capture_cfg.floor_removal = capture_committed_q.floor_removal;
+    control_capture_cfg.bin_offset = force_bin_offset_q;
+    control_capture_cfg.noise_start = capture_committed_q.noise_start;
+    control_capture_cfg.noise_log2 = capture_committed_q.noise_log2;
+    control_capture_cfg.fp_threshold = capture_committed_q.fp_threshold;
+    control_capture_cfg.fp_window = capture_committed_q.fp_window;
+  end
+
+  // Registers that act at once, and the ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_kind_q <= '0;
+      capture_count_q <= 32'd1;
+      dc_measure_q <= 1'b0;
+      stat_window_q <= STAT_WINDOW_RESET;
+      ring_base_lo_q <= '0;
+      ring_base_hi_q <= '0;
+      ring_stride_q <= '0;
+      ring_count_q <= '0;
+      ring_consumer_q <= '0;
+      ring_force_base_q <= '0;
+      ring_force_stride_q <= '0;
+      ring_force_count_q <= '0;
+      ring_init_q <= 1'b0;
+      ring_halted_q <= 1'b0;
+    end else begin
+      if (write_ok) begin
+        unique case ({
+          reg_write_addr[AXIL_ADDR_W-1:2], 2'b00
+        })
+          ADDR_RUN_CONTROL: run_kind_q <= write_merged[1:0];
+          ADDR_CAPTURE_COUNT: capture_count_q <= write_merged;
+          ADDR_DC_CONTROL: dc_measure_q <= write_merged[0];
+          ADDR_STAT_WINDOW: stat_window_q <= write_merged[4:0];
+          ADDR_RING_BASE_LO: ring_base_lo_q <= write_merged[31:4];
+          ADDR_RING_BASE_HI: ring_base_hi_q <= write_merged[7:0];
+          ADDR_RING_STRIDE: ring_stride_q <= write_merged[23:4];
+          ADDR_RING_COUNT: ring_count_q <= write_merged[15:0];
+          ADDR_RING_CONSUMER: ring_consumer_q <= write_merged[15:0];
+          default: ;
+        endcase
+      end
+      ring_init_q <= write_ok && ring_init_request;
+      if (write_ok && ring_init_request) begin
+        ring_force_base_q <= {ring_base_hi_q, ring_base_lo_q, 4'd0};
+        ring_force_stride_q <= {ring_stride_q, 4'd0};
+        ring_force_count_q <= ring_count_q;
+        ring_consumer_q <= '0;
+      end
+      if (write_ok && ring_init_request) begin
+        ring_halted_q <= 1'b0;
+      end else if (readout_control_fatal) begin
+        ring_halted_q <= 1'b1;
+      end
+    end
+  end
+
+  assign control_readout_ring.base = ring_force_base_q;
+  assign control_readout_ring.stride = ring_force_stride_q;
+  assign control_readout_ring.count = ring_force_count_q;
+  assign control_readout_ring.consumer = ring_consumer_q;
+  assign control_readout_ring_init = ring_init_q;
+  assign control_ingress_dc_measure = dc_measure_q;
+
+  // Interrupt status
+  // A clearing write loses against an event in the same cycle, so no event is ever missed.
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_RECORD] = readout_control_published;
+    irq_set[IRQ_DISCARD] = readout_control_discarded;
+    irq_set[IRQ_DROP] = contexts_drop_event;
+    irq_set[IRQ_BUS_ERROR] = readout_control_bus_error;
+    // The lock monitor is not in this build, so lock is never lost
+    irq_set[IRQ_LOCK_LOST] = 1'b0;
+    irq_set[IRQ_FATAL] = readout_control_fatal;
+    irq_set[IRQ_SLIP] = slip_event;
+    irq_set[IRQ_COMMIT_ERROR] = commit_refuse;
+    irq_set[IRQ_TRIGGER] = trigger_edge;
+    irq_set[IRQ_RUN_DONE] = sequencer_run_done;
+    irq_clear = '0;
+    if (write_ok && {reg_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_IRQ_STATUS) begin
+      irq_clear = reg_write_data[IRQ_BITS-1:0] & write_mask[IRQ_BITS-1:0];
+    end
+    irq_status_next = (irq_status_q & ~irq_clear) | irq_set;
+    irq_enable_next = irq_enable_q;
+    if (write_ok && {reg_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_IRQ_ENABLE) begin
+      irq_enable_next = write_merged[IRQ_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_next;
+      irq_enable_q <= irq_enable_next;
+      irq_q <= |(irq_status_next & irq_enable_next);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // Counters and the TIME_HI snapshot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_published_q <= '0;
+      records_discarded_q <= '0;
+      time_hi_q <= '0;
+    end else begin
+      if (readout_control_published) begin
+        records_published_q <= records_published_q + 1'b1;
+      end
+      if (readout_control_discarded) begin
+        records_discarded_q <= records_discarded_q + 1'b1;
+      end
+      if (reg_read_valid && {reg_read_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_TIME_LO) begin
+        time_hi_q <= control_time[63:32];
+      end
+    end
+  end
+
+endmodule

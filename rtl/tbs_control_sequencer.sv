@@ -1,0 +1,240 @@
+// Capture sequencer
+//
+// A start (a CTRL write, or a trigger edge while armed) waits in PENDING until the accumulator
+// is ready, a clean buffer and a free context exist and the chain has been quiet for a while, and
+// then starts the run with one run-start cycle that also raises capture enable. Single and counted
+// runs count the captures that took a context and give one back when the accumulator drops it,
+// so a dropped capture is retaken. STOP, ABORT and a committed run-level change end the run.
+module tbs_control_sequencer
+  import tbs_pkg::*;
+  import tbs_control_pkg::*;
+#(
+    // Cycles a chip may take from the chip numberer to the accumulator, with margin
+    parameter int unsigned SETTLE_CYCLES = 32
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              regs_start,
+    input  logic              regs_stop,
+    input  logic              regs_abort,
+    input  logic              regs_arm,
+    input  logic              regs_disarm,
+    input  logic       [ 1:0] regs_run_kind,
+    input  logic       [31:0] regs_capture_count,
+    input  mode_e             regs_committed_mode,
+    input  logic              regs_run_change,
+    input  logic              trigger_edge,
+    input  logic              accumulator_control_ready,
+    input  logic              accumulator_control_clean,
+    input  logic              accumulator_control_correlating,
+    input  logic              contexts_free,
+    input  logic              contexts_running,
+    input  logic              contexts_counted_drop,
+    input  logic              capture_started,
+    input  logic              capture_ended,
+    input  logic              capture_dropped,
+    output seq_state_e        sequencer_state,
+    output logic              sequencer_armed,
+    output logic              sequencer_run_active,
+    output logic              sequencer_abort,
+    output logic              sequencer_counted,
+    output logic              sequencer_run_cfg_load,
+    output logic              sequencer_run_done,
+    output logic              control_ingress_run_start,
+    output logic              control_resampler_capture_enable,
+    output logic              control_resampler_abort
+);
+
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
+  seq_state_e state_q;
+  seq_state_e state_next;
+  logic armed_q;
+  logic held_start_q;
+  logic continuous_q;
+  logic [31:0] remaining_q;
+  logic [31:0] remaining_next;
+  logic [SETTLE_W-1:0] settle_q;
+  logic settled;
+
+  logic start_request;
+  logic empty_run;
+  logic trigger_start;
+  logic run_begin;
+  logic start_allowed;
+  logic counted_run_ends;
+  logic restart_wanted;
+  logic run_load;
+  logic remaining_take;
+  logic remaining_give;
+  logic remaining_left;
+
+  // Commands
+  // ABORT and STOP mask a START written with them, and DISARM wins over ARM.
+  assign empty_run = regs_start && regs_run_kind == RUN_COUNTED && regs_capture_count == '0;
+  assign start_request = regs_start && !regs_stop && !regs_abort && !empty_run;
+  assign trigger_start = trigger_edge && armed_q && state_q == SEQ_IDLE;
+  assign settled = (settle_q == '0);
+
+  assign start_allowed = accumulator_control_ready && accumulator_control_clean && contexts_free &&
+      settled && (!regs_run_change || !accumulator_control_correlating);
+  assign counted_run_ends = !continuous_q && remaining_q == '0 && !contexts_counted_drop &&
+      !contexts_running && settled;
+  assign restart_wanted = regs_run_change && (continuous_q || remaining_q != '0);
+
+  // Next state
+  always_comb begin
+    state_next = state_q;
+    sequencer_abort = 1'b0;
+    sequencer_run_cfg_load = 1'b0;
+    sequencer_run_done = 1'b0;
+    run_begin = 1'b0;
+    unique case (state_q)
+      SEQ_CLEAR: begin
+        if (accumulator_control_ready) begin
+          state_next = ((held_start_q && !regs_stop && !regs_abort) || start_request) ?
+              SEQ_PENDING : SEQ_IDLE;
+        end
+        sequencer_run_cfg_load = regs_run_change && !accumulator_control_correlating && settled;
+        sequencer_run_done = empty_run;
+      end
+      SEQ_IDLE: begin
+        if (start_request || trigger_start) begin
+          state_next = SEQ_PENDING;
+        end
+        sequencer_run_cfg_load = regs_run_change && !accumulator_control_correlating && settled;
+        sequencer_run_done = empty_run;
+      end
+      SEQ_PENDING: begin
+        if (regs_abort || regs_stop) begin
+          state_next = SEQ_IDLE;
+          sequencer_abort = regs_abort;
+          sequencer_run_done = 1'b1;
+        end else if (start_allowed) begin
+          state_next = (regs_committed_mode == MODE_TRACKING) ? SEQ_ACQUIRE : SEQ_RUN;
+          sequencer_run_cfg_load = 1'b1;
+          run_begin = 1'b1;
+        end
+      end
+      // Lock never comes in this build, so a tracking run waits here until it is ended
+      SEQ_ACQUIRE, SEQ_PULL_IN: begin
+        if (regs_abort || regs_stop) begin
+          state_next = SEQ_IDLE;
+          sequencer_abort = regs_abort;
+          sequencer_run_done = 1'b1;
+        end else if (regs_run_change) begin
+          state_next = SEQ_RESTART;
+        end
+      end
+      SEQ_RUN: begin
+        if (regs_abort) begin
+          state_next = SEQ_IDLE;
+          sequencer_abort = 1'b1;
+          sequencer_run_done = 1'b1;
+        end else if (regs_stop) begin
+          state_next = SEQ_STOPPING;
+        end else if (restart_wanted) begin
+          state_next = SEQ_RESTART;
+        end else if (counted_run_ends) begin
+          state_next = SEQ_IDLE;
+          sequencer_run_done = 1'b1;
+        end
+      end
+      SEQ_STOPPING: begin
+        if (regs_abort) begin
+          state_next = SEQ_IDLE;
+          sequencer_abort = 1'b1;
+          sequencer_run_done = 1'b1;
+        end else if (!contexts_running) begin
+          state_next = SEQ_IDLE;
+          sequencer_run_done = 1'b1;
+        end
+      end
+      SEQ_RESTART: begin
+        if (regs_abort) begin
+          state_next = SEQ_IDLE;
+          sequencer_abort = 1'b1;
+          sequencer_run_done = 1'b1;
+        end else if (regs_stop) begin
+          state_next = SEQ_STOPPING;
+        end else if (!contexts_running && settled && !accumulator_control_correlating) begin
+          state_next = SEQ_PENDING;
+        end
+      end
+    endcase
+  end
+
+  // Captures left in a single or counted run
+  // Whether any are left after this cycle is decided from remaining_q itself, which keeps the
+  // 32-bit increment and decrement out of the capture enable path.
+  assign run_load = (state_q == SEQ_CLEAR || state_q == SEQ_IDLE) &&
+      (start_request || trigger_start);
+  assign sequencer_counted = state_q == SEQ_RUN && !continuous_q && capture_started;
+  assign remaining_take = sequencer_counted && !contexts_counted_drop;
+  assign remaining_give = !continuous_q && contexts_counted_drop && !sequencer_counted &&
+      (state_q == SEQ_RUN || state_q == SEQ_RESTART || state_q == SEQ_PENDING);
+  assign remaining_left = remaining_give || (remaining_q > 32'd1) ||
+      (remaining_q == 32'd1 && !remaining_take);
+
+  always_comb begin
+    remaining_next = remaining_q;
+    if (run_load) begin
+      unique case (regs_run_kind)
+        RUN_COUNTED: remaining_next = regs_capture_count;
+        default: remaining_next = 32'd1;
+      endcase
+    end else if (remaining_take) begin
+      remaining_next = remaining_q - 1'b1;
+    end else if (remaining_give) begin
+      remaining_next = remaining_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_CLEAR;
+      armed_q <= 1'b0;
+      held_start_q <= 1'b0;
+      continuous_q <= 1'b0;
+      remaining_q <= '0;
+      settle_q <= '0;
+      control_ingress_run_start <= 1'b0;
+      control_resampler_capture_enable <= 1'b0;
+      control_resampler_abort <= 1'b0;
+    end else begin
+      state_q <= state_next;
+      remaining_q <= remaining_next;
+
+      if (regs_disarm || trigger_start) begin
+        armed_q <= 1'b0;
+      end else if (regs_arm) begin
+        armed_q <= 1'b1;
+      end
+
+      if (state_q == SEQ_CLEAR) begin
+        held_start_q <= (held_start_q || start_request) && !regs_abort && !regs_stop &&
+            !accumulator_control_ready;
+      end
+
+      if (run_load) begin
+        continuous_q <= (regs_run_kind == RUN_CONTINUOUS);
+      end
+
+      if (capture_started || capture_ended || capture_dropped || sequencer_abort || run_begin) begin
+        settle_q <= SETTLE_W'(SETTLE_CYCLES);
+      end else if (!settled) begin
+        settle_q <= settle_q - 1'b1;
+      end
+
+      control_ingress_run_start <= run_begin;
+      control_resampler_capture_enable <= (state_next == SEQ_RUN) &&
+          (continuous_q || remaining_left);
+      control_resampler_abort <= sequencer_abort;
+    end
+  end
+
+  assign sequencer_state = state_q;
+  assign sequencer_armed = armed_q;
+  assign sequencer_run_active = (state_q != SEQ_CLEAR) && (state_q != SEQ_IDLE);
+
+endmodule

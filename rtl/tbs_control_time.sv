@@ -1,0 +1,90 @@
+// Timestamp counter and trigger input
+//
+// The 64-bit time counts 128 a cycle, so we keep a cycle count in two halves and carry into the
+// upper half through a flop that is set one cycle ahead of the wrap. The trigger pin passes the
+// two-flop synchronizer and an edge detector, and its timestamp is taken back by those two
+// cycles, so it names the cycle in which the edge reached the pin.
+module tbs_control_time
+  import tbs_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              trigger_in,
+    output logic [TIME_W-1:0] control_time,
+    output logic              trigger_edge,
+    output logic [TIME_W-1:0] trigger_time
+);
+
+  localparam int unsigned COUNT_SHIFT = $clog2(TIME_COUNTS_PER_CYCLE);
+  localparam int unsigned CYCLE_W = TIME_W - COUNT_SHIFT;
+  localparam int unsigned LOW_W = 28;
+  localparam int unsigned HIGH_W = CYCLE_W - LOW_W;
+  localparam logic [LOW_W-1:0] LOW_LAST = '1;
+  localparam int unsigned SYNC_DELAY = 2;
+
+  logic [LOW_W-1:0] cycle_low_q;
+  logic [HIGH_W-1:0] cycle_high_q;
+  logic wrap_next_q;
+
+  logic trigger_sync;
+  logic trigger_prev_q;
+  logic [LOW_W-1:0] pin_low;
+  logic [HIGH_W-1:0] pin_high;
+  logic pin_borrow;
+  logic [CYCLE_W-1:0] trigger_cycle_q;
+
+  // Cycle counter with split carry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_low_q  <= '0;
+      cycle_high_q <= '0;
+      wrap_next_q  <= 1'b0;
+    end else begin
+      cycle_low_q <= cycle_low_q + 1'b1;
+      wrap_next_q <= (cycle_low_q == LOW_LAST - 1'b1);
+      if (wrap_next_q) begin
+        cycle_high_q <= cycle_high_q + 1'b1;
+      end
+    end
+  end
+
+  assign control_time = {cycle_high_q, cycle_low_q, COUNT_SHIFT'(0)};
+
+  // Trigger synchronizer and edge detect
+  // The synchronizer and the edge flop reset high, so a pin already high at reset is not an edge.
+  tbs_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_trigger_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .async_data(trigger_in),
+      .sync_data (trigger_sync)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_prev_q <= 1'b1;
+    end else begin
+      trigger_prev_q <= trigger_sync;
+    end
+  end
+
+  assign trigger_edge = trigger_sync && !trigger_prev_q;
+
+  // Edge time at the pin
+  assign pin_borrow = (cycle_low_q < LOW_W'(SYNC_DELAY));
+  assign pin_low = cycle_low_q - LOW_W'(SYNC_DELAY);
+  assign pin_high = cycle_high_q - HIGH_W'(pin_borrow);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_cycle_q <= '0;
+    end else if (trigger_edge) begin
+      trigger_cycle_q <= {pin_high, pin_low};
+    end
+  end
+
+  assign trigger_time = {trigger_cycle_q, COUNT_SHIFT'(0)};
+
+endmodule
