@@ -8,7 +8,10 @@
 // read that has waited much longer goes before every engine, which bounds its latency.
 module tbs_codegen
   import tbs_pkg::*;
-(
+#(
+    localparam int unsigned WORD_W = $bits(code_chip_e) * CODE_MEM_CHIPS / CODE_MEM_WORDS,
+    localparam int unsigned TAKE_W = $clog2(CHIP_LANES + 1)
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     // Only the code length and the slots of the run configuration act here
@@ -18,34 +21,33 @@ module tbs_codegen
     input  logic                             control_codegen_mem_write,
     input  logic                             control_codegen_mem_read,
     input  logic       [CODE_MEM_ADDR_W-1:0] control_codegen_mem_addr,
-    input  logic       [               31:0] control_codegen_mem_wdata,
+    input  logic       [         WORD_W-1:0] control_codegen_mem_wdata,
     output logic                             codegen_control_mem_rvalid,
-    output logic       [               31:0] codegen_control_mem_rdata,
+    output logic       [         WORD_W-1:0] codegen_control_mem_rdata,
     input  logic                             tracking_codegen_restart,
     input  logic       [     SLOT_IDX_W-1:0] tracking_codegen_slot,
-    input  logic       [                1:0] tracking_codegen_take,
+    input  logic       [         TAKE_W-1:0] tracking_codegen_take,
     output code_chip_e [     CHIP_LANES-1:0] codegen_tracking_chip,
     output logic                             codegen_tracking_valid,
     input  logic                             acquisition_codegen_restart,
     input  logic       [     SLOT_IDX_W-1:0] acquisition_codegen_slot,
-    input  logic       [                1:0] acquisition_codegen_take,
+    input  logic       [         TAKE_W-1:0] acquisition_codegen_take,
     output code_chip_e [     CHIP_LANES-1:0] codegen_acquisition_chip,
     output logic                             codegen_acquisition_valid,
     input  logic                             postcorr_codegen_main_restart,
     input  logic       [     SLOT_IDX_W-1:0] postcorr_codegen_main_slot,
-    input  logic       [                1:0] postcorr_codegen_main_take,
+    input  logic       [         TAKE_W-1:0] postcorr_codegen_main_take,
     output code_chip_e [     CHIP_LANES-1:0] codegen_postcorr_main_chip,
     output logic                             codegen_postcorr_main_valid,
     input  logic                             postcorr_codegen_shadow_restart,
     input  logic       [     SLOT_IDX_W-1:0] postcorr_codegen_shadow_slot,
-    input  logic       [                1:0] postcorr_codegen_shadow_take,
+    input  logic       [         TAKE_W-1:0] postcorr_codegen_shadow_take,
     output code_chip_e [     CHIP_LANES-1:0] codegen_postcorr_shadow_chip,
     output logic                             codegen_postcorr_shadow_valid
 );
 
   localparam int unsigned ENGINES = 4;
-  localparam int unsigned ENGINE_IDX_W = 2;
-  localparam int unsigned WORD_W = 32;
+  localparam int unsigned ENGINE_IDX_W = $clog2(ENGINES);
   localparam int unsigned CONTROL_AGE_LIMIT = 4;
   localparam int unsigned CONTROL_FORCE_LIMIT = 24;
   localparam int unsigned CONTROL_AGE_W = 5;
@@ -58,59 +60,61 @@ module tbs_codegen
   } engine_e;
 
   // Engine ports
-  logic       [ENGINES-1:0]                      engine_restart;
-  logic       [ENGINES-1:0][     SLOT_IDX_W-1:0] engine_slot;
-  logic       [ENGINES-1:0][                1:0] engine_take;
-  code_chip_e [ENGINES-1:0][     CHIP_LANES-1:0] engine_chip;
-  logic       [ENGINES-1:0]                      engine_valid;
-  logic       [ENGINES-1:0]                      engine_request;
-  logic       [ENGINES-1:0]                      engine_urgent;
-  logic       [ENGINES-1:0]                      engine_needy;
-  logic       [ENGINES-1:0][CODE_MEM_ADDR_W-1:0] engine_word;
-  logic       [ENGINES-1:0]                      engine_grant;
-  logic       [ WORD_W-1:0]                      read_word;
+  logic       [ENGINES-1:0]                      codegen_engine_restart;
+  logic       [ENGINES-1:0][     SLOT_IDX_W-1:0] codegen_engine_slot_index;
+  logic       [ENGINES-1:0][         TAKE_W-1:0] codegen_engine_take;
+  code_chip_e [ENGINES-1:0][     CHIP_LANES-1:0] engine_codegen_chip;
+  logic       [ENGINES-1:0]                      engine_codegen_valid;
+  logic       [ENGINES-1:0]                      engine_codegen_fetch_request;
+  logic       [ENGINES-1:0]                      engine_codegen_fetch_urgent;
+  logic       [ENGINES-1:0]                      engine_codegen_fetch_needy;
+  logic       [ENGINES-1:0][CODE_MEM_ADDR_W-1:0] engine_codegen_fetch_word;
+  logic       [ENGINES-1:0]                      codegen_engine_fetch_grant;
+  logic       [ WORD_W-1:0]                      codegen_engine_fetch_data;
 
-  assign engine_restart[ENGINE_TRACKING]    = tracking_codegen_restart;
-  assign engine_slot[ENGINE_TRACKING]       = tracking_codegen_slot;
-  assign engine_take[ENGINE_TRACKING]       = tracking_codegen_take;
-  assign codegen_tracking_chip              = engine_chip[ENGINE_TRACKING];
-  assign codegen_tracking_valid             = engine_valid[ENGINE_TRACKING];
+  assign codegen_engine_restart[ENGINE_TRACKING]       = tracking_codegen_restart;
+  assign codegen_engine_slot_index[ENGINE_TRACKING]    = tracking_codegen_slot;
+  assign codegen_engine_take[ENGINE_TRACKING]          = tracking_codegen_take;
+  assign codegen_tracking_chip                         = engine_codegen_chip[ENGINE_TRACKING];
+  assign codegen_tracking_valid                        = engine_codegen_valid[ENGINE_TRACKING];
 
-  assign engine_restart[ENGINE_ACQUISITION] = acquisition_codegen_restart;
-  assign engine_slot[ENGINE_ACQUISITION]    = acquisition_codegen_slot;
-  assign engine_take[ENGINE_ACQUISITION]    = acquisition_codegen_take;
-  assign codegen_acquisition_chip           = engine_chip[ENGINE_ACQUISITION];
-  assign codegen_acquisition_valid          = engine_valid[ENGINE_ACQUISITION];
+  assign codegen_engine_restart[ENGINE_ACQUISITION]    = acquisition_codegen_restart;
+  assign codegen_engine_slot_index[ENGINE_ACQUISITION] = acquisition_codegen_slot;
+  assign codegen_engine_take[ENGINE_ACQUISITION]       = acquisition_codegen_take;
+  assign codegen_acquisition_chip                      = engine_codegen_chip[ENGINE_ACQUISITION];
+  assign codegen_acquisition_valid                     = engine_codegen_valid[ENGINE_ACQUISITION];
 
-  assign engine_restart[ENGINE_MAIN]        = postcorr_codegen_main_restart;
-  assign engine_slot[ENGINE_MAIN]           = postcorr_codegen_main_slot;
-  assign engine_take[ENGINE_MAIN]           = postcorr_codegen_main_take;
-  assign codegen_postcorr_main_chip         = engine_chip[ENGINE_MAIN];
-  assign codegen_postcorr_main_valid        = engine_valid[ENGINE_MAIN];
+  assign codegen_engine_restart[ENGINE_MAIN]           = postcorr_codegen_main_restart;
+  assign codegen_engine_slot_index[ENGINE_MAIN]        = postcorr_codegen_main_slot;
+  assign codegen_engine_take[ENGINE_MAIN]              = postcorr_codegen_main_take;
+  assign codegen_postcorr_main_chip                    = engine_codegen_chip[ENGINE_MAIN];
+  assign codegen_postcorr_main_valid                   = engine_codegen_valid[ENGINE_MAIN];
 
-  assign engine_restart[ENGINE_SHADOW]      = postcorr_codegen_shadow_restart;
-  assign engine_slot[ENGINE_SHADOW]         = postcorr_codegen_shadow_slot;
-  assign engine_take[ENGINE_SHADOW]         = postcorr_codegen_shadow_take;
-  assign codegen_postcorr_shadow_chip       = engine_chip[ENGINE_SHADOW];
-  assign codegen_postcorr_shadow_valid      = engine_valid[ENGINE_SHADOW];
+  assign codegen_engine_restart[ENGINE_SHADOW]         = postcorr_codegen_shadow_restart;
+  assign codegen_engine_slot_index[ENGINE_SHADOW]      = postcorr_codegen_shadow_slot;
+  assign codegen_engine_take[ENGINE_SHADOW]            = postcorr_codegen_shadow_take;
+  assign codegen_postcorr_shadow_chip                  = engine_codegen_chip[ENGINE_SHADOW];
+  assign codegen_postcorr_shadow_valid                 = engine_codegen_valid[ENGINE_SHADOW];
 
   // Engines
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    tbs_codegen_engine u_engine (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .restart       (engine_restart[engine]),
-        .restart_slot  (control_run_cfg.slot[engine_slot[engine]]),
-        .restart_length(control_run_cfg.code_length),
-        .take          (engine_take[engine]),
-        .chip          (engine_chip[engine]),
-        .valid         (engine_valid[engine]),
-        .fetch_request (engine_request[engine]),
-        .fetch_urgent  (engine_urgent[engine]),
-        .fetch_needy   (engine_needy[engine]),
-        .fetch_word    (engine_word[engine]),
-        .fetch_grant   (engine_grant[engine]),
-        .fetch_data    (read_word)
+    tbs_codegen_engine #(
+        .WORD_W(WORD_W)
+    ) u_engine (
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .codegen_engine_restart      (codegen_engine_restart[engine]),
+        .codegen_engine_slot         (control_run_cfg.slot[codegen_engine_slot_index[engine]]),
+        .codegen_engine_length       (control_run_cfg.code_length),
+        .codegen_engine_take         (codegen_engine_take[engine]),
+        .engine_codegen_chip         (engine_codegen_chip[engine]),
+        .engine_codegen_valid        (engine_codegen_valid[engine]),
+        .engine_codegen_fetch_request(engine_codegen_fetch_request[engine]),
+        .engine_codegen_fetch_urgent (engine_codegen_fetch_urgent[engine]),
+        .engine_codegen_fetch_needy  (engine_codegen_fetch_needy[engine]),
+        .engine_codegen_fetch_word   (engine_codegen_fetch_word[engine]),
+        .codegen_engine_fetch_grant  (codegen_engine_fetch_grant[engine]),
+        .codegen_engine_fetch_data   (codegen_engine_fetch_data)
     );
   end
 
@@ -165,15 +169,15 @@ module tbs_codegen
     for (int offset = ENGINES - 1; offset >= 0; offset--) begin
       logic [ENGINE_IDX_W-1:0] candidate;
       candidate = round_robin_q + ENGINE_IDX_W'(offset);
-      if (engine_request[candidate] && engine_urgent[candidate]) begin
+      if (engine_codegen_fetch_request[candidate] && engine_codegen_fetch_urgent[candidate]) begin
         urgent_found = 1'b1;
         urgent_pick  = candidate;
       end
-      if (engine_request[candidate] && engine_needy[candidate]) begin
+      if (engine_codegen_fetch_request[candidate] && engine_codegen_fetch_needy[candidate]) begin
         needy_found = 1'b1;
         needy_pick  = candidate;
       end
-      if (engine_request[candidate]) begin
+      if (engine_codegen_fetch_request[candidate]) begin
         request_found = 1'b1;
         request_pick  = candidate;
       end
@@ -181,7 +185,7 @@ module tbs_codegen
   end
 
   always_comb begin
-    engine_grant = '0;
+    codegen_engine_fetch_grant = '0;
     engine_grant_any = 1'b0;
     control_grant = 1'b0;
     engine_pick = request_pick;
@@ -200,7 +204,7 @@ module tbs_codegen
     end else begin
       control_grant = control_pending_q;
     end
-    engine_grant[engine_pick] = engine_grant_any;
+    codegen_engine_fetch_grant[engine_pick] = engine_grant_any;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,7 +226,7 @@ module tbs_codegen
   logic                       control_read_q;
 
   assign read_enable = engine_grant_any || control_grant;
-  assign read_addr   = control_grant ? control_addr_q : engine_word[engine_pick];
+  assign read_addr   = control_grant ? control_addr_q : engine_codegen_fetch_word[engine_pick];
 
   tbs_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -253,8 +257,8 @@ module tbs_codegen
     end
   end
 
-  assign read_word = read_written_q ? read_data : '0;
+  assign codegen_engine_fetch_data  = read_written_q ? read_data : '0;
   assign codegen_control_mem_rvalid = control_read_q;
-  assign codegen_control_mem_rdata = control_read_q ? read_word : '0;
+  assign codegen_control_mem_rdata  = control_read_q ? codegen_engine_fetch_data : '0;
 
 endmodule

@@ -8,32 +8,37 @@
 module tbs_codegen_engine
   import tbs_pkg::*;
 #(
-    parameter int unsigned BUFFER_CHIPS = 64
+    parameter  int unsigned BUFFER_CHIPS = 64,
+    parameter  int unsigned WORD_W       = $bits(code_chip_e) * CODE_MEM_CHIPS / CODE_MEM_WORDS,
+    localparam int unsigned TAKE_W       = $clog2(CHIP_LANES + 1)
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
-    input  logic                             restart,
-    input  slot_cfg_t                        restart_slot,
-    input  logic       [     CODE_LEN_W-1:0] restart_length,
-    input  logic       [                1:0] take,
-    output code_chip_e [     CHIP_LANES-1:0] chip,
-    output logic                             valid,
-    output logic                             fetch_request,
-    output logic                             fetch_urgent,
-    output logic                             fetch_needy,
-    output logic       [CODE_MEM_ADDR_W-1:0] fetch_word,
-    input  logic                             fetch_grant,
-    input  logic       [               31:0] fetch_data
+    input  logic                             codegen_engine_restart,
+    input  slot_cfg_t                        codegen_engine_slot,
+    input  logic       [     CODE_LEN_W-1:0] codegen_engine_length,
+    input  logic       [         TAKE_W-1:0] codegen_engine_take,
+    output code_chip_e [     CHIP_LANES-1:0] engine_codegen_chip,
+    output logic                             engine_codegen_valid,
+    output logic                             engine_codegen_fetch_request,
+    output logic                             engine_codegen_fetch_urgent,
+    output logic                             engine_codegen_fetch_needy,
+    output logic       [CODE_MEM_ADDR_W-1:0] engine_codegen_fetch_word,
+    input  logic                             codegen_engine_fetch_grant,
+    input  logic       [         WORD_W-1:0] codegen_engine_fetch_data
 );
 
-  localparam int unsigned WORD_CHIPS = 16;
+  localparam int unsigned CHIP_BITS = $bits(code_chip_e);
+  localparam int unsigned WORD_CHIPS = WORD_W / CHIP_BITS;
   localparam int unsigned OFFSET_W = $clog2(WORD_CHIPS);
   localparam int unsigned COUNT_W = OFFSET_W + 1;
   localparam int unsigned CHIP_ADDR_W = CODE_MEM_ADDR_W + OFFSET_W;
   localparam int unsigned POINTER_W = $clog2(BUFFER_CHIPS);
   localparam int unsigned FILL_W = POINTER_W + 1;
-  localparam int unsigned BUFFER_BITS = 2 * BUFFER_CHIPS;
+  localparam int unsigned BUFFER_BITS = CHIP_BITS * BUFFER_CHIPS;
   localparam int unsigned LOOKAHEAD = CHIP_LANES;
+  localparam int unsigned AHEAD_IDX_W = $clog2(LOOKAHEAD + 1);
+  localparam int unsigned MASK_W = LFSR_W + 1;
 
   typedef logic [LFSR_W-1:0] lfsr_t;
 
@@ -46,16 +51,21 @@ module tbs_codegen_engine
   endfunction
 
   // The reserved pattern 10 reads as a zero chip
-  function automatic code_chip_e chip_from_memory(input logic [1:0] stored);
+  function automatic code_chip_e chip_from_memory(input logic [CHIP_BITS-1:0] stored);
     return (stored == CHIP_RESERVED) ? CHIP_ZERO : code_chip_e'(stored);
   endfunction
 
   // Restart values
-  lfsr_t restart_mask_a;
-  lfsr_t restart_mask_b;
+  lfsr_t                       restart_mask_a;
+  lfsr_t                       restart_mask_b;
+  logic  [CODE_MEM_ADDR_W-1:0] restart_head_word;
+  logic  [CODE_MEM_ADDR_W-1:0] restart_tail_word;
 
-  assign restart_mask_a = lfsr_t'((11'(1) << restart_slot.lfsr_a.degree) - 11'(1));
-  assign restart_mask_b = lfsr_t'((11'(1) << restart_slot.lfsr_b.degree) - 11'(1));
+  assign restart_mask_a = lfsr_t'((MASK_W'(1) << codegen_engine_slot.lfsr_a.degree) - MASK_W'(1));
+  assign restart_mask_b = lfsr_t'((MASK_W'(1) << codegen_engine_slot.lfsr_b.degree) - MASK_W'(1));
+  assign restart_head_word = codegen_engine_slot.mem_base[CHIP_ADDR_W-1:OFFSET_W];
+  assign restart_tail_word = CODE_MEM_ADDR_W'((codegen_engine_slot.mem_base
+      + CHIP_ADDR_W'(codegen_engine_length - 1'b1)) >> OFFSET_W);
 
   // Slot registers
   logic                         active_q;
@@ -81,17 +91,17 @@ module tbs_codegen_engine
       seed_a_q <= '0;
       seed_b_q <= '0;
       base_q   <= '0;
-    end else if (restart) begin
+    end else if (codegen_engine_restart) begin
       active_q <= 1'b1;
-      kind_q   <= restart_slot.kind;
-      length_q <= restart_length;
-      taps_a_q <= restart_slot.lfsr_a.taps & restart_mask_a;
-      taps_b_q <= restart_slot.lfsr_b.taps & restart_mask_b;
+      kind_q   <= codegen_engine_slot.kind;
+      length_q <= codegen_engine_length;
+      taps_a_q <= codegen_engine_slot.lfsr_a.taps & restart_mask_a;
+      taps_b_q <= codegen_engine_slot.lfsr_b.taps & restart_mask_b;
       mask_a_q <= restart_mask_a;
       mask_b_q <= restart_mask_b;
-      seed_a_q <= restart_slot.lfsr_a.seed & restart_mask_a;
-      seed_b_q <= restart_slot.lfsr_b.seed & restart_mask_b;
-      base_q   <= restart_slot.mem_base;
+      seed_a_q <= codegen_engine_slot.lfsr_a.seed & restart_mask_a;
+      seed_b_q <= codegen_engine_slot.lfsr_b.seed & restart_mask_b;
+      base_q   <= codegen_engine_slot.mem_base;
     end
   end
 
@@ -146,35 +156,35 @@ module tbs_codegen_engine
         source_a = ahead_a[position];
         source_b = ahead_b[position];
       end else begin
-        source_a = wrap_a[2'(CODE_LEN_W'(position)-left_q)];
-        source_b = wrap_b[2'(CODE_LEN_W'(position)-left_q)];
+        source_a = wrap_a[AHEAD_IDX_W'(CODE_LEN_W'(position)-left_q)];
+        source_b = wrap_b[AHEAD_IDX_W'(CODE_LEN_W'(position)-left_q)];
       end
       lfsr_bit[position] = |(source_a & top_a) ^ (gold_mode && |(source_b & top_b));
     end
   end
 
   // LFSR advance
-  logic [1:0] lfsr_take;
+  logic [TAKE_W-1:0] lfsr_take;
 
-  assign lfsr_take = lfsr_mode ? take : 2'd0;
+  assign lfsr_take = lfsr_mode ? codegen_engine_take : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_a_q <= '0;
       state_b_q <= '0;
       left_q    <= '0;
-    end else if (restart) begin
-      state_a_q <= restart_slot.lfsr_a.seed & restart_mask_a;
-      state_b_q <= restart_slot.lfsr_b.seed & restart_mask_b;
-      left_q    <= restart_length;
-    end else if (lfsr_take != 2'd0) begin
+    end else if (codegen_engine_restart) begin
+      state_a_q <= codegen_engine_slot.lfsr_a.seed & restart_mask_a;
+      state_b_q <= codegen_engine_slot.lfsr_b.seed & restart_mask_b;
+      left_q    <= codegen_engine_length;
+    end else if (lfsr_take != '0) begin
       if (CODE_LEN_W'(lfsr_take) < left_q) begin
         state_a_q <= ahead_a[lfsr_take];
         state_b_q <= ahead_b[lfsr_take];
         left_q    <= left_q - CODE_LEN_W'(lfsr_take);
       end else begin
-        state_a_q <= wrap_a[2'(CODE_LEN_W'(lfsr_take)-left_q)];
-        state_b_q <= wrap_b[2'(CODE_LEN_W'(lfsr_take)-left_q)];
+        state_a_q <= wrap_a[AHEAD_IDX_W'(CODE_LEN_W'(lfsr_take)-left_q)];
+        state_b_q <= wrap_b[AHEAD_IDX_W'(CODE_LEN_W'(lfsr_take)-left_q)];
         left_q    <= length_q + left_q - CODE_LEN_W'(lfsr_take);
       end
     end
@@ -206,14 +216,15 @@ module tbs_codegen_engine
   assign fetch_to_word_end = COUNT_W'(WORD_CHIPS) - COUNT_W'(fetch_offset);
   assign fetch_count = (CODE_LEN_W'(fetch_to_word_end) < fetch_left_q) ? fetch_to_word_end
       : COUNT_W'(fetch_left_q);
-  assign fetch_word = fetch_address_q[CHIP_ADDR_W-1:OFFSET_W];
-  assign fetch_is_head = fetch_word == head_index_q;
-  assign fetch_is_tail = fetch_word == tail_index_q;
+  assign engine_codegen_fetch_word = fetch_address_q[CHIP_ADDR_W-1:OFFSET_W];
+  assign fetch_is_head = engine_codegen_fetch_word == head_index_q;
+  assign fetch_is_tail = engine_codegen_fetch_word == tail_index_q;
   assign fetch_from_head = fetch_is_head && head_kept_q;
   assign fetch_from_tail = fetch_is_tail && tail_kept_q && !fetch_from_head;
   assign fetch_fits = memory_mode && (FILL_W'(fetch_count) <= room_q);
-  assign fetch_request = fetch_fits && !fetch_from_head && !fetch_from_tail;
-  assign fetch_issue = fetch_fits && (fetch_from_head || fetch_from_tail || fetch_grant);
+  assign engine_codegen_fetch_request = fetch_fits && !fetch_from_head && !fetch_from_tail;
+  assign fetch_issue = fetch_fits
+      && (fetch_from_head || fetch_from_tail || codegen_engine_fetch_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,12 +234,11 @@ module tbs_codegen_engine
       tail_index_q    <= '0;
       head_kept_q     <= 1'b0;
       tail_kept_q     <= 1'b0;
-    end else if (restart) begin
-      fetch_address_q <= restart_slot.mem_base;
-      fetch_left_q <= restart_length;
-      head_index_q <= restart_slot.mem_base[CHIP_ADDR_W-1:OFFSET_W];
-      tail_index_q    <= CODE_MEM_ADDR_W'(
-          (restart_slot.mem_base + CHIP_ADDR_W'(restart_length - 1'b1)) >> OFFSET_W);
+    end else if (codegen_engine_restart) begin
+      fetch_address_q <= codegen_engine_slot.mem_base;
+      fetch_left_q <= codegen_engine_length;
+      head_index_q <= restart_head_word;
+      tail_index_q <= restart_tail_word;
       head_kept_q <= 1'b0;
       tail_kept_q <= 1'b0;
     end else if (fetch_issue) begin
@@ -254,35 +264,38 @@ module tbs_codegen_engine
   logic                arrive_keep_tail_q;
   logic [OFFSET_W-1:0] arrive_offset_q;
   logic [ COUNT_W-1:0] arrive_count_q;
-  logic [        31:0] head_word_q;
-  logic [        31:0] tail_word_q;
-  logic [        31:0] arrive_word;
+  logic [  WORD_W-1:0] head_word_q;
+  logic [  WORD_W-1:0] tail_word_q;
+  logic [  WORD_W-1:0] arrive_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrive_valid_q <= 1'b0;
+      arrive_valid_q     <= 1'b0;
+      arrive_from_head_q <= 1'b0;
+      arrive_from_tail_q <= 1'b0;
+      arrive_keep_head_q <= 1'b0;
+      arrive_keep_tail_q <= 1'b0;
+      arrive_offset_q    <= '0;
+      arrive_count_q     <= '0;
     end else begin
-      arrive_valid_q <= fetch_issue && !restart;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_issue) begin
-      arrive_from_head_q <= fetch_from_head;
-      arrive_from_tail_q <= fetch_from_tail;
-      arrive_keep_head_q <= fetch_request && fetch_is_head && !head_kept_q;
-      arrive_keep_tail_q <= fetch_request && fetch_is_tail && !tail_kept_q;
-      arrive_offset_q    <= fetch_offset;
-      arrive_count_q     <= fetch_count;
+      arrive_valid_q <= fetch_issue && !codegen_engine_restart;
+      if (fetch_issue) begin
+        arrive_from_head_q <= fetch_from_head;
+        arrive_from_tail_q <= fetch_from_tail;
+        arrive_keep_head_q <= engine_codegen_fetch_request && fetch_is_head && !head_kept_q;
+        arrive_keep_tail_q <= engine_codegen_fetch_request && fetch_is_tail && !tail_kept_q;
+        arrive_offset_q    <= fetch_offset;
+        arrive_count_q     <= fetch_count;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (arrive_valid_q && arrive_keep_head_q) begin
-      head_word_q <= fetch_data;
+      head_word_q <= codegen_engine_fetch_data;
     end
     if (arrive_valid_q && arrive_keep_tail_q) begin
-      tail_word_q <= fetch_data;
+      tail_word_q <= codegen_engine_fetch_data;
     end
   end
 
@@ -292,7 +305,7 @@ module tbs_codegen_engine
     end else if (arrive_from_tail_q) begin
       arrive_word = tail_word_q;
     end else begin
-      arrive_word = fetch_data;
+      arrive_word = codegen_engine_fetch_data;
     end
   end
 
@@ -314,13 +327,14 @@ module tbs_codegen_engine
   always_comb begin
     arrive_wide = '0;
     for (int index = 0; index < WORD_CHIPS; index++) begin
-      arrive_wide[2*index+:2] = chip_from_memory(arrive_word[2*index+:2]);
+      arrive_wide[CHIP_BITS*index+:CHIP_BITS] =
+          chip_from_memory(arrive_word[CHIP_BITS*index+:CHIP_BITS]);
     end
   end
 
   assign arrive_shift = write_pointer_q - POINTER_W'(arrive_offset_q);
   assign arrive_doubled = {arrive_wide, arrive_wide};
-  assign arrive_spread = arrive_doubled[2*(BUFFER_CHIPS-int'(arrive_shift))+:BUFFER_BITS];
+  assign arrive_spread = arrive_doubled[CHIP_BITS*(BUFFER_CHIPS-int'(arrive_shift))+:BUFFER_BITS];
   assign arrive_count_mask = (BUFFER_CHIPS'(1) << arrive_count_q) - BUFFER_CHIPS'(1);
   assign arrive_mask_doubled = {arrive_count_mask, arrive_count_mask};
   assign arrive_mask = arrive_mask_doubled[BUFFER_CHIPS-int'(write_pointer_q)+:BUFFER_CHIPS];
@@ -329,7 +343,7 @@ module tbs_codegen_engine
     if (arrive_valid_q) begin
       for (int entry = 0; entry < BUFFER_CHIPS; entry++) begin
         if (arrive_mask[entry]) begin
-          ring_q[2*entry+:2] <= arrive_spread[2*entry+:2];
+          ring_q[CHIP_BITS*entry+:CHIP_BITS] <= arrive_spread[CHIP_BITS*entry+:CHIP_BITS];
         end
       end
     end
@@ -337,12 +351,12 @@ module tbs_codegen_engine
 
   // Ring pointers and space
   logic               memory_valid;
-  logic [        1:0] memory_take;
+  logic [ TAKE_W-1:0] memory_take;
   logic [COUNT_W-1:0] arrive_added;
   logic [COUNT_W-1:0] issue_reserved;
 
   assign memory_valid = memory_mode && (filled_q >= FILL_W'(LOOKAHEAD));
-  assign memory_take = memory_valid ? take : 2'd0;
+  assign memory_take = memory_valid ? codegen_engine_take : '0;
   assign arrive_added = arrive_valid_q ? arrive_count_q : '0;
   assign issue_reserved = fetch_issue ? fetch_count : '0;
 
@@ -352,7 +366,7 @@ module tbs_codegen_engine
       read_pointer_q  <= '0;
       filled_q        <= '0;
       room_q          <= FILL_W'(BUFFER_CHIPS);
-    end else if (restart) begin
+    end else if (codegen_engine_restart) begin
       write_pointer_q <= '0;
       read_pointer_q  <= '0;
       filled_q        <= '0;
@@ -367,22 +381,23 @@ module tbs_codegen_engine
 
   // Read-port priority: a ring that holds or expects fewer chips than the lookahead goes first,
   // then one holding less than a word
-  assign fetch_urgent = memory_mode && (room_q > FILL_W'(BUFFER_CHIPS - LOOKAHEAD));
-  assign fetch_needy  = memory_mode && (filled_q < FILL_W'(WORD_CHIPS));
+  assign engine_codegen_fetch_urgent = memory_mode && (room_q > FILL_W'(BUFFER_CHIPS - LOOKAHEAD));
+  assign engine_codegen_fetch_needy  = memory_mode && (filled_q < FILL_W'(WORD_CHIPS));
 
   // Stream outputs
   always_comb begin
     for (int position = 0; position < LOOKAHEAD; position++) begin
       if (memory_mode) begin
-        chip[position] = code_chip_e'(ring_q[2*POINTER_W'(read_pointer_q+POINTER_W'(position))+:2]);
+        engine_codegen_chip[position] = code_chip_e'(
+            ring_q[CHIP_BITS*POINTER_W'(read_pointer_q+POINTER_W'(position))+:CHIP_BITS]);
       end else if (lfsr_mode) begin
-        chip[position] = chip_from_bit(lfsr_bit[position]);
+        engine_codegen_chip[position] = chip_from_bit(lfsr_bit[position]);
       end else begin
-        chip[position] = CHIP_ZERO;
+        engine_codegen_chip[position] = CHIP_ZERO;
       end
     end
   end
 
-  assign valid = memory_mode ? memory_valid : active_q;
+  assign engine_codegen_valid = memory_mode ? memory_valid : active_q;
 
 endmodule

@@ -25,14 +25,16 @@ module tbs_derotator
   localparam int unsigned PHASE_W = 32;
   localparam int unsigned INDEX_W = 12;
   localparam int unsigned ANGLE_W = 10;
+  localparam int unsigned QUADRANT_W = INDEX_W - ANGLE_W;
   localparam int unsigned INDEX_LSB = PHASE_W - INDEX_W;
   localparam int unsigned MAGNITUDE_W = SINE_W;
   localparam int unsigned PRODUCT_W = CHIP_W + MAGNITUDE_W + 1;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned ROUND_SHIFT = 13;
   localparam int unsigned ROUNDED_W = SUM_W - ROUND_SHIFT;
+  localparam int unsigned ROUND_HALF = 1 << (ROUND_SHIFT - 1);
   localparam int unsigned SCALE_FACTOR = 5793;
-  localparam int unsigned SCALE_W = MAGNITUDE_W + 13;
+  localparam int unsigned SCALE_W = MAGNITUDE_W + ROUND_SHIFT;
   localparam int unsigned SAMPLE_LANES = SAMPLES_PER_CYCLE;
   localparam int unsigned RAILS = 2 * SAMPLE_LANES;
 
@@ -53,6 +55,10 @@ module tbs_derotator
   // The missing +1 of each negation is added with the rounding constant.
   function automatic sum_t signed_term(input product_t product, input logic negate);
     return negate ? ~SUM_W'(product) : SUM_W'(product);
+  endfunction
+
+  function automatic sum_t round_term(input logic first_negate, input logic second_negate);
+    return SUM_W'(ROUND_HALF) | (SUM_W'(first_negate) + SUM_W'(second_negate));
   endfunction
 
   logic tracking_mode;
@@ -140,19 +146,23 @@ module tbs_derotator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
+      valid_s1     <= 1'b0;
+      run_start_s1 <= 1'b0;
+      scale_s1     <= 1'b0;
     end else begin
       valid_s1 <= ingress_derotator_beat.valid;
+      if (ingress_derotator_beat.valid) begin
+        run_start_s1 <= ingress_derotator_beat.run_start;
+        scale_s1     <= tracking_mode;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (ingress_derotator_beat.valid) begin
-      run_start_s1 <= ingress_derotator_beat.run_start;
-      scale_s1     <= tracking_mode;
-      time_s1      <= ingress_derotator_beat.time_stamp;
-      clip_s1      <= ingress_derotator_beat.clip_count;
-      sample_s1    <= ingress_derotator_beat.sample;
+      time_s1   <= ingress_derotator_beat.time_stamp;
+      clip_s1   <= ingress_derotator_beat.clip_count;
+      sample_s1 <= ingress_derotator_beat.sample;
       for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
         index_s1[lane] <= lane_phase[lane][INDEX_LSB+:INDEX_W];
       end
@@ -173,25 +183,29 @@ module tbs_derotator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2 <= 1'b0;
+      valid_s2     <= 1'b0;
+      run_start_s2 <= 1'b0;
+      scale_s2     <= 1'b0;
     end else begin
       valid_s2 <= valid_s1;
+      if (valid_s1) begin
+        run_start_s2 <= run_start_s1;
+        scale_s2     <= scale_s1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      run_start_s2 <= run_start_s1;
-      scale_s2     <= scale_s1;
-      time_s2      <= time_s1;
-      clip_s2      <= clip_s1;
-      sample_s2    <= sample_s1;
+      time_s2   <= time_s1;
+      clip_s2   <= clip_s1;
+      sample_s2 <= sample_s1;
       for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
-        logic [1:0] quadrant;
+        logic [QUADRANT_W-1:0] quadrant;
         logic [ANGLE_W-1:0] angle;
         magnitude_t rising;
         magnitude_t falling;
-        quadrant = index_s1[lane][INDEX_W-1-:2];
+        quadrant = index_s1[lane][INDEX_W-1-:QUADRANT_W];
         angle = index_s1[lane][ANGLE_W-1:0];
         rising = SINE_TABLE[{1'b0, angle}];
         falling = SINE_TABLE[(ANGLE_W+1)'(1<<ANGLE_W)-(ANGLE_W+1)'(angle)];
@@ -216,20 +230,23 @@ module tbs_derotator
 
   function automatic magnitude_t scale_magnitude(input magnitude_t value);
     return MAGNITUDE_W'((SCALE_W'(value) * SCALE_W'(SCALE_FACTOR)
-                         + SCALE_W'(1 << (ROUND_SHIFT - 1))) >> ROUND_SHIFT);
+                         + SCALE_W'(ROUND_HALF)) >> ROUND_SHIFT);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3 <= 1'b0;
+      valid_s3     <= 1'b0;
+      run_start_s3 <= 1'b0;
     end else begin
       valid_s3 <= valid_s2;
+      if (valid_s2) begin
+        run_start_s3 <= run_start_s2;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      run_start_s3    <= run_start_s2;
       time_s3         <= time_s2;
       clip_s3         <= clip_s2;
       sample_s3       <= sample_s2;
@@ -256,15 +273,18 @@ module tbs_derotator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s4 <= 1'b0;
+      valid_s4     <= 1'b0;
+      run_start_s4 <= 1'b0;
     end else begin
       valid_s4 <= valid_s3;
+      if (valid_s3) begin
+        run_start_s4 <= run_start_s3;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      run_start_s4    <= run_start_s3;
       time_s4         <= time_s3;
       clip_s4         <= clip_s3;
       sin_negative_s4 <= sin_negative_s3;
@@ -297,32 +317,37 @@ module tbs_derotator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s5 <= 1'b0;
+      valid_s5     <= 1'b0;
+      run_start_s5 <= 1'b0;
     end else begin
       valid_s5 <= valid_s4;
+      if (valid_s4) begin
+        run_start_s5 <= run_start_s4;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      run_start_s5 <= run_start_s4;
-      time_s5      <= time_s4;
-      clip_s5      <= clip_s4;
+      time_s5 <= time_s4;
+      clip_s5 <= clip_s4;
       for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
         logic i_sin_negate;
+        sum_t round_i;
+        sum_t round_q;
+        sum_t sum_i;
+        sum_t sum_q;
         logic signed [ROUNDED_W-1:0] rounded_i;
         logic signed [ROUNDED_W-1:0] rounded_q;
         i_sin_negate = !sin_negative_s4[lane];
-        rounded_i = ROUNDED_W
-            '((signed_term(i_cos_s4[lane], cos_negative_s4[lane]) +
-               signed_term(q_sin_s4[lane], sin_negative_s4[lane]) +
-               (SUM_W'(1 << (ROUND_SHIFT - 1)) | SUM_W
-                '({1'b0, cos_negative_s4[lane]} + {1'b0, sin_negative_s4[lane]}))) >>> ROUND_SHIFT);
-        rounded_q = ROUNDED_W
-            '((signed_term(q_cos_s4[lane], cos_negative_s4[lane]) +
-               signed_term(i_sin_s4[lane], i_sin_negate) +
-               (SUM_W'(1 << (ROUND_SHIFT - 1)) |
-                SUM_W'({1'b0, cos_negative_s4[lane]} + {1'b0, i_sin_negate}))) >>> ROUND_SHIFT);
+        round_i = round_term(cos_negative_s4[lane], sin_negative_s4[lane]);
+        round_q = round_term(cos_negative_s4[lane], i_sin_negate);
+        sum_i = signed_term(i_cos_s4[lane], cos_negative_s4[lane]) +
+            signed_term(q_sin_s4[lane], sin_negative_s4[lane]) + round_i;
+        sum_q = signed_term(q_cos_s4[lane], cos_negative_s4[lane]) +
+            signed_term(i_sin_s4[lane], i_sin_negate) + round_q;
+        rounded_i = ROUNDED_W'(sum_i >>> ROUND_SHIFT);
+        rounded_q = ROUNDED_W'(sum_q >>> ROUND_SHIFT);
         rotated_s5[lane].i   <= clamp_chip(rounded_i);
         rotated_s5[lane].q   <= clamp_chip(rounded_q);
         clamped_s5[2*lane]   <= ROUNDED_W'(clamp_chip(rounded_i)) != rounded_i;
@@ -340,9 +365,13 @@ module tbs_derotator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s6 <= 1'b0;
+      valid_s6     <= 1'b0;
+      run_start_s6 <= 1'b0;
     end else begin
       valid_s6 <= valid_s5;
+      if (valid_s5) begin
+        run_start_s6 <= run_start_s5;
+      end
     end
   end
 
@@ -353,10 +382,9 @@ module tbs_derotator
       for (int rail = 0; rail < RAILS; rail++) begin
         clip_sum = clip_sum + CLIP_COUNT_W'(clamped_s5[rail]);
       end
-      run_start_s6 <= run_start_s5;
-      time_s6      <= time_s5;
-      clip_s6      <= clip_sum;
-      sample_s6    <= rotated_s5;
+      time_s6   <= time_s5;
+      clip_s6   <= clip_sum;
+      sample_s6 <= rotated_s5;
     end
   end
 

@@ -2,43 +2,49 @@
 //
 // We register the four converter samples, scale every rail to chip-sample units, subtract the DC
 // value and clamp to the symmetric chip range, so a beat leaves two cycles after its samples were
-// at the port. The DC value is the programmed offset in shared-reference mode and the loop
-// estimate in tracking mode, and the loop only learns while control asks it to measure. Power,
-// peak and clip statistics run freely on every valid cycle.
+// at the port, stamped with control's time of that cycle. The DC value is the programmed offset
+// in shared-reference mode and the loop estimate in tracking mode, and the loop only learns while
+// control asks it to measure. Power, peak and clip statistics run freely on every valid cycle.
 module tbs_ingress
   import tbs_pkg::*;
-(
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic           [63:0] adc_data,
-    input  logic                  adc_valid,
+#(
+    localparam int unsigned ADC_DATA_W = SAMPLES_PER_CYCLE * $bits(adc_sample_t)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic           [ADC_DATA_W-1:0] adc_data,
+    input  logic                            adc_valid,
     // Only the mode, DC and statistics fields of the run configuration act here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  run_cfg_t              control_run_cfg,
+    input  run_cfg_t                        control_run_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                  control_ingress_run_start,
-    input  logic                  control_ingress_dc_measure,
-    output sample_beat_t          ingress_derotator_beat,
-    output ingress_stats_t        ingress_control_stats
+    input  logic           [    TIME_W-1:0] control_time,
+    input  logic                            control_ingress_run_start,
+    input  logic                            control_ingress_dc_measure,
+    output sample_beat_t                    ingress_derotator_beat,
+    output ingress_stats_t                  ingress_control_stats
 );
 
   localparam int unsigned RAILS = 2 * SAMPLES_PER_CYCLE;
+  localparam int unsigned CHIP_FRACTION = CHIP_W - ADC_W;
   localparam int unsigned DIFF_W = 13;
   localparam int unsigned DC_W = 12;
   localparam int unsigned DC_SUM_W = 12;
   localparam int unsigned DC_ACC_W = 24;
   localparam int unsigned DC_FRACTION = 12;
-  localparam int unsigned TIME_SHIFT = $clog2(TIME_COUNTS_PER_CYCLE);
-  localparam int unsigned TIME_LOW_W = 25;
-  localparam int unsigned TIME_HIGH_W = TIME_W - TIME_LOW_W - TIME_SHIFT;
+  localparam int unsigned DC_SUM_SHIFT = DC_FRACTION - $clog2(SAMPLES_PER_CYCLE);
   localparam int unsigned SAMPLE_POWER_W = 16;
   localparam int unsigned CYCLE_POWER_W = 18;
   localparam int unsigned POWER_W = 40;
   localparam int unsigned WINDOW_W = 32;
+  localparam int unsigned WINDOW_LOG2_W = $bits(control_run_cfg.stat_log2_window);
   localparam int unsigned CLIP_TOTAL_W = 32;
 
   typedef logic signed [ADC_W-1:0] adc_rail_t;
   typedef logic signed [DC_W-1:0] dc_t;
+
+  localparam adc_rail_t ADC_LOWEST = {1'b1, {(ADC_W - 1) {1'b0}}};
+  localparam adc_rail_t ADC_HIGHEST = {1'b0, {(ADC_W - 1) {1'b1}}};
 
   function automatic logic signed [CHIP_W-1:0] clamp_chip(input logic signed [DIFF_W-1:0] value);
     if (value > DIFF_W'(CHIP_MAX)) begin
@@ -52,31 +58,6 @@ module tbs_ingress
   function automatic logic [ADC_W-1:0] magnitude(input adc_rail_t value);
     return value[ADC_W-1] ? ADC_W'(-value) : ADC_W'(value);
   endfunction
-
-  // Timestamp counter
-  // This counts exactly like control's timestamp counter: 0 in the first cycle after reset and
-  // 128 more every cycle. The carry into the upper half is predicted a cycle early so that
-  // neither half needs a wide increment.
-  logic [ TIME_LOW_W-1:0] time_low_q;
-  logic [TIME_HIGH_W-1:0] time_high_q;
-  logic                   time_carry_q;
-  logic [     TIME_W-1:0] time_now;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      time_low_q   <= '0;
-      time_high_q  <= '0;
-      time_carry_q <= 1'b0;
-    end else begin
-      time_low_q   <= time_low_q + 1'b1;
-      time_carry_q <= time_low_q == {{(TIME_LOW_W - 1) {1'b1}}, 1'b0};
-      if (time_carry_q) begin
-        time_high_q <= time_high_q + 1'b1;
-      end
-    end
-  end
-
-  assign time_now = {time_high_q, time_low_q, TIME_SHIFT'(0)};
 
   // Run start request
   logic run_pending_q;
@@ -98,18 +79,22 @@ module tbs_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s0 <= 1'b0;
+      valid_s0     <= 1'b0;
+      run_start_s0 <= 1'b0;
+      measure_s0   <= 1'b0;
     end else begin
       valid_s0 <= adc_valid;
+      if (adc_valid) begin
+        run_start_s0 <= run_pending_q;
+        measure_s0   <= control_ingress_dc_measure;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (adc_valid) begin
-      run_start_s0 <= run_pending_q;
-      measure_s0   <= control_ingress_dc_measure;
-      time_s0      <= time_now;
-      sample_s0    <= adc_data;
+      time_s0   <= control_time;
+      sample_s0 <= adc_data;
     end
   end
 
@@ -134,14 +119,14 @@ module tbs_ingress
     for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
       logic signed [DIFF_W-1:0] diff_i;
       logic signed [DIFF_W-1:0] diff_q;
-      diff_i = (DIFF_W'(sample_s0[lane].i) <<< 2) - DIFF_W'(dc_use_i);
-      diff_q = (DIFF_W'(sample_s0[lane].q) <<< 2) - DIFF_W'(dc_use_q);
+      diff_i = (DIFF_W'(sample_s0[lane].i) <<< CHIP_FRACTION) - DIFF_W'(dc_use_i);
+      diff_q = (DIFF_W'(sample_s0[lane].q) <<< CHIP_FRACTION) - DIFF_W'(dc_use_q);
       chip_s0[lane].i = clamp_chip(diff_i);
       chip_s0[lane].q = clamp_chip(diff_q);
-      clipped_s0[2*lane] = (sample_s0[lane].i == adc_rail_t'(-128))
-          || (sample_s0[lane].i == adc_rail_t'(127)) || (DIFF_W'(chip_s0[lane].i) != diff_i);
-      clipped_s0[2*lane+1] = (sample_s0[lane].q == adc_rail_t'(-128))
-          || (sample_s0[lane].q == adc_rail_t'(127)) || (DIFF_W'(chip_s0[lane].q) != diff_q);
+      clipped_s0[2*lane] = (sample_s0[lane].i == ADC_LOWEST)
+          || (sample_s0[lane].i == ADC_HIGHEST) || (DIFF_W'(chip_s0[lane].i) != diff_i);
+      clipped_s0[2*lane+1] = (sample_s0[lane].q == ADC_LOWEST)
+          || (sample_s0[lane].q == ADC_HIGHEST) || (DIFF_W'(chip_s0[lane].q) != diff_q);
     end
     for (int rail = 0; rail < RAILS; rail++) begin
       clip_count_s0 = clip_count_s0 + CLIP_COUNT_W'(clipped_s0[rail]);
@@ -157,15 +142,18 @@ module tbs_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid_q <= 1'b0;
+      beat_valid_q     <= 1'b0;
+      beat_run_start_q <= 1'b0;
     end else begin
       beat_valid_q <= valid_s0;
+      if (valid_s0) begin
+        beat_run_start_q <= run_start_s0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s0) begin
-      beat_run_start_q  <= run_start_s0;
       beat_time_q       <= time_s0;
       beat_clip_count_q <= clip_count_s0;
       beat_sample_q     <= chip_s0;
@@ -189,8 +177,8 @@ module tbs_ingress
     dc_sum_i = '0;
     dc_sum_q = '0;
     for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
-      dc_sum_i = dc_sum_i + (DC_SUM_W'(sample_s0[lane].i) <<< 2);
-      dc_sum_q = dc_sum_q + (DC_SUM_W'(sample_s0[lane].q) <<< 2);
+      dc_sum_i = dc_sum_i + (DC_SUM_W'(sample_s0[lane].i) <<< CHIP_FRACTION);
+      dc_sum_q = dc_sum_q + (DC_SUM_W'(sample_s0[lane].q) <<< CHIP_FRACTION);
     end
   end
 
@@ -214,11 +202,15 @@ module tbs_ingress
   // subtract, a four-level shifter and a 24-bit add.
   logic signed [DC_ACC_W-1:0] dc_acc_i_q;
   logic signed [DC_ACC_W-1:0] dc_acc_q_q;
+  logic signed [DC_ACC_W-1:0] dc_target_i;
+  logic signed [DC_ACC_W-1:0] dc_target_q;
   logic signed [DC_ACC_W-1:0] dc_step_i;
   logic signed [DC_ACC_W-1:0] dc_step_q;
 
-  assign dc_step_i = ((DC_ACC_W'(dc_sum_i_q) <<< 10) - dc_acc_i_q) >>> control_run_cfg.dc_shift;
-  assign dc_step_q = ((DC_ACC_W'(dc_sum_q_q) <<< 10) - dc_acc_q_q) >>> control_run_cfg.dc_shift;
+  assign dc_target_i = DC_ACC_W'(dc_sum_i_q) <<< DC_SUM_SHIFT;
+  assign dc_target_q = DC_ACC_W'(dc_sum_q_q) <<< DC_SUM_SHIFT;
+  assign dc_step_i   = (dc_target_i - dc_acc_i_q) >>> control_run_cfg.dc_shift;
+  assign dc_step_q   = (dc_target_q - dc_acc_q_q) >>> control_run_cfg.dc_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,18 +293,18 @@ module tbs_ingress
   // Statistics window
   // A change of the window length restarts the window, so every snapshot covers exactly 2^W
   // valid cycles of one setting.
-  logic [         4:0] window_log2_q;
-  logic [WINDOW_W-1:0] window_count_q;
-  logic [WINDOW_W-1:0] window_last;
-  logic                window_restart;
-  logic                window_end;
-  logic [   POWER_W:0] power_sum;
-  logic [ POWER_W-1:0] power_acc_q;
-  logic [ POWER_W-1:0] power_next;
-  logic [ POWER_W-1:0] power_snap_q;
-  logic [   ADC_W-1:0] peak_acc_q;
-  logic [   ADC_W-1:0] peak_next;
-  logic [   ADC_W-1:0] peak_snap_q;
+  logic [WINDOW_LOG2_W-1:0] window_log2_q;
+  logic [     WINDOW_W-1:0] window_count_q;
+  logic [     WINDOW_W-1:0] window_last;
+  logic                     window_restart;
+  logic                     window_end;
+  logic [        POWER_W:0] power_sum;
+  logic [      POWER_W-1:0] power_acc_q;
+  logic [      POWER_W-1:0] power_next;
+  logic [      POWER_W-1:0] power_snap_q;
+  logic [        ADC_W-1:0] peak_acc_q;
+  logic [        ADC_W-1:0] peak_next;
+  logic [        ADC_W-1:0] peak_snap_q;
 
   assign window_last = ~({WINDOW_W{1'b1}} << control_run_cfg.stat_log2_window);
   assign window_restart = window_log2_q != control_run_cfg.stat_log2_window;

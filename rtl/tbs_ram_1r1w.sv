@@ -23,6 +23,8 @@ module tbs_ram_1r1w #(
   localparam int unsigned MACRO_BITS = 64;
   localparam int unsigned MACRO_ADDR_W = 7;
 
+  // Callers rely on a same-cycle read of a word being written returning the old word (the
+  // accumulator's clearing read does), so any macro placed here must read before it writes.
   if (WIDTH * DEPTH > FLOP_LIMIT_BITS) begin : g_macro
 
     localparam int unsigned ROWS = (DEPTH + MACRO_WORDS - 1) / MACRO_WORDS;

@@ -5,12 +5,12 @@ bind tbs_codegen tbs_codegen_checker #(
 ) u_codegen_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .engine_restart(engine_restart),
-    .engine_take(engine_take),
-    .engine_chip(engine_chip),
-    .engine_valid(engine_valid),
-    .engine_request(engine_request),
-    .engine_grant(engine_grant),
+    .engine_restart(codegen_engine_restart),
+    .engine_take(codegen_engine_take),
+    .engine_chip(engine_codegen_chip),
+    .engine_valid(engine_codegen_valid),
+    .engine_request(engine_codegen_fetch_request),
+    .engine_grant(codegen_engine_fetch_grant),
     .engine_filled({
       g_engine[3].u_engine.filled_q,
       g_engine[2].u_engine.filled_q,

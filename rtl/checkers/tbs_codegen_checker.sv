@@ -4,12 +4,13 @@ module tbs_codegen_checker
 #(
     parameter int unsigned ENGINES = 4,
     parameter int unsigned BUFFER_CHIPS = 64,
-    localparam int unsigned FILL_W = $clog2(BUFFER_CHIPS) + 1
+    localparam int unsigned FILL_W = $clog2(BUFFER_CHIPS) + 1,
+    localparam int unsigned TAKE_W = $clog2(CHIP_LANES + 1)
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
     input logic       [ENGINES-1:0]                 engine_restart,
-    input logic       [ENGINES-1:0][           1:0] engine_take,
+    input logic       [ENGINES-1:0][    TAKE_W-1:0] engine_take,
     input code_chip_e [ENGINES-1:0][CHIP_LANES-1:0] engine_chip,
     input logic       [ENGINES-1:0]                 engine_valid,
     input logic       [ENGINES-1:0]                 engine_request,
@@ -70,13 +71,13 @@ module tbs_codegen_checker
     // Consumer rule: take only what is shown
     take_when_valid_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        engine_take[engine] != 2'd0 && !engine_restart[engine] |-> engine_valid[engine])
+        engine_take[engine] != '0 && !engine_restart[engine] |-> engine_valid[engine])
     else $error("tbs_codegen: engine %0d take while not valid", engine);
 
     // Shown chips hold until taken
     hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        engine_valid[engine] && engine_take[engine] == 2'd0 && !engine_restart[engine]
+        engine_valid[engine] && engine_take[engine] == '0 && !engine_restart[engine]
         |=> engine_valid[engine] && $stable(
         engine_chip[engine]
     ))

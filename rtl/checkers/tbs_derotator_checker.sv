@@ -84,7 +84,15 @@ module tbs_derotator_checker
 
   // Reset
   idle_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !derotator_resampler_beat.valid)
-  else $error("tbs_derotator: beat valid during reset");
+  assert property (@(posedge clk) !rst_n |-> !derotator_resampler_beat.valid
+      && !derotator_resampler_beat.run_start)
+  else $error("tbs_derotator: beat valid or run start during reset");
+
+  // Run start is reset, so it is known on every beat, valid or not
+  run_start_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      derotator_resampler_beat.run_start
+  ))
+  else $error("tbs_derotator: unknown run start");
 
 endmodule

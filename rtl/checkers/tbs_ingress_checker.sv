@@ -7,7 +7,7 @@ module tbs_ingress_checker
     input logic                        adc_valid,
     input sample_beat_t                ingress_derotator_beat,
     input ingress_stats_t              ingress_control_stats,
-    input logic           [TIME_W-1:0] time_now
+    input logic           [TIME_W-1:0] control_time
 );
 
   localparam int unsigned LATENCY = 2;
@@ -63,9 +63,10 @@ module tbs_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && ingress_derotator_beat.valid
       |-> ingress_derotator_beat.time_stamp == $past(
-      time_now, LATENCY
+      control_time, LATENCY
   ))
-  else $error("tbs_ingress: beat time stamp is not the time its samples were at the port");
+  else
+    $error("tbs_ingress: beat time stamp is not control's time when its samples were at the port");
 
   // Chip range and clip count
   chip_range_a :
@@ -92,7 +93,15 @@ module tbs_ingress_checker
 
   // Reset
   idle_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !ingress_derotator_beat.valid)
-  else $error("tbs_ingress: beat valid during reset");
+  assert property (@(posedge clk) !rst_n |-> !ingress_derotator_beat.valid
+      && !ingress_derotator_beat.run_start)
+  else $error("tbs_ingress: beat valid or run start during reset");
+
+  // Run start is reset, so it is known on every beat, valid or not
+  run_start_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      ingress_derotator_beat.run_start
+  ))
+  else $error("tbs_ingress: unknown run start");
 
 endmodule

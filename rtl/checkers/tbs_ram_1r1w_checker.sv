@@ -57,7 +57,9 @@ module tbs_ram_1r1w_checker #(
   assert property (@(posedge clk) read_enable |-> !$isunknown(read_addr))
   else $error("tbs_ram_1r1w: read with an unknown address");
 
-  // Addresses in range
+  // Addresses below DEPTH
+  // A depth that is not a power of two leaves address codes past the last word, where the flop
+  // array would drop a write and return nothing defined on a read.
   write_addr_in_range_a :
   assert property (@(posedge clk) write_enable |-> 32'(write_addr) < DEPTH)
   else $error("tbs_ram_1r1w: write address %0d past depth %0d", write_addr, DEPTH);

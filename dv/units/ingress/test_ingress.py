@@ -1,7 +1,8 @@
 """Tests of tbs_ingress against a Python model written from the specification.
 
-Cycle k is the k-th cycle after reset ends, and the timestamp of its samples is 128 * k. A
-beat leaves exactly LATENCY cycles after its samples were at the port.
+The testbench drives control_time as control's timestamp counter does, 0 in the first cycle
+after reset and 128 more every cycle, except where a test makes it jump. A beat carries the
+control_time of the cycle its samples were at the port and leaves exactly LATENCY cycles later.
 """
 
 import random
@@ -10,13 +11,28 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from front_bench import TYPES, beat_value, reset, signed, start_clock, value
+from tbs_model.frontend import ingress as model_ingress
 
 LATENCY = 2
 CHIP_MAX = 511
+ADC_MIN = -128
+ADC_MAX = 127
+TIME_STEP = 128
+TIME_MASK = (1 << 64) - 1
 
 
 def clamp(value):
     return max(-CHIP_MAX, min(CHIP_MAX, value))
+
+
+def ingress_clip(sample, raw):
+    """Clip count of one rail at the ingress, as the specification's Clip counting puts it: the
+    value counts once when it is -128 or +127 at the converter or when the ingress clamp changes
+    it. raw is 4 * sample - dc before the clamp, which changes it exactly when it lies outside
+    -511..+511."""
+    at_converter_limit = sample in (ADC_MIN, ADC_MAX)
+    clamp_changes = not -CHIP_MAX <= raw <= CHIP_MAX
+    return 1 if at_converter_limit or clamp_changes else 0
 
 
 def rail_values(data):
@@ -48,8 +64,7 @@ class IngressModel:
         self.inputs = []
         self.acc_after = []  # loop accumulators after the update of each cycle
         self.pending = [False]  # run start pending at the start of each cycle
-        self.times = []  # timestamp counter of each cycle
-        self.time_deposit = None
+        self.times = []  # control_time driven in each cycle
         self.window = {"power": 0, "peak": 0, "count": 0, "log2": 0}
         self.window_cycle = 0  # next statistics cycle to evaluate
         self.snapshot = (0, 0)
@@ -63,13 +78,9 @@ class IngressModel:
     def record_config(self, config):
         self.configs.append(dict(config))
 
-    def record_inputs(self, valid, data, run_start, measure):
+    def record_inputs(self, valid, data, run_start, measure, time):
         cycle = len(self.inputs)
-        if self.time_deposit is not None:
-            self.times.append(self.time_deposit)
-            self.time_deposit = None
-        else:
-            self.times.append(self.times[-1] + 128 if self.times else 0)
+        self.times.append(time)
         self.inputs.append((valid, data, run_start, measure))
         self.pending.append(run_start or (self.pending[cycle] and not valid))
 
@@ -110,10 +121,8 @@ class IngressModel:
             out = []
             for rail, sample in enumerate(rails):
                 raw = 4 * sample - dc[rail]
-                chip = clamp(raw)
-                out.append(chip)
-                if sample in (-128, 127) or chip != raw:
-                    clipped += 1
+                out.append(clamp(raw))
+                clipped += ingress_clip(sample, raw)
             chips.append({"i": out[0], "q": out[1]})
         return {"run_start": int(self.pending[cycle]), "time_stamp": self.times[cycle],
                 "clip_count": clipped, "sample": chips}
@@ -175,6 +184,8 @@ class IngressBench:
         self.clips_seen = 0
         self.snapshots_seen = 0
         self.last_power = 0
+        self.next_time = 0
+        self.stamps_seen = set()
 
     def apply_config(self):
         self.dut.control_run_cfg.value = TYPES.pack("run_cfg_t", self.config)
@@ -184,13 +195,17 @@ class IngressBench:
         self.dut.adc_data.value = 0
         self.dut.control_ingress_run_start.value = 0
         self.dut.control_ingress_dc_measure.value = 0
+        self.dut.control_time.value = 0
         self.apply_config()
         await start_clock(self.dut)
         await self.reset()
 
     async def reset(self):
+        # Control's counter is reset with the block and reads 0 until the first cycle after reset
+        self.dut.control_time.value = 0
         await reset(self.dut)
         self.model = IngressModel()
+        self.next_time = 0
 
     def check_outputs(self):
         model = self.model
@@ -206,6 +221,7 @@ class IngressBench:
             assert beat["sample"] == expected["sample"], (
                 f"cycle {cycle}: samples {beat['sample']}, expected {expected['sample']}")
             self.beats_seen += 1
+            self.stamps_seen.add(beat["time_stamp"])
             self.run_starts_seen += beat["run_start"]
             self.clips_seen += beat["clip_count"]
         stats = TYPES.unpack("ingress_stats_t", value(self.dut.ingress_control_stats))
@@ -215,15 +231,20 @@ class IngressBench:
             self.snapshots_seen += 1
             self.last_power = stats["power"]
 
-    async def cycle(self, valid, data, run_start=False, measure=False):
-        """Check this cycle's outputs, then drive the port for one cycle."""
+    async def cycle(self, valid, data, run_start=False, measure=False, time=None):
+        """Check this cycle's outputs, then drive the port for one cycle. control_time counts on
+        from the previous cycle unless time gives it a new value."""
         self.model.record_config(self.config)
         self.check_outputs()
+        if time is not None:
+            self.next_time = time & TIME_MASK
         self.dut.adc_valid.value = int(valid)
         self.dut.adc_data.value = data
         self.dut.control_ingress_run_start.value = int(run_start)
         self.dut.control_ingress_dc_measure.value = int(measure)
-        self.model.record_inputs(valid, data, run_start, measure)
+        self.dut.control_time.value = self.next_time
+        self.model.record_inputs(valid, data, run_start, measure, self.next_time)
+        self.next_time = (self.next_time + TIME_STEP) & TIME_MASK
         await FallingEdge(self.dut.clk)
 
     async def change_config(self, **changes):
@@ -241,10 +262,15 @@ class IngressBench:
                      for _ in range(8)]
         else:
             rails = [self.rng.randint(-128, 127) for _ in range(8)]
-        word = 0
-        for index, rail in enumerate(rails):
-            word |= (rail & 0xFF) << (8 * index)
-        return word
+        return pack_rails(rails)
+
+
+def pack_rails(rails):
+    """Port word of eight rail values, I and Q of sample 0 first."""
+    word = 0
+    for index, rail in enumerate(rails):
+        word |= (rail & 0xFF) << (8 * index)
+    return word
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -280,6 +306,34 @@ async def test_full_scale_clip_counts(dut):
     assert bench.clips_seen > 1000, f"only {bench.clips_seen} clipped values checked"
 
 
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_clip_rule_cases(dut):
+    """Each case of the clip rule on its own: a converter limit alone, the clamp alone, both at
+    once (which counts once), and values next to either edge that do not count."""
+    bench = IngressBench(dut, 18, default_config())
+    await bench.start()
+    # (rail value, DC offset), where the clamp acts when 4 * value - offset leaves -511..+511
+    cases = {
+        (True, False): [(-128, -100), (127, 100), (-128, -1), (127, 1)],
+        (False, True): [(100, -200), (-100, 200), (126, -8), (-127, 4)],
+        (True, True): [(-128, 0), (127, -4), (-128, 2047), (127, -2048)],
+        (False, False): [(-127, 0), (126, 0), (126, -7), (-127, -3), (0, 0), (50, 311)],
+    }
+    for (at_limit, clamped), pairs in cases.items():
+        for rail, offset in pairs:
+            chip, changed = model_ingress(rail, offset)
+            assert (rail in (ADC_MIN, ADC_MAX)) == at_limit and bool(changed) == clamped, (
+                f"case ({rail}, {offset}) is not the kind it is listed as")
+            assert clamp(4 * rail - offset) == chip, f"clamp differs from the model at {rail}"
+            await bench.change_config(dc_offset_i=offset, dc_offset_q=offset)
+            await bench.cycle(True, pack_rails([rail] * 8))
+            await bench.cycle(True, pack_rails([rail, 0] * 4))
+            # A gap keeps the next offset away from these beats
+            await bench.cycle(False, 0)
+    await bench.idle(LATENCY + 2)
+    assert bench.beats_seen == 2 * sum(len(pairs) for pairs in cases.values())
+
+
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_dc_loop_tracking(dut):
     """Tracking mode: the loop learns only while measuring, holds otherwise, at several shifts."""
@@ -292,10 +346,7 @@ async def test_dc_loop_tracking(dut):
             for _ in range(150):
                 rails = [max(-128, min(127, bias[index % 2] + bench.rng.randint(-25, 25)))
                          for index in range(8)]
-                word = 0
-                for index, rail in enumerate(rails):
-                    word |= (rail & 0xFF) << (8 * index)
-                await bench.cycle(bench.rng.random() < 0.9, word, measure=measure)
+                await bench.cycle(bench.rng.random() < 0.9, pack_rails(rails), measure=measure)
     await bench.idle(LATENCY + 6)
     learned = bench.model.estimate(bench.model.cycle)
     assert learned != [0, 0], "the loop never moved"
@@ -360,17 +411,28 @@ async def test_reset_in_traffic(dut):
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
-async def test_timestamp_carry(dut):
-    """The split timestamp counter carries into its upper half exactly at the wrap of the lower."""
+async def test_time_stamp_follows_control_time(dut):
+    """Every beat carries control_time of the cycle its samples were at the port, also when the
+    counter jumps, wraps or steps back, and on the first beat after a gap."""
     bench = IngressBench(dut, 17, default_config())
     await bench.start()
+    jumps = [
+        (1 << 63) - 5 * TIME_STEP,  # across bit 63
+        (1 << 64) - 3 * TIME_STEP,  # through the wrap to zero
+        (1 << 32) - TIME_STEP,  # across the lower word
+        5 * TIME_STEP,  # backwards
+        bench.rng.getrandbits(64),  # any value, low bits included
+    ]
     for _ in range(10):
         await bench.cycle(True, bench.random_word())
-    for low_bits, high in ((25, 0), (25, 7), (25, (1 << 32) - 2)):
-        # Move the counter to a few cycles before a wrap of its low half
-        dut.time_low_q.value = (1 << low_bits) - 6
-        dut.time_high_q.value = high
-        bench.model.time_deposit = (((high << low_bits) | ((1 << low_bits) - 6)) << 7)
-        for _ in range(20):
-            await bench.cycle(bench.rng.random() < 0.9, bench.random_word())
-    await bench.idle(LATENCY + 6)
+    for index, target in enumerate(jumps):
+        # Jump on a valid cycle, then once more into a gap
+        await bench.cycle(True, bench.random_word(), time=target)
+        for step in range(12):
+            await bench.cycle(step < 4 or bench.rng.random() < 0.8, bench.random_word())
+        await bench.cycle(False, 0, time=target ^ (0xA5 << (8 * index)))
+        await bench.cycle(True, bench.random_word())
+    await bench.idle(LATENCY + 2)
+    for target in jumps:
+        assert target & TIME_MASK in bench.stamps_seen, f"no beat stamped {target:#x}"
+    assert 0 in bench.stamps_seen, "no beat stamped after the wrap"
