@@ -317,7 +317,8 @@ least that and a multiple of 16.
      - field
    * - 0
      - 31:0
-     - sequence number of the capture (counts every capture started, dropped ones too)
+     - sequence number of the capture (counts every capture started, dropped ones too,
+       from 0 after reset)
    * - 0
      - 42:32
      - N
@@ -415,8 +416,9 @@ Capture sequencer
    * - IDLE
      - No run.
    * - PENDING
-     - A start is held until the block is ready, a clean buffer exists and a context is
-       free, so a start is never lost to a drop.
+     - A start is held until the block is ready, a clean buffer exists, a context is free
+       and 32 cycles have passed since the last capture start, end or abort, so a start is
+       never lost to a drop.
    * - ACQUIRE, PULL_IN
      - Tracking mode only: acquisition, then loop pull-in until lock (not built).
    * - RUN
@@ -486,6 +488,12 @@ Requests that meet
      - Only the capture being accumulated is discarded. Correlating captures finish.
    * - RING_INIT while a record is in flight
      - Refused with SLVERR.
+   * - several CTRL bits in one write
+     - COMMIT acts before START, so a write of both starts with the new set. ABORT or STOP
+       in the same write cancels START, and DISARM wins over ARM. A refused RING_INIT
+       refuses the whole write. CTRL acts only when ``wstrb[0]`` is set.
+   * - ABORT in IDLE, or in CLEAR with a start held
+     - No effect in IDLE. In CLEAR the held start is cancelled.
    * - two AXI4-Lite writes
      - Served in order of arrival, one at a time. The write and read channels are
        independent, and a read in the cycle of a write to the same register returns either
