@@ -5,5 +5,5 @@ bind tbs_ingress tbs_ingress_checker u_ingress_checker (
     .adc_valid             (adc_valid),
     .ingress_derotator_beat(ingress_derotator_beat),
     .ingress_control_stats (ingress_control_stats),
-    .time_now              (time_now)
+    .control_time          (control_time)
 );
