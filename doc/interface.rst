@@ -440,7 +440,12 @@ Its chips are discarded at full rate for its P periods, the next capture starts 
 period boundary after it, and the drop is counted in the next record, in
 ``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``.
 
-``CTRL.STOP`` ends the run after the current capture. ``CTRL.ABORT`` ends it at once: the
+A counted run with ``CAPTURE_COUNT`` = 0 starts nothing and raises ``RUN_DONE`` at once.
+``RUN_DONE`` is raised whenever the sequencer returns to IDLE, including after a STOP or an
+ABORT that arrives in PENDING.
+
+``CTRL.STOP`` ends the run after the current capture, and in CLEAR it cancels a held
+start. ``CTRL.ABORT`` ends it at once: the
 capture being accumulated is discarded and its buffer gets a clear-only pass, captures
 already correlating still produce their records, and the sequencer goes to IDLE.
 
@@ -453,7 +458,9 @@ capture start loads the committed set atomically into a new capture context, so 
 never sees half a configuration. A commit that fails its checks is refused whole: the
 committed set is unchanged and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_ERROR`` are
 set. The checks are 15 <= N <= 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots
-0..K-1 defined with LFSR degrees 4..10, and a ring stride of at least the record size.
+0..K-1 defined with LFSR degrees 4..10, and a ring stride in force (the one loaded by the
+last RING_INIT) of at least the record size. A RING_INIT whose new stride is below the
+committed record size is refused with SLVERR.
 
 Registers marked C below are capture-level: a committed change takes effect at the next
 capture start with no gap. Registers marked R are run-level: a committed change ends the

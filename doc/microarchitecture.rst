@@ -38,11 +38,24 @@ cycle and offers a new tag from the next cycle. The resampler latches P from
 resampler raises ``resampler_control_dropped`` (its tag field is unused) and discards that
 capture's chips for P periods.
 
+The resampler decides a start in cycle d from the enable and the offered tag of that
+cycle and reports it in cycle d + 2 at the latest. Control keeps the offered tag and the
+enable stable for those cycles, or accepts a report of a tag it offered up to two cycles
+earlier. Two starts are at least seven cycles apart.
+
 ``resampler_control_end`` is raised when the capture's last chip has been numbered, with
-the number of complete periods. ``control_resampler_abort`` ends the running capture at
-once: chips already numbered for it still flow, and the accumulator discards them because
-control also sends ``control_accumulator_abort`` with that tag. No end mark is sent for an
-aborted capture.
+the number of complete periods. ``control_resampler_abort`` ends the capture the resampler
+has open at once, whatever control believes is running. The resampler reports the tag it
+closed on ``resampler_control_aborted`` within four cycles, never before that capture's
+start report, and reports nothing when no capture was open. Chips already numbered for it
+still flow, and the accumulator discards them because control then sends
+``control_accumulator_abort`` with the reported tag. No end mark is sent for an aborted
+capture. The resampler is the authority on which capture an abort closed, so an abort that
+lands on a capture boundary can never close one capture in control and another in the
+chain.
+
+``readout_control_busy`` is high while the readout holds any record it has not yet
+published or discarded, including records whose context it has already released.
 
 ``resampler_control_slip``, ``_gap`` and ``_clip`` report events against the capture that
 owns them. Control adds them into the context's status. Slip and gap events may occur in
