@@ -1,0 +1,345 @@
+"""Unit tests of tbs_postcorr against an independent correlation of the specification."""
+
+import functools
+import random
+
+import cocotb
+
+import postcorr_model as model
+from postcorr_bench import (BIN_PHYSICAL, Bench, Job, ceil_div, code_timing, random_bank)
+
+SEED = 20240611
+
+
+@functools.lru_cache(maxsize=None)
+def taps_of(degree):
+    return model.maximal_taps(degree)
+
+
+def degree_for(length):
+    return max(4, min(10, (length).bit_length()))
+
+
+def mseq(length, choice=0, seed=1):
+    degree = degree_for(length)
+    return model.Slot("mseq", lfsr_a=(taps_of(degree)[choice], seed, degree))
+
+
+def gold(length, first=0, second=1, seed_a=1, seed_b=3):
+    degree = degree_for(length)
+    return model.Slot("gold", lfsr_a=(taps_of(degree)[first], seed_a, degree),
+                      lfsr_b=(taps_of(degree)[second], seed_b, degree))
+
+
+def memory_slot(rng, ternary=True):
+    values = (1, -1, 0) if ternary else (1, -1)
+    chips = [rng.choice(values) for _ in range(model.CODE_MEMORY_CHIPS)]
+    return model.Slot("memory", memory=chips, base=rng.randrange(model.CODE_MEMORY_CHIPS))
+
+
+async def new_bench(dut, seed=SEED, ready=1.0):
+    bench = Bench(dut, seed)
+    bench.ready_probability = ready
+    await bench.start()
+    await bench.reset()
+    return bench
+
+
+def budget(jobs):
+    """Cycle watchdog for a list of jobs: four times their read cycles plus room for fills and
+    backpressure."""
+    total = 0
+    for job in jobs:
+        reads = model.CLEAR_PAIRS if job.clear_only else job.codes * job.passes * (job.pairs + 64)
+        total += 4 * reads + 2000
+    return total
+
+
+async def run_jobs(bench, jobs):
+    for job in jobs:
+        bench.add_job(job)
+    await bench.run_until_idle(budget(jobs))
+
+
+def make_job(bench, length, slots, floor=None, buffer=None, bank=None, clear_only=False, tag=None):
+    make_job.count = getattr(make_job, "count", 0) + 1
+    if buffer is None:
+        buffer = make_job.count % 2
+    if tag is None:
+        tag = make_job.count % 8
+    floor = floor or [False] * len(slots)
+    bank = bank or random_bank(bench.rng, length)
+    return Job(buffer, tag, length, slots, floor, bank, clear_only=clear_only)
+
+
+async def run_code_set(bench, length, slots, floor=None, bank=None):
+    bench.set_slots(slots, length)
+    job = make_job(bench, length, slots, floor=floor, bank=bank)
+    await run_jobs(bench, [job])
+    return job
+
+
+# Reference
+
+@cocotb.test()
+async def reference_model(dut):
+    """The testbench's own codes and correlation agree with the specification's examples, with
+    scipy's m-sequences and with the project's NumPy model."""
+    import numpy as np
+    from scipy.signal import max_len_seq
+    from tbs_model import codes as model_codes
+    from tbs_model import core as model_core
+
+    assert "".join(map(str, model.lfsr_bits(0b1100, 0b0001, 4, 15))) == "000100110101111"
+    assert "".join(map(str, model.lfsr_bits(0b1001, 0b0001, 4, 15))) == "000111101011001"
+    rng = random.Random(SEED)
+    for degree in range(4, 11):
+        length = (1 << degree) - 1
+        for taps in taps_of(degree)[:3]:
+            chips = model.chips_of_bits(model.lfsr_bits(taps, 1, degree, length))
+            ours = model.correlate(chips, chips)
+            assert ours[0] == length and all(v == -1 for v in ours[1:]), f"degree {degree} taps {taps:#x}"
+            assert sum(chips) == -1
+            other = model_codes.Lfsr(degree, taps, 1).bits(length)
+            assert list(other) == model.lfsr_bits(taps, 1, degree, length)
+            # scipy counts its taps from the output end and starts from another state
+            scipy_taps = [degree - 1 - j for j in range(degree - 1) if (taps >> j) & 1]
+            reference = "".join(map(str, max_len_seq(degree, taps=scipy_taps)[0]))
+            assert "".join(map(str, other)) in reference + reference, f"degree {degree} taps {taps:#x}"
+    for length in (15, 16, 127, 255, 1024):
+        bank = random_bank(rng, length)
+        chips = [rng.choice((1, -1, 0)) for _ in range(length)]
+        for rail in bank.values():
+            assert list(model.correlate(rail, chips)) == list(model_core.correlate(rail, chips))
+        mseq_chips = model.chips_of_bits(model.lfsr_bits(taps_of(degree_for(length))[0], 1,
+                                                        degree_for(length), length))
+        physical = random_bank(rng, length, -BIN_PHYSICAL, BIN_PHYSICAL)
+        ours, applied = model.expected_code(physical, mseq_chips, True)
+        theirs = model_core.code_taps(tuple(np.asarray(physical[r]) for r in
+                                            ("on_i", "on_q", "mid_i", "mid_q")), mseq_chips, True)
+        assert applied == bool(theirs[4]) == (sum(mseq_chips) in (1, -1))
+        for rail, other in zip(("on_i", "on_q", "mid_i", "mid_q"), theirs[:4]):
+            assert ours[rail] == [int(v) for v in other], f"N = {length} {rail}"
+
+
+# Raw taps
+
+@cocotb.test()
+async def odd_lengths(dut):
+    """Raw on-time and mid-chip taps for N = 15, 31, 127 and 255 with one to four codes of
+    m-sequences, Gold codes and ternary memory codes, full-scale bins, random backpressure."""
+    bench = await new_bench(dut, ready=0.7)
+    rng = bench.rng
+    cases = [
+        (15, [mseq(15), gold(15, 0, 1), memory_slot(rng), mseq(15, 1, 5)]),
+        (31, [gold(31, 0, 2), mseq(31, 3)]),
+        (127, [mseq(127, 2), memory_slot(rng), gold(127, 0, 5)]),
+        (255, [mseq(255, 1)]),
+        (255, [memory_slot(rng), gold(255, 1, 4)]),
+    ]
+    for length, slots in cases:
+        job = await run_code_set(bench, length, slots)
+        dut._log.info(f"N = {length}, K = {len(slots)}: {len(job.expected)} tap pairs checked")
+
+
+@cocotb.test()
+async def even_lengths(dut):
+    """Raw taps for N = 16, 128 and 1024 with LFSR codes cut to N chips and memory codes."""
+    bench = await new_bench(dut, ready=0.7)
+    rng = bench.rng
+    cases = [
+        (16, [memory_slot(rng), mseq(16), memory_slot(rng, ternary=False)]),
+        (128, [gold(128, 0, 1), memory_slot(rng)]),
+        (1024, [memory_slot(rng)]),
+    ]
+    for length, slots in cases:
+        job = await run_code_set(bench, length, slots)
+        dut._log.info(f"N = {length}, K = {len(slots)}: {len(job.expected)} tap pairs checked")
+
+
+# Floor removal
+
+def single_path_bank(chips, delays, gains):
+    """Average of a periodic code through one path per rail: B[b] = gain * c[(b - delay) mod N]."""
+    length = len(chips)
+    bank = {}
+    for rail in ("on_i", "on_q", "mid_i", "mid_q"):
+        delay, gain = delays[rail], gains[rail]
+        bank[rail] = [gain * chips[(b - delay) % length] for b in range(length)]
+    return bank
+
+
+@cocotb.test()
+async def floor_removal(dut):
+    """Floor removal on a single-path m-sequence leaves every tap but the path exactly zero,
+    the same code in a slot without removal keeps its floor, and a code whose chips do not sum
+    to +1 or -1 leaves with floor_applied low."""
+    bench = await new_bench(dut, ready=0.8)
+    rng = bench.rng
+    for length in (15, 127, 255):
+        code = mseq(length, 1)
+        chips = code.chips(length)
+        assert sum(chips) == -1
+        delays = {rail: rng.randrange(length) for rail in ("on_i", "on_q", "mid_i", "mid_q")}
+        gains = {rail: rng.choice((-1, 1)) * rng.randint(BIN_PHYSICAL // 2, BIN_PHYSICAL)
+                 for rail in delays}
+        unbalanced = memory_slot(rng)
+        while sum(unbalanced.chips(length)) in (-1, 1):
+            unbalanced = memory_slot(rng)
+        slots = [code, code, unbalanced]
+        job = await run_code_set(bench, length, slots, floor=[True, False, True],
+                                 bank=single_path_bank(chips, delays, gains))
+        # The expected values come from the model; here we also hold them to the physics
+        removed = [t for t in job.expected if t["code"] == 0]
+        assert all(t["floor_applied"] for t in removed)
+        assert not any(t["floor_applied"] for t in job.expected if t["code"] == 2)
+        for rail, key, half_index in (("ontime", "on", 0), ("midchip", "mid", 1)):
+            for part, name in ((0, "i"), (1, "q")):
+                values = {}
+                for transfer in removed:
+                    for half in (0, 1):
+                        if transfer[rail][half] is not None:
+                            values[transfer["index"] + half] = transfer[rail][half][part]
+                delay = delays[f"{key}_{name}"]
+                nonzero = {t: v for t, v in values.items() if v}
+                assert nonzero == {delay: (length + 1) * gains[f"{key}_{name}"]}, (
+                    f"N = {length} {rail}.{name}: nonzero taps {nonzero}")
+        dut._log.info(f"N = {length}: single path leaves one nonzero tap per rail after removal")
+
+
+# Throughput
+
+async def measure(bench, slots, length, jobs_per_set):
+    bench.set_slots(slots, length)
+    jobs = [make_job(bench, length, slots) for _ in range(jobs_per_set)]
+    await run_jobs(bench, jobs)
+    results = [code_timing(job) for job in jobs]
+    gaps = [jobs[i + 1].reads[0][0] - jobs[i].reads[-1][0] - 1 for i in range(len(jobs) - 1)]
+    return results, gaps
+
+
+async def throughput_table(dut, lengths, memory_lengths=()):
+    """Cycles per code against ceil(N/2) x ceil(N/128), two jobs back to back per row, with
+    the capture length at the requirement's limit alongside."""
+    bench = await new_bench(dut, ready=1.0)
+    rng = bench.rng
+    for engine in bench.engines:
+        engine.worst = True
+    rows = [(length, codes, "mixed") for length in lengths for codes in range(1, 5)]
+    rows += [(length, 4, "memory") for length in memory_lengths]
+    failures = []
+    dut._log.info("   N  K  codes   cycles per code        target  idle  correlation  capture")
+    for length, codes, kind in rows:
+        if kind == "mixed":
+            slots = [mseq(length, 0), gold(length, 0, 1), memory_slot(rng), mseq(length, 1)][:codes]
+        else:
+            slots = [memory_slot(rng) for _ in range(codes)]
+        results, gaps = await measure(bench, slots, length, jobs_per_set=2)
+        target = ceil_div(length, 2) * ceil_div(length, 128)
+        # A capture of P = 2K x ceil(N/128) periods of N/2 cycles each
+        capture = codes * ceil_div(length, 128) * length
+        for spans, idle in results:
+            dut._log.info(f"{length:4d} {codes:2d}  {kind:6s}  {str(spans):22s} {target:6d}  {idle:4d}"
+                          f"  {sum(spans):11d}  {capture:7d}")
+            if any(span != target for span in spans) or idle:
+                failures.append(f"N = {length}, K = {codes} ({kind}): spans {spans}, idle {idle}")
+        dut._log.info(f"                 idle cycles between the two jobs: {gaps}")
+        if any(gaps):
+            failures.append(f"N = {length}, K = {codes} ({kind}): {gaps} idle cycles between jobs")
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def throughput_short(dut):
+    """No idle cycle between passes, codes or jobs with an always-ready tap stream, for
+    N = 15, 31, 127 and 255 and K = 1..4, with the engines at their worst restart latency, and
+    for four memory codes in a row."""
+    await throughput_table(dut, (15, 31, 127, 255), memory_lengths=(15, 127))
+
+
+@cocotb.test()
+async def throughput_1023(dut):
+    """As throughput_short for N = 1023."""
+    await throughput_table(dut, (1023,))
+
+
+# Job handling
+
+@cocotb.test()
+async def clear_only(dut):
+    """A clear-only job reads and clears pairs 0..511, releases its buffer and gives no taps,
+    alone and between correlation jobs."""
+    bench = await new_bench(dut, ready=0.6)
+    length = 31
+    slots = [gold(length, 0, 1), mseq(length)]
+    bench.set_slots(slots, length)
+    alone = make_job(bench, length, slots, clear_only=True)
+    await run_jobs(bench, [alone])
+    assert alone.release_cycle is not None
+    mixed = [make_job(bench, length, slots, buffer=0),
+             make_job(bench, length, slots, buffer=1, clear_only=True),
+             make_job(bench, length, slots, buffer=0),
+             make_job(bench, length, slots, buffer=1, clear_only=True)]
+    taps_before = bench.taps_seen
+    await run_jobs(bench, mixed)
+    assert bench.taps_seen - taps_before == sum(len(job.expected) for job in mixed)
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """Eight jobs queued on alternating buffers with changing K, floor flags and tags, under
+    backpressure and with starved code engines."""
+    bench = await new_bench(dut, ready=0.5)
+    rng = bench.rng
+    length = 63
+    slots = [mseq(length), gold(length, 0, 1), memory_slot(rng), mseq(length, 2)]
+    bench.set_slots(slots, length)
+    for engine in bench.engines:
+        engine.starve = 0.2
+    # Starved engines may hold up a request as well
+    bench.explain_stalls = False
+    jobs = []
+    for index in range(8):
+        codes = rng.randint(1, 4)
+        floor = [rng.random() < 0.5 for _ in range(codes)]
+        jobs.append(make_job(bench, length, slots[:codes], floor=floor, buffer=index % 2))
+    await run_jobs(bench, jobs)
+
+
+@cocotb.test()
+async def random_jobs(dut):
+    """Random code lengths, code counts and kinds."""
+    bench = await new_bench(dut, ready=0.75)
+    rng = bench.rng
+    for _ in range(6):
+        length = rng.randint(15, 300)
+        codes = rng.randint(1, 4)
+        slots = [rng.choice((mseq(length, rng.randrange(2)), gold(length), memory_slot(rng)))
+                 for _ in range(codes)]
+        floor = [rng.random() < 0.5 for _ in range(codes)]
+        job = await run_code_set(bench, length, slots, floor=floor)
+        dut._log.info(f"N = {length}, K = {codes}: {len(job.expected)} tap pairs checked")
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in the middle of a correlation and of a clear-only job; nothing moves during reset,
+    and a job offered in the first cycle after reset is served correctly."""
+    bench = await new_bench(dut, ready=0.7)
+    rng = bench.rng
+    length = 127
+    slots = [mseq(length), gold(length, 0, 3)]
+    bench.set_slots(slots, length)
+    for stop_after, clear in ((150, False), (40, True), (5, False)):
+        bench.add_job(make_job(bench, length, slots, clear_only=clear))
+        bench.add_job(make_job(bench, length, slots))
+        await bench.wait_cycles(stop_after + rng.randrange(20))
+        assert bench.outstanding or bench.offered, "nothing in flight at the reset"
+        reset = cocotb.start_soon(bench.reset(4))
+        await bench.wait_cycles(2)
+        # Queued during reset, so it is offered in the first cycle after reset
+        job = make_job(bench, length, slots)
+        bench.add_job(job)
+        await reset
+        await bench.run_until_idle(budget([job]))
+        assert job in bench.done

@@ -1,0 +1,233 @@
+// Assertions for tbs_postcorr
+module tbs_postcorr_checker
+  import tbs_pkg::*;
+  import tbs_postcorr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic                       accumulator_postcorr_job_valid,
+    input logic                       postcorr_accumulator_job_ready,
+    input logic                       accumulator_postcorr_job_buffer,
+    input logic      [     TAG_W-1:0] accumulator_postcorr_job_tag,
+    input logic                       accumulator_postcorr_job_clear_only,
+    input logic                       postcorr_accumulator_read_valid,
+    input logic                       postcorr_accumulator_read_buffer,
+    input logic      [PAIR_IDX_W-1:0] postcorr_accumulator_read_pair,
+    input logic                       postcorr_accumulator_read_clear,
+    input logic                       accumulator_postcorr_read_valid,
+    input logic                       postcorr_accumulator_release_valid,
+    input logic                       postcorr_accumulator_release_buffer,
+    input logic                       postcorr_codegen_main_restart,
+    input logic      [           1:0] postcorr_codegen_main_take,
+    input logic                       codegen_postcorr_main_valid,
+    input logic                       postcorr_codegen_shadow_restart,
+    input logic      [           1:0] postcorr_codegen_shadow_take,
+    input logic                       codegen_postcorr_shadow_valid,
+    input logic                       postcorr_compressor_valid,
+    input logic                       compressor_postcorr_ready,
+    input tap_pair_t                  postcorr_compressor_taps,
+
+    // Internals
+    input logic                                    queue_push_valid,
+    input logic                                    queue_push_ready,
+    input logic                                    hold_capture,
+    input logic                                    hold_pop,
+    input logic [TRANSFER_W-1:0]                   hold_remaining,
+    input logic [    OWED_W-1:0]                   owed,
+    input logic                                    job_pop,
+    input logic                                    load_advance,
+    input logic [           1:0]                   load_slot,
+    input logic                                    shadow_full,
+    input logic                                    swap,
+    input logic                                    filling,
+    input logic [   ENGINES-1:0][FEED_COUNT_W-1:0] feed_count,
+    input logic [   ENGINES-1:0][             1:0] feed_pop,
+    input logic [   ENGINES-1:0][             1:0] feed_push
+);
+
+  // Tap stream
+  tap_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_compressor_valid && !compressor_postcorr_ready
+      |=> postcorr_compressor_valid && $stable(
+      postcorr_compressor_taps
+  ))
+  else $error("tbs_postcorr: tap pair dropped or changed before it was taken");
+
+  tap_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) postcorr_compressor_valid |-> !$isunknown(
+      postcorr_compressor_taps
+  ))
+  else $error("tbs_postcorr: unknown tap pair while valid");
+
+  tap_index_even_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_compressor_valid |-> !postcorr_compressor_taps.index[0])
+  else $error("tbs_postcorr: odd tap index %0d", postcorr_compressor_taps.index);
+
+  tap_capture_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_compressor_valid && postcorr_compressor_taps.capture_last
+      |-> postcorr_compressor_taps.code_last)
+  else $error("tbs_postcorr: capture_last without code_last");
+
+  // Job offers, which the accumulator must hold until taken
+  job_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accumulator_postcorr_job_valid && !postcorr_accumulator_job_ready
+      |=> accumulator_postcorr_job_valid && $stable(
+      {accumulator_postcorr_job_buffer,
+          accumulator_postcorr_job_tag, accumulator_postcorr_job_clear_only}
+  ))
+  else $error("tbs_postcorr: job offer withdrawn or changed before it was taken");
+
+  // Nothing moves in reset
+  quiet_in_reset_a :
+  assert property (@(posedge clk)
+      !rst_n |-> !postcorr_accumulator_job_ready && !postcorr_accumulator_read_valid
+      && !postcorr_accumulator_release_valid && !postcorr_compressor_valid
+      && !postcorr_codegen_main_restart && !postcorr_codegen_shadow_restart
+      && (postcorr_codegen_main_take == '0) && (postcorr_codegen_shadow_take == '0))
+  else $error("tbs_postcorr: a port is active during reset");
+
+  control_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        postcorr_accumulator_job_ready,
+        postcorr_accumulator_read_valid,
+        postcorr_accumulator_release_valid,
+        postcorr_compressor_valid,
+        postcorr_codegen_main_restart,
+        postcorr_codegen_shadow_restart,
+        postcorr_codegen_main_take,
+        postcorr_codegen_shadow_take
+      }
+  ))
+  else $error("tbs_postcorr: unknown control output");
+
+  // Read port
+  read_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_accumulator_read_valid |-> !$isunknown(
+      {
+        postcorr_accumulator_read_buffer,
+        postcorr_accumulator_read_pair,
+        postcorr_accumulator_read_clear
+      }
+  ))
+  else $error("tbs_postcorr: unknown read request");
+
+  // Requests made before a reset have no data to match, so the check waits out the latency
+  logic [1:0] settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= '0;
+    end else if (settled_q != 2'(ACC_READ_LATENCY)) begin
+      settled_q <= settled_q + 1'b1;
+    end
+  end
+
+  read_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (settled_q == 2'(ACC_READ_LATENCY)) |->
+      accumulator_postcorr_read_valid == $past(
+      postcorr_accumulator_read_valid, ACC_READ_LATENCY
+  ))
+  else
+    $error("tbs_postcorr: read data not returned %0d cycles after its request", ACC_READ_LATENCY);
+
+  release_after_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n) postcorr_accumulator_release_valid |-> $past(
+      postcorr_accumulator_read_valid && postcorr_accumulator_read_clear
+  ) && (postcorr_accumulator_release_buffer == $past(
+      postcorr_accumulator_read_buffer
+  )))
+  else $error("tbs_postcorr: release not right behind a clearing read of its buffer");
+
+  release_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_accumulator_release_valid |=> !postcorr_accumulator_release_valid)
+  else $error("tbs_postcorr: release held for more than one cycle");
+
+  // Code stream engines
+  main_take_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (postcorr_codegen_main_take != '0) |-> codegen_postcorr_main_valid)
+  else $error("tbs_postcorr: main engine take while its chips are not valid");
+
+  shadow_take_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (postcorr_codegen_shadow_take != '0) |-> codegen_postcorr_shadow_valid)
+  else $error("tbs_postcorr: shadow engine take while its chips are not valid");
+
+  main_no_take_at_restart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_codegen_main_restart |-> (postcorr_codegen_main_take == '0))
+  else $error("tbs_postcorr: main engine take in its restart cycle");
+
+  shadow_no_take_at_restart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_codegen_shadow_restart |-> (postcorr_codegen_shadow_take == '0))
+  else $error("tbs_postcorr: shadow engine take in its restart cycle");
+
+  // Code windows and chip queues
+  swap_needs_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> shadow_full)
+  else $error("tbs_postcorr: code started before its shadow window was filled");
+
+  // The lanes read the handover copy a few cycles after the swap, so codes must not start closer
+  handover_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |=> !swap [* ACC_READ_LATENCY + 2])
+  else $error("tbs_postcorr: handover window replaced before the lanes took it");
+
+  fill_needs_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) filling |-> !shadow_full)
+  else $error("tbs_postcorr: shadow window refilled before it was handed over");
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    feed_pop_bounded_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        FEED_COUNT_W'(feed_pop[engine]) <= feed_count[engine])
+    else $error("tbs_postcorr: chip queue %0d popped past its count", engine);
+
+    feed_push_bounded_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (feed_count[engine] + FEED_COUNT_W'(feed_push[engine])) <= FEED_COUNT_W'(FEED_DEPTH))
+    else $error("tbs_postcorr: chip queue %0d pushed past its depth", engine);
+  end
+
+  load_pointer_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_pop |-> (load_slot != '0) || load_advance)
+  else $error("tbs_postcorr: a job finished before all its codes were loaded");
+
+  // Holding bank and output queue
+  hold_drained_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_capture |-> (hold_remaining == '0) || ((hold_remaining == TRANSFER_W'(1)) && hold_pop))
+  else $error("tbs_postcorr: holding bank overwritten with %0d pairs left", hold_remaining);
+
+  queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push_valid |-> queue_push_ready)
+  else $error("tbs_postcorr: holding bank popped into a full output queue");
+
+  owed_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owed <= OWED_W'(OUT_DEPTH + LANES / 2))
+  else $error("tbs_postcorr: %0d tap pairs owed", owed);
+
+  // Corners worth seeing
+  capture_while_popping_c :
+  cover property (@(posedge clk) disable iff (!rst_n) hold_capture && hold_pop);
+
+  drain_stall_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      postcorr_compressor_valid && !compressor_postcorr_ready && (owed > OWED_W'(OUT_DEPTH)));
+
+  back_to_back_jobs_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      postcorr_accumulator_release_valid && postcorr_accumulator_read_valid);
+
+endmodule

@@ -1,0 +1,241 @@
+// Code window loader for the post-correlator
+//
+// A code's window must start as c[1], c[0], c[N-1], ..., so an engine restarted at chip 0 runs
+// through N+2 chips into the shadow window and then stands at c[2], exactly where the window
+// continues. We therefore let the two stream engines take turns: the engine that filled the
+// shadow window for a code keeps feeding that code's chips, through its own chip queue, for
+// all its passes, while the other engine is restarted and fills the shadow window for the next
+// code. The sequencer swaps the shadow window into the handover register when the code's first
+// request issues. Engine 0 is the main port and engine 1 the shadow port of the code generator.
+module tbs_postcorr_codeload
+  import tbs_pkg::*;
+  import tbs_postcorr_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          sequencer_loader_valid,
+    input  logic       [SLOT_IDX_W-1:0]                   sequencer_loader_code,
+    input  logic       [CODE_LEN_W-1:0]                   sequencer_loader_length,
+    input  logic       [    FEED_W-1:0]                   sequencer_loader_feed,
+    output logic                                          loader_sequencer_accept,
+    output logic                                          loader_sequencer_shadow_full,
+    input  logic                                          sequencer_loader_swap,
+    output logic       [   ENGINES-1:0][FEED_COUNT_W-1:0] loader_sequencer_feed_count,
+    output code_chip_e [   ENGINES-1:0][             1:0] loader_sequencer_feed_chip,
+    input  logic       [   ENGINES-1:0][             1:0] sequencer_loader_feed_pop,
+    output code_chip_e [    WINDOW-1:0]                   loader_lanes_handover,
+    output logic       [   ENGINES-1:0]                   loader_codegen_restart,
+    output logic       [   ENGINES-1:0][  SLOT_IDX_W-1:0] loader_codegen_slot,
+    output logic       [   ENGINES-1:0][             1:0] loader_codegen_take,
+    input  code_chip_e [   ENGINES-1:0][  CHIP_LANES-1:0] codegen_loader_chip,
+    input  logic       [   ENGINES-1:0]                   codegen_loader_valid
+);
+
+  logic                                          restart_engine_q;
+  logic                                          fill_engine_q;
+  logic       [   ENGINES-1:0]                   loaded_q;
+  logic       [   ENGINES-1:0][      FILL_W-1:0] fill_left_q;
+  logic       [   ENGINES-1:0][      FEED_W-1:0] fill_feed_q;
+  logic                                          shadow_full_q;
+  code_chip_e [    WINDOW-1:0]                   shadow_q;
+  code_chip_e [    WINDOW-1:0]                   shadow_next;
+  code_chip_e [    WINDOW-1:0]                   handover_q;
+  logic       [   ENGINES-1:0][      FEED_W-1:0] feed_left_q;
+  logic       [   ENGINES-1:0]                   restart_q;
+  logic       [   ENGINES-1:0][  SLOT_IDX_W-1:0] slot_q;
+  logic       [   ENGINES-1:0]                   engine_free;
+  logic       [   ENGINES-1:0]                   awaiting_q;
+  logic                                          accept;
+  logic       [    FILL_W-1:0]                   fill_left;
+  logic                                          filling;
+  logic       [           1:0]                   fill_take;
+  logic                                          fill_done;
+  code_chip_e [CHIP_LANES-1:0]                   fill_chip;
+  logic       [   ENGINES-1:0][             1:0] feed_take;
+  logic       [   ENGINES-1:0][FEED_COUNT_W-1:0] queue_count;
+
+  // Engine restart
+  // Loads alternate between the engines. An engine is restarted for its next load as soon as it
+  // has handed over every chip of its previous code, even while the other engine is still
+  // filling, so the restart latency is spent while the queues drain.
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    assign engine_free[engine] = !loaded_q[engine] && (feed_left_q[engine] == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        restart_q[engine] <= 1'b0;
+      end else begin
+        restart_q[engine] <= accept && (restart_engine_q == engine[0]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_q[engine] <= '0;
+        fill_left_q[engine] <= '0;
+        fill_feed_q[engine] <= '0;
+      end else if (accept && (restart_engine_q == engine[0])) begin
+        slot_q[engine] <= sequencer_loader_code;
+        fill_left_q[engine] <= sequencer_loader_length + FILL_W'(2);
+        fill_feed_q[engine] <= sequencer_loader_feed;
+      end else if (filling && (fill_engine_q == engine[0])) begin
+        fill_left_q[engine] <= fill_left - FILL_W'(fill_take);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        awaiting_q[engine] <= 1'b0;
+      end else if (accept && (restart_engine_q == engine[0])) begin
+        awaiting_q[engine] <= 1'b1;
+      end else if (!restart_q[engine] && codegen_loader_valid[engine]) begin
+        awaiting_q[engine] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        loaded_q[engine] <= 1'b0;
+      end else if (accept && (restart_engine_q == engine[0])) begin
+        loaded_q[engine] <= 1'b1;
+      end else if (fill_done && (fill_engine_q == engine[0])) begin
+        loaded_q[engine] <= 1'b0;
+      end
+    end
+  end
+
+  // A restart also waits until the other engine shows its first chips, because memory slots
+  // that restart together share the code memory's read port and come up far later.
+  assign accept = sequencer_loader_valid && engine_free[restart_engine_q]
+      && !awaiting_q[!restart_engine_q];
+  assign loader_sequencer_accept = accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_engine_q <= 1'b0;
+    end else if (accept) begin
+      restart_engine_q <= !restart_engine_q;
+    end
+  end
+
+  // Shadow window fill
+  // Fills run in load order. The engine's chips count only from the cycle after its restart has
+  // been seen, and they shift in while the shadow window is free, up to three a cycle.
+  assign fill_left = fill_left_q[fill_engine_q];
+  assign filling = loaded_q[fill_engine_q] && !restart_q[fill_engine_q] && !shadow_full_q
+      && codegen_loader_valid[fill_engine_q];
+  assign fill_take = !filling ? 2'd0 : (fill_left >= FILL_W'(3)) ? 2'd3 : fill_left[1:0];
+  assign fill_done = filling && (fill_left <= FILL_W'(3));
+  assign fill_chip = codegen_loader_chip[fill_engine_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_engine_q <= 1'b0;
+    end else if (fill_done) begin
+      fill_engine_q <= !fill_engine_q;
+    end
+  end
+
+  // Entry 0 takes the newest chip, as in the lane window
+  for (genvar entry = 0; entry < WINDOW; entry++) begin : g_shadow
+    code_chip_e shift_one;
+    code_chip_e shift_two;
+    code_chip_e shift_three;
+
+    if (entry == 0) begin : g_newest
+      assign shift_one   = fill_chip[0];
+      assign shift_two   = fill_chip[1];
+      assign shift_three = fill_chip[2];
+    end else if (entry == 1) begin : g_second
+      assign shift_one   = shadow_q[0];
+      assign shift_two   = fill_chip[0];
+      assign shift_three = fill_chip[1];
+    end else if (entry == 2) begin : g_third
+      assign shift_one   = shadow_q[1];
+      assign shift_two   = shadow_q[0];
+      assign shift_three = fill_chip[0];
+    end else begin : g_older
+      assign shift_one   = shadow_q[entry-1];
+      assign shift_two   = shadow_q[entry-2];
+      assign shift_three = shadow_q[entry-3];
+    end
+
+    always_comb begin
+      case (fill_take)
+        2'd1: shadow_next[entry] = shift_one;
+        2'd2: shadow_next[entry] = shift_two;
+        default: shadow_next[entry] = shift_three;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (filling) begin
+      shadow_q <= shadow_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_full_q <= 1'b0;
+    end else if (fill_done || sequencer_loader_swap) begin
+      shadow_full_q <= fill_done;
+    end
+  end
+
+  // Handover to the lanes
+  always_ff @(posedge clk) begin
+    if (sequencer_loader_swap) begin
+      handover_q <= shadow_q;
+    end
+  end
+
+  assign loader_sequencer_shadow_full = shadow_full_q;
+  assign loader_lanes_handover = handover_q;
+
+  // Feed of each engine's code into its chip queue
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_feed
+    logic [FEED_COUNT_W-1:0] room;
+    logic [FEED_W-1:0] offer;
+
+    assign room  = FEED_COUNT_W'(FEED_DEPTH) - queue_count[engine];
+    assign offer = (feed_left_q[engine] < FEED_W'(3)) ? feed_left_q[engine] : FEED_W'(3);
+
+    always_comb begin
+      feed_take[engine] = 2'd0;
+      if ((feed_left_q[engine] != '0) && codegen_loader_valid[engine]) begin
+        feed_take[engine] = (FEED_W'(room) < offer) ? room[1:0] : offer[1:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        feed_left_q[engine] <= '0;
+      end else if (fill_done && (fill_engine_q == engine[0])) begin
+        feed_left_q[engine] <= fill_feed_q[engine];
+      end else if (feed_take[engine] != 2'd0) begin
+        feed_left_q[engine] <= feed_left_q[engine] - FEED_W'(feed_take[engine]);
+      end
+    end
+
+    tbs_postcorr_chip_fifo #(
+        .DEPTH(FEED_DEPTH)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_count(feed_take[engine]),
+        .push_chip (codegen_loader_chip[engine]),
+        .pop_count (sequencer_loader_feed_pop[engine]),
+        .head_chip (loader_sequencer_feed_chip[engine]),
+        .count     (queue_count[engine])
+    );
+
+    assign loader_codegen_take[engine] = (filling && (fill_engine_q == engine[0])) ? fill_take
+        : feed_take[engine];
+  end
+
+  assign loader_sequencer_feed_count = queue_count;
+  assign loader_codegen_restart = restart_q;
+  assign loader_codegen_slot = slot_q;
+
+endmodule

@@ -1,0 +1,103 @@
+// Internal widths, pipeline words and helpers of the post-correlator
+package tbs_postcorr_pkg;
+  import tbs_pkg::*;
+
+  // Lane array and fan-out tree
+  localparam int unsigned WINDOW = LANES + 1;
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned GROUP_LANES = LANES / GROUPS;
+  localparam int unsigned LANE_SHIFT = 7;
+
+  // Pass sequencing
+  localparam int unsigned PASS_W = 3;
+  localparam int unsigned PASS_COUNT_W = PASS_W + 1;
+  localparam int unsigned LANE_COUNT_W = 8;
+  localparam int unsigned TRANSFER_W = 7;
+  localparam int unsigned CLEAR_PAIRS = 512;
+
+  // Code window loading
+  localparam int unsigned FILL_W = CODE_LEN_W;
+  localparam int unsigned FEED_W = 14;
+  localparam int unsigned FEED_DEPTH = 16;
+  localparam int unsigned FEED_COUNT_W = $clog2(FEED_DEPTH + 1);
+  localparam int unsigned ENGINES = 2;
+  localparam int unsigned CHIP_SUM_W = 12;
+
+  // Tap stream
+  // A pass-end decision is taken ten cycles before the holding bank can hand its last pair to
+  // the output queue, so the queue is as deep as that distance and the check never stalls a
+  // stream whose consumer is always ready.
+  localparam int unsigned OUT_DEPTH = 10;
+  localparam int unsigned OWED_W = 8;
+
+  // One pass as it leaves through the holding bank
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [SLOT_IDX_W-1:0] code;
+    logic [BIN_IDX_W-1:0] base;
+    logic [LANE_COUNT_W-1:0] count;
+    logic code_last;
+    logic capture_last;
+    logic floor_applied;
+    logic floor_negative;
+  } pass_desc_t;
+
+  // Control word that travels with every pair request to the lanes
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic code_start;
+    logic single;
+    logic capture_first_pass;
+    code_chip_e chip_a;
+    code_chip_e chip_b;
+    pass_desc_t desc;
+  } lane_ctrl_t;
+
+  // Accepted job with the counts of its passes worked out once
+  typedef struct packed {
+    logic buffer;
+    logic [TAG_W-1:0] tag;
+    logic clear_only;
+    logic [CODE_LEN_W-1:0] code_length;
+    logic [PAIR_IDX_W-1:0] pair_last;
+    logic [PASS_W-1:0] pass_last;
+    logic [SLOT_IDX_W-1:0] code_last;
+    logic [SLOTS-1:0] floor_removal;
+    logic [LANE_COUNT_W-1:0] tail_count;
+    logic [FEED_W-1:0] feed_total;
+  } job_t;
+
+  typedef struct packed {
+    tap_t ontime;
+    tap_t midchip;
+  } hold_entry_t;
+
+  function automatic tap_t add_taps(tap_t left, tap_t right);
+    add_taps.i = left.i + right.i;
+    add_taps.q = left.q + right.q;
+  endfunction
+
+  // Floor term of a pass, S times the DC sum with S = +1 or -1
+  function automatic tap_t floor_term(tap_t dc, logic applied, logic negative);
+    floor_term = '0;
+    if (applied) begin
+      if (negative) begin
+        floor_term.i = -dc.i;
+        floor_term.q = -dc.q;
+      end else begin
+        floor_term = dc;
+      end
+    end
+  endfunction
+
+  function automatic logic signed [1:0] chip_value(code_chip_e chip);
+    case (chip)
+      CHIP_PLUS: chip_value = 2'sd1;
+      CHIP_MINUS: chip_value = -2'sd1;
+      default: chip_value = 2'sd0;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,388 @@
+// Post-correlator job queue and pass sequencer
+//
+// Jobs queue up two deep. The head job is walked code by code and pass by pass with one pair
+// request a cycle, pass p starting at pair 64p and wrapping, while the loader is pointed at the
+// next code to fill, which may already belong to the next job. A request waits only for the
+// shadow window at a code start, for feed chips, and, on the last cycle of a pass, for room
+// behind the holding bank. The last pass of a capture clears what it reads, and a clear-only job
+// clears pairs 0..511.
+module tbs_postcorr_sequencer
+  import tbs_pkg::*;
+  import tbs_postcorr_pkg::*;
+(
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  capture_cfg_t [  CONTEXTS-1:0]                   control_ctx_cfg,
+    input  logic                                            accumulator_postcorr_job_valid,
+    output logic                                            postcorr_accumulator_job_ready,
+    input  logic                                            accumulator_postcorr_job_buffer,
+    input  logic         [     TAG_W-1:0]                   accumulator_postcorr_job_tag,
+    input  logic                                            accumulator_postcorr_job_clear_only,
+    output logic                                            postcorr_accumulator_read_valid,
+    output logic                                            postcorr_accumulator_read_buffer,
+    output logic         [PAIR_IDX_W-1:0]                   postcorr_accumulator_read_pair,
+    output logic                                            postcorr_accumulator_read_clear,
+    output logic                                            postcorr_accumulator_release_valid,
+    output logic                                            postcorr_accumulator_release_buffer,
+    output logic                                            sequencer_loader_valid,
+    output logic         [SLOT_IDX_W-1:0]                   sequencer_loader_code,
+    output logic         [CODE_LEN_W-1:0]                   sequencer_loader_length,
+    output logic         [    FEED_W-1:0]                   sequencer_loader_feed,
+    input  logic                                            loader_sequencer_accept,
+    input  logic                                            loader_sequencer_shadow_full,
+    output logic                                            sequencer_loader_swap,
+    input  logic         [   ENGINES-1:0][FEED_COUNT_W-1:0] loader_sequencer_feed_count,
+    input  code_chip_e   [   ENGINES-1:0][             1:0] loader_sequencer_feed_chip,
+    output logic         [   ENGINES-1:0][             1:0] sequencer_loader_feed_pop,
+    output lane_ctrl_t                                      sequencer_lanes_ctrl,
+    input  logic                                            holding_sequencer_tap_fire
+);
+
+  localparam int unsigned JOB_SLOTS = 2;
+  localparam int unsigned LOAD_SLOT_W = 2;
+  localparam logic [PAIR_IDX_W-1:0] CLEAR_LAST = PAIR_IDX_W'(CLEAR_PAIRS - 1);
+
+  logic                            active_q;
+  job_t         [   JOB_SLOTS-1:0] job_q;
+  logic         [   JOB_SLOTS-1:0] job_valid_q;
+  job_t         [   JOB_SLOTS-1:0] job_next;
+  logic         [   JOB_SLOTS-1:0] job_valid_next;
+  // A job needs only the code fields of its capture's configuration
+  /* verilator lint_off UNUSEDSIGNAL */
+  capture_cfg_t                    offered_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  job_t                            offered_job;
+  logic         [PASS_COUNT_W-1:0] offered_passes;
+  logic                            job_accept;
+  logic                            job_pop;
+
+  logic         [ LOAD_SLOT_W-1:0] load_slot_q;
+  logic         [  SLOT_IDX_W-1:0] load_code_q;
+  // The loader and the issue side each read their own fields of a job
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t                            load_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            load_here;
+  logic                            load_skip;
+  logic                            load_advance;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t                            head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            head_valid;
+  logic         [  SLOT_IDX_W-1:0] code_q;
+  logic         [      PASS_W-1:0] pass_q;
+  logic         [  PAIR_IDX_W-1:0] step_q;
+  logic         [  PAIR_IDX_W-1:0] pair_q;
+  logic                            current_engine_q;
+  logic                            next_engine_q;
+  logic signed  [  CHIP_SUM_W-1:0] chip_sum_q;
+  logic signed  [  CHIP_SUM_W-1:0] code_sum_q;
+  logic         [      OWED_W-1:0] owed_q;
+
+  logic                            first;
+  logic                            last;
+  logic                            code_start;
+  logic                            single;
+  logic                            last_pass;
+  logic                            last_code;
+  logic                            job_last;
+  logic                            engine;
+  logic         [             1:0] chip_count;
+  logic                            ready_shadow;
+  logic                            ready_chips;
+  logic                            ready_drain;
+  logic                            issue;
+  logic                            issue_lanes;
+  code_chip_e                      chip_a;
+  code_chip_e                      chip_b;
+  logic signed  [             1:0] value_a;
+  logic signed  [             1:0] value_b;
+  logic signed  [  CHIP_SUM_W-1:0] chip_sum_next;
+  logic signed  [  CHIP_SUM_W-1:0] code_sum;
+  logic         [LANE_COUNT_W-1:0] pass_count;
+  logic         [  TRANSFER_W-1:0] pass_transfers;
+  pass_desc_t                      desc;
+  lane_ctrl_t                      ctrl_q;
+
+  logic                            read_valid_q;
+  logic                            read_buffer_q;
+  logic         [  PAIR_IDX_W-1:0] read_pair_q;
+  logic                            read_clear_q;
+  logic                            read_job_last_q;
+  logic                            release_valid_q;
+  logic                            release_buffer_q;
+
+  // Out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Job intake
+  assign offered_cfg = control_ctx_cfg[accumulator_postcorr_job_tag];
+  assign offered_passes = PASS_COUNT_W'((offered_cfg.code_length + CODE_LEN_W'(LANES - 1))
+      >> LANE_SHIFT);
+
+  always_comb begin
+    offered_job.buffer = accumulator_postcorr_job_buffer;
+    offered_job.tag = accumulator_postcorr_job_tag;
+    offered_job.clear_only = accumulator_postcorr_job_clear_only;
+    offered_job.code_length = offered_cfg.code_length;
+    offered_job.pair_last = PAIR_IDX_W'((offered_cfg.code_length - 1'b1) >> 1);
+    offered_job.pass_last = PASS_W'((offered_cfg.code_length - 1'b1) >> LANE_SHIFT);
+    offered_job.code_last = SLOT_IDX_W'(offered_cfg.code_count - 1'b1);
+    offered_job.floor_removal = offered_cfg.floor_removal;
+    offered_job.tail_count = (offered_cfg.code_length[LANE_SHIFT-1:0] == '0) ?
+        LANE_COUNT_W'(LANES) : LANE_COUNT_W'(offered_cfg.code_length[LANE_SHIFT-1:0]);
+    offered_job.feed_total = FEED_W'(offered_cfg.code_length) * FEED_W'(offered_passes);
+  end
+
+  assign postcorr_accumulator_job_ready = active_q && !job_valid_q[JOB_SLOTS-1];
+  assign job_accept = accumulator_postcorr_job_valid && postcorr_accumulator_job_ready;
+
+  always_comb begin
+    job_next = job_q;
+    job_valid_next = job_valid_q;
+    if (job_pop) begin
+      job_next[0] = job_q[1];
+      job_valid_next[0] = job_valid_q[1];
+      job_valid_next[1] = 1'b0;
+    end
+    if (job_accept) begin
+      if (!job_valid_next[0]) begin
+        job_next[0] = offered_job;
+        job_valid_next[0] = 1'b1;
+      end else begin
+        job_next[1] = offered_job;
+        job_valid_next[1] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q <= '0;
+      job_valid_q <= '0;
+    end else if (job_accept || job_pop) begin
+      job_q <= job_next;
+      job_valid_q <= job_valid_next;
+    end
+  end
+
+  // Loader pointer
+  // The loader walks the codes of the queued jobs in the order they will issue. A clear-only job
+  // has no code and is stepped over.
+  assign load_job = job_q[load_slot_q[0]];
+  assign load_here = (load_slot_q < LOAD_SLOT_W'(JOB_SLOTS)) && job_valid_q[load_slot_q[0]];
+  assign load_skip = load_here && load_job.clear_only;
+  assign load_advance = load_skip
+      || (loader_sequencer_accept && (load_code_q == load_job.code_last));
+
+  assign sequencer_loader_valid = load_here && !load_job.clear_only;
+  assign sequencer_loader_code = load_code_q;
+  assign sequencer_loader_length = load_job.code_length;
+  assign sequencer_loader_feed = load_job.feed_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_slot_q <= '0;
+    end else if (load_advance || job_pop) begin
+      load_slot_q <= load_slot_q + LOAD_SLOT_W'(load_advance) - LOAD_SLOT_W'(job_pop);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_code_q <= '0;
+    end else if (load_advance) begin
+      load_code_q <= '0;
+    end else if (loader_sequencer_accept) begin
+      load_code_q <= load_code_q + 1'b1;
+    end
+  end
+
+  // Position of the head job
+  assign head = job_q[0];
+  assign head_valid = job_valid_q[0];
+  assign first = (step_q == '0);
+  assign last = head.clear_only ? (step_q == CLEAR_LAST) : (step_q == head.pair_last);
+  assign code_start = first && (pass_q == '0) && !head.clear_only;
+  assign single = head.code_length[0] && (pair_q == head.pair_last);
+  assign last_pass = (pass_q == head.pass_last);
+  assign last_code = (code_q == head.code_last);
+  assign job_last = last && (head.clear_only || (last_pass && last_code));
+
+  // Issue conditions
+  assign engine = code_start ? next_engine_q : current_engine_q;
+  assign chip_count = single ? 2'd1 : 2'd2;
+  assign ready_shadow = !code_start || loader_sequencer_shadow_full;
+  assign ready_chips = loader_sequencer_feed_count[engine] >= FEED_COUNT_W'(chip_count);
+  assign ready_drain = !last || (owed_q <= OWED_W'(OUT_DEPTH));
+  assign issue = active_q && head_valid
+      && (head.clear_only || (ready_shadow && ready_chips && ready_drain));
+  assign issue_lanes = issue && !head.clear_only;
+  assign job_pop = issue && job_last;
+  assign sequencer_loader_swap = issue_lanes && code_start;
+
+  // Chips for the window shift
+  assign chip_a = loader_sequencer_feed_chip[engine][0];
+  assign chip_b = single ? CHIP_ZERO : loader_sequencer_feed_chip[engine][1];
+
+  always_comb begin
+    sequencer_loader_feed_pop = '0;
+    if (issue_lanes) begin
+      sequencer_loader_feed_pop[engine] = chip_count;
+    end
+  end
+
+  // Code sum, counted over the chips of the first pass
+  assign value_a = chip_value(chip_a);
+  assign value_b = chip_value(chip_b);
+  assign chip_sum_next = (code_start ? '0 : chip_sum_q) + CHIP_SUM_W'(value_a)
+      + CHIP_SUM_W'(value_b);
+  assign code_sum = (pass_q == '0) ? chip_sum_next : code_sum_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chip_sum_q <= '0;
+    end else if (issue_lanes && (pass_q == '0)) begin
+      chip_sum_q <= chip_sum_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_sum_q <= '0;
+    end else if (issue_lanes && (pass_q == '0) && last) begin
+      code_sum_q <= chip_sum_next;
+    end
+  end
+
+  // Pass descriptor
+  assign pass_count = last_pass ? head.tail_count : LANE_COUNT_W'(LANES);
+  assign pass_transfers = TRANSFER_W'((pass_count + 1'b1) >> 1);
+
+  always_comb begin
+    desc.tag = head.tag;
+    desc.code = code_q;
+    desc.base = BIN_IDX_W'({pass_q, {LANE_SHIFT{1'b0}}});
+    desc.count = pass_count;
+    desc.code_last = last_pass;
+    desc.capture_last = last_pass && last_code;
+    desc.floor_applied = head.floor_removal[code_q]
+        && ((code_sum == CHIP_SUM_W'(1)) || (code_sum == -CHIP_SUM_W'(1)));
+    desc.floor_negative = code_sum[CHIP_SUM_W-1];
+  end
+
+  // Walk codes, passes and steps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= '0;
+      pair_q <= '0;
+      pass_q <= '0;
+      code_q <= '0;
+    end else if (issue) begin
+      if (!last) begin
+        step_q <= step_q + 1'b1;
+        pair_q <= (pair_q == head.pair_last) ? '0 : pair_q + 1'b1;
+      end else if (job_last) begin
+        step_q <= '0;
+        pair_q <= '0;
+        pass_q <= '0;
+        code_q <= '0;
+      end else if (last_pass) begin
+        step_q <= '0;
+        pair_q <= '0;
+        pass_q <= '0;
+        code_q <= code_q + 1'b1;
+      end else begin
+        step_q <= '0;
+        pair_q <= PAIR_IDX_W'({pass_q + 1'b1, {(LANE_SHIFT - 1) {1'b0}}});
+        pass_q <= pass_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_engine_q <= 1'b0;
+      next_engine_q <= 1'b0;
+    end else if (sequencer_loader_swap) begin
+      current_engine_q <= next_engine_q;
+      next_engine_q <= !next_engine_q;
+    end
+  end
+
+  // Taps owed downstream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else if ((issue_lanes && last) || holding_sequencer_tap_fire) begin
+      owed_q <= owed_q + ((issue_lanes && last) ? OWED_W'(pass_transfers) : '0)
+          - OWED_W'(holding_sequencer_tap_fire);
+    end
+  end
+
+  // Read request and lane control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_buffer_q <= 1'b0;
+      read_pair_q <= '0;
+      read_clear_q <= 1'b0;
+      read_job_last_q <= 1'b0;
+    end else begin
+      read_valid_q <= issue;
+      if (issue) begin
+        read_buffer_q <= head.buffer;
+        read_pair_q <= head.clear_only ? step_q : pair_q;
+        read_clear_q <= head.clear_only || (last_pass && last_code);
+        read_job_last_q <= job_last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_q <= '0;
+    end else if (issue_lanes) begin
+      ctrl_q.valid <= 1'b1;
+      ctrl_q.first <= first;
+      ctrl_q.last <= last;
+      ctrl_q.code_start <= code_start;
+      ctrl_q.single <= single;
+      ctrl_q.capture_first_pass <= (code_q == '0) && (pass_q == '0);
+      ctrl_q.chip_a <= chip_a;
+      ctrl_q.chip_b <= chip_b;
+      ctrl_q.desc <= desc;
+    end else begin
+      ctrl_q.valid <= 1'b0;
+    end
+  end
+
+  // Release after the last clearing request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q  <= 1'b0;
+      release_buffer_q <= 1'b0;
+    end else begin
+      release_valid_q <= read_valid_q && read_job_last_q;
+      if (read_valid_q && read_job_last_q) begin
+        release_buffer_q <= read_buffer_q;
+      end
+    end
+  end
+
+  assign postcorr_accumulator_read_valid = read_valid_q;
+  assign postcorr_accumulator_read_buffer = read_buffer_q;
+  assign postcorr_accumulator_read_pair = read_pair_q;
+  assign postcorr_accumulator_read_clear = read_clear_q;
+  assign postcorr_accumulator_release_valid = release_valid_q;
+  assign postcorr_accumulator_release_buffer = release_buffer_q;
+  assign sequencer_lanes_ctrl = ctrl_q;
+
+endmodule
