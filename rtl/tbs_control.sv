@@ -3,7 +3,9 @@
 // Software reaches the block through the AXI4-Lite front end and the register file, which keeps
 // the shadow, committed and in-force configuration sets. The sequencer turns START, STOP, ABORT,
 // trigger edges and run-level commits into run starts and capture enable for the chip numberer,
-// and the context table follows every capture from its start to the release of its record.
+// and the context table follows every capture from its start to the release of its record. The
+// accumulator's drop marks and the resampler's clip counts are registered here, because each
+// feeds a wide add.
 module tbs_control
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -48,6 +50,7 @@ module tbs_control
     input  capture_start_t                        resampler_control_start,
     input  capture_end_t                          resampler_control_end,
     input  capture_mark_t                         resampler_control_dropped,
+    input  capture_mark_t                         resampler_control_aborted,
     input  capture_slip_t                         resampler_control_slip,
     input  capture_mark_t                         resampler_control_gap,
     input  capture_clip_t                         resampler_control_clip,
@@ -68,57 +71,59 @@ module tbs_control
     input  logic                                  readout_control_published,
     input  logic                                  readout_control_discarded,
     input  logic                                  readout_control_bus_error,
-    input  logic                                  readout_control_fatal
+    input  logic                                  readout_control_fatal,
+    input  logic                                  readout_control_busy
 );
 
-  // Register access
-  logic reg_write_valid;
-  logic [AXIL_ADDR_W-1:0] reg_write_addr;
-  logic [AXIL_DATA_W-1:0] reg_write_data;
-  logic [3:0] reg_write_strb;
-  logic [1:0] reg_write_resp;
-  logic reg_read_valid;
-  logic [AXIL_ADDR_W-1:0] reg_read_addr;
-  logic [AXIL_DATA_W-1:0] reg_read_data;
-  logic [1:0] reg_read_resp;
+  // Bus front end and register file
+  logic axil_regs_write_valid;
+  logic [AXIL_ADDR_W-1:0] axil_regs_write_addr;
+  logic [AXIL_DATA_W-1:0] axil_regs_write_data;
+  logic [3:0] axil_regs_write_strb;
+  logic [1:0] regs_axil_write_resp;
+  logic axil_regs_read_valid;
+  logic [AXIL_ADDR_W-1:0] axil_regs_read_addr;
+  logic [AXIL_DATA_W-1:0] regs_axil_read_data;
+  logic [1:0] regs_axil_read_resp;
+  logic regs_axil_mem_write_allowed;
 
-  // Commands and configuration state
-  logic regs_code_mem_write_allowed;
-  logic regs_start;
-  logic regs_stop;
-  logic regs_abort;
-  logic regs_arm;
-  logic regs_disarm;
-  logic [1:0] regs_run_kind;
-  logic [31:0] regs_capture_count;
-  mode_e regs_committed_mode;
-  logic regs_run_change;
-
-  // Sequencer
-  seq_state_e sequencer_state;
-  logic sequencer_armed;
-  logic sequencer_run_active;
-  logic sequencer_abort;
-  logic sequencer_counted;
-  logic sequencer_run_cfg_load;
-  logic sequencer_run_done;
+  // Register file and sequencer
+  logic regs_sequencer_start;
+  logic regs_sequencer_stop;
+  logic regs_sequencer_abort;
+  logic regs_sequencer_arm;
+  logic regs_sequencer_disarm;
+  logic [1:0] regs_sequencer_run_kind;
+  logic [31:0] regs_sequencer_capture_count;
+  mode_e regs_sequencer_mode;
+  logic regs_sequencer_run_change;
+  logic regs_sequencer_run_commit;
+  seq_state_e sequencer_regs_state;
+  logic sequencer_regs_armed;
+  logic sequencer_regs_run_active;
+  logic sequencer_regs_run_load;
+  logic sequencer_regs_run_done;
 
   // Contexts
-  logic contexts_running;
-  logic contexts_busy;
-  logic contexts_memory_live;
-  logic contexts_counted_drop;
-  logic contexts_drop_event;
-  logic [31:0] contexts_captures_started;
-  logic [31:0] contexts_captures_dropped;
-  logic [31:0] contexts_slip_total;
-  logic [31:0] contexts_slip_last;
-
-  slot_kind_e [SLOTS-1:0] run_slot_kind;
+  logic sequencer_contexts_counted;
+  logic contexts_sequencer_running;
+  logic contexts_sequencer_counted_drop;
+  logic contexts_regs_busy;
+  logic contexts_regs_memory_live;
+  logic contexts_regs_drop_event;
+  logic [31:0] contexts_regs_captures_started;
+  logic [31:0] contexts_regs_captures_dropped;
+  logic [31:0] contexts_regs_slip_total;
+  logic [31:0] contexts_regs_slip_last;
+  slot_kind_e [SLOTS-1:0] regs_contexts_slot_kind;
 
   // Time
-  logic trigger_edge;
-  logic [TIME_W-1:0] trigger_time;
+  logic time_trigger_edge;
+  logic [TIME_W-1:0] time_trigger_time;
+
+  // Registered event inputs
+  capture_mark_t accumulator_control_dropped_q;
+  capture_clip_t resampler_control_clip_q;
 
   // Every register is open to every initiator, so the protection bits are not used. A capture
   // dropped at the chip numberer has no context, so its tag field carries nothing.
@@ -126,11 +131,24 @@ module tbs_control
   assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, resampler_control_dropped.tag};
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_kind
-    assign run_slot_kind[s] = control_run_cfg.slot[s].kind;
+    assign regs_contexts_slot_kind[s] = control_run_cfg.slot[s].kind;
   end
 
   // Lock lost ends a capture early, and the lock monitor is not in this build
   assign control_resampler_end_request = 1'b0;
+
+  // Drop marks and clip counts, one cycle late
+  // A context outlives the last event of its capture by more than a cycle, and a freed tag is
+  // not started again within a cycle, so a late mark still lands in the context it names.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accumulator_control_dropped_q <= '0;
+      resampler_control_clip_q <= '0;
+    end else begin
+      accumulator_control_dropped_q <= accumulator_control_dropped;
+      resampler_control_clip_q <= resampler_control_clip;
+    end
+  end
 
   tbs_control_axil u_axil (
       .clk                        (clk),
@@ -152,16 +170,16 @@ module tbs_control
       .s_axil_rresp               (s_axil_rresp),
       .s_axil_rvalid              (s_axil_rvalid),
       .s_axil_rready              (s_axil_rready),
-      .reg_write_valid            (reg_write_valid),
-      .reg_write_addr             (reg_write_addr),
-      .reg_write_data             (reg_write_data),
-      .reg_write_strb             (reg_write_strb),
-      .reg_write_resp             (reg_write_resp),
-      .reg_read_valid             (reg_read_valid),
-      .reg_read_addr              (reg_read_addr),
-      .reg_read_data              (reg_read_data),
-      .reg_read_resp              (reg_read_resp),
-      .regs_code_mem_write_allowed(regs_code_mem_write_allowed),
+      .axil_regs_write_valid      (axil_regs_write_valid),
+      .axil_regs_write_addr       (axil_regs_write_addr),
+      .axil_regs_write_data       (axil_regs_write_data),
+      .axil_regs_write_strb       (axil_regs_write_strb),
+      .regs_axil_write_resp       (regs_axil_write_resp),
+      .axil_regs_read_valid       (axil_regs_read_valid),
+      .axil_regs_read_addr        (axil_regs_read_addr),
+      .regs_axil_read_data        (regs_axil_read_data),
+      .regs_axil_read_resp        (regs_axil_read_resp),
+      .regs_axil_mem_write_allowed(regs_axil_mem_write_allowed),
       .control_codegen_mem_write  (control_codegen_mem_write),
       .control_codegen_mem_read   (control_codegen_mem_read),
       .control_codegen_mem_addr   (control_codegen_mem_addr),
@@ -173,42 +191,43 @@ module tbs_control
   tbs_control_regs u_regs (
       .clk                            (clk),
       .rst_n                          (rst_n),
-      .reg_write_valid                (reg_write_valid),
-      .reg_write_addr                 (reg_write_addr),
-      .reg_write_data                 (reg_write_data),
-      .reg_write_strb                 (reg_write_strb),
-      .reg_write_resp                 (reg_write_resp),
-      .reg_read_valid                 (reg_read_valid),
-      .reg_read_addr                  (reg_read_addr),
-      .reg_read_data                  (reg_read_data),
-      .reg_read_resp                  (reg_read_resp),
-      .regs_code_mem_write_allowed    (regs_code_mem_write_allowed),
-      .regs_start                     (regs_start),
-      .regs_stop                      (regs_stop),
-      .regs_abort                     (regs_abort),
-      .regs_arm                       (regs_arm),
-      .regs_disarm                    (regs_disarm),
-      .regs_run_kind                  (regs_run_kind),
-      .regs_capture_count             (regs_capture_count),
-      .regs_committed_mode            (regs_committed_mode),
-      .regs_run_change                (regs_run_change),
-      .sequencer_state                (sequencer_state),
-      .sequencer_armed                (sequencer_armed),
-      .sequencer_run_active           (sequencer_run_active),
-      .sequencer_run_cfg_load         (sequencer_run_cfg_load),
-      .sequencer_run_done             (sequencer_run_done),
-      .contexts_busy                  (contexts_busy),
-      .contexts_memory_live           (contexts_memory_live),
-      .contexts_drop_event            (contexts_drop_event),
-      .contexts_captures_started      (contexts_captures_started),
-      .contexts_captures_dropped      (contexts_captures_dropped),
-      .contexts_slip_total            (contexts_slip_total),
-      .contexts_slip_last             (contexts_slip_last),
-      .capture_started                (resampler_control_start.valid),
-      .slip_event                     (resampler_control_slip.valid),
+      .axil_regs_write_valid          (axil_regs_write_valid),
+      .axil_regs_write_addr           (axil_regs_write_addr),
+      .axil_regs_write_data           (axil_regs_write_data),
+      .axil_regs_write_strb           (axil_regs_write_strb),
+      .regs_axil_write_resp           (regs_axil_write_resp),
+      .axil_regs_read_valid           (axil_regs_read_valid),
+      .axil_regs_read_addr            (axil_regs_read_addr),
+      .regs_axil_read_data            (regs_axil_read_data),
+      .regs_axil_read_resp            (regs_axil_read_resp),
+      .regs_axil_mem_write_allowed    (regs_axil_mem_write_allowed),
+      .regs_sequencer_start           (regs_sequencer_start),
+      .regs_sequencer_stop            (regs_sequencer_stop),
+      .regs_sequencer_abort           (regs_sequencer_abort),
+      .regs_sequencer_arm             (regs_sequencer_arm),
+      .regs_sequencer_disarm          (regs_sequencer_disarm),
+      .regs_sequencer_run_kind        (regs_sequencer_run_kind),
+      .regs_sequencer_capture_count   (regs_sequencer_capture_count),
+      .regs_sequencer_mode            (regs_sequencer_mode),
+      .regs_sequencer_run_change      (regs_sequencer_run_change),
+      .regs_sequencer_run_commit      (regs_sequencer_run_commit),
+      .sequencer_regs_state           (sequencer_regs_state),
+      .sequencer_regs_armed           (sequencer_regs_armed),
+      .sequencer_regs_run_active      (sequencer_regs_run_active),
+      .sequencer_regs_run_load        (sequencer_regs_run_load),
+      .sequencer_regs_run_done        (sequencer_regs_run_done),
+      .contexts_regs_busy             (contexts_regs_busy),
+      .contexts_regs_memory_live      (contexts_regs_memory_live),
+      .contexts_regs_drop_event       (contexts_regs_drop_event),
+      .contexts_regs_captures_started (contexts_regs_captures_started),
+      .contexts_regs_captures_dropped (contexts_regs_captures_dropped),
+      .contexts_regs_slip_total       (contexts_regs_slip_total),
+      .contexts_regs_slip_last        (contexts_regs_slip_last),
+      .resampler_control_start_valid  (resampler_control_start.valid),
+      .resampler_control_slip_valid   (resampler_control_slip.valid),
       .control_time                   (control_time),
-      .trigger_time                   (trigger_time),
-      .trigger_edge                   (trigger_edge),
+      .time_trigger_time              (time_trigger_time),
+      .time_trigger_edge              (time_trigger_edge),
       .accumulator_control_ready      (accumulator_control_ready),
       .accumulator_control_correlating(accumulator_control_correlating),
       .ingress_control_stats          (ingress_control_stats),
@@ -217,6 +236,7 @@ module tbs_control
       .readout_control_discarded      (readout_control_discarded),
       .readout_control_bus_error      (readout_control_bus_error),
       .readout_control_fatal          (readout_control_fatal),
+      .readout_control_busy           (readout_control_busy),
       .control_run_cfg                (control_run_cfg),
       .control_capture_cfg            (control_capture_cfg),
       .control_readout_ring           (control_readout_ring),
@@ -228,75 +248,76 @@ module tbs_control
   tbs_control_sequencer u_sequencer (
       .clk                             (clk),
       .rst_n                           (rst_n),
-      .regs_start                      (regs_start),
-      .regs_stop                       (regs_stop),
-      .regs_abort                      (regs_abort),
-      .regs_arm                        (regs_arm),
-      .regs_disarm                     (regs_disarm),
-      .regs_run_kind                   (regs_run_kind),
-      .regs_capture_count              (regs_capture_count),
-      .regs_committed_mode             (regs_committed_mode),
-      .regs_run_change                 (regs_run_change),
-      .trigger_edge                    (trigger_edge),
+      .regs_sequencer_start            (regs_sequencer_start),
+      .regs_sequencer_stop             (regs_sequencer_stop),
+      .regs_sequencer_abort            (regs_sequencer_abort),
+      .regs_sequencer_arm              (regs_sequencer_arm),
+      .regs_sequencer_disarm           (regs_sequencer_disarm),
+      .regs_sequencer_run_kind         (regs_sequencer_run_kind),
+      .regs_sequencer_capture_count    (regs_sequencer_capture_count),
+      .regs_sequencer_mode             (regs_sequencer_mode),
+      .regs_sequencer_run_change       (regs_sequencer_run_change),
+      .regs_sequencer_run_commit       (regs_sequencer_run_commit),
+      .time_trigger_edge               (time_trigger_edge),
       .accumulator_control_ready       (accumulator_control_ready),
       .accumulator_control_clean       (accumulator_control_clean),
       .accumulator_control_correlating (accumulator_control_correlating),
-      .contexts_free                   (control_resampler_tag_valid),
-      .contexts_running                (contexts_running),
-      .contexts_counted_drop           (contexts_counted_drop),
-      .capture_started                 (resampler_control_start.valid),
-      .capture_ended                   (resampler_control_end.valid),
-      .capture_dropped                 (resampler_control_dropped.valid),
-      .sequencer_state                 (sequencer_state),
-      .sequencer_armed                 (sequencer_armed),
-      .sequencer_run_active            (sequencer_run_active),
-      .sequencer_abort                 (sequencer_abort),
-      .sequencer_counted               (sequencer_counted),
-      .sequencer_run_cfg_load          (sequencer_run_cfg_load),
-      .sequencer_run_done              (sequencer_run_done),
+      .contexts_sequencer_free         (control_resampler_tag_valid),
+      .contexts_sequencer_running      (contexts_sequencer_running),
+      .contexts_sequencer_counted_drop (contexts_sequencer_counted_drop),
+      .resampler_control_start_valid   (resampler_control_start.valid),
+      .resampler_control_end_valid     (resampler_control_end.valid),
+      .resampler_control_dropped_valid (resampler_control_dropped.valid),
+      .resampler_control_aborted_valid (resampler_control_aborted.valid),
+      .sequencer_regs_state            (sequencer_regs_state),
+      .sequencer_regs_armed            (sequencer_regs_armed),
+      .sequencer_regs_run_active       (sequencer_regs_run_active),
+      .sequencer_regs_run_load         (sequencer_regs_run_load),
+      .sequencer_regs_run_done         (sequencer_regs_run_done),
+      .sequencer_contexts_counted      (sequencer_contexts_counted),
       .control_ingress_run_start       (control_ingress_run_start),
       .control_resampler_capture_enable(control_resampler_capture_enable),
       .control_resampler_abort         (control_resampler_abort)
   );
 
   tbs_control_contexts u_contexts (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .control_capture_cfg        (control_capture_cfg),
-      .run_slot_kind              (run_slot_kind),
-      .resampler_control_start    (resampler_control_start),
-      .resampler_control_end      (resampler_control_end),
-      .resampler_control_dropped  (resampler_control_dropped.valid),
-      .resampler_control_slip     (resampler_control_slip),
-      .resampler_control_gap      (resampler_control_gap),
-      .resampler_control_clip     (resampler_control_clip),
-      .accumulator_control_dropped(accumulator_control_dropped),
-      .readout_control_release    (readout_control_release),
-      .sequencer_abort            (sequencer_abort),
-      .sequencer_counted          (sequencer_counted),
-      .control_ctx_cfg            (control_ctx_cfg),
-      .control_ctx_status         (control_ctx_status),
-      .control_resampler_tag      (control_resampler_tag),
-      .control_resampler_tag_valid(control_resampler_tag_valid),
-      .control_accumulator_abort  (control_accumulator_abort),
-      .contexts_running           (contexts_running),
-      .contexts_busy              (contexts_busy),
-      .contexts_memory_live       (contexts_memory_live),
-      .contexts_counted_drop      (contexts_counted_drop),
-      .contexts_drop_event        (contexts_drop_event),
-      .contexts_captures_started  (contexts_captures_started),
-      .contexts_captures_dropped  (contexts_captures_dropped),
-      .contexts_slip_total        (contexts_slip_total),
-      .contexts_slip_last         (contexts_slip_last)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .control_capture_cfg            (control_capture_cfg),
+      .regs_contexts_slot_kind        (regs_contexts_slot_kind),
+      .resampler_control_start        (resampler_control_start),
+      .resampler_control_end          (resampler_control_end),
+      .resampler_control_dropped_valid(resampler_control_dropped.valid),
+      .resampler_control_aborted      (resampler_control_aborted),
+      .resampler_control_slip         (resampler_control_slip),
+      .resampler_control_gap          (resampler_control_gap),
+      .resampler_control_clip_q       (resampler_control_clip_q),
+      .accumulator_control_dropped_q  (accumulator_control_dropped_q),
+      .readout_control_release        (readout_control_release),
+      .sequencer_contexts_counted     (sequencer_contexts_counted),
+      .control_ctx_cfg                (control_ctx_cfg),
+      .control_ctx_status             (control_ctx_status),
+      .control_resampler_tag          (control_resampler_tag),
+      .control_resampler_tag_valid    (control_resampler_tag_valid),
+      .control_accumulator_abort      (control_accumulator_abort),
+      .contexts_sequencer_running     (contexts_sequencer_running),
+      .contexts_sequencer_counted_drop(contexts_sequencer_counted_drop),
+      .contexts_regs_busy             (contexts_regs_busy),
+      .contexts_regs_memory_live      (contexts_regs_memory_live),
+      .contexts_regs_drop_event       (contexts_regs_drop_event),
+      .contexts_regs_captures_started (contexts_regs_captures_started),
+      .contexts_regs_captures_dropped (contexts_regs_captures_dropped),
+      .contexts_regs_slip_total       (contexts_regs_slip_total),
+      .contexts_regs_slip_last        (contexts_regs_slip_last)
   );
 
   tbs_control_time u_time (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .trigger_in  (trigger_in),
-      .control_time(control_time),
-      .trigger_edge(trigger_edge),
-      .trigger_time(trigger_time)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trigger_in       (trigger_in),
+      .control_time     (control_time),
+      .time_trigger_edge(time_trigger_edge),
+      .time_trigger_time(time_trigger_time)
   );
 
 endmodule

@@ -28,16 +28,16 @@ module tbs_control_axil
     output logic [                1:0] s_axil_rresp,
     output logic                       s_axil_rvalid,
     input  logic                       s_axil_rready,
-    output logic                       reg_write_valid,
-    output logic [    AXIL_ADDR_W-1:0] reg_write_addr,
-    output logic [    AXIL_DATA_W-1:0] reg_write_data,
-    output logic [                3:0] reg_write_strb,
-    input  logic [                1:0] reg_write_resp,
-    output logic                       reg_read_valid,
-    output logic [    AXIL_ADDR_W-1:0] reg_read_addr,
-    input  logic [    AXIL_DATA_W-1:0] reg_read_data,
-    input  logic [                1:0] reg_read_resp,
-    input  logic                       regs_code_mem_write_allowed,
+    output logic                       axil_regs_write_valid,
+    output logic [    AXIL_ADDR_W-1:0] axil_regs_write_addr,
+    output logic [    AXIL_DATA_W-1:0] axil_regs_write_data,
+    output logic [                3:0] axil_regs_write_strb,
+    input  logic [                1:0] regs_axil_write_resp,
+    output logic                       axil_regs_read_valid,
+    output logic [    AXIL_ADDR_W-1:0] axil_regs_read_addr,
+    input  logic [    AXIL_DATA_W-1:0] regs_axil_read_data,
+    input  logic [                1:0] regs_axil_read_resp,
+    input  logic                       regs_axil_mem_write_allowed,
     output logic                       control_codegen_mem_write,
     output logic                       control_codegen_mem_read,
     output logic [CODE_MEM_ADDR_W-1:0] control_codegen_mem_addr,
@@ -131,7 +131,7 @@ module tbs_control_axil
 
   // Write service
   always_comb begin
-    reg_write_valid = 1'b0;
+    axil_regs_write_valid = 1'b0;
     write_done = 1'b0;
     write_resp = RESP_OKAY;
     mem_write_issue = 1'b0;
@@ -141,10 +141,10 @@ module tbs_control_axil
     unique case (write_state_q)
       WRITE_IDLE: begin
         if (write_ready && !write_is_mem) begin
-          reg_write_valid = 1'b1;
+          axil_regs_write_valid = 1'b1;
           write_done = 1'b1;
-          write_resp = reg_write_resp;
-        end else if (write_ready && !regs_code_mem_write_allowed) begin
+          write_resp = regs_axil_write_resp;
+        end else if (write_ready && !regs_axil_mem_write_allowed) begin
           mem_write_refused = 1'b1;
         end else if (write_ready && w_strb_q == 4'hF && !mem_busy_q) begin
           mem_write_issue = 1'b1;
@@ -153,7 +153,7 @@ module tbs_control_axil
       WRITE_MEM_READ: mem_read_for_write = !mem_busy_q;
       WRITE_MEM_WRITE: begin
         mem_write_data = merge_data_q;
-        if (regs_code_mem_write_allowed) begin
+        if (regs_axil_mem_write_allowed) begin
           mem_write_issue = 1'b1;
         end else begin
           mem_write_refused = 1'b1;
@@ -173,11 +173,11 @@ module tbs_control_axil
   // Reads wait while the write side holds or wants the code-memory port
   assign mem_read_for_read = ar_full_q && !rvalid_q && !read_wait_q && read_is_mem &&
       !mem_busy_q && !mem_write_issue && !mem_read_for_write && write_state_q != WRITE_MEM_WRITE;
-  assign reg_read_valid = ar_full_q && !rvalid_q && !read_is_mem;
-  assign reg_read_addr = ar_addr_q;
-  assign reg_write_addr = aw_addr_q;
-  assign reg_write_data = w_data_q;
-  assign reg_write_strb = w_strb_q;
+  assign axil_regs_read_valid = ar_full_q && !rvalid_q && !read_is_mem;
+  assign axil_regs_read_addr = ar_addr_q;
+  assign axil_regs_write_addr = aw_addr_q;
+  assign axil_regs_write_data = w_data_q;
+  assign axil_regs_write_strb = w_strb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,7 +214,7 @@ module tbs_control_axil
 
       unique case (write_state_q)
         WRITE_IDLE: begin
-          if (write_ready && write_is_mem && regs_code_mem_write_allowed && w_strb_q != 4'hF) begin
+          if (write_ready && write_is_mem && regs_axil_mem_write_allowed && w_strb_q != 4'hF) begin
             write_state_q <= WRITE_MEM_READ;
           end
         end
@@ -257,10 +257,10 @@ module tbs_control_axil
         read_wait_q <= 1'b0;
       end
 
-      if (reg_read_valid) begin
+      if (axil_regs_read_valid) begin
         rvalid_q <= 1'b1;
-        rresp_q  <= reg_read_resp;
-        rdata_q  <= reg_read_data;
+        rresp_q  <= regs_axil_read_resp;
+        rdata_q  <= regs_axil_read_data;
       end else if (mem_rvalid_read) begin
         rvalid_q <= 1'b1;
         rresp_q  <= RESP_OKAY;

@@ -2,46 +2,49 @@
 //
 // Eight contexts, indexed by the capture tag, hold the configuration and the running status of
 // every capture between its start at the chip numberer and the moment the readout has copied its
-// header fields. We offer the lowest free tag to the resampler, load the committed capture set at
-// a start, fold slip, gap, clip and end events into the status, and free a context on release,
-// on an accumulator drop or one cycle after an abort. The capture counters live here as well.
+// header fields. We offer the lowest free tag to the resampler, load the capture set in force at
+// a start, fold slip, gap, clip and end events into the status, and free a context on release or
+// when the resampler reports that an abort closed its capture. A capture the accumulator drops
+// keeps its context, deaf to events, until the numberer ends or aborts it, so its tag is never
+// offered while the numberer still numbers chips under it. The capture counters live here too.
 module tbs_control_contexts
   import tbs_pkg::*;
 (
     input  logic                           clk,
     input  logic                           rst_n,
     input  capture_cfg_t                   control_capture_cfg,
-    input  slot_kind_e      [   SLOTS-1:0] run_slot_kind,
+    input  slot_kind_e      [   SLOTS-1:0] regs_contexts_slot_kind,
     input  capture_start_t                 resampler_control_start,
     input  capture_end_t                   resampler_control_end,
-    input  logic                           resampler_control_dropped,
+    input  logic                           resampler_control_dropped_valid,
+    input  capture_mark_t                  resampler_control_aborted,
     input  capture_slip_t                  resampler_control_slip,
     input  capture_mark_t                  resampler_control_gap,
-    input  capture_clip_t                  resampler_control_clip,
-    input  capture_mark_t                  accumulator_control_dropped,
+    input  capture_clip_t                  resampler_control_clip_q,
+    input  capture_mark_t                  accumulator_control_dropped_q,
     input  capture_mark_t                  readout_control_release,
-    input  logic                           sequencer_abort,
-    input  logic                           sequencer_counted,
+    input  logic                           sequencer_contexts_counted,
     output capture_cfg_t    [CONTEXTS-1:0] control_ctx_cfg,
     output capture_status_t [CONTEXTS-1:0] control_ctx_status,
     output logic            [   TAG_W-1:0] control_resampler_tag,
     output logic                           control_resampler_tag_valid,
     output capture_mark_t                  control_accumulator_abort,
-    output logic                           contexts_running,
-    output logic                           contexts_busy,
-    output logic                           contexts_memory_live,
-    output logic                           contexts_counted_drop,
-    output logic                           contexts_drop_event,
-    output logic            [        31:0] contexts_captures_started,
-    output logic            [        31:0] contexts_captures_dropped,
-    output logic            [        31:0] contexts_slip_total,
-    output logic            [        31:0] contexts_slip_last
+    output logic                           contexts_sequencer_running,
+    output logic                           contexts_sequencer_counted_drop,
+    output logic                           contexts_regs_busy,
+    output logic                           contexts_regs_memory_live,
+    output logic                           contexts_regs_drop_event,
+    output logic            [        31:0] contexts_regs_captures_started,
+    output logic            [        31:0] contexts_regs_captures_dropped,
+    output logic            [        31:0] contexts_regs_slip_total,
+    output logic            [        31:0] contexts_regs_slip_last
 );
 
   localparam logic [15:0] COUNT16_MAX = '1;
   localparam logic [31:0] COUNT32_MAX = '1;
 
   logic [CONTEXTS-1:0] allocated_q;
+  logic [CONTEXTS-1:0] dropped_q;
   logic [CONTEXTS-1:0] counted_q;
   logic [CONTEXTS-1:0] uses_memory_q;
   capture_cfg_t [CONTEXTS-1:0] cfg_q;
@@ -55,6 +58,11 @@ module tbs_control_contexts
 
   logic counted_drop_q;
   logic [15:0] dropped_since_q;
+  logic count_start_q;
+  logic [1:0] count_drops_q;
+  logic count_slip_q;
+  logic [PERIOD_W-1:0] count_slip_period_q;
+  logic [BIN_IDX_W-1:0] count_slip_bin_q;
   logic [31:0] captures_started_q;
   logic [31:0] captures_dropped_q;
   logic [31:0] slip_total_q;
@@ -62,12 +70,16 @@ module tbs_control_contexts
 
   logic [CONTEXTS-1:0] allocate_mask;
   logic [CONTEXTS-1:0] free_mask;
+  logic [CONTEXTS-1:0] dropped_set;
   logic [CONTEXTS-1:0] allocated_next;
   logic [TAG_W-1:0] offer_tag;
   logic offer_valid;
 
   logic accumulator_drop_hit;
+  logic accumulator_drop_ended;
   logic abort_hit;
+  logic abort_hands_on;
+  logic abort_of_start;
   logic [17:0] dropped_sum;
   logic [15:0] dropped_pending;
   logic [1:0] drops_now;
@@ -75,17 +87,31 @@ module tbs_control_contexts
 
   capture_status_t start_status;
 
-  // Allocation and release
-  assign accumulator_drop_hit = accumulator_control_dropped.valid &&
-      allocated_q[accumulator_control_dropped.tag];
-  assign abort_hit = abort_q.valid && allocated_q[abort_q.tag] &&
-      !(accumulator_control_dropped.valid && accumulator_control_dropped.tag == abort_q.tag);
+  // Drops and aborts
+  // A drop only counts for a context that still takes events. When the numberer has already
+  // ended the capture, the context goes at once, otherwise it waits for the end mark.
+  assign accumulator_drop_hit = accumulator_control_dropped_q.valid &&
+      allocated_q[accumulator_control_dropped_q.tag] &&
+      !dropped_q[accumulator_control_dropped_q.tag];
+  assign accumulator_drop_ended = status_q[accumulator_control_dropped_q.tag].ended ||
+      (resampler_control_end.valid &&
+       resampler_control_end.tag == accumulator_control_dropped_q.tag);
+  assign abort_of_start = resampler_control_start.valid && resampler_control_aborted.valid &&
+      resampler_control_start.tag == resampler_control_aborted.tag;
+  assign abort_hit = resampler_control_aborted.valid &&
+      (allocated_q[resampler_control_aborted.tag] || abort_of_start);
+  assign abort_hands_on = resampler_control_aborted.valid &&
+      allocated_q[resampler_control_aborted.tag] && !dropped_q[resampler_control_aborted.tag] &&
+      !(accumulator_drop_hit &&
+        accumulator_control_dropped_q.tag == resampler_control_aborted.tag);
 
+  // Allocation and release
   // A free request for a context that is not allocated is ignored, so a late mark can never
   // take away the context of a capture that started in the same cycle.
   always_comb begin
     allocate_mask = '0;
     free_mask = '0;
+    dropped_set = '0;
     if (resampler_control_start.valid) begin
       allocate_mask[resampler_control_start.tag] = 1'b1;
     end
@@ -93,10 +119,17 @@ module tbs_control_contexts
       free_mask[readout_control_release.tag] = 1'b1;
     end
     if (accumulator_drop_hit) begin
-      free_mask[accumulator_control_dropped.tag] = 1'b1;
+      if (accumulator_drop_ended) begin
+        free_mask[accumulator_control_dropped_q.tag] = 1'b1;
+      end else begin
+        dropped_set[accumulator_control_dropped_q.tag] = 1'b1;
+      end
     end
-    if (abort_q.valid && allocated_q[abort_q.tag]) begin
-      free_mask[abort_q.tag] = 1'b1;
+    if (resampler_control_end.valid && dropped_q[resampler_control_end.tag]) begin
+      free_mask[resampler_control_end.tag] = 1'b1;
+    end
+    if (abort_hit) begin
+      free_mask[resampler_control_aborted.tag] = 1'b1;
     end
     allocated_next = (allocated_q | allocate_mask) & ~free_mask;
   end
@@ -120,8 +153,11 @@ module tbs_control_contexts
     if (resampler_control_end.valid && resampler_control_end.tag == running_tag_q) begin
       running_valid_next = 1'b0;
     end
+    if (resampler_control_aborted.valid && resampler_control_aborted.tag == running_tag_q) begin
+      running_valid_next = 1'b0;
+    end
     if (resampler_control_start.valid) begin
-      running_valid_next = 1'b1;
+      running_valid_next = !abort_of_start;
       running_tag_next   = resampler_control_start.tag;
     end
   end
@@ -129,13 +165,13 @@ module tbs_control_contexts
   // Drops since the last capture that took a context
   // A capture that ends without a record hands its own count on, so none is lost.
   always_comb begin
-    drops_now   = 2'(resampler_control_dropped) + 2'(accumulator_drop_hit);
+    drops_now   = 2'(resampler_control_dropped_valid) + 2'(accumulator_drop_hit);
     dropped_sum = 18'(dropped_since_q) + 18'(drops_now);
     if (accumulator_drop_hit) begin
-      dropped_sum = dropped_sum + 18'(status_q[accumulator_control_dropped.tag].dropped_before);
+      dropped_sum = dropped_sum + 18'(status_q[accumulator_control_dropped_q.tag].dropped_before);
     end
-    if (abort_hit) begin
-      dropped_sum = dropped_sum + 18'(status_q[abort_q.tag].dropped_before);
+    if (abort_hands_on) begin
+      dropped_sum = dropped_sum + 18'(status_q[resampler_control_aborted.tag].dropped_before);
     end
     dropped_pending = (dropped_sum > 18'(COUNT16_MAX)) ? COUNT16_MAX : dropped_sum[15:0];
   end
@@ -144,7 +180,7 @@ module tbs_control_contexts
     start_uses_memory = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       if (CODE_COUNT_W'(s) < control_capture_cfg.code_count &&
-          run_slot_kind[s] == SLOT_MEMORY) begin
+          regs_contexts_slot_kind[s] == SLOT_MEMORY) begin
         start_uses_memory = 1'b1;
       end
     end
@@ -162,8 +198,10 @@ module tbs_control_contexts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated_q <= '0;
+      dropped_q   <= '0;
     end else begin
       allocated_q <= allocated_next;
+      dropped_q   <= (dropped_q | dropped_set) & allocated_next;
     end
   end
 
@@ -181,14 +219,14 @@ module tbs_control_contexts
     capture_status_t status_next;
 
     assign start_hit = allocate_mask[i];
-    assign live = allocated_q[i] || start_hit;
+    assign live = (allocated_q[i] && !dropped_q[i]) || start_hit;
     assign end_hit = live && resampler_control_end.valid && resampler_control_end.tag == TAG_W'(i);
     assign slip_hit = live && resampler_control_slip.valid &&
         resampler_control_slip.tag == TAG_W'(i);
     assign gap_hit = live && resampler_control_gap.valid && resampler_control_gap.tag == TAG_W'(i);
-    assign clip_hit = live && resampler_control_clip.valid &&
-        resampler_control_clip.tag == TAG_W'(i);
-    assign clip_sum = 33'(status_q[i].clip_count) + 33'(resampler_control_clip.count);
+    assign clip_hit = live && resampler_control_clip_q.valid &&
+        resampler_control_clip_q.tag == TAG_W'(i);
+    assign clip_sum = 33'(status_q[i].clip_count) + 33'(resampler_control_clip_q.count);
     assign update = start_hit || end_hit || slip_hit || gap_hit || clip_hit;
 
     always_comb begin
@@ -206,7 +244,7 @@ module tbs_control_contexts
         status_next.sample_gap = 1'b1;
       end
       if (start_hit) begin
-        status_next.clip_count = clip_hit ? 32'(resampler_control_clip.count) : '0;
+        status_next.clip_count = clip_hit ? 32'(resampler_control_clip_q.count) : '0;
       end else if (clip_hit) begin
         status_next.clip_count = clip_sum[32] ? COUNT32_MAX : clip_sum[31:0];
       end
@@ -221,7 +259,7 @@ module tbs_control_contexts
       end else begin
         if (start_hit) begin
           cfg_q[i] <= control_capture_cfg;
-          counted_q[i] <= sequencer_counted;
+          counted_q[i] <= sequencer_contexts_counted;
           uses_memory_q[i] <= start_uses_memory;
         end
         if (update) begin
@@ -242,34 +280,53 @@ module tbs_control_contexts
     end else begin
       control_resampler_tag <= offer_tag;
       control_resampler_tag_valid <= offer_valid;
-      running_valid_q <= running_valid_next && !sequencer_abort;
+      running_valid_q <= running_valid_next;
       running_tag_q <= running_tag_next;
-      abort_q.valid <= sequencer_abort && running_valid_next;
-      abort_q.tag <= running_tag_next;
+      abort_q.valid <= abort_hit;
+      abort_q.tag <= resampler_control_aborted.tag;
     end
   end
 
   // Counters
+  // The 32-bit counters take their events a cycle late, which keeps the event ports out of the
+  // adders. Two captures start at least seven cycles apart, so a start still reads a sequence
+  // number that includes every capture before it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counted_drop_q <= 1'b0;
       dropped_since_q <= '0;
+      count_start_q <= 1'b0;
+      count_drops_q <= '0;
+      count_slip_q <= 1'b0;
+      count_slip_period_q <= '0;
+      count_slip_bin_q <= '0;
       captures_started_q <= '0;
       captures_dropped_q <= '0;
       slip_total_q <= '0;
       slip_last_q <= '0;
     end else begin
-      counted_drop_q  <= accumulator_drop_hit && counted_q[accumulator_control_dropped.tag];
-      dropped_since_q <= resampler_control_start.valid ? '0 : dropped_pending;
-      if (resampler_control_start.valid || resampler_control_dropped) begin
+      counted_drop_q <= accumulator_drop_hit && counted_q[accumulator_control_dropped_q.tag];
+      if (resampler_control_start.valid && !abort_of_start) begin
+        dropped_since_q <= '0;
+      end else begin
+        dropped_since_q <= dropped_pending;
+      end
+      count_start_q <= resampler_control_start.valid || resampler_control_dropped_valid;
+      count_drops_q <= drops_now;
+      count_slip_q  <= resampler_control_slip.valid;
+      if (resampler_control_slip.valid) begin
+        count_slip_period_q <= resampler_control_slip.period;
+        count_slip_bin_q <= resampler_control_slip.bin;
+      end
+      if (count_start_q) begin
         captures_started_q <= captures_started_q + 1'b1;
       end
-      if (drops_now != 2'd0) begin
-        captures_dropped_q <= captures_dropped_q + 32'(drops_now);
+      if (count_drops_q != 2'd0) begin
+        captures_dropped_q <= captures_dropped_q + 32'(count_drops_q);
       end
-      if (resampler_control_slip.valid) begin
+      if (count_slip_q) begin
         slip_total_q <= slip_total_q + 1'b1;
-        slip_last_q  <= {5'd0, resampler_control_slip.period, resampler_control_slip.bin};
+        slip_last_q  <= {5'd0, count_slip_period_q, count_slip_bin_q};
       end
     end
   end
@@ -277,14 +334,14 @@ module tbs_control_contexts
   assign control_ctx_cfg = cfg_q;
   assign control_ctx_status = status_q;
   assign control_accumulator_abort = abort_q;
-  assign contexts_running = running_valid_q;
-  assign contexts_busy = |allocated_q;
-  assign contexts_memory_live = |(allocated_q & uses_memory_q);
-  assign contexts_counted_drop = counted_drop_q;
-  assign contexts_drop_event = (drops_now != 2'd0);
-  assign contexts_captures_started = captures_started_q;
-  assign contexts_captures_dropped = captures_dropped_q;
-  assign contexts_slip_total = slip_total_q;
-  assign contexts_slip_last = slip_last_q;
+  assign contexts_sequencer_running = running_valid_q;
+  assign contexts_sequencer_counted_drop = counted_drop_q;
+  assign contexts_regs_busy = |allocated_q;
+  assign contexts_regs_memory_live = |(allocated_q & uses_memory_q);
+  assign contexts_regs_drop_event = (drops_now != 2'd0);
+  assign contexts_regs_captures_started = captures_started_q;
+  assign contexts_regs_captures_dropped = captures_dropped_q;
+  assign contexts_regs_slip_total = slip_total_q;
+  assign contexts_regs_slip_last = slip_last_q;
 
 endmodule

@@ -1,51 +1,53 @@
 // Register file of the control unit
 //
-// We hold the shadow and committed configuration sets, the run configuration in force, the ring
-// registers, the interrupt status and the record counters, and decode CTRL into one-cycle
+// We hold the shadow and committed configuration sets, the run and capture sets in force, the
+// ring registers, the interrupt status and the record counters, and decode CTRL into one-cycle
 // commands. COMMIT copies the shadow set into the committed set in one cycle when the checks of
-// tbs_control_commit pass, and a committed run-level change is flagged for the sequencer.
+// tbs_control_commit pass. A commit that changes run-level fields is flagged for the sequencer,
+// and its capture-level fields stay out of force until the run restarts with the new run fields.
 module tbs_control_regs
   import tbs_pkg::*;
   import tbs_control_pkg::*;
 (
     input  logic                             clk,
     input  logic                             rst_n,
-    input  logic                             reg_write_valid,
-    input  logic           [AXIL_ADDR_W-1:0] reg_write_addr,
-    input  logic           [AXIL_DATA_W-1:0] reg_write_data,
-    input  logic           [            3:0] reg_write_strb,
-    output logic           [            1:0] reg_write_resp,
-    input  logic                             reg_read_valid,
-    input  logic           [AXIL_ADDR_W-1:0] reg_read_addr,
-    output logic           [AXIL_DATA_W-1:0] reg_read_data,
-    output logic           [            1:0] reg_read_resp,
-    output logic                             regs_code_mem_write_allowed,
-    output logic                             regs_start,
-    output logic                             regs_stop,
-    output logic                             regs_abort,
-    output logic                             regs_arm,
-    output logic                             regs_disarm,
-    output logic           [            1:0] regs_run_kind,
-    output logic           [           31:0] regs_capture_count,
-    output mode_e                            regs_committed_mode,
-    output logic                             regs_run_change,
-    input  seq_state_e                       sequencer_state,
-    input  logic                             sequencer_armed,
-    input  logic                             sequencer_run_active,
-    input  logic                             sequencer_run_cfg_load,
-    input  logic                             sequencer_run_done,
-    input  logic                             contexts_busy,
-    input  logic                             contexts_memory_live,
-    input  logic                             contexts_drop_event,
-    input  logic           [           31:0] contexts_captures_started,
-    input  logic           [           31:0] contexts_captures_dropped,
-    input  logic           [           31:0] contexts_slip_total,
-    input  logic           [           31:0] contexts_slip_last,
-    input  logic                             capture_started,
-    input  logic                             slip_event,
+    input  logic                             axil_regs_write_valid,
+    input  logic           [AXIL_ADDR_W-1:0] axil_regs_write_addr,
+    input  logic           [AXIL_DATA_W-1:0] axil_regs_write_data,
+    input  logic           [            3:0] axil_regs_write_strb,
+    output logic           [            1:0] regs_axil_write_resp,
+    input  logic                             axil_regs_read_valid,
+    input  logic           [AXIL_ADDR_W-1:0] axil_regs_read_addr,
+    output logic           [AXIL_DATA_W-1:0] regs_axil_read_data,
+    output logic           [            1:0] regs_axil_read_resp,
+    output logic                             regs_axil_mem_write_allowed,
+    output logic                             regs_sequencer_start,
+    output logic                             regs_sequencer_stop,
+    output logic                             regs_sequencer_abort,
+    output logic                             regs_sequencer_arm,
+    output logic                             regs_sequencer_disarm,
+    output logic           [            1:0] regs_sequencer_run_kind,
+    output logic           [           31:0] regs_sequencer_capture_count,
+    output mode_e                            regs_sequencer_mode,
+    output logic                             regs_sequencer_run_change,
+    output logic                             regs_sequencer_run_commit,
+    input  seq_state_e                       sequencer_regs_state,
+    input  logic                             sequencer_regs_armed,
+    input  logic                             sequencer_regs_run_active,
+    input  logic                             sequencer_regs_run_load,
+    input  logic                             sequencer_regs_run_done,
+    input  logic                             contexts_regs_busy,
+    input  logic                             contexts_regs_memory_live,
+    input  logic                             contexts_regs_drop_event,
+    input  logic           [           31:0] contexts_regs_captures_started,
+    input  logic           [           31:0] contexts_regs_captures_dropped,
+    input  logic           [           31:0] contexts_regs_slip_total,
+    input  logic           [           31:0] contexts_regs_slip_last,
+    input  logic                             resampler_control_start_valid,
+    input  logic                             resampler_control_slip_valid,
     input  logic           [     TIME_W-1:0] control_time,
-    input  logic           [     TIME_W-1:0] trigger_time,
-    input  logic                             trigger_edge,
+    input  logic           [     TIME_W-1:0] time_trigger_time,
+    input  logic                             time_trigger_edge,
     input  logic                             accumulator_control_ready,
     input  logic                             accumulator_control_correlating,
     input  ingress_stats_t                   ingress_control_stats,
@@ -54,6 +56,7 @@ module tbs_control_regs
     input  logic                             readout_control_discarded,
     input  logic                             readout_control_bus_error,
     input  logic                             readout_control_fatal,
+    input  logic                             readout_control_busy,
     output run_cfg_t                         control_run_cfg,
     output capture_cfg_t                     control_capture_cfg,
     output ring_cfg_t                        control_readout_ring,
@@ -71,6 +74,7 @@ module tbs_control_regs
   run_regs_t run_committed_q;
   capture_regs_t capture_shadow_q;
   capture_regs_t capture_committed_q;
+  capture_regs_t capture_force_q;
   run_regs_t run_shadow_next;
   capture_regs_t capture_shadow_next;
 
@@ -118,12 +122,17 @@ module tbs_control_regs
   logic run_change_q;
   logic [31:0] records_published_q;
   logic [31:0] records_discarded_q;
+  logic count_published_q;
+  logic count_discarded_q;
   logic [31:0] time_hi_q;
 
   // Commit checks
   logic run_differs;
   logic shadow_valid;
+  logic record_fits;
   logic committed_has_memory;
+  logic [23:4] commit_stride;
+  logic capture_take_shadow;
 
   // Access decode
   logic [1:0][AXIL_ADDR_W-1:0] port_addr;
@@ -138,22 +147,23 @@ module tbs_control_regs
   logic commit_accept;
   logic commit_refuse;
   logic ring_init_request;
+  logic readout_busy;
   logic [15:0] status_word;
 
   // Register views, one decoder shared by the read and the write port
-  assign port_addr[PORT_READ]  = reg_read_addr;
-  assign port_addr[PORT_WRITE] = reg_write_addr;
+  assign port_addr[PORT_READ]  = axil_regs_read_addr;
+  assign port_addr[PORT_WRITE] = axil_regs_write_addr;
 
   always_comb begin
     status_word = '0;
     status_word[0] = accumulator_control_ready;
     status_word[1] = commit_pending_q;
     status_word[2] = commit_error_q;
-    status_word[3] = sequencer_armed;
+    status_word[3] = sequencer_regs_armed;
     status_word[4] = ring_halted_q;
-    status_word[5] = contexts_busy;
+    status_word[5] = readout_busy;
     status_word[8] = accumulator_control_correlating;
-    status_word[14:12] = sequencer_state;
+    status_word[14:12] = sequencer_regs_state;
   end
 
   always_comb begin
@@ -173,14 +183,14 @@ module tbs_control_regs
         ADDR_CAPTURE_COUNT: port_view[port] = capture_count_q;
         ADDR_TIME_LO: port_view[port] = control_time[31:0];
         ADDR_TIME_HI: port_view[port] = time_hi_q;
-        ADDR_TRIGGER_TIME_LO: port_view[port] = trigger_time[31:0];
-        ADDR_TRIGGER_TIME_HI: port_view[port] = trigger_time[63:32];
-        ADDR_CAPTURES_STARTED: port_view[port] = contexts_captures_started;
-        ADDR_CAPTURES_DROPPED: port_view[port] = contexts_captures_dropped;
+        ADDR_TRIGGER_TIME_LO: port_view[port] = time_trigger_time[31:0];
+        ADDR_TRIGGER_TIME_HI: port_view[port] = time_trigger_time[63:32];
+        ADDR_CAPTURES_STARTED: port_view[port] = contexts_regs_captures_started;
+        ADDR_CAPTURES_DROPPED: port_view[port] = contexts_regs_captures_dropped;
         ADDR_RECORDS_PUBLISHED: port_view[port] = records_published_q;
         ADDR_RECORDS_DISCARDED: port_view[port] = records_discarded_q;
-        ADDR_SLIP_TOTAL: port_view[port] = contexts_slip_total;
-        ADDR_SLIP_LAST: port_view[port] = contexts_slip_last;
+        ADDR_SLIP_TOTAL: port_view[port] = contexts_regs_slip_total;
+        ADDR_SLIP_LAST: port_view[port] = contexts_regs_slip_last;
         ADDR_DC_CONTROL: port_view[port] = 32'(dc_measure_q);
         ADDR_STAT_POWER_LO: port_view[port] = ingress_control_stats.power[31:0];
         ADDR_STAT_POWER_HI: port_view[port] = 32'(ingress_control_stats.power[39:32]);
@@ -262,45 +272,52 @@ module tbs_control_regs
     end
   end
 
-  assign reg_read_data = port_view[PORT_READ];
-  assign reg_read_resp = port_mapped[PORT_READ] ? RESP_OKAY : RESP_DECERR;
+  assign regs_axil_read_data = port_view[PORT_READ];
+  assign regs_axil_read_resp = port_mapped[PORT_READ] ? RESP_OKAY : RESP_DECERR;
 
   // Write decode
-  assign ctrl_write = reg_write_valid && {reg_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_CTRL &&
-      reg_write_strb[0];
-  assign ring_init_request = ctrl_write && reg_write_data[CTRL_RING_INIT];
-  assign ring_init_refused = ring_init_request && contexts_busy;
-  assign write_ok = reg_write_valid && port_mapped[PORT_WRITE] && !ring_init_refused;
+  assign ctrl_write = axil_regs_write_valid &&
+      {axil_regs_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_CTRL && axil_regs_write_strb[0];
+  assign ring_init_request = ctrl_write && axil_regs_write_data[CTRL_RING_INIT];
+  assign commit_request = ctrl_write && axil_regs_write_data[CTRL_COMMIT];
+  assign readout_busy = contexts_regs_busy || readout_control_busy;
+
+  // A COMMIT checks the stride in force, which in a write that also carries RING_INIT is the new
+  // one. A RING_INIT checks its new stride against the record the write leaves committed.
+  assign commit_stride = ring_init_request ? ring_stride_q : ring_force_stride_q[23:4];
+  assign ring_init_refused = ring_init_request &&
+      (readout_busy || !(record_fits || (commit_request && shadow_valid)));
+  assign write_ok = axil_regs_write_valid && port_mapped[PORT_WRITE] && !ring_init_refused;
 
   always_comb begin
     if (!port_mapped[PORT_WRITE]) begin
-      reg_write_resp = RESP_DECERR;
+      regs_axil_write_resp = RESP_DECERR;
     end else if (ring_init_refused) begin
-      reg_write_resp = RESP_SLVERR;
+      regs_axil_write_resp = RESP_SLVERR;
     end else begin
-      reg_write_resp = RESP_OKAY;
+      regs_axil_write_resp = RESP_OKAY;
     end
   end
 
   for (genvar b = 0; b < 4; b++) begin : g_write_mask
-    assign write_mask[8*b+:8] = {8{reg_write_strb[b]}};
+    assign write_mask[8*b+:8] = {8{axil_regs_write_strb[b]}};
   end
 
-  assign write_merged = (port_view[PORT_WRITE] & ~write_mask) | (reg_write_data & write_mask);
+  assign write_merged = (port_view[PORT_WRITE] & ~write_mask) | (axil_regs_write_data & write_mask);
 
   // CTRL commands
-  assign regs_start = write_ok && ctrl_write && reg_write_data[CTRL_START];
-  assign regs_stop = write_ok && ctrl_write && reg_write_data[CTRL_STOP];
-  assign regs_abort = write_ok && ctrl_write && reg_write_data[CTRL_ABORT];
-  assign regs_arm = write_ok && ctrl_write && reg_write_data[CTRL_ARM];
-  assign regs_disarm = write_ok && ctrl_write && reg_write_data[CTRL_DISARM];
-  assign commit_request = write_ok && ctrl_write && reg_write_data[CTRL_COMMIT];
-  assign commit_accept = commit_request && shadow_valid;
-  assign commit_refuse = commit_request && !shadow_valid;
-  assign regs_run_kind = run_kind_q;
-  assign regs_capture_count = capture_count_q;
-  assign regs_committed_mode = run_committed_q.mode;
-  assign regs_run_change = run_change_q;
+  assign regs_sequencer_start = write_ok && ctrl_write && axil_regs_write_data[CTRL_START];
+  assign regs_sequencer_stop = write_ok && ctrl_write && axil_regs_write_data[CTRL_STOP];
+  assign regs_sequencer_abort = write_ok && ctrl_write && axil_regs_write_data[CTRL_ABORT];
+  assign regs_sequencer_arm = write_ok && ctrl_write && axil_regs_write_data[CTRL_ARM];
+  assign regs_sequencer_disarm = write_ok && ctrl_write && axil_regs_write_data[CTRL_DISARM];
+  assign commit_accept = write_ok && commit_request && shadow_valid;
+  assign commit_refuse = write_ok && commit_request && !shadow_valid;
+  assign regs_sequencer_run_kind = run_kind_q;
+  assign regs_sequencer_capture_count = capture_count_q;
+  assign regs_sequencer_mode = run_committed_q.mode;
+  assign regs_sequencer_run_change = run_change_q;
+  assign regs_sequencer_run_commit = commit_accept && run_differs;
 
   // Shadow writes
   always_comb begin
@@ -308,7 +325,7 @@ module tbs_control_regs
     capture_shadow_next = capture_shadow_q;
     if (write_ok) begin
       unique casez ({
-        reg_write_addr[AXIL_ADDR_W-1:2], 2'b00
+        axil_regs_write_addr[AXIL_ADDR_W-1:2], 2'b00
       })
         ADDR_MODE: run_shadow_next.mode = mode_e'(write_merged[0]);
         ADDR_CODE_LENGTH: run_shadow_next.code_length = write_merged[CODE_LEN_W-1:0];
@@ -360,21 +377,21 @@ module tbs_control_regs
         {
           ADDR_SLOT_BASE[15:6], 6'b??_??00
         } : begin
-          unique case (reg_write_addr[3:2])
+          unique case (axil_regs_write_addr[3:2])
             SLOT_REG_KIND:
-            run_shadow_next.slot[reg_write_addr[5:4]].kind = slot_kind_e'(write_merged[1:0]);
+            run_shadow_next.slot[axil_regs_write_addr[5:4]].kind = slot_kind_e'(write_merged[1:0]);
             SLOT_REG_LFSR_A: begin
-              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_a.taps   = write_merged[9:0];
-              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_a.seed   = write_merged[19:10];
-              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_a.degree = write_merged[27:24];
+              run_shadow_next.slot[axil_regs_write_addr[5:4]].lfsr_a.taps   = write_merged[9:0];
+              run_shadow_next.slot[axil_regs_write_addr[5:4]].lfsr_a.seed   = write_merged[19:10];
+              run_shadow_next.slot[axil_regs_write_addr[5:4]].lfsr_a.degree = write_merged[27:24];
             end
             SLOT_REG_LFSR_B: begin
-              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_b.taps   = write_merged[9:0];
-              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_b.seed   = write_merged[19:10];
-              run_shadow_next.slot[reg_write_addr[5:4]].lfsr_b.degree = write_merged[27:24];
+              run_shadow_next.slot[axil_regs_write_addr[5:4]].lfsr_b.taps   = write_merged[9:0];
+              run_shadow_next.slot[axil_regs_write_addr[5:4]].lfsr_b.seed   = write_merged[19:10];
+              run_shadow_next.slot[axil_regs_write_addr[5:4]].lfsr_b.degree = write_merged[27:24];
             end
             SLOT_REG_MEM_BASE:
-            run_shadow_next.slot[reg_write_addr[5:4]].mem_base = write_merged[9:0];
+            run_shadow_next.slot[axil_regs_write_addr[5:4]].mem_base = write_merged[9:0];
           endcase
         end
         default: ;
@@ -383,22 +400,25 @@ module tbs_control_regs
   end
 
   tbs_control_commit u_commit (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .run_shadow          (run_shadow_q),
-      .shadow_code_count   (capture_shadow_q.code_count),
-      .shadow_periods      (capture_shadow_q.periods),
-      .shadow_format       (capture_shadow_q.format),
-      .run_committed       (run_committed_q),
-      .committed_code_count(capture_committed_q.code_count),
-      .ring_stride         (ring_stride_q),
-      .shadow_valid        (shadow_valid),
-      .run_differs         (run_differs),
-      .committed_has_memory(committed_has_memory)
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .regs_commit_run_shadow          (run_shadow_q),
+      .regs_commit_code_count          (capture_shadow_q.code_count),
+      .regs_commit_periods             (capture_shadow_q.periods),
+      .regs_commit_format              (capture_shadow_q.format),
+      .regs_commit_run_committed       (run_committed_q),
+      .regs_commit_committed_code_count(capture_committed_q.code_count),
+      .regs_commit_stride              (commit_stride),
+      .regs_commit_ring_stride         (ring_stride_q),
+      .regs_commit_accept              (commit_accept),
+      .commit_regs_shadow_valid        (shadow_valid),
+      .commit_regs_record_fits         (record_fits),
+      .commit_regs_run_differs         (run_differs),
+      .commit_regs_has_memory          (committed_has_memory)
   );
 
-  assign regs_code_mem_write_allowed = !((sequencer_run_active || contexts_busy) &&
-      committed_has_memory) && !contexts_memory_live;
+  assign regs_axil_mem_write_allowed = !((sequencer_regs_run_active || contexts_regs_busy) &&
+      committed_has_memory) && !contexts_regs_memory_live;
 
   // Configuration flops
   always_ff @(posedge clk or negedge rst_n) begin
@@ -407,6 +427,7 @@ module tbs_control_regs
       capture_shadow_q <= CAPTURE_REGS_RESET;
       run_committed_q <= RUN_REGS_RESET;
       capture_committed_q <= CAPTURE_REGS_RESET;
+      capture_force_q <= CAPTURE_REGS_RESET;
       commit_pending_q <= 1'b0;
       commit_error_q <= 1'b0;
       run_change_q <= 1'b0;
@@ -417,9 +438,14 @@ module tbs_control_regs
         run_committed_q <= run_shadow_q;
         capture_committed_q <= capture_shadow_q;
       end
+      if (capture_take_shadow) begin
+        capture_force_q <= capture_shadow_q;
+      end else if (sequencer_regs_run_load) begin
+        capture_force_q <= capture_committed_q;
+      end
       if (commit_accept) begin
         commit_pending_q <= 1'b1;
-      end else if (capture_started) begin
+      end else if (resampler_control_start_valid && !run_change_q) begin
         commit_pending_q <= 1'b0;
       end
       if (commit_accept) begin
@@ -429,11 +455,16 @@ module tbs_control_regs
       end
       if (commit_accept && run_differs) begin
         run_change_q <= 1'b1;
-      end else if (sequencer_run_cfg_load) begin
+      end else if (sequencer_regs_run_load) begin
         run_change_q <= 1'b0;
       end
     end
   end
+
+  // A capture-level commit is in force from the next cycle, unless a run-level change waits for
+  // its restart, in which case the run load brings both
+  assign capture_take_shadow = commit_accept && !run_differs &&
+      (!run_change_q || sequencer_regs_run_load);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,7 +479,7 @@ module tbs_control_regs
       force_dc_offset_i_q <= RUN_REGS_RESET.dc_offset_i;
       force_dc_offset_q_q <= RUN_REGS_RESET.dc_offset_q;
       force_slot_q <= RUN_REGS_RESET.slot;
-    end else if (sequencer_run_cfg_load) begin
+    end else if (sequencer_regs_run_load) begin
       force_mode_q <= run_committed_q.mode;
       force_code_length_q <= run_committed_q.code_length;
       force_bin_offset_q <= run_committed_q.bin_offset;
@@ -481,15 +512,15 @@ module tbs_control_regs
   always_comb begin
     control_capture_cfg.mode = force_mode_q;
     control_capture_cfg.code_length = force_code_length_q;
-    control_capture_cfg.code_count = capture_committed_q.code_count;
-    control_capture_cfg.periods = capture_committed_q.periods;
-    control_capture_cfg.format = format_e'(capture_committed_q.format);
-    control_capture_cfg.floor_removal = capture_committed_q.floor_removal;
+    control_capture_cfg.code_count = capture_force_q.code_count;
+    control_capture_cfg.periods = capture_force_q.periods;
+    control_capture_cfg.format = format_e'(capture_force_q.format);
+    control_capture_cfg.floor_removal = capture_force_q.floor_removal;
     control_capture_cfg.bin_offset = force_bin_offset_q;
-    control_capture_cfg.noise_start = capture_committed_q.noise_start;
-    control_capture_cfg.noise_log2 = capture_committed_q.noise_log2;
-    control_capture_cfg.fp_threshold = capture_committed_q.fp_threshold;
-    control_capture_cfg.fp_window = capture_committed_q.fp_window;
+    control_capture_cfg.noise_start = capture_force_q.noise_start;
+    control_capture_cfg.noise_log2 = capture_force_q.noise_log2;
+    control_capture_cfg.fp_threshold = capture_force_q.fp_threshold;
+    control_capture_cfg.fp_window = capture_force_q.fp_window;
   end
 
   // Registers that act at once, and the ring
@@ -512,7 +543,7 @@ module tbs_control_regs
     end else begin
       if (write_ok) begin
         unique case ({
-          reg_write_addr[AXIL_ADDR_W-1:2], 2'b00
+          axil_regs_write_addr[AXIL_ADDR_W-1:2], 2'b00
         })
           ADDR_RUN_CONTROL: run_kind_q <= write_merged[1:0];
           ADDR_CAPTURE_COUNT: capture_count_q <= write_merged;
@@ -554,22 +585,22 @@ module tbs_control_regs
     irq_set = '0;
     irq_set[IRQ_RECORD] = readout_control_published;
     irq_set[IRQ_DISCARD] = readout_control_discarded;
-    irq_set[IRQ_DROP] = contexts_drop_event;
+    irq_set[IRQ_DROP] = contexts_regs_drop_event;
     irq_set[IRQ_BUS_ERROR] = readout_control_bus_error;
     // The lock monitor is not in this build, so lock is never lost
     irq_set[IRQ_LOCK_LOST] = 1'b0;
     irq_set[IRQ_FATAL] = readout_control_fatal;
-    irq_set[IRQ_SLIP] = slip_event;
+    irq_set[IRQ_SLIP] = resampler_control_slip_valid;
     irq_set[IRQ_COMMIT_ERROR] = commit_refuse;
-    irq_set[IRQ_TRIGGER] = trigger_edge;
-    irq_set[IRQ_RUN_DONE] = sequencer_run_done;
+    irq_set[IRQ_TRIGGER] = time_trigger_edge;
+    irq_set[IRQ_RUN_DONE] = sequencer_regs_run_done;
     irq_clear = '0;
-    if (write_ok && {reg_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_IRQ_STATUS) begin
-      irq_clear = reg_write_data[IRQ_BITS-1:0] & write_mask[IRQ_BITS-1:0];
+    if (write_ok && {axil_regs_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_IRQ_STATUS) begin
+      irq_clear = axil_regs_write_data[IRQ_BITS-1:0] & write_mask[IRQ_BITS-1:0];
     end
     irq_status_next = (irq_status_q & ~irq_clear) | irq_set;
     irq_enable_next = irq_enable_q;
-    if (write_ok && {reg_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_IRQ_ENABLE) begin
+    if (write_ok && {axil_regs_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_IRQ_ENABLE) begin
       irq_enable_next = write_merged[IRQ_BITS-1:0];
     end
   end
@@ -589,19 +620,26 @@ module tbs_control_regs
   assign irq = irq_q;
 
   // Counters and the TIME_HI snapshot
+  // The record counters take their events a cycle late, which keeps the readout ports out of the
+  // adders.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_published_q <= 1'b0;
+      count_discarded_q <= 1'b0;
       records_published_q <= '0;
       records_discarded_q <= '0;
       time_hi_q <= '0;
     end else begin
-      if (readout_control_published) begin
+      count_published_q <= readout_control_published;
+      count_discarded_q <= readout_control_discarded;
+      if (count_published_q) begin
         records_published_q <= records_published_q + 1'b1;
       end
-      if (readout_control_discarded) begin
+      if (count_discarded_q) begin
         records_discarded_q <= records_discarded_q + 1'b1;
       end
-      if (reg_read_valid && {reg_read_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_TIME_LO) begin
+      if (axil_regs_read_valid &&
+          {axil_regs_read_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_TIME_LO) begin
         time_hi_q <= control_time[63:32];
       end
     end

@@ -14,32 +14,33 @@ module tbs_control_sequencer
 ) (
     input  logic              clk,
     input  logic              rst_n,
-    input  logic              regs_start,
-    input  logic              regs_stop,
-    input  logic              regs_abort,
-    input  logic              regs_arm,
-    input  logic              regs_disarm,
-    input  logic       [ 1:0] regs_run_kind,
-    input  logic       [31:0] regs_capture_count,
-    input  mode_e             regs_committed_mode,
-    input  logic              regs_run_change,
-    input  logic              trigger_edge,
+    input  logic              regs_sequencer_start,
+    input  logic              regs_sequencer_stop,
+    input  logic              regs_sequencer_abort,
+    input  logic              regs_sequencer_arm,
+    input  logic              regs_sequencer_disarm,
+    input  logic       [ 1:0] regs_sequencer_run_kind,
+    input  logic       [31:0] regs_sequencer_capture_count,
+    input  mode_e             regs_sequencer_mode,
+    input  logic              regs_sequencer_run_change,
+    input  logic              regs_sequencer_run_commit,
+    input  logic              time_trigger_edge,
     input  logic              accumulator_control_ready,
     input  logic              accumulator_control_clean,
     input  logic              accumulator_control_correlating,
-    input  logic              contexts_free,
-    input  logic              contexts_running,
-    input  logic              contexts_counted_drop,
-    input  logic              capture_started,
-    input  logic              capture_ended,
-    input  logic              capture_dropped,
-    output seq_state_e        sequencer_state,
-    output logic              sequencer_armed,
-    output logic              sequencer_run_active,
-    output logic              sequencer_abort,
-    output logic              sequencer_counted,
-    output logic              sequencer_run_cfg_load,
-    output logic              sequencer_run_done,
+    input  logic              contexts_sequencer_free,
+    input  logic              contexts_sequencer_running,
+    input  logic              contexts_sequencer_counted_drop,
+    input  logic              resampler_control_start_valid,
+    input  logic              resampler_control_end_valid,
+    input  logic              resampler_control_dropped_valid,
+    input  logic              resampler_control_aborted_valid,
+    output seq_state_e        sequencer_regs_state,
+    output logic              sequencer_regs_armed,
+    output logic              sequencer_regs_run_active,
+    output logic              sequencer_regs_run_load,
+    output logic              sequencer_regs_run_done,
+    output logic              sequencer_contexts_counted,
     output logic              control_ingress_run_start,
     output logic              control_resampler_capture_enable,
     output logic              control_resampler_abort
@@ -52,15 +53,18 @@ module tbs_control_sequencer
   logic armed_q;
   logic held_start_q;
   logic continuous_q;
+  logic restarting_q;
   logic [31:0] remaining_q;
   logic [31:0] remaining_next;
   logic [SETTLE_W-1:0] settle_q;
   logic settled;
 
+  logic abort;
   logic start_request;
   logic empty_run;
   logic trigger_start;
   logic run_begin;
+  logic run_owns_starts;
   logic start_allowed;
   logic counted_run_ends;
   logic restart_wanted;
@@ -71,93 +75,102 @@ module tbs_control_sequencer
 
   // Commands
   // ABORT and STOP mask a START written with them, and DISARM wins over ARM.
-  assign empty_run = regs_start && regs_run_kind == RUN_COUNTED && regs_capture_count == '0;
-  assign start_request = regs_start && !regs_stop && !regs_abort && !empty_run;
-  assign trigger_start = trigger_edge && armed_q && state_q == SEQ_IDLE;
+  assign empty_run = regs_sequencer_start && regs_sequencer_run_kind == RUN_COUNTED &&
+      regs_sequencer_capture_count == '0;
+  assign start_request = regs_sequencer_start && !regs_sequencer_stop && !regs_sequencer_abort &&
+      !empty_run;
+  assign trigger_start = time_trigger_edge && armed_q && state_q == SEQ_IDLE;
+
+  // The quiet window restarts on every capture event and while capture enable is high, so once
+  // it has run out no start can still be on its way from the numberer.
   assign settled = (settle_q == '0);
 
-  assign start_allowed = accumulator_control_ready && accumulator_control_clean && contexts_free &&
-      settled && (!regs_run_change || !accumulator_control_correlating);
-  assign counted_run_ends = !continuous_q && remaining_q == '0 && !contexts_counted_drop &&
-      !contexts_running && settled;
-  assign restart_wanted = regs_run_change && (continuous_q || remaining_q != '0);
+  assign start_allowed = accumulator_control_ready && accumulator_control_clean &&
+      contexts_sequencer_free && !contexts_sequencer_running && settled &&
+      (!regs_sequencer_run_change || !accumulator_control_correlating);
+  assign counted_run_ends = !continuous_q && remaining_q == '0 &&
+      !contexts_sequencer_counted_drop && !contexts_sequencer_running && settled;
+  assign restart_wanted = regs_sequencer_run_change && (continuous_q || remaining_q != '0);
 
   // Next state
   always_comb begin
     state_next = state_q;
-    sequencer_abort = 1'b0;
-    sequencer_run_cfg_load = 1'b0;
-    sequencer_run_done = 1'b0;
+    abort = 1'b0;
+    sequencer_regs_run_load = 1'b0;
+    sequencer_regs_run_done = 1'b0;
     run_begin = 1'b0;
     unique case (state_q)
       SEQ_CLEAR: begin
         if (accumulator_control_ready) begin
-          state_next = ((held_start_q && !regs_stop && !regs_abort) || start_request) ?
-              SEQ_PENDING : SEQ_IDLE;
+          state_next = ((held_start_q && !regs_sequencer_stop && !regs_sequencer_abort) ||
+              start_request) ? SEQ_PENDING : SEQ_IDLE;
         end
-        sequencer_run_cfg_load = regs_run_change && !accumulator_control_correlating && settled;
-        sequencer_run_done = empty_run;
+        sequencer_regs_run_load = regs_sequencer_run_change && !accumulator_control_correlating &&
+            settled;
+        sequencer_regs_run_done = empty_run;
       end
       SEQ_IDLE: begin
         if (start_request || trigger_start) begin
           state_next = SEQ_PENDING;
         end
-        sequencer_run_cfg_load = regs_run_change && !accumulator_control_correlating && settled;
-        sequencer_run_done = empty_run;
+        sequencer_regs_run_load = regs_sequencer_run_change && !accumulator_control_correlating &&
+            settled;
+        sequencer_regs_run_done = empty_run;
       end
       SEQ_PENDING: begin
-        if (regs_abort || regs_stop) begin
+        if (regs_sequencer_abort || regs_sequencer_stop) begin
           state_next = SEQ_IDLE;
-          sequencer_abort = regs_abort;
-          sequencer_run_done = 1'b1;
+          abort = regs_sequencer_abort;
+          sequencer_regs_run_done = 1'b1;
         end else if (start_allowed) begin
-          state_next = (regs_committed_mode == MODE_TRACKING) ? SEQ_ACQUIRE : SEQ_RUN;
-          sequencer_run_cfg_load = 1'b1;
+          state_next = (regs_sequencer_mode == MODE_TRACKING) ? SEQ_ACQUIRE : SEQ_RUN;
+          sequencer_regs_run_load = 1'b1;
           run_begin = 1'b1;
         end
       end
       // Lock never comes in this build, so a tracking run waits here until it is ended
       SEQ_ACQUIRE, SEQ_PULL_IN: begin
-        if (regs_abort || regs_stop) begin
+        if (regs_sequencer_abort || regs_sequencer_stop) begin
           state_next = SEQ_IDLE;
-          sequencer_abort = regs_abort;
-          sequencer_run_done = 1'b1;
-        end else if (regs_run_change) begin
+          abort = regs_sequencer_abort;
+          sequencer_regs_run_done = 1'b1;
+        end else if (regs_sequencer_run_change) begin
           state_next = SEQ_RESTART;
         end
       end
       SEQ_RUN: begin
-        if (regs_abort) begin
+        if (regs_sequencer_abort) begin
           state_next = SEQ_IDLE;
-          sequencer_abort = 1'b1;
-          sequencer_run_done = 1'b1;
-        end else if (regs_stop) begin
+          abort = 1'b1;
+          sequencer_regs_run_done = 1'b1;
+        end else if (regs_sequencer_stop) begin
           state_next = SEQ_STOPPING;
         end else if (restart_wanted) begin
           state_next = SEQ_RESTART;
         end else if (counted_run_ends) begin
           state_next = SEQ_IDLE;
-          sequencer_run_done = 1'b1;
+          sequencer_regs_run_done = 1'b1;
         end
       end
       SEQ_STOPPING: begin
-        if (regs_abort) begin
+        if (regs_sequencer_abort) begin
           state_next = SEQ_IDLE;
-          sequencer_abort = 1'b1;
-          sequencer_run_done = 1'b1;
-        end else if (!contexts_running) begin
+          abort = 1'b1;
+          sequencer_regs_run_done = 1'b1;
+        end else if (!contexts_sequencer_running && settled) begin
           state_next = SEQ_IDLE;
-          sequencer_run_done = 1'b1;
+          sequencer_regs_run_done = 1'b1;
         end
       end
       SEQ_RESTART: begin
-        if (regs_abort) begin
+        if (regs_sequencer_abort) begin
           state_next = SEQ_IDLE;
-          sequencer_abort = 1'b1;
-          sequencer_run_done = 1'b1;
-        end else if (regs_stop) begin
+          abort = 1'b1;
+          sequencer_regs_run_done = 1'b1;
+        end else if (regs_sequencer_stop) begin
           state_next = SEQ_STOPPING;
-        end else if (!contexts_running && settled && !accumulator_control_correlating) begin
+        end else if (!contexts_sequencer_running && settled &&
+                     !accumulator_control_correlating) begin
           state_next = SEQ_PENDING;
         end
       end
@@ -165,22 +178,28 @@ module tbs_control_sequencer
   end
 
   // Captures left in a single or counted run
-  // Whether any are left after this cycle is decided from remaining_q itself, which keeps the
-  // 32-bit increment and decrement out of the capture enable path.
+  // A start is reported up to two cycles after the numberer took it, when the run may already
+  // be stopping or restarting, so every start from run begin until the run ends counts. Starts
+  // reported in IDLE or PENDING belong to a run that was aborted. Whether any are left after this
+  // cycle is decided from remaining_q itself, which keeps the 32-bit increment and decrement out
+  // of the capture enable path.
   assign run_load = (state_q == SEQ_CLEAR || state_q == SEQ_IDLE) &&
       (start_request || trigger_start);
-  assign sequencer_counted = state_q == SEQ_RUN && !continuous_q && capture_started;
-  assign remaining_take = sequencer_counted && !contexts_counted_drop;
-  assign remaining_give = !continuous_q && contexts_counted_drop && !sequencer_counted &&
-      (state_q == SEQ_RUN || state_q == SEQ_RESTART || state_q == SEQ_PENDING);
+  assign run_owns_starts = state_q != SEQ_CLEAR && state_q != SEQ_IDLE && state_q != SEQ_PENDING;
+  assign sequencer_contexts_counted = run_owns_starts && !continuous_q &&
+      resampler_control_start_valid;
+  assign remaining_take = sequencer_contexts_counted && !contexts_sequencer_counted_drop;
+  assign remaining_give = !continuous_q && contexts_sequencer_counted_drop &&
+      !sequencer_contexts_counted &&
+      (run_owns_starts || (state_q == SEQ_PENDING && restarting_q));
   assign remaining_left = remaining_give || (remaining_q > 32'd1) ||
       (remaining_q == 32'd1 && !remaining_take);
 
   always_comb begin
     remaining_next = remaining_q;
     if (run_load) begin
-      unique case (regs_run_kind)
-        RUN_COUNTED: remaining_next = regs_capture_count;
+      unique case (regs_sequencer_run_kind)
+        RUN_COUNTED: remaining_next = regs_sequencer_capture_count;
         default: remaining_next = 32'd1;
       endcase
     end else if (remaining_take) begin
@@ -196,6 +215,7 @@ module tbs_control_sequencer
       armed_q <= 1'b0;
       held_start_q <= 1'b0;
       continuous_q <= 1'b0;
+      restarting_q <= 1'b0;
       remaining_q <= '0;
       settle_q <= '0;
       control_ingress_run_start <= 1'b0;
@@ -205,36 +225,45 @@ module tbs_control_sequencer
       state_q <= state_next;
       remaining_q <= remaining_next;
 
-      if (regs_disarm || trigger_start) begin
+      if (regs_sequencer_disarm || trigger_start) begin
         armed_q <= 1'b0;
-      end else if (regs_arm) begin
+      end else if (regs_sequencer_arm) begin
         armed_q <= 1'b1;
       end
 
       if (state_q == SEQ_CLEAR) begin
-        held_start_q <= (held_start_q || start_request) && !regs_abort && !regs_stop &&
-            !accumulator_control_ready;
+        held_start_q <= (held_start_q || start_request) && !regs_sequencer_abort &&
+            !regs_sequencer_stop && !accumulator_control_ready;
       end
 
       if (run_load) begin
-        continuous_q <= (regs_run_kind == RUN_CONTINUOUS);
+        continuous_q <= (regs_sequencer_run_kind == RUN_CONTINUOUS);
       end
 
-      if (capture_started || capture_ended || capture_dropped || sequencer_abort || run_begin) begin
+      if (state_q == SEQ_RESTART && state_next == SEQ_PENDING) begin
+        restarting_q <= 1'b1;
+      end else if (state_q != SEQ_RESTART && state_q != SEQ_PENDING) begin
+        restarting_q <= 1'b0;
+      end
+
+      if (resampler_control_start_valid || resampler_control_end_valid ||
+          resampler_control_dropped_valid || resampler_control_aborted_valid || abort ||
+          run_begin || control_resampler_capture_enable) begin
         settle_q <= SETTLE_W'(SETTLE_CYCLES);
       end else if (!settled) begin
         settle_q <= settle_q - 1'b1;
       end
 
+      // A run-level commit drops capture enable at once, so the old run takes no capture after it
       control_ingress_run_start <= run_begin;
       control_resampler_capture_enable <= (state_next == SEQ_RUN) &&
-          (continuous_q || remaining_left);
-      control_resampler_abort <= sequencer_abort;
+          (continuous_q || remaining_left) && !regs_sequencer_run_commit;
+      control_resampler_abort <= abort;
     end
   end
 
-  assign sequencer_state = state_q;
-  assign sequencer_armed = armed_q;
-  assign sequencer_run_active = (state_q != SEQ_CLEAR) && (state_q != SEQ_IDLE);
+  assign sequencer_regs_state = state_q;
+  assign sequencer_regs_armed = armed_q;
+  assign sequencer_regs_run_active = (state_q != SEQ_CLEAR) && (state_q != SEQ_IDLE);
 
 endmodule

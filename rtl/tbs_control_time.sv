@@ -11,8 +11,8 @@ module tbs_control_time
     input  logic              rst_n,
     input  logic              trigger_in,
     output logic [TIME_W-1:0] control_time,
-    output logic              trigger_edge,
-    output logic [TIME_W-1:0] trigger_time
+    output logic              time_trigger_edge,
+    output logic [TIME_W-1:0] time_trigger_time
 );
 
   localparam int unsigned COUNT_SHIFT = $clog2(TIME_COUNTS_PER_CYCLE);
@@ -70,7 +70,7 @@ module tbs_control_time
     end
   end
 
-  assign trigger_edge = trigger_sync && !trigger_prev_q;
+  assign time_trigger_edge = trigger_sync && !trigger_prev_q;
 
   // Edge time at the pin
   assign pin_borrow = (cycle_low_q < LOW_W'(SYNC_DELAY));
@@ -80,11 +80,11 @@ module tbs_control_time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trigger_cycle_q <= '0;
-    end else if (trigger_edge) begin
+    end else if (time_trigger_edge) begin
       trigger_cycle_q <= {pin_high, pin_low};
     end
   end
 
-  assign trigger_time = {trigger_cycle_q, COUNT_SHIFT'(0)};
+  assign time_trigger_time = {trigger_cycle_q, COUNT_SHIFT'(0)};
 
 endmodule

@@ -88,6 +88,7 @@ module tbs_top
   capture_start_t                   resampler_control_start;
   capture_end_t                     resampler_control_end;
   capture_mark_t                    resampler_control_dropped;
+  capture_mark_t                    resampler_control_aborted;
   capture_slip_t                    resampler_control_slip;
   capture_mark_t                    resampler_control_gap;
   capture_clip_t                    resampler_control_clip;
@@ -111,10 +112,13 @@ module tbs_top
   logic [1:0]                       postcorr_codegen_shadow_take;
   code_chip_e [CHIP_LANES-1:0]      codegen_postcorr_shadow_chip;
   logic                             codegen_postcorr_shadow_valid;
+  // Tracking and acquisition are not in this build, so nothing reads their code streams yet
+  /* verilator lint_off UNUSEDSIGNAL */
   code_chip_e [CHIP_LANES-1:0]      codegen_tracking_chip;
   logic                             codegen_tracking_valid;
   code_chip_e [CHIP_LANES-1:0]      codegen_acquisition_chip;
   logic                             codegen_acquisition_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Accumulator and post-correlator
   logic                             accumulator_control_ready;
@@ -155,6 +159,7 @@ module tbs_top
   logic                             readout_control_discarded;
   logic                             readout_control_bus_error;
   logic                             readout_control_fatal;
+  logic                             readout_control_busy;
 
   tbs_reset_sync u_reset_sync (
     .clk       (clk),
@@ -203,6 +208,7 @@ module tbs_top
     .resampler_control_start          (resampler_control_start),
     .resampler_control_end            (resampler_control_end),
     .resampler_control_dropped        (resampler_control_dropped),
+    .resampler_control_aborted        (resampler_control_aborted),
     .resampler_control_slip           (resampler_control_slip),
     .resampler_control_gap            (resampler_control_gap),
     .resampler_control_clip           (resampler_control_clip),
@@ -223,7 +229,8 @@ module tbs_top
     .readout_control_published        (readout_control_published),
     .readout_control_discarded        (readout_control_discarded),
     .readout_control_bus_error        (readout_control_bus_error),
-    .readout_control_fatal            (readout_control_fatal)
+    .readout_control_fatal            (readout_control_fatal),
+    .readout_control_busy             (readout_control_busy)
   );
 
   tbs_ingress u_ingress (
@@ -232,6 +239,7 @@ module tbs_top
     .adc_data                   (adc_data),
     .adc_valid                  (adc_valid),
     .control_run_cfg            (control_run_cfg),
+    .control_time               (control_time),
     .control_ingress_run_start  (control_ingress_run_start),
     .control_ingress_dc_measure (control_ingress_dc_measure),
     .ingress_derotator_beat     (ingress_derotator_beat),
@@ -269,6 +277,7 @@ module tbs_top
     .resampler_control_start          (resampler_control_start),
     .resampler_control_end            (resampler_control_end),
     .resampler_control_dropped        (resampler_control_dropped),
+    .resampler_control_aborted        (resampler_control_aborted),
     .resampler_control_slip           (resampler_control_slip),
     .resampler_control_gap            (resampler_control_gap),
     .resampler_control_clip           (resampler_control_clip),
@@ -404,6 +413,7 @@ module tbs_top
     .readout_control_discarded (readout_control_discarded),
     .readout_control_bus_error (readout_control_bus_error),
     .readout_control_fatal     (readout_control_fatal),
+    .readout_control_busy      (readout_control_busy),
     .m_axi_awid                (m_axi_awid),
     .m_axi_awaddr              (m_axi_awaddr),
     .m_axi_awlen               (m_axi_awlen),

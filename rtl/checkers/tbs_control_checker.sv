@@ -16,8 +16,8 @@ module tbs_control_checker
     input logic       [AXIL_DATA_W-1:0] s_axil_rdata,
     input logic       [            1:0] s_axil_rresp,
     input logic                         irq,
-    input logic                         reg_write_valid,
-    input logic                         regs_code_mem_write_allowed,
+    input logic                         axil_regs_write_valid,
+    input logic                         regs_axil_mem_write_allowed,
     input logic                         control_codegen_mem_write,
     input logic                         control_codegen_mem_read,
     input logic                         codegen_control_mem_rvalid,
@@ -31,11 +31,18 @@ module tbs_control_checker
     input logic                         control_resampler_tag_valid,
     input logic       [      TAG_W-1:0] control_resampler_tag,
     input logic                         control_accumulator_abort_valid,
+    input logic       [      TAG_W-1:0] control_accumulator_abort_tag,
     input logic       [   CONTEXTS-1:0] allocated,
     input logic                         contexts_running,
+    input logic       [      TAG_W-1:0] running_tag,
     input logic                         resampler_control_start_valid,
     input logic       [      TAG_W-1:0] resampler_control_start_tag,
+    input logic                         resampler_control_dropped_valid,
     input logic                         resampler_control_end_valid,
+    input logic       [      TAG_W-1:0] resampler_control_end_tag,
+    input logic                         resampler_control_aborted_valid,
+    input logic       [      TAG_W-1:0] resampler_control_aborted_tag,
+    input logic                         run_commit,
     input logic       [     TIME_W-1:0] control_time,
     input logic                         commit_accept,
     input logic                         commit_pending,
@@ -75,13 +82,13 @@ module tbs_control_checker
   // The commit checks read a record size two flops behind the shadow set
   write_spacing_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_write_valid |=> !reg_write_valid ##1 !reg_write_valid)
+      axil_regs_write_valid |=> !axil_regs_write_valid ##1 !axil_regs_write_valid)
   else $error("tbs_control: register writes closer than three cycles");
 
   // Code memory
   mem_write_allowed_a :
   assert property (@(posedge clk) disable iff (!rst_n) control_codegen_mem_write |-> $past(
-      regs_code_mem_write_allowed
+      regs_axil_mem_write_allowed
   ))
   else $error("tbs_control: code-memory write issued while refused");
 
@@ -118,10 +125,36 @@ module tbs_control_checker
       control_resampler_capture_enable)
   else $error("tbs_control: shared-reference run start without capture enable");
 
-  abort_marks_together_a :
+  enable_off_at_run_commit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      control_accumulator_abort_valid |-> control_resampler_abort)
-  else $error("tbs_control: accumulator abort without resampler abort");
+      run_commit |=> !control_resampler_capture_enable)
+  else $error("tbs_control: capture enable still high after a run-level commit");
+
+  // Aborts: the resampler names the capture it closed, and control passes exactly that on
+  aborted_after_abort_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_control_aborted_valid |-> control_resampler_abort || $past(
+      control_resampler_abort, 1
+  ) || $past(
+      control_resampler_abort, 2
+  ) || $past(
+      control_resampler_abort, 3
+  ) || $past(
+      control_resampler_abort, 4
+  ))
+  else $error("tbs_control: abort reported more than four cycles after the abort request");
+
+  accumulator_abort_reported_a :
+  assert property (@(posedge clk) disable iff (!rst_n) control_accumulator_abort_valid |-> $past(
+      resampler_control_aborted_valid
+  ) && $past(
+      resampler_control_aborted_tag
+  ) == control_accumulator_abort_tag)
+  else
+    $error(
+        "tbs_control: accumulator abort of tag %0d that the resampler did not report",
+        control_accumulator_abort_tag
+    );
 
   // Contexts
   offer_is_free_a :
@@ -135,21 +168,50 @@ module tbs_control_checker
   ) && !control_resampler_tag_valid |-> &allocated)
   else $error("tbs_control: no tag offered with a context free");
 
+  // Captures are taken at least seven cycles apart, which the counters rely on
+  captures_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_control_start_valid || resampler_control_dropped_valid |=>
+      !(resampler_control_start_valid || resampler_control_dropped_valid) [* 6])
+  else $error("tbs_control: two captures reported less than seven cycles apart");
+
+  // A start is reported up to two cycles after the numberer took the offered tag and enable
   start_takes_offer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      resampler_control_start_valid |-> control_resampler_tag_valid &&
-      resampler_control_start_tag == control_resampler_tag)
-  else $error("tbs_control: capture started on a tag that was not offered");
+      resampler_control_start_valid |->
+      (control_resampler_tag_valid && control_resampler_tag == resampler_control_start_tag) ||
+      ($past(
+      control_resampler_tag_valid, 1
+  ) && $past(
+      control_resampler_tag, 1
+  ) == resampler_control_start_tag) || ($past(
+      control_resampler_tag_valid, 2
+  ) && $past(
+      control_resampler_tag, 2
+  ) == resampler_control_start_tag))
+  else
+    $error(
+        "tbs_control: capture started on tag %0d, not offered in the last two cycles",
+        resampler_control_start_tag
+    );
 
   start_while_enabled_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      resampler_control_start_valid |-> control_resampler_capture_enable)
-  else $error("tbs_control: capture started without capture enable");
+      resampler_control_start_valid |-> control_resampler_capture_enable || $past(
+      control_resampler_capture_enable, 1
+  ) || $past(
+      control_resampler_capture_enable, 2
+  ))
+  else $error("tbs_control: capture started with capture enable low for the last two cycles");
 
+  // The numberer reports a capture's end with the same delay as the next start, so the running
+  // capture has ended or been aborted by the time the next start is reported
   one_capture_running_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      resampler_control_start_valid |-> !contexts_running || resampler_control_end_valid)
-  else $error("tbs_control: capture started while another is running");
+      resampler_control_start_valid |-> !contexts_running ||
+      (resampler_control_end_valid && resampler_control_end_tag == running_tag) ||
+      (resampler_control_aborted_valid && resampler_control_aborted_tag == running_tag))
+  else $error("tbs_control: capture started while capture %0d is running", running_tag);
 
   // Commit
   commit_pending_set_a :

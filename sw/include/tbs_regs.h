@@ -2,6 +2,8 @@
 #ifndef TBS_REGS_H
 #define TBS_REGS_H
 
+#include <stdint.h>
+
 #define TBS_BLOCK_ID      0x54425355u
 #define TBS_BLOCK_VERSION 0x00010000u
 
@@ -280,6 +282,119 @@
 #define TBS_HDR_TOA_HI_WORD(k)         (9u + 4u * (k))
 #define TBS_HDR_NOISE_MEAN_WORD(k)     (10u + 4u * (k))
 #define TBS_HDR_PEAK_POWER_WORD(k)     (11u + 4u * (k))
+
+/*
+ * Payload, code after code. A payload is read here as little-endian 32-bit words, so bit b of a
+ * group or beat is bit b % 32 of word b / 32.
+ */
+
+/* Raw: 16 taps in 9 beats, each tap I then Q as 36-bit two's complement */
+#define TBS_RAW_GROUP_TAPS        16u
+#define TBS_RAW_GROUP_BEATS       9u
+#define TBS_RAW_GROUP_WORDS       36u
+#define TBS_RAW_VALUE_BITS        36u
+#define TBS_RAW_TAP_BITS          72u
+#define TBS_RAW_TAP_I_BIT(i)      (72u * (i))
+#define TBS_RAW_TAP_Q_BIT(i)      (72u * (i) + 36u)
+
+/* Per-tap float: tap 4j+i is word i of beat j, value m * 2^e */
+#define TBS_TAP_FLOAT_PER_BEAT    4u
+#define TBS_TAP_FLOAT_MI_SHIFT    0u
+#define TBS_TAP_FLOAT_MI_MASK     0x00001FFFu
+#define TBS_TAP_FLOAT_MQ_SHIFT    13u
+#define TBS_TAP_FLOAT_MQ_MASK     0x03FFE000u
+#define TBS_TAP_FLOAT_EXP_SHIFT   26u
+#define TBS_TAP_FLOAT_EXP_MASK    0x7C000000u
+#define TBS_MANTISSA_BITS         13u
+#define TBS_EXPONENT_BITS         5u
+
+/* Block float: 16 taps in 4 beats with one exponent, at bits [420:416] of the group */
+#define TBS_BLOCK_GROUP_TAPS      16u
+#define TBS_BLOCK_GROUP_BEATS     4u
+#define TBS_BLOCK_GROUP_WORDS     16u
+#define TBS_BLOCK_TAP_BITS        26u
+#define TBS_BLOCK_TAP_MI_BIT(i)   (26u * (i))
+#define TBS_BLOCK_TAP_MQ_BIT(i)   (26u * (i) + 13u)
+#define TBS_BLOCK_EXP_BIT         416u
+#define TBS_BLOCK_EXP_WORD        13u
+#define TBS_BLOCK_EXP_SHIFT       0u
+#define TBS_BLOCK_EXP_MASK        0x0000001Fu
+
+/* Bits [bit + width - 1 : bit] of a payload group, for widths up to 36 */
+static inline uint64_t tbs_payload_bits(const uint32_t *words, unsigned bit, unsigned width)
+{
+    unsigned word = bit / 32u;
+    unsigned shift = bit % 32u;
+    uint64_t value = words[word] >> shift;
+
+    if (shift + width > 32u) {
+        value |= (uint64_t)words[word + 1u] << (32u - shift);
+    }
+    if (shift + width > 64u) {
+        value |= (uint64_t)words[word + 2u] << (64u - shift);
+    }
+    return value & ((UINT64_C(1) << width) - 1u);
+}
+
+static inline int64_t tbs_sign_extend(uint64_t value, unsigned width)
+{
+    uint64_t sign = UINT64_C(1) << (width - 1u);
+
+    return (value & sign) ? (int64_t)value - (int64_t)(sign << 1) : (int64_t)value;
+}
+
+/* Raw taps of one group */
+static inline int64_t tbs_raw_tap_i(const uint32_t *group, unsigned tap)
+{
+    uint64_t bits = tbs_payload_bits(group, TBS_RAW_TAP_I_BIT(tap), TBS_RAW_VALUE_BITS);
+
+    return tbs_sign_extend(bits, TBS_RAW_VALUE_BITS);
+}
+
+static inline int64_t tbs_raw_tap_q(const uint32_t *group, unsigned tap)
+{
+    uint64_t bits = tbs_payload_bits(group, TBS_RAW_TAP_Q_BIT(tap), TBS_RAW_VALUE_BITS);
+
+    return tbs_sign_extend(bits, TBS_RAW_VALUE_BITS);
+}
+
+/* Fields of a per-tap float word */
+static inline int32_t tbs_tap_float_mi(uint32_t word)
+{
+    return (int32_t)tbs_sign_extend((word & TBS_TAP_FLOAT_MI_MASK) >> TBS_TAP_FLOAT_MI_SHIFT,
+                                    TBS_MANTISSA_BITS);
+}
+
+static inline int32_t tbs_tap_float_mq(uint32_t word)
+{
+    return (int32_t)tbs_sign_extend((word & TBS_TAP_FLOAT_MQ_MASK) >> TBS_TAP_FLOAT_MQ_SHIFT,
+                                    TBS_MANTISSA_BITS);
+}
+
+static inline unsigned tbs_tap_float_exponent(uint32_t word)
+{
+    return (word & TBS_TAP_FLOAT_EXP_MASK) >> TBS_TAP_FLOAT_EXP_SHIFT;
+}
+
+/* Mantissas and exponent of one block-float group */
+static inline int32_t tbs_block_tap_mi(const uint32_t *group, unsigned tap)
+{
+    uint64_t bits = tbs_payload_bits(group, TBS_BLOCK_TAP_MI_BIT(tap), TBS_MANTISSA_BITS);
+
+    return (int32_t)tbs_sign_extend(bits, TBS_MANTISSA_BITS);
+}
+
+static inline int32_t tbs_block_tap_mq(const uint32_t *group, unsigned tap)
+{
+    uint64_t bits = tbs_payload_bits(group, TBS_BLOCK_TAP_MQ_BIT(tap), TBS_MANTISSA_BITS);
+
+    return (int32_t)tbs_sign_extend(bits, TBS_MANTISSA_BITS);
+}
+
+static inline unsigned tbs_block_exponent(const uint32_t *group)
+{
+    return (group[TBS_BLOCK_EXP_WORD] & TBS_BLOCK_EXP_MASK) >> TBS_BLOCK_EXP_SHIFT;
+}
 
 /* Header flags */
 #define TBS_FLAG_LOCK_LOST          (1u << 0)

@@ -55,6 +55,7 @@ class Outputs:
         "ctx_status": ("control_ctx_status",
                        lambda word: spec.unpack_array(spec.CAPTURE_STATUS, word, spec.CONTEXTS)),
         "ring": ("control_readout_ring", lambda word: spec.RING_CFG.unpack(word)),
+        "state": ("sequencer_regs_state", None),
         "awready": ("s_axil_awready", None),
         "wready": ("s_axil_wready", None),
         "arready": ("s_axil_arready", None),
@@ -85,7 +86,7 @@ class Outputs:
 
 
 Moment = collections.namedtuple(
-    "Moment", "cycle run_start enable abort acc_abort acc_abort_tag tag_valid correlating clean")
+    "Moment", "cycle run_start enable abort acc_abort acc_abort_tag tag_valid tag correlating clean state")
 
 
 class Inputs:
@@ -95,6 +96,7 @@ class Inputs:
         self.start = None  # (tag, timestamp)
         self.end = None  # (tag, periods_done)
         self.dropped = False
+        self.aborted = None  # tag
         self.slip = None  # (tag, period, bin)
         self.gap = None  # tag
         self.clip = None  # (tag, count)
@@ -104,84 +106,119 @@ class Inputs:
         self.discarded = 0
         self.bus_error = 0
         self.fatal = 0
+        self.busy = 0
         self.mem_rvalid = 0
         self.mem_rdata = 0
 
 
 class Resampler:
-    """Chip numberer stand-in: one period every `period` cycles from `latency` cycles after run start."""
+    """Chip numberer stand-in. Its period boundaries fall every `period` cycles from `latency` cycles
+    after a run start. At a boundary it decides from the enable and the offered tag of that cycle,
+    and it reports a start, an end or a drop, and the slip, gap and clip events it draws, exactly
+    `report_delay` cycles later, as the real numberer does. An abort request closes the open capture
+    and is answered with that capture's tag `abort_delay` cycles later, never before its start."""
 
-    def __init__(self, bench, period=8, latency=4):
+    def __init__(self, bench, period=8, latency=4, report_delay=2, abort_delay=2):
         self.bench = bench
         self.period = period
         self.latency = latency
+        self.report_delay = report_delay
+        self.abort_delay = abort_delay
         self.auto = True
-        self.next_boundary = None
-        self.capture = None
-        self.dropping = 0
         self.event_rate = 0.0
         self.forced = {}
         self.rng = bench.rng
-        self.starts = []  # (cycle, tag)
-        self.ends = []
-        self.drops = []
+        self.reset()
 
     def reset(self):
         self.next_boundary = None
         self.capture = None
         self.dropping = 0
+        self.pending = collections.defaultdict(dict)
+        self.owned = {}  # tag -> cycle in which its end or abort is reported
         self.forced.clear()
-        self.starts.clear()
-        self.ends.clear()
-        self.drops.clear()
+        self.decisions = []  # (cycle, tag or None for a drop)
+        self.starts = []  # (cycle of the report, tag)
+        self.ends = []
+        self.drops = []
+        self.aborted = []
+
+    def _schedule(self, cycle, name, item):
+        slot = self.pending[cycle]
+        assert name not in slot, f"numberer stand-in: two {name} reports in cycle {cycle}"
+        slot[name] = item
 
     def step(self, cycle, out, inputs):
+        delay = self.report_delay
+        for tag in [tag for tag, last in self.owned.items() if last < cycle]:
+            del self.owned[tag]
+        if self.capture is not None and self.capture["report"] == cycle:
+            self.capture["periods"] = out.capture_cfg["periods"]
         if out.abort:
+            if self.capture is not None:
+                report = max(cycle + self.abort_delay, self.capture["report"])
+                self._schedule(report, "aborted", self.capture["tag"])
+                self.owned[self.capture["tag"]] = report
             self.capture = None
             self.dropping = 0
         if out.run_start:
             assert self.capture is None, f"run start in cycle {cycle} while capture {self.capture} runs"
             self.next_boundary = cycle + self.latency
             self.dropping = 0
-        if self.auto and self.next_boundary == cycle:
+        boundary = self.auto and self.next_boundary == cycle
+        if boundary:
             self.next_boundary += self.period
             if self.capture is not None:
                 self.capture["done"] += 1
                 if self.capture["done"] == self.capture["periods"]:
-                    inputs.end = (self.capture["tag"], self.capture["done"])
+                    tag = self.capture["tag"]
+                    self._schedule(cycle + delay, "end", (tag, self.capture["done"]))
+                    self.owned[tag] = cycle + delay
                     self.capture = None
             elif self.dropping:
                 self.dropping -= 1
-            if self.capture is None and self.dropping == 0 and out.enable:
-                periods = out.capture_cfg["periods"]
+            if self.capture is None and self.dropping == 0 and out.enable and not out.abort:
                 if out.tag_valid:
-                    inputs.start = (out.tag, self.rng.getrandbits(64))
-                    self.capture = {"tag": out.tag, "periods": periods, "done": 0}
+                    assert out.tag not in self.owned, (
+                        f"cycle {cycle}: tag {out.tag} offered while the numberer still owns that capture")
+                    self._schedule(cycle + delay, "start", (out.tag, self.rng.getrandbits(64)))
+                    self.capture = {"tag": out.tag, "periods": None, "done": 0, "report": cycle + delay}
+                    self.owned[out.tag] = float("inf")
+                    self.decisions.append((cycle, out.tag))
                 else:
-                    inputs.dropped = True
-                    self.dropping = periods
-        if self.capture is not None and self.event_rate and inputs.start is None:
+                    self._schedule(cycle + delay, "dropped", True)
+                    self.dropping = out.capture_cfg["periods"]
+                    self.decisions.append((cycle, None))
+        if self.capture is not None and self.event_rate and not boundary:
             tag = self.capture["tag"]
             if self.rng.random() < self.event_rate:
-                inputs.slip = (tag, self.capture["done"], self.rng.randrange(1024))
+                self._schedule(cycle + delay, "slip", (tag, self.capture["done"], self.rng.randrange(1024)))
             if self.rng.random() < self.event_rate:
-                inputs.gap = tag
+                self._schedule(cycle + delay, "gap", tag)
             if self.rng.random() < self.event_rate:
-                inputs.clip = (tag, self.rng.randrange(32))
+                self._schedule(cycle + delay, "clip", (tag, self.rng.randrange(32)))
+        reports = self.pending.pop(cycle, {})
         forced = self.forced.pop(cycle, None)
         if forced:
             for name, item in forced.items():
-                setattr(inputs, name, item(out) if callable(item) else item)
+                reports[name] = item(out) if callable(item) else item
+        for name, item in reports.items():
+            setattr(inputs, name, item)
         if inputs.start is not None:
             self.starts.append((cycle, inputs.start[0]))
         if inputs.end is not None:
             self.ends.append((cycle, inputs.end[0]))
         if inputs.dropped:
             self.drops.append(cycle)
+        if inputs.aborted is not None:
+            self.aborted.append((cycle, inputs.aborted))
 
 
 class Accumulator:
-    """Two buffers: a capture start claims a clean one `latency` cycles after the numberer saw it."""
+    """Two buffers: a capture start claims a clean one `latency` cycles after the numberer reported it.
+    Like the real accumulator it keeps the capture it has open, accepted or dropped, so an abort of
+    that capture closes it, and an abort that arrives before its capture's start makes it skip that
+    start."""
 
     def __init__(self, bench, latency=5, correlate=20, clear_only=12, clear_cycles=64):
         self.bench = bench
@@ -198,8 +235,10 @@ class Accumulator:
         self.ends = collections.deque()
         self.aborts = collections.deque()
         self.ignored = set()
+        self.open_dropped = None
         self.dropped = []  # (cycle, tag)
         self.correlated = []  # (cycle, tag)
+        self.cleared = []  # (cycle, tag) of aborted captures given a clear-only pass
         self.held_clean = None  # force clean low while set
         self.drop_next = 0  # drop this many captures although a buffer is clean
 
@@ -223,10 +262,14 @@ class Accumulator:
             _, tag = self.aborts.popleft()
             for buffer in self.buffers:
                 if buffer["state"] == "acc" and buffer["tag"] == tag:
+                    self.cleared.append((cycle, tag))
                     buffer.update(state="clear", left=self.clear_only, tag=None)
                     break
             else:
-                self.ignored.add(tag)
+                if self.open_dropped == tag:
+                    self.open_dropped = None
+                else:
+                    self.ignored.add(tag)
         for buffer in self.buffers:
             if buffer["state"] in ("corr", "clear"):
                 buffer["left"] -= 1
@@ -237,6 +280,8 @@ class Accumulator:
                     buffer.update(state="clean", tag=None)
         while self.ends and self.ends[0][0] <= cycle:
             _, tag = self.ends.popleft()
+            if self.open_dropped == tag:
+                self.open_dropped = None
             for buffer in self.buffers:
                 if buffer["state"] == "acc" and buffer["tag"] == tag:
                     buffer.update(state="corr", left=self.correlate)
@@ -246,28 +291,36 @@ class Accumulator:
             if tag in self.ignored:
                 self.ignored.discard(tag)
                 continue
+            self.open_dropped = None
             for buffer in self.buffers:
                 if buffer["state"] == "clean" and self.held_clean is None and not self.drop_next:
                     buffer.update(state="acc", tag=tag)
                     break
             else:
                 self.drop_next = max(0, self.drop_next - 1)
+                self.open_dropped = tag
                 inputs.acc_dropped = tag
                 self.dropped.append((cycle, tag))
 
 
 class Readout:
-    """Releases a context `delay` cycles after its correlation ends, one a cycle, unless stalled."""
+    """Releases a context `delay` cycles after its correlation ends, one a cycle, unless stalled, and
+    publishes the record `publish_delay` cycles after the release unless publication is stalled.
+    Busy is high while it holds a record that is not yet published."""
 
-    def __init__(self, bench, delay=6):
+    def __init__(self, bench, delay=6, publish_delay=3):
         self.bench = bench
         self.delay = delay
+        self.publish_delay = publish_delay
         self.reset()
 
     def reset(self):
         self.queue = collections.deque()
+        self.unpublished = collections.deque()
         self.stalled = False
+        self.publish_stalled = False
         self.released = []
+        self.published = []
 
     def queue_release(self, cycle, tag):
         self.queue.append((cycle + self.delay, tag))
@@ -276,8 +329,13 @@ class Readout:
         if not self.stalled and self.queue and self.queue[0][0] <= cycle:
             _, tag = self.queue.popleft()
             inputs.release = tag
-            inputs.published = 1
             self.released.append((cycle, tag))
+            self.unpublished.append((cycle + self.publish_delay, tag))
+        if not self.publish_stalled and self.unpublished and self.unpublished[0][0] <= cycle:
+            _, tag = self.unpublished.popleft()
+            inputs.published = 1
+            self.published.append((cycle, tag))
+        inputs.busy = int(bool(self.queue or self.unpublished))
 
 
 class CodeMemory:
@@ -309,7 +367,9 @@ class CodeMemory:
 
 
 class ContextModel:
-    """Context table and capture counters as the specification describes them."""
+    """Context table and capture counters as the specification describes them. The unit registers the
+    accumulator's drop marks and the resampler's clip counts at its boundary, so those two act one
+    cycle after they are driven."""
 
     def __init__(self):
         self.reset()
@@ -317,6 +377,7 @@ class ContextModel:
     def reset(self):
         self.changed = True
         self.allocated = {}
+        self.deaf = set()  # dropped by the accumulator, waiting for the numberer's end or abort
         self.started = 0
         self.dropped = 0
         self.dropped_since = 0
@@ -324,6 +385,10 @@ class ContextModel:
         self.slip_last = 0
         self.published = 0
         self.released = 0
+        self.late_clip = None
+        self.late_drop = None
+        self.expected_abort = None
+        self.abort_marks = []  # (cycle, tag) of accumulator aborts seen
 
     @staticmethod
     def _sat(value, bits):
@@ -341,54 +406,82 @@ class ContextModel:
             assert out.tag in free, f"cycle {cycle}: offered tag {out.tag} is in use"
 
     def apply(self, cycle, out, inputs):
+        # The accumulator abort of this cycle answers the abort report of the cycle before
+        mark = out.acc_abort
+        expected = self.expected_abort
+        assert bool(mark["valid"]) == (expected is not None) and (expected is None or mark["tag"] == expected), (
+            f"cycle {cycle}: accumulator abort {mark}, expected tag {expected}")
+        if mark["valid"]:
+            self.abort_marks.append((cycle, mark["tag"]))
+
+        clip, self.late_clip = self.late_clip, inputs.clip
+        drop_tag, self.late_drop = self.late_drop, inputs.acc_dropped
+        start, end, aborted = inputs.start, inputs.end, inputs.aborted
         self.changed = any(item is not None for item in (
-            inputs.start, inputs.end, inputs.slip, inputs.gap, inputs.clip, inputs.acc_dropped,
-            inputs.release)) or inputs.dropped or out.acc_abort["valid"]
-        # Frees and drops first, so a drop in the cycle of a start counts toward that start
-        acc_tag = inputs.acc_dropped
-        if acc_tag is not None and acc_tag in self.allocated:
-            self.dropped += 1
-            self.dropped_since += 1 + self.allocated.pop(acc_tag)["dropped_before"]
-        else:
-            acc_tag = None
-        if out.acc_abort["valid"]:
-            tag = out.acc_abort["tag"]
-            if tag in self.allocated:
-                self.dropped_since += self.allocated.pop(tag)["dropped_before"]
+            start, end, inputs.slip, inputs.gap, clip, drop_tag, inputs.release, aborted)) or inputs.dropped
+
+        free = set()
+        handed_on = 0
+        deafen = None
+        drop_hit = drop_tag is not None and drop_tag in self.allocated and drop_tag not in self.deaf
+        if drop_hit:
+            handed_on += 1 + self.allocated[drop_tag]["dropped_before"]
+            if self.allocated[drop_tag]["ended"] or (end is not None and end[0] == drop_tag):
+                free.add(drop_tag)
+            else:
+                deafen = drop_tag
+        if end is not None and end[0] in self.deaf:
+            free.add(end[0])
+        abort_of_start = aborted is not None and start is not None and start[0] == aborted
+        self.expected_abort = None
+        if aborted is not None and (aborted in self.allocated or abort_of_start):
+            free.add(aborted)
+            self.expected_abort = aborted
+            if aborted in self.allocated and aborted not in self.deaf and not (drop_hit and drop_tag == aborted):
+                handed_on += self.allocated[aborted]["dropped_before"]
         if inputs.release is not None:
-            self.allocated.pop(inputs.release, None)
             self.released += 1
+            if inputs.release in self.allocated:
+                free.add(inputs.release)
         if inputs.dropped:
-            self.started += 1
-            self.dropped += 1
-            self.dropped_since += 1
-        self.dropped_since = self._sat(self.dropped_since, 16)
-        if inputs.start is not None:
-            tag, timestamp = inputs.start
+            handed_on += 1
+        pending = self._sat(self.dropped_since + handed_on, 16)
+        self.dropped += int(drop_hit) + int(inputs.dropped)
+
+        live = {tag for tag in self.allocated if tag not in self.deaf}
+        if start is not None:
+            tag, timestamp = start
             assert tag not in self.allocated, f"cycle {cycle}: start on allocated tag {tag}"
             self.allocated[tag] = {
                 "sequence_number": self.started & 0xFFFFFFFF, "timestamp": timestamp, "periods_done": 0,
-                "slip_count": 0, "clip_count": 0, "dropped_before": self.dropped_since,
+                "slip_count": 0, "clip_count": 0, "dropped_before": pending,
                 "lock_lost": 0, "sample_gap": 0, "ended": 0,
             }
+            live.add(tag)
+        if start is not None or inputs.dropped:
             self.started += 1
-            self.dropped_since = 0
-        if inputs.end is not None and inputs.end[0] in self.allocated:
-            status = self.allocated[inputs.end[0]]
-            status["periods_done"] = inputs.end[1]
+        self.dropped_since = 0 if start is not None and not abort_of_start else pending
+        if end is not None and end[0] in live:
+            status = self.allocated[end[0]]
+            status["periods_done"] = end[1]
             status["ended"] = 1
         if inputs.slip is not None:
             tag, period, bin_index = inputs.slip
             self.slip_total += 1
             self.slip_last = (period << 10) | bin_index
-            if tag in self.allocated:
+            if tag in live:
                 status = self.allocated[tag]
                 status["slip_count"] = self._sat(status["slip_count"] + 1, 16)
-        if inputs.gap is not None and inputs.gap in self.allocated:
+        if inputs.gap is not None and inputs.gap in live:
             self.allocated[inputs.gap]["sample_gap"] = 1
-        if inputs.clip is not None and inputs.clip[0] in self.allocated:
-            status = self.allocated[inputs.clip[0]]
-            status["clip_count"] = self._sat(status["clip_count"] + inputs.clip[1], 32)
+        if clip is not None and clip[0] in live:
+            status = self.allocated[clip[0]]
+            status["clip_count"] = self._sat(status["clip_count"] + clip[1], 32)
+        for tag in free:
+            self.allocated.pop(tag, None)
+            self.deaf.discard(tag)
+        if deafen is not None and deafen not in free:
+            self.deaf.add(deafen)
         self.published += inputs.published
 
 
@@ -496,6 +589,7 @@ class ControlBench:
         self.stats = spec.INGRESS_STATS.pack()
         self.readout_flags = {"discarded": 0, "bus_error": 0, "fatal": 0}
         self.producer = 0
+        self.stride_in_force = 0
         self.trace = []  # (cycle, Outputs, Inputs)
         self.history = []  # one Moment a cycle
         self.keep_trace = True
@@ -549,6 +643,7 @@ class ControlBench:
             on_release()
 
     def clear_stand_ins(self):
+        self.stride_in_force = 0
         self.resampler.reset()
         self.accumulator.reset()
         self.readout.reset()
@@ -573,6 +668,8 @@ class ControlBench:
         self._set("resampler_control_end", spec.CAPTURE_END.pack(
             valid=int(end is not None), tag=end[0] if end else 0, periods_done=end[1] if end else 0))
         self._set("resampler_control_dropped", spec.CAPTURE_MARK.pack(valid=int(inputs.dropped)))
+        self._set("resampler_control_aborted", spec.CAPTURE_MARK.pack(
+            valid=int(inputs.aborted is not None), tag=inputs.aborted or 0))
         slip = inputs.slip
         self._set("resampler_control_slip", spec.CAPTURE_SLIP.pack(
             valid=int(slip is not None), tag=slip[0] if slip else 0, period=slip[1] if slip else 0,
@@ -590,6 +687,7 @@ class ControlBench:
         self._set("readout_control_discarded", inputs.discarded)
         self._set("readout_control_bus_error", inputs.bus_error)
         self._set("readout_control_fatal", inputs.fatal)
+        self._set("readout_control_busy", inputs.busy)
         self._set("readout_control_producer", self.producer)
         self._set("codegen_control_mem_rvalid", inputs.mem_rvalid)
         self._set("codegen_control_mem_rdata", inputs.mem_rdata)
@@ -632,8 +730,9 @@ class ControlBench:
             if self.keep_trace:
                 self.trace.append((cycle, out, inputs))
             self.history.append(Moment(cycle, out.run_start, out.enable, out.abort, out.acc_abort["valid"],
-                                       out.acc_abort["tag"], out.tag_valid,
-                                       int(self.accumulator.correlating()), int(self.accumulator.clean())))
+                                       out.acc_abort["tag"], out.tag_valid, out.tag,
+                                       int(self.accumulator.correlating()), int(self.accumulator.clean()),
+                                       out.state))
             self.cycle_event.set()
             self.cycle_event = Event()
 
@@ -648,13 +747,27 @@ class ControlBench:
             await self.cycle_event.wait()
         assert condition(), f"{what} not reached within {limit} cycles"
 
-    # Register access through cocotbext-axi
+    # Register access through cocotbext-axi, or through the cycle-exact driver without it
     async def write(self, target, data, expect=spec.OKAY):
         offset = spec.addr(target) if isinstance(target, str) else target
-        response = await self.axil.write(offset, int(data).to_bytes(4, "little"))
-        resp = int(response.resp)
+        if self.axil is None:
+            resp = (await self.cycle_axil.write(offset, data))["resp"]
+        else:
+            response = await self.axil.write(offset, int(data).to_bytes(4, "little"))
+            resp = int(response.resp)
         assert resp == expect, f"write {target} = {data:#x}: response {resp}, expected {expect}"
         return resp
+
+    async def write_at(self, target, data, dispatch, expect=spec.OKAY):
+        """Write so that the register file serves the write in cycle `dispatch`."""
+        assert self.axil is None, "cycle-exact writes need the bench without the cocotbext master"
+        await self.until(lambda: self.cycle >= dispatch - 2, max(0, dispatch - self.cycle) + 2, "dispatch")
+        assert self.cycle == dispatch - 2, f"too late for a write served in cycle {dispatch}"
+        offset = spec.addr(target) if isinstance(target, str) else target
+        operation = self.cycle_axil.submit("write", offset, data)
+        await operation["event"].wait()
+        assert operation["handshake"] + 1 == dispatch, "write not served in the planned cycle"
+        assert operation["resp"] == expect, f"write {target}: response {operation['resp']}, expected {expect}"
 
     async def write_lanes(self, target, data, first, last, expect=spec.OKAY):
         """Write byte lanes first..last only, so wstrb covers just those lanes."""
@@ -666,10 +779,14 @@ class ControlBench:
 
     async def read(self, target, expect=spec.OKAY):
         offset = spec.addr(target) if isinstance(target, str) else target
-        response = await self.axil.read(offset, 4)
-        resp = int(response.resp)
+        if self.axil is None:
+            operation = await self.cycle_axil.read(offset)
+            resp, data = operation["resp"], operation["rdata"]
+        else:
+            response = await self.axil.read(offset, 4)
+            resp, data = int(response.resp), int.from_bytes(response.data, "little")
         assert resp == expect, f"read {target}: response {resp}, expected {expect}"
-        return int.from_bytes(response.data, "little")
+        return data
 
     # Common sequences
     async def ctrl(self, bits):
@@ -700,9 +817,16 @@ class ControlBench:
             await self.write(f"SLOT{slot}_LFSR_A", lfsr_a)
             await self.write(f"SLOT{slot}_LFSR_B", lfsr_b)
             await self.write(f"SLOT{slot}_MEM_BASE", mem_base)
-        await self.write("RING_STRIDE", stride if stride is not None else spec.record_bytes(n, k, fmt))
+        stride = stride if stride is not None else spec.record_bytes(n, k, fmt)
+        await self.write("RING_STRIDE", stride)
         if commit:
-            await self.ctrl(spec.COMMIT)
+            # The commit checks the stride in force, so a new stride goes in with the same write
+            bits = spec.COMMIT
+            if stride != self.stride_in_force:
+                bits |= spec.RING_INIT
+            await self.ctrl(bits)
+            if bits & spec.RING_INIT:
+                self.stride_in_force = stride
             status = await self.status()
             assert not status & spec.COMMIT_ERROR, f"valid configuration refused, STATUS {status:#x}"
 

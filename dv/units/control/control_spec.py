@@ -150,8 +150,8 @@ def lfsr_word(taps, seed, degree):
     return (taps & 0x3FF) | ((seed & 0x3FF) << 10) | ((degree & 0xF) << 24)
 
 
-def commit_ok(config):
-    """The specification's commit checks on a dict of shadow register values."""
+def shadow_fields_ok(config):
+    """The specification's commit checks on a dict of shadow register values, the stride aside."""
     n = config["CODE_LENGTH"] & 0x7FF
     k = config["CODE_COUNT"] & 0x7
     p = config["PERIODS"] & 0x1FFFF
@@ -168,8 +168,32 @@ def commit_ok(config):
             return False
         if kind == GOLD and not 4 <= degree_b <= 10:
             return False
-    stride = config["RING_STRIDE"] & 0x00FFFFF0
-    return stride >= record_bytes(n, k, fmt)
+    return True
+
+
+def shadow_record_bytes(config):
+    return record_bytes(config["CODE_LENGTH"] & 0x7FF, config["CODE_COUNT"] & 0x7, config["FORMAT"] & 0x3)
+
+
+def commit_ok(config, stride):
+    """Whether COMMIT accepts the shadow set, against the ring stride in force."""
+    return shadow_fields_ok(config) and (stride & 0x00FFFFF0) >= shadow_record_bytes(config)
+
+
+def ctrl_outcome(bits, config, stride_in_force, committed_record):
+    """Outcome of a CTRL write that may carry COMMIT and RING_INIT, with the ring idle: (response,
+    commit accepted, commit refused, new stride in force, new committed record size). A COMMIT in the
+    same write as RING_INIT checks the new stride, and the RING_INIT checks the new stride against
+    the record the write leaves committed. committed_record is 0 until a COMMIT has been accepted."""
+    new_stride = config["RING_STRIDE"] & 0x00FFFFF0
+    ring_init = bool(bits & RING_INIT)
+    commit = bool(bits & COMMIT)
+    accept = commit and commit_ok(config, new_stride if ring_init else stride_in_force)
+    if ring_init and not (committed_record <= new_stride or accept):
+        return SLVERR, False, False, stride_in_force, committed_record
+    stride = new_stride if ring_init else stride_in_force
+    record = shadow_record_bytes(config) if accept else committed_record
+    return OKAY, accept, commit and not accept, stride, record
 
 
 # Packed structs of the shared package, fields from the most significant down

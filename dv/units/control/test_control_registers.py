@@ -248,38 +248,139 @@ async def commit_checks(dut):
         change["PERIODS"] = rng.choice([0, 1, 7, 65536, 65537])
         cases.append(change)
 
-    accepted = refused = 0
-    for case in cases:
+    accepted = refused = ring_refused = 0
+    stride_in_force = 0
+    committed_record = 0
+    modes = ["combined", "combined", "commit", "init_first"]
+    for index, case in enumerate(cases):
         config = baseline_config()
         config.update(case)
         await write_config(config)
         irq_before = await bench.read("IRQ_STATUS")
         await bench.write("IRQ_STATUS", irq_before)
-        await bench.ctrl(spec.COMMIT)
+        mode = modes[index % 4] if index < 8 else rng.choice(modes)
+        writes = {"combined": [spec.COMMIT | spec.RING_INIT], "commit": [spec.COMMIT],
+                  "init_first": [spec.RING_INIT, spec.COMMIT]}[mode]
+        commit_accepted = commit_refused = False
+        for bits in writes:
+            resp, accept, refuse, stride_in_force, committed_record = spec.ctrl_outcome(
+                bits, config, stride_in_force, committed_record)
+            await bench.write("CTRL", bits, expect=resp)
+            ring_refused += resp == spec.SLVERR
+            commit_accepted |= accept
+            commit_refused |= refuse
         status = await bench.status()
         irq = await bench.read("IRQ_STATUS")
-        out = bench.trace[-1][1]
-        if spec.commit_ok(config):
+        assert bench.trace[-1][1].ring["stride"] == stride_in_force, f"{case}: stride in force"
+        if commit_accepted:
             accepted += 1
-            assert not status & spec.COMMIT_ERROR, f"{case}: valid set refused, STATUS {status:#x}"
+            assert not status & spec.COMMIT_ERROR, f"{case} ({mode}): valid set refused, STATUS {status:#x}"
             assert status & spec.COMMIT_PENDING, f"{case}: commit not shown as pending"
             assert not irq & spec.IRQ["COMMIT_ERROR"], f"{case}: COMMIT_ERROR interrupt on a valid set"
             committed = dict(config)
-        else:
+        elif commit_refused:
             refused += 1
-            assert status & spec.COMMIT_ERROR, f"{case}: invalid set accepted, STATUS {status:#x}"
+            assert status & spec.COMMIT_ERROR, f"{case} ({mode}): invalid set accepted, STATUS {status:#x}"
             assert irq & spec.IRQ["COMMIT_ERROR"], f"{case}: no COMMIT_ERROR interrupt"
-        observed = {name: out.capture_cfg[name] for name in expected_capture_cfg(committed)}
-        assert observed == expected_capture_cfg(committed), f"{case}: committed set {observed}"
-        # With no run, the run configuration follows the committed set once the chain is quiet
+        else:
+            assert not irq & spec.IRQ["COMMIT_ERROR"], f"{case}: COMMIT_ERROR from a refused write"
+        # With no run, the committed set is in force once the chain is quiet
         await bench.cycles(40)
         out = bench.trace[-1][1]
+        observed = {name: out.capture_cfg[name] for name in expected_capture_cfg(committed)}
+        assert observed == expected_capture_cfg(committed), f"{case}: committed set {observed}"
         assert out.run_cfg["code_length"] == committed["CODE_LENGTH"], f"{case}: run N {out.run_cfg}"
         assert out.capture_cfg["code_length"] == committed["CODE_LENGTH"]
         assert out.run_cfg["carrier_freq"] == committed["CARRIER_FREQ"]
         kinds = [slot["kind"] for slot in spec.run_slots(out.run_cfg)]
         assert kinds == [committed[f"SLOT{s}_KIND"] for s in range(4)], f"{case}: slot kinds {kinds}"
     assert accepted > 20 and refused > 20, f"only {accepted} accepted and {refused} refused cases"
+    assert ring_refused > 3, f"only {ring_refused} RING_INIT writes refused"
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def ring_stride_checks(dut):
+    """COMMIT checks the ring stride in force, not the RING_STRIDE register, and RING_INIT refuses a
+    stride below the committed record with SLVERR and no effect on the ring or on the rest of CTRL."""
+    bench = ControlBench(dut, seed=23)
+    await bench.start()
+    await bench.wait_ready()
+    pulses = []
+    bench.hooks.append(lambda cycle, out, inputs: pulses.append(cycle) if out.ring_init else None)
+    small = baseline_config()  # N = 63, K = 2, raw
+    large = dict(small, CODE_LENGTH=255)
+    small_size = spec.shadow_record_bytes(small)
+    large_size = spec.shadow_record_bytes(large)
+    assert small_size < large_size
+
+    async def write_set(config):
+        for name, data in config.items():
+            if name != "RING_STRIDE":
+                await bench.write(name, data)
+
+    async def commit(expect_ok):
+        await bench.ctrl(spec.COMMIT)
+        error = bool((await bench.status()) & spec.COMMIT_ERROR)
+        assert error != expect_ok, f"COMMIT {'refused' if error else 'accepted'}"
+
+    # Before any commit the ring is not checked against the reset configuration
+    await bench.write("RING_STRIDE", 16)
+    await bench.ctrl(spec.RING_INIT)
+    assert bench.trace[-1][1].ring["stride"] == 16 and len(pulses) == 1
+
+    # A stride in force of 16 bytes refuses every set, whatever RING_STRIDE holds
+    await write_set(small)
+    await bench.write("RING_STRIDE", 0x00FFFFF0)
+    await commit(False)
+
+    # RING_INIT with the large stride, then a small RING_STRIDE that is never loaded
+    await bench.ctrl(spec.RING_INIT)
+    await write_set(large)
+    await bench.write("RING_STRIDE", small_size)
+    await commit(True)
+    assert bench.trace[-1][1].ring["stride"] == 0x00FFFFF0
+
+    # A stride below the committed record: SLVERR, no pulse, ARM in the same write ignored
+    count = len(pulses)
+    await bench.write("CTRL", spec.RING_INIT | spec.ARM, expect=spec.SLVERR)
+    await bench.cycles(2)
+    assert len(pulses) == count and bench.trace[-1][1].ring["stride"] == 0x00FFFFF0
+    assert not (await bench.status()) & spec.ARMED
+
+    # At exactly the committed record it is taken, and then the large set no longer fits ...
+    await bench.write("RING_STRIDE", large_size)
+    await bench.ctrl(spec.RING_INIT)
+    assert bench.trace[-1][1].ring["stride"] == large_size
+    await bench.write("CODE_LENGTH", 257)
+    await bench.write("RING_STRIDE", 0x00FFFFF0)
+    await commit(False)
+
+    # ... while a set of the same size does
+    await bench.write("CODE_LENGTH", 241)
+    await commit(True)
+
+    # COMMIT and RING_INIT in one write shrink both at once
+    await write_set(small)
+    await bench.write("RING_STRIDE", small_size)
+    await bench.write("IRQ_STATUS", spec.IRQ["COMMIT_ERROR"])
+    await bench.ctrl(spec.COMMIT | spec.RING_INIT)
+    status = await bench.status()
+    assert not status & spec.COMMIT_ERROR and bench.trace[-1][1].ring["stride"] == small_size
+
+    # and grow both at once
+    await write_set(large)
+    await bench.write("RING_STRIDE", large_size)
+    await bench.ctrl(spec.COMMIT | spec.RING_INIT)
+    assert not (await bench.status()) & spec.COMMIT_ERROR
+    assert bench.trace[-1][1].ring["stride"] == large_size
+
+    # An invalid set with a stride below the committed record: the whole write is refused
+    await bench.write("CODE_COUNT", 0)
+    await bench.write("RING_STRIDE", small_size)
+    await bench.write("IRQ_STATUS", spec.IRQ["COMMIT_ERROR"])
+    await bench.write("CTRL", spec.COMMIT | spec.RING_INIT, expect=spec.SLVERR)
+    assert not (await bench.read("IRQ_STATUS")) & spec.IRQ["COMMIT_ERROR"]
+    assert bench.trace[-1][1].ring["stride"] == large_size
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
@@ -301,7 +402,7 @@ async def commit_meets_capture_start(dut):
                  "SLOT1_LFSR_A", "SLOT1_LFSR_B", "RING_STRIDE"):
         await write(name, config[name])
     await write("RING_STRIDE", 0x00FFFFF0)
-    await write("CTRL", spec.COMMIT)
+    await write("CTRL", spec.COMMIT | spec.RING_INIT)
     await write("RUN_CONTROL", spec.CONTINUOUS)
     await write("CTRL", spec.START)
     await bench.until(lambda: bench.trace[-1][1].enable, 200, "capture enable")
@@ -712,7 +813,7 @@ async def code_memory_trigger_race(dut):
     for name, data in (("CODE_LENGTH", 31), ("CODE_COUNT", 1), ("PERIODS", 2), ("SLOT0_KIND", spec.MEMORY),
                        ("RING_STRIDE", 0x10000), ("RUN_CONTROL", spec.SINGLE)):
         await axil.write_ok(name, data)
-    await axil.write_ok("CTRL", spec.COMMIT | spec.ARM)
+    await axil.write_ok("CTRL", spec.COMMIT | spec.RING_INIT | spec.ARM)
     address = spec.CODE_MEM_BASE + 4 * 5
     await axil.write_ok(address, 0x11223344)
     for race in (False, True):
@@ -820,7 +921,73 @@ def header_checks():
         equal(f"TBS_BLOCK_FLOAT_BEATS({n}u)", spec.payload_beats(n, spec.BLOCK_FLOAT))
     equal("TBS_HEADER_BEATS(4u)", 6)
     equal("TBS_BEAT_BYTES", 16)
+    # Payload layouts
+    payload = {
+        "TBS_RAW_GROUP_TAPS": 16, "TBS_RAW_GROUP_BEATS": 9, "TBS_RAW_GROUP_WORDS": 36, "TBS_RAW_VALUE_BITS": 36,
+        "TBS_RAW_TAP_BITS": 72, "TBS_RAW_TAP_I_BIT(15u)": 1080, "TBS_RAW_TAP_Q_BIT(15u)": 1116,
+        "TBS_TAP_FLOAT_PER_BEAT": 4, "TBS_TAP_FLOAT_MI_MASK": 0x1FFF, "TBS_TAP_FLOAT_MQ_MASK": 0x1FFF << 13,
+        "TBS_TAP_FLOAT_MQ_SHIFT": 13, "TBS_TAP_FLOAT_EXP_MASK": 0x1F << 26, "TBS_TAP_FLOAT_EXP_SHIFT": 26,
+        "TBS_MANTISSA_BITS": 13, "TBS_EXPONENT_BITS": 5, "TBS_BLOCK_GROUP_TAPS": 16, "TBS_BLOCK_GROUP_BEATS": 4,
+        "TBS_BLOCK_GROUP_WORDS": 16, "TBS_BLOCK_TAP_BITS": 26, "TBS_BLOCK_TAP_MI_BIT(15u)": 390,
+        "TBS_BLOCK_TAP_MQ_BIT(15u)": 403, "TBS_BLOCK_EXP_BIT": 416, "TBS_BLOCK_EXP_WORD": 13,
+        "TBS_BLOCK_EXP_MASK": 0x1F,
+    }
+    for name, number in payload.items():
+        equal(name, number)
     return checks
+
+
+def packed_payloads(rng):
+    """One raw group, one per-tap float beat and one block-float group packed as the specification
+    lays them out, with the values packed, as 32-bit little-endian words."""
+    def words(number, count):
+        return [(number >> (32 * index)) & 0xFFFFFFFF for index in range(count)]
+
+    def signed(bits):
+        return rng.randrange(-(1 << (bits - 1)), 1 << (bits - 1))
+
+    raw = [(signed(36), signed(36)) for _ in range(16)]
+    raw[0] = (-(1 << 35), (1 << 35) - 1)
+    raw[15] = (-1, -(1 << 35))
+    group = 0
+    for index, (i, q) in enumerate(raw):
+        group |= (i & ((1 << 36) - 1)) << (72 * index) | (q & ((1 << 36) - 1)) << (72 * index + 36)
+    floats = [(signed(13), signed(13), rng.randrange(32)) for _ in range(4)]
+    floats[3] = (-4096, 4095, 31)
+    beat = [(i & 0x1FFF) | (q & 0x1FFF) << 13 | e << 26 for i, q, e in floats]
+    block = [(signed(13), signed(13)) for _ in range(16)]
+    block[15] = (-4096, -1)
+    exponent = rng.randrange(1, 32)
+    block_group = exponent << 416
+    for index, (i, q) in enumerate(block):
+        block_group |= (i & 0x1FFF) << (26 * index) | (q & 0x1FFF) << (26 * index + 13)
+    return (words(group, 36), raw), (beat, floats), (words(block_group, 16), block, exponent)
+
+
+def decode_program(payloads):
+    (raw_words, _), (beat, _), (block_words, _, _) = payloads
+
+    def table(name, items):
+        return f"static const uint32_t {name}[{len(items)}] = {{{', '.join(f'0x{w:08X}u' for w in items)}}};"
+
+    return "\n".join([
+        "#include <stdio.h>",
+        '#include "tbs_regs.h"',
+        table("raw", raw_words), table("beat", beat), table("block", block_words),
+        "int main(void)",
+        "{",
+        "    unsigned i;",
+        "    for (i = 0; i < TBS_RAW_GROUP_TAPS; i++)",
+        '        printf("%lld %lld\\n", (long long)tbs_raw_tap_i(raw, i), (long long)tbs_raw_tap_q(raw, i));',
+        "    for (i = 0; i < TBS_TAP_FLOAT_PER_BEAT; i++)",
+        '        printf("%d %d %u\\n", (int)tbs_tap_float_mi(beat[i]), (int)tbs_tap_float_mq(beat[i]),',
+        "               tbs_tap_float_exponent(beat[i]));",
+        "    for (i = 0; i < TBS_BLOCK_GROUP_TAPS; i++)",
+        '        printf("%d %d\\n", (int)tbs_block_tap_mi(block, i), (int)tbs_block_tap_mq(block, i));',
+        '    printf("%u\\n", tbs_block_exponent(block));',
+        "    return 0;",
+        "}",
+    ]) + "\n"
 
 
 @cocotb.test(timeout_time=10, timeout_unit="us")
@@ -841,5 +1008,19 @@ async def register_header(dut):
                 ["gcc", "-std=c99", "-Wall", "-Werror", "-fsyntax-only", f"-I{header.parent}", str(source)],
                 capture_output=True, text=True)
             assert result.returncode == 0, f"{name} of the header does not compile:\n{result.stderr[:3000]}"
+        # The payload helpers decode groups packed here from the specification's layouts
+        payloads = packed_payloads(random.Random(24))
+        source = Path(folder) / "decode.c"
+        program = Path(folder) / "decode"
+        source.write_text(decode_program(payloads))
+        result = subprocess.run(
+            ["gcc", "-std=c99", "-Wall", "-Wextra", "-Werror", f"-I{header.parent}", "-o", str(program), str(source)],
+            capture_output=True, text=True)
+        assert result.returncode == 0, f"decode.c does not compile:\n{result.stderr[:3000]}"
+        decoded = subprocess.run([str(program)], capture_output=True, text=True, check=True).stdout.split("\n")
+        (_, raw), (_, floats), (_, block, exponent) = payloads
+        expected = [f"{i} {q}" for i, q in raw] + [f"{i} {q} {e}" for i, q, e in floats] + \
+            [f"{i} {q}" for i, q in block] + [str(exponent)]
+        assert decoded[:len(expected)] == expected, "payload helpers decode differently from the layouts"
     assert len(checks) > 200, f"only {len(checks)} header checks"
     await Timer(1, unit="ns")

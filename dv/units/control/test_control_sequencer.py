@@ -34,8 +34,8 @@ def enable_at(bench, cycle):
     return next(moment.enable for moment in bench.history if moment.cycle == cycle)
 
 
-async def start_bench(dut, seed, period=8, **kwargs):
-    bench = ControlBench(dut, seed=seed, period=period)
+async def start_bench(dut, seed, period=8, use_master=True, **kwargs):
+    bench = ControlBench(dut, seed=seed, period=period, use_master=use_master)
     await bench.start(**kwargs)
     await bench.wait_ready()
     return bench
@@ -136,8 +136,8 @@ async def continuous_then_stop(dut):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def abort_run(dut):
-    """ABORT marks the running capture to the numberer and the accumulator at once, frees its context,
-    lets correlating captures finish, and returns to IDLE."""
+    """ABORT goes to the numberer at once, and the accumulator abort and the freed context follow the
+    tag the numberer reports. Correlating captures finish, and the sequencer returns to IDLE."""
     bench = await start_bench(dut, seed=34)
     bench.accumulator.correlate = 30
     bench.resampler.event_rate = 0.2
@@ -152,12 +152,14 @@ async def abort_run(dut):
     abort_moments = [m for m in bench.history if m.abort]
     assert len(abort_moments) == 1, f"{len(abort_moments)} abort cycles"
     moment = abort_moments[0]
-    running = [(cycle, tag) for cycle, tag in bench.resampler.starts if cycle < moment.cycle]
-    running_tag = running[-1][1]
+    running_tag = [tag for cycle, tag in bench.resampler.decisions if cycle < moment.cycle][-1]
     ended_before = any(tag == running_tag and cycle < moment.cycle for cycle, tag in bench.resampler.ends)
     assert not ended_before, "stimulus problem: the capture ended before the abort"
-    assert moment.acc_abort and moment.acc_abort_tag == running_tag, (
-        f"accumulator abort {moment.acc_abort}/{moment.acc_abort_tag}, running tag {running_tag}")
+    assert [tag for _, tag in bench.resampler.aborted] == [running_tag]
+    report_cycle = bench.resampler.aborted[0][0]
+    marks = [(m.cycle, m.acc_abort_tag) for m in bench.history if m.acc_abort]
+    assert marks == [(report_cycle + 1, running_tag)], (
+        f"accumulator aborts {marks}, numberer reported {running_tag} in cycle {report_cycle}")
     assert not any(tag == running_tag and cycle >= moment.cycle for cycle, tag in bench.resampler.ends)
     assert not enable_at(bench, moment.cycle), "capture enable high in the abort cycle"
     await wait_released(bench)
@@ -174,10 +176,23 @@ async def abort_run(dut):
     await bench.ctrl(spec.START)
     await bench.cycles(10)
     assert await bench.state() == spec.PENDING
+    await bench.write("IRQ_STATUS", spec.IRQ["RUN_DONE"])
     await bench.ctrl(spec.ABORT)
     await bench.cycles(4)
     assert await bench.state() == spec.IDLE
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["RUN_DONE"], "no RUN_DONE for ABORT in PENDING"
     assert not any(m.acc_abort for m in bench.history[mark:])
+    assert not run_starts(bench, bench.history[mark].cycle)
+
+    # STOP in PENDING ends the run too, with RUN_DONE
+    await bench.ctrl(spec.START)
+    await bench.cycles(10)
+    assert await bench.state() == spec.PENDING
+    await bench.write("IRQ_STATUS", spec.IRQ["RUN_DONE"])
+    await bench.ctrl(spec.STOP)
+    await bench.cycles(4)
+    assert await bench.state() == spec.IDLE
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["RUN_DONE"], "no RUN_DONE for STOP in PENDING"
     assert not run_starts(bench, bench.history[mark].cycle)
     bench.accumulator.held_clean = None
 
@@ -507,8 +522,8 @@ async def context_saturation(dut):
     await bench.configure(n=31, k=1, periods=4)
     await bench.write("RUN_CONTROL", spec.CONTINUOUS)
     await bench.ctrl(spec.START)
-    await bench.until(lambda: bench.resampler.capture is not None and bench.resampler.capture["done"] == 0,
-                      300, "a capture")
+    await bench.until(lambda: bench.resampler.capture is not None and bench.resampler.capture["done"] == 0
+                      and bench.resampler.capture["report"] < bench.cycle, 300, "a reported capture")
     await FallingEdge(dut.clk)
     await bench.cycle_event.wait()
     tag = bench.resampler.capture["tag"]
@@ -674,3 +689,260 @@ async def random_commands(dut):
     assert await bench.read("RECORDS_PUBLISHED") == model.published
     assert not (await bench.status()) & spec.READOUT_BUSY
     assert bench.trace[-1][1].tag_valid
+
+
+def next_decision(bench, earliest):
+    """First period boundary of the numberer stand-in at or after cycle `earliest`."""
+    boundary = bench.resampler.next_boundary
+    while boundary < earliest:
+        boundary += bench.resampler.period
+    return boundary
+
+
+async def wait_run_start(bench, count, limit=400):
+    await bench.until(lambda: len(run_starts(bench)) >= count, limit, f"run start {count}")
+    return run_starts(bench)[count - 1].cycle
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def run_commit_meets_capture(dut):
+    """A capture the numberer takes around a COMMIT that changes N keeps the old N together with the
+    old capture fields, capture enable falls in the cycle after the COMMIT is served, and the new
+    capture fields come in with the new N when the run restarts."""
+    bench = await start_bench(dut, seed=51, use_master=False)
+    bench.accumulator.correlate = 5
+    loaded = []
+    bench.hooks.append(lambda cycle, out, inputs: loaded.append((cycle, inputs.start[0], out.capture_cfg))
+                       if inputs.start is not None else None)
+    formats = {31: spec.RAW}
+    await bench.configure(n=31, k=1, periods=1, stride=0x10000)
+    await bench.write("NOISE_WINDOW", 31)
+    await bench.ctrl(spec.COMMIT)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    lengths = iter([63, 47, 95, 39, 55, 71, 33, 41])
+    enabled_after = []
+    late = []
+    for offset in (-3, -2, -1, 0, 1, 2, 3):
+        count = len(run_starts(bench))
+        await bench.until(lambda: len([c for c, _ in bench.resampler.starts if c > run_starts(bench)[-1].cycle]) >= 2,
+                          400, "captures of the run")
+        n = next(lengths)
+        formats[n] = (formats[list(formats)[-1]] + 1) % 3
+        await bench.write("CODE_LENGTH", n)
+        await bench.write("FORMAT", formats[n])
+        await bench.write("NOISE_WINDOW", n)
+        decision = next_decision(bench, bench.cycle + 4 - offset)
+        dispatch = decision + offset
+        await bench.write_at("CTRL", spec.COMMIT, dispatch)
+        await bench.cycles(2)
+        if enable_at(bench, dispatch + 1):
+            enabled_after.append(offset)
+        restart = await wait_run_start(bench, count + 1)
+        late += [cycle for cycle, _ in bench.resampler.decisions if dispatch < cycle < restart]
+        if offset >= 0:
+            assert any(cycle == decision for cycle, _ in bench.resampler.decisions), (
+                f"offset {offset}: stimulus problem, no capture taken in cycle {decision}")
+    await bench.cycles(60)
+    for cycle, tag, cfg in loaded:
+        n = cfg["code_length"]
+        assert n in formats and cfg["noise_start"] == n and cfg["format"] == formats[n], (
+            f"capture {tag} reported in cycle {cycle} loaded N = {n} with format {cfg['format']} and noise "
+            f"start {cfg['noise_start']}")
+    assert len(loaded) > 20
+    assert not enabled_after, f"capture enable high in the cycle after the COMMIT at offsets {enabled_after}"
+    assert not late, f"captures taken after the COMMIT in cycles {late}"
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def counted_run_across_restart(dut):
+    """A counted run delivers CAPTURE_COUNT captures although a run-level COMMIT lands while a start is
+    still on its way from the numberer, so that start is reported in RESTART."""
+    bench = await start_bench(dut, seed=52, use_master=False)
+    bench.accumulator.correlate = 5
+    await bench.configure(n=31, k=1, periods=1, stride=0x10000)
+    await bench.write("RUN_CONTROL", spec.COUNTED)
+    await bench.write("CAPTURE_COUNT", 4)
+    lengths = iter([63, 31, 63, 31, 63])
+    for offset in (-2, -1, 0, 1, 2):
+        first = bench.cycle
+        count = len(run_starts(bench))
+        await bench.write("CODE_LENGTH", next(lengths))
+        await bench.write("IRQ_STATUS", spec.IRQ["RUN_DONE"])
+        await bench.ctrl(spec.START)
+        run_start = await wait_run_start(bench, count + 1)
+        decision = run_start + bench.resampler.latency + 2 * bench.resampler.period
+        await bench.write_at("CTRL", spec.COMMIT, decision + offset)
+        await wait_idle(bench)
+        await wait_released(bench)
+        assert len(run_starts(bench)) == count + 2, f"offset {offset}: the run did not restart"
+        in_restart = [c for c, _ in bench.resampler.starts
+                      if c > first and bench.history[c - bench.history[0].cycle].state == spec.RESTART]
+        accepted = accepted_tags(bench, first)
+        assert len(accepted) == 4, (
+            f"offset {offset}: {len(accepted)} captures delivered, starts reported in RESTART {in_restart}")
+        assert (await bench.read("IRQ_STATUS")) & spec.IRQ["RUN_DONE"]
+        if offset == 0:
+            assert in_restart, "stimulus problem: no start reported in RESTART"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def stop_meets_first_capture(dut):
+    """A STOP served while the numberer takes the first capture of a run lets that capture complete
+    before the sequencer is IDLE and raises RUN_DONE."""
+    bench = await start_bench(dut, seed=53, use_master=False)
+    bench.accumulator.correlate = 5
+    await bench.configure(n=31, k=1, periods=2)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.write("IRQ_ENABLE", spec.IRQ["RUN_DONE"])
+    irq_high = []
+    bench.hooks.append(lambda cycle, out, inputs: irq_high.append(cycle) if out.irq else None)
+    taken = 0
+    for offset in (-1, 0, 1, 2, 3):
+        count = len(run_starts(bench))
+        await bench.write("IRQ_STATUS", spec.IRQ["RUN_DONE"])
+        await bench.ctrl(spec.START)
+        run_start = await wait_run_start(bench, count + 1)
+        decision = run_start + bench.resampler.latency
+        await bench.write_at("CTRL", spec.STOP, decision + offset)
+        await wait_idle(bench)
+        idle = next(m.cycle for m in bench.history if m.cycle > decision and m.state == spec.IDLE)
+        starts = [(c, t) for c, t in bench.resampler.starts if c > run_start]
+        taken += len(starts)
+        for cycle, tag in starts:
+            assert cycle < idle, f"offset {offset}: capture {tag} reported in cycle {cycle}, IDLE from {idle}"
+            ends = [c for c, t in bench.resampler.ends if t == tag and c > cycle]
+            assert ends and ends[0] < idle, f"offset {offset}: IDLE in cycle {idle} before capture {tag} ended"
+        irq_rise = next(cycle for cycle in irq_high if cycle > decision)
+        assert irq_rise >= idle, f"offset {offset}: RUN_DONE in cycle {irq_rise}, IDLE only from {idle}"
+        await wait_released(bench)
+    assert taken >= 3, f"only {taken} captures taken, the STOP missed the first capture every time"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def dropped_capture_keeps_context(dut):
+    """A capture the accumulator drops keeps its context, deaf to events, until the numberer ends it,
+    so its tag is not offered while the numberer still numbers under it. A drop that arrives after the
+    end frees the context at once."""
+    bench = await start_bench(dut, seed=54)
+    bench.accumulator.correlate = 10
+    bench.resampler.event_rate = 0.3
+    await bench.configure(n=31, k=1, periods=3)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    bench.accumulator.drop_next = 1
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: bench.accumulator.dropped, 200, "accumulator drop")
+    drop_cycle, tag = bench.accumulator.dropped[0]
+    assert tag == 0, "stimulus problem: the first capture did not take tag 0"
+    await bench.until(lambda: any(t == tag and c > drop_cycle for c, t in bench.resampler.ends), 200, "its end")
+    end_cycle = next(c for c, t in bench.resampler.ends if t == tag and c > drop_cycle)
+    offered = [m.cycle for m in bench.history if drop_cycle <= m.cycle <= end_cycle and m.tag_valid and m.tag == tag]
+    assert not offered, f"tag {tag} offered in cycles {offered} while the numberer still ran its capture"
+    assert bench.model.deaf == set(), "context not freed by the end of its dropped capture"
+    await bench.cycles(10)
+    assert await bench.read("CAPTURES_DROPPED") == 1
+
+    # The next record carries the drop
+    await bench.until(lambda: any(c > end_cycle for c, _ in bench.resampler.starts), 100, "next capture")
+    cycle, next_tag = next((c, t) for c, t in bench.resampler.starts if c >= end_cycle)
+    await bench.cycles(2)
+    assert bench.trace[-1][1].ctx_status[next_tag]["dropped_before"] == 1
+
+    # A drop that comes after the end of its capture frees the context at once
+    bench.accumulator.latency = 3 * bench.resampler.period + 6
+    await bench.cycles(10)
+    bench.accumulator.drop_next = 1
+    mark = bench.cycle
+    await bench.until(lambda: any(c > mark for c, _ in bench.accumulator.dropped), 400, "late drop")
+    late_cycle, late_tag = next((c, t) for c, t in bench.accumulator.dropped if c > mark)
+    started = [c for c, t in bench.resampler.starts if t == late_tag and c < late_cycle][-1]
+    assert any(t == late_tag and started < c < late_cycle for c, t in bench.resampler.ends), (
+        "stimulus problem: drop before end")
+    deaf = []
+    bench.hooks.append(lambda cycle, out, inputs: deaf.extend(bench.model.deaf))
+    await bench.cycles(3)
+    assert not deaf, "a capture dropped after its end kept its context"
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+    await wait_released(bench)
+    assert await bench.read("CAPTURES_DROPPED") == 2 == bench.model.dropped
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def abort_race(dut):
+    """An ABORT that lands while the numberer hands one capture over to the next aborts the capture the
+    numberer reports, whichever control last saw running. The capture that ended is correlated and
+    published, and the aborted one's context is freed."""
+    bench = await start_bench(dut, seed=55, use_master=False)
+    bench.accumulator.correlate = 5
+    bench.resampler.event_rate = 0.2
+    await bench.configure(n=31, k=1, periods=1)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    for offset, abort_delay in ((0, 1), (0, 2), (1, 2), (1, 4), (-1, 3), (0, 4), (2, 1), (1, 1)):
+        bench.resampler.abort_delay = abort_delay
+        count = len(run_starts(bench))
+        await bench.ctrl(spec.START)
+        run_start = await wait_run_start(bench, count + 1)
+        await bench.until(lambda: len([c for c, _ in bench.resampler.starts if c > run_start]) >= 3, 400, "captures")
+        decision = next_decision(bench, bench.cycle + 4 - offset)
+        dispatch = decision + offset
+        reported = len(bench.resampler.aborted)
+        await bench.write_at("CTRL", spec.ABORT, dispatch)
+        await wait_idle(bench)
+        await wait_released(bench)
+        closed = [tag for cycle, tag in bench.resampler.decisions if cycle <= dispatch][-1]
+        assert [tag for _, tag in bench.resampler.aborted[reported:]] == [closed], (
+            f"offset {offset}: decisions {bench.resampler.decisions[-4:]}, dispatch {dispatch}, "
+            f"aborts {[m.cycle for m in bench.history if m.abort][-2:]}")
+        report = bench.resampler.aborted[-1][0]
+        marks = [(c, t) for c, t in bench.model.abort_marks if c > dispatch]
+        assert marks == [(report + 1, closed)], f"offset {offset}: accumulator aborts {marks}, numberer closed {closed}"
+        ended = [t for c, t in bench.resampler.ends if dispatch - 8 < c <= report]
+        for tag in ended:
+            assert any(t == tag and c > dispatch for c, t in bench.readout.released), (
+                f"offset {offset}: capture {tag}, which ended, was not released")
+        assert not any(t == closed and c > dispatch for c, t in bench.accumulator.correlated)
+        assert not (await bench.status()) & spec.READOUT_BUSY
+    assert await bench.read("CAPTURES_STARTED") == bench.model.started
+    assert bench.trace[-1][1].tag_valid
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def readout_busy(dut):
+    """READOUT_BUSY stays set, and RING_INIT is refused, while the readout holds a record it has not
+    published, after every context is free."""
+    bench = await start_bench(dut, seed=56)
+    await bench.configure(n=31, k=1, periods=1)
+    await bench.write("RUN_CONTROL", spec.SINGLE)
+    bench.readout.publish_stalled = True
+    await bench.ctrl(spec.START)
+    await wait_idle(bench)
+    await wait_released(bench)
+    assert bench.readout.unpublished, "stimulus problem: the record was published"
+    assert (await bench.status()) & spec.READOUT_BUSY, "READOUT_BUSY clear with a record unpublished"
+    await bench.write("CTRL", spec.RING_INIT, expect=spec.SLVERR)
+    bench.readout.publish_stalled = False
+    await bench.until(lambda: not bench.readout.unpublished, 50, "publication")
+    await bench.cycles(2)
+    assert not (await bench.status()) & spec.READOUT_BUSY
+    await bench.ctrl(spec.RING_INIT)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def commands_in_clear(dut):
+    """STOP or ABORT in CLEAR cancels a START held there, and nothing starts when the clear is done."""
+    bench = ControlBench(dut, seed=57)
+    await bench.start(clear_cycles=400)
+    for command in (spec.STOP, spec.ABORT):
+        await bench.configure(n=31, k=1, periods=1)
+        await bench.write("RUN_CONTROL", spec.SINGLE)
+        await bench.ctrl(spec.START)
+        assert await bench.state() == spec.CLEAR
+        await bench.ctrl(command)
+        await bench.wait_ready()
+        await bench.cycles(20)
+        assert await bench.state() == spec.IDLE
+        assert not run_starts(bench), f"a START cancelled by {command:#x} in CLEAR started a run"
+        await bench.reset()
