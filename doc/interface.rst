@@ -460,7 +460,10 @@ committed set is unchanged and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_E
 set. The checks are 15 <= N <= 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots
 0..K-1 defined with LFSR degrees 4..10, and a ring stride in force (the one loaded by the
 last RING_INIT) of at least the record size. A RING_INIT whose new stride is below the
-committed record size is refused with SLVERR.
+committed record size is refused with SLVERR. Before the first accepted commit the committed
+record size counts as zero. A write with both COMMIT and RING_INIT checks the commit against
+the new stride and the RING_INIT against the newly committed record, so both can change in
+one write.
 
 Registers marked C below are capture-level: a committed change takes effect at the next
 capture start with no gap. Registers marked R are run-level: a committed change ends the
