@@ -1,0 +1,407 @@
+"""Compressor testbench: tap pairs in, record beats out, checked against compression_model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+
+import compression_model as model
+from tbs_structs import (CAPTURE_CFG_FIELDS, CONTEXTS, PAYLOAD_BEAT_FIELDS, TAP_PAIR_FIELDS,
+                         pack, pack_array, unpack)
+
+CLOCK_NS = 2.778
+TAP_MIN, TAP_MAX = -(1 << 35), (1 << 35) - 1
+
+
+class Capture:
+    """One capture as the post-correlator would send it."""
+
+    def __init__(self, tag, fmt, length, codes, noise_start=0, noise_log2=4, floor=None,
+                 taps=None, rng=None):
+        self.tag, self.fmt, self.length = tag, fmt, length
+        self.noise_start, self.noise_log2 = noise_start, noise_log2
+        self.taps = taps or [[random_tap(rng) for _ in range(length)] for _ in range(codes)]
+        self.floor = floor or [rng.random() < 0.5 if rng else False for _ in range(codes)]
+
+    def cfg(self):
+        return {"code_length": self.length, "code_count": len(self.taps), "format": self.fmt,
+                "noise_start": self.noise_start, "noise_log2": self.noise_log2, "periods": 2}
+
+    def pairs(self, rng):
+        """Flat tap_pair_t words in order."""
+        words = []
+        for code, taps in enumerate(self.taps):
+            for index in range(0, self.length, 2):
+                upper = index + 1 < self.length
+                low, high = taps[index], taps[index + 1] if upper else (0, 0)
+                if not upper and rng is not None:
+                    high = (rng.randint(TAP_MIN, TAP_MAX), rng.randint(TAP_MIN, TAP_MAX))
+                code_last = index + 2 >= self.length
+                fields = {
+                    "ontime0_i": low[0], "ontime0_q": low[1],
+                    "ontime1_i": high[0], "ontime1_q": high[1],
+                    "index": index, "upper_valid": int(upper), "code": code,
+                    "code_last": int(code_last),
+                    "capture_last": int(code_last and code == len(self.taps) - 1),
+                    "floor_applied": int(self.floor[code]), "tag": self.tag,
+                }
+                if rng is not None:
+                    for name in ("midchip0_i", "midchip0_q", "midchip1_i", "midchip1_q"):
+                        fields[name] = rng.randint(TAP_MIN, TAP_MAX)
+                words.append(pack(TAP_PAIR_FIELDS, fields))
+        return words
+
+    def expected_beats(self):
+        beats = []
+        for code, taps in enumerate(self.taps):
+            noise, peak = model.code_statistics(taps, self.noise_start, self.noise_log2)
+            payload = model.code_payload(self.fmt, taps)
+            for position, data in enumerate(payload):
+                last = position == len(payload) - 1
+                beats.append({
+                    "data": data, "code": code, "code_last": int(last),
+                    "capture_last": int(last and code == len(self.taps) - 1),
+                    "floor_applied": int(self.floor[code]), "tag": self.tag,
+                    "noise_mean": noise if last else 0, "peak_power": peak if last else 0,
+                })
+        return beats
+
+
+def random_tap(rng):
+    def value():
+        bits = rng.randint(0, 35)
+        return max(TAP_MIN, min(TAP_MAX, rng.randint(-(1 << bits), (1 << bits) - 1)))
+    return value(), value()
+
+
+def boundary_values():
+    """Values on both sides of every point where the exponent or the rounding changes."""
+    values = {0, 1, -1, TAP_MIN, TAP_MAX, TAP_MIN + 1, TAP_MAX - 1}
+    for exponent in range(26):
+        scale = 1 << exponent
+        half = scale // 2
+        for centre in (4095 * scale + half, -4096 * scale - half, 4096 * scale, -4096 * scale,
+                       4095 * scale, 2048 * scale + half, -2048 * scale - half):
+            for delta in (-2, -1, 0, 1, 2):
+                candidate = centre + delta
+                if TAP_MIN <= candidate <= TAP_MAX:
+                    values.add(candidate)
+    return sorted(values)
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.contexts = [{} for _ in range(CONTEXTS)]
+        self.expected = []
+        self.received = 0
+        self.got = []
+        self.idle_in = 0.0
+        self.stall_out = 0.0
+        self.input_blocked = 0
+        self.cycle = 0
+        self.last_beat_cycle = 0
+
+    async def start(self):
+        self.dut.postcorr_compressor_valid.value = 0
+        self.dut.postcorr_compressor_taps.value = 0
+        self.dut.readout_compressor_ready.value = 0
+        self.dut.control_ctx_cfg.value = 0
+        self.dut.rst_n.value = 0
+        Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        await ClockCycles(self.dut.clk, 3)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        cocotb.start_soon(self._count())
+
+    async def _count(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+
+    def configure(self, capture):
+        self.contexts[capture.tag] = capture.cfg()
+        self.dut.control_ctx_cfg.value = pack_array(CAPTURE_CFG_FIELDS, self.contexts)
+
+    async def drive(self, words):
+        """Send tap pairs with random idle cycles; returns when the last one is taken."""
+        pending = list(words)
+        presenting = False
+        ready_seen = False
+        while pending or presenting:
+            await FallingEdge(self.dut.clk)
+            if presenting and ready_seen:
+                pending.pop(0)
+                presenting = False
+            if not presenting and pending and self.rng.random() >= self.idle_in:
+                self.dut.postcorr_compressor_taps.value = pending[0]
+                presenting = True
+            self.dut.postcorr_compressor_valid.value = int(presenting)
+            ready_seen = bool(int(self.dut.compressor_postcorr_ready.value))
+            if presenting and not ready_seen:
+                self.input_blocked += 1
+        self.dut.postcorr_compressor_valid.value = 0
+
+    async def monitor(self, limit_cycles):
+        """Take beats with random stalls and compare each with the next expected one."""
+        waited = 0
+        while self.received < len(self.expected):
+            await FallingEdge(self.dut.clk)
+            waited += 1
+            assert waited < limit_cycles, (
+                f"watchdog: {self.received} of {len(self.expected)} beats after {waited} cycles")
+            ready = int(self.rng.random() >= self.stall_out)
+            self.dut.readout_compressor_ready.value = ready
+            if ready and int(self.dut.compressor_readout_valid.value):
+                got = unpack(PAYLOAD_BEAT_FIELDS, int(self.dut.compressor_readout_beat.value))
+                want = self.expected[self.received]
+                assert got == want, self.describe(got, want)
+                self.got.append(got)
+                self.received += 1
+                self.last_beat_cycle = self.cycle
+        await FallingEdge(self.dut.clk)
+        self.dut.readout_compressor_ready.value = 1
+        for _ in range(20):
+            await FallingEdge(self.dut.clk)
+            assert not int(self.dut.compressor_readout_valid.value), "beat after the last expected one"
+
+    def describe(self, got, want):
+        lines = [f"beat {self.received} differs"]
+        for name in want:
+            if got[name] != want[name]:
+                lines.append(f"  {name}: got {got[name]:#x} want {want[name]:#x}")
+        return "\n".join(lines)
+
+    async def run(self, captures, limit_cycles=None):
+        words = []
+        for capture in captures:
+            self.configure(capture)
+            words += capture.pairs(self.rng)
+            self.expected += capture.expected_beats()
+        limit = limit_cycles or 50 * (len(self.expected) + len(words)) + 200
+        driver = cocotb.start_soon(self.drive(words))
+        await self.monitor(limit)
+        await driver
+
+
+def check_half_ulp(captures):
+    """The decoded floats of the model lie within half an ulp of every tap."""
+    for capture in captures:
+        if capture.fmt == model.RAW:
+            continue
+        for taps in capture.taps:
+            for group in range(0, len(taps), 16):
+                block = taps[group:group + 16]
+                for i_value, q_value in block:
+                    values = [v for tap in block for v in tap] if capture.fmt == model.BLOCK_FLOAT \
+                        else [i_value, q_value]
+                    exponent = model.exponent_of(values)
+                    for v in (i_value, q_value):
+                        error = abs(model.rne(v, exponent) * (1 << exponent) - v)
+                        assert 2 * error <= (1 << exponent), (v, exponent)
+
+
+def decode_and_check(beats, captures):
+    """Decode the DUT's own float words and check each against its tap to half an ulp."""
+    def mant(bits):
+        return bits - 0x2000 if bits & 0x1000 else bits
+    index = 0
+    checked = 0
+    for capture in captures:
+        for taps in capture.taps:
+            count = model.beats_per_code(capture.fmt, capture.length)
+            code_beats = beats[index:index + count]
+            index += count
+            if capture.fmt == model.RAW:
+                continue
+            for position, (i_value, q_value) in enumerate(taps):
+                if capture.fmt == model.TAP_FLOAT:
+                    word = (code_beats[position // 4]["data"] >> (32 * (position % 4))) & 0xFFFFFFFF
+                    dec_i, dec_q, exponent = model.decode_float_word(word)
+                else:
+                    group = 0
+                    for beat_number, beat in enumerate(code_beats[4 * (position // 16):4 * (position // 16) + 4]):
+                        group |= beat["data"] << (128 * beat_number)
+                    slot = position % 16
+                    exponent = (group >> 416) & 0x1F
+                    dec_i = mant((group >> (26 * slot)) & 0x1FFF) << exponent
+                    dec_q = mant((group >> (26 * slot + 13)) & 0x1FFF) << exponent
+                assert 2 * abs(dec_i - i_value) <= (1 << exponent), (i_value, dec_i, exponent)
+                assert 2 * abs(dec_q - q_value) <= (1 << exponent), (q_value, dec_q, exponent)
+                checked += 1
+    return checked
+
+
+@cocotb.test()
+async def directed_carry_boundaries(dut):
+    """Every exponent step and rounding tie, in all three formats, including I = 16382, Q = 21."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    rng = bench.rng
+    values = boundary_values()
+    taps = [(16382, 21), (21, 16382), (-8193, 0), (0, -8193), (-16386, 5), (8191, -8192)]
+    for value in values:
+        taps.append((value, rng.choice(values)))
+        taps.append((rng.randint(-5, 5), value))
+    check_half_ulp([Capture(0, model.TAP_FLOAT, len(taps), 1, taps=[taps])])
+    # The model itself: e = 3 with I = 2048 and Q = 3, and -8193 fits at e = 1 through the tie
+    assert model.decode_float_word(model.float_word(16382, 21)) == (16384, 24, 3)
+    assert model.decode_float_word(model.float_word(-8193, 0)) == (-8192, 0, 1)
+    captures = []
+    tag = 0
+    for fmt in (model.TAP_FLOAT, model.BLOCK_FLOAT, model.RAW):
+        for start in range(0, len(taps), 255):
+            chunk = taps[start:start + 255]
+            if len(chunk) < 15:
+                chunk += [(0, 0)] * (15 - len(chunk))
+            captures.append(Capture(tag, fmt, len(chunk), 1, noise_start=0, noise_log2=8,
+                                    taps=[chunk], floor=[tag % 2 == 0]))
+            tag = (tag + 1) % CONTEXTS
+    bench.stall_out = 0.2
+    bench.idle_in = 0.1
+    for capture in captures:
+        await bench.run([capture])
+    checked = decode_and_check(bench.got, captures)
+    assert checked > 0
+    dut._log.info(f"{len(taps)} boundary taps in {len(captures)} captures, {bench.received} beats, "
+                  f"{checked} float taps decoded within half an ulp")
+
+
+@cocotb.test()
+async def random_floats_bit_exact(dut):
+    """Random taps over every magnitude, per-tap and block float, random lengths and K."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    rng = bench.rng
+    bench.stall_out = 0.3
+    bench.idle_in = 0.2
+    captures = []
+    for number in range(16):
+        fmt = model.TAP_FLOAT if number % 2 == 0 else model.BLOCK_FLOAT
+        length = rng.choice([15, 16, 17, 31, 32, 33, 63, 127, 128, rng.randint(15, 255)])
+        codes = rng.randint(1, 4)
+        captures.append(Capture(number % CONTEXTS, fmt, length, codes,
+                                noise_start=rng.randint(0, length), noise_log2=rng.randint(0, 9),
+                                rng=rng))
+    check_half_ulp(captures)
+    for group in range(0, len(captures), 4):
+        await bench.run(captures[group:group + 4])
+    checked = decode_and_check(bench.got, captures)
+    dut._log.info(f"{len(captures)} captures, {bench.received} beats, {checked} taps decoded")
+
+
+@cocotb.test()
+async def raw_packing(dut):
+    """Raw groups of 16 taps in 9 beats, padded last group, odd N with upper_valid low."""
+    bench = Bench(dut, 37)
+    await bench.start()
+    rng = bench.rng
+    bench.stall_out = 0.25
+    bench.idle_in = 0.1
+    captures = []
+    for number, length in enumerate([15, 16, 17, 18, 31, 33, 47, 100, 129, 255]):
+        captures.append(Capture(number % CONTEXTS, model.RAW, length, rng.randint(1, 3),
+                                noise_start=rng.randint(0, 20), noise_log2=rng.randint(0, 6),
+                                rng=rng))
+    for group in range(0, len(captures), 3):
+        await bench.run(captures[group:group + 3])
+    dut._log.info(f"{len(captures)} captures, {bench.received} beats")
+
+
+@cocotb.test()
+async def mixed_formats_back_to_back(dut):
+    """Captures of different formats and tags follow each other with no gap."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    rng = bench.rng
+    captures = []
+    for number in range(12):
+        captures.append(Capture(number % CONTEXTS, rng.choice([0, 1, 2]), rng.randint(15, 70),
+                                rng.randint(1, 2), noise_start=rng.randint(0, 10),
+                                noise_log2=rng.randint(0, 5), rng=rng))
+    # All captures at once: the contexts in use differ, since there are 8 tags and 12 captures
+    # the first four are sent and drained before their tags are reused
+    await bench.run(captures[:8])
+    await bench.run(captures[8:])
+    bench.stall_out = 0.5
+    bench.idle_in = 0.3
+    await bench.run([Capture(rng.randint(0, 7), rng.choice([0, 1, 2]), rng.randint(15, 40), 2,
+                             rng=rng) for _ in range(3)])
+
+
+@cocotb.test()
+async def throughput(dut):
+    """With a ready readout, float formats take two taps every cycle and raw sends a beat a cycle."""
+    bench = Bench(dut, 53)
+    await bench.start()
+    rng = bench.rng
+    for fmt in (model.TAP_FLOAT, model.BLOCK_FLOAT, model.RAW):
+        capture = Capture(fmt, fmt, 255, 4, rng=rng)
+        bench.input_blocked = 0
+        start = bench.cycle
+        await bench.run([capture])
+        elapsed = bench.last_beat_cycle - start
+        pairs = 4 * 128
+        beats = len(capture.expected_beats())
+        dut._log.info(f"format {fmt}: {pairs} pairs, {beats} beats in {elapsed} cycles, "
+                      f"input held {bench.input_blocked} cycles")
+        if fmt == model.RAW:
+            assert elapsed <= beats + 32, f"raw took {elapsed} cycles for {beats} beats"
+        else:
+            assert bench.input_blocked == 0, f"input held {bench.input_blocked} cycles"
+            assert elapsed <= pairs + 32, f"{elapsed} cycles for {pairs} pairs"
+
+
+@cocotb.test()
+async def statistics_windows(dut):
+    """Noise windows at the edges of the code, full-scale powers, zero codes."""
+    bench = Bench(dut, 67)
+    await bench.start()
+    rng = bench.rng
+    full = [(TAP_MIN, TAP_MIN)] * 20
+    cases = [
+        Capture(0, model.TAP_FLOAT, 20, 1, noise_start=0, noise_log2=0, taps=[full]),
+        Capture(1, model.BLOCK_FLOAT, 20, 1, noise_start=5, noise_log2=15, taps=[full]),
+        Capture(2, model.RAW, 33, 1, noise_start=40, noise_log2=3, rng=rng),
+        Capture(3, model.TAP_FLOAT, 33, 2, noise_start=32, noise_log2=4, rng=rng),
+        Capture(4, model.BLOCK_FLOAT, 15, 1, noise_start=0, noise_log2=4,
+                taps=[[(0, 0)] * 15]),
+        Capture(5, model.TAP_FLOAT, 64, 1, noise_start=1, noise_log2=5,
+                taps=[[(TAP_MAX, TAP_MIN)] * 64]),
+        Capture(6, model.RAW, 255, 1, noise_start=200, noise_log2=7, rng=rng),
+    ]
+    bench.stall_out = 0.2
+    await bench.run(cases)
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    """A reset while pairs and beats are in flight, then a capture from the first cycle after it."""
+    bench = Bench(dut, 79)
+    await bench.start()
+    rng = bench.rng
+    capture = Capture(2, model.BLOCK_FLOAT, 200, 4, rng=rng)
+    bench.configure(capture)
+    driver = cocotb.start_soon(bench.drive(capture.pairs(rng)))
+    dut.readout_compressor_ready.value = 1
+    await ClockCycles(dut.clk, 150)
+    driver.cancel()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.postcorr_compressor_valid.value = 0
+    await Timer(1, unit="ns")
+    assert not int(dut.compressor_readout_valid.value), "valid during reset"
+    assert not int(dut.compressor_postcorr_ready.value), "ready during reset"
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    # The next capture is offered in the first cycle after reset
+    after = Capture(5, model.TAP_FLOAT, 33, 2, rng=rng)
+    bench.expected = []
+    bench.received = 0
+    bench.stall_out = 0.1
+    await bench.run([after])
+    after_raw = Capture(6, model.RAW, 40, 1, rng=rng)
+    await bench.run([after_raw])

@@ -1,0 +1,147 @@
+// Assertions for tbs_compressor
+module tbs_compressor_checker
+  import tbs_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input capture_cfg_t  [CONTEXTS-1:0] control_ctx_cfg,
+    input logic                         postcorr_compressor_valid,
+    input logic                         compressor_postcorr_ready,
+    input tap_pair_t                    postcorr_compressor_taps,
+    input logic                         compressor_readout_valid,
+    input logic                         readout_compressor_ready,
+    input payload_beat_t                compressor_readout_beat,
+    input logic          [         3:0] raw_fill,
+    input logic          [         2:0] emit_left,
+    input logic                         back_advance,
+    input logic                         pair_pop,
+    input logic                         pair_block,
+    input logic                         exp_valid
+);
+
+  // Known handshakes
+  handshake_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        postcorr_compressor_valid,
+        compressor_postcorr_ready,
+        compressor_readout_valid,
+        readout_compressor_ready
+      }
+  ))
+  else $error("tbs_compressor: unknown handshake");
+
+  beat_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) compressor_readout_valid |-> !$isunknown(
+      compressor_readout_beat
+  ))
+  else $error("tbs_compressor: unknown beat while valid");
+
+  // Nothing is offered or taken in reset
+  idle_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !compressor_readout_valid && !compressor_postcorr_ready)
+  else $error("tbs_compressor: handshake open during reset");
+
+  // Both streams hold an offer until it is taken
+  taps_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_compressor_valid && !compressor_postcorr_ready
+      |=> postcorr_compressor_valid && $stable(
+      postcorr_compressor_taps
+  ))
+  else $error("tbs_compressor: tap pair withdrawn or changed before it was taken");
+
+  beat_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compressor_readout_valid && !readout_compressor_ready
+      |=> compressor_readout_valid && $stable(
+      compressor_readout_beat
+  ))
+  else $error("tbs_compressor: beat withdrawn or changed before it was taken");
+
+  // Statistics only on a code's last beat, capture_last only with code_last
+  stats_on_last_beat_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compressor_readout_valid && !compressor_readout_beat.code_last
+      |-> compressor_readout_beat.noise_mean == '0 && compressor_readout_beat.peak_power == '0)
+  else $error("tbs_compressor: statistics on a beat that does not end a code");
+
+  capture_last_ends_code_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compressor_readout_valid && compressor_readout_beat.capture_last
+      |-> compressor_readout_beat.code_last)
+  else $error("tbs_compressor: capture_last without code_last");
+
+  // Packer state in range
+  raw_fill_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_fill <= 4'(RAW_GROUP_BEATS - 1))
+  else $error("tbs_compressor: raw hold past a full beat");
+
+  emit_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_left <= 3'(BLOCK_GROUP_BEATS))
+  else $error("tbs_compressor: more than a block queued for emission");
+
+  // A block-float pair leaves the delay line only with its exponent
+  block_has_exponent_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_pop && pair_block |-> exp_valid && back_advance)
+  else $error("tbs_compressor: block pair released without its exponent");
+
+  // Beats per code
+  // Every code of the capture must leave as exactly the beats its format and N call for, and
+  // codes must follow each other in order.
+  int unsigned beats_seen;
+  logic [SLOT_IDX_W-1:0] next_code;
+  logic beat_fire;
+  int unsigned expected_beats;
+  int unsigned length;
+  format_e format;
+
+  assign beat_fire = compressor_readout_valid && readout_compressor_ready;
+  assign length = 32'(control_ctx_cfg[compressor_readout_beat.tag].code_length);
+  assign format = control_ctx_cfg[compressor_readout_beat.tag].format;
+
+  always_comb begin
+    unique case (format)
+      FORMAT_RAW: expected_beats = RAW_GROUP_BEATS * ((length + 15) / 16);
+      FORMAT_TAP_FLOAT: expected_beats = (length + 3) / 4;
+      default: expected_beats = BLOCK_GROUP_BEATS * ((length + 15) / 16);
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_seen <= 0;
+      next_code  <= '0;
+    end else if (beat_fire) begin
+      beats_seen <= compressor_readout_beat.code_last ? 0 : beats_seen + 1;
+      if (compressor_readout_beat.code_last) begin
+        next_code <= compressor_readout_beat.capture_last ? '0 : compressor_readout_beat.code + 1'b1;
+      end
+    end
+  end
+
+  beats_per_code_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire && compressor_readout_beat.code_last |-> beats_seen + 1 == expected_beats)
+  else
+    $error(
+        "tbs_compressor: code ended after %0d beats, expected %0d", beats_seen + 1, expected_beats
+    );
+
+  code_overrun_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire && !compressor_readout_beat.code_last |-> beats_seen + 1 < expected_beats)
+  else $error("tbs_compressor: code runs past %0d beats", expected_beats);
+
+  code_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire |-> compressor_readout_beat.code == next_code)
+  else
+    $error(
+        "tbs_compressor: beat of code %0d, expected code %0d",
+        compressor_readout_beat.code,
+        next_code
+    );
+
+endmodule

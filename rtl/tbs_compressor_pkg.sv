@@ -1,0 +1,63 @@
+// Types shared by the compressor's submodules
+package tbs_compressor_pkg;
+
+  import tbs_pkg::*;
+
+  // Exponent search: a value needs e > s when its mantissa does not fit at step s
+  localparam int unsigned EXP_STEPS = 24;
+  localparam int unsigned PAIR_DATA_W = 2 * 2 * TAP_W;
+  localparam int unsigned BLOCK_PAIRS = BLOCK_TAPS / 2;
+  localparam int unsigned BLOCK_PAIR_W = 4 * MANT_W;
+  localparam int unsigned BLOCK_W = BLOCK_TAPS * 2 * MANT_W;
+  localparam int unsigned FLOAT_W = 32;
+  localparam int unsigned POWER_W = 72;
+
+  // The on-time half of a tap pair
+  typedef struct packed {
+    tap_t [1:0] tap;
+    logic [BIN_IDX_W-1:0] index;
+    logic upper_valid;
+    logic [SLOT_IDX_W-1:0] code;
+    logic code_last;
+    logic capture_last;
+    logic floor_applied;
+    logic [TAG_W-1:0] tag;
+  } ontime_pair_t;
+
+  // One tap pair in the delay line, with the exponent of each tap
+  typedef struct packed {
+    tap_t [1:0] tap;
+    logic [1:0][EXP_W-1:0] tap_exp;
+    logic block_last;
+    format_e format;
+    logic [BIN_IDX_W-1:0] index;
+    logic upper_valid;
+    logic [SLOT_IDX_W-1:0] code;
+    logic code_last;
+    logic capture_last;
+    logic floor_applied;
+    logic [TAG_W-1:0] tag;
+  } compressor_pair_t;
+
+  // Pair position and marks that travel beside the data through the back pipeline
+  typedef struct packed {
+    format_e format;
+    logic [1:0][EXP_W-1:0] exp;
+    logic [BIN_IDX_W-1:0] index;
+    logic upper_valid;
+    logic [SLOT_IDX_W-1:0] code;
+    logic code_last;
+    logic capture_last;
+    logic floor_applied;
+    logic [TAG_W-1:0] tag;
+  } compressor_mark_t;
+
+  // A formatted pair as the packer takes it
+  typedef struct packed {
+    compressor_mark_t mark;
+    logic [PAIR_DATA_W-1:0] data;
+    logic [FLOAT_W-1:0] noise_mean;
+    logic [FLOAT_W-1:0] peak_power;
+  } packer_pair_t;
+
+endpackage
