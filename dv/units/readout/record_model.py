@@ -1,0 +1,175 @@
+"""Records and ring decisions, written from the specification (Records and the ring)."""
+
+import random
+
+RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
+FLAG_LOCK_LOST, FLAG_SAMPLE_GAP, FLAG_SLIPS, FLAG_DROPPED = 0, 1, 2, 3
+FLAG_DISCARDED, FLAG_BUS_ERROR, FLAG_TOA, FLAG_FLOOR = 4, 5, 6, 7
+MASK16 = (1 << 16) - 1
+
+
+def beats_per_code(fmt, length):
+    if fmt == RAW:
+        return 9 * ((length + 15) // 16)
+    if fmt == TAP_FLOAT:
+        return (length + 3) // 4
+    return 4 * ((length + 15) // 16)
+
+
+class Capture:
+    """One capture: its context fields, its payload beats and what became of it."""
+
+    def __init__(self, rng, sequence, tag, length=None, codes=None, fmt=None, dropped=0,
+                 toa_codes=(), toa_late=()):
+        self.sequence = sequence
+        self.tag = tag
+        self.length = length or rng.choice([15, 16, 17, 31, 33, 64, rng.randint(15, 200)])
+        self.codes = codes or rng.randint(1, 4)
+        self.fmt = rng.choice([RAW, TAP_FLOAT, BLOCK_FLOAT]) if fmt is None else fmt
+        self.mode = rng.randint(0, 1)
+        self.periods_done = rng.randint(1, 65536)
+        self.timestamp = rng.getrandbits(64)
+        self.slips = rng.choice([0, 0, rng.getrandbits(16)])
+        self.clip = rng.getrandbits(32)
+        self.dropped_before = dropped
+        self.lock_lost = rng.randint(0, 1)
+        self.sample_gap = rng.randint(0, 1)
+        self.floor_removal = rng.getrandbits(4)
+        self.floor_applied = [rng.randint(0, 1) for _ in range(self.codes)]
+        self.noise = [rng.getrandbits(32) for _ in range(self.codes)]
+        self.peak = [rng.getrandbits(32) for _ in range(self.codes)]
+        self.per_code = beats_per_code(self.fmt, self.length)
+        self.data = [[rng.getrandbits(128) for _ in range(self.per_code)] for _ in range(self.codes)]
+        # TOAs that arrive during the payload, and ones sent only after its last beat
+        self.toa = {code: rng.getrandbits(64) for code in toa_codes if code < self.codes}
+        self.toa_late = {code: rng.getrandbits(64) for code in toa_late if code < self.codes}
+        self.fate = None      # allocated, discarded, lost
+        self.slot = None
+        self.stub = False
+        self.fatal = False
+        self.retired = False
+        self.published = False
+        self.released = 0
+
+    @property
+    def payload_beats(self):
+        return self.codes * self.per_code
+
+    @property
+    def header_beats(self):
+        return 2 + self.codes
+
+    @property
+    def record_bytes(self):
+        return 16 * (self.header_beats + self.payload_beats)
+
+    def cfg(self):
+        return {"mode": self.mode, "code_length": self.length, "code_count": self.codes,
+                "periods": 2, "format": self.fmt, "floor_removal": self.floor_removal,
+                "noise_start": 0, "noise_log2": 4, "fp_threshold": 0x400, "fp_window": 32}
+
+    def status(self):
+        return {"sequence_number": self.sequence, "timestamp": self.timestamp,
+                "periods_done": self.periods_done, "slip_count": self.slips,
+                "clip_count": self.clip, "dropped_before": self.dropped_before,
+                "lock_lost": self.lock_lost, "sample_gap": self.sample_gap, "ended": 1}
+
+    def beats(self):
+        """Payload beats as the compressor sends them."""
+        out = []
+        for code in range(self.codes):
+            for position, data in enumerate(self.data[code]):
+                last = position == self.per_code - 1
+                out.append({"data": data, "code": code, "code_last": int(last),
+                            "capture_last": int(last and code == self.codes - 1),
+                            "floor_applied": self.floor_applied[code], "tag": self.tag,
+                            "noise_mean": self.noise[code] if last else 0,
+                            "peak_power": self.peak[code] if last else 0})
+        return out
+
+    def header(self, discarded, dropped_carry):
+        """Header beats; discarded and dropped_carry are the counts carried from earlier captures."""
+        dropped = min(MASK16, self.dropped_before + dropped_carry)
+        discarded = min(MASK16, discarded)
+        toa_missing = any(code not in self.toa for code in range(self.codes))
+        floor_missing = any((self.floor_removal >> code) & 1 and not self.floor_applied[code]
+                            for code in range(self.codes))
+        flags = (self.lock_lost << FLAG_LOCK_LOST) | (self.sample_gap << FLAG_SAMPLE_GAP)
+        flags |= int(self.slips != 0) << FLAG_SLIPS
+        flags |= int(dropped != 0) << FLAG_DROPPED
+        flags |= int(discarded != 0) << FLAG_DISCARDED
+        flags |= int(toa_missing) << FLAG_TOA
+        flags |= int(floor_missing) << FLAG_FLOOR
+        if self.stub:
+            flags |= (1 << FLAG_BUS_ERROR) | (1 << FLAG_TOA)
+        beat0 = (self.sequence | (self.length << 32) | (self.codes << 48) | (self.fmt << 52)
+                 | (self.mode << 56) | (self.periods_done << 64) | (flags << 96) | (dropped << 112))
+        beat1 = (self.timestamp | (self.slips << 64) | (discarded << 80) | (self.clip << 96))
+        beats = [beat0, beat1]
+        for code in range(self.codes):
+            if self.stub:
+                beats.append(0)
+            else:
+                beats.append(self.toa.get(code, 0) | (self.noise[code] << 64)
+                             | (self.peak[code] << 96))
+        return beats
+
+    def record(self, discarded, dropped_carry):
+        """Every beat of the record at its slot; a stub promises its header only."""
+        beats = self.header(discarded, dropped_carry)
+        if not self.stub:
+            for code in range(self.codes):
+                beats += self.data[code]
+        return beats
+
+
+class Ring:
+    """Slot decisions at each capture's first beat, and the counts for the next header."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.base = 0
+        self.stride = 0
+        self.count = 0
+        self.alloc = 0
+        self.halted = False
+        self.slots = {}
+        self.pending = []      # captures since the last published one, in order
+
+    def init(self, base, stride, count):
+        self.base, self.stride, self.count = base, stride, count
+        self.alloc = 0
+        self.halted = False
+        self.slots = {}
+
+    def first_beat(self, capture, consumer):
+        full = self.count == 0 or (self.alloc + 1) % self.count == consumer
+        self.pending.append(capture)
+        if self.halted or full:
+            capture.fate = "discarded"
+            return
+        capture.fate = "allocated"
+        capture.slot = self.alloc
+        self.slots[self.alloc] = capture
+        self.alloc = (self.alloc + 1) % self.count
+
+    def slot_address(self, slot):
+        return self.base + slot * self.stride
+
+    def carried(self, capture):
+        """Records discarded and captures dropped that the header of this capture reports."""
+        index = self.pending.index(capture)
+        earlier = self.pending[:index]
+        discarded = sum(1 for other in earlier if not other.fatal and other.fate != "lost")
+        dropped = sum(other.dropped_before for other in earlier if other.fate == "discarded")
+        return discarded, min(MASK16, dropped)
+
+    def published(self, capture):
+        index = self.pending.index(capture)
+        self.pending = self.pending[index + 1:]
+
+
+def random_rng(seed):
+    return random.Random(seed)

@@ -1,0 +1,300 @@
+// Assertions for tbs_readout, publication rules included
+module tbs_readout_checker
+  import tbs_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input ring_cfg_t                        control_readout_ring,
+    input logic                             control_readout_ring_init,
+    input logic                             compressor_readout_valid,
+    input logic                             readout_compressor_ready,
+    input payload_beat_t                    compressor_readout_beat,
+    input capture_mark_t                    readout_control_release,
+    input logic          [            15:0] readout_control_producer,
+    input logic                             readout_control_published,
+    input logic                             readout_control_discarded,
+    input logic                             readout_control_bus_error,
+    input logic                             readout_control_fatal,
+    input logic                             readout_control_busy,
+    input logic          [    AXI_ID_W-1:0] m_axi_awid,
+    input logic          [  AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic          [             7:0] m_axi_awlen,
+    input logic          [             2:0] m_axi_awsize,
+    input logic          [             1:0] m_axi_awburst,
+    input logic                             m_axi_awlock,
+    input logic          [             3:0] m_axi_awcache,
+    input logic          [             2:0] m_axi_awprot,
+    input logic          [             3:0] m_axi_awqos,
+    input logic                             m_axi_awvalid,
+    input logic                             m_axi_awready,
+    input logic          [  AXI_DATA_W-1:0] m_axi_wdata,
+    input logic          [AXI_DATA_W/8-1:0] m_axi_wstrb,
+    input logic                             m_axi_wlast,
+    input logic                             m_axi_wvalid,
+    input logic                             m_axi_wready,
+    input logic          [    AXI_ID_W-1:0] m_axi_bid,
+    input logic          [             1:0] m_axi_bresp,
+    input logic                             m_axi_bvalid,
+    input logic                             m_axi_bready,
+    input logic                             fetch_valid,
+    input logic                             queue_push_ready,
+    input logic          [             6:0] unclaimed,
+    input logic          [             6:0] payload_count
+);
+
+  localparam int unsigned SLOTS_MAX = 1 << 16;
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign w_fire  = m_axi_wvalid && m_axi_wready;
+  assign b_fire  = m_axi_bvalid && m_axi_bready;
+
+  // Nothing moves in reset
+  idle_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready
+      && !readout_compressor_ready && !readout_control_published && !readout_control_release.valid)
+  else $error("tbs_readout: handshake or event during reset");
+
+  handshake_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        m_axi_awvalid,
+        m_axi_wvalid,
+        m_axi_bready,
+        readout_compressor_ready,
+        readout_control_published,
+        readout_control_discarded,
+        readout_control_fatal,
+        readout_control_bus_error,
+        readout_control_release.valid,
+        readout_control_busy
+      }
+  ))
+  else $error("tbs_readout: unknown handshake or event");
+
+  // AXI master rules
+  aw_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid
+      && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ))
+  else $error("tbs_readout: AW withdrawn or changed before it was taken");
+
+  w_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wlast}
+  ))
+  else $error("tbs_readout: W withdrawn or changed before it was taken");
+
+  aw_fields_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awsize == 3'd4 && m_axi_awburst == 2'd1 && !m_axi_awlock
+      && m_axi_awcache == 4'b0011 && m_axi_awprot == '0 && m_axi_awqos == '0
+      && m_axi_awlen <= 8'd15 && m_axi_awaddr[3:0] == '0 && !$isunknown(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ))
+  else $error("tbs_readout: AW attributes %0h len %0d", m_axi_awaddr, m_axi_awlen);
+
+  aw_within_page_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> 13'(m_axi_awaddr[11:0]) + (13'(m_axi_awlen) + 13'd1) * 13'd16 <= 13'h1000)
+  else $error("tbs_readout: burst at %0h of %0d beats crosses 4 KB", m_axi_awaddr, m_axi_awlen + 1);
+
+  w_strobes_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid |-> m_axi_wstrb == '1 && !$isunknown(
+      {m_axi_wdata, m_axi_wlast}
+  ))
+  else $error("tbs_readout: partial strobes or unknown W data");
+
+  // Internal bookkeeping
+  w_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> queue_push_ready)
+  else $error("tbs_readout: W queue refused a fetched beat");
+
+  unclaimed_in_fifo_a :
+  assert property (@(posedge clk) disable iff (!rst_n) unclaimed <= payload_count)
+  else $error("tbs_readout: %0d beats unclaimed, %0d in the FIFO", unclaimed, payload_count);
+
+  ring_init_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_readout_ring_init |-> !readout_control_busy)
+  else $error("tbs_readout: RING_INIT while a record is in flight");
+
+  // Shadow of the bus: IDs, burst lengths and slots
+  // We follow every burst by its ring slot, from the AW address and our own copy of the ring
+  // geometry, to check the publication rules that the formal harness proves.
+  // Checker state is updated with blocking assignments at the clock, B responses before AW
+  // transfers, and the assertions below sample the flags one cycle later.
+  bit [IDS-1:0] id_busy;
+  int unsigned id_slot[IDS];
+  bit id_header[IDS];
+  int unsigned aw_issued;
+  int unsigned aw_lengths[$];
+  int unsigned w_lengths[$];
+  int unsigned w_beats;
+  logic [AXI_ADDR_W-1:0] ring_base;
+  longint unsigned ring_stride;
+  int unsigned ring_count;
+  int unsigned slot_outstanding[SLOTS_MAX];
+  bit slot_header_ok[SLOTS_MAX];
+  int unsigned published_slot;
+  int unsigned last_producer;
+  bit length_mismatch;
+  bit id_in_use;
+  bit id_out_of_order;
+  bit b_unknown;
+  bit publish_early;
+  bit header_early;
+  bit owned_write;
+  bit producer_jump;
+
+  function automatic int unsigned slot_of(logic [AXI_ADDR_W-1:0] addr);
+    if (ring_stride == 0) begin
+      return 0;
+    end
+    return int'(((longint'(addr) - longint'(ring_base)) / longint'(ring_stride)) % longint'(SLOTS_MAX));
+  endfunction
+
+  function automatic bit is_slot_start(logic [AXI_ADDR_W-1:0] addr);
+    if (ring_stride == 0) begin
+      return 1'b0;
+    end
+    return ((longint'(addr) - longint'(ring_base)) % longint'(ring_stride)) == 0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    length_mismatch = 1'b0;
+    id_in_use = 1'b0;
+    id_out_of_order = 1'b0;
+    b_unknown = 1'b0;
+    publish_early = 1'b0;
+    header_early = 1'b0;
+    owned_write = 1'b0;
+    producer_jump = 1'b0;
+    if (!rst_n) begin
+      id_busy   = '0;
+      aw_issued = 0;
+      aw_lengths.delete();
+      w_lengths.delete();
+      w_beats = 0;
+      last_producer = 0;
+      ring_count = 0;
+      ring_stride = 0;
+      for (int slot = 0; slot < int'(SLOTS_MAX); slot++) begin
+        slot_outstanding[slot] = 0;
+        slot_header_ok[slot]   = 1'b0;
+      end
+    end else begin
+      // Ring geometry, as the readout loads it
+      if (control_readout_ring_init) begin
+        ring_base   = control_readout_ring.base;
+        ring_stride = longint'(control_readout_ring.stride);
+        ring_count  = int'(control_readout_ring.count);
+        for (int slot = 0; slot < int'(SLOTS_MAX); slot++) begin
+          slot_header_ok[slot] = 1'b0;
+        end
+      end
+
+      // Publication, seen one cycle after the last B response it needed
+      if (readout_control_published) begin
+        published_slot = (int'(readout_control_producer) + ring_count - 1) % ring_count;
+        publish_early = (slot_outstanding[published_slot] != 0) || !slot_header_ok[published_slot];
+        slot_header_ok[published_slot] = 1'b0;
+        producer_jump = (int'(readout_control_producer) != (last_producer + 1) % ring_count);
+      end else if (!control_readout_ring_init) begin
+        producer_jump = (int'(readout_control_producer) != last_producer);
+      end
+      last_producer = control_readout_ring_init ? 0 : int'(readout_control_producer);
+
+      // B responses
+      if (b_fire) begin
+        b_unknown = !id_busy[m_axi_bid];
+        if (id_busy[m_axi_bid]) begin
+          slot_outstanding[id_slot[m_axi_bid]]--;
+          if (id_header[m_axi_bid] && !m_axi_bresp[1]) begin
+            slot_header_ok[id_slot[m_axi_bid]] = 1'b1;
+          end
+          id_busy[m_axi_bid] = 1'b0;
+        end
+      end
+
+      // AW transfers
+      // Software owns the slots from the consumer up to the producer
+      if (aw_fire && ring_count != 0) begin
+        owned_write = ((slot_of(m_axi_awaddr) + ring_count - int'(control_readout_ring.consumer)) %
+                       ring_count) < ((int'(readout_control_producer) + ring_count -
+                                       int'(control_readout_ring.consumer)) % ring_count);
+      end
+      if (aw_fire) begin
+        id_in_use = id_busy[m_axi_awid];
+        id_out_of_order = (int'(m_axi_awid) != (aw_issued % IDS));
+        aw_issued++;
+        aw_lengths.push_back(int'(m_axi_awlen) + 1);
+        id_busy[m_axi_awid]   = 1'b1;
+        id_slot[m_axi_awid]   = slot_of(m_axi_awaddr);
+        id_header[m_axi_awid] = is_slot_start(m_axi_awaddr);
+        if (is_slot_start(m_axi_awaddr)) begin
+          header_early = (slot_outstanding[slot_of(m_axi_awaddr)] != 0);
+          slot_header_ok[slot_of(m_axi_awaddr)] = 1'b0;
+        end
+        slot_outstanding[slot_of(m_axi_awaddr)]++;
+      end
+
+      // W bursts against AW lengths, in order
+      if (w_fire) begin
+        if (m_axi_wlast) begin
+          w_lengths.push_back(w_beats + 1);
+          w_beats = 0;
+        end else begin
+          w_beats++;
+        end
+      end
+      if (aw_lengths.size() > 0 && w_lengths.size() > 0) begin
+        length_mismatch = aw_lengths[0] != w_lengths[0];
+        void'(aw_lengths.pop_front());
+        void'(w_lengths.pop_front());
+      end
+    end
+  end
+
+  burst_length_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !length_mismatch)
+  else $error("tbs_readout: W burst length differs from its AW");
+
+  id_unique_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !id_in_use)
+  else $error("tbs_readout: AW reuses an ID that is still outstanding");
+
+  id_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !id_out_of_order)
+  else $error("tbs_readout: AW ID is not the issue position modulo 16");
+
+  b_outstanding_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !b_unknown)
+  else $error("tbs_readout: B response for an ID with no burst outstanding");
+
+  // Publication rule, the same as the formal proof
+  publish_after_responses_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !publish_early)
+  else $error("tbs_readout: slot published with a burst outstanding or no OKAY header");
+
+  header_after_payload_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !header_early)
+  else $error("tbs_readout: header issued while a burst of its slot is outstanding");
+
+  no_write_to_owned_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !owned_write)
+  else $error("tbs_readout: burst written into a slot that software owns");
+
+  producer_steps_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !producer_jump)
+  else $error("tbs_readout: producer index moved by other than one published record");
+
+endmodule

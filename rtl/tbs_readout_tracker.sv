@@ -1,0 +1,432 @@
+// Readout ring and publication tracker
+//
+// Every accepted capture holds a record entry from its first beat until it is published. The
+// payload scheduler cuts each record's payload into bursts as its beats reach the FIFO, and the
+// header scheduler writes a record's header only once every payload burst of it has its B
+// response, as a stub when one of them failed. Records are retired strictly in order, and the
+// producer index moves past a record only when its header's B responses are back too. A failed
+// header halts the ring until RING_INIT.
+module tbs_readout_tracker
+  import tbs_pkg::*;
+  import tbs_readout_pkg::*;
+#(
+    parameter int unsigned RECORDS = 16,
+    parameter int unsigned OUTSTANDING = 16,
+    parameter int unsigned MAX_BURST = 16,
+    parameter int unsigned FIFO_DEPTH = 64
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  ring_cfg_t                       control_readout_ring,
+    input  logic                            control_readout_ring_init,
+    // Intake
+    input  logic                            intake_tracker_start,
+    input  logic       [  CODE_COUNT_W-1:0] intake_tracker_codes,
+    input  logic       [RECORD_BEATS_W-1:0] intake_tracker_payload_beats,
+    output logic                            tracker_intake_room,
+    output logic                            tracker_intake_accept,
+    output logic       [      RECORD_W-1:0] tracker_intake_record,
+    input  logic                            intake_tracker_header_done,
+    input  logic       [      RECORD_W-1:0] intake_tracker_header_record,
+    output logic                            tracker_intake_retired_discard,
+    input  logic                            payload_pushed,
+    // Writer
+    output logic                            tracker_writer_cmd_valid,
+    input  logic                            writer_tracker_cmd_ready,
+    output burst_cmd_t                      tracker_writer_cmd,
+    input  logic                            writer_tracker_b_valid,
+    input  logic       [      AXI_ID_W-1:0] writer_tracker_b_id,
+    input  logic                            writer_tracker_b_error,
+    // Control
+    output logic       [              15:0] readout_control_producer,
+    output logic                            readout_control_published,
+    output logic                            readout_control_bus_error,
+    output logic                            readout_control_fatal,
+    output logic                            tracker_busy
+);
+
+  localparam int unsigned POINTER_W = (RECORDS > 1) ? $clog2(RECORDS) : 1;
+  localparam int unsigned UNCLAIMED_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
+  localparam int unsigned SLOT_W = 16;
+
+  // Ring
+  logic [AXI_ADDR_W-1:0] base_q;
+  logic [23:0] stride_q;
+  logic [SLOT_W-1:0] count_q;
+  logic [SLOT_W-1:0] alloc_slot_q;
+  logic [AXI_ADDR_W-1:0] alloc_addr_q;
+  logic [SLOT_W-1:0] producer_q;
+  logic halted_q;
+
+  // Record table
+  logic [RECORDS-1:0] entry_valid_q;
+  logic [RECORDS-1:0] header_written_q;
+  logic [RECORDS-1:0] payload_issued_q;
+  logic [RECORDS-1:0] header_issued_q;
+  logic [RECORDS-1:0] payload_error_q;
+  logic [RECORDS-1:0] header_error_q;
+  logic [RECORDS-1:0][AXI_ADDR_W-1:0] slot_addr_q;
+  logic [RECORDS-1:0][CODE_COUNT_W-1:0] codes_q;
+  logic [RECORDS-1:0][RECORD_BEATS_W-1:0] payload_beats_q;
+  logic [RECORDS-1:0][OUTSTANDING_W-1:0] payload_outstanding_q;
+  logic [RECORDS-1:0][OUTSTANDING_W-1:0] header_outstanding_q;
+  logic [POINTER_W-1:0] alloc_ptr_q;
+  logic [POINTER_W-1:0] aw_ptr_q;
+  logic [POINTER_W-1:0] hdr_ptr_q;
+  logic [POINTER_W-1:0] pub_ptr_q;
+
+  // Slot decision
+  // The ring is full when the next slot to allocate is the one before the consumer, so every
+  // record in flight already owns its slot. A ring of zero slots takes nothing.
+  logic [SLOT_W-1:0] next_slot;
+  logic next_slot_wraps;
+  logic ring_full;
+  logic allocate;
+  logic intake_discard;
+
+  assign next_slot_wraps = (alloc_slot_q + 1'b1 == count_q);
+  assign next_slot = next_slot_wraps ? '0 : alloc_slot_q + 1'b1;
+  assign ring_full = (count_q == '0) || (next_slot == control_readout_ring.consumer);
+  assign tracker_intake_accept = !halted_q && !ring_full;
+  assign tracker_intake_room = !entry_valid_q[alloc_ptr_q];
+  assign tracker_intake_record = RECORD_W'(alloc_ptr_q);
+  assign allocate = intake_tracker_start && tracker_intake_accept;
+  assign intake_discard = intake_tracker_start && !tracker_intake_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= '0;
+      stride_q <= '0;
+      count_q <= '0;
+      alloc_slot_q <= '0;
+      alloc_addr_q <= '0;
+    end else if (control_readout_ring_init) begin
+      base_q <= control_readout_ring.base;
+      stride_q <= control_readout_ring.stride;
+      count_q <= control_readout_ring.count;
+      alloc_slot_q <= '0;
+      alloc_addr_q <= control_readout_ring.base;
+    end else if (allocate) begin
+      alloc_slot_q <= next_slot;
+      alloc_addr_q <= next_slot_wraps ? base_q : alloc_addr_q + AXI_ADDR_W'(stride_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q <= '0;
+    end else if (allocate) begin
+      alloc_ptr_q <= alloc_ptr_q + 1'b1;
+    end
+  end
+
+  // Unclaimed payload beats
+  // Beats reach the FIFO in record order, so the oldest unissued record owns the oldest
+  // unclaimed beats.
+  logic [UNCLAIMED_W-1:0] unclaimed_q;
+
+  // Payload scheduler
+  logic aw_loaded_q;
+  logic [AXI_ADDR_W-1:0] aw_addr_q;
+  logic [RECORD_BEATS_W-1:0] aw_left_q;
+  logic aw_load;
+  logic [BURST_LEN_W-1:0] payload_len;
+  logic payload_ready;
+  logic payload_issue;
+  logic payload_last;
+
+  assign aw_load = !aw_loaded_q && entry_valid_q[aw_ptr_q] && !payload_issued_q[aw_ptr_q];
+  assign payload_len = burst_length(
+      aw_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2], aw_left_q, BURST_LEN_W'(MAX_BURST)
+  );
+  assign payload_ready = aw_loaded_q && (RECORD_BEATS_W'(unclaimed_q) >= RECORD_BEATS_W'(payload_len));
+  assign payload_last = (aw_left_q == RECORD_BEATS_W'(payload_len));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_loaded_q <= 1'b0;
+      aw_addr_q <= '0;
+      aw_left_q <= '0;
+      aw_ptr_q <= '0;
+    end else if (aw_load) begin
+      aw_loaded_q <= 1'b1;
+      aw_addr_q <= slot_addr_q[aw_ptr_q]
+          + (AXI_ADDR_W'(HEADER_FIXED_BEATS + codes_q[aw_ptr_q]) << BEAT_BYTES_LOG2);
+      aw_left_q <= payload_beats_q[aw_ptr_q];
+    end else if (payload_issue) begin
+      aw_loaded_q <= !payload_last;
+      aw_addr_q   <= aw_addr_q + (AXI_ADDR_W'(payload_len) << BEAT_BYTES_LOG2);
+      aw_left_q   <= aw_left_q - RECORD_BEATS_W'(payload_len);
+      if (payload_last) begin
+        aw_ptr_q <= aw_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unclaimed_q <= '0;
+    end else if (payload_pushed || payload_issue) begin
+      unclaimed_q <= unclaimed_q + UNCLAIMED_W'(payload_pushed)
+          - (payload_issue ? UNCLAIMED_W'(payload_len) : '0);
+    end
+  end
+
+  // Header scheduler
+  // A header goes out only when every payload burst of its record has its B response. The
+  // original header and the stub are therefore never both on the bus, and nothing of the record
+  // can land after its header.
+  logic hdr_active_q;
+  logic [AXI_ADDR_W-1:0] hdr_addr_q;
+  logic [HEADER_BEAT_W-1:0] hdr_left_q;
+  logic [HEADER_BEAT_W-1:0] hdr_offset_q;
+  logic hdr_stub_q;
+  logic hdr_eligible;
+  logic hdr_load;
+  logic hdr_skip;
+  logic [BURST_LEN_W-1:0] header_len;
+  logic header_issue;
+  logic header_last;
+
+  assign hdr_eligible = !hdr_active_q && entry_valid_q[hdr_ptr_q] && header_written_q[hdr_ptr_q]
+      && payload_issued_q[hdr_ptr_q] && (payload_outstanding_q[hdr_ptr_q] == '0)
+      && !header_issued_q[hdr_ptr_q];
+  assign hdr_load = hdr_eligible && !halted_q;
+  assign hdr_skip = hdr_eligible && halted_q;
+  assign header_len = burst_length(
+      hdr_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2],
+      RECORD_BEATS_W'(hdr_left_q),
+      BURST_LEN_W'(MAX_BURST)
+  );
+  assign header_last = (hdr_left_q == HEADER_BEAT_W'(header_len));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_active_q <= 1'b0;
+      hdr_addr_q <= '0;
+      hdr_left_q <= '0;
+      hdr_offset_q <= '0;
+      hdr_stub_q <= 1'b0;
+      hdr_ptr_q <= '0;
+    end else if (hdr_load) begin
+      hdr_active_q <= 1'b1;
+      hdr_addr_q   <= slot_addr_q[hdr_ptr_q];
+      hdr_left_q   <= HEADER_BEAT_W'(HEADER_FIXED_BEATS) + HEADER_BEAT_W'(codes_q[hdr_ptr_q]);
+      hdr_offset_q <= '0;
+      hdr_stub_q   <= payload_error_q[hdr_ptr_q];
+    end else if (hdr_skip) begin
+      hdr_ptr_q <= hdr_ptr_q + 1'b1;
+    end else if (header_issue) begin
+      hdr_active_q <= !header_last;
+      hdr_addr_q   <= hdr_addr_q + (AXI_ADDR_W'(header_len) << BEAT_BYTES_LOG2);
+      hdr_left_q   <= hdr_left_q - HEADER_BEAT_W'(header_len);
+      hdr_offset_q <= hdr_offset_q + HEADER_BEAT_W'(header_len);
+      if (header_last) begin
+        hdr_ptr_q <= hdr_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // Burst IDs
+  // IDs follow issue order modulo 16, and an ID is reused only after its B response, so no
+  // two outstanding bursts share one.
+  logic [AXI_IDS-1:0] id_busy_q;
+  logic [AXI_IDS-1:0][POINTER_W-1:0] id_record_q;
+  logic [AXI_IDS-1:0] id_header_q;
+  logic [AXI_ID_W-1:0] next_id_q;
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic id_free;
+  logic cmd_fire;
+  logic [POINTER_W-1:0] b_record;
+  logic b_header;
+
+  assign id_free = !id_busy_q[next_id_q] && (outstanding_q < OUTSTANDING_W'(OUTSTANDING));
+  assign tracker_writer_cmd_valid = id_free && (hdr_active_q || payload_ready);
+  assign cmd_fire = tracker_writer_cmd_valid && writer_tracker_cmd_ready;
+  assign header_issue = cmd_fire && hdr_active_q;
+  assign payload_issue = cmd_fire && !hdr_active_q;
+  assign b_record = id_record_q[writer_tracker_b_id];
+  assign b_header = id_header_q[writer_tracker_b_id];
+
+  always_comb begin
+    tracker_writer_cmd.id = next_id_q;
+    if (hdr_active_q) begin
+      tracker_writer_cmd.addr = hdr_addr_q;
+      tracker_writer_cmd.len = header_len;
+      tracker_writer_cmd.header = 1'b1;
+      tracker_writer_cmd.record = RECORD_W'(hdr_ptr_q);
+      tracker_writer_cmd.offset = hdr_offset_q;
+      tracker_writer_cmd.stub = hdr_stub_q;
+    end else begin
+      tracker_writer_cmd.addr = aw_addr_q;
+      tracker_writer_cmd.len = payload_len;
+      tracker_writer_cmd.header = 1'b0;
+      tracker_writer_cmd.record = RECORD_W'(aw_ptr_q);
+      tracker_writer_cmd.offset = '0;
+      tracker_writer_cmd.stub = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_busy_q <= '0;
+      next_id_q <= '0;
+      outstanding_q <= '0;
+    end else begin
+      for (int id = 0; id < int'(AXI_IDS); id++) begin
+        if (cmd_fire && (next_id_q == AXI_ID_W'(id))) begin
+          id_busy_q[id] <= 1'b1;
+        end else if (writer_tracker_b_valid && (writer_tracker_b_id == AXI_ID_W'(id))) begin
+          id_busy_q[id] <= 1'b0;
+        end
+      end
+      if (cmd_fire) begin
+        next_id_q <= next_id_q + 1'b1;
+      end
+      if (cmd_fire != writer_tracker_b_valid) begin
+        outstanding_q <= cmd_fire ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_fire) begin
+      id_record_q[next_id_q] <= hdr_active_q ? hdr_ptr_q : aw_ptr_q;
+      id_header_q[next_id_q] <= hdr_active_q;
+    end
+  end
+
+  // Retirement, strictly in order
+  logic retire_ready;
+  logic retire_failed;
+  logic retire_discard;
+  logic retire;
+  logic publish;
+
+  assign retire_ready = entry_valid_q[pub_ptr_q] && header_issued_q[pub_ptr_q]
+      && (header_outstanding_q[pub_ptr_q] == '0);
+  assign retire_failed = header_error_q[pub_ptr_q];
+  assign retire_discard = retire_ready && !retire_failed && halted_q;
+  // A discard event of the intake takes the cycle, because control counts one event a cycle
+  assign retire = retire_ready && !(retire_discard && intake_discard);
+  assign publish = retire && !retire_failed && !halted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pub_ptr_q  <= '0;
+      producer_q <= '0;
+      halted_q   <= 1'b0;
+    end else begin
+      if (retire) begin
+        pub_ptr_q <= pub_ptr_q + 1'b1;
+      end
+      if (control_readout_ring_init) begin
+        producer_q <= '0;
+        halted_q   <= 1'b0;
+      end else begin
+        if (publish) begin
+          producer_q <= (producer_q + 1'b1 == count_q) ? '0 : producer_q + 1'b1;
+        end
+        if (retire && retire_failed) begin
+          halted_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      readout_control_published <= 1'b0;
+      readout_control_bus_error <= 1'b0;
+      readout_control_fatal <= 1'b0;
+      tracker_intake_retired_discard <= 1'b0;
+    end else begin
+      readout_control_published <= publish;
+      readout_control_bus_error <= publish && payload_error_q[pub_ptr_q];
+      readout_control_fatal <= retire && retire_failed;
+      tracker_intake_retired_discard <= retire && retire_discard;
+    end
+  end
+
+  assign readout_control_producer = producer_q;
+  assign tracker_busy = |entry_valid_q;
+
+  // Record entries
+  for (genvar entry = 0; entry < int'(RECORDS); entry++) begin : g_entry
+    logic here_alloc;
+    logic here_header_done;
+    logic here_payload_issue;
+    logic here_header_issue;
+    logic here_b;
+    logic here_retire;
+
+    assign here_alloc = allocate && (alloc_ptr_q == POINTER_W'(entry));
+    assign here_header_done = intake_tracker_header_done
+        && (intake_tracker_header_record == RECORD_W'(entry));
+    assign here_payload_issue = payload_issue && (aw_ptr_q == POINTER_W'(entry));
+    assign here_header_issue = header_issue && (hdr_ptr_q == POINTER_W'(entry));
+    assign here_b = writer_tracker_b_valid && (b_record == POINTER_W'(entry));
+    assign here_retire = retire && (pub_ptr_q == POINTER_W'(entry));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_valid_q[entry] <= 1'b0;
+        header_written_q[entry] <= 1'b0;
+        payload_issued_q[entry] <= 1'b0;
+        header_issued_q[entry] <= 1'b0;
+        payload_error_q[entry] <= 1'b0;
+        header_error_q[entry] <= 1'b0;
+        payload_outstanding_q[entry] <= '0;
+        header_outstanding_q[entry] <= '0;
+      end else if (here_alloc) begin
+        entry_valid_q[entry] <= 1'b1;
+        header_written_q[entry] <= 1'b0;
+        payload_issued_q[entry] <= 1'b0;
+        header_issued_q[entry] <= 1'b0;
+        payload_error_q[entry] <= 1'b0;
+        header_error_q[entry] <= 1'b0;
+        payload_outstanding_q[entry] <= '0;
+        header_outstanding_q[entry] <= '0;
+      end else begin
+        if (here_retire) begin
+          entry_valid_q[entry] <= 1'b0;
+        end
+        if (here_header_done) begin
+          header_written_q[entry] <= 1'b1;
+        end
+        if (here_payload_issue && payload_last) begin
+          payload_issued_q[entry] <= 1'b1;
+        end
+        if ((here_header_issue && header_last) || (hdr_skip && (hdr_ptr_q == POINTER_W'(entry))))
+        begin
+          header_issued_q[entry] <= 1'b1;
+        end
+        if (here_b && writer_tracker_b_error) begin
+          if (b_header) begin
+            header_error_q[entry] <= 1'b1;
+          end else begin
+            payload_error_q[entry] <= 1'b1;
+          end
+        end
+        if (here_payload_issue != (here_b && !b_header)) begin
+          payload_outstanding_q[entry] <= here_payload_issue
+              ? payload_outstanding_q[entry] + 1'b1 : payload_outstanding_q[entry] - 1'b1;
+        end
+        if (here_header_issue != (here_b && b_header)) begin
+          header_outstanding_q[entry] <= here_header_issue
+              ? header_outstanding_q[entry] + 1'b1 : header_outstanding_q[entry] - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (here_alloc) begin
+        slot_addr_q[entry] <= alloc_addr_q;
+        codes_q[entry] <= intake_tracker_codes;
+        payload_beats_q[entry] <= intake_tracker_payload_beats;
+      end
+    end
+  end
+
+endmodule

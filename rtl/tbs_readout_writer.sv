@@ -1,0 +1,237 @@
+// Readout AXI4 write channels
+//
+// Each burst command from the tracker becomes an AW transfer and a descriptor in issue order,
+// and the W side plays the descriptors in that order. Payload beats come from the payload FIFO
+// and header beats from the header store, whose read takes a cycle, so every beat passes one
+// fetch register into a small output queue. A stub header is the stored header with the bus
+// error and TOA flags set and the per-code words cleared.
+module tbs_readout_writer
+  import tbs_pkg::*;
+  import tbs_readout_pkg::*;
+#(
+    parameter int unsigned OUTSTANDING = 16
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // Tracker
+    input  logic                                    tracker_writer_cmd_valid,
+    output logic                                    writer_tracker_cmd_ready,
+    input  burst_cmd_t                              tracker_writer_cmd,
+    output logic                                    writer_tracker_b_valid,
+    output logic       [              AXI_ID_W-1:0] writer_tracker_b_id,
+    output logic                                    writer_tracker_b_error,
+    // Payload FIFO and header store
+    input  logic                                    payload_pop_valid,
+    output logic                                    payload_pop_ready,
+    input  logic       [            AXI_DATA_W-1:0] payload_pop_data,
+    output logic                                    header_read_enable,
+    output logic       [RECORD_W+HEADER_BEAT_W-1:0] header_read_addr,
+    input  logic       [            AXI_DATA_W-1:0] header_read_data,
+    // AXI4 write master
+    output logic       [              AXI_ID_W-1:0] m_axi_awid,
+    output logic       [            AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic       [                       7:0] m_axi_awlen,
+    output logic       [                       2:0] m_axi_awsize,
+    output logic       [                       1:0] m_axi_awburst,
+    output logic                                    m_axi_awlock,
+    output logic       [                       3:0] m_axi_awcache,
+    output logic       [                       2:0] m_axi_awprot,
+    output logic       [                       3:0] m_axi_awqos,
+    output logic                                    m_axi_awvalid,
+    input  logic                                    m_axi_awready,
+    output logic       [            AXI_DATA_W-1:0] m_axi_wdata,
+    output logic       [          AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output logic                                    m_axi_wlast,
+    output logic                                    m_axi_wvalid,
+    input  logic                                    m_axi_wready,
+    input  logic       [              AXI_ID_W-1:0] m_axi_bid,
+    // EXOKAY cannot answer a normal write, so only the error bit is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [                       1:0] m_axi_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                    m_axi_bvalid,
+    output logic                                    m_axi_bready
+);
+
+  localparam int unsigned BURST_DATA_W = $bits(burst_data_t);
+  localparam int unsigned W_QUEUE = 3;
+  localparam int unsigned W_ENTRY_W = AXI_DATA_W + 1;
+
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // AW register and burst descriptors
+  logic aw_valid_q;
+  logic [AXI_ID_W-1:0] aw_id_q;
+  logic [AXI_ADDR_W-1:0] aw_addr_q;
+  logic [BURST_LEN_W-1:0] aw_len_q;
+  logic aw_free;
+  logic burst_push_ready;
+  logic cmd_fire;
+  burst_data_t cmd_burst;
+
+  assign aw_free = !aw_valid_q || m_axi_awready;
+  assign writer_tracker_cmd_ready = aw_free && burst_push_ready;
+  assign cmd_fire = tracker_writer_cmd_valid && writer_tracker_cmd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_free) begin
+      aw_valid_q <= cmd_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_fire) begin
+      aw_id_q   <= tracker_writer_cmd.id;
+      aw_addr_q <= tracker_writer_cmd.addr;
+      aw_len_q  <= tracker_writer_cmd.len;
+    end
+  end
+
+  assign m_axi_awvalid = aw_valid_q;
+  assign m_axi_awid = aw_id_q;
+  assign m_axi_awaddr = aw_addr_q;
+  assign m_axi_awlen = 8'(aw_len_q - 1'b1);
+  assign m_axi_awsize = AXI_SIZE_BEAT;
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = AXI_CACHE_MODIFIABLE;
+  assign m_axi_awprot = 3'b000;
+  assign m_axi_awqos = 4'b0000;
+
+  assign cmd_burst.len = tracker_writer_cmd.len;
+  assign cmd_burst.header = tracker_writer_cmd.header;
+  assign cmd_burst.record = tracker_writer_cmd.record;
+  assign cmd_burst.offset = tracker_writer_cmd.offset;
+  assign cmd_burst.stub = tracker_writer_cmd.stub;
+
+  logic burst_valid;
+  logic burst_pop;
+  logic [BURST_DATA_W-1:0] burst_pop_data;
+  burst_data_t burst;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(OUTSTANDING+1)-1:0] burst_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tbs_fifo #(
+      .WIDTH(BURST_DATA_W),
+      .DEPTH(OUTSTANDING)
+  ) u_burst_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cmd_fire),
+      .push_ready(burst_push_ready),
+      .push_data (cmd_burst),
+      .pop_valid (burst_valid),
+      .pop_ready (burst_pop),
+      .pop_data  (burst_pop_data),
+      .count     (burst_count)
+  );
+
+  assign burst = burst_data_t'(burst_pop_data);
+
+  // Beat fetch
+  // A fetch is started only while the output queue has room for it and for the beat already in
+  // the fetch register, so the queue never refuses a beat.
+  logic [BURST_LEN_W-2:0] beat_q;
+  logic [$clog2(W_QUEUE+1)-1:0] queue_count;
+  // The queue has room for every fetched beat by construction; the checker watches push_ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fetch_room;
+  logic fetch;
+  logic fetch_last;
+  logic [HEADER_BEAT_W-1:0] header_beat;
+
+  logic fetch_valid_q;
+  logic fetch_header_q;
+  logic fetch_stub_q;
+  logic fetch_last_q;
+  logic [HEADER_BEAT_W-1:0] fetch_header_beat_q;
+  logic [AXI_DATA_W-1:0] fetch_data_q;
+
+  assign fetch_room = (32'(queue_count) + 32'(fetch_valid_q)) < W_QUEUE;
+  assign fetch = burst_valid && fetch_room && (burst.header || payload_pop_valid);
+  assign fetch_last = (BURST_LEN_W'(beat_q) + 1'b1 == burst.len);
+  assign burst_pop = fetch && fetch_last;
+  assign payload_pop_ready = fetch && !burst.header;
+  assign header_beat = burst.offset + HEADER_BEAT_W'(beat_q);
+  assign header_read_enable = fetch && burst.header;
+  assign header_read_addr = {burst.record, header_beat};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+      fetch_valid_q <= 1'b0;
+    end else begin
+      if (fetch) begin
+        beat_q <= fetch_last ? '0 : beat_q + 1'b1;
+      end
+      fetch_valid_q <= fetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch) begin
+      fetch_header_q <= burst.header;
+      fetch_stub_q <= burst.stub;
+      fetch_last_q <= fetch_last;
+      fetch_header_beat_q <= header_beat;
+      fetch_data_q <= payload_pop_data;
+    end
+  end
+
+  // Stub rewrite
+  logic [AXI_DATA_W-1:0] fetched;
+
+  always_comb begin
+    fetched = fetch_header_q ? header_read_data : fetch_data_q;
+    if (fetch_header_q && fetch_stub_q) begin
+      if (fetch_header_beat_q == '0) begin
+        fetched[FLAGS_LSB+FLAG_BUS_ERROR] = 1'b1;
+        fetched[FLAGS_LSB+FLAG_TOA_NOT_COMPUTED] = 1'b1;
+      end else if (fetch_header_beat_q >= HEADER_BEAT_W'(HEADER_FIXED_BEATS)) begin
+        fetched = '0;
+      end
+    end
+  end
+
+  // Output queue
+  logic [W_ENTRY_W-1:0] queue_head;
+
+  tbs_fifo #(
+      .WIDTH(W_ENTRY_W),
+      .DEPTH(W_QUEUE)
+  ) u_w_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fetch_valid_q),
+      .push_ready(queue_push_ready),
+      .push_data ({fetch_last_q, fetched}),
+      .pop_valid (m_axi_wvalid),
+      .pop_ready (m_axi_wready),
+      .pop_data  (queue_head),
+      .count     (queue_count)
+  );
+
+  assign m_axi_wdata = queue_head[AXI_DATA_W-1:0];
+  assign m_axi_wlast = queue_head[AXI_DATA_W];
+  assign m_axi_wstrb = '1;
+
+  // B responses
+  assign m_axi_bready = active_q;
+  assign writer_tracker_b_valid = m_axi_bvalid && m_axi_bready;
+  assign writer_tracker_b_id = m_axi_bid;
+  assign writer_tracker_b_error = m_axi_bresp[1];
+
+endmodule
