@@ -25,19 +25,20 @@ COMMON_CONFIGS := \
 VERILATOR_LINT := verilator --lint-only -Wall --quiet
 SLANG_LINT := slang -Werror --quiet
 
-.PHONY: check-tools help pnr-% lint lint-common lint-rtl lint-sim test elab elab-common elab-top mutants formal \
+.PHONY: check-tools help pnr-% lint lint-common lint-rtl lint-sim test test-long elab elab-common elab-top mutants formal \
   coverage synth pnr study
 
 help:
 	@echo "make lint      Verilator -Wall and slang on the synthesizable and simulation builds"
-	@echo "make test      all test suites (python3 dv/run_tests.py)"
+	@echo "make test      the model's tests and all test suites but the long entries"
+	@echo "make test-long every entry, the long ones included"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   mutation runs of the units in dv/mutants/ci_units.txt"
 	@echo "make formal    every proof in dv/formal/*.sby"
 	@echo "make coverage  line and branch coverage under Verilator (build/coverage)"
 	@echo "make synth     full-size synthesis of tbs_top at the slow corner (build/synth)"
 	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
-	@echo "make study     first-path estimator study"
+	@echo "make study     first-path and Farrow studies"
 	@echo "CI runs: make lint test elab mutants"
 
 check-tools:
@@ -72,7 +73,12 @@ lint-sim:
 
 # Tests
 test:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+# The entries marked long in the suites, which CI leaves out for time
+test-long:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --long
 
 # Synthesis lint
 elab: elab-common elab-top
@@ -121,3 +127,4 @@ pnr-%:
 
 study:
 	$(PYTHON) dv/study/firstpath_study.py
+	$(PYTHON) dv/study/farrow_error.py

@@ -17,6 +17,8 @@ A suite file holds a list of entries with these keys:
   parameters  optional toplevel parameters; the test sees them as JSON in TBS_PARAMETERS
   plusargs    optional plusargs, without the leading +
   seed        optional COCOTB_RANDOM_SEED (1 if absent)
+  long        optional one-line reason why the entry runs only with --long (or by name); without
+              --long it is reported as skipped with that reason
 Paths are relative to the repository root.
 """
 
@@ -48,7 +50,7 @@ DEFAULT_DRIVERS = {
 DEFAULT_BUILD_DIRS = {"default": "tests", "verilator": "verilator"}
 
 REQUIRED_KEYS = {"name", "toplevel", "filelists", "sources", "module", "pythonpath", "timeout_s"}
-OPTIONAL_KEYS = {"known_issue", "testcase", "plusargs", "parameters", "seed"}
+OPTIONAL_KEYS = {"known_issue", "testcase", "plusargs", "parameters", "seed", "long"}
 DEFAULT_SEED = 1
 
 # Failure kinds. Only the first three are a failure that the testbench or a checker caught.
@@ -330,6 +332,8 @@ def report(outcome):
         line += f"  [{outcome.kind}] {outcome.message}"
         if outcome.known_issue:
             line += f"  (known issue: {outcome.known_issue})"
+    elif outcome.status == "skipped" and outcome.message:
+        line += f"  ({outcome.message})"
     with print_lock:
         print(line, flush=True)
 
@@ -347,6 +351,7 @@ def main():
     parser.add_argument("--build-dir", help="folder for the entries' build folders")
     parser.add_argument("--json", help="also write the outcomes to this file")
     parser.add_argument("--list", action="store_true", help="list the entries and stop")
+    parser.add_argument("--long", action="store_true", help="also run the entries marked long")
     args = parser.parse_args()
     if args.coverage and args.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
@@ -375,6 +380,10 @@ def main():
         if not selected and not wanted:
             outcomes.append(Outcome("(suite)", suite, suite, "failed", "crash", "the suite holds no entry"))
         for entry in selected:
+            if entry.get("long") and not args.long and entry["name"] not in wanted:
+                outcomes.append(Outcome(entry["name"], suite, "(entry)", "skipped", "long",
+                                        f"runs with --long only: {entry['long']}"))
+                continue
             if entry["name"] in names:
                 outcomes.append(Outcome(entry["name"], suite, "(suite)", "failed", "build",
                                         "entry name used twice"))
