@@ -139,3 +139,14 @@ capture, and the code's ``noise_mean`` and ``peak_power`` (float32) are valid on
 The readout decides ring space on a capture's first beat and writes the header after its
 last. It releases the context (``readout_control_release``) once it has copied the header
 fields from ``control_ctx_cfg`` and ``control_ctx_status``.
+
+First-path results
+------------------
+
+The compressor sends each code's integer noise mean (``noise_result_t``, the sum of the tap
+powers in the noise window shifted right by ``NOISE_LOG2``) to the first-path estimator no
+later than 64 cycles after the code's last tap transfer. The estimator answers every code
+of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it found
+no path above its threshold or had to skip the code to keep up. The readout holds a capture's
+header until all K results have arrived and releases the context only then, because the
+estimator reads the context's settings until its last result.

@@ -217,10 +217,12 @@ package tbs_pkg;
     logic [2*TAP_W-1:0] mean;
   } noise_result_t;
 
-  // First-path result of one code
+  // First-path result of one code. Every code of a capture gets one, computed low when the
+  // estimator found no path or could not keep up
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [SLOT_IDX_W-1:0] code;
+    logic computed;
     logic [TIME_W-1:0] toa;
   } toa_result_t;
 
