@@ -1,0 +1,337 @@
+"""First-path estimator testbench: model tap streams in, TOAs checked bit for bit against the model."""
+
+import random
+
+import cocotb
+import numpy as np
+
+from firstpath_bench import (STUDY_LENGTH, TIME_MASK, Bench, Code, random_code, study_code)
+from tbs_model import Channel, Config, Path, capture_chips, mseq_slot
+from tbs_model.channel import baseband
+
+TOLERANCE_CHIPS = 1.0 / 16.0
+RANGING_TARGET = 0.95
+
+
+def label_captures(codes, per_capture, first_tag=0, rng=None):
+    """Give codes their capture tag, slot and capture timestamp, per_capture codes a capture."""
+    timestamp = 0
+    for number, code in enumerate(codes):
+        capture, slot = divmod(number, per_capture)
+        if slot == 0:
+            timestamp = rng.getrandbits(64) if rng else 1000 * capture
+        code.tag = (first_tag + capture) % 8
+        code.slot = slot
+        code.timestamp = timestamp
+        code.prepare()
+    return codes
+
+
+def check(bench, codes, log, require_all=True, results=None):
+    """Results must answer the codes one for one, in order; returns (computed, skipped) numbers.
+
+    A code the model gives a TOA must come back computed with exactly that TOA, unless it was
+    skipped to keep up (allowed only without require_all). A code with no TOA in the model
+    (shorter than the window allows, or given up on purpose by the test) must come back not
+    computed with a zero TOA.
+    """
+    results = bench.results if results is None else results
+    wrong = []
+    if len(results) != len(codes):
+        wrong.append(f"{len(results)} results for {len(codes)} codes")
+    computed = {}
+    skipped = []
+    for number, (code, result) in enumerate(zip(codes, results)):
+        cycle, tag, slot, done, toa = result
+        if (tag, slot) != (code.tag, code.slot):
+            wrong.append(f"result {number} is for tag {tag} slot {slot}, expected the code of tag "
+                         f"{code.tag} slot {code.slot} ({code.label})")
+        elif code.expected is None:
+            if done or toa:
+                wrong.append(f"{code.label}: computed TOA {toa:#x} where the model has none")
+        elif not done:
+            if toa:
+                wrong.append(f"{code.label}: not computed but TOA {toa:#x}")
+            skipped.append(number)
+        elif toa != code.expected:
+            wrong.append(f"{code.label} (tag {tag} slot {slot}): TOA {toa:#x}, model "
+                         f"{code.expected:#x}, delay {(toa - code.timestamp) & TIME_MASK} "
+                         f"against {code.delay}")
+        else:
+            computed[number] = (cycle, toa)
+    for line in wrong[:20]:
+        log.error(line)
+    assert not wrong, f"{len(wrong)} wrong or unexpected results"
+    if require_all:
+        assert not skipped, f"no TOA for {[codes[n].label for n in skipped]}"
+    return computed, skipped
+
+
+def latency_report(log, codes, matched, sent_last):
+    waits = [matched[n][0] - sent_last[n] for n in matched if n in sent_last]
+    if waits:
+        log.info(f"latency from a code's last tap pair to its TOA: min {min(waits)}, "
+                 f"mean {np.mean(waits):.0f}, max {max(waits)} cycles")
+    return waits
+
+
+@cocotb.test()
+async def test_single_paths(dut):
+    """Lone paths at fractional delays across a chip, without and with noise, N = 127."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(101)
+    codes = []
+    for step in range(12):
+        position = 50 + step / 12.0
+        codes.append(random_code(rng, 127, paths=1, snr_db=None if step % 2 else 20.0,
+                                 position=position, window=32, factor=6144))
+    label_captures(codes, 1, rng=random.Random(5))
+    await bench.play(codes, rng, gap=600)
+    await bench.drain(800)
+    matched, _ = check(bench, codes, dut._log)
+    # Noise-free paths land within the 1/64-chip grid and a half step of the search
+    for number, code in enumerate(codes):
+        error = ((matched[number][1] - code.timestamp) & TIME_MASK) / 64.0 - code.truth
+        limit = 1 / 32 if number % 2 else 1 / 8
+        assert abs(error) <= limit, f"{code.label}: error {error:.4f} chip"
+    dut._log.info(f"{len(codes)} single paths bit-exact, noise-free ones within 1/32 chip")
+
+
+@cocotb.test()
+async def test_mixed_codes(dut):
+    """N = 127, 255 and 1023 with K = 1..4, one and two paths, any position (windows that wrap
+    included), noise from none to 10 dB, tap scales from 2^10 to 2^33 and random FP settings."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(202)
+    pyrng = random.Random(6)
+    plan = [(127, 3), (255, 4), (1023, 1), (127, 1), (255, 2), (1023, 2), (255, 1), (127, 4)]
+    codes_all = []
+    tag = 0
+    for length, count in plan:
+        codes = []
+        for _ in range(count):
+            where = rng.integers(0, 4)
+            position = (None if where == 0 else float(rng.uniform(0, 3)) if where == 1
+                        else float(length - rng.uniform(0, 3)) if where == 2 else None)
+            codes.append(random_code(rng, length, paths=int(rng.integers(1, 3)),
+                                     snr_db=[None, 30.0, 20.0, 10.0][int(rng.integers(0, 4))],
+                                     scale_log2=int(rng.integers(10, 34)), position=position))
+        label_captures(codes, count, first_tag=tag, rng=pyrng)
+        tag += 1
+        # Room between codes so that none is dropped
+        await bench.play(codes, rng, gap=700, stall=0.1)
+        codes_all += codes
+    await bench.drain(800)
+    check(bench, codes_all, dut._log)
+    earlier = sum(1 for c in codes_all if c.earlier)
+    dut._log.info(f"{len(codes_all)} codes bit-exact, {earlier} with an earlier path found")
+
+
+def model_capture(rng, degree, count, tag):
+    """One capture through the model's accumulation and correlation: a two-path channel on an
+    m-sequence, count slots holding the same sequence from other seeds (so each code sees the
+    paths at another delay), and random floor removal. The model's capture cannot pack a record
+    with a TOA (its TOA is a NumPy integer that the header's 64-bit mask overflows), so each
+    code's TOA comes from the model's estimator called as the capture would call it."""
+    length = (1 << degree) - 1
+    periods = 2
+    config = Config(code_length=length, code_count=count, periods=periods,
+                    floor_removal=int(rng.integers(0, 16)), noise_start=int(rng.integers(0, length - 32)),
+                    noise_log2=5, fp_factor=24.0, fp_window=32)
+    seeds = rng.choice(np.arange(1, 1 << degree), size=count, replace=False)
+    for slot, seed in enumerate(seeds):
+        config.slots[slot] = mseq_slot(degree, seed=int(seed))
+    first = float(rng.uniform(0, length))
+    channel = Channel(paths=[Path(first, 120.0 * np.exp(2j * np.pi * rng.uniform())),
+                             Path(first + float(rng.uniform(1, 8)), 240.0 * np.exp(2j * np.pi * rng.uniform()))])
+    times = np.arange(periods * length, dtype=float)
+    chips = []
+    for offset in (0.0, 0.5):
+        value = baseband(config.code(0), channel, times + offset)
+        value = value + 25.0 * (rng.standard_normal(value.size) + 1j * rng.standard_normal(value.size))
+        value = np.clip(np.round(value.real), -511, 511) + 1j * np.clip(np.round(value.imag), -511, 511)
+        chips.append(value)
+    timestamp = int(rng.integers(0, 1 << 62))
+    result = capture_chips(config, chips[0], chips[1], timestamp=timestamp)
+    codes = []
+    for slot in range(count):
+        r_i, r_q, m_i, m_q = result.taps[slot]
+        code = Code(length, np.asarray(r_i) + 1j * np.asarray(r_q), np.asarray(m_i) + 1j * np.asarray(m_q),
+                    factor=24 * 256, window=32, noise_start=config.noise_start, noise_log2=config.noise_log2,
+                    label=f"model capture N={length} K={count} slot {slot}", tag=tag, slot=slot,
+                    timestamp=timestamp)
+        code.prepare()
+        codes.append(code)
+    return codes
+
+
+@cocotb.test()
+async def test_model_captures(dut):
+    """Tap streams from the model's own capture path (chips, accumulation, correlation with and
+    without floor removal) for N = 127, 255 and 1023 with K = 1..4, codes back to back, checked
+    against the model's estimator."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(808)
+    plan = [(7, 4), (8, 3), (7, 1), (8, 2), (10, 1), (8, 4), (7, 2)]
+    codes_all = []
+    for tag, (degree, count) in enumerate(plan):
+        codes = model_capture(rng, degree, count, tag)
+        await bench.play(codes, rng, gap=700)
+        codes_all += codes
+    await bench.drain(800)
+    check(bench, codes_all, dut._log)
+    dut._log.info(f"{len(codes_all)} codes from model captures bit-exact")
+
+
+@cocotb.test()
+async def test_hard_cases(dut):
+    """Cases that lean on the sidelobe mask, the lobe climb and the threshold: two paths from 30 dB
+    to noise-free (the first path's own sidelobes are over the threshold, so only the mask keeps
+    them out), and noisy CIRs searched with a low threshold over the widest window."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(707)
+    codes = []
+    for number in range(24):
+        if number < 16:
+            code = random_code(rng, 255, paths=2, snr_db=[None, 50.0, 40.0, 30.0][number % 4],
+                               position=40 + rng.uniform(), window=32, factor=6144)
+        else:
+            code = random_code(rng, 255, paths=2, snr_db=float(rng.uniform(0, 10)),
+                               window=64, factor=int(rng.integers(256, 2048)))
+        codes.append(code)
+    label_captures(codes, 4, rng=random.Random(12))
+    await bench.play(codes, rng)
+    await bench.drain(1200)
+    check(bench, codes, dut._log)
+    earlier = sum(1 for c in codes if c.earlier)
+    dut._log.info(f"{len(codes)} hard cases bit-exact, {earlier} with an earlier path found")
+
+
+@cocotb.test()
+async def test_ranging(dut):
+    """The 200 ranging channels of the requirements through the RTL, back to back at N = 255."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(303)
+    codes = [study_code(index) for index in range(200)]
+    label_captures(codes, 4, rng=random.Random(7))
+    await bench.play(codes, rng)
+    await bench.drain(1200)
+    matched, _ = check(bench, codes, dut._log)
+    misses = []
+    for number, code in enumerate(codes):
+        estimate = ((matched[number][1] - code.timestamp) & TIME_MASK) / 64.0
+        if abs(estimate - code.truth) > TOLERANCE_CHIPS:
+            misses.append((number, code.truth, estimate))
+    hits = len(codes) - len(misses)
+    dut._log.info(f"ranging: {hits} of {len(codes)} TOAs within 1/16 chip of the truth "
+                  f"({100.0 * hits / len(codes):.1f}%), target {100 * RANGING_TARGET:.0f}%")
+    for number, truth, estimate in misses:
+        dut._log.info(f"  miss: channel {number}, first path {truth:.4f} chip, "
+                      f"TOA {estimate:.4f} chip, error {estimate - truth:+.4f}")
+    assert hits >= RANGING_TARGET * len(codes), "ranging target missed"
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """Codes back to back at the correlator's rate: every code gets its TOA for N >= 255 (and
+    wherever two contexts keep up); shorter codes may be answered as not computed, never with a
+    wrong TOA, and every code is answered in order."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(404)
+    pyrng = random.Random(8)
+    summary = []
+    for length, count, per_capture, must_keep_up in [
+            (255, 12, 4, True), (1023, 3, 1, True), (200, 8, 4, False), (171, 8, 4, False),
+            (127, 8, 4, False)]:
+        codes = [random_code(rng, length, paths=2, snr_db=20.0, window=32, factor=6144)
+                 for _ in range(count)]
+        label_captures(codes, per_capture, first_tag=len(summary), rng=pyrng)
+        start = len(bench.results)
+        sent_last = await bench.play(codes, rng)
+        await bench.drain(700)
+        matched, missing = check(bench, codes, dut._log, require_all=must_keep_up,
+                                 results=bench.results[start:])
+        waits = latency_report(dut._log, codes, matched, sent_last)
+        summary.append((length, per_capture, len(matched), len(codes), max(waits) if waits else 0))
+    for length, per_capture, got, total, worst in summary:
+        dut._log.info(f"N = {length}, K = {per_capture}, back to back: {got} of {total} codes "
+                      f"with a TOA, worst latency {worst} cycles")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in the middle of a code stream; codes after it, the first one in the first cycle
+    after reset, come out right and nothing from before the reset appears."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(505)
+    before = [random_code(rng, STUDY_LENGTH, paths=2, window=32, factor=6144) for _ in range(4)]
+    label_captures(before, 4, rng=random.Random(9))
+    reset_at = (bench.cycle + 400, bench.cycle + 404)
+    await bench.play(before, rng, reset_at=reset_at)
+    before_reset = list(bench.results)
+    assert all(cycle <= reset_at[0] + 1 for cycle, *_ in before_reset), "a result across the reset"
+    check(bench, before[:len(before_reset)], dut._log, results=before_reset)
+
+    # Back out of reset at a falling edge and send a code's first pair at once
+    await bench.drain(50)
+    bench.dut.rst_n.value = 0
+    await bench.drain(3)
+    start = len(bench.results)
+    after = [random_code(rng, STUDY_LENGTH, paths=2, window=32, factor=6144) for _ in range(3)]
+    label_captures(after, 3, first_tag=3, rng=random.Random(10))
+    bench.dut.rst_n.value = 1
+    await bench.play(after, rng)
+    await bench.drain(800)
+    check(bench, after, dut._log, results=bench.results[start:])
+    dut._log.info(f"reset: {len(before_reset)} results before it, {len(bench.results) - start} after")
+
+
+@cocotb.test()
+async def test_short_codes(dut):
+    """A code shorter than W + 24 chips is answered as not computed; a short code with a small
+    window gets its TOA."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(606)
+    codes = [random_code(rng, 31, paths=1, snr_db=30.0, window=32, factor=6144),
+             random_code(rng, 31, paths=1, snr_db=30.0, window=4, factor=6144),
+             random_code(rng, 63, paths=2, snr_db=30.0, window=39, factor=6144),
+             random_code(rng, 63, paths=2, snr_db=30.0, window=40, factor=6144),
+             random_code(rng, 15, paths=1, snr_db=None, window=0, factor=6144)]
+    label_captures(codes, 1, rng=random.Random(11))
+    await bench.play(codes, rng, gap=600)
+    await bench.drain(800)
+    matched, _ = check(bench, codes, dut._log)
+    assert sorted(matched) == [n for n, c in enumerate(codes) if c.expected is not None]
+    dut._log.info(f"short codes: {len(matched)} of {len(codes)} computed, the rest answered as not "
+                  f"computed")
+
+
+@cocotb.test()
+async def test_lost_inputs(dut):
+    """A code whose noise mean never comes and a code cut off by the next one's first pair are
+    answered as not computed, give back their snapshot and context, and the codes around them
+    come out right."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(909)
+    codes = [random_code(rng, 255, paths=2, window=32, factor=6144) for _ in range(6)]
+    codes[1].send_noise = False
+    codes[3].cut = 40
+    label_captures(codes, 1, rng=random.Random(13))
+    codes[1].expected = None
+    codes[3].expected = None
+    await bench.play(codes, rng, gap=300)
+    await bench.drain(900)
+    matched, _ = check(bench, codes, dut._log)
+    assert sorted(matched) == [0, 2, 4, 5], f"computed results for {sorted(matched)}"
+    dut._log.info("lost inputs: the code without noise and the cut code answered as not computed, "
+                  "the others right")
+

@@ -1,0 +1,3 @@
+// firstpath checkers
+tbs_firstpath_checker.sv
+tbs_firstpath_bind.sv

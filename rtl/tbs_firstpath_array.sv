@@ -1,0 +1,362 @@
+// First-path multiplier array, shared by the engine contexts
+//
+// One micro-op a cycle enters 35 lanes, each a 38 x 19-bit product built from two multipliers.
+// The lanes are then summed or rounded by the kind of the micro-op: pairs of lanes for the
+// phase-referenced taps (Y), two 17-lane sums for the delay search (EVAL), one 35-lane sum
+// divided by the pulse energy for an amplitude (AMP), and per-lane rounding, aligned onto the
+// other path's window, for a path removal (REM). Results go back tagged with their context.
+module tbs_firstpath_array
+  import tbs_pkg::*;
+  import tbs_firstpath_pkg::*;
+  import tbs_firstpath_table_pkg::*;
+(
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    // Requests
+    input  logic     [FP_CONTEXTS-1:0]                              context_array_valid,
+    input  op_info_t [FP_CONTEXTS-1:0]                              context_array_info,
+    input  logic     [FP_CONTEXTS-1:0][AMP_TAPS-1:0][OPERAND_W-1:0] context_array_operand,
+    input  logic     [FP_CONTEXTS-1:0][         1:0][   COEF_W-1:0] context_array_reference,
+    input  logic                                                    engine_array_older,
+    output logic     [FP_CONTEXTS-1:0]                              array_context_grant,
+    // Phase-referenced taps and delay-search sums
+    output logic                                                    array_sum_valid,
+    output op_tag_t                                                 array_sum_tag,
+    output logic     [  EVAL_TAPS-1:0][     Y_W-1:0]                array_sum_y,
+    output logic     [            1:0][  EVAL_W-1:0]                array_sum_eval,
+    // Path removal, aligned onto the target window
+    output logic                                                    array_rem_valid,
+    output op_tag_t                                                 array_rem_tag,
+    output logic     [   WIN_TAPS-1:0][   REM_W-1:0]                array_rem_value,
+    // Amplitudes
+    output logic                                                    array_amp_valid,
+    output op_tag_t                                                 array_amp_tag,
+    output logic     [      AMP_W-1:0]                              array_amp_value,
+    output logic                                                    array_amp_overflow
+);
+
+  localparam int unsigned HIGH_W = OPERAND_W - OPERAND_LO_W;
+  localparam int unsigned PROD_HI_W = HIGH_W + COEF_W;
+  localparam int unsigned PROD_LO_W = OPERAND_LO_W + 1 + COEF_W;
+  localparam int unsigned GROUPS = 5;
+  localparam int unsigned GROUP_HI_W = PROD_HI_W + 4;
+  localparam int unsigned GROUP_LO_W = PROD_LO_W + 4;
+  localparam int unsigned ROUND_SHIFT = 14;
+  localparam logic [ROUND_SHIFT-1:0] HALF_UNIT = {1'b1, (ROUND_SHIFT - 1)'(0)};
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = RECIP_W / CHUNK_W;
+  localparam int unsigned CHUNK_PROD_W = TOTAL_W + CHUNK_W + 1;
+  localparam int unsigned SCALED_W = TOTAL_W + RECIP_W + 1;
+  localparam int unsigned ALIGN_LANES = WIN_TAPS + ALIGN_MAX - ALIGN_MIN;
+
+  // Lane groups of the sums: an evaluation covers two, an amplitude all five
+  function automatic int unsigned group_of(input int unsigned lane);
+    if (lane < 9) begin
+      group_of = 0;
+    end else if (lane < EVAL_TAPS) begin
+      group_of = 1;
+    end else if (lane < EVAL_TAPS + 9) begin
+      group_of = 2;
+    end else if (lane < 2 * EVAL_TAPS) begin
+      group_of = 3;
+    end else begin
+      group_of = 4;
+    end
+  endfunction
+
+  // Issue: the older context first
+  logic issue_ctx;
+  logic issue_valid;
+
+  always_comb begin
+    issue_valid = |context_array_valid;
+    if (&context_array_valid) begin
+      issue_ctx = engine_array_older;
+    end else begin
+      issue_ctx = context_array_valid[1];
+    end
+    array_context_grant = '0;
+    array_context_grant[issue_ctx] = issue_valid;
+  end
+
+  op_info_t issue_info;
+  logic [AMP_TAPS-1:0][COEF_W-1:0] issue_coef;
+
+  assign issue_info = context_array_info[issue_ctx];
+
+  always_comb begin
+    for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
+      logic half;
+      logic [4:0] tap;
+      half = (lane >= int'(EVAL_TAPS));
+      tap = 5'((lane >= int'(EVAL_TAPS)) ? lane - int'(EVAL_TAPS) : lane);
+      issue_coef[lane] = '0;
+      unique case (issue_info.kind)
+        OP_Y: begin
+          if (lane < 2 * int'(EVAL_TAPS)) begin
+            issue_coef[lane] = context_array_reference[issue_ctx][half];
+          end
+        end
+        OP_EVAL: begin
+          if (lane < 2 * int'(EVAL_TAPS)) begin
+            if (issue_info.eval_pulse[half]) begin
+              issue_coef[lane] = COEF_W'(PULSE_EVAL[tap][issue_info.eval_offset[half]]);
+            end else begin
+              issue_coef[lane] = COEF_W'(SLOPE_EVAL[tap][issue_info.eval_offset[half]]);
+            end
+          end
+        end
+        default: begin
+          issue_coef[lane] = COEF_W'(PULSE_AMP[lane][issue_info.amp_offset]);
+        end
+      endcase
+    end
+  end
+
+  logic x_valid_q;
+  op_tag_t x_tag_q;
+  logic [AMP_TAPS-1:0][OPERAND_W-1:0] x_operand_q;
+  logic [AMP_TAPS-1:0][COEF_W-1:0] x_coef_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_valid_q <= 1'b0;
+    end else begin
+      x_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      x_tag_q <= '{ctx: issue_ctx, info: issue_info};
+      x_operand_q <= context_array_operand[issue_ctx];
+      x_coef_q <= issue_coef;
+    end
+  end
+
+  // Products, operand = high * 2^20 + low
+  logic m_valid_q;
+  op_tag_t m_tag_q;
+  logic [AMP_TAPS-1:0][PROD_HI_W-1:0] m_high_q;
+  logic [AMP_TAPS-1:0][PROD_LO_W-1:0] m_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_valid_q <= 1'b0;
+    end else begin
+      m_valid_q <= x_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_valid_q) begin
+      m_tag_q <= x_tag_q;
+      for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
+        logic signed [HIGH_W-1:0] high;
+        logic signed [OPERAND_LO_W:0] low;
+        logic signed [COEF_W-1:0] coef;
+        logic signed [PROD_HI_W-1:0] product_high;
+        logic signed [PROD_LO_W-1:0] product_low;
+        high = $signed(x_operand_q[lane][OPERAND_W-1:OPERAND_LO_W]);
+        low = $signed({1'b0, x_operand_q[lane][OPERAND_LO_W-1:0]});
+        coef = $signed(x_coef_q[lane]);
+        product_high = high * coef;
+        product_low = low * coef;
+        m_high_q[lane] <= product_high;
+        m_low_q[lane]  <= product_low;
+      end
+    end
+  end
+
+  // Lane products and group sums
+  logic t_valid_q;
+  op_tag_t t_tag_q;
+  logic [AMP_TAPS-1:0][LANE_PRODUCT_W-1:0] t_lane_q;
+  logic [GROUPS-1:0][GROUP_HI_W-1:0] t_high_q;
+  logic [GROUPS-1:0][GROUP_LO_W-1:0] t_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_valid_q <= 1'b0;
+    end else begin
+      t_valid_q <= m_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_valid_q) begin
+      logic signed [GROUPS-1:0][GROUP_HI_W-1:0] high_sum;
+      logic signed [GROUPS-1:0][GROUP_LO_W-1:0] low_sum;
+      t_tag_q <= m_tag_q;
+      high_sum = '0;
+      low_sum  = '0;
+      for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
+        logic signed [LANE_PRODUCT_W-1:0] lane_value;
+        lane_value = ($signed(LANE_PRODUCT_W'($signed(m_high_q[lane]))) <<< OPERAND_LO_W) +
+            LANE_PRODUCT_W'($signed(m_low_q[lane]));
+        t_lane_q[lane] <= lane_value;
+        high_sum[group_of(lane)] = $signed(high_sum[group_of(lane)]) +
+            GROUP_HI_W'($signed(m_high_q[lane]));
+        low_sum[group_of(lane)] = $signed(low_sum[group_of(lane)]) +
+            GROUP_LO_W'($signed(m_low_q[lane]));
+      end
+      t_high_q <= high_sum;
+      t_low_q  <= low_sum;
+    end
+  end
+
+  // Sums of a group range: high parts weighted by 2^20
+  function automatic logic signed [EVAL_W-1:0] group_total(
+      input logic [GROUPS-1:0][GROUP_HI_W-1:0] high, input logic [GROUPS-1:0][GROUP_LO_W-1:0] low,
+      input int unsigned first, input int unsigned last);
+    logic signed [EVAL_W-1:0] high_total;
+    logic signed [EVAL_W-1:0] low_total;
+    high_total = '0;
+    low_total  = '0;
+    for (int g = int'(first); g <= int'(last); g++) begin
+      high_total = high_total + EVAL_W'($signed(high[g]));
+      low_total  = low_total + EVAL_W'($signed(low[g]));
+    end
+    group_total = (high_total <<< OPERAND_LO_W) + low_total;
+  endfunction
+
+  assign array_sum_valid = t_valid_q && (t_tag_q.info.kind == OP_Y || t_tag_q.info.kind == OP_EVAL);
+  assign array_sum_tag = t_tag_q;
+  assign array_sum_eval[0] = group_total(t_high_q, t_low_q, 0, 1);
+  assign array_sum_eval[1] = group_total(t_high_q, t_low_q, 2, 3);
+
+  always_comb begin
+    for (int k = 0; k < int'(EVAL_TAPS); k++) begin
+      array_sum_y[k] = t_lane_q[k][Y_W-1:0] + t_lane_q[k+int'(EVAL_TAPS)][Y_W-1:0];
+    end
+  end
+
+  // Removal: each lane rounded to nearest, ties to even
+  logic r_valid_q;
+  op_tag_t r_tag_q;
+  logic [AMP_TAPS-1:0][REM_W-1:0] r_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= t_valid_q && (t_tag_q.info.kind == OP_REM);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t_valid_q && t_tag_q.info.kind == OP_REM) begin
+      r_tag_q <= t_tag_q;
+      for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
+        logic signed [LANE_PRODUCT_W-1:0] value;
+        logic signed [LANE_PRODUCT_W-1:0] whole;
+        logic [ROUND_SHIFT-1:0] rest;
+        logic up;
+        value = $signed(t_lane_q[lane]);
+        whole = value >>> ROUND_SHIFT;
+        rest = value[ROUND_SHIFT-1:0];
+        up = (rest > HALF_UNIT) || (rest == HALF_UNIT && whole[0]);
+        r_value_q[lane] <= REM_W'(whole + LANE_PRODUCT_W'(up));
+      end
+    end
+  end
+
+  // Alignment: window lane k takes removal lane k - align, zero outside
+  logic [ALIGN_LANES-1:0][REM_W-1:0] align_source;
+  logic [ALIGN_LANES-1:0][REM_W-1:0] align_moved;
+  logic [ALIGN_W-1:0] align_shift;
+
+  always_comb begin
+    align_source = '0;
+    for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
+      align_source[lane+ALIGN_MAX] = r_value_q[lane];
+    end
+    align_shift = ALIGN_W'(ALIGN_MAX) - ALIGN_W'(r_tag_q.info.align);
+    align_moved = align_source >> (int'(align_shift) * int'(REM_W));
+    for (int k = 0; k < int'(WIN_TAPS); k++) begin
+      array_rem_value[k] = align_moved[k];
+    end
+  end
+
+  assign array_rem_valid = r_valid_q;
+  assign array_rem_tag   = r_tag_q;
+
+  // Amplitude: total * RECIP >> RECIP_SHIFT, rounded, in three 16-bit chunks of the reciprocal
+  logic a_valid_q;
+  op_tag_t a_tag_q;
+  logic [TOTAL_W-1:0] a_total_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid_q <= 1'b0;
+    end else begin
+      a_valid_q <= t_valid_q && (t_tag_q.info.kind == OP_AMP);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t_valid_q && t_tag_q.info.kind == OP_AMP) begin
+      a_tag_q   <= t_tag_q;
+      a_total_q <= TOTAL_W'(group_total(t_high_q, t_low_q, 0, GROUPS - 1));
+    end
+  end
+
+  logic p_valid_q;
+  op_tag_t p_tag_q;
+  logic [CHUNKS-1:0][CHUNK_PROD_W-1:0] p_chunk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_valid_q <= 1'b0;
+    end else begin
+      p_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid_q) begin
+      p_tag_q <= a_tag_q;
+      for (int c = 0; c < int'(CHUNKS); c++) begin
+        logic signed [CHUNK_W:0] chunk;
+        logic signed [CHUNK_PROD_W-1:0] product;
+        chunk   = $signed({1'b0, RECIP[c*CHUNK_W+:CHUNK_W]});
+        product = $signed(a_total_q) * chunk;
+        p_chunk_q[c] <= product;
+      end
+    end
+  end
+
+  logic s_valid_q;
+  op_tag_t s_tag_q;
+  logic [SCALED_W-RECIP_SHIFT-1:0] s_whole_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_valid_q <= 1'b0;
+    end else begin
+      s_valid_q <= p_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p_valid_q) begin
+      logic signed [SCALED_W-1:0] scaled;
+      s_tag_q <= p_tag_q;
+      scaled = SCALED_W'(1) <<< (RECIP_SHIFT - 1);
+      for (int c = 0; c < int'(CHUNKS); c++) begin
+        scaled = scaled + (SCALED_W'($signed(p_chunk_q[c])) <<< (c * CHUNK_W));
+      end
+      s_whole_q <= scaled[SCALED_W-1:RECIP_SHIFT];
+    end
+  end
+
+  logic signed [SCALED_W-RECIP_SHIFT-1:0] amp_whole;
+
+  assign amp_whole = $signed(s_whole_q);
+  assign array_amp_valid = s_valid_q;
+  assign array_amp_tag = s_tag_q;
+  assign array_amp_value = AMP_W'(amp_whole);
+  assign array_amp_overflow = !(&amp_whole[SCALED_W-RECIP_SHIFT-1:AMP_W-1])
+      && (|amp_whole[SCALED_W-RECIP_SHIFT-1:AMP_W-1]);
+
+endmodule

@@ -1,0 +1,450 @@
+// First-path intake: tap pairs in, snapshot writes out
+//
+// Every tap pair is squared exactly and compared against the code's running peak, the first
+// tap of largest power. Each half-chip tap is then kept as 16 bits per rail, floor-shifted by a
+// lower bound of the shift the final peak will need, and enters a sliding window of the last
+// 154 taps. The code's snapshot takes the whole window on each new running peak and single taps
+// after it, so that it ends up holding the taps around the final peak.
+module tbs_firstpath_intake
+  import tbs_pkg::*;
+  import tbs_firstpath_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  capture_cfg_t    [             CONTEXTS-1:0] control_ctx_cfg,
+    input  capture_status_t [             CONTEXTS-1:0] control_ctx_status,
+    input  logic                                        postcorr_firstpath_valid,
+    // Capture ends and floor-removal marks do not change a code's estimate
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tap_pair_t                                   postcorr_firstpath_taps,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Snapshot allocation
+    input  logic                                        snapshot_intake_free,
+    input  logic            [ $clog2(FP_SNAPSHOTS)-1:0] snapshot_intake_index,
+    output logic                                        intake_snapshot_start,
+    output logic                                        intake_snapshot_write,
+    output logic                                        intake_snapshot_end,
+    output logic                                        intake_snapshot_abandon,
+    output logic            [ $clog2(FP_SNAPSHOTS)-1:0] intake_snapshot_target,
+    output logic            [ $clog2(FP_SNAPSHOTS)-1:0] intake_snapshot_abandon_target,
+    // Result order: one entry for every code, as it ends or is cut off
+    output logic                                        intake_order_valid,
+    output order_entry_t                                intake_order_entry,
+    output code_record_t                                intake_snapshot_record,
+    output snap_write_t                                 intake_snapshot_lanes,
+    output stored_tap_t     [SNAP_SLOTS-SNAP_AHEAD-1:0] intake_snapshot_window
+);
+
+  localparam int unsigned WINDOW_SLOTS = SNAP_SLOTS - SNAP_AHEAD;
+  localparam int unsigned SPLIT = 12;
+  localparam int unsigned PARTS = 6;
+  localparam int unsigned PART_PROD_W = 2 * SPLIT + 1;
+  // Weights of top^2, top*middle, middle^2, top*bottom, middle*bottom and bottom^2
+  localparam int unsigned PART_SHIFT[PARTS] = '{
+      4 * SPLIT,
+      3 * SPLIT + 1,
+      2 * SPLIT,
+      2 * SPLIT + 1,
+      SPLIT + 1,
+      0
+  };
+  localparam int unsigned SNAP_IDX_W = $clog2(FP_SNAPSHOTS);
+
+  typedef struct packed {
+    logic [BIN_IDX_W-1:0] index;
+    logic upper_valid;
+    logic [SLOT_IDX_W-1:0] code;
+    logic code_last;
+    logic [TAG_W-1:0] tag;
+  } transfer_t;
+
+  typedef struct packed {
+    logic [POWER_IN_W-1:0] power;
+    logic [1:0] lane;
+    logic [TOP_BITS_W-1:0] top_bits;
+  } peak_t;
+
+  // Bit length of a rail magnitude
+  function automatic logic [TOP_BITS_W-1:0] bits_of(input logic [TAP_W-1:0] value);
+    bits_of = '0;
+    for (int b = 0; b < int'(TAP_W); b++) begin
+      if (value[b]) begin
+        bits_of = TOP_BITS_W'(b + 1);
+      end
+    end
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] power_shift(input logic [POWER_IN_W-1:0] power);
+    logic [7:0] bits;
+    logic [7:0] half_bits;
+    bits = '0;
+    for (int b = 0; b < int'(POWER_IN_W); b++) begin
+      if (power[b]) begin
+        bits = 8'(b + 1);
+      end
+    end
+    half_bits   = bits >> 1;
+    power_shift = (half_bits > 8'(NORM_BITS)) ? SHIFT_W'(half_bits - 8'(NORM_BITS)) : '0;
+  endfunction
+
+  function automatic logic signed [VALUE_W-1:0] shifted(input logic signed [TAP_W-1:0] value,
+                                                        input logic [SHIFT_W-1:0] shift);
+    shifted = VALUE_W'(value >>> shift);
+  endfunction
+
+  // Input register, half-chip lanes in tap order
+  logic valid_s1;
+  tap_t [IN_LANES-1:0] lane_s1;
+  transfer_t transfer_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= postcorr_firstpath_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (postcorr_firstpath_valid) begin
+      lane_s1 <= {
+        postcorr_firstpath_taps.midchip[1],
+        postcorr_firstpath_taps.ontime[1],
+        postcorr_firstpath_taps.midchip[0],
+        postcorr_firstpath_taps.ontime[0]
+      };
+      transfer_s1 <= '{
+          index: postcorr_firstpath_taps.index,
+          upper_valid: postcorr_firstpath_taps.upper_valid,
+          code: postcorr_firstpath_taps.code,
+          code_last: postcorr_firstpath_taps.code_last,
+          tag: postcorr_firstpath_taps.tag
+      };
+    end
+  end
+
+  // Partial squares, rail = top * 2^24 + middle * 2^12 + bottom with a signed top part
+  logic valid_s2;
+  transfer_t transfer_s2;
+  tap_t [IN_LANES-1:0] lane_s2;
+  logic [IN_LANES-1:0][1:0][TAP_W-1:0] magnitude_s2;
+  logic [IN_LANES-1:0][1:0][PARTS-1:0][PART_PROD_W-1:0] part_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      transfer_s2 <= transfer_s1;
+      lane_s2 <= lane_s1;
+      for (int l = 0; l < int'(IN_LANES); l++) begin
+        for (int r = 0; r < 2; r++) begin
+          logic signed [TAP_W-1:0] rail;
+          logic signed [PART_PROD_W-1:0] top;
+          logic signed [PART_PROD_W-1:0] middle;
+          logic signed [PART_PROD_W-1:0] bottom;
+          rail = (r == 0) ? lane_s1[l].i : lane_s1[l].q;
+          magnitude_s2[l][r] <= rail[TAP_W-1] ? TAP_W'(-rail) : TAP_W'(rail);
+          top = PART_PROD_W'($signed(rail[TAP_W-1:2*SPLIT]));
+          middle = PART_PROD_W'($signed({1'b0, rail[2*SPLIT-1:SPLIT]}));
+          bottom = PART_PROD_W'($signed({1'b0, rail[SPLIT-1:0]}));
+          part_s2[l][r][0] <= PART_PROD_W'(top * top);
+          part_s2[l][r][1] <= PART_PROD_W'(top * middle);
+          part_s2[l][r][2] <= PART_PROD_W'(middle * middle);
+          part_s2[l][r][3] <= PART_PROD_W'(top * bottom);
+          part_s2[l][r][4] <= PART_PROD_W'(middle * bottom);
+          part_s2[l][r][5] <= PART_PROD_W'(bottom * bottom);
+        end
+      end
+    end
+  end
+
+  // Rail squares and bit lengths
+  logic valid_s3;
+  transfer_t transfer_s3;
+  tap_t [IN_LANES-1:0] lane_s3;
+  logic [IN_LANES-1:0][TOP_BITS_W-1:0] top_bits_s3;
+  logic [IN_LANES-1:0][1:0][POWER_IN_W-2:0] square_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      transfer_s3 <= transfer_s2;
+      lane_s3 <= lane_s2;
+      for (int l = 0; l < int'(IN_LANES); l++) begin
+        logic [TOP_BITS_W-1:0] bits_i;
+        logic [TOP_BITS_W-1:0] bits_q;
+        bits_i = bits_of(magnitude_s2[l][0]);
+        bits_q = bits_of(magnitude_s2[l][1]);
+        top_bits_s3[l] <= (bits_q > bits_i) ? bits_q : bits_i;
+        for (int r = 0; r < 2; r++) begin
+          logic signed [POWER_IN_W-1:0] sum;
+          sum = '0;
+          for (int part = 0; part < int'(PARTS); part++) begin
+            sum = sum + (POWER_IN_W'($signed(part_s2[l][r][part])) <<< PART_SHIFT[part]);
+          end
+          square_s3[l][r] <= sum[POWER_IN_W-2:0];
+        end
+      end
+    end
+  end
+
+  // Tap powers; the upper lanes of an odd code's last pair never win
+  logic valid_s4;
+  transfer_t transfer_s4;
+  tap_t [IN_LANES-1:0] lane_s4;
+  logic [IN_LANES-1:0][TOP_BITS_W-1:0] top_bits_s4;
+  logic [IN_LANES-1:0][POWER_IN_W-1:0] power_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      transfer_s4 <= transfer_s3;
+      lane_s4 <= lane_s3;
+      top_bits_s4 <= top_bits_s3;
+      for (int l = 0; l < int'(IN_LANES); l++) begin
+        power_s4[l] <= (l >= 2 && !transfer_s3.upper_valid) ? '0
+            : POWER_IN_W'(square_s3[l][0]) + POWER_IN_W'(square_s3[l][1]);
+      end
+    end
+  end
+
+  // Local maximum, earliest lane on a tie
+  logic valid_s5;
+  transfer_t transfer_s5;
+  tap_t [IN_LANES-1:0] lane_s5;
+  peak_t [1:0] pair_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      transfer_s5 <= transfer_s4;
+      lane_s5 <= lane_s4;
+      for (int p = 0; p < 2; p++) begin
+        if (power_s4[2*p+1] > power_s4[2*p]) begin
+          pair_s5[p] <= '{
+              power: power_s4[2*p+1],
+              lane: 2'(2 * p + 1),
+              top_bits: top_bits_s4[2*p+1]
+          };
+        end else begin
+          pair_s5[p] <= '{power: power_s4[2*p], lane: 2'(2 * p), top_bits: top_bits_s4[2*p]};
+        end
+      end
+    end
+  end
+
+  logic valid_s6;
+  transfer_t transfer_s6;
+  tap_t [IN_LANES-1:0] lane_s6;
+  peak_t local_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      transfer_s6 <= transfer_s5;
+      lane_s6 <= lane_s5;
+      local_s6 <= (pair_s5[1].power > pair_s5[0].power) ? pair_s5[1] : pair_s5[0];
+    end
+  end
+
+  // Running peak of the code; the first pair of a code always starts it
+  logic valid_s7;
+  transfer_t transfer_s7;
+  tap_t [IN_LANES-1:0] lane_s7;
+  logic new_peak_s7;
+  peak_t run_s7;
+  logic [BIN_IDX_W-1:0] run_index_s7;
+  logic new_peak;
+
+  assign new_peak = (transfer_s6.index == '0) || (local_s6.power > run_s7.power);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s7 <= 1'b0;
+    end else begin
+      valid_s7 <= valid_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      transfer_s7 <= transfer_s6;
+      lane_s7 <= lane_s6;
+      new_peak_s7 <= new_peak;
+      if (new_peak) begin
+        run_s7 <= local_s6;
+        run_index_s7 <= transfer_s6.index;
+      end
+    end
+  end
+
+  // Stored taps at the running shift
+  logic valid_s8;
+  transfer_t transfer_s8;
+  logic new_peak_s8;
+  logic [1:0] run_lane_s8;
+  logic [TOP_BITS_W-1:0] run_top_bits_s8;
+  logic [BIN_IDX_W-1:0] run_index_s8;
+  stored_tap_t [IN_LANES-1:0] stored_s8;
+  logic [SHIFT_W-1:0] run_shift;
+
+  assign run_shift = power_shift(run_s7.power);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s8 <= valid_s7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      transfer_s8 <= transfer_s7;
+      new_peak_s8 <= new_peak_s7;
+      run_lane_s8 <= run_s7.lane;
+      run_top_bits_s8 <= run_s7.top_bits;
+      run_index_s8 <= run_index_s7;
+      for (int l = 0; l < int'(IN_LANES); l++) begin
+        stored_s8[l] <= '{
+            shift: run_shift,
+            q: shifted(lane_s7[l].q, run_shift),
+            i: shifted(lane_s7[l].i, run_shift)
+        };
+      end
+    end
+  end
+
+  // Sliding window of the latest taps, newest in slot 0
+  stored_tap_t [WINDOW_SLOTS-1:0] window_q;
+  stored_tap_t [WINDOW_SLOTS-1:0] window_next;
+
+  always_comb begin
+    for (int s = 0; s < int'(WINDOW_SLOTS); s++) begin
+      window_next[s] = (s < int'(IN_LANES)) ? stored_s8[int'(IN_LANES)-1-s]
+          : window_q[s-int'(IN_LANES)];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      window_q <= window_next;
+    end
+  end
+
+  // Code tracking and snapshot ownership
+  logic first_s8;
+  logic code_open_q;
+  logic code_kept_q;
+  logic [SNAP_IDX_W-1:0] code_snapshot_q;
+  logic [CODE_LEN_W-1:0] length_s8;
+  logic [6:0] window_cfg_s8;
+  logic [WINDOW_W-1:0] window_chips;
+  logic computable;
+  logic keep_new;
+
+  assign first_s8 = valid_s8 && (transfer_s8.index == '0);
+  assign length_s8 = control_ctx_cfg[transfer_s8.tag].code_length;
+  assign window_cfg_s8 = control_ctx_cfg[transfer_s8.tag].fp_window;
+  assign window_chips = (window_cfg_s8 > 7'(WINDOW_MAX)) ? 7'(WINDOW_MAX) : window_cfg_s8;
+  assign computable = {1'b0, length_s8} >= 12'(window_chips) + 12'(WINDOW_MARGIN);
+  assign keep_new = first_s8 && computable && snapshot_intake_free;
+
+  logic [TAG_W-1:0] code_tag_q;
+  logic [SLOT_IDX_W-1:0] code_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_open_q <= 1'b0;
+      code_kept_q <= 1'b0;
+      code_snapshot_q <= '0;
+    end else if (first_s8) begin
+      code_open_q <= !transfer_s8.code_last;
+      code_kept_q <= keep_new;
+      code_snapshot_q <= snapshot_intake_index;
+    end else if (valid_s8 && transfer_s8.code_last) begin
+      code_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_s8) begin
+      code_tag_q  <= transfer_s8.tag;
+      code_slot_q <= transfer_s8.code;
+    end
+  end
+
+  // A code that ends without its last pair (a new code starts first) gives its snapshot back
+  // and gets a result that says so
+  logic cut_off;
+
+  assign cut_off = first_s8 && code_open_q;
+  assign intake_snapshot_abandon = cut_off && code_kept_q;
+  assign intake_order_valid = cut_off || (valid_s8 && transfer_s8.code_last && (first_s8 || code_open_q));
+  assign intake_order_entry = cut_off ?
+      '{tag: code_tag_q, code: code_slot_q, kept: 1'b0}
+      : '{tag: transfer_s8.tag, code: transfer_s8.code, kept: first_s8 ? keep_new : code_kept_q};
+  assign intake_snapshot_start = keep_new;
+  assign intake_snapshot_write = valid_s8 && (first_s8 ? keep_new : code_kept_q);
+  assign intake_snapshot_end = intake_snapshot_write && transfer_s8.code_last;
+  assign intake_snapshot_target = first_s8 ? snapshot_intake_index : code_snapshot_q;
+  assign intake_snapshot_abandon_target = code_snapshot_q;
+
+  assign intake_snapshot_lanes = '{
+          lane_valid: {{2{transfer_s8.upper_valid}}, 2'b11},
+          lane: stored_s8,
+          base: HALF_IDX_W'({transfer_s8.index, 1'b0}),
+          new_peak: new_peak_s8
+      };
+
+  assign intake_snapshot_window = window_q;
+
+  always_comb begin
+    intake_snapshot_record = '0;
+    intake_snapshot_record.tag = transfer_s8.tag;
+    intake_snapshot_record.code = transfer_s8.code;
+    intake_snapshot_record.size = {length_s8, 1'b0};
+    intake_snapshot_record.window = window_chips;
+    intake_snapshot_record.factor = control_ctx_cfg[transfer_s8.tag].fp_threshold;
+    intake_snapshot_record.timestamp = control_ctx_status[transfer_s8.tag].timestamp;
+    intake_snapshot_record.peak = HALF_IDX_W'({run_index_s8, 1'b0}) + HALF_IDX_W'(run_lane_s8);
+    intake_snapshot_record.peak_lane = run_lane_s8;
+    intake_snapshot_record.shift = (run_top_bits_s8 > TOP_BITS_W'(NORM_BITS))
+        ? SHIFT_W'(run_top_bits_s8 - TOP_BITS_W'(NORM_BITS)) : '0;
+  end
+
+endmodule

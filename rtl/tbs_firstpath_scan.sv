@@ -1,0 +1,362 @@
+// First-path search back, shared by the engine contexts
+//
+// The scan shifts a context's snapshot out eight slots a cycle, from the latest tap down to 2W
+// + 22 half-chips before the peak, and takes each tap's power with the strongest path removed.
+// A tap in the window is a candidate when its power is over the threshold and over the sidelobe
+// mask of the 14 taps after it. Later chunks hold earlier taps, so each chunk with a candidate
+// replaces the result, which is its earliest candidate moved to the top of its lobe and the 45
+// taps around that.
+module tbs_firstpath_scan
+  import tbs_pkg::*;
+  import tbs_firstpath_pkg::*;
+  import tbs_firstpath_table_pkg::*;
+(
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    // Requests
+    input  logic        [ FP_CONTEXTS-1:0]                           context_scan_valid,
+    input  logic        [ FP_CONTEXTS-1:0][$clog2(FP_SNAPSHOTS)-1:0] context_scan_snapshot,
+    input  logic        [ FP_CONTEXTS-1:0][             SHIFT_W-1:0] context_scan_shift,
+    input  logic        [ FP_CONTEXTS-1:0][                     1:0] context_scan_lane,
+    input  logic        [ FP_CONTEXTS-1:0][            WINDOW_W-1:0] context_scan_window,
+    input  logic        [ FP_CONTEXTS-1:0][                    15:0] context_scan_factor,
+    input  logic        [ FP_CONTEXTS-1:0][             2*TAP_W-1:0] context_scan_noise,
+    input  logic        [ FP_CONTEXTS-1:0][             POWER_W-1:0] context_scan_peak_power,
+    input  other_tap_t  [ FP_CONTEXTS-1:0][            WIN_TAPS-1:0] context_scan_residual,
+    input  logic                                                     engine_scan_older,
+    output logic        [ FP_CONTEXTS-1:0]                           scan_context_grant,
+    // Snapshots
+    input  stored_tap_t [FP_SNAPSHOTS-1:0][          SCAN_LANES-1:0] snapshot_scan_slots,
+    output logic        [FP_SNAPSHOTS-1:0]                           scan_snapshot_shift,
+    // Result
+    output logic                                                     scan_context_done,
+    output logic                                                     scan_context_ctx,
+    output logic                                                     scan_context_found,
+    output logic        [      DIST_W-1:0]                           scan_context_dist,
+    output norm_tap_t   [    WIN_TAPS-1:0]                           scan_context_window
+);
+
+  localparam int unsigned SNAP_IDX_W = $clog2(FP_SNAPSHOTS);
+  localparam int unsigned CHUNK_W = 5;
+  localparam int unsigned DEPTH = 5;
+  localparam int unsigned LINE_TAPS = 56;
+  localparam int unsigned MASK_FIRST = 3;
+  localparam int unsigned MASK_LAST = 16;
+  localparam int unsigned HISTORY = 2 * SCAN_LANES;
+  localparam int unsigned NOISE_SPLIT = 18;
+  localparam int unsigned NOISE_CHUNKS = 4;
+  localparam int unsigned LIMIT_W = 2 * TAP_W + 16;
+  localparam int unsigned REL_W = 9;
+  localparam int unsigned SQUARE_SPLIT = 10;
+
+  // Ownership
+  logic busy_q;
+  logic ctx_q;
+  logic [SNAP_IDX_W-1:0] snapshot_q;
+  logic [SHIFT_W-1:0] shift_q;
+  logic signed [REL_W-1:0] lead_rel_q;
+  logic [WINDOW_W-1:0] window_q;
+  logic [CHUNK_W-1:0] chunks_q;
+  logic [CHUNK_W-1:0] read_q;
+  logic [CHUNK_W+2:0] age_q;
+  logic grant_ctx;
+  logic grant;
+
+  always_comb begin
+    grant = !busy_q && (|context_scan_valid);
+    grant_ctx = (&context_scan_valid) ? engine_scan_older : context_scan_valid[1];
+    scan_context_grant = '0;
+    scan_context_grant[grant_ctx] = grant;
+  end
+
+  // Chunks from slot 0 to the earliest tap the window can need, 2W + 22 before the peak
+  logic reading;
+  logic finishing;
+
+  assign reading   = busy_q && (read_q < chunks_q);
+  assign finishing = busy_q && (age_q == 8'(chunks_q) + 8'(DEPTH));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      ctx_q <= 1'b0;
+      snapshot_q <= '0;
+      read_q <= '0;
+      age_q <= '0;
+    end else if (grant) begin
+      busy_q <= 1'b1;
+      ctx_q <= grant_ctx;
+      snapshot_q <= context_scan_snapshot[grant_ctx];
+      read_q <= '0;
+      age_q <= '0;
+    end else if (busy_q) begin
+      if (reading) begin
+        read_q <= read_q + 1'b1;
+      end
+      age_q <= age_q + 1'b1;
+      if (finishing) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      logic [CHUNK_W+3:0] taps;
+      shift_q <= context_scan_shift[grant_ctx];
+      lead_rel_q <= REL_W'(SNAP_LEAD) - REL_W'(context_scan_lane[grant_ctx]);
+      window_q <= context_scan_window[grant_ctx];
+      taps = 9'({context_scan_window[grant_ctx], 1'b0}) + 9'(SNAP_LEAD + WIN_CENTRE + 1)
+          - 9'(context_scan_lane[grant_ctx]);
+      chunks_q <= CHUNK_W'((taps + 9'(SCAN_LANES - 1)) >> 3);
+    end
+  end
+
+  always_comb begin
+    scan_snapshot_shift = '0;
+    scan_snapshot_shift[snapshot_q] = reading;
+  end
+
+  // Threshold: max(F * noise >> (2s + 8), peak power >> 12), ready four cycles after the grant,
+  // when the first chunk reaches the candidate test
+  logic [15:0] factor_q;
+  logic [2*TAP_W-1:0] noise_q;
+  logic [POWER_W-1:0] peak_power_q;
+  logic [NOISE_CHUNKS-1:0][NOISE_SPLIT+15:0] limit_part_q;
+  logic [POWER_W-1:0] floor_q;
+  logic [LIMIT_W-1:0] limit_q;
+  logic [POWER_W-1:0] capped_q;
+  logic [POWER_W-1:0] threshold_q;
+
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      factor_q <= context_scan_factor[grant_ctx];
+      noise_q <= context_scan_noise[grant_ctx];
+      peak_power_q <= context_scan_peak_power[grant_ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
+      limit_part_q[c] <= factor_q * noise_q[c*NOISE_SPLIT+:NOISE_SPLIT];
+    end
+    floor_q <= peak_power_q >> 12;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [LIMIT_W-1:0] total;
+    total = '0;
+    for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
+      total = total + (LIMIT_W'(limit_part_q[c]) << (c * NOISE_SPLIT));
+    end
+    limit_q <= total;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [LIMIT_W-1:0] scaled;
+    scaled = limit_q >> ({shift_q, 1'b0} + 6'd8);
+    capped_q <= (|scaled[LIMIT_W-1:POWER_W]) ? '1 : scaled[POWER_W-1:0];
+    threshold_q <= (capped_q > floor_q) ? capped_q : floor_q;
+  end
+
+  // Stage 1: raw slots of the chunk
+  logic [CHUNK_W-1:0] p1_chunk_q;
+  stored_tap_t [SCAN_LANES-1:0] p1_raw_q;
+
+  always_ff @(posedge clk) begin
+    p1_chunk_q <= read_q;
+    p1_raw_q   <= snapshot_scan_slots[snapshot_q];
+  end
+
+  // Stage 2: normalized taps, and the residual in place of the taps of the strongest path
+  logic [CHUNK_W-1:0] p2_chunk_q;
+  norm_tap_t [SCAN_LANES-1:0] p2_tap_q;
+  other_tap_t [SCAN_LANES-1:0] p2_residual_q;
+  localparam int unsigned VIEW_TAPS = 64;
+
+  // The residual padded with zero taps, so that any 6-bit lane reads a defined value
+  other_tap_t [VIEW_TAPS-1:0] residual;
+
+  always_comb begin
+    residual = '0;
+    residual[WIN_TAPS-1:0] = context_scan_residual[ctx_q];
+  end
+
+  always_ff @(posedge clk) begin
+    p2_chunk_q <= p1_chunk_q;
+    for (int i = 0; i < int'(SCAN_LANES); i++) begin
+      logic [SHIFT_W-1:0] move;
+      norm_tap_t tap;
+      int lane;
+      move  = shift_q - p1_raw_q[i].shift;
+      tap.i = p1_raw_q[i].i >>> move;
+      tap.q = p1_raw_q[i].q >>> move;
+      p2_tap_q[i] <= tap;
+      lane = int'(lead_rel_q) + int'(WIN_CENTRE) - int'(p1_chunk_q) * int'(SCAN_LANES) - i;
+      if (lane >= 0 && lane < int'(WIN_TAPS)) begin
+        p2_residual_q[i] <= residual[lane[5:0]];
+      end else begin
+        p2_residual_q[i] <= '{q: OTHER_W'(tap.q), i: OTHER_W'(tap.i)};
+      end
+    end
+  end
+
+  // Stage 3: partial squares, rail = high * 2^10 + low with a signed high part
+  logic [CHUNK_W-1:0] p3_chunk_q;
+  logic [SCAN_LANES-1:0][1:0][2*SQUARE_SPLIT-1:0] p3_high_q;
+  logic [SCAN_LANES-1:0][1:0][2*SQUARE_SPLIT:0] p3_cross_q;
+  logic [SCAN_LANES-1:0][1:0][2*SQUARE_SPLIT-1:0] p3_low_q;
+
+  always_ff @(posedge clk) begin
+    p3_chunk_q <= p2_chunk_q;
+    for (int i = 0; i < int'(SCAN_LANES); i++) begin
+      for (int r = 0; r < 2; r++) begin
+        logic signed [OTHER_W-1:0] rail;
+        logic signed [2*SQUARE_SPLIT-1:0] high;
+        logic signed [2*SQUARE_SPLIT:0] low;
+        rail = (r == 0) ? p2_residual_q[i].i : p2_residual_q[i].q;
+        high = (2 * SQUARE_SPLIT)'($signed(rail[OTHER_W-1:SQUARE_SPLIT]));
+        low  = (2 * SQUARE_SPLIT + 1)'($signed({1'b0, rail[SQUARE_SPLIT-1:0]}));
+        p3_high_q[i][r]  <= (2 * SQUARE_SPLIT)'(high * high);
+        p3_cross_q[i][r] <= (2 * SQUARE_SPLIT + 1)'(high * low);
+        p3_low_q[i][r]   <= (2 * SQUARE_SPLIT)'(low * low);
+      end
+    end
+  end
+
+  // Stage 4: powers, with the two chunks before (later taps) as history
+  logic [CHUNK_W-1:0] p4_chunk_q;
+  logic [SCAN_LANES-1:0][POWER_W-1:0] p4_power_q;
+  logic [HISTORY-1:0][POWER_W-1:0] history_q;
+
+  always_ff @(posedge clk) begin
+    p4_chunk_q <= p3_chunk_q;
+    history_q  <= {history_q[SCAN_LANES-1:0], p4_power_q};
+    for (int i = 0; i < int'(SCAN_LANES); i++) begin
+      logic signed [POWER_W:0] sum;
+      sum = '0;
+      for (int r = 0; r < 2; r++) begin
+        sum = sum + ((POWER_W + 1)'($signed({1'b0, p3_high_q[i][r]})) <<< (2 * SQUARE_SPLIT)) +
+            ((POWER_W + 1)'($signed(p3_cross_q[i][r])) <<< (SQUARE_SPLIT + 1)) +
+            (POWER_W + 1)'($signed({1'b0, p3_low_q[i][r]}));
+      end
+      p4_power_q[i] <= sum[POWER_W-1:0];
+    end
+  end
+
+  // Stage 5: candidates and how far each climbs
+  logic [CHUNK_W-1:0] p5_chunk_q;
+  logic [SCAN_LANES-1:0] p5_accept_q;
+  logic [SCAN_LANES-1:0][1:0] p5_climb_q;
+
+  function automatic logic [POWER_W-1:0] later_power(
+      input logic [SCAN_LANES-1:0][POWER_W-1:0] current,
+      input logic [HISTORY-1:0][POWER_W-1:0] previous, input int lane, input int distance);
+    int position;
+    position = lane - distance;
+    if (position >= 0) begin
+      later_power = current[position];
+    end else if (position >= -int'(SCAN_LANES)) begin
+      later_power = previous[position+int'(SCAN_LANES)];
+    end else begin
+      later_power = previous[position+3*int'(SCAN_LANES)];
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    p5_chunk_q <= p4_chunk_q;
+    for (int i = 0; i < int'(SCAN_LANES); i++) begin
+      logic signed [REL_W+1:0] rel;
+      logic [POWER_W-1:0] power;
+      logic accept;
+      logic [2:0] rises;
+      power = p4_power_q[i];
+      rel = (REL_W + 2)'(lead_rel_q) - (REL_W + 2)'(p4_chunk_q) * (REL_W + 2)'(SCAN_LANES)
+          - (REL_W + 2)'(i);
+      accept = (rel <= -2) && (rel >= -$signed({3'b0, window_q, 1'b0})) && (power > threshold_q);
+      for (int j = int'(MASK_FIRST); j <= int'(MASK_LAST); j++) begin
+        logic [POWER_W+18:0] scaled;
+        scaled = (POWER_W + 19)'(power) << MASK_EXP[j-int'(MASK_FIRST)];
+        accept = accept && (scaled >= (POWER_W + 19)'(later_power(p4_power_q, history_q, i, j)));
+      end
+      rises[0] = (rel < -2) && (later_power(p4_power_q, history_q, i, 1) > power);
+      rises[1] = (rel < -3) &&
+          (later_power(p4_power_q, history_q, i, 2) > later_power(p4_power_q, history_q, i, 1));
+      rises[2] = (rel < -4) &&
+          (later_power(p4_power_q, history_q, i, 3) > later_power(p4_power_q, history_q, i, 2));
+      p5_accept_q[i] <= accept;
+      p5_climb_q[i]  <= !rises[0] ? 2'd0 : !rises[1] ? 2'd1 : !rises[2] ? 2'd2 : 2'd3;
+    end
+  end
+
+  // Line of normalized taps. When stage 6 takes chunk c, stage 3 holds chunk c + 3 and the line
+  // chunks c + 2 down to c - 4; line[e] is then the tap e half-chips after the earliest of c + 3
+  norm_tap_t [LINE_TAPS-1:0] line_q;
+  norm_tap_t [LINE_TAPS+SCAN_LANES-1:0] line;
+
+  always_ff @(posedge clk) begin
+    line_q <= {line_q[LINE_TAPS-SCAN_LANES-1:0], p2_tap_q};
+  end
+
+  always_comb begin
+    for (int e = 0; e < int'(LINE_TAPS + SCAN_LANES); e++) begin
+      int chunk_back;
+      int lane;
+      chunk_back = e / int'(SCAN_LANES);
+      lane = int'(SCAN_LANES) - 1 - (e % int'(SCAN_LANES));
+      line[e] = (chunk_back == 0) ? p2_tap_q[lane] : line_q[(chunk_back-1)*int'(SCAN_LANES)+lane];
+    end
+  end
+
+  // Stage 6: earliest candidate of the chunk and its window
+  logic found_q;
+  logic [DIST_W-1:0] dist_q;
+  norm_tap_t [WIN_TAPS-1:0] window_taps_q;
+  logic done_q;
+  logic done_ctx_q;
+  logic p5_live;
+
+  assign p5_live = busy_q && (age_q >= 8'(DEPTH)) && (age_q < 8'(chunks_q) + 8'(DEPTH));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_q <= 1'b0;
+      done_q <= 1'b0;
+      done_ctx_q <= 1'b0;
+    end else begin
+      done_q <= finishing;
+      done_ctx_q <= ctx_q;
+      if (grant) begin
+        found_q <= 1'b0;
+      end else if (p5_live && (|p5_accept_q)) begin
+        found_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p5_live && (|p5_accept_q)) begin
+      int pick;
+      int offset;
+      pick = 0;
+      for (int i = 0; i < int'(SCAN_LANES); i++) begin
+        if (p5_accept_q[i]) begin
+          pick = i;
+        end
+      end
+      dist_q <= DIST_W'(int'(p5_chunk_q) * int'(SCAN_LANES) + pick - int'(p5_climb_q[pick])
+                        - int'(lead_rel_q));
+      offset = 9 - pick + int'(p5_climb_q[pick]);
+      for (int k = 0; k < int'(WIN_TAPS); k++) begin
+        window_taps_q[k] <= line[k+offset];
+      end
+    end
+  end
+
+  assign scan_context_done = done_q;
+  assign scan_context_ctx = done_ctx_q;
+  assign scan_context_found = found_q;
+  assign scan_context_dist = dist_q;
+  assign scan_context_window = window_taps_q;
+
+endmodule

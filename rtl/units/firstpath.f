@@ -1,0 +1,9 @@
+// firstpath
+../tbs_firstpath_pkg.sv
+../tbs_firstpath_table_pkg.sv
+../tbs_firstpath_intake.sv
+../tbs_firstpath_snapshot.sv
+../tbs_firstpath_array.sv
+../tbs_firstpath_scan.sv
+../tbs_firstpath_context.sv
+../tbs_firstpath.sv
