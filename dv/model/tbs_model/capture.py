@@ -103,7 +103,7 @@ def correlate_capture(config, bins, header, estimate_toa=False):
             estimator = FirstPathEstimator(factor=config.fp_factor, window_chips=config.fp_window,
                                            fixed_point=True)
             path = estimator.estimate(r_i + 1j * r_q, m_i + 1j * m_q, noise)
-            result.toa = header.timestamp + path.delay
+            result.toa = header.timestamp + int(path.delay)
         results.append(result)
 
     if not all(applied):
