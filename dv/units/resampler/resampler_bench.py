@@ -1,0 +1,216 @@
+"""Testbench driver of tbs_resampler: drives beats and control, records every cycle."""
+
+import json
+import os
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+import resampler_fields as fields
+from resampler_reference import Reference, Scoreboard, load_farrow_table
+
+CLOCK_PERIOD_NS = 2.778
+STEP_TWO = 2 << 32
+
+
+def parameters():
+    return {key: int(value) for key, value in json.loads(os.environ.get("TBS_PARAMETERS", "{}")).items()}
+
+
+class Segment:
+    """Everything driven and seen between two resets."""
+
+    def __init__(self):
+        self.cycles = []
+        self.outputs = []
+        self.events = {name: [] for name in ("start", "end", "dropped", "aborted", "slip", "gap",
+                                             "clip")}
+        self.periods_at = {}
+        self.aborts = []
+        self.end_requests = []
+        self.occupancy = []
+
+
+class ResamplerBench:
+    """Drives one beat and the control inputs each cycle, at the falling edge.
+
+    Outputs are read at the same falling edge, so an event read in cycle c is seen by the
+    design's control neighbour in cycle c, and inputs driven in cycle c are sampled at the
+    edge that ends it.
+    """
+
+    def __init__(self, dut, watchdog_cycles):
+        self.dut = dut
+        self.watchdog_cycles = watchdog_cycles
+        self.cycle = 0
+        self.table = load_farrow_table()
+        self.segments = []
+        self.config = dict(mode=0, code_length=31, timing_step=STEP_TWO, timing_phase=0,
+                           bin_offset=0, periods=1)
+        self.enable = 0
+        self.tag = 0
+        self.tag_valid = 1
+        self.tag_follow = True
+        self.end_request = 0
+        self.abort = 0
+        self.update = None
+        self.watch_occupancy = False
+        self.driven = None
+        self.first_after_reset = False
+
+    async def start(self):
+        Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
+        self.drive_idle()
+        self.drive_config()
+        await Timer(1, unit="ns")
+        await self.reset()
+
+    def drive_idle(self):
+        self.dut.derotator_resampler_beat.value = 0
+        self.dut.control_resampler_capture_enable.value = 0
+        self.dut.control_resampler_end_request.value = 0
+        self.dut.control_resampler_abort.value = 0
+        self.dut.control_resampler_tag.value = 0
+        self.dut.control_resampler_tag_valid.value = 0
+        self.dut.tracking_resampler_rate.value = 0
+        self.dut.tracking_resampler_phase.value = 0
+        self.dut.tracking_resampler_update.value = 0
+        self.dut.control_time.value = 0
+
+    def drive_config(self):
+        run = fields.pack(fields.RUN_CFG, {
+            "mode": self.config["mode"], "code_length": self.config["code_length"],
+            "timing_step": self.config["timing_step"], "timing_phase": self.config["timing_phase"]})
+        capture = fields.pack(fields.CAPTURE_CFG, {
+            "mode": self.config["mode"], "code_length": self.config["code_length"],
+            "periods": self.config["periods"], "bin_offset": self.config["bin_offset"]})
+        self.dut.control_run_cfg.value = run
+        self.dut.control_capture_cfg.value = capture
+
+    async def reset(self, cycles=3):
+        """Reset with the sample port still driven by the caller's last values."""
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+            self.check_idle_in_reset()
+        # The next step drives the first cycle after reset, with no edge in between
+        self.dut.rst_n.value = 1
+        self.driven = None
+        self.first_after_reset = True
+        self.segments.append(Segment())
+
+    def check_idle_in_reset(self):
+        valid = int(self.dut.resampler_accumulator_valid.value)
+        assert valid == 0, "chips offered during reset"
+        for name in ("start", "end", "dropped", "aborted", "slip", "gap", "clip"):
+            handle = getattr(self.dut, f"resampler_control_{name}")
+            assert int(handle.value) >> (len(handle) - 1) == 0, f"{name} event during reset"
+
+    def set_config(self, **changes):
+        self.config.update(changes)
+        self.drive_config()
+
+    async def step(self, beat=None):
+        """One cycle: read the outputs of this cycle, then drive this cycle's inputs."""
+        if self.first_after_reset:
+            self.first_after_reset = False
+        else:
+            await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        assert self.cycle < self.watchdog_cycles, "watchdog: cycle budget exceeded"
+        segment = self.segments[-1]
+        number = len(segment.cycles)
+        if number:
+            # Changes made after the last step fell in that cycle and were sampled with it
+            segment.cycles[-1]["config"] = dict(self.config)
+            segment.periods_at[number - 1] = self.config["periods"]
+        self.read_outputs(segment, number)
+
+        if beat is None:
+            self.dut.derotator_resampler_beat.value = 0
+        else:
+            samples = beat["samples"]
+            self.dut.derotator_resampler_beat.value = fields.pack(fields.SAMPLE_BEAT, {
+                "valid": 1, "run_start": int(beat["run_start"]),
+                "time_stamp": beat["time_stamp"], "clip_count": beat["clip_count"],
+                "s0": {"i": samples[0][0], "q": samples[0][1]},
+                "s1": {"i": samples[1][0], "q": samples[1][1]},
+                "s2": {"i": samples[2][0], "q": samples[2][1]},
+                "s3": {"i": samples[3][0], "q": samples[3][1]}})
+        controls = (self.enable, self.tag, self.tag_valid, self.end_request, self.abort,
+                    self.update is not None)
+        if controls != self.driven:
+            self.dut.control_resampler_capture_enable.value = self.enable
+            self.dut.control_resampler_tag.value = self.tag
+            self.dut.control_resampler_tag_valid.value = self.tag_valid
+            self.dut.control_resampler_end_request.value = self.end_request
+            self.dut.control_resampler_abort.value = self.abort
+            self.dut.tracking_resampler_update.value = int(self.update is not None)
+            self.driven = controls
+        if self.update is not None:
+            self.dut.tracking_resampler_rate.value = self.update["rate"] & 0xFFFFFFFF
+            self.dut.tracking_resampler_phase.value = self.update["phase"] & 0xFFFFFFFF
+        segment.cycles.append({"beat": beat, "update": self.update, "config": dict(self.config)})
+        segment.periods_at[number] = self.config["periods"]
+        if self.abort:
+            segment.aborts.append(number)
+        if self.end_request:
+            segment.end_requests.append(number)
+        self.update = None
+        self.end_request = 0
+        self.abort = 0
+
+    def read_outputs(self, segment, number):
+        valid = int(self.dut.resampler_accumulator_valid.value)
+        if valid:
+            # Chip 1 holds its last value, possibly unknown, while only chip 0 is valid
+            bits = str(self.dut.resampler_accumulator_chip.value)
+            chips = [fields.unpack(fields.CHIP, int(bits[56:], 2))]
+            if valid & 2:
+                chips.append(fields.unpack(fields.CHIP, int(bits[:56], 2)))
+            segment.outputs.append((number, chips))
+        layouts = {"start": fields.START, "end": fields.END, "dropped": fields.MARK,
+                   "aborted": fields.MARK, "slip": fields.SLIP, "gap": fields.MARK,
+                   "clip": fields.CLIP}
+        for name, layout in layouts.items():
+            raw = int(getattr(self.dut, f"resampler_control_{name}").value)
+            if raw >> (fields.width(layout) - 1):
+                event = fields.unpack(layout, raw)
+                segment.events[name].append((number, event))
+                if name == "start" and self.tag_follow:
+                    self.tag = (self.tag + 1) % 8
+        if self.watch_occupancy:
+            segment.occupancy.append(int(self.dut.u_elastic.count_q.value))
+
+    def reference(self, segment=None):
+        segment = segment or self.segments[-1]
+        return Reference(self.table, segment.cycles)
+
+    def scoreboard(self, segment=None):
+        segment = segment or self.segments[-1]
+        return Scoreboard(self.reference(segment), segment.outputs, segment.events,
+                          segment.periods_at, segment.aborts, segment.end_requests)
+
+
+class BeatSource:
+    """Beats with random samples and a timestamp of 128 counts a cycle."""
+
+    def __init__(self, rng, full_scale=False, clip_rate=0.0):
+        self.rng = rng
+        self.full_scale = full_scale
+        self.clip_rate = clip_rate
+
+    def beat(self, cycle, run_start=False):
+        limit = 511 if self.full_scale else 300
+        samples = []
+        for _ in range(4):
+            if self.full_scale and self.rng.random() < 0.1:
+                samples.append((self.rng.choice((-511, 511)), self.rng.choice((-511, 511))))
+            else:
+                samples.append((self.rng.randint(-limit, limit), self.rng.randint(-limit, limit)))
+        clip = 0
+        if self.rng.random() < self.clip_rate:
+            # Now and then the chain's count is at its maximum, so our clamps saturate it
+            clip = 31 if self.rng.random() < 0.05 else self.rng.randint(1, 6)
+        return {"run_start": run_start, "time_stamp": 128 * cycle + 1000, "clip_count": clip,
+                "samples": samples}

@@ -1,0 +1,429 @@
+// Assertions for tbs_resampler: elastic buffer conservation and banks, slip log, occupancy
+module tbs_resampler_checker
+  import tbs_pkg::*;
+  import tbs_resampler_pkg::*;
+#(
+    parameter int unsigned DEPTH = ELASTIC_DEPTH
+) (
+    // Configurations and events come whole, and the checker reads only a few of their fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                            clk,
+    input logic                            rst_n,
+    input run_cfg_t                        control_run_cfg,
+    input capture_cfg_t                    control_capture_cfg,
+    input capture_start_t                  resampler_control_start,
+    input capture_end_t                    resampler_control_end,
+    input capture_mark_t                   resampler_control_dropped,
+    input capture_mark_t                   resampler_control_aborted,
+    input capture_slip_t                   resampler_control_slip,
+    input capture_mark_t                   resampler_control_gap,
+    input capture_clip_t                   resampler_control_clip,
+    input chip_t          [           1:0] resampler_accumulator_chip,
+    input logic           [           1:0] resampler_accumulator_valid,
+    input logic                            run_start_s0,
+    input logic           [    STEP_W-1:0] run_step,
+    input logic signed    [    RATE_W-1:0] run_rate,
+    input logic                            instant_search,
+    input logic                            fourth_instant,
+    input logic           [CODE_LEN_W-1:0] code_length,
+    input numbered_chip_t [CHIP_LANES-1:0] lanes,
+    input logic           [CHIP_LANES-1:0] slip_valid,
+    input logic           [           7:0] count,
+    input logic                            reserved,
+    input logic                            log_overflow,
+    input logic                            spare_short,
+    input logic           [           1:0] out_mark_only,
+    input storage_e       [           1:0] out_storage
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned ENTRIES = DEPTH + 1;
+  localparam int unsigned EXPECT_DEPTH = 64;
+  localparam int unsigned EXPECT_W = $clog2(EXPECT_DEPTH);
+  localparam int unsigned LOG_EXPECT_DEPTH = 16;
+  localparam int unsigned LOG_EXPECT_W = $clog2(LOG_EXPECT_DEPTH);
+  localparam logic [STEP_W-1:0] STEP_TWO = STEP_W'(2) << 32;
+
+  typedef struct packed {
+    chip_sample_t ontime;
+    chip_sample_t midchip;
+    logic [BIN_IDX_W-1:0] bin;
+    logic [TAG_W-1:0] tag;
+    storage_e storage;
+  } chip_identity_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [PERIOD_W-1:0] period;
+    logic [BIN_IDX_W-1:0] bin;
+  } slip_identity_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chip_identity_t identity(input chip_t chip, input storage_e storage);
+    identity.ontime = chip.ontime;
+    identity.midchip = chip.midchip;
+    identity.bin = chip.bin;
+    identity.tag = chip.tag;
+    identity.storage = storage;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [1:0] bank(input logic [BIN_IDX_W-1:0] bin,
+                                      input logic [CODE_LEN_W-1:0] length);
+    if (length[0] && (CODE_LEN_W'(bin) == length - 1'b1)) begin
+      return 2'd2;
+    end
+    return {1'b0, bin[0]};
+  endfunction
+
+  // Expected chips: every kept chip outside a logged slip unit, in order
+  chip_identity_t expect_q[EXPECT_DEPTH];
+  logic [EXPECT_W-1:0] expect_head_q;
+  logic [EXPECT_W:0] expect_count_q;
+  logic unit_logged_q;
+  logic [1:0] expect_taken;
+  chip_identity_t expect_first;
+  chip_identity_t expect_second;
+
+  // Logged slip units, in order
+  slip_identity_t log_expect_q[LOG_EXPECT_DEPTH];
+  logic [LOG_EXPECT_W-1:0] log_head_q;
+  logic [LOG_EXPECT_W:0] log_count_q;
+
+  // Event valids and payloads
+  logic [6:0] event_valid;
+  logic payload_known;
+
+  // Capture ends admitted and delivered
+  logic [15:0] ends_in_q;
+  logic [15:0] ends_out_q;
+  logic [1:0] lane_ends;
+  logic [1:0] out_ends;
+
+  // Shared-reference occupancy
+  mode_e run_mode_q;
+  logic exact_run;
+  logic exact_armed_q;
+
+  assign expect_taken = {1'b0, resampler_accumulator_valid[0] && !out_mark_only[0]} +
+      {1'b0, resampler_accumulator_valid[1] && !out_mark_only[1]};
+  assign expect_first = expect_q[expect_head_q];
+  assign expect_second = (resampler_accumulator_valid[0] && !out_mark_only[0]) ?
+      expect_q[EXPECT_W'(expect_head_q + 1'b1)] : expect_q[expect_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_head_q  <= '0;
+      expect_count_q <= '0;
+      unit_logged_q  <= 1'b0;
+    end else begin
+      logic [EXPECT_W:0] held;
+      logic logged;
+      held   = expect_count_q - (EXPECT_W + 1)'(expect_taken);
+      logged = unit_logged_q;
+      for (int index = 0; index < CHIP_LANES; index++) begin
+        if (lanes[index].valid && lanes[index].keep) begin
+          if (lanes[index].unit_first) begin
+            logged = slip_valid[index];
+          end
+          if (!logged) begin
+            expect_q[EXPECT_W'(expect_head_q+EXPECT_W'(expect_taken)+EXPECT_W'(held))] <= identity(
+                lanes[index].chip, lanes[index].storage
+            );
+            held = held + 1'b1;
+          end
+        end else if (lanes[index].valid && lanes[index].unit_first) begin
+          logged = 1'b0;
+        end
+      end
+      unit_logged_q  <= logged;
+      expect_count_q <= held;
+      expect_head_q  <= EXPECT_W'(expect_head_q + EXPECT_W'(expect_taken));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_head_q  <= '0;
+      log_count_q <= '0;
+    end else begin
+      logic [LOG_EXPECT_W:0] held;
+      held = log_count_q - (LOG_EXPECT_W + 1)'(resampler_control_slip.valid);
+      for (int index = 0; index < CHIP_LANES; index++) begin
+        if (slip_valid[index]) begin
+          log_expect_q[LOG_EXPECT_W'(log_head_q + LOG_EXPECT_W'(resampler_control_slip.valid) +
+              LOG_EXPECT_W'(held))] <= '{
+              lanes[index].chip.tag,
+              lanes[index].period,
+              lanes[index].chip.bin
+          };
+          held = held + 1'b1;
+        end
+      end
+      log_count_q <= held;
+      log_head_q  <= LOG_EXPECT_W'(log_head_q + LOG_EXPECT_W'(resampler_control_slip.valid));
+    end
+  end
+
+  assign event_valid = {
+    resampler_control_start.valid,
+    resampler_control_end.valid,
+    resampler_control_dropped.valid,
+    resampler_control_aborted.valid,
+    resampler_control_slip.valid,
+    resampler_control_gap.valid,
+    resampler_control_clip.valid
+  };
+
+  always_comb begin
+    payload_known = 1'b1;
+    if (resampler_control_start.valid && $isunknown(resampler_control_start)) payload_known = 1'b0;
+    if (resampler_control_end.valid && $isunknown(resampler_control_end)) payload_known = 1'b0;
+    if (resampler_control_aborted.valid && $isunknown(resampler_control_aborted)) begin
+      payload_known = 1'b0;
+    end
+    if (resampler_control_slip.valid && $isunknown(resampler_control_slip)) payload_known = 1'b0;
+    if (resampler_control_gap.valid && $isunknown(resampler_control_gap)) payload_known = 1'b0;
+    if (resampler_control_clip.valid && $isunknown(resampler_control_clip)) payload_known = 1'b0;
+  end
+
+  always_comb begin
+    lane_ends = '0;
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      lane_ends = lane_ends + 2'(lanes[index].valid && lanes[index].keep &&
+                                  lanes[index].chip.capture_end);
+    end
+    out_ends = 2'(resampler_accumulator_valid[0] && resampler_accumulator_chip[0].capture_end) +
+        2'(resampler_accumulator_valid[1] && resampler_accumulator_chip[1].capture_end);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ends_in_q  <= '0;
+      ends_out_q <= '0;
+    end else begin
+      ends_in_q  <= ends_in_q + 16'(lane_ends);
+      ends_out_q <= ends_out_q + 16'(out_ends);
+    end
+  end
+
+  // Known outputs
+  chip_valid_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(resampler_accumulator_valid))
+  else $error("tbs_resampler: unknown chip valid");
+
+  chip_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_accumulator_valid[0] |-> !$isunknown(
+      resampler_accumulator_chip[0]
+  ))
+  else $error("tbs_resampler: unknown chip 0 while valid");
+
+  chip_second_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_accumulator_valid[1] |-> !$isunknown(
+      resampler_accumulator_chip[1]
+  ))
+  else $error("tbs_resampler: unknown chip 1 while valid");
+
+  events_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(event_valid))
+  else $error("tbs_resampler: unknown event valid");
+
+  event_payload_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_known)
+  else $error("tbs_resampler: unknown payload of a valid event");
+
+  // Chip pairs
+  second_needs_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_accumulator_valid[1] |-> resampler_accumulator_valid[0])
+  else $error("tbs_resampler: chip 1 valid without chip 0");
+
+  pair_banks_differ_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_accumulator_valid == 2'b11 |-> out_storage[0] != out_storage[1])
+  else
+    $error(
+        "tbs_resampler: bins %0d and %0d on one bank in one cycle",
+        resampler_accumulator_chip[0].bin,
+        resampler_accumulator_chip[1].bin
+    );
+
+  chip_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) resampler_accumulator_valid[0] |-> $signed(
+      resampler_accumulator_chip[0].ontime.i
+  ) >= CHIP_W'(CHIP_MIN) && $signed(
+      resampler_accumulator_chip[0].ontime.q
+  ) >= CHIP_W'(CHIP_MIN) && $signed(
+      resampler_accumulator_chip[0].midchip.i
+  ) >= CHIP_W'(CHIP_MIN) && $signed(
+      resampler_accumulator_chip[0].midchip.q
+  ) >= CHIP_W'(CHIP_MIN))
+  else $error("tbs_resampler: chip 0 value out of range");
+
+  // Numbered chips: bin in range, bank as the bin and N say
+  for (genvar index = 0; index < CHIP_LANES; index++) begin : g_lane
+    lane_bank_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lanes[index].valid |-> CODE_LEN_W'(lanes[index].chip.bin) < code_length &&
+        lanes[index].storage == storage_e'(bank(
+        lanes[index].chip.bin, code_length
+    )))
+    else
+      $error(
+          "tbs_resampler: lane %0d bin %0d with bank %0d at N %0d",
+          index,
+          lanes[index].chip.bin,
+          lanes[index].storage,
+          code_length
+      );
+  end
+
+  // Conservation: nothing lost, duplicated or reordered outside logged slip units
+  first_chip_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_accumulator_valid[0] && !out_mark_only[0] |->
+      expect_count_q != '0 && identity(
+      resampler_accumulator_chip[0], out_storage[0]
+  ) == expect_first)
+  else
+    $error(
+        "tbs_resampler: chip 0 (bin %0d) is not the next expected chip (bin %0d)",
+        resampler_accumulator_chip[0].bin,
+        expect_first.bin
+    );
+
+  second_chip_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_accumulator_valid[1] && !out_mark_only[1] |->
+      expect_count_q > (EXPECT_W + 1)'(resampler_accumulator_valid[0] && !out_mark_only[0]) &&
+      identity(
+      resampler_accumulator_chip[1], out_storage[1]
+  ) == expect_second)
+  else
+    $error(
+        "tbs_resampler: chip 1 (bin %0d) is not the next expected chip (bin %0d)",
+        resampler_accumulator_chip[1].bin,
+        expect_second.bin
+    );
+
+  expected_chips_leave_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_count_q != '0 |-> ##[0:ENTRIES+3] resampler_accumulator_valid[0])
+  else $error("tbs_resampler: an admitted chip never left the elastic buffer");
+
+  expected_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_count_q <= (EXPECT_W + 1)'(ENTRIES + 2 * CHIP_LANES))
+  else $error("tbs_resampler: %0d chips expected, more than the buffer holds", expect_count_q);
+
+  mark_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (resampler_accumulator_valid[0] && out_mark_only[0] |->
+       resampler_accumulator_chip[0].capture_end &&
+       resampler_accumulator_chip[0].ontime == '0 && resampler_accumulator_chip[0].midchip == '0)
+      and
+      (resampler_accumulator_valid[1] && out_mark_only[1] |->
+       resampler_accumulator_chip[1].capture_end &&
+       resampler_accumulator_chip[1].ontime == '0 && resampler_accumulator_chip[1].midchip == '0))
+  else $error("tbs_resampler: spare end entry carries data or no end mark");
+
+  // Every capture end that entered reaches the accumulator once, slipped or not
+  ends_not_invented_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ends_out_q + 16'(out_ends) <= ends_in_q)
+  else $error("tbs_resampler: capture end delivered that never entered");
+
+  ends_delivered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ends_in_q != ends_out_q |-> ##[0:ENTRIES+5] out_ends != '0)
+  else $error("tbs_resampler: a capture end never reached the accumulator");
+
+  // Slip log
+  slip_on_unit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slip_valid[0] |-> lanes[0].valid && lanes[0].keep && lanes[0].unit_first) and
+      (slip_valid[1] |-> lanes[1].valid && lanes[1].keep && lanes[1].unit_first) and
+      (slip_valid[2] |-> lanes[2].valid && lanes[2].keep && lanes[2].unit_first))
+  else $error("tbs_resampler: slip logged on a chip that starts no kept unit");
+
+  slip_logged_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_control_slip.valid |-> log_count_q != '0 &&
+      {resampler_control_slip.tag, resampler_control_slip.period, resampler_control_slip.bin} ==
+      log_expect_q[log_head_q])
+  else
+    $error(
+        "tbs_resampler: slip event for bin %0d is not the oldest logged unit",
+        resampler_control_slip.bin
+    );
+
+  slip_log_no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !log_overflow)
+  else $error("tbs_resampler: slip log overflow, a slip went unlogged");
+
+  slip_log_drains_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_count_q != '0 |-> ##[0:2] resampler_control_slip.valid)
+  else $error("tbs_resampler: slip record held in the log");
+
+  // Buffer occupancy
+  count_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) count + 8'(reserved) < 8'(ENTRIES))
+  else $error("tbs_resampler: elastic buffer holds %0d entries, no spare left", count);
+
+  spare_available_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !spare_short)
+  else $error("tbs_resampler: spare end entry needed with no room");
+
+  // In shared-reference mode at step 2.0 chips come exactly two a cycle, so once the
+  // buffer has been empty in the run it must never hold more than the pair in flight.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_mode_q <= MODE_SHARED_REF;
+    end else if (run_start_s0) begin
+      run_mode_q <= control_run_cfg.mode;
+    end
+  end
+
+  assign exact_run = (run_mode_q == MODE_SHARED_REF) && (run_step == STEP_TWO) && (run_rate == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exact_armed_q <= 1'b0;
+    end else begin
+      exact_armed_q <= exact_run && !run_start_s0 && (exact_armed_q || count == '0);
+    end
+  end
+
+  shared_reference_share_a :
+  assert property (@(posedge clk) disable iff (!rst_n) exact_armed_q |-> count <= 8'd2)
+  else $error("tbs_resampler: %0d chips held at step 2.0 in shared-reference mode", count);
+
+  // Timing NCO and numbering
+  three_instants_a :
+  assert property (@(posedge clk) disable iff (!rst_n) instant_search |-> !fourth_instant)
+  else $error("tbs_resampler: a fourth chip instant in one beat, timing step below 4/3");
+
+  bin_offset_in_code_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_start_s0 && control_run_cfg.mode == MODE_TRACKING |->
+      CODE_LEN_W'(control_capture_cfg.bin_offset) < control_run_cfg.code_length)
+  else $error("tbs_resampler: bin offset %0d not below N", control_capture_cfg.bin_offset);
+
+  one_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(resampler_control_start.valid && resampler_control_dropped.valid))
+  else $error("tbs_resampler: a capture both started and dropped");
+
+  clip_count_nonzero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_control_clip.valid |-> resampler_control_clip.count != '0)
+  else $error("tbs_resampler: clip event with a zero count");
+
+  end_periods_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resampler_control_end.valid |-> resampler_control_end.periods_done != '0)
+  else $error("tbs_resampler: capture end with no period done");
+
+endmodule

@@ -1,0 +1,111 @@
+// Farrow resampler, chip numberer and elastic buffer
+//
+// The timing NCO places chip instants on the derotated sample stream, and the cubic Farrow
+// filter computes each chip's on-time and mid-chip values. The numberer gives every chip its
+// bin and decides the capture boundaries, and the elastic buffer hands the accumulator two
+// chips a cycle, slipping and logging whole slip units when it fills.
+module tbs_resampler
+  import tbs_pkg::*;
+  import tbs_resampler_pkg::*;
+#(
+    parameter int unsigned ELASTIC_CHIPS = ELASTIC_DEPTH
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  run_cfg_t                     control_run_cfg,
+    input  capture_cfg_t                 control_capture_cfg,
+    // Timestamps come with the beats, so the time counter itself is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [ TIME_W-1:0] control_time,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         control_resampler_capture_enable,
+    input  logic                         control_resampler_end_request,
+    input  logic                         control_resampler_abort,
+    input  logic           [  TAG_W-1:0] control_resampler_tag,
+    input  logic                         control_resampler_tag_valid,
+    input  logic signed    [ RATE_W-1:0] tracking_resampler_rate,
+    input  logic signed    [PHASE_W-1:0] tracking_resampler_phase,
+    input  logic                         tracking_resampler_update,
+    input  sample_beat_t                 derotator_resampler_beat,
+    output capture_start_t               resampler_control_start,
+    output capture_end_t                 resampler_control_end,
+    output capture_mark_t                resampler_control_dropped,
+    output capture_mark_t                resampler_control_aborted,
+    output capture_slip_t                resampler_control_slip,
+    output capture_mark_t                resampler_control_gap,
+    output capture_clip_t                resampler_control_clip,
+    output chip_t          [        1:0] resampler_accumulator_chip,
+    output logic           [        1:0] resampler_accumulator_valid
+);
+
+  logic nco_farrow_valid;
+  chip_sample_t [SAMPLES_PER_CYCLE-1:0] nco_farrow_sample;
+  beat_job_t nco_farrow_job;
+
+  logic farrow_numberer_valid;
+  beat_info_t farrow_numberer_info;
+  farrow_chip_t [CHIP_LANES-1:0] farrow_numberer_chip;
+  logic [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp;
+
+  numbered_chip_t [CHIP_LANES-1:0] numberer_elastic_chip;
+
+  tbs_resampler_nco u_nco (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .control_run_cfg          (control_run_cfg),
+      .control_capture_cfg      (control_capture_cfg),
+      .tracking_resampler_rate  (tracking_resampler_rate),
+      .tracking_resampler_phase (tracking_resampler_phase),
+      .tracking_resampler_update(tracking_resampler_update),
+      .derotator_resampler_beat (derotator_resampler_beat),
+      .nco_farrow_valid         (nco_farrow_valid),
+      .nco_farrow_sample        (nco_farrow_sample),
+      .nco_farrow_job           (nco_farrow_job)
+  );
+
+  tbs_resampler_farrow u_farrow (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .nco_farrow_valid     (nco_farrow_valid),
+      .nco_farrow_sample    (nco_farrow_sample),
+      .nco_farrow_job       (nco_farrow_job),
+      .farrow_numberer_valid(farrow_numberer_valid),
+      .farrow_numberer_info (farrow_numberer_info),
+      .farrow_numberer_chip (farrow_numberer_chip),
+      .farrow_numberer_clamp(farrow_numberer_clamp)
+  );
+
+  tbs_resampler_numberer u_numberer (
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .control_capture_cfg             (control_capture_cfg),
+      .control_resampler_capture_enable(control_resampler_capture_enable),
+      .control_resampler_end_request   (control_resampler_end_request),
+      .control_resampler_abort         (control_resampler_abort),
+      .control_resampler_tag           (control_resampler_tag),
+      .control_resampler_tag_valid     (control_resampler_tag_valid),
+      .farrow_numberer_valid           (farrow_numberer_valid),
+      .farrow_numberer_info            (farrow_numberer_info),
+      .farrow_numberer_chip            (farrow_numberer_chip),
+      .farrow_numberer_clamp           (farrow_numberer_clamp),
+      .numberer_elastic_chip           (numberer_elastic_chip),
+      .resampler_control_start         (resampler_control_start),
+      .resampler_control_end           (resampler_control_end),
+      .resampler_control_dropped       (resampler_control_dropped),
+      .resampler_control_aborted       (resampler_control_aborted),
+      .resampler_control_gap           (resampler_control_gap),
+      .resampler_control_clip          (resampler_control_clip)
+  );
+
+  tbs_resampler_elastic #(
+      .DEPTH(ELASTIC_CHIPS)
+  ) u_elastic (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .numberer_elastic_chip      (numberer_elastic_chip),
+      .resampler_accumulator_chip (resampler_accumulator_chip),
+      .resampler_accumulator_valid(resampler_accumulator_valid),
+      .resampler_control_slip     (resampler_control_slip)
+  );
+
+endmodule

@@ -1,0 +1,337 @@
+// Elastic buffer and slip log of the resampler
+//
+// Chips of accepted captures enter in whole slip units, up to three chips a cycle, and leave
+// to the accumulator two at a time in order. A unit that would use up the one spare entry is
+// slipped whole and logged. Its period and capture start marks go to the next admitted chip,
+// and a capture end moves to the youngest chip of its capture still held. When no such chip is
+// left, the spare entry takes the end chip itself with zero values.
+module tbs_resampler_elastic
+  import tbs_pkg::*;
+  import tbs_resampler_pkg::*;
+#(
+    parameter int unsigned DEPTH = ELASTIC_DEPTH,
+    parameter int unsigned LOG_DEPTH = SLIP_LOG_DEPTH
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  numbered_chip_t [CHIP_LANES-1:0] numberer_elastic_chip,
+    output chip_t          [           1:0] resampler_accumulator_chip,
+    output logic           [           1:0] resampler_accumulator_valid,
+    output capture_slip_t                   resampler_control_slip
+);
+
+  localparam int unsigned ENTRIES = DEPTH + 1;
+  localparam int unsigned PTR_W = $clog2(ENTRIES);
+  localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
+  localparam int unsigned LOG_PTR_W = $clog2(LOG_DEPTH);
+  localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+  localparam int unsigned WRITES_W = $clog2(CHIP_LANES + 1);
+
+  typedef enum logic [1:0] {
+    PARTNER_NONE  = 2'd0,
+    PARTNER_ADMIT = 2'd1,
+    PARTNER_SLIP  = 2'd2
+  } partner_e;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [PERIOD_W-1:0] period;
+    logic [BIN_IDX_W-1:0] bin;
+  } slip_record_t;
+
+  // Buffer
+  elastic_entry_t entry_q[ENTRIES];
+  logic [PTR_W-1:0] write_ptr_q;
+  logic [PTR_W-1:0] read_ptr_q;
+  logic [COUNT_W-1:0] count_q;
+
+  // Unit and mark state
+  partner_e partner_q;
+  logic has_chip_q;
+  logic pend_period_q;
+  logic pend_capture_q;
+
+  // Slip log, a power-of-two ring
+  slip_record_t log_q[LOG_DEPTH];
+  logic [LOG_PTR_W-1:0] log_head_q;
+  logic [LOG_COUNT_W-1:0] log_count_q;
+  logic [LOG_COUNT_W-1:0] log_count_next;
+  logic log_pop;
+  logic [CHIP_LANES-1:0] log_write;
+  logic [LOG_PTR_W-1:0] log_slot[CHIP_LANES];
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic log_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Admission
+  logic [COUNT_W-1:0] free_start;
+  elastic_entry_t write_data[CHIP_LANES];
+  logic [WRITES_W-1:0] writes;
+  logic mark_youngest;
+  logic [CHIP_LANES-1:0] slip_valid;
+  slip_record_t slip_data[CHIP_LANES];
+  partner_e partner_next;
+  logic has_chip_next;
+  logic pend_period_next;
+  logic pend_capture_next;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic spare_short;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Departure
+  logic [PTR_W-1:0] read_next_ptr;
+  elastic_entry_t head_first;
+  elastic_entry_t head_second;
+  logic pop_first;
+  logic pop_second;
+  logic [1:0] pops;
+  logic youngest_stays;
+  logic [PTR_W-1:0] youngest_ptr;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] out_mark_only_q;
+  storage_e [1:0] out_storage_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [PTR_W-1:0] ring_add(input logic [PTR_W-1:0] pointer,
+                                                input logic [WRITES_W-1:0] offset);
+    logic [PTR_W:0] sum;
+    sum = {1'b0, pointer} + (PTR_W + 1)'(offset);
+    if (sum >= (PTR_W + 1)'(ENTRIES)) begin
+      sum = sum - (PTR_W + 1)'(ENTRIES);
+    end
+    return PTR_W'(sum);
+  endfunction
+
+  // Departure
+  // Two chips leave together only from different storage. Consecutive admitted chips always
+  // are, and the check only splits a pair across an aborted capture or a spare end chip.
+  assign read_next_ptr = ring_add(read_ptr_q, WRITES_W'(1));
+
+  // The ring is not a power of two, so a pointer past its end reads nothing
+  assign head_first = (read_ptr_q < PTR_W'(ENTRIES)) ? entry_q[read_ptr_q] : '0;
+  assign head_second = (read_next_ptr < PTR_W'(ENTRIES)) ? entry_q[read_next_ptr] : '0;
+
+  assign pop_first = (count_q != '0);
+  assign pop_second = (count_q >= COUNT_W'(2)) && (head_first.storage != head_second.storage);
+  assign pops = {1'b0, pop_first} + {1'b0, pop_second};
+  assign youngest_ptr = (write_ptr_q == '0) ? PTR_W'(ENTRIES - 1) : write_ptr_q - 1'b1;
+  assign youngest_stays = count_q > COUNT_W'(pops);
+  assign free_start = COUNT_W'(ENTRIES) - count_q - COUNT_W'(partner_q == PARTNER_ADMIT);
+
+  // Admission, lane by lane in chip order
+  always_comb begin
+    logic [COUNT_W-1:0] free;
+    logic [COUNT_W-1:0] need;
+    numbered_chip_t lane;
+    logic end_slipped;
+    free = free_start;
+    writes = '0;
+    mark_youngest = 1'b0;
+    slip_valid = '0;
+    spare_short = 1'b0;
+    partner_next = partner_q;
+    has_chip_next = has_chip_q;
+    pend_period_next = pend_period_q;
+    pend_capture_next = pend_capture_q;
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      write_data[index] = '0;
+      slip_data[index]  = '0;
+    end
+
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      lane = numberer_elastic_chip[index];
+      end_slipped = 1'b0;
+      need = lane.unit_pair ? COUNT_W'(3) : COUNT_W'(2);
+      if (lane.valid) begin
+        if (lane.unit_first || partner_next == PARTNER_NONE) begin
+          // A new unit gives up any reservation its predecessor left unused
+          if (partner_next == PARTNER_ADMIT) begin
+            free = free + 1'b1;
+          end
+          partner_next = PARTNER_NONE;
+          if (lane.keep) begin
+            if (lane.chip.capture_start) begin
+              has_chip_next = 1'b0;
+              pend_period_next = 1'b0;
+              pend_capture_next = 1'b0;
+            end
+            if (free >= need) begin
+              write_data[writes].chip = lane.chip;
+              write_data[writes].chip.period_start = lane.chip.period_start || pend_period_next;
+              write_data[writes].chip.capture_start = lane.chip.capture_start || pend_capture_next;
+              write_data[writes].storage = lane.storage;
+              writes = writes + 1'b1;
+              free = free - need + 1'b1;
+              has_chip_next = 1'b1;
+              pend_period_next = 1'b0;
+              pend_capture_next = 1'b0;
+              partner_next = lane.unit_pair ? PARTNER_ADMIT : PARTNER_NONE;
+            end else begin
+              slip_valid[index] = 1'b1;
+              slip_data[index].tag = lane.chip.tag;
+              slip_data[index].period = lane.period;
+              slip_data[index].bin = lane.chip.bin;
+              pend_period_next = pend_period_next || lane.chip.period_start;
+              pend_capture_next = pend_capture_next || lane.chip.capture_start;
+              partner_next = lane.unit_pair ? PARTNER_SLIP : PARTNER_NONE;
+              end_slipped = lane.chip.capture_end;
+            end
+          end
+        end else begin
+          if (partner_next == PARTNER_ADMIT) begin
+            if (lane.keep) begin
+              write_data[writes].chip = lane.chip;
+              write_data[writes].storage = lane.storage;
+              writes = writes + 1'b1;
+            end else begin
+              free = free + 1'b1;
+            end
+          end else begin
+            end_slipped = lane.keep && lane.chip.capture_end;
+          end
+          partner_next = PARTNER_NONE;
+        end
+
+        // Capture end on a slipped unit
+        if (end_slipped) begin
+          if (has_chip_next && (writes != '0 || youngest_stays)) begin
+            if (writes != '0) begin
+              write_data[writes-1].chip.capture_end = 1'b1;
+            end else begin
+              mark_youngest = 1'b1;
+            end
+          end else begin
+            if (free == '0) begin
+              spare_short = 1'b1;
+            end
+            write_data[writes].chip.bin = lane.chip.bin;
+            write_data[writes].chip.tag = lane.chip.tag;
+            write_data[writes].chip.period_start = pend_period_next;
+            write_data[writes].chip.capture_start = pend_capture_next;
+            write_data[writes].chip.capture_end = 1'b1;
+            write_data[writes].storage = lane.storage;
+            write_data[writes].mark_only = 1'b1;
+            writes = writes + 1'b1;
+            free = free - 1'b1;
+          end
+          has_chip_next = 1'b0;
+          pend_period_next = 1'b0;
+          pend_capture_next = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Buffer entries
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      if (WRITES_W'(index) < writes) begin
+        entry_q[ring_add(write_ptr_q, WRITES_W'(index))] <= write_data[index];
+      end
+    end
+    if (mark_youngest) begin
+      entry_q[youngest_ptr].chip.capture_end <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      write_ptr_q <= ring_add(write_ptr_q, writes);
+      read_ptr_q <= ring_add(read_ptr_q, WRITES_W'(pops));
+      count_q <= count_q + COUNT_W'(writes) - COUNT_W'(pops);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partner_q <= PARTNER_NONE;
+      has_chip_q <= 1'b0;
+      pend_period_q <= 1'b0;
+      pend_capture_q <= 1'b0;
+    end else begin
+      partner_q <= partner_next;
+      has_chip_q <= has_chip_next;
+      pend_period_q <= pend_period_next;
+      pend_capture_q <= pend_capture_next;
+    end
+  end
+
+  // Chips to the accumulator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resampler_accumulator_valid <= '0;
+    end else begin
+      resampler_accumulator_valid <= {pop_second, pop_first};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_first) begin
+      resampler_accumulator_chip[0] <= head_first.chip;
+      out_mark_only_q[0] <= head_first.mark_only;
+      out_storage_q[0] <= head_first.storage;
+    end
+    if (pop_second) begin
+      resampler_accumulator_chip[1] <= head_second.chip;
+      out_mark_only_q[1] <= head_second.mark_only;
+      out_storage_q[1] <= head_second.storage;
+    end
+  end
+
+  // Slip log
+  // At most two units slip in a cycle and the buffer is full while they do, so it drains two
+  // chips every cycle. The log drains one record a cycle, and four entries hold any burst.
+  assign log_pop = (log_count_q != '0);
+
+  always_comb begin
+    logic [LOG_COUNT_W-1:0] held;
+    held = log_count_q - LOG_COUNT_W'(log_pop);
+    log_overflow = 1'b0;
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      log_write[index] = 1'b0;
+      log_slot[index]  = log_head_q + LOG_PTR_W'(held) + LOG_PTR_W'(log_pop);
+      if (slip_valid[index]) begin
+        if (held < LOG_COUNT_W'(LOG_DEPTH)) begin
+          log_write[index] = 1'b1;
+          held = held + 1'b1;
+        end else begin
+          log_overflow = 1'b1;
+        end
+      end
+    end
+    log_count_next = held;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_head_q <= '0;
+      log_count_q <= '0;
+      resampler_control_slip <= '0;
+    end else begin
+      log_count_q <= log_count_next;
+      resampler_control_slip.valid <= log_pop;
+      if (log_pop) begin
+        resampler_control_slip.tag <= log_q[log_head_q].tag;
+        resampler_control_slip.period <= log_q[log_head_q].period;
+        resampler_control_slip.bin <= log_q[log_head_q].bin;
+        log_head_q <= log_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      if (log_write[index]) begin
+        log_q[log_slot[index]] <= slip_data[index];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,368 @@
+// Chip numberer and capture boundaries of the resampler
+//
+// Every chip of a run gets its bin, counting from the run's start bin modulo N. Captures begin
+// on a bin-0 chip while control enables them, and end on the bin N-1 chip of their last period,
+// which is the P-th or the one in which control asked to end. We also mark each chip's slip
+// unit and bank for the elastic buffer, and raise the capture events for control.
+module tbs_resampler_numberer
+  import tbs_pkg::*;
+  import tbs_resampler_pkg::*;
+(
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    // Only P is taken from the capture configuration
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  capture_cfg_t                                       control_capture_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                               control_resampler_capture_enable,
+    input  logic                                               control_resampler_end_request,
+    input  logic                                               control_resampler_abort,
+    input  logic           [     TAG_W-1:0]                    control_resampler_tag,
+    input  logic                                               control_resampler_tag_valid,
+    input  logic                                               farrow_numberer_valid,
+    input  beat_info_t                                         farrow_numberer_info,
+    input  farrow_chip_t   [CHIP_LANES-1:0]                    farrow_numberer_chip,
+    input  logic           [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
+    output numbered_chip_t [CHIP_LANES-1:0]                    numberer_elastic_chip,
+    output capture_start_t                                     resampler_control_start,
+    output capture_end_t                                       resampler_control_end,
+    output capture_mark_t                                      resampler_control_dropped,
+    output capture_mark_t                                      resampler_control_aborted,
+    output capture_mark_t                                      resampler_control_gap,
+    output capture_clip_t                                      resampler_control_clip
+);
+
+  localparam int unsigned CLIP_SUM_W = CLIP_COUNT_W + 2;
+  localparam logic [CLIP_SUM_W-1:0] CLIP_MAX = CLIP_SUM_W'({CLIP_COUNT_W{1'b1}});
+
+  typedef enum logic [1:0] {
+    CAPTURE_IDLE = 2'd0,
+    CAPTURE_RUN  = 2'd1,
+    CAPTURE_DROP = 2'd2
+  } capture_state_e;
+
+  // Numbering and capture state
+  logic [CODE_LEN_W-1:0] code_length_q;
+  logic [BIN_IDX_W-1:0] bin_q;
+  capture_state_e state_q;
+  logic [TAG_W-1:0] tag_q;
+  logic [PERIOD_W-1:0] periods_done_q;
+  logic [PERIOD_W-1:0] periods_total_q;
+  logic end_pending_q;
+
+  // This cycle
+  logic beat;
+  logic [CODE_LEN_W-1:0] code_length;
+  logic [BIN_IDX_W-1:0] last_bin;
+  logic code_odd;
+  logic [BIN_IDX_W-1:0] bin[0:CHIP_LANES];
+  logic final_period;
+  logic end_wanted;
+
+  capture_state_e state_next;
+  logic [TAG_W-1:0] tag_next;
+  logic [PERIOD_W-1:0] periods_next;
+  numbered_chip_t [CHIP_LANES-1:0] lane;
+  logic [BIN_IDX_W-1:0] bin_next;
+  logic start_event;
+  logic drop_event;
+  logic end_event;
+  logic [CHIP_LANES-1:0] start_lane;
+  logic [PERIOD_W-1:0] end_periods;
+  logic [TAG_W-1:0] end_tag;
+  capture_state_e open_state;
+  logic aborted_event;
+  capture_state_e owner_state;
+  logic [TAG_W-1:0] owner_tag;
+  logic [CLIP_SUM_W-1:0] clip_sum;
+
+  // Lanes to the elastic buffer
+  logic [CHIP_LANES-1:0] lane_valid_q;
+  logic [CHIP_LANES-1:0] lane_keep_q;
+  numbered_chip_t lane_data_q[CHIP_LANES];
+
+  // Event stage
+  logic start_n0_q;
+  logic [TAG_W-1:0] start_tag_n0_q;
+  logic [TIME_W-1:0] start_time_n0_q;
+  logic signed [TIME_OFFSET_W-1:0] start_offset_n0_q;
+  logic drop_n0_q;
+  logic aborted_n0_q;
+  logic [TAG_W-1:0] aborted_tag_n0_q;
+  logic end_n0_q;
+  logic [TAG_W-1:0] end_tag_n0_q;
+  logic [PERIOD_W-1:0] end_periods_n0_q;
+  logic gap_n0_q;
+  logic [TAG_W-1:0] gap_tag_n0_q;
+  logic clip_n0_q;
+  logic [TAG_W-1:0] owner_tag_n0_q;
+  logic [CLIP_SUM_W-1:0] clip_sum_n0_q;
+
+  // Bins of this beat
+  assign beat = farrow_numberer_valid;
+  assign code_length = farrow_numberer_info.run_start ? farrow_numberer_info.code_length :
+      code_length_q;
+  assign last_bin = BIN_IDX_W'(code_length - CODE_LEN_W'(1));
+  assign code_odd = code_length[0];
+
+  always_comb begin
+    bin[0] = farrow_numberer_info.run_start ? farrow_numberer_info.bin_start : bin_q;
+    for (int index = 1; index <= CHIP_LANES; index++) begin
+      bin[index] = (bin[index-1] == last_bin) ? '0 : bin[index-1] + 1'b1;
+    end
+  end
+
+  // The P of a capture arrives two cycles after its start (see below), which is before its
+  // first bin N-1 chip, because N is at least 15 and a beat has at most three chips.
+  assign final_period = (periods_done_q + 1'b1) == periods_total_q;
+  assign end_wanted   = end_pending_q || control_resampler_end_request;
+
+  // Captures along the chips of the beat
+  // A run start or an abort closes the open capture with no end mark, and an abort also
+  // keeps a new capture from starting in the same cycle.
+  always_comb begin
+    logic first_bin;
+    logic final_bin;
+    state_next = state_q;
+    if (beat && farrow_numberer_info.run_start) begin
+      state_next = CAPTURE_IDLE;
+    end
+    if (control_resampler_abort) begin
+      state_next = CAPTURE_IDLE;
+    end
+    open_state = state_next;
+    tag_next = tag_q;
+    periods_next = periods_done_q;
+    bin_next = bin_q;
+    start_event = 1'b0;
+    drop_event = 1'b0;
+    end_event = 1'b0;
+    start_lane = '0;
+    end_periods = '0;
+    end_tag = tag_q;
+    owner_state = state_next;
+    owner_tag = tag_next;
+
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      lane[index] = '0;
+      first_bin   = (bin[index] == '0);
+      final_bin   = (bin[index] == last_bin);
+      if (beat && farrow_numberer_chip[index].valid) begin
+        bin_next = bin[index+1];
+
+        if (first_bin && state_next == CAPTURE_IDLE && control_resampler_capture_enable &&
+            !control_resampler_abort) begin
+          periods_next = '0;
+          if (control_resampler_tag_valid) begin
+            state_next = CAPTURE_RUN;
+            tag_next = control_resampler_tag;
+            start_event = 1'b1;
+            start_lane[index] = 1'b1;
+          end else begin
+            state_next = CAPTURE_DROP;
+            drop_event = 1'b1;
+          end
+        end
+
+        lane[index].valid = 1'b1;
+        lane[index].keep = (state_next == CAPTURE_RUN);
+        lane[index].period = periods_next;
+        lane[index].chip.ontime = farrow_numberer_chip[index].ontime;
+        lane[index].chip.midchip = farrow_numberer_chip[index].midchip;
+        lane[index].chip.bin = bin[index];
+        lane[index].chip.tag = tag_next;
+        lane[index].chip.period_start = first_bin && (state_next == CAPTURE_RUN);
+        lane[index].chip.capture_start = start_lane[index];
+        if (code_odd && final_bin) begin
+          lane[index].unit_first = 1'b1;
+          lane[index].unit_pair = 1'b0;
+          lane[index].storage = STORE_WRAP;
+        end else begin
+          lane[index].unit_first = !bin[index][0];
+          lane[index].unit_pair = 1'b1;
+          lane[index].storage = bin[index][0] ? STORE_ODD : STORE_EVEN;
+        end
+
+        if (index == 0) begin
+          owner_state = state_next;
+          owner_tag   = tag_next;
+        end
+
+        if (final_bin && state_next != CAPTURE_IDLE) begin
+          if (final_period || end_wanted) begin
+            if (state_next == CAPTURE_RUN) begin
+              lane[index].chip.capture_end = 1'b1;
+              end_event = 1'b1;
+              end_periods = periods_next + 1'b1;
+              end_tag = tag_next;
+            end
+            state_next = CAPTURE_IDLE;
+          end else begin
+            periods_next = periods_next + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A capture closed with no end, by an abort or by a run start, is reported as aborted
+  assign aborted_event = (state_q == CAPTURE_RUN) &&
+      (control_resampler_abort || (beat && farrow_numberer_info.run_start));
+
+  // Clip count of the beat, the chain's count plus our own clamps
+  always_comb begin
+    clip_sum = CLIP_SUM_W'(farrow_numberer_info.clip_count);
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      clip_sum = clip_sum + CLIP_SUM_W'(farrow_numberer_clamp[index]);
+    end
+  end
+
+  // State
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CAPTURE_IDLE;
+      tag_q <= '0;
+      periods_done_q <= '0;
+      bin_q <= '0;
+      code_length_q <= '0;
+    end else begin
+      state_q <= state_next;
+      tag_q <= tag_next;
+      periods_done_q <= periods_next;
+      if (beat) begin
+        bin_q <= bin_next;
+        code_length_q <= code_length;
+      end
+    end
+  end
+
+  // End requests hold until the open capture ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_pending_q <= 1'b0;
+    end else begin
+      end_pending_q <= (state_next != CAPTURE_IDLE) && !start_event && !drop_event &&
+          (end_pending_q || control_resampler_end_request);
+    end
+  end
+
+  // P of the capture, taken in the cycle control sees the start, as control does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      periods_total_q <= '0;
+    end else if (resampler_control_start.valid || resampler_control_dropped.valid) begin
+      periods_total_q <= control_capture_cfg.periods;
+    end
+  end
+
+  // Chips to the elastic buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_q <= '0;
+      lane_keep_q  <= '0;
+    end else begin
+      for (int index = 0; index < CHIP_LANES; index++) begin
+        lane_valid_q[index] <= lane[index].valid;
+        lane_keep_q[index]  <= lane[index].keep;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      if (lane[index].valid) begin
+        lane_data_q[index] <= lane[index];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      numberer_elastic_chip[index] = lane_data_q[index];
+      numberer_elastic_chip[index].valid = lane_valid_q[index];
+      numberer_elastic_chip[index].keep = lane_keep_q[index];
+    end
+  end
+
+  // Events, first stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_n0_q <= 1'b0;
+      drop_n0_q <= 1'b0;
+      aborted_n0_q <= 1'b0;
+      end_n0_q <= 1'b0;
+      gap_n0_q <= 1'b0;
+      clip_n0_q <= 1'b0;
+    end else begin
+      start_n0_q <= start_event;
+      drop_n0_q <= drop_event;
+      aborted_n0_q <= aborted_event;
+      end_n0_q <= end_event;
+      gap_n0_q <= beat && farrow_numberer_info.gap_before && (open_state == CAPTURE_RUN);
+      clip_n0_q <= beat && (clip_sum != '0) && (owner_state == CAPTURE_RUN);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_event) begin
+      start_tag_n0_q  <= tag_next;
+      start_time_n0_q <= farrow_numberer_info.time_stamp;
+      for (int index = 0; index < CHIP_LANES; index++) begin
+        if (start_lane[index]) begin
+          start_offset_n0_q <= farrow_numberer_chip[index].time_offset;
+        end
+      end
+    end
+    if (aborted_event) begin
+      aborted_tag_n0_q <= tag_q;
+    end
+    if (end_event) begin
+      end_tag_n0_q <= end_tag;
+      end_periods_n0_q <= end_periods;
+    end
+    if (beat) begin
+      gap_tag_n0_q   <= tag_q;
+      owner_tag_n0_q <= owner_tag;
+      clip_sum_n0_q  <= clip_sum;
+    end
+  end
+
+  // Events, second stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resampler_control_start <= '0;
+      resampler_control_end <= '0;
+      resampler_control_dropped <= '0;
+      resampler_control_aborted <= '0;
+      resampler_control_gap <= '0;
+      resampler_control_clip <= '0;
+    end else begin
+      resampler_control_start.valid <= start_n0_q;
+      resampler_control_end.valid <= end_n0_q;
+      resampler_control_dropped.valid <= drop_n0_q;
+      resampler_control_aborted.valid <= aborted_n0_q;
+      resampler_control_gap.valid <= gap_n0_q;
+      resampler_control_clip.valid <= clip_n0_q;
+      if (start_n0_q) begin
+        resampler_control_start.tag <= start_tag_n0_q;
+        resampler_control_start.timestamp <= start_time_n0_q + TIME_W'(start_offset_n0_q);
+      end
+      if (aborted_n0_q) begin
+        resampler_control_aborted.tag <= aborted_tag_n0_q;
+      end
+      if (end_n0_q) begin
+        resampler_control_end.tag <= end_tag_n0_q;
+        resampler_control_end.periods_done <= end_periods_n0_q;
+      end
+      if (gap_n0_q) begin
+        resampler_control_gap.tag <= gap_tag_n0_q;
+      end
+      if (clip_n0_q) begin
+        resampler_control_clip.tag <= owner_tag_n0_q;
+        resampler_control_clip.count <= (clip_sum_n0_q > CLIP_MAX) ? CLIP_COUNT_W'(CLIP_MAX) :
+            CLIP_COUNT_W'(clip_sum_n0_q);
+      end
+    end
+  end
+
+endmodule
