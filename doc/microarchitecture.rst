@@ -23,7 +23,10 @@ timing NCO and chip counter on the same beat.
 Chip numberer and control
 -------------------------
 
-``control_resampler_capture_enable`` is high while the sequencer wants captures. A capture
+``control_resampler_capture_enable`` is high while the sequencer wants captures. A run is
+armed by its run-start beat and disarmed when enable falls, and captures start only in an
+armed run, so chips of an old run still in the chain when control starts a new one never open
+a capture. A capture
 can start only on a chip with bin 0, and only while enable is high. On the ``run_start``
 beat with enable high, capture 0 starts on chip 0. At every later period boundary the
 running capture either continues, ends (P periods done, or
@@ -83,8 +86,9 @@ bank is four ``tbs_ram_1r1w`` of 128 x 52 bits, which map onto fakeregfile_128x6
 
 A buffer is ACCUMULATE (clean and idle, or accumulating) or CORRELATE (queued, correlating
 or clearing). When the last chip of a capture has entered the read-modify-write pipeline,
-the buffer becomes CORRELATE and a job is offered on ``accumulator_postcorr_job_*`` with its
-tag. An aborted capture's buffer also becomes CORRELATE and its job has ``clear_only`` set.
+the buffer becomes CORRELATE, and from the next cycle a job is offered on
+``accumulator_postcorr_job_*`` with its tag. The capture's last writes may still be in flight
+then. An aborted capture's buffer also becomes CORRELATE and its job has ``clear_only`` set.
 A capture start that finds no clean buffer is dropped (``accumulator_control_dropped``).
 ``accumulator_control_clean`` is high while a clean ACCUMULATE buffer exists.
 
@@ -96,14 +100,72 @@ The post-correlator reads a CORRELATE buffer through the read port. A request
 the pair (N-1)/2 returns bin N-1 from the wrap register in element 0 and zero in
 element 1. One request can be made every cycle. ``_clear`` asks the accumulator to write zero
 to every bin the request reads, after reading it, so the correlator's last pass leaves the
-buffer clean. ``postcorr_accumulator_release_*`` is raised once, after the last clear request
-of the job has been issued, and the buffer returns to ACCUMULATE. The accumulator guarantees
-that its first write to a bin of the next capture lands after that clear. A clear-only job
-is served by the post-correlator with clearing reads of every pair 0..511 and of the wrap
-register, and produces no taps.
+buffer clean. ``postcorr_accumulator_release_*`` is raised once, at least one cycle after the
+last clear request of the job, and the buffer returns to ACCUMULATE. It already counts as clean
+in the release cycle, so a capture whose first chip reaches the accumulator in that cycle gets
+it. A clear-only job is served by the post-correlator with clearing reads of every pair
+0..511 and of the wrap register, and produces no taps.
 
-The correlator's first read of a bin waits until the accumulator's last write to that bin
-has landed. The accumulator offers the job only when that holds for every bin.
+Both per-bin orders follow from two rules that the post-correlator keeps:
+
+* its first read request of a job comes at least two cycles after it took the job, and
+* it makes no read request of a buffer in the cycle in which it releases that buffer.
+
+A chip's sum is written three cycles after the chip entered the pipeline, so the last write of
+a capture has landed by the time the earliest read reaches the banks, one cycle after its
+request. A clearing read writes its zero in the cycle after its request, which is at the latest
+the release cycle, and the first chip of a capture started in the release cycle reads its word
+a cycle later. It therefore finds the word cleared and never meets that read on a bank port.
+The rules hold for any order of reads, and they are the only assumptions about read timing in
+the formal proof of the accumulator.
+
+The table follows one capture from the cycle h in which its last chip sits in the
+accumulator's input register, with the post-correlator idle and the job's first code window
+already filled (see below). R is the number of read requests of the job, K x ceil(N/2) x
+ceil(N/128) for a correlation job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - cycle
+     - event
+   * - h
+     - Hand-over. The buffer becomes CORRELATE.
+   * - h + 1
+     - Job offered and taken.
+   * - h + 3
+     - First read request. The capture's last write lands at the end of this cycle.
+   * - h + 2 + R
+     - Last read request, clearing.
+   * - h + 3 + R
+     - Release. The buffer is clean.
+
+The next capture that needs the buffer is two captures later, and its first chip arrives in
+cycle h + L + 1 for captures of L = P x N / 2 cycles. With D = R + 3 the slack is L + 1 - D
+cycles, and a slip shortens a capture by one cycle. At the gap-free limit P = 2K x ceil(N/128)
+and N = 15, K = 1, the capture lasts 15 cycles, R is 8 and the slack is 5 cycles. A switch
+from one code to the next costs no cycle, with one exception. Code 1 of a job that took a fill
+over is only loaded when the job is taken, so at N = 15 a code memory code 1 waits 3 cycles
+for its window.
+
+The post-correlator can start a job in the cycle after taking it only if its shadow window
+already holds code 0, because filling it takes ceil((N+2)/3) cycles after the engine's first
+chips. Once every code of the queued jobs has been loaded, the loader therefore fills code 0
+of the next job ahead of time, with slot 0 and N taken from ``control_run_cfg``. The next
+correlation job takes the fill over if its N matches. The fill is thrown away when N or
+slot 0 in ``control_run_cfg`` changes, and when a correlation job arrives that cannot take it.
+An LFSR code depends on nothing else, so its fill may wait through idle time. A code memory
+slot can be rewritten while no capture context is live, so a fill from the code memory is
+made only while a correlation job of the current run is in flight (from its take until its
+last tap pair has left, which is before its context can be freed), and it is thrown away when
+the last such job has left. A job without a fill first waits for the engine's restart and the
+fill, which at N = 15 is 9 cycles with an LFSR slot and 12 with a code memory slot.
+
+For that reason the first job of a run with a code memory slot 0 always starts without a fill.
+At K = 1 and P = 2 with N below about 48 it clears its buffer too late for capture 2 of the
+run, which is dropped, and the gap then repeats, so one capture in three is dropped. LFSR
+codes in slot 0 and every case at P = 4 or more are not affected.
 
 Code streams
 ------------

@@ -98,6 +98,29 @@ module tbs_resampler_numberer
   logic [TAG_W-1:0] owner_tag_n0_q;
   logic [CLIP_SUM_W-1:0] clip_sum_n0_q;
 
+  // Captures belong to a run. The run is armed by its run-start beat and disarmed when
+  // control drops capture enable, so chips of the old run still on their way when control
+  // starts a new one can never open a capture.
+  logic run_armed_q;
+  logic capture_enable_q;
+  logic run_armed;
+
+  assign run_armed = (beat && farrow_numberer_info.run_start) || run_armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_armed_q <= 1'b0;
+      capture_enable_q <= 1'b0;
+    end else begin
+      capture_enable_q <= control_resampler_capture_enable;
+      if (beat && farrow_numberer_info.run_start) begin
+        run_armed_q <= 1'b1;
+      end else if (capture_enable_q && !control_resampler_capture_enable) begin
+        run_armed_q <= 1'b0;
+      end
+    end
+  end
+
   // Bins of this beat
   assign beat = farrow_numberer_valid;
   assign code_length = farrow_numberer_info.run_start ? farrow_numberer_info.code_length :
@@ -151,7 +174,7 @@ module tbs_resampler_numberer
         bin_next = bin[index+1];
 
         if (first_bin && state_next == CAPTURE_IDLE && control_resampler_capture_enable &&
-            !control_resampler_abort) begin
+            run_armed && !control_resampler_abort) begin
           periods_next = '0;
           if (control_resampler_tag_valid) begin
             state_next = CAPTURE_RUN;

@@ -279,9 +279,10 @@ async def test_capture_control(dut):
                           if any(chip["tag"] == aborted[0].tag for chip in chips)
                           and cycle > aborted[0].start_cycle)
     assert last_chip_cycle <= phase["abort_at"] + 6, "chips numbered after the abort delivered"
+    # Enable rises again 60 cycles after the abort with no new run start. A run is armed only
+    # by its run-start beat, so no capture may start until the next run.
     after = [capture for capture in captures if capture.start_cycle > phase["abort_at"]]
-    assert len(after) == 1 and after[0].periods_done == 3, "stop did not end after P periods"
-    assert captures[-1] is after[0], "a capture started after enable fell"
+    assert not after, "a capture started with no run start after the abort"
 
 
 @cocotb.test()
