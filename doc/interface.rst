@@ -114,7 +114,8 @@ clip count.
 Clip counting
 ~~~~~~~~~~~~~
 
-A rail value counts as clipped once at the ingress when it is -128 or +127 at the
+A beat's clips count in the capture that owns the beat's first chip, or in the open capture
+for a beat that makes no chip. A rail value counts as clipped once at the ingress when it is -128 or +127 at the
 converter or the ingress clamp changes it, once more when the derotator's clamp changes it,
 and once more for each resampler output whose clamp changes it. The counts of every stage add into the capture's clip count in its record.
 ``CLIP_TOTAL`` is free-running and counts the converter and ingress clips of every valid
@@ -166,7 +167,8 @@ fraction bits), the chip period in samples, nominally 2.0. On the beat that star
 ``T = TIMING_PHASE / 2^32``. During every valid beat, each instant with ``T < 4`` produces a
 chip and adds S to T, and at the end of the beat 4 is subtracted. A chip's on-time value is
 taken at T and its mid-chip value at ``T + (S >> 1)``, which may fall in the next beat.
-With offsets up to +/-200 ppm a beat produces one to three chips.
+With offsets up to +/-200 ppm a beat produces one to three chips. Steps from 1.5 to 8
+samples are supported.
 
 The value at an instant ``t = n + mu`` (n the global sample index, 0 <= mu < 1) comes from
 a cubic Farrow filter with eight taps per branch, applied to each rail::
@@ -210,7 +212,9 @@ the capture that owns its period, and logged (``SLIP_LAST`` holds the period wit
 capture and the bin of the unit's first chip). Its period-start and capture-start marks move
 to the next admitted chip, and a capture-end mark moves to the youngest chip still in the
 buffer, so a capture always ends. Outside captures the buffer drains at up to three chips a
-cycle. In shared-reference mode with ``TIMING_STEP`` = 2.0 the buffer never slips.
+cycle. In shared-reference mode with ``TIMING_STEP`` = 2.0 the buffer never slips. When
+a capture's last unit is dropped and none of its chips is still buffered, the end mark
+travels on a spare entry as a chip of zero value, which adds nothing.
 
 Accumulation
 ~~~~~~~~~~~~

@@ -18,7 +18,15 @@ samples were at the port. ``clip_count`` accumulates the clipped rail values of 
 so far. There is no backpressure anywhere in this chain.
 
 The derotator restarts its lane phases on a ``run_start`` beat. The resampler restarts its
-timing NCO and chip counter on the same beat.
+timing NCO and chip counter on the same beat, latching step, phase, N and the bin offset. A
+run start that finds a capture open closes it and reports it as aborted.
+
+The loop inputs are tied off until tracking is built. ``tracking_derotator_freq`` is a signed
+correction in ``CARRIER_FREQ`` units, held from an update on, and
+``tracking_derotator_phase`` is added once to the first valid beat after an update.
+``tracking_resampler_rate`` and ``tracking_resampler_phase`` are signed, in units of 2^-32
+sample, the rate held and added to the step, the phase added once. The resampler clears its
+corrections at a run start, and the derotator leaves that to the loop.
 
 Chip numberer and control
 -------------------------
@@ -72,9 +80,10 @@ older than chip 1, valid[1] is never high without valid[0], and the two are cons
 admitted chips of the stream, so they never fall on the same bank. There is no ready: the
 accumulator takes up to two chips every cycle. ``capture_start`` is set on the first chip of
 a capture, ``capture_end`` on its last, ``period_start`` on the first chip of each period.
-Chips outside any capture carry none of these flags and have ``tag`` of the last capture;
-the accumulator ignores chips that are not between a start and an end of a capture it has
-accepted.
+Chips outside any capture never enter the elastic buffer, so they never reach the
+accumulator. An end mark may sit on a zero-valued chip (see the specification, Elastic buffer
+and slips). Slip events of a capture can follow its end event by a few cycles, because the
+slip log drains one entry a cycle.
 
 Accumulator and post-correlator
 -------------------------------

@@ -1,0 +1,514 @@
+Verification plan
+=================
+
+Tabernas-UWB is verified at two levels. The hardest units have their own cocotb benches in
+``dv/units/``, and the whole block, ``tbs_top``, has one pyuvm testbench in ``dv/top/``. Both
+take their expected values from the transaction-level NumPy model in ``dv/model`` (package
+``tbs_model``), which is written from the interface specification by someone who has not
+read the RTL. Every test runs on a fixed seed under a cycle watchdog, with the bound checkers
+of ``rtl/checkers/`` compiled in, so a fired assertion fails the test even when the Python
+side passed. ``make test`` runs every suite, and ``python3 dv/run_tests.py --suite top``
+runs the top-level one alone (``--long`` adds its long entry).
+
+The top-level testbench
+-----------------------
+
+The testbench plays the converter, the system memory and the driver software around the
+block, and checks every record that software reads against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - component
+     - what it does
+   * - converter driver
+     - Plays a stream of 64-bit words on ``adc_data``, four samples a cycle, with optional
+       ``adc_valid`` gaps. The words come from the model's transmitter, channel and 8-bit
+       converter (several transmitters can be summed before quantization), from uniform
+       random samples, or from a full-scale pattern. Outside a stream ``adc_valid`` is low
+       and the data are random.
+   * - register agent
+     - AXI4-Lite through cocotbext-axi's ``AxiLiteMaster``. It keeps the shadow and
+       committed register sets that software would keep, and the model's configuration is
+       built from the committed set.
+   * - memory
+     - An AXI4 write slave of our own on ``m_axi``. AW and W ready follow a random pattern or
+       a quota of ready cycles per 64-cycle block, B responses come back after a random
+       latency and, across IDs, in random order. Chosen bursts get SLVERR or DECERR, and a
+       chosen burst's response can be held back. Data land in memory in the cycle of the B
+       handshake, so a header that is answered late lands late, which is what exposes a stub
+       overtaken by its original header. Every burst is checked against the master's rules
+       (size, INCR, at most 16 beats, no 4 KB crossing, fixed AWCACHE/AWPROT/AWQOS, ID equal
+       to its issue position modulo 16, at most 16 outstanding, full strobes, WLAST, writes
+       only inside the ring).
+   * - ring software
+     - Programs the ring and enables the RECORD interrupt, polls ``RING_PRODUCER``, reads each
+       published record from memory, clears ``IRQ_STATUS.RECORD`` and advances
+       ``RING_CONSUMER``. It can be paused to fill the ring. When it sees a slot published it
+       checks that no burst into that slot is still waiting for its B response, and that
+       RECORD and ``irq`` were set by a publication after its last clear.
+   * - scoreboard
+     - Compares every record byte for byte (header and payload) with the model, and decodes
+       float payloads to check each tap against the model's raw tap within half a mantissa
+       ulp. Captures missing between two records are an error unless the test allows drops
+       or discards, and then the missing count must sit in the next header's counter and
+       flag.
+   * - port monitor
+     - Checks that every output named by the reset rules is low while ``rst_n`` is low and for
+       the two cycles after it, and that AW and W hold their payload until taken.
+   * - cover points
+     - cocotb-coverage points on every record and on the events the tests create, written to
+       ``top_coverage.xml`` in each test's build folder.
+
+Two facts tie the model to the block's timing. A run is started with ``adc_valid`` low, and
+once ``STATUS`` shows RUN the testbench opens the stream, so the run starts on a beat the
+testbench chose (the specification puts bin 0 on sample 0 of the next valid beat). The
+cycle at which the timestamp counter reads 0 is bracketed to a few cycles by one ``TIME_LO``
+read after reset, and the first record's timestamp, which must fall in that bracket, fixes
+it. From then on every timestamp is checked exactly. The only start we take from a record is
+that of a run the block restarts on its own after a run-level change. That start must be on
+sample 0 of a beat and after the last capture of the old run.
+
+The testbench's own pieces are checked without a simulator by
+``python3 -m pytest dv/top/environment_check.py``: the record parser against the model's
+packing in all three formats, our capture-by-capture walk of the model against the model's
+own ``capture()``, a sum of one transmitter against the model's converter, and the W quota
+against its window rate.
+
+Tests
+-----
+
+The top-level tests are in ``dv/tests/suites/top.yaml``, one entry per test so that the
+runner spreads them over the cores. All of them run in shared-reference mode, because
+acquisition, tracking and the first-path estimator are not in this build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``top_bring_up``
+     - One raw capture of a 15-chip m-sequence, end to end.
+   * - ``top_raw_msequences``
+     - Raw CIRs bit for bit: N = 15, 31, 62, 63, 127, 200, 255 and 300, K = 1 and 2, P = 1 to
+       256, with multipath channels and noise.
+   * - ``top_raw_gold_memory``
+     - Raw CIRs of degree-5 and degree-7 Gold codes and of binary and ternary code-memory
+       codes (one wrapping past chip 1023), K = 1 to 3.
+   * - ``top_four_codes_floor``
+     - K = 4 of mixed kinds with floor removal on some slots, including a slot whose code sum
+       is not +1 or -1 (flag 7).
+   * - ``top_float_formats``
+     - Per-tap and block float bit for bit, a 50 dB range of path strengths, partial last
+       blocks, full-range random input, every tap within half an ulp.
+   * - ``top_single_path_floor``
+     - A single path on a chip instant with floor removal gives (N + 1) h on one tap and
+       exactly 0 on every other, at N = 15, 127 and 255.
+   * - ``top_two_transmitters``
+     - Use case 4: two degree-7 Gold codes from two transmitters summed at the converter,
+       K = 2, raw and per-tap float, cross-talk included.
+   * - ``top_code_1023``, ``top_code_1024``
+     - One capture at N = 1023 (raw) and at N = 1024 (block float).
+   * - ``top_sample_gaps``
+     - ``adc_valid`` gaps: exact CIRs, the sample-gap flag inside a capture, and no flag for a
+       gap between two captures.
+   * - ``top_limit_15``, ``top_limit_127``, ``top_limit_255``, ``top_limit_1023``
+     - Continuous runs at P = 2 K ceil(N/128), raw, with W ready at a quota just above the
+       specification's rate in every 1,024 cycles, AW ready half the time and B within 40
+       cycles, out of order. No capture may be dropped, sequence numbers must be
+       consecutive, and ``CAPTURES_DROPPED``, ``RECORDS_DISCARDED`` and the counts of
+       started and published captures must agree.
+   * - ``top_limit_31_two_codes``
+     - The same at N = 31, K = 2, P = 4 in per-tap float, where the shadow code window is
+       swapped at every code.
+   * - ``top_back_end_change``
+     - FORMAT, PERIODS and FLOOR_REMOVAL, then CODE_COUNT, committed in the middle of a
+       capture. The next capture takes the new set with no gap, and ``COMMIT_PENDING`` is set
+       until then.
+   * - ``top_run_level_change``
+     - CODE_LENGTH and the slot committed in the middle of a capture: that capture completes,
+       the run restarts with N = 31, and the new run's records are exact.
+   * - ``top_readout_stall_drops``
+     - W held low for 1,500 cycles: whole captures are dropped, each counted in the next
+       header, in ``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``. No record is torn.
+   * - ``top_ring_full``
+     - Software stops reading: the ring holds ``RING_COUNT`` - 1 records, later ones are
+       discarded whole and counted, ``IRQ_STATUS.DISCARD`` is set, the ring wraps.
+   * - ``top_payload_bus_errors``
+     - SLVERR on the first payload burst of one record and DECERR on the last of another.
+       Both become stubs with flag 5, published in turn. The first one's original header
+       is answered 300 cycles late, after later bursts.
+   * - ``top_header_slverr``, ``top_header_decerr``
+     - An error on a header halts the ring (``RING_HALTED``, ``IRQ_STATUS.FATAL``, producer
+       stuck) and later records are discarded and counted. After ``RING_INIT`` the next
+       record lands in slot 0 with the discard count.
+   * - ``top_ring_init_refused``
+     - ``RING_INIT`` with a record in flight gets SLVERR and changes nothing.
+   * - ``top_abort_accumulation``, ``top_abort_correlation``
+     - ABORT in the middle of a capture, with and without the previous capture correlating:
+       earlier captures still give records, the aborted one gives none, and a single capture
+       started straight after is delivered, not dropped.
+   * - ``top_code_memory_writes``
+     - A code-memory write gets SLVERR and changes nothing while a live capture uses a memory
+       slot, and is taken in a run whose slots 0..K-1 hold only LFSR codes.
+   * - ``top_counted_and_stop``
+     - A counted run gives exactly ``CAPTURE_COUNT`` records and ``RUN_DONE``. STOP in the
+       middle of a capture ends a continuous run after that capture.
+   * - ``top_reset_accumulation``, ``top_reset_correlation``, ``top_reset_bursts``
+     - ``rst_n`` asserted mid-cycle during accumulation, during correlation, and with a burst
+       half written and B responses held. An AW, a W (``CTRL.START``) and an AR (``ID``) are
+       already valid in the first cycle after reset. The ring and the capture are programmed
+       during CLEAR, and the held START gives a complete, exact record in slot 0 with
+       sequence 0.
+   * - ``top_register_reset_values``
+     - Every register's reset value, ``STATUS`` in CLEAR and then READY and IDLE no sooner
+       than 512 cycles after reset.
+   * - ``top_register_access``
+     - RW field masks, read-only registers unchanged by writes, ``CTRL`` reading 0, DECERR
+       outside the map, shadow read-back, the code-memory window, ``TIME_LO`` counting 128 a
+       cycle.
+   * - ``top_interrupt_w1c``
+     - W1C behaviour of ``IRQ_STATUS`` and ``irq`` following status and enable.
+   * - ``top_commit_checks``
+     - Every commit check refuses the whole set (N, K, P, format, undefined slot, LFSR
+       degree, record above the stride in force). ``RING_INIT`` below the committed record
+       gets SLVERR, and the next capture runs the set committed before.
+   * - ``top_ctrl_bit_priorities``
+     - COMMIT with START starts with the new set, ABORT or STOP cancel a START in the same
+       write, DISARM wins over ARM.
+   * - ``top_full_scale_65536``
+     - Long, run by ``make test-long``. N = 15, K = 4, P = 65,536 with every sample at the
+       converter's limits and a programmed 45 degree carrier phase, so the derotator clamps
+       and the Q bins reach 511 x 65,536. The record must be exact.
+
+Requirements
+------------
+
+The run column names the make target. ``make test`` runs the model's own tests and every
+entry of every suite but the long ones, which ``make test-long`` adds. ``make formal`` runs
+the proofs and ``make study`` the first-path and Farrow studies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 30 16
+
+   * - requirement
+     - unit tests and studies
+     - top-level tests
+     - run
+   * - 4 samples a cycle, 8-bit I/Q, no ready
+     - ``ingress``
+     - every capture test
+     - make test
+   * - average over 1 to 65,536 periods
+     - ``accumulator_*``
+     - ``top_raw_msequences`` (P = 1 to 256), ``top_full_scale_65536``
+     - make test, make test-long
+   * - tracking of 40 ppm clock and carrier offset
+     - ``resampler_arithmetic``, ``resampler_slips``, ``derotator``
+     - not yet written (tracking is not built)
+     - make test
+   * - CIR at one tap a chip, up to four codes
+     - ``postcorr_*``
+     - every capture test
+     - make test
+   * - raw, per-tap float and block float
+     - ``compressor``
+     - ``top_float_formats``, ``top_code_1024``
+     - make test
+   * - first-path time of arrival
+     - ``firstpath``, ``firstpath_array``, the first-path study
+     - not yet written (every record is checked to carry flag 6 and a TOA of 0)
+     - make test, make study
+   * - integer path never rounds before compression
+     - ``postcorr_*``, ``accumulator_*``
+     - raw records bit for bit in every capture test
+     - make test
+   * - gap-free at P >= 2 K ceil(N/128) under AXI backpressure
+     - ``postcorr_throughput``, ``postcorr_throughput_1023``
+     - ``top_limit_*``
+     - make test
+   * - m-sequences against scipy, the two 15-chip sequences of the reference thesis
+     - ``codegen`` (``test_msequences_against_scipy``, ``test_reference_thesis_sequences``)
+     -
+     - make test
+   * - code memory, binary and ternary codes, four slots
+     - ``codegen``
+     - ``top_raw_gold_memory``, ``top_four_codes_floor``
+     - make test
+   * - exact m-sequence floor removal
+     - ``postcorr_floor``
+     - ``top_single_path_floor``, ``top_four_codes_floor``
+     - make test
+   * - record ring, in-order publication, overrun flagged, no torn record
+     - ``readout``, the ``readout_publication`` proof
+     - ``top_ring_full``, ``top_payload_bus_errors``, ``top_header_*``,
+       ``top_readout_stall_drops``
+     - make test, make formal
+   * - shadowed registers taking effect at capture boundaries
+     - ``control_registers``
+     - ``top_back_end_change``, ``top_run_level_change``, ``top_commit_checks``,
+       ``top_ctrl_bit_priorities``
+     - make test
+   * - sequencer runs: single, counted, continuous, stop, abort
+     - ``control_sequencer``
+     - ``top_counted_and_stop``, ``top_abort_*``
+     - make test
+   * - trigger input
+     - ``control_sequencer`` (``trigger``)
+     - not yet written
+     - make test
+   * - DC loop, power and clip statistics
+     - ``ingress``
+     - clip counts in every record, at full scale in ``top_full_scale_65536``. The
+       statistics registers are not checked at the top level yet
+     - make test
+   * - each reset alone in mid-traffic, an access in the first cycle after it
+     - the units' ``reset_in_traffic`` tests
+     - ``top_reset_*``
+     - make test
+   * - register reset values and access rules
+     - ``control_registers``
+     - ``top_register_*``, ``top_interrupt_w1c``
+     - make test
+
+Use cases
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 30 16
+
+   * - use case
+     - unit tests and studies
+     - top-level tests
+     - run
+   * - 1, long coherent average under drift
+     - the Farrow error study
+     - not yet written (tracking is not built)
+     - make study
+   * - 2, exact capture with a shared reference
+     -
+     - ``top_raw_*``, ``top_float_formats``, ``top_single_path_floor``,
+       ``top_full_scale_65536``
+     - make test, make test-long
+   * - 3, ranging
+     - the first-path study, ``firstpath`` (``test_ranging``)
+     - the 200-channel test is not yet written
+     - make study, make test
+   * - 4, several transmitters
+     -
+     - ``top_two_transmitters``
+     - make test
+   * - 5, cold acquisition
+     -
+     - not yet written (acquisition is not built)
+     -
+
+Corner cases and invariants
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 30 16
+
+   * - case
+     - unit tests and proofs
+     - top-level tests
+     - run
+   * - slip exactly at a period boundary
+     - ``resampler_slips`` (``test_slips_every_bin``), the ``resampler_elastic`` proof
+     -
+     - make test, make formal
+   * - carrier offset near 1/(2T) for the longest code
+     -
+     - not yet written (tracking is not built)
+     -
+   * - lock lost halfway through an average
+     -
+     - not yet written (tracking is not built)
+     -
+   * - mode written during a capture
+     - ``control_sequencer`` (``restart_on_commit``)
+     - ``top_back_end_change``, ``top_run_level_change``. A change between the two modes is
+       not yet written, as tracking is not built
+     - make test
+   * - readout stalled while the next buffer completes
+     -
+     - ``top_readout_stall_drops``, ``top_ring_init_refused``
+     - make test
+   * - integer path exact up to compression
+     - ``postcorr_*``, ``accumulator_*``
+     - every raw record
+     - make test
+   * - each buffer owned by one of accumulation, correlation or readout
+     - the ``accumulator_ownership`` proof and checker, ``accumulator_handover_race``
+     - the limit tests, with the checker bound
+     - make formal, make test
+   * - every resampled chip accumulated once, except recorded slips
+     - the ``resampler_elastic`` proof, ``resampler_elastic``, ``resampler_slips``
+     -
+     - make formal, make test
+
+Design-review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 39 16
+
+   * - #
+     - unit tests, proofs and studies
+     - top-level tests
+     - run
+   * - 1
+     - ``postcorr_throughput_1023``, the ``accumulator_ownership`` proof
+     - ``top_limit_1023``, ``top_limit_255``, ``top_limit_127``
+     - make test, make formal
+   * - 2
+     -
+     - not yet written: shared-reference mode cannot slip, and the model does not predict
+       slips
+     -
+   * - 3
+     - ``resampler_captures`` (``test_shared_reference_long``)
+     - the resampler checker in every continuous run
+     - make test
+   * - 4
+     - ``readout``, the ``readout_publication`` proof
+     - ``top_payload_bus_errors``, ``top_header_slverr``, ``top_header_decerr``
+     - make test, make formal
+   * - 5
+     - ``resampler_slips`` (``test_slips_every_bin``), the ``resampler_elastic`` proof
+     -
+     - make test, make formal
+   * - 6
+     - ``control_sequencer`` (``eight_contexts``)
+     - ``top_limit_15``
+     - make test
+   * - 7
+     -
+     - ``top_limit_127``, ``top_limit_15``
+     - make test
+   * - 8
+     - ``postcorr_throughput``
+     - ``top_limit_31_two_codes``
+     - make test
+   * - 9
+     - ``compressor`` (``directed_carry_boundaries``, ``random_floats_bit_exact``)
+     - ``top_float_formats``
+     - make test
+   * - 10
+     -
+     - not yet written (use case 1 needs tracking)
+     -
+   * - 11
+     - the first-path study, ``firstpath`` (``test_ranging``)
+     -
+     - make study, make test
+   * - 12
+     - ``firstpath`` (``test_single_paths``)
+     -
+     - make test
+   * - 13
+     - the Farrow error study
+     - the use-case-1 test is not yet written
+     - make study
+   * - 14
+     - ``control_sequencer`` (``restart_on_commit``)
+     - ``top_back_end_change``, ``top_run_level_change`` (a change of N within shared-
+       reference mode). A change between modes is not yet written
+     - make test
+   * - 15
+     - ``derotator`` (``test_full_scale_offset_clamps``)
+     - ``top_full_scale_65536``
+     - make test, make test-long
+   * - 16
+     - ``ingress`` (``test_dc_loop_tracking``)
+     -
+     - make test
+   * - 17
+     - ``derotator`` (``test_tracking_mode_corrections``), ``ingress``
+       (``test_clip_rule_cases``)
+     -
+     - make test
+   * - 18
+     - ``control_sequencer`` (``single_after_abort``)
+     - ``top_abort_accumulation``, ``top_abort_correlation``
+     - make test
+   * - 19
+     - ``readout`` (``payload_errors_two_in_flight``)
+     - ``top_payload_bus_errors``, with the original header answered late and out of order
+     - make test
+   * - 20
+     - ``resampler_elastic`` (``test_elastic_whole_capture_slipped``)
+     -
+     - make test
+
+Cover points
+------------
+
+Each test writes its cover points to ``top_coverage.xml`` in its build folder, and
+``python3 dv/top/top_coverage.py build/tests`` merges them and prints every bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - cover point
+     - bins
+   * - ``top.record.format``
+     - raw, tap float, block float
+   * - ``top.record.length``
+     - 15, 16..127 even, 17..127 odd, 128..255, 256..1022, 1023, 1024
+   * - ``top.record.codes``
+     - 1, 2, 3, 4
+   * - ``top.record.periods``
+     - 1, 2..15, 16..255, 256..65535, 65536
+   * - ``top.record.mode``
+     - shared reference (tracking is not built)
+   * - ``top.record.code_kind``
+     - m-sequence, Gold, memory
+   * - ``top.record.sample_gap``, ``captures_dropped``, ``records_discarded``,
+       ``bus_error``, ``floor_not_applied``
+     - flag set, flag clear
+   * - ``top.record.format_by_codes``, ``top.record.format_by_length``
+     - crosses of the above
+   * - ``top.event.abort``
+     - during accumulation, during correlation
+   * - ``top.event.reset``
+     - during accumulation, during correlation, with bursts in flight
+   * - ``top.event.bus_error``
+     - SLVERR and DECERR, each on payload and on header
+   * - ``top.event.config_change``
+     - FORMAT, PERIODS, CODE_COUNT, FLOOR_REMOVAL, CODE_LENGTH
+   * - ``top.event.run``
+     - single, counted, continuous, stop, restart
+   * - ``top.event.ring``
+     - full, wrap, halt, RING_INIT refused
+   * - ``top.event.drop``
+     - 1, 2, 3 or more captures dropped
+   * - ``top.event.code_memory_write``
+     - refused, accepted
+
+Slips, lock loss and the tracking mode have no top-level cover point, because no top-level
+test can reach them in this build.
+
+Run time and results
+--------------------
+
+cocotb on the simulator runs ``tbs_top`` at a few hundred cycles a second while the
+correlator is busy and a few thousand while it is idle. On 8 cores the top-level suite
+without its long test takes about two minutes, the longest entry being ``top_limit_1023``
+at about a minute and a half. ``top_full_scale_65536`` alone takes about seven minutes
+(497,000 cycles), has a 40-minute limit and runs only in ``make test-long``.
+
+The last full run of the suite, on the RTL in which the readout had just been added, passed
+25 of its 36 entries. The 11 failures are in the known-issues list of the README, each with
+a reduced case: an extra capture started in a second run or at a restart (seven entries), a
+capture dropped at the limit for N = 15, a single capture that never ends after an abort
+during correlation, and a record published although its header write failed (two entries).
+The Verilator build of the suite, used for line and branch coverage, was run for one entry
+only.
