@@ -13,4 +13,5 @@ tbs_farrow_table_pkg.sv
 -F units/compressor.f
 -F units/readout.f
 -F units/control.f
+-F units/firstpath.f
 tbs_top.sv

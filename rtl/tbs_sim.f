@@ -11,3 +11,4 @@ macros/fakeregfile_128x64.sv
 -F checkers/compressor.f
 -F checkers/readout.f
 -F checkers/control.f
+-F checkers/firstpath.f

@@ -3,8 +3,8 @@
 // The front end cleans, derotates and resamples four converter samples a cycle onto the
 // transmitter's chip grid. The accumulator averages P code periods into one of two buffers
 // while the post-correlator turns the other into up to four CIRs, which the compressor and the
-// readout write to a ring in system memory. Acquisition, tracking and the first-path estimator
-// are not in this build, so their inputs are tied off and every record flags its TOA as not computed.
+// readout write to a ring in system memory, with the first-path TOA of every code. Acquisition
+// and tracking are not in this build, so their inputs are tied off.
 module tbs_top
   import tbs_pkg::*;
 (
@@ -147,6 +147,9 @@ module tbs_top
   logic                             compressor_readout_valid;
   logic                             readout_compressor_ready;
   payload_beat_t                    compressor_readout_beat;
+  logic                             postcorr_firstpath_valid;
+  logic                             compressor_firstpath_noise_valid;
+  noise_result_t                    compressor_firstpath_noise;
   logic                             firstpath_readout_valid;
   toa_result_t                      firstpath_readout_toa;
 
@@ -388,12 +391,26 @@ module tbs_top
     .postcorr_compressor_taps  (postcorr_compressor_taps),
     .compressor_readout_valid  (compressor_readout_valid),
     .readout_compressor_ready  (readout_compressor_ready),
-    .compressor_readout_beat   (compressor_readout_beat)
+    .compressor_readout_beat   (compressor_readout_beat),
+    .compressor_firstpath_noise_valid (compressor_firstpath_noise_valid),
+    .compressor_firstpath_noise       (compressor_firstpath_noise)
   );
 
-  // No first-path estimator in this build, so no TOA ever arrives
-  assign firstpath_readout_valid = 1'b0;
-  assign firstpath_readout_toa = '0;
+  // The estimator watches the tap stream and never stalls it
+  assign postcorr_firstpath_valid = postcorr_compressor_valid && compressor_postcorr_ready;
+
+  tbs_firstpath u_firstpath (
+    .clk                              (clk),
+    .rst_n                            (rst_n_sync),
+    .control_ctx_cfg                  (control_ctx_cfg),
+    .control_ctx_status               (control_ctx_status),
+    .postcorr_firstpath_valid         (postcorr_firstpath_valid),
+    .postcorr_firstpath_taps          (postcorr_compressor_taps),
+    .compressor_firstpath_noise_valid (compressor_firstpath_noise_valid),
+    .compressor_firstpath_noise       (compressor_firstpath_noise),
+    .firstpath_readout_valid          (firstpath_readout_valid),
+    .firstpath_readout_toa            (firstpath_readout_toa)
+  );
 
   tbs_readout u_readout (
     .clk                       (clk),

@@ -8,6 +8,7 @@ and a line that is already in the table is not drawn again.
 """
 
 import argparse
+import fnmatch
 import hashlib
 import re
 import subprocess
@@ -21,7 +22,7 @@ UNIT_TESTS = ROOT / "dv" / "mutants" / "unit_tests.txt"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 UNITS = [
     "ingress", "derotator", "resampler", "codegen", "accumulator",
-    "postcorr", "compressor", "readout", "control",
+    "postcorr", "compressor", "readout", "control", "firstpath",
 ]
 
 CONTROL_NAME = re.compile(
@@ -169,13 +170,23 @@ def read_table():
 
 
 def unit_tests():
+    """Map each unit to its entries: a list of (file pattern, entry), the first match wins."""
     tests = {}
     if UNIT_TESTS.exists():
         for raw in UNIT_TESTS.read_text().splitlines():
             fields = raw.split("#", 1)[0].split()
             if len(fields) == 2:
-                tests[fields[0]] = fields[1]
+                tests.setdefault(fields[0], []).append(("*", fields[1]))
+            elif len(fields) == 3:
+                tests.setdefault(fields[0], []).append((fields[1], fields[2]))
     return tests
+
+
+def test_for(tests, unit, relative):
+    for pattern, entry in tests[unit]:
+        if fnmatch.fnmatch(Path(relative).name, pattern):
+            return entry
+    raise SystemExit(f"draw: no test in {UNIT_TESTS.relative_to(ROOT)} matches {relative}")
 
 
 def main():
@@ -225,7 +236,7 @@ def main():
             "line": number,
             "old": line.strip(),
             "new": mutate(operator, line).strip(),
-            "test": tests[unit],
+            "test": test_for(tests, unit, relative),
             "status": f"drawn ({operator[0]})",
         })
         next_id += 1
