@@ -505,10 +505,8 @@ without its long test takes about two minutes, the longest entry being ``top_lim
 at about a minute and a half. ``top_full_scale_65536`` alone takes about seven minutes
 (497,000 cycles), has a 40-minute limit and runs only in ``make test-long``.
 
-The last full run of the suite, on the RTL in which the readout had just been added, passed
-25 of its 36 entries. The 11 failures are in the known-issues list of the README, each with
-a reduced case: an extra capture started in a second run or at a restart (seven entries), a
-capture dropped at the limit for N = 15, a single capture that never ends after an abort
-during correlation, and a record published although its header write failed (two entries).
-The Verilator build of the suite, used for line and branch coverage, was run for one entry
-only.
+The last full run of the suite, with its long entry and before the first-path estimator was
+connected at the top level, passed 27 of its 36 entries. The nine failures share one cause:
+a second run, or a run restarted after a run-level change, starts an extra capture near its
+beginning. The Verilator build of the suite, used for line and branch coverage, was run
+for one entry only.

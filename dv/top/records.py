@@ -1,0 +1,175 @@
+"""Record layout as software reads it from a ring slot."""
+
+from dataclasses import dataclass, field
+
+BEAT = 16
+FLAG_NAMES = ("lock_lost", "sample_gap", "slips", "captures_dropped", "records_discarded", "bus_error",
+              "toa_not_computed", "floor_not_applied")
+FLAG_LOCK_LOST, FLAG_SAMPLE_GAP, FLAG_SLIPS, FLAG_DROPPED, FLAG_DISCARDED, FLAG_BUS_ERROR, FLAG_NO_TOA, \
+    FLAG_NO_FLOOR = (1 << bit for bit in range(8))
+RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
+
+
+def bits(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) & 1 else value
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def payload_beats(fmt, length):
+    if fmt == RAW:
+        return 9 * ceil_div(length, 16)
+    if fmt == TAP_FLOAT:
+        return ceil_div(length, 4)
+    if fmt == BLOCK_FLOAT:
+        return 4 * ceil_div(length, 16)
+    raise ValueError(f"undefined format {fmt}")
+
+
+def record_size(fmt, length, codes, stub=False):
+    beats = 2 + codes + (0 if stub else codes * payload_beats(fmt, length))
+    return BEAT * beats
+
+
+@dataclass
+class CodeWord:
+    toa: int
+    noise_mean: int
+    peak: int
+
+
+@dataclass
+class RecordHeader:
+    sequence: int
+    length: int
+    codes: int
+    fmt: int
+    mode: int
+    periods: int
+    flags: int
+    dropped: int
+    timestamp: int
+    slips: int
+    discarded: int
+    clips: int
+    code_words: list = field(default_factory=list)
+    reserved: int = 0
+
+    @property
+    def stub(self):
+        return bool(self.flags & FLAG_BUS_ERROR)
+
+    def size(self):
+        return record_size(self.fmt, self.length, self.codes, self.stub)
+
+    def flag_names(self):
+        return [name for bit, name in enumerate(FLAG_NAMES) if self.flags >> bit & 1]
+
+
+# Bits of beat 0 that hold no field
+BEAT0_RESERVED = ((1 << 128) - 1) ^ (
+    (0xFFFFFFFF) | (0x7FF << 32) | (0x7 << 48) | (0x3 << 52) | (1 << 56) | (0x1FFFF << 64)
+    | (0xFF << 96) | (0xFFFF << 112))
+
+
+def parse_header(data):
+    beat0 = int.from_bytes(data[0:BEAT], "little")
+    beat1 = int.from_bytes(data[BEAT:2 * BEAT], "little")
+    header = RecordHeader(
+        sequence=bits(beat0, 0, 32), length=bits(beat0, 32, 11), codes=bits(beat0, 48, 3),
+        fmt=bits(beat0, 52, 2), mode=bits(beat0, 56, 1), periods=bits(beat0, 64, 17),
+        flags=bits(beat0, 96, 8), dropped=bits(beat0, 112, 16), timestamp=bits(beat1, 0, 64),
+        slips=bits(beat1, 64, 16), discarded=bits(beat1, 80, 16), clips=bits(beat1, 96, 32),
+        reserved=beat0 & BEAT0_RESERVED)
+    for code in range(min(header.codes, 4)):
+        start = BEAT * (2 + code)
+        beat = int.from_bytes(data[start:start + BEAT], "little")
+        header.code_words.append(CodeWord(bits(beat, 0, 64), bits(beat, 64, 32), bits(beat, 96, 32)))
+    return header
+
+
+@dataclass
+class CodePayload:
+    mantissa_i: list
+    mantissa_q: list
+    exponent: list
+    padding_clean: bool
+
+    def decoded(self):
+        return ([m << e for m, e in zip(self.mantissa_i, self.exponent)],
+                [m << e for m, e in zip(self.mantissa_q, self.exponent)])
+
+
+def parse_code(fmt, data, length):
+    """One code's payload: mantissas and exponents per tap, and whether padding is zero."""
+    taps_i, taps_q, exponents = [], [], []
+    clean = True
+    if fmt == RAW:
+        for group in range(ceil_div(length, 16)):
+            value = int.from_bytes(data[144 * group:144 * (group + 1)], "little")
+            for lane in range(16):
+                tap = 16 * group + lane
+                pair = bits(value, 72 * lane, 72)
+                if tap >= length:
+                    clean &= pair == 0
+                    continue
+                taps_i.append(signed(bits(pair, 0, 36), 36))
+                taps_q.append(signed(bits(pair, 36, 36), 36))
+                exponents.append(0)
+    elif fmt == TAP_FLOAT:
+        for beat in range(ceil_div(length, 4)):
+            value = int.from_bytes(data[BEAT * beat:BEAT * (beat + 1)], "little")
+            for lane in range(4):
+                tap = 4 * beat + lane
+                word = bits(value, 32 * lane, 32)
+                if tap >= length:
+                    clean &= word == 0
+                    continue
+                clean &= not word >> 31
+                taps_i.append(signed(bits(word, 0, 13), 13))
+                taps_q.append(signed(bits(word, 13, 13), 13))
+                exponents.append(bits(word, 26, 5))
+    elif fmt == BLOCK_FLOAT:
+        for group in range(ceil_div(length, 16)):
+            value = int.from_bytes(data[64 * group:64 * (group + 1)], "little")
+            exponent = bits(value, 416, 5)
+            clean &= value >> 421 == 0
+            for lane in range(16):
+                tap = 16 * group + lane
+                pair = bits(value, 26 * lane, 26)
+                if tap >= length:
+                    clean &= pair == 0
+                    continue
+                taps_i.append(signed(bits(pair, 0, 13), 13))
+                taps_q.append(signed(bits(pair, 13, 13), 13))
+                exponents.append(exponent)
+    else:
+        raise ValueError(f"undefined format {fmt}")
+    return CodePayload(taps_i, taps_q, exponents, clean)
+
+
+def parse(data):
+    """Header and, unless the record is a stub, the payload of every code."""
+    header = parse_header(data)
+    codes = []
+    if not header.stub and header.fmt in (RAW, TAP_FLOAT, BLOCK_FLOAT):
+        size = BEAT * payload_beats(header.fmt, header.length)
+        offset = BEAT * (2 + header.codes)
+        for code in range(header.codes):
+            start = offset + code * size
+            codes.append(parse_code(header.fmt, data[start:start + size], header.length))
+    return header, codes
+
+
+def float32_value(word):
+    """Value of a statistics word (non-negative, rounded toward zero)."""
+    if word == 0:
+        return 0.0
+    exponent = bits(word, 23, 8)
+    return (1.0 + bits(word, 0, 23) / 2.0 ** 23) * 2.0 ** (exponent - 127)

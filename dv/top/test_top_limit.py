@@ -1,0 +1,138 @@
+"""Gap-free capture at the specification's limit P = 2 K ceil(N/128), under AXI backpressure."""
+
+import math
+
+import numpy as np
+import pyuvm
+
+import programs
+import records
+import registers as reg
+import stimulus
+from axi_memory import ReadyPattern
+from env import TestFailure, watchdog
+from test_top_capture import CaptureSpec, CaptureTest
+
+# B responses come back well inside the specification's 64 cycles
+B_LATENCY = (1, 40)
+
+
+def w_fraction(spec):
+    """W acceptance the specification asks for: (payload + header beats) / (K N ceil(N/128))."""
+    codes = len(spec.slots)
+    beats = codes * records.payload_beats(spec.fmt, spec.length) + 2 + codes
+    return beats / (codes * spec.length * math.ceil(spec.length / 128))
+
+
+class LimitTest(CaptureTest):
+    """A continuous run of `captures` captures at the limit; none may be dropped."""
+
+    ring_slots = 128
+
+    async def limit_run(self, spec, captures):
+        env = self.env
+        codes = len(spec.slots)
+        limit_periods = 2 * codes * math.ceil(spec.length / 128)
+        if spec.periods != limit_periods:
+            raise TestFailure(f"spec has P = {spec.periods}, the limit is {limit_periods}")
+
+        memory = env.memory.model
+        rng = env.rng
+        fraction = w_fraction(spec)
+        memory.w_ready = ReadyPattern.for_fraction(rng, fraction)
+        memory.aw_ready = ReadyPattern.for_fraction(rng, 0.5)
+        memory.b_ready_latency = B_LATENCY
+        memory.reorder = True
+        self.logger.info(f"N={spec.length} K={codes} P={spec.periods}: W ready {memory.w_ready.quota} of every "
+                         f"{memory.w_ready.block} cycles against a need of {fraction:.2f}")
+
+        await self.setup_ring_for([spec])
+        env.ring.poll_cycles = 24
+        await env.program(spec.registers())
+        # The model prepares a few more captures than we wait for, so that the ones STOP lets finish
+        # are checked too
+        extra = max(6, 3000 // (spec.periods * spec.length))
+        run = await env.start_run(spec.stream_factory(captures + extra), kind=reg.RUN_CONTINUOUS,
+                                  captures=captures + extra)
+        span = spec.periods * spec.length // 2
+        await env.wait_records(range(run.sequence_start, run.sequence_start + captures),
+                               (captures + 3) * span + 20 * spec.length * codes + 4000)
+        await env.regs.control(reg.STOP)
+        self.logger.info(f"STOP at cycle {env.ticker.cycle}")
+        await env.regs.wait_state(reg.STATE_IDLE, limit=4 * span + 20_000)
+        await env.settle(400)
+
+        received = sorted(env.scoreboard.received)
+        expected = list(range(run.sequence_start, run.sequence_start + len(received)))
+        if received != expected:
+            raise TestFailure(f"sequence numbers {received[:12]}... are not consecutive from {run.sequence_start}")
+        dropped = await env.regs.read("CAPTURES_DROPPED")
+        discarded = await env.regs.read("RECORDS_DISCARDED")
+        published = await env.regs.read("RECORDS_PUBLISHED")
+        started = await env.regs.read("CAPTURES_STARTED")
+        if dropped or discarded:
+            raise TestFailure(f"{dropped} captures dropped and {discarded} records discarded at the limit")
+        if published != len(received) or started != len(received):
+            memory = env.memory.model
+            raise TestFailure(f"{started} captures started and {published} published, {len(received)} read; "
+                              f"memory has {len(memory.outstanding)} bursts outstanding, {len(memory.awaiting_w)} "
+                              f"waiting for W, {len(memory.current_w)} W beats of an open burst, "
+                              f"{memory.issued} bursts in all")
+        irq = await env.regs.read("IRQ_STATUS")
+        if irq & reg.IRQ_DROP:
+            raise TestFailure("IRQ_STATUS.DROP set in a gap-free run")
+        self.logger.info(f"{len(received)} consecutive records at the limit, none dropped")
+
+
+@pyuvm.test(**watchdog(120_000))
+class Limit15(LimitTest):
+    """N = 15, P = 2, raw: 12 beats every 15 cycles."""
+
+    async def scenario(self):
+        spec = CaptureSpec(15, [programs.mseq(4, seed=3)], periods=2, noise_rms=6.0)
+        await self.limit_run(spec, 120)
+
+
+@pyuvm.test(**watchdog(120_000))
+class Limit127(LimitTest):
+    """N = 127, P = 2, raw."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(21)
+        spec = CaptureSpec(127, [programs.mseq(7, seed=44)], periods=2, paths=[stimulus.random_paths(rng, 3, 50, 40)],
+                           noise_rms=4.0)
+        await self.limit_run(spec, 40)
+
+
+@pyuvm.test(**watchdog(150_000))
+class Limit255(LimitTest):
+    """N = 255, P = 4, raw."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(22)
+        spec = CaptureSpec(255, [programs.mseq(8, seed=9)], periods=4, paths=[stimulus.random_paths(rng, 4, 90, 40)],
+                           noise_rms=4.0)
+        await self.limit_run(spec, 16)
+
+
+@pyuvm.test(**watchdog(120_000))
+class Limit31TwoCodes(LimitTest):
+    """N = 31, K = 2, P = 4, per-tap float: the shadow code window loads at every code switch."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(23)
+        spec = CaptureSpec(31, [programs.mseq(5, seed=1), programs.gold(5, 0b10010, 0b11110, 3, 7)], periods=4,
+                           fmt=records.TAP_FLOAT, paths=[stimulus.random_paths(rng, 2, 20, 40) for _ in range(2)],
+                           noise_rms=4.0)
+        await self.limit_run(spec, 48)
+
+
+@pyuvm.test(**watchdog(400_000))
+class Limit1023(LimitTest):
+    """N = 1023, P = 16, raw: the correlator needs half of every capture."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(24)
+        spec = CaptureSpec(1023, [programs.mseq(10, seed=0x2A5)], periods=16,
+                           paths=[stimulus.random_paths(rng, 4, 300, 40)], noise_rms=4.0)
+        await self.limit_run(spec, 3)
