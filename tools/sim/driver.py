@@ -44,6 +44,9 @@ def steps(job):
         "-vpi", _cocotb_config("--lib-name-path", "vpi", "icarus"),
         "--top", job.toplevel,
         "--seed", str(job.seed),
+        # Registers and memories start from random values drawn from the entry's seed, so
+        # nothing can lean on an initial value that reset does not give
+        "-initreg", f"random:{job.seed}",
         "--threads", THREADS,
         "--build-threads", THREADS,
     ]
