@@ -5,7 +5,8 @@ The plan was reviewed twice by engineers who had no part in it and who were give
 requirements and the plan. They worked concrete cases through it and reported the faults
 they could show. Every fault below was fixed in the plan before the RTL was written, and the
 last column names the test or run that covers it. A covering test marked "not yet written"
-does not exist in this build.
+does not exist in this build. Unit tests are named by their runner entry and, like the
+top-level tests, run with ``make test`` unless the row says otherwise.
 
 First review
 ------------
@@ -28,13 +29,13 @@ First review
      - The correlator takes two bins a cycle, so at the limit correlation takes about half
        a capture. Ownership moves when the last operation issues, and per-bin order is
        proven.
-     - TBD-1
+     - ``postcorr_joint_1023`` and ``postcorr_throughput_1023`` (unit), the accumulator ownership proof, ``top_limit_1023``, ``top_limit_255`` and ``top_limit_127`` (``make test``, ``make formal``)
    * - 2
      - At +40 ppm each slip shortens a capture by half a cycle, and a correlator with zero
        slack then drops the next capture.
      - major
      - The correlator's margin from finding 1 absorbs shortened captures.
-     - TBD-2
+     - Not yet written at the top level, since shared-reference mode never slips and the model does not predict slips. ``resampler_slips`` covers the slips themselves
    * - 3
      - In shared-reference mode chips arrive at exactly two a cycle, so any accumulator
        stall at a capture boundary becomes permanent elastic-buffer occupancy and later a
@@ -42,52 +43,52 @@ First review
      - major
      - The accumulator has no ready and never waits at a boundary. The next buffer is
        released long before it is needed.
-     - TBD-3
+     - ``resampler_captures`` (a 16,000-cycle shared-reference run with the occupancy assertion) and the resampler checker in every continuous top-level run
    * - 4
      - A payload burst of record k returns SLVERR while record k+1 is in flight. Publishing
        k+1 exposes a torn slot k, and not publishing it freezes the ring.
      - critical
      - Records are published in order. A failed record becomes a header-only stub flagged as
        a bus error, and a failed header write halts the ring with a sticky fatal error.
-     - TBD-4
+     - ``readout`` (payload errors with two records in flight, header error halting the ring), the readout publication proof (bounded), ``top_payload_bus_errors``, ``top_header_slverr``, ``top_header_decerr``
    * - 5
      - Chip 101 of N = 256 slips and the elastic buffer sends bins 100 and 102 together, two
        accesses to the even bank in one cycle.
      - major
      - Slips drop whole bin-aligned units, {2i, 2i+1} or bin N-1 alone for odd N.
-     - TBD-5
+     - ``resampler_slips`` (slips at every bin, at a period boundary and on the capture-start chip) and the elastic-buffer proof (bounded, depth 16)
    * - 6
      - N = 15, K = 1, P = 2 with no backpressure. Four contexts, each held from capture start
        to the last B response, run out and captures are dropped.
      - major
      - Eight contexts, each freed when the readout has copied the header fields.
-     - TBD-6
+     - ``control_sequencer`` (eight contexts in use) and ``top_limit_15``
    * - 7
      - At N <= 128 the limit needs one tap a cycle, so any bubble downstream is fatal, and
        at N = 4 raw output needs more beats than AXI can carry.
      - major
      - The tap path runs at two taps a cycle, N is at least 15, the header is 2 + K beats,
        and the guarantee states the W acceptance and B latency it needs.
-     - TBD-7
+     - ``readout`` (sustained rate at N = 15), ``top_limit_15`` and ``top_limit_127``
    * - 8
      - N = 31, K = 2. Filling a full 128-chip shadow window takes 52 cycles against a
        16-cycle pass, so every code switch was late.
      - major
      - For N < 128 only min(N,128) + 1 chips are loaded.
-     - TBD-8
+     - ``postcorr_throughput``, ``postcorr_joint_short`` and ``top_limit_31_two_codes``
    * - 9
      - Per-tap float of I = 16382, Q = 21. The carry of I moves e from 2 to 3, Q is rounded
        twice and decodes to 16, 0.625 ulp off.
      - major
      - The exponent is chosen from the unrounded values and each mantissa is rounded once.
-     - TBD-9
+     - ``compressor`` (carry boundaries and random bit-exact floats) and ``top_float_formats``
    * - 10
      - Use case 1 with floor removal doubles the noise, so the processing gain is 45.2 dB
        against 48.1 +/- 0.5 dB.
      - major
      - Processing gain is specified on the plain correlation of the same code in a second
        slot. Floor removal stays exact for the noise-free error test.
-     - TBD-10
+     - Not yet written: processing gain is measured in tracking mode, which is not built
    * - 11
      - Ranging with the first path 20 dB over the noise. Chip-spaced taps alone reach 52 to
        80% within 1/16 chip, not 95%.
@@ -95,20 +96,20 @@ First review
      - Mid-chip values are accumulated and correlated with the on-time taps, and the
        estimator works on the half-chip CIR, with the algorithm and roll-off fixed by a
        NumPy study first.
-     - TBD-11
+     - The first-path study (``make study``) and ``firstpath`` (200 channels through the RTL). The target is missed, see the README
    * - 12
      - The three-point interpolation window held no tap after the peak, so a dominant first
        path could not be interpolated.
      - minor
      - The snapshot keeps the next two taps.
-     - TBD-12
+     - ``firstpath`` (single paths at random fractional delays)
    * - 13
      - The -47 dB error budget was against total power. Against the peak tap it closes only
        if the peak carries enough of the energy, and one six-path channel gave -43.9 dB.
      - minor
      - Tighter allocations (-50.6 dB in all), a stated peak-energy condition on the model's
        channel, and a -55 dB Farrow.
-     - TBD-13
+     - The Farrow error measurement (``make study``). The use-case-1 test needs tracking and is not yet written
    * - 14
      - A mode change took effect at a tracking bin wrap with mu and carrier phase non-zero,
        so the next shared-reference capture was not exact, and in the other direction a
@@ -116,12 +117,12 @@ First review
      - minor
      - A change of mode, N or codes ends the run and restarts the sequencer. Back-end-only
        changes apply at the next capture start.
-     - TBD-14
+     - ``control_sequencer`` (restart on a run-level commit), ``top_back_end_change`` and ``top_run_level_change``. A change between the two modes is not yet written, since tracking is not built
    * - 15
      - A 45-degree rotation of a full-scale sample reaches 718, outside the 10-bit chip range.
      - minor
      - Clamp to +/-511 after the derotator and the Farrow as well.
-     - TBD-15
+     - ``derotator`` (full scale with an offset) and ``top_full_scale_65536`` (``make test-long``)
 
 Second review
 -------------
@@ -142,14 +143,14 @@ Second review
      - major
      - The DC loop learns only while software sets ``DC_CONTROL.MEASURE`` with the
        transmitter off and holds its estimate otherwise.
-     - TBD-16
+     - ``ingress`` (DC loop measure and hold). The tracking-mode floor test needs tracking and is not yet written
    * - 17
      - Tracking mode, a signal at 45 degrees with peaks of 120 at the converter. The PLL
        turns it onto one rail at 679, the derotator clamps it to 511, and no clip is counted.
      - major
      - The derotator scales by 1/sqrt(2) in tracking mode, and every later clamp counts in
        the record's clip count.
-     - TBD-17
+     - ``derotator`` (tracking-mode scaling) and ``ingress`` (clip rule)
    * - 18
      - An abort, then a single capture 1,000 cycles later while the aborted buffer's
        clear-only pass waits behind a correlation. The capture finds no clean buffer and is
@@ -157,7 +158,7 @@ Second review
      - major
      - A start is held in PENDING until a clean buffer and a free context exist, and a
        dropped capture does not count toward a counted run.
-     - TBD-18
+     - ``control_sequencer`` (single capture after an abort), ``top_abort_accumulation`` and ``top_abort_correlation``
    * - 19
      - A payload burst fails while the original header is outstanding. The stub header goes
        out under another ID, memory may complete the original header last, and a torn
@@ -165,11 +166,11 @@ Second review
      - critical
      - The stub header is issued only after every earlier B response of its record, the
        original header's included, has returned.
-     - TBD-19
+     - ``readout`` (headers held until every payload response is back, with responses reordered) and ``top_payload_bus_errors`` (original header answered late and out of order)
    * - 20
      - Single capture at +40 ppm whose last slip unit is dropped. Nothing marks the end of
        the capture, the buffer never leaves ACCUMULATE and no record appears.
      - major
      - An explicit end-of-capture mark travels through the elastic buffer and moves to the
        youngest chip still buffered when its unit is dropped.
-     - TBD-20
+     - ``resampler_elastic`` (a whole capture's last unit slipped) and the elastic-buffer proof
