@@ -172,9 +172,11 @@ the last such job has left. A job without a fill first waits for the engine's re
 fill, which at N = 15 is 9 cycles with an LFSR slot and 12 with a code memory slot.
 
 For that reason the first job of a run with a code memory slot 0 always starts without a fill.
-At K = 1 and P = 2 with N below about 48 it clears its buffer too late for capture 2 of the
-run, which is dropped, and the gap then repeats, so one capture in three is dropped. LFSR
-codes in slot 0 and every case at P = 4 or more are not affected.
+At K = 1 and P = 2 with N up to about 53 it clears its buffer too late for capture 2 of the
+run, which is dropped. The gap leaves the next job without a fill as well, so one capture in
+three is dropped for the rest of the run. Up to about N = 60 at K = 1, and at N = 15 with
+K = 2, the first captures of a run keep no cycle to spare for a slip. LFSR codes in slot 0 are
+not affected, and neither is a code memory slot 0 at twice the limit.
 
 Code streams
 ------------

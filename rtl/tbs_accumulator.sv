@@ -133,7 +133,6 @@ module tbs_accumulator
   // Ownership
   logic [        1:0]             chip_accept_s0;
   logic [        1:0]             chip_buffer_s0;
-  logic [BUFFERS-1:0]             rmw_write_inflight;
   logic [BUFFERS-1:0]             read_clear_inflight;
   // Buffer state is only read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -160,7 +159,6 @@ module tbs_accumulator
       .chip_accept_s0                     (chip_accept_s0),
       .chip_buffer_s0                     (chip_buffer_s0),
       .clear_done                         (clear_done_q),
-      .rmw_write_inflight                 (rmw_write_inflight),
       .buffer_correlate                   (buffer_correlate),
       .buffer_job_pending                 (buffer_job_pending),
       .buffer_clean                       (buffer_clean),
@@ -220,8 +218,7 @@ module tbs_accumulator
       .rmw_wrap_valid        (rmw_wrap_valid),
       .rmw_wrap_buffer       (rmw_wrap_buffer),
       .rmw_wrap_add_ontime   (rmw_wrap_add_ontime),
-      .rmw_wrap_add_midchip  (rmw_wrap_add_midchip),
-      .rmw_write_inflight    (rmw_write_inflight)
+      .rmw_wrap_add_midchip  (rmw_wrap_add_midchip)
   );
 
   // Banks

@@ -3,8 +3,8 @@
 // Every cycle we take the abort and then the two chips in s0 in stream order. A capture start
 // takes the first clean buffer or is dropped, and an end mark or an abort hands the buffer to
 // the post-correlator as soon as the chip enters the pipeline. Jobs are offered in hand-over
-// order once no write of their buffer is in flight, and a released buffer is clean again in the
-// cycle after the release.
+// order from the next cycle, while the capture's last writes may still be in flight, and a
+// released buffer is clean already in the cycle of its release.
 module tbs_accumulator_ownership
   import tbs_pkg::*;
 #(
@@ -23,8 +23,7 @@ module tbs_accumulator_ownership
     output logic          [1:0]                 chip_buffer_s0,
 
     // Storage status
-    input logic               clear_done,
-    input logic [BUFFERS-1:0] rmw_write_inflight,
+    input logic clear_done,
 
     // Buffer state
     output logic [BUFFERS-1:0]             buffer_correlate,
@@ -100,24 +99,30 @@ module tbs_accumulator_ownership
   logic                                      job_valid;
   logic                                      job_take;
   logic                                      release_take;
+  logic          [  BUFFERS-1:0]             released;
   handover_t     [HANDOVERS-1:0]             handover;
   capture_mark_t [          1:0]             drop;
 
-  // Clean buffers at the start of the cycle
-  // A buffer is clean in the cycle after its release even though the last clear may still be
-  // writing. That clear lands at the end of this cycle and a chip taken now reads its word two
-  // cycles later, so no other guard is needed.
-  for (genvar b = 0; b < BUFFERS; b++) begin : g_clean
-    assign clean[b] = clear_done && (state_q[b] == BUFFER_ACCUMULATE)
-        && !(accepted_q && (buffer_q == 1'(b)));
-  end
-
   // Job offer and release
-  assign job_valid = job_pending_q[job_head_q] && !rmw_write_inflight[job_head_q];
+  // The post-correlator reads a job's buffer no earlier than two cycles after it takes the job.
+  // Its first read reaches the banks a cycle later, when the capture's last write, three
+  // cycles behind the chip, has landed, so the job need not wait for the pipeline to drain.
+  assign job_valid = job_pending_q[job_head_q];
   assign job_take = job_valid && postcorr_accumulator_job_ready;
   assign release_take = postcorr_accumulator_release_valid
       && (state_q[postcorr_accumulator_release_buffer] == BUFFER_CORRELATE)
       && !job_pending_q[postcorr_accumulator_release_buffer];
+
+  // Clean buffers, a released one already in its release cycle
+  // The last clearing read comes at least a cycle before the release and clears its word in
+  // the cycle after the request, so by the end of the release cycle. A chip taken now reads its
+  // word a cycle later, so it finds the word cleared and never meets that read on the bank port.
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_clean
+    assign released[b] = release_take && (postcorr_accumulator_release_buffer == 1'(b));
+    assign clean[b] = clear_done
+        && ((state_q[b] == BUFFER_ACCUMULATE) || released[b])
+        && !(accepted_q && (buffer_q == 1'(b)));
+  end
 
   // Walk of the abort and the chips
   always_comb begin

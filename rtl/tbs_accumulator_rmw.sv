@@ -37,9 +37,7 @@ module tbs_accumulator_rmw
     output logic rmw_wrap_valid,
     output logic rmw_wrap_buffer,
     output bin_t rmw_wrap_add_ontime,
-    output bin_t rmw_wrap_add_midchip,
-
-    output logic [BUFFERS-1:0] rmw_write_inflight
+    output bin_t rmw_wrap_add_midchip
 );
 
   function automatic bin_t extend(input chip_sample_t sample);
@@ -259,18 +257,5 @@ module tbs_accumulator_rmw
   assign rmw_wrap_buffer      = wrap_buffer_s2;
   assign rmw_wrap_add_ontime  = extend(wrap_ontime_s2);
   assign rmw_wrap_add_midchip = extend(wrap_midchip_s2);
-
-  // Writes still in flight
-  for (genvar b = 0; b < BUFFERS; b++) begin : g_inflight
-    logic [LANES_RAM-1:0] lane_busy;
-    for (genvar lane = 0; lane < LANES_RAM; lane++) begin : g_lane_busy
-      assign lane_busy[lane] = (valid_s1[lane] && (buffer_s1[lane] == 1'(b)))
-          || (valid_s2[lane] && (buffer_s2[lane] == 1'(b)))
-          || (valid_s3[lane] && (buffer_s3[lane] == 1'(b)));
-    end
-    assign rmw_write_inflight[b] = (|lane_busy)
-        || (wrap_valid_s1 && (wrap_buffer_s1 == 1'(b)))
-        || (wrap_valid_s2 && (wrap_buffer_s2 == 1'(b)));
-  end
 
 endmodule

@@ -43,13 +43,11 @@ module tbs_postcorr
     output tap_pair_t                     postcorr_compressor_taps
 );
 
-  // The code generator reads the slot definitions itself, and the read data is timed by our own
-  // request pipeline, so these two inputs are only looked at by the bound checker.
+  // The read data is timed by our own request pipeline, so its valid is only looked at by the
+  // bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  run_cfg_t unused_run_cfg;
   logic unused_read_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_run_cfg = control_run_cfg;
   assign unused_read_valid = accumulator_postcorr_read_valid;
 
   logic                                           sequencer_loader_valid;
@@ -57,6 +55,7 @@ module tbs_postcorr
   logic        [CODE_LEN_W-1:0]                   sequencer_loader_length;
   logic        [    FEED_W-1:0]                   sequencer_loader_feed;
   logic                                           loader_sequencer_accept;
+  logic                                           sequencer_loader_flush;
   logic                                           loader_sequencer_shadow_full;
   logic                                           sequencer_loader_swap;
   logic        [   ENGINES-1:0][FEED_COUNT_W-1:0] loader_sequencer_feed_count;
@@ -79,6 +78,7 @@ module tbs_postcorr
   tap_t                                           dc_holding_ontime;
   tap_t                                           dc_holding_midchip;
   logic                                           holding_sequencer_tap_fire;
+  logic                                           holding_sequencer_capture_done;
 
   // Engine ports
   assign postcorr_codegen_main_restart = loader_codegen_restart[0];
@@ -91,9 +91,14 @@ module tbs_postcorr
   assign codegen_loader_chip[1] = codegen_postcorr_shadow_chip;
   assign codegen_loader_valid = {codegen_postcorr_shadow_valid, codegen_postcorr_main_valid};
 
+  // Last tap pair of a capture leaving
+  assign holding_sequencer_capture_done = holding_sequencer_tap_fire
+      && postcorr_compressor_taps.capture_last;
+
   tbs_postcorr_sequencer u_sequencer (
       .clk                                (clk),
       .rst_n                              (rst_n),
+      .control_run_cfg                    (control_run_cfg),
       .control_ctx_cfg                    (control_ctx_cfg),
       .accumulator_postcorr_job_valid     (accumulator_postcorr_job_valid),
       .postcorr_accumulator_job_ready     (postcorr_accumulator_job_ready),
@@ -111,13 +116,15 @@ module tbs_postcorr
       .sequencer_loader_length            (sequencer_loader_length),
       .sequencer_loader_feed              (sequencer_loader_feed),
       .loader_sequencer_accept            (loader_sequencer_accept),
+      .sequencer_loader_flush             (sequencer_loader_flush),
       .loader_sequencer_shadow_full       (loader_sequencer_shadow_full),
       .sequencer_loader_swap              (sequencer_loader_swap),
       .loader_sequencer_feed_count        (loader_sequencer_feed_count),
       .loader_sequencer_feed_chip         (loader_sequencer_feed_chip),
       .sequencer_loader_feed_pop          (sequencer_loader_feed_pop),
       .sequencer_lanes_ctrl               (sequencer_lanes_ctrl),
-      .holding_sequencer_tap_fire         (holding_sequencer_tap_fire)
+      .holding_sequencer_tap_fire         (holding_sequencer_tap_fire),
+      .holding_sequencer_capture_done     (holding_sequencer_capture_done)
   );
 
   tbs_postcorr_codeload u_codeload (
@@ -128,6 +135,7 @@ module tbs_postcorr
       .sequencer_loader_length     (sequencer_loader_length),
       .sequencer_loader_feed       (sequencer_loader_feed),
       .loader_sequencer_accept     (loader_sequencer_accept),
+      .sequencer_loader_flush      (sequencer_loader_flush),
       .loader_sequencer_shadow_full(loader_sequencer_shadow_full),
       .sequencer_loader_swap       (sequencer_loader_swap),
       .loader_sequencer_feed_count (loader_sequencer_feed_count),

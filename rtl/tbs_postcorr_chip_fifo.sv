@@ -2,7 +2,8 @@
 //
 // Up to three chips enter and up to two leave a cycle. The two oldest chips are always on
 // the head outputs, and the writer never pushes more than the room seen at the start of the
-// cycle, so a simultaneous pop never matters for overflow.
+// cycle, so a simultaneous pop never matters for overflow. A flush empties the queue and wins
+// over a push or pop in the same cycle.
 module tbs_postcorr_chip_fifo
   import tbs_pkg::*;
 #(
@@ -12,6 +13,7 @@ module tbs_postcorr_chip_fifo
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
+    input  logic                        flush,
     input  logic       [           1:0] push_count,
     input  code_chip_e [CHIP_LANES-1:0] push_chip,
     input  logic       [           1:0] pop_count,
@@ -52,6 +54,8 @@ module tbs_postcorr_chip_fifo
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q <= '0;
+    end else if (flush) begin
+      write_q <= '0;
     end else if (push_count != '0) begin
       write_q <= write_q + ADDR_W'(push_count);
     end
@@ -60,6 +64,8 @@ module tbs_postcorr_chip_fifo
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= '0;
+    end else if (flush) begin
+      read_q <= '0;
     end else if (pop_count != '0) begin
       read_q <= read_q + ADDR_W'(pop_count);
     end
@@ -67,6 +73,8 @@ module tbs_postcorr_chip_fifo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= '0;
+    end else if (flush) begin
       count_q <= '0;
     end else if (push_count != '0 || pop_count != '0) begin
       count_q <= count_q + COUNT_W'(push_count) - COUNT_W'(pop_count);

@@ -7,6 +7,7 @@
 // all its passes, while the other engine is restarted and fills the shadow window for the next
 // code. The sequencer swaps the shadow window into the handover register when the code's first
 // request issues. Engine 0 is the main port and engine 1 the shadow port of the code generator.
+// A flush takes back the youngest load, the speculative one, with its engine, fill and queue.
 module tbs_postcorr_codeload
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -18,6 +19,7 @@ module tbs_postcorr_codeload
     input  logic       [CODE_LEN_W-1:0]                   sequencer_loader_length,
     input  logic       [    FEED_W-1:0]                   sequencer_loader_feed,
     output logic                                          loader_sequencer_accept,
+    input  logic                                          sequencer_loader_flush,
     output logic                                          loader_sequencer_shadow_full,
     input  logic                                          sequencer_loader_swap,
     output logic       [   ENGINES-1:0][FEED_COUNT_W-1:0] loader_sequencer_feed_count,
@@ -53,6 +55,17 @@ module tbs_postcorr_codeload
   code_chip_e [CHIP_LANES-1:0]                   fill_chip;
   logic       [   ENGINES-1:0][             1:0] feed_take;
   logic       [   ENGINES-1:0][FEED_COUNT_W-1:0] queue_count;
+  logic                                          flush_engine;
+  logic                                          flush_filled;
+  logic                                          fill_done_kept;
+
+  // Flush of the youngest load
+  // Its engine is the one before the restart pointer. If it had already filled the shadow
+  // window, the window and the fill pointer go back to it, and a fill that would finish in the
+  // flush cycle is dropped.
+  assign flush_engine = !restart_engine_q;
+  assign flush_filled = sequencer_loader_flush && !loaded_q[flush_engine];
+  assign fill_done_kept = fill_done && !(sequencer_loader_flush && (fill_engine_q == flush_engine));
 
   // Engine restart
   // Loads alternate between the engines. An engine is restarted for its next load as soon as it
@@ -88,6 +101,8 @@ module tbs_postcorr_codeload
         awaiting_q[engine] <= 1'b0;
       end else if (accept && (restart_engine_q == engine[0])) begin
         awaiting_q[engine] <= 1'b1;
+      end else if (sequencer_loader_flush && (flush_engine == engine[0])) begin
+        awaiting_q[engine] <= 1'b0;
       end else if (!restart_q[engine] && codegen_loader_valid[engine]) begin
         awaiting_q[engine] <= 1'b0;
       end
@@ -98,7 +113,9 @@ module tbs_postcorr_codeload
         loaded_q[engine] <= 1'b0;
       end else if (accept && (restart_engine_q == engine[0])) begin
         loaded_q[engine] <= 1'b1;
-      end else if (fill_done && (fill_engine_q == engine[0])) begin
+      end else if (sequencer_loader_flush && (flush_engine == engine[0])) begin
+        loaded_q[engine] <= 1'b0;
+      end else if (fill_done_kept && (fill_engine_q == engine[0])) begin
         loaded_q[engine] <= 1'b0;
       end
     end
@@ -113,17 +130,19 @@ module tbs_postcorr_codeload
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_engine_q <= 1'b0;
-    end else if (accept) begin
+    end else if (accept || sequencer_loader_flush) begin
       restart_engine_q <= !restart_engine_q;
     end
   end
 
   // Shadow window fill
   // Fills run in load order. The engine's chips count only from the cycle after its restart has
-  // been seen, and they shift in while the shadow window is free, up to three a cycle.
+  // been seen, and they shift in while the shadow window is free, up to three a cycle. The swap
+  // copies the window into the handover register at the same clock edge as the first shift of
+  // the next fill, so that fill may start in the swap cycle.
   assign fill_left = fill_left_q[fill_engine_q];
-  assign filling = loaded_q[fill_engine_q] && !restart_q[fill_engine_q] && !shadow_full_q
-      && codegen_loader_valid[fill_engine_q];
+  assign filling = loaded_q[fill_engine_q] && !restart_q[fill_engine_q]
+      && (!shadow_full_q || sequencer_loader_swap) && codegen_loader_valid[fill_engine_q];
   assign fill_take = !filling ? 2'd0 : (fill_left >= FILL_W'(3)) ? 2'd3 : fill_left[1:0];
   assign fill_done = filling && (fill_left <= FILL_W'(3));
   assign fill_chip = codegen_loader_chip[fill_engine_q];
@@ -131,7 +150,9 @@ module tbs_postcorr_codeload
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_engine_q <= 1'b0;
-    end else if (fill_done) begin
+    end else if (flush_filled) begin
+      fill_engine_q <= flush_engine;
+    end else if (fill_done_kept) begin
       fill_engine_q <= !fill_engine_q;
     end
   end
@@ -178,8 +199,10 @@ module tbs_postcorr_codeload
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_full_q <= 1'b0;
-    end else if (fill_done || sequencer_loader_swap) begin
-      shadow_full_q <= fill_done;
+    end else if (flush_filled) begin
+      shadow_full_q <= 1'b0;
+    end else if (fill_done_kept || sequencer_loader_swap) begin
+      shadow_full_q <= fill_done_kept;
     end
   end
 
@@ -211,7 +234,9 @@ module tbs_postcorr_codeload
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         feed_left_q[engine] <= '0;
-      end else if (fill_done && (fill_engine_q == engine[0])) begin
+      end else if (sequencer_loader_flush && (flush_engine == engine[0])) begin
+        feed_left_q[engine] <= '0;
+      end else if (fill_done_kept && (fill_engine_q == engine[0])) begin
         feed_left_q[engine] <= fill_feed_q[engine];
       end else if (feed_take[engine] != 2'd0) begin
         feed_left_q[engine] <= feed_left_q[engine] - FEED_W'(feed_take[engine]);
@@ -223,6 +248,7 @@ module tbs_postcorr_codeload
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
+        .flush     (sequencer_loader_flush && (flush_engine == engine[0])),
         .push_count(feed_take[engine]),
         .push_chip (codegen_loader_chip[engine]),
         .pop_count (sequencer_loader_feed_pop[engine]),

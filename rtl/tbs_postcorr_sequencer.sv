@@ -2,16 +2,22 @@
 //
 // Jobs queue up two deep. The head job is walked code by code and pass by pass with one pair
 // request a cycle, pass p starting at pair 64p and wrapping, while the loader is pointed at the
-// next code to fill, which may already belong to the next job. A request waits only for the
-// shadow window at a code start, for feed chips, and, on the last cycle of a pass, for room
-// behind the holding bank. The last pass of a capture clears what it reads, and a clear-only job
-// clears pairs 0..511.
+// next code to fill, which may already belong to the next job. Once every queued code is
+// loaded, the loader fills code 0 of the job that has not arrived yet, with the run's N and
+// slot 0, and that job takes the fill over if it is still good when it arrives. A request
+// waits only for the shadow window at a code start, for feed chips, and, on the last cycle of a
+// pass, for room behind the holding bank. The last pass of a capture clears what it reads, and a
+// clear-only job clears pairs 0..511.
 module tbs_postcorr_sequencer
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
 (
     input  logic                                            clk,
     input  logic                                            rst_n,
+    // Only N and slot 0, which a job's first code depends on, are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  run_cfg_t                                        control_run_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  capture_cfg_t [  CONTEXTS-1:0]                   control_ctx_cfg,
     input  logic                                            accumulator_postcorr_job_valid,
     output logic                                            postcorr_accumulator_job_ready,
@@ -29,18 +35,27 @@ module tbs_postcorr_sequencer
     output logic         [CODE_LEN_W-1:0]                   sequencer_loader_length,
     output logic         [    FEED_W-1:0]                   sequencer_loader_feed,
     input  logic                                            loader_sequencer_accept,
+    output logic                                            sequencer_loader_flush,
     input  logic                                            loader_sequencer_shadow_full,
     output logic                                            sequencer_loader_swap,
     input  logic         [   ENGINES-1:0][FEED_COUNT_W-1:0] loader_sequencer_feed_count,
     input  code_chip_e   [   ENGINES-1:0][             1:0] loader_sequencer_feed_chip,
     output logic         [   ENGINES-1:0][             1:0] sequencer_loader_feed_pop,
     output lane_ctrl_t                                      sequencer_lanes_ctrl,
-    input  logic                                            holding_sequencer_tap_fire
+    input  logic                                            holding_sequencer_tap_fire,
+    input  logic                                            holding_sequencer_capture_done
 );
 
   localparam int unsigned JOB_SLOTS = 2;
   localparam int unsigned LOAD_SLOT_W = 2;
   localparam logic [PAIR_IDX_W-1:0] CLEAR_LAST = PAIR_IDX_W'(CLEAR_PAIRS - 1);
+  localparam int unsigned FLIGHT_W = 3;
+
+  // Run settings that the first code of a job depends on
+  typedef struct packed {
+    logic [CODE_LEN_W-1:0] code_length;
+    slot_cfg_t             slot;
+  } run_watch_t;
 
   logic                            active_q;
   job_t         [   JOB_SLOTS-1:0] job_q;
@@ -64,7 +79,34 @@ module tbs_postcorr_sequencer
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            load_here;
   logic                            load_skip;
+  logic                            load_taken;
   logic                            load_advance;
+  logic         [  SLOT_IDX_W-1:0] load_code_next;
+
+  run_watch_t                      run_watch;
+  run_watch_t                      run_watch_q;
+  logic                            run_change;
+  logic         [PASS_COUNT_W-1:0] run_passes;
+  logic         [      FEED_W-1:0] run_feed_q;
+  logic                            run_length_ok_q;
+  logic                            run_lfsr;
+  logic         [    FLIGHT_W-1:0] flight_q;
+  logic         [    FLIGHT_W-1:0] flight_old_q;
+  logic         [    FLIGHT_W-1:0] flight_next;
+  logic         [    FLIGHT_W-1:0] flight_current;
+  logic         [    FLIGHT_W-1:0] flight_current_after;
+  logic                            tap_take;
+  logic                            leave_old;
+  logic                            spec_q;
+  logic         [  CODE_LEN_W-1:0] spec_length_q;
+  logic                            spec_start;
+  logic                            spec_accept;
+  logic                            claim;
+  logic                            claim_here;
+  logic                            claim_next;
+  logic                            claim_late;
+  logic                            claim_wait_q;
+  logic                            flush;
 
   /* verilator lint_off UNUSEDSIGNAL */
   job_t                            head;
@@ -173,19 +215,142 @@ module tbs_postcorr_sequencer
     end
   end
 
+  // Run watch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_watch_q <= '0;
+      run_feed_q <= '0;
+      run_length_ok_q <= 1'b0;
+    end else if (run_change) begin
+      run_watch_q <= run_watch;
+      run_feed_q <= FEED_W'(run_watch.code_length) * FEED_W'(run_passes);
+      run_length_ok_q <= (run_watch.code_length >= CODE_LEN_W'(CODE_LEN_MIN))
+          && (run_watch.code_length <= CODE_LEN_W'(CODE_LEN_MAX));
+    end
+  end
+
+  assign run_watch = '{code_length: control_run_cfg.code_length, slot: control_run_cfg.slot[0]};
+  assign run_change = (run_watch != run_watch_q);
+  assign run_passes = PASS_COUNT_W'((run_watch.code_length + CODE_LEN_W'(LANES - 1)) >> LANE_SHIFT);
+
+  // Correlation jobs in flight
+  // A job counts from its take until its last tap pair has left. Its capture context stays
+  // live at least that long, so the code memory cannot be written under it. The jobs in flight
+  // at a run change are counted apart as old, and only jobs of the current run vouch for a
+  // speculative fill.
+  assign tap_take = job_accept && !accumulator_postcorr_job_clear_only;
+  assign leave_old = holding_sequencer_capture_done && (flight_old_q != '0);
+  assign flight_next = flight_q + FLIGHT_W'(tap_take) - FLIGHT_W'(holding_sequencer_capture_done);
+  assign flight_current = flight_q - flight_old_q;
+  assign flight_current_after = flight_current
+      - FLIGHT_W'(holding_sequencer_capture_done && !leave_old);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else if (tap_take || holding_sequencer_capture_done) begin
+      flight_q <= flight_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_old_q <= '0;
+    end else if (run_change) begin
+      flight_old_q <= flight_next;
+    end else if (leave_old) begin
+      flight_old_q <= flight_old_q - 1'b1;
+    end
+  end
+
+  // Speculative fill of the next job's code 0
+  // It starts once every queued code has been loaded. An LFSR code depends only on the watched
+  // run settings, so its fill may wait through idle time. A code memory slot may be rewritten
+  // while no capture context is live, so its fill starts only while a job of the current run is
+  // in flight and is thrown away when the last one leaves, which keeps code memory writes out
+  // until the next capture is live. A tap job that arrives while the fill stands, with the same
+  // N, takes it over. Any other tap job, or a run change, throws it away.
+  assign run_lfsr = (run_watch_q.slot.kind == SLOT_MSEQ) || (run_watch_q.slot.kind == SLOT_GOLD);
+  assign spec_start = active_q && !load_here && !spec_q && !job_accept && !run_change
+      && run_length_ok_q && (run_lfsr || (flight_current != '0));
+  assign spec_accept = spec_start && loader_sequencer_accept;
+  assign claim = spec_q && tap_take && !run_change && (run_lfsr || (flight_current != '0))
+      && (offered_cfg.code_length == spec_length_q);
+  assign flush = spec_q && !claim
+      && (tap_take || run_change || (!run_lfsr && (flight_current_after == '0)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_q <= 1'b0;
+      spec_length_q <= '0;
+    end else begin
+      if (spec_accept) begin
+        spec_q <= 1'b1;
+        spec_length_q <= run_watch_q.code_length;
+      end else if (claim || flush) begin
+        spec_q <= 1'b0;
+      end
+    end
+  end
+
   // Loader pointer
   // The loader walks the codes of the queued jobs in the order they will issue. A clear-only job
-  // has no code and is stepped over.
-  assign load_job = job_q[load_slot_q[0]];
-  assign load_here = (load_slot_q < LOAD_SLOT_W'(JOB_SLOTS)) && job_valid_q[load_slot_q[0]];
-  assign load_skip = load_here && load_job.clear_only;
-  assign load_advance = load_skip
-      || (loader_sequencer_accept && (load_code_q == load_job.code_last));
+  // has no code and is stepped over. A job that takes over the speculative fill normally lands
+  // where the pointer stands, so its code 0 counts as loaded in the cycle of its take, and the
+  // load of its code 1 goes out in that same cycle with the fill's N, which the job was checked
+  // against. If a clear-only job still waits at the pointer, the count waits until the pointer
+  // has stepped over it.
+  assign load_job   = job_q[load_slot_q[0]];
+  assign load_here  = (load_slot_q < LOAD_SLOT_W'(JOB_SLOTS)) && job_valid_q[load_slot_q[0]];
+  assign load_skip  = load_here && load_job.clear_only;
+  assign claim_here = claim && !load_here;
+  assign claim_next = claim_here && (offered_job.code_last != '0);
+  assign claim_late = claim_wait_q && load_here && !load_job.clear_only;
+  assign load_taken = loader_sequencer_accept && !spec_start;
 
-  assign sequencer_loader_valid = load_here && !load_job.clear_only;
-  assign sequencer_loader_code = load_code_q;
-  assign sequencer_loader_length = load_job.code_length;
-  assign sequencer_loader_feed = load_job.feed_total;
+  always_comb begin
+    load_advance   = load_skip;
+    load_code_next = load_code_q;
+    if (claim_here) begin
+      if ((offered_job.code_last == '0)
+          || (load_taken && (offered_job.code_last == SLOT_IDX_W'(1)))) begin
+        load_advance = 1'b1;
+      end else begin
+        load_code_next = load_taken ? SLOT_IDX_W'(2) : SLOT_IDX_W'(1);
+      end
+    end else if (claim_late) begin
+      if (load_job.code_last == '0) begin
+        load_advance = 1'b1;
+      end else begin
+        load_code_next = SLOT_IDX_W'(1);
+      end
+    end else if (load_taken) begin
+      if (load_code_q == load_job.code_last) begin
+        load_advance = 1'b1;
+      end else begin
+        load_code_next = load_code_q + 1'b1;
+      end
+    end
+    if (load_advance) begin
+      load_code_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_wait_q <= 1'b0;
+    end else if (claim || claim_late) begin
+      claim_wait_q <= claim && load_here;
+    end
+  end
+
+  assign sequencer_loader_valid = (load_here && !load_job.clear_only && !claim_wait_q)
+      || spec_start || claim_next;
+  assign sequencer_loader_code = spec_start ? '0 : claim_next ? SLOT_IDX_W'(1) : load_code_q;
+  assign sequencer_loader_length = (spec_start || claim_next) ? run_watch_q.code_length
+      : load_job.code_length;
+  assign sequencer_loader_feed = (spec_start || claim_next) ? run_feed_q : load_job.feed_total;
+  assign sequencer_loader_flush = flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,10 +363,8 @@ module tbs_postcorr_sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_code_q <= '0;
-    end else if (load_advance) begin
-      load_code_q <= '0;
-    end else if (loader_sequencer_accept) begin
-      load_code_q <= load_code_q + 1'b1;
+    end else if (load_code_next != load_code_q) begin
+      load_code_q <= load_code_next;
     end
   end
 

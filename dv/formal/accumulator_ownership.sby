@@ -1,4 +1,5 @@
-# Buffer ownership and per-bin order of the accumulator at four pairs a bank, by k-induction
+# Buffer ownership and per-bin order of the accumulator at four pairs a bank, by k-induction,
+# against the post-correlator as built (see the assumptions in tbs_accumulator_ownership_props.sv)
 [options]
 mode prove
 depth 12

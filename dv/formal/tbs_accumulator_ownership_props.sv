@@ -3,6 +3,13 @@
 // We follow which buffers the post-correlator holds from the job and release handshakes and
 // keep the post-correlator to its side of the protocol. The accumulation pipeline is read from
 // its stage registers, so the per-bin orders need no counters that could start out of step.
+//
+// The environment is the post-correlator as built, and no freer: it reads only a buffer it
+// holds, its first read of a job comes two or more cycles after it took the job (the job
+// queue and the request are both registered), it never reads a buffer in the cycle of that
+// buffer's release (the release is registered behind the last read), and it releases only a
+// buffer it holds. Read order and pair numbers are left free, so the orders are proven for any
+// order of reads.
 module tbs_accumulator_ownership_props
   import tbs_pkg::*;
 #(
@@ -30,25 +37,25 @@ module tbs_accumulator_ownership_props
     input logic               accepted,
     input logic               buffer,
     input logic [BUFFERS-1:0] clean,
+    input logic [BUFFERS-1:0] released,
     input logic [        1:0] chip_accept_s0,
     input logic [        1:0] chip_buffer_s0,
 
     // Accumulation pipeline, s1 to s3 of each RAM lane and s1 to s2 of the wrap lane
-    input logic [BUFFERS-1:0]             rmw_write_inflight,
-    input logic                           clear_done_q,
-    input logic [        1:0]             rmw_bank_read_valid,
-    input logic [        1:0]             rmw_bank_read_buffer,
-    input logic [        1:0][WORD_W-1:0] rmw_bank_read_word,
-    input logic [        1:0]             rmw_valid_s2,
-    input logic [        1:0]             rmw_buffer_s2,
-    input logic [        1:0][WORD_W-1:0] rmw_word_s2,
-    input logic [        1:0]             rmw_bank_write_valid,
-    input logic [        1:0]             rmw_bank_write_buffer,
-    input logic [        1:0][WORD_W-1:0] rmw_bank_write_word,
-    input logic                           rmw_wrap_valid_s1,
-    input logic                           rmw_wrap_buffer_s1,
-    input logic                           rmw_wrap_valid,
-    input logic                           rmw_wrap_buffer,
+    input logic                   clear_done_q,
+    input logic [1:0]             rmw_bank_read_valid,
+    input logic [1:0]             rmw_bank_read_buffer,
+    input logic [1:0][WORD_W-1:0] rmw_bank_read_word,
+    input logic [1:0]             rmw_valid_s2,
+    input logic [1:0]             rmw_buffer_s2,
+    input logic [1:0][WORD_W-1:0] rmw_word_s2,
+    input logic [1:0]             rmw_bank_write_valid,
+    input logic [1:0]             rmw_bank_write_buffer,
+    input logic [1:0][WORD_W-1:0] rmw_bank_write_word,
+    input logic                   rmw_wrap_valid_s1,
+    input logic                   rmw_wrap_buffer_s1,
+    input logic                   rmw_wrap_valid,
+    input logic                   rmw_wrap_buffer,
 
     // Read port
     input logic              read_valid_s1,
@@ -59,10 +66,12 @@ module tbs_accumulator_ownership_props
     input logic              read_valid_s2
 );
 
-  // Buffers the post-correlator holds, and the cycle after a release
-  logic [BUFFERS-1:0] held_q;
-  logic [BUFFERS-1:0] released_q;
-  logic [BUFFERS-1:0] accepting;
+  // Buffers the post-correlator holds, for how many cycles (up to three), and the cycle after a
+  // release
+  logic [BUFFERS-1:0]      held_q;
+  logic [BUFFERS-1:0][1:0] held_age_q;
+  logic [BUFFERS-1:0]      released_q;
+  logic [BUFFERS-1:0]      accepting;
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_accepting
     assign accepting[b] = job_valid && job_ready && (job_buffer == 1'(b));
@@ -71,14 +80,19 @@ module tbs_accumulator_ownership_props
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q     <= '0;
+      held_age_q <= '0;
       released_q <= '0;
     end else begin
       for (int b = 0; b < BUFFERS; b++) begin
         released_q[b] <= release_valid && (release_buffer == 1'(b));
         if (accepting[b]) begin
-          held_q[b] <= 1'b1;
+          held_q[b]     <= 1'b1;
+          held_age_q[b] <= 2'd1;
         end else if (release_valid && (release_buffer == 1'(b))) begin
-          held_q[b] <= 1'b0;
+          held_q[b]     <= 1'b0;
+          held_age_q[b] <= '0;
+        end else if (held_q[b] && (held_age_q[b] != 2'd3)) begin
+          held_age_q[b] <= held_age_q[b] + 2'd1;
         end
       end
     end
@@ -89,7 +103,8 @@ module tbs_accumulator_ownership_props
     if (rst_n) begin
       assume (!chip_valid[1] || chip_valid[0]);
       if (request_valid) begin
-        assume (held_q[request_buffer] || accepting[request_buffer]);
+        assume (held_q[request_buffer] && (held_age_q[request_buffer] >= 2'd2));
+        assume (!(release_valid && (release_buffer == request_buffer)));
       end
       if (release_valid) begin
         assume (held_q[release_buffer]);
@@ -169,30 +184,34 @@ module tbs_accumulator_ownership_props
         assert (buffer_correlate[b] == (job_pending[b] || held_q[b]));
         assert (!(job_pending[b] && held_q[b]));
 
-        // A clean buffer is idle and owned by the accumulator
-        assert (!clean[b] || (!buffer_correlate[b] && !(accepted && (buffer == 1'(b)))));
+        // A clean buffer is idle and owned by the accumulator, or is being released now
+        assert (!clean[b] || ((!buffer_correlate[b] || released[b])
+                              && !(accepted && (buffer == 1'(b)))));
+        assert (!released[b] || (release_valid && (release_buffer == 1'(b)) && held_q[b]));
 
-        // Nothing of the accumulator is in flight in a held buffer
-        assert (!buffer_in_flight(1'(b)) || !held_q[b]);
-        assert (rmw_write_inflight[b] == buffer_in_flight(1'(b)));
+        // Only the last operations of a capture are in flight when the post-correlator takes
+        // its buffer: an operation in stage k started before the take, so the buffer has been
+        // held for fewer than k cycles, and all have landed before its first read reaches the
+        // banks
         for (int lane = 0; lane < 2; lane++) begin
-          if (rmw_valid_s2[lane] && (rmw_buffer_s2[lane] == 1'(b))) begin
-            assert (!held_q[b]);
-          end
           if (rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b))) begin
             assert (!held_q[b]);
             assert (!(read_valid_s1 && (read_buffer_s1 == 1'(b))));
           end
+          if (rmw_valid_s2[lane] && (rmw_buffer_s2[lane] == 1'(b))) begin
+            assert (!held_q[b] || (held_age_q[b] < 2'd2));
+          end
           if (rmw_bank_write_valid[lane] && (rmw_bank_write_buffer[lane] == 1'(b))) begin
-            assert (!held_q[b]);
+            assert (!held_q[b] || (held_age_q[b] < 2'd3));
             assert (clear_done_q);
             assert (!(read_valid_s1 && read_clear_s1 && (read_buffer_s1 == 1'(b))));
           end
         end
-        if (wrap_in_flight(1'(b))) begin
+        if (rmw_wrap_valid_s1 && (rmw_wrap_buffer_s1 == 1'(b))) begin
           assert (!held_q[b]);
         end
         if (rmw_wrap_valid && (rmw_wrap_buffer == 1'(b))) begin
+          assert (!held_q[b] || (held_age_q[b] < 2'd2));
           assert (!(read_valid_s1 && read_clear_s1 && (read_buffer_s1 == 1'(b))
                     && read_wrap_hit_s1));
         end
@@ -203,22 +222,26 @@ module tbs_accumulator_ownership_props
         assert (!released_q[b] || (!(|touched_q[b]) && !wrap_touched_q[b] && !held_q[b]));
       end
 
-      // The capture being accumulated owns its buffer
+      // The capture being accumulated owns its buffer, which may be released in the cycle
+      // its first chip arrives
       assert (!accepted || !buffer_correlate[buffer]);
       for (int c = 0; c < 2; c++) begin
-        assert (!chip_accept_s0[c] || !buffer_correlate[chip_buffer_s0[c]]);
+        assert (!chip_accept_s0[c] || !buffer_correlate[chip_buffer_s0[c]]
+                || released[chip_buffer_s0[c]]);
       end
 
-      // A job is offered for a queued buffer whose writes have all landed, in hand-over order
-      assert (!job_valid || (job_pending[job_buffer] && !buffer_in_flight(job_buffer)));
+      // A job is offered from the cycle after its hand-over, in hand-over order
+      assert (job_valid == job_pending[job_head]);
       assert (!(|job_pending) || job_pending[job_head]);
 
-      // The post-correlator reads a bin only after its last accumulation write has landed
+      // The post-correlator reads a bin only after its last accumulation write has landed,
+      // and in fact after every accumulation operation of the buffer has
       if (read_valid_s1) begin
-        assert (held_q[read_buffer_s1] || released_q[read_buffer_s1]);
+        assert (held_q[read_buffer_s1]);
         assert (!word_in_flight(read_buffer_s1, read_pair_s1, 0));
         assert (!word_in_flight(read_buffer_s1, read_pair_s1, 1));
         assert (!(read_wrap_hit_s1 && wrap_in_flight(read_buffer_s1)));
+        assert (!buffer_in_flight(read_buffer_s1));
       end
 
       // The next capture reaches a bin only after the post-correlator has cleared it
@@ -235,9 +258,13 @@ module tbs_accumulator_ownership_props
       end
 
       // Reachability of the cases above
-      cover (read_valid_s1 && read_clear_s1 && released_q[read_buffer_s1]);
+      cover (read_valid_s1 && read_clear_s1 && release_valid && (release_buffer == read_buffer_s1));
       cover (job_valid && job_ready && rmw_bank_write_valid[0] && rmw_bank_write_valid[1]);
       cover (released_q[0] && chip_accept_s0[0] && (chip_buffer_s0[0] == 1'b0));
+      cover (released[0] && chip_accept_s0[0] && (chip_buffer_s0[0] == 1'b0));
+      cover (request_valid && (held_age_q[request_buffer] == 2'd2));
+      cover (request_valid && (held_age_q[request_buffer] == 2'd2) && rmw_bank_write_valid[0]
+             && (rmw_bank_write_buffer[0] == request_buffer));
       cover (read_valid_s1 && read_wrap_hit_s1 && read_clear_s1);
       cover (&job_pending);
 

@@ -32,7 +32,7 @@ bind tbs_accumulator tbs_accumulator_checker #(
     .job_head                           (u_ownership.job_head_q),
     .accepted                           (u_ownership.accepted_q),
     .accepted_buffer                    (u_ownership.buffer_q),
-    .rmw_write_inflight                 (rmw_write_inflight),
+    .released                           (u_ownership.released),
     .clear_done_q                       (clear_done_q),
     .drop_event                         ({u_ownership.drop[1].valid, u_ownership.drop[0].valid}),
     .drop_held                          (u_ownership.dropped_hold_q.valid),

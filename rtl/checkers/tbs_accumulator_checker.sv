@@ -44,7 +44,7 @@ module tbs_accumulator_checker
     input logic               job_head,
     input logic               accepted,
     input logic               accepted_buffer,
-    input logic [BUFFERS-1:0] rmw_write_inflight,
+    input logic [BUFFERS-1:0] released,
     input logic               clear_done_q,
     input logic [        1:0] drop_event,
     input logic               drop_held,
@@ -72,10 +72,12 @@ module tbs_accumulator_checker
     input logic              read_wrap_hit_s1
 );
 
-  // Buffers the post-correlator holds, and the cycle after a release
-  logic [BUFFERS-1:0] held_q;
-  logic [BUFFERS-1:0] released_q;
-  logic [BUFFERS-1:0] accepting;
+  // Buffers the post-correlator holds, for how many cycles (up to three), and the cycle after a
+  // release
+  logic [BUFFERS-1:0]      held_q;
+  logic [BUFFERS-1:0][1:0] held_age_q;
+  logic [BUFFERS-1:0]      released_q;
+  logic [BUFFERS-1:0]      accepting;
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_held
     assign accepting[b] = accumulator_postcorr_job_valid && postcorr_accumulator_job_ready
@@ -84,15 +86,20 @@ module tbs_accumulator_checker
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_q[b]     <= 1'b0;
+        held_age_q[b] <= '0;
         released_q[b] <= 1'b0;
       end else begin
         released_q[b] <= postcorr_accumulator_release_valid
             && (postcorr_accumulator_release_buffer == 1'(b));
         if (accepting[b]) begin
-          held_q[b] <= 1'b1;
+          held_q[b]     <= 1'b1;
+          held_age_q[b] <= 2'd1;
         end else if (postcorr_accumulator_release_valid
                      && (postcorr_accumulator_release_buffer == 1'(b))) begin
-          held_q[b] <= 1'b0;
+          held_q[b]     <= 1'b0;
+          held_age_q[b] <= '0;
+        end else if (held_q[b] && (held_age_q[b] != 2'd3)) begin
+          held_age_q[b] <= held_age_q[b] + 2'd1;
         end
       end
     end
@@ -172,13 +179,26 @@ module tbs_accumulator_checker
     );
 
   // Post-correlator side of the protocol
+  // The first read of a job comes at least two cycles after the job was taken, and no read of a
+  // buffer comes in the cycle of its release.
   read_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       postcorr_accumulator_read_valid
-      |-> held_q[postcorr_accumulator_read_buffer] || accepting[postcorr_accumulator_read_buffer])
+      |-> held_q[postcorr_accumulator_read_buffer]
+          && (held_age_q[postcorr_accumulator_read_buffer] >= 2'd2))
   else
     $error(
-        "tbs_accumulator: read of buffer %0d, which the post-correlator does not hold",
+        "tbs_accumulator: read of buffer %0d, which the post-correlator has not held for two cycles",
+        postcorr_accumulator_read_buffer
+    );
+
+  no_read_at_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_accumulator_release_valid && postcorr_accumulator_read_valid
+      |-> (postcorr_accumulator_read_buffer != postcorr_accumulator_release_buffer))
+  else
+    $error(
+        "tbs_accumulator: read of buffer %0d in the cycle of its release",
         postcorr_accumulator_read_buffer
     );
 
@@ -200,20 +220,26 @@ module tbs_accumulator_checker
         && !(buffer_job_pending[b] && held_q[b]))
     else $error("tbs_accumulator: buffer %0d state disagrees with the job handshakes", b);
 
+    // Clean means idle and owned by the accumulator, or being released in this cycle
     clean_idle_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        buffer_clean[b] |-> !buffer_correlate[b] && !(accepted && (accepted_buffer == 1'(b))))
+        buffer_clean[b]
+        |-> (!buffer_correlate[b] || released[b]) && !(accepted && (accepted_buffer == 1'(b))))
     else $error("tbs_accumulator: buffer %0d reported clean while busy", b);
 
-    // The accumulator stays out of a held buffer
+    released_means_release_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        released[b] |-> postcorr_accumulator_release_valid && held_q[b]
+                        && (postcorr_accumulator_release_buffer == 1'(b)))
+    else $error("tbs_accumulator: buffer %0d released without a release", b);
+
+    // Only the last operations of a capture are still in flight when the post-correlator takes
+    // its buffer, and they have all landed two cycles later
     accumulator_stays_out_a :
-    assert property (@(posedge clk) disable iff (!rst_n) buffer_busy[b] |-> !held_q[b])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buffer_busy[b] |-> !held_q[b] || (held_age_q[b] < 2'd3))
     else
       $error("tbs_accumulator: accumulation on buffer %0d while the post-correlator holds it", b);
-
-    inflight_matches_a :
-    assert property (@(posedge clk) disable iff (!rst_n) rmw_write_inflight[b] == buffer_busy[b])
-    else $error("tbs_accumulator: in-flight flag of buffer %0d disagrees with the pipeline", b);
 
     // Bank ports never shared
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
@@ -245,25 +271,20 @@ module tbs_accumulator_checker
     else $error("tbs_accumulator: buffer %0d reached by accumulation while held", b);
   end
 
-  // The capture being accumulated owns its buffer
+  // The capture being accumulated owns its buffer, which may be released in the cycle its
+  // first chip arrives
   accumulating_owns_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (accepted |-> !buffer_correlate[accepted_buffer])
-      and (chip_accept_s0[0] |-> !buffer_correlate[chip_buffer_s0[0]])
-      and (chip_accept_s0[1] |-> !buffer_correlate[chip_buffer_s0[1]]))
+      and (chip_accept_s0[0] |-> !buffer_correlate[chip_buffer_s0[0]] || released[chip_buffer_s0[0]])
+      and (chip_accept_s0[1] |-> !buffer_correlate[chip_buffer_s0[1]] || released[chip_buffer_s0[1]]))
   else $error("tbs_accumulator: chip accumulated into a buffer in CORRELATE");
 
-  // Jobs: offered when every write has landed, held until taken, in hand-over order
-  job_after_last_write_a :
+  // Jobs: offered from the cycle after the hand-over, held until taken, in hand-over order
+  job_offered_when_queued_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accumulator_postcorr_job_valid
-      |-> buffer_job_pending[accumulator_postcorr_job_buffer]
-          && !buffer_busy[accumulator_postcorr_job_buffer])
-  else
-    $error(
-        "tbs_accumulator: job offered for buffer %0d before its writes landed",
-        accumulator_postcorr_job_buffer
-    );
+      accumulator_postcorr_job_valid == buffer_job_pending[job_head])
+  else $error("tbs_accumulator: job offer disagrees with the job queue");
 
   job_held_until_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -280,11 +301,12 @@ module tbs_accumulator_checker
       (|buffer_job_pending) |-> buffer_job_pending[job_head])
   else $error("tbs_accumulator: job queue head on a buffer with no job");
 
-  // Per-bin order: the post-correlator reads after the last accumulation write has landed
+  // Per-bin order: the post-correlator reads after the last accumulation write has landed.
+  // Every write of the buffer has landed by then, which is stronger than the per-bin order.
   read_after_last_write_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid_s1
-      |-> (held_q[read_buffer_s1] || released_q[read_buffer_s1]) && !(|read_word_busy)
+      |-> held_q[read_buffer_s1] && !(|read_word_busy) && !buffer_busy[read_buffer_s1]
           && !(read_wrap_hit_s1 && wrap_busy[read_buffer_s1]))
   else
     $error(

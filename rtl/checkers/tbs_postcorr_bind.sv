@@ -37,5 +37,10 @@ bind tbs_postcorr tbs_postcorr_checker u_postcorr_checker (
     .filling                            (u_codeload.filling),
     .feed_count                         (loader_sequencer_feed_count),
     .feed_pop                           (sequencer_loader_feed_pop),
-    .feed_push                          (u_codeload.feed_take)
+    .feed_push                          (u_codeload.feed_take),
+    .capture_done                       (holding_sequencer_capture_done),
+    .flight                             (u_sequencer.flight_q),
+    .spec                               (u_sequencer.spec_q),
+    .flush                              (sequencer_loader_flush),
+    .load_accept                        (loader_sequencer_accept)
 );

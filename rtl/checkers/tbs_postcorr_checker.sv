@@ -44,7 +44,12 @@ module tbs_postcorr_checker
     input logic                                    filling,
     input logic [   ENGINES-1:0][FEED_COUNT_W-1:0] feed_count,
     input logic [   ENGINES-1:0][             1:0] feed_pop,
-    input logic [   ENGINES-1:0][             1:0] feed_push
+    input logic [   ENGINES-1:0][             1:0] feed_push,
+    input logic                                    capture_done,
+    input logic [           2:0]                   flight,
+    input logic                                    spec,
+    input logic                                    flush,
+    input logic                                    load_accept
 );
 
   // Tap stream
@@ -147,6 +152,44 @@ module tbs_postcorr_checker
   )))
   else $error("tbs_postcorr: release not right behind a clearing read of its buffer");
 
+  // The accumulator offers a job while its last writes may still be in flight, and relies on
+  // the first read of the job coming two or more cycles after the take. It also hands a released
+  // buffer to a new capture in the release cycle, so no read of that buffer may come then.
+  logic [1:0] taking;
+  logic [1:0] took_q;
+
+  for (genvar b = 0; b < 2; b++) begin : g_take
+    assign taking[b] = accumulator_postcorr_job_valid && postcorr_accumulator_job_ready
+        && (accumulator_postcorr_job_buffer == 1'(b));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        took_q[b] <= 1'b0;
+      end else begin
+        took_q[b] <= taking[b];
+      end
+    end
+  end
+
+  read_after_take_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_accumulator_read_valid
+      |-> !taking[postcorr_accumulator_read_buffer] && !took_q[postcorr_accumulator_read_buffer])
+  else
+    $error(
+        "tbs_postcorr: read of buffer %0d less than two cycles after its job was taken",
+        postcorr_accumulator_read_buffer
+    );
+
+  no_read_at_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      postcorr_accumulator_release_valid && postcorr_accumulator_read_valid
+      |-> (postcorr_accumulator_read_buffer != postcorr_accumulator_release_buffer))
+  else
+    $error(
+        "tbs_postcorr: read of buffer %0d in its release cycle", postcorr_accumulator_read_buffer
+    );
+
   release_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       postcorr_accumulator_release_valid |=> !postcorr_accumulator_release_valid)
@@ -184,7 +227,7 @@ module tbs_postcorr_checker
   else $error("tbs_postcorr: handover window replaced before the lanes took it");
 
   fill_needs_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) filling |-> !shadow_full)
+  assert property (@(posedge clk) disable iff (!rst_n) filling |-> !shadow_full || swap)
   else $error("tbs_postcorr: shadow window refilled before it was handed over");
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
@@ -198,6 +241,38 @@ module tbs_postcorr_checker
         (feed_count[engine] + FEED_COUNT_W'(feed_push[engine])) <= FEED_COUNT_W'(FEED_DEPTH))
     else $error("tbs_postcorr: chip queue %0d pushed past its depth", engine);
   end
+
+  // Speculative fill of a job's first code and the jobs in flight that vouch for it
+  flight_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (capture_done |-> (flight != '0)) and (flight != '1))
+  else $error("tbs_postcorr: %0d correlation jobs counted in flight", flight);
+
+  flush_needs_spec_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> spec)
+  else $error("tbs_postcorr: flush with no speculative fill standing");
+
+  // Every load the loader accepts is swapped in once or flushed, and two engines hold at most
+  // two of them
+  logic [1:0] loads_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loads_q <= '0;
+    end else begin
+      loads_q <= loads_q + 2'(load_accept) - 2'(swap) - 2'(flush);
+    end
+  end
+
+  loads_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((swap || flush) |-> (loads_q != '0)) and (load_accept |-> (loads_q != 2'd2))
+      and !(swap && flush))
+  else $error("tbs_postcorr: %0d code loads outstanding", loads_q);
+
+  flush_keeps_swap_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !swap)
+  else $error("tbs_postcorr: speculative fill flushed in a code start");
 
   load_pointer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -225,6 +300,9 @@ module tbs_postcorr_checker
   drain_stall_c :
   cover property (@(posedge clk) disable iff (!rst_n)
       postcorr_compressor_valid && !compressor_postcorr_ready && (owed > OWED_W'(OUT_DEPTH)));
+
+  spec_flush_c :
+  cover property (@(posedge clk) disable iff (!rst_n) flush);
 
   back_to_back_jobs_c :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -2,9 +2,9 @@
 
 The reference is written from the interface specification and the unit's documented timing:
 a capture start presented in cycle t is decided in cycle t + 1 against the buffers that are
-clean in that cycle, a buffer released in cycle t is clean in cycle t + 1 (so a start presented
-in cycle t gets it), ready rises in cycle 512 after the reset is released in cycle 0, and a drop
-is reported in cycle t + 2.
+clean in that cycle, a buffer released in cycle t is clean in that same cycle (so a start
+presented in cycle t - 1 gets it), ready rises in cycle 512 after the reset is released in
+cycle 0, and a drop is reported in cycle t + 2.
 """
 
 import collections
@@ -127,19 +127,33 @@ class AccumulatorReference:
         self.discarded_count = 0
         self.chip_cycles = {}
         self.close_distances = 0
+        self.waiting = None
+
+    def walked(self):
+        return self.waiting is None
 
     def step(self, cycle, chips, abort_tag, release_buffer):
         """Apply one presented cycle. Returns the clean and correlating outputs expected in
-        cycle + 1."""
+        cycle + 1.
+
+        The chips and abort of a cycle are decided one cycle later, together with the release
+        presented then, so we keep them until the next step."""
         if release_buffer is not None:
             self.correlate[release_buffer] = False
+        if self.waiting is not None:
+            self._walk(*self.waiting)
+        self.waiting = (cycle, chips, abort_tag) if chips or abort_tag is not None else None
         correlating = any(self.correlate)
+        clean = any(cycle + 1 >= READY_CYCLE and not self.correlate[b]
+                    and not (self.accepted and self.buffer == b) for b in range(BUFFERS))
+        return clean, correlating
+
+    def _walk(self, cycle, chips, abort_tag):
         available = [
             b for b in range(BUFFERS)
             if cycle + 1 >= READY_CYCLE and not self.correlate[b]
             and not (self.accepted and self.buffer == b)
         ]
-        clean = bool(available)
 
         if abort_tag is not None:
             if self.open and self.tag == abort_tag:
@@ -176,7 +190,6 @@ class AccumulatorReference:
                     self._hand_over(clear_only=False)
                 self.open = False
                 self.accepted = False
-        return clean, correlating
 
     def _hand_over(self, clear_only):
         self.correlate[self.buffer] = True

@@ -25,8 +25,12 @@ class StandInConfig:
     passes: tuple = None
     release_delay: tuple = (0, 0)
     reverse_clear: float = 0.0
-    read_in_accept_cycle: float = 0.5
+    read_at_earliest: float = 0.5
     final_request_at: object = None
+
+
+# The first read of a job comes no earlier than two cycles after the job was taken
+FIRST_READ_DISTANCE = 2
 
 
 class StandIn:
@@ -42,6 +46,7 @@ class StandIn:
         self.job = None
         self.plan = []
         self.wait = None
+        self.first_read_at = None
         self.release_in = None
         self.jobs_taken = 0
         self.clear_only_taken = 0
@@ -70,23 +75,26 @@ class StandIn:
             self.wait = None
             job_ready = True
             self._take(cycle, job_fields, reference, log)
-            if self.rng.random() >= config.read_in_accept_cycle:
-                return job_ready, request, release
+            self.first_read_at = cycle + FIRST_READ_DISTANCE
+            if self.rng.random() >= config.read_at_earliest:
+                self.first_read_at += self.rng.randint(1, 3)
+            return job_ready, request, release
 
         # Reads, the last pass clearing
         if self.plan:
-            hold = (len(self.plan) == 1 and config.final_request_at is not None
-                    and cycle < config.final_request_at(self.job))
+            hold = (cycle < self.first_read_at
+                    or (len(self.plan) == 1 and config.final_request_at is not None
+                        and cycle < config.final_request_at(self.job)))
             if not hold and self.rng.random() >= config.gap:
                 pair, clear = self.plan.pop(0)
                 request = (self.job.buffer, pair, clear)
                 self.expected.append((cycle + READ_LATENCY, self.job, pair))
                 if not self.plan:
                     self.release_in = self.rng.randint(*config.release_delay)
-            if self.plan or request is None or self.release_in > 0:
+            if self.plan or request is not None:
                 return job_ready, request, release
 
-        # Release
+        # Release, at the earliest in the cycle after the last read
         if self.release_in == 0:
             release = self.job.buffer
             self.job = None
@@ -212,7 +220,8 @@ class Bench:
             if index is not None and index >= len(cycles):
                 if not drain:
                     return
-                if not reference.jobs and stand_in.idle() and not reference.drops:
+                if (not reference.jobs and stand_in.idle() and not reference.drops
+                        and reference.walked()):
                     break
 
         # Settle and check that the unit has gone quiet
@@ -460,13 +469,14 @@ async def reset_in_traffic(dut):
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def handover_race(dut):
     """The next capture's start meets the release of the buffer it needs, with the first bin
-    it writes cleared in the release cycle."""
+    it writes cleared by the last read before the release. A release in the start's own cycle
+    still hands the buffer over, one a cycle later drops the capture."""
     schedule = {}
 
     def final_request_at(job):
         return schedule.get(job.record.start_cycle, 0)
 
-    bench = Bench(dut, seed=91, config=StandInConfig(reverse_clear=1.0, read_in_accept_cycle=1.0,
+    bench = Bench(dut, seed=91, config=StandInConfig(reverse_clear=1.0, read_at_earliest=1.0,
                                                       final_request_at=final_request_at))
     await bench.reset()
     builder = StreamBuilder(bench.rng)
@@ -478,14 +488,15 @@ async def handover_race(dut):
     cycles = builder.pack()
     starts = [READY_CYCLE + k for k, entry in enumerate(cycles)
               if any(chip.capture_start for chip in entry["chips"])]
-    # The release of capture k's buffer is placed just before the start of capture k + 2,
-    # which needs that buffer because capture k + 1 holds the other one.
+    # The last read of capture k's buffer is placed just before the start of capture k + 2,
+    # which needs that buffer because capture k + 1 holds the other one. The release follows the
+    # last read by a cycle and meets the start when the lead is 0.
     for number, lead in enumerate(leads):
         schedule[starts[number]] = starts[number + 2] - lead
     await bench.run(cycles)
     log_summary(bench, "hand-over race")
     reference = bench.reference
-    assert reference.dropped_count >= 1 and reference.accepted_count >= 10
+    assert reference.dropped_count == 1 and reference.accepted_count == 18
 
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")

@@ -46,6 +46,7 @@ class Job:
         self.bank = bank
         self.clear_only = clear_only
         self.reads = []  # (cycle, pair, clear)
+        self.take_cycle = None
         self.release_cycle = None
         self.expected = [] if clear_only else self._expected_transfers()
         self.received = 0
@@ -178,6 +179,12 @@ class Bench:
         self.refused = []  # cycles with a tap pair offered and not taken
         self.explain_stalls = True
         self.errors = []
+        # Speculative fills of a job's first code taken over by a job, and thrown away
+        self.claims = 0
+        self.flushes = 0
+        # Control changes the run settings only with no job in the back end, well before the
+        # next job of the new run, so jobs wait a few cycles after a change here
+        self.run_cfg_cycle = 0
 
     # Set-up
 
@@ -205,12 +212,16 @@ class Bench:
         dut.codegen_postcorr_shadow_valid.value = 0
         dut.compressor_postcorr_ready.value = 0
 
-    def set_slots(self, slots, length):
+    def set_slots(self, slots, length, run_length=None):
+        """Slots of the run, and the run's N as control shows it (the jobs' N unless given)."""
         codes = {k: slot.chips(length) for k, slot in enumerate(slots)}
         kinds = {k: slot.kind for k, slot in enumerate(slots)}
         for engine in self.engines:
             engine.codes = codes
             engine.kinds = kinds
+        self.dut.control_run_cfg.value = model.pack_run_cfg(
+            length if run_length is None else run_length, slots)
+        self.run_cfg_cycle = self.cycle
 
     def add_job(self, job):
         self.pending.append(job)
@@ -273,7 +284,8 @@ class Bench:
             self.in_reset = False
             dut.rst_n.value = 1
         # Job offer: a job goes out once its buffer is free
-        if self.offered is None and self.pending and not self.in_reset:
+        if (self.offered is None and self.pending and not self.in_reset
+                and self.cycle > self.run_cfg_cycle + 2):
             job = self.pending[0]
             if self.owned[job.buffer] is None:
                 self.pending.popleft()
@@ -319,6 +331,7 @@ class Bench:
 
         # Job handshake
         if self.offered is not None and int(dut.postcorr_accumulator_job_ready.value):
+            self.offered.take_cycle = self.cycle
             self.outstanding.append(self.offered)
             self.offered = None
 
@@ -356,6 +369,9 @@ class Bench:
                 int(getattr(dut, f"postcorr_codegen_{prefix}_take").value),
                 crowded=waiting[1 - index],
             )
+
+        self.claims += int(dut.u_sequencer.claim.value)
+        self.flushes += int(dut.u_sequencer.flush.value)
 
         # Tap stream
         if int(dut.postcorr_compressor_valid.value):

@@ -127,6 +127,37 @@ def pack_capture_cfg(**values):
     return pack(CAPTURE_CFG_FIELDS, values)
 
 
+# run_cfg_t: the fields above the slots, then slot[3] down to slot[0] in the low bits
+RUN_CFG_TOP_FIELDS = [
+    ("mode", 1), ("code_length", 11), ("carrier_freq", 32), ("carrier_phase", 32),
+    ("timing_step", 35), ("timing_phase", 32), ("dc_shift", 4), ("dc_offset_i", 12),
+    ("dc_offset_q", 12), ("stat_log2_window", 5),
+]
+SLOT_CFG_W = 60
+SLOT_KINDS = {"mseq": 0, "gold": 1, "memory": 2}
+
+
+def pack_slot_cfg(slot):
+    """slot_cfg_t: kind, LFSR a and b as (degree, taps, seed), memory base."""
+    def lfsr(fields):
+        if fields is None:
+            return 0
+        taps, seed, degree = fields
+        return (degree << 20) | (taps << 10) | seed
+
+    base = slot.base if slot.kind == "memory" else 0
+    return (SLOT_KINDS[slot.kind] << 58) | (lfsr(slot.lfsr_a) << 34) | (lfsr(slot.lfsr_b) << 10) | base
+
+
+def pack_run_cfg(code_length, slots):
+    word = pack(RUN_CFG_TOP_FIELDS, {"code_length": code_length})
+    for index in reversed(range(4)):
+        word <<= SLOT_CFG_W
+        if index < len(slots):
+            word |= pack_slot_cfg(slots[index])
+    return word
+
+
 def pack_contexts(configs):
     """control_ctx_cfg: context 0 in the low bits."""
     word = 0

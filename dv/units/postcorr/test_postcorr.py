@@ -6,6 +6,8 @@ import random
 import cocotb
 
 import postcorr_model as model
+from cocotb.triggers import SimTimeoutError
+
 from postcorr_bench import (BIN_PHYSICAL, Bench, Job, ceil_div, code_timing, random_bank)
 
 SEED = 20240611
@@ -261,6 +263,110 @@ async def throughput_short(dut):
 async def throughput_1023(dut):
     """As throughput_short for N = 1023."""
     await throughput_table(dut, (1023,))
+
+
+# Speculative fill of the next job's first code
+
+async def until(bench, predicate, limit, what):
+    for _ in range(limit):
+        assert not bench.errors, bench.errors[0]
+        if predicate():
+            return
+        await bench.wait_cycles(1)
+    raise SimTimeoutError(f"watchdog: {what} not seen within {limit} cycles")
+
+
+def reads_done(job):
+    return len(job.reads) == job.codes * job.passes * job.pairs
+
+
+def start_delay(job):
+    return job.reads[0][0] - job.take_cycle
+
+
+@cocotb.test()
+async def speculative_fill(dut):
+    """Code 0 of the next job is filled ahead and taken over by the next job, which then reads
+    two cycles after its take. An LFSR fill waits through idle time. A code memory fill is
+    only made while a job of the run is in flight and is thrown away when the last one has
+    left. Any fill is thrown away when slot 0 changes, and kept across a clear-only job."""
+    bench = await new_bench(dut, ready=1.0)
+    rng = bench.rng
+    for engine in bench.engines:
+        engine.worst = True
+
+    async def follow(job, claimed, what):
+        """Run job to the end and check whether it took a fill over."""
+        claims = bench.claims
+        await run_jobs(bench, [job])
+        if claimed is None:
+            return
+        if claimed:
+            assert bench.claims == claims + 1, f"N = {job.length}: {what}: fill not taken over"
+            assert start_delay(job) == 2, \
+                f"N = {job.length}: {what}: first read {start_delay(job)} cycles after the take"
+        else:
+            assert bench.claims == claims, f"N = {job.length}: {what}: a fill was taken over"
+            assert start_delay(job) > 2
+
+    async def in_flight(job):
+        """Offer job and return once all its reads are made and a fill has had time."""
+        bench.add_job(job)
+        await until(bench, lambda: reads_done(job), budget([job]), "all reads of a job")
+        await bench.wait_cycles(8)
+
+    cases = [(15, [mseq(15)], [mseq(15, 1, 7)]),
+             (31, [memory_slot(rng), gold(31)], [gold(31, 1, 2), gold(31)]),
+             (127, [gold(127, 0, 3)], [mseq(127, 2)])]
+    for length, slots, changed in cases:
+        lfsr = slots[0].kind != "memory"
+        bench.set_slots(slots, length)
+        await bench.wait_cycles(60)
+
+        # The first job of a run finds an LFSR code filled while idle
+        first = make_job(bench, length, slots, buffer=0)
+        await in_flight(first)
+        cold = start_delay(first)
+        assert (cold == 2) == lfsr, f"N = {length}: first job started after {cold} cycles"
+
+        # The next job arrives while this one is in flight
+        await follow(make_job(bench, length, slots, buffer=1), True, "job behind a job in flight")
+
+        # After an idle spell only an LFSR fill is still good. Software may rewrite the code
+        # memory while no capture is live, which we do here at the same base, so the run
+        # settings do not change and only the new chips show whether the old fill was used.
+        flushes = bench.flushes
+        if not lfsr:
+            rewritten = memory_slot(rng)
+            rewritten.base = slots[0].base
+            slots = [rewritten] + slots[1:]
+            bench.set_slots(slots, length)
+        await follow(make_job(bench, length, slots), lfsr, "job after an idle spell")
+        assert lfsr or bench.flushes > flushes
+
+        # Slot 0 changes while a job is in flight: the old fill goes, and the taps show that no
+        # chip of the old code reached the next job
+        await in_flight(make_job(bench, length, slots, buffer=0))
+        flushes = bench.flushes
+        bench.set_slots(changed, length)
+        await follow(make_job(bench, length, changed, buffer=1), None, "job after a slot 0 change")
+        assert bench.flushes > flushes
+
+        # A clear-only job in between, with the tap stream holding a job in flight
+        await in_flight(make_job(bench, length, changed, buffer=0))
+        bench.ready_probability = 0.0
+        cleared = make_job(bench, length, changed, buffer=1, clear_only=True)
+        last = make_job(bench, length, changed, buffer=0)
+        claims = bench.claims
+        bench.add_job(cleared)
+        bench.add_job(last)
+        await until(bench, lambda: last.take_cycle is not None, budget([cleared, last]),
+                    "take of the job behind a clear-only job")
+        bench.ready_probability = 1.0
+        await bench.run_until_idle(budget([cleared, last]))
+        assert bench.claims == claims + 1, f"N = {length}: fill lost across a clear-only job"
+        dut._log.info(f"N = {length}, code 0 {slots[0].kind}: start-up {cold} cycles for the "
+                      f"first job, 2 with a fill taken over")
 
 
 # Job handling
