@@ -70,18 +70,38 @@ it. From then on every timestamp is checked exactly. The only start we take from
 that of a run the block restarts on its own after a run-level change. That start must be on
 sample 0 of a beat and after the last capture of the old run.
 
+Time of arrival
+~~~~~~~~~~~~~~~
+
+Every code's TOA word is checked against the model's first-path estimator
+(``tbs_model.firstpath.FirstPathEstimator`` with ``fixed_point`` set), run on the model's
+on-time and mid-chip taps of that code with the capture's committed ``FP_CONTROL`` and the
+code's integer noise mean. The expected TOA is the capture timestamp plus the estimator's
+delay, in 1/64 chip. A search-back window above 64 chips is taken as 64. A code shorter than
+the window plus 24 chips (N = 15 and 31 at the reset window of 32) must come back not
+computed, that is with TOA 0, and the record must then carry flag 6.
+
+The specification leaves it to the design whether the estimator keeps up with short codes,
+so we accept two answers for a code with N < 200 that the model gives a TOA: the model's TOA,
+or not computed (TOA 0 and flag 6). From N = 200 every such code must carry exactly the
+model's TOA and flag 6 must be clear when all codes of the record have one. The scoreboard
+reports how many TOAs it checked and how many short codes were skipped. A header-only stub
+carries TOA 0 in every code, as the specification requires. The remaining fields of every
+record stay bit-exact.
+
 The testbench's own pieces are checked without a simulator by
 ``python3 -m pytest dv/top/environment_check.py``: the record parser against the model's
 packing in all three formats, our capture-by-capture walk of the model against the model's
-own ``capture()``, a sum of one transmitter against the model's converter, and the W quota
-against its window rate.
+own ``capture()``, a sum of one transmitter against the model's converter, the W quota
+against its window rate, and the TOA rules above (the window limit of 64 and the shortest
+code that gets a TOA) against the model's estimator.
 
 Tests
 -----
 
 The top-level tests are in ``dv/tests/suites/top.yaml``, one entry per test so that the
 runner spreads them over the cores. All of them run in shared-reference mode, because
-acquisition, tracking and the first-path estimator are not in this build.
+acquisition and tracking are not in this build.
 
 .. list-table::
    :header-rows: 1
@@ -132,7 +152,8 @@ acquisition, tracking and the first-path estimator are not in this build.
        the run restarts with N = 31, and the new run's records are exact.
    * - ``top_readout_stall_drops``
      - W held low for 1,500 cycles: whole captures are dropped, each counted in the next
-       header, in ``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``. No record is torn.
+       header, in ``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``. No record is torn. Eight
+       captures after W is back the run is gap-free again, so no later capture may be dropped.
    * - ``top_ring_full``
      - Software stops reading: the ring holds ``RING_COUNT`` - 1 records, later ones are
        discarded whole and counted, ``IRQ_STATUS.DISCARD`` is set, the ring wraps.
@@ -182,6 +203,16 @@ acquisition, tracking and the first-path estimator are not in this build.
      - Long, run by ``make test-long``. N = 15, K = 4, P = 65,536 with every sample at the
        converter's limits and a programmed 45 degree carrier phase, so the derotator clamps
        and the Q bins reach 511 x 65,536. The record must be exact.
+   * - ``top_ranging_two_paths``
+     - Use case 3 on 20 two-path channels (N = 255, K = 1, P = 1, m-sequences), drawn as the
+       first-path study draws them: the first path at chip 40 plus a random fraction, the later
+       one 1 to 8 chips after it and 6 dB stronger, random phases. The converter noise puts the
+       first path 20 dB over the per-tap noise power of the correlated output
+       (``sigma^2 = a^2 N P / 200`` per rail for a path of ``a`` LSB, because a chip sample is
+       four converter LSBs). Every TOA must equal the model's estimator on the same taps, and
+       the test prints how many fall within 1/16 chip of truth, with the misses. The
+       requirement's 200-channel figure is measured by the first-path study and the unit
+       bench, because 200 captures would take too long here.
 
 Requirements
 ------------
@@ -220,7 +251,7 @@ the proofs and ``make study`` the first-path and Farrow studies.
      - make test
    * - first-path time of arrival
      - ``firstpath``, ``firstpath_array``, the first-path study
-     - not yet written (every record is checked to carry flag 6 and a TOA of 0)
+     - every capture test, TOA against the model's estimator (see Time of arrival)
      - make test, make study
    * - integer path never rounds before compression
      - ``postcorr_*``, ``accumulator_*``
@@ -296,7 +327,7 @@ Use cases
      - make test, make test-long
    * - 3, ranging
      - the first-path study, ``firstpath`` (``test_ranging``)
-     - the 200-channel test is not yet written
+     - ``top_ranging_two_paths`` (20 channels, TOA bit-exact against the model)
      - make study, make test
    * - 4, several transmitters
      -
@@ -501,12 +532,18 @@ Run time and results
 
 cocotb on the simulator runs ``tbs_top`` at a few hundred cycles a second while the
 correlator is busy and a few thousand while it is idle. On 8 cores the top-level suite
-without its long test takes about two minutes, the longest entry being ``top_limit_1023``
+without its long test takes about two and a half minutes, the longest entry being ``top_limit_1023``
 at about a minute and a half. ``top_full_scale_65536`` alone takes about seven minutes
 (497,000 cycles), has a 40-minute limit and runs only in ``make test-long``.
 
-The last full run of the suite, with its long entry and before the first-path estimator was
-connected at the top level, passed 27 of its 36 entries. The nine failures share one cause:
-a second run, or a run restarted after a run-level change, starts an extra capture near its
-beginning. The Verilator build of the suite, used for line and branch coverage, was run
-for one entry only.
+The last run of the suite without its long entry, with the first-path estimator connected,
+passed 32 of its 36 entries and failed 4, all listed as known issues in the suite file. Each
+of them drops captures at P = 2, K = 1 and N <= 128, where the specification promises
+gap-free capture: ``top_limit_15`` after about 120 captures under backpressure within the
+stated W rate, ``top_run_level_change`` and ``top_code_memory_writes`` with the memory always
+ready, and ``top_readout_stall_drops`` for as long as the run lasts after a W stall.
+``top_ranging_two_paths`` found 19 of its 20 TOAs within 1/16 chip of truth (0.030 chip rms),
+every one equal to the model's. Across the suite 189 TOAs were checked against the model and
+3 codes below N = 200 came back not computed. The long entry passed in a run made just
+before the TOA check was added, and at N = 15 it expects no TOA either way. The
+Verilator build of the suite, used for line and branch coverage, was run for one entry only.

@@ -24,6 +24,7 @@ from expected import RunModel, config_from
 CLOCK_PS = 2780
 RESET_HOLD_CYCLES = 2
 KIND_NAMES = {0: "m-sequence", 1: "Gold", 2: "memory"}
+KEEP_UP_LENGTH = 200
 
 # cocotbext-axi still calls cocotb 1.x names
 warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\..*")
@@ -423,6 +424,8 @@ class Scoreboard(uvm_subscriber):
         self.time_zero_window = None
         self.last_sequence = None
         self.float_checks = 0
+        self.toa_checks = 0
+        self.toa_skips = 0
         self.max_errors = 5
 
     def add_run(self, run):
@@ -488,8 +491,35 @@ class Scoreboard(uvm_subscriber):
         if len(self.errors) >= self.max_errors:
             raise TestFailure(f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}")
 
-    def expected_bytes(self, capture, missing, stub):
+    def with_skips(self, capture, received, stub=False):
+        """The model's header and codes, with the TOAs the block may have skipped taken as not computed.
+
+        Below N = 200 the estimator may skip a code to keep up, so a code that comes back with TOA 0
+        is expected as not computed (TOA 0, flag 6). From N = 200 every TOA must be the model's.
+        """
         header = copy.deepcopy(capture.header)
+        codes = copy.deepcopy(capture.codes)
+
+        # A stub's TOA words are zero, so it is flagged as carrying no TOA
+        if stub:
+            header.flags |= records.FLAG_NO_TOA
+            return header, codes
+        if received is None:
+            return header, codes
+        for code, word in zip(codes, received.code_words):
+            if not code.toa_computed:
+                continue
+            if word.toa == 0 and header.length < KEEP_UP_LENGTH:
+                code.toa = 0
+                code.toa_computed = False
+                header.flags |= records.FLAG_NO_TOA
+                self.toa_skips += 1
+            else:
+                self.toa_checks += 1
+        return header, codes
+
+    def expected_bytes(self, capture, missing, stub, received=None):
+        header, codes = self.with_skips(capture, received, stub)
         policy = self.gap_policy(missing) if callable(self.gap_policy) else self.gap_policy
         dropped = discarded = 0
         if missing:
@@ -511,7 +541,7 @@ class Scoreboard(uvm_subscriber):
             header.flags |= records.FLAG_DISCARDED
         if stub:
             return pack_stub(header)
-        return pack_record(header, copy.deepcopy(capture.codes))
+        return pack_record(header, codes)
 
     def write(self, record):
         header = records.parse_header(record.data)
@@ -537,11 +567,11 @@ class Scoreboard(uvm_subscriber):
             top_coverage.sample_drops(header.dropped)
 
         stub = self.stub_slots.pop(record.slot, False)
-        expected = None if sequence in self.loose_sequences else self.expected_bytes(capture, missing, stub)
+        expected = None if sequence in self.loose_sequences else self.expected_bytes(capture, missing, stub, header)
         if expected is None:
-            expected_header = records.parse_header(pack_stub(copy.deepcopy(capture.header)) if stub
-                                                   else capture.record)
-            self._compare_loose(record, header, expected_header, capture, stub)
+            model_header, codes = self.with_skips(capture, header, stub)
+            reference = pack_stub(model_header) if stub else pack_record(model_header, codes)
+            self._compare_loose(record, header, records.parse_header(reference), reference)
             return
         if record.data[:len(expected)] != expected:
             self.fail(self.describe(record, expected))
@@ -562,7 +592,7 @@ class Scoreboard(uvm_subscriber):
                         f"{'content matches' if same else 'content differs from'} that capture{detail}")
         return "; no expected capture has its timestamp"
 
-    def _compare_loose(self, record, header, expected_header, capture, stub):
+    def _compare_loose(self, record, header, expected_header, reference):
         """Everything but the dropped and discarded counts and flags must match."""
         mask = ~(records.FLAG_DROPPED | records.FLAG_DISCARDED) & 0xFF
         fields = ("sequence", "length", "codes", "fmt", "mode", "periods", "timestamp", "slips", "clips")
@@ -573,7 +603,6 @@ class Scoreboard(uvm_subscriber):
         if header.flags & mask != expected_header.flags & mask:
             self.fail(f"record {header.sequence}: flags {header.flag_names()}, expected {expected_header.flag_names()}")
         body = records.BEAT * 2
-        reference = pack_stub(copy.deepcopy(capture.header)) if stub else capture.record
         if record.data[body:len(reference)] != reference[body:]:
             self.fail(self.describe(record, reference))
 
@@ -631,7 +660,8 @@ class Scoreboard(uvm_subscriber):
 
     def report_phase(self):
         self.logger.info(f"{len(self.received)} records checked against the model, "
-                         f"{self.float_checks} float taps checked to half an ulp")
+                         f"{self.float_checks} float taps checked to half an ulp, {self.toa_checks} TOAs "
+                         f"checked, {self.toa_skips} codes below N = {KEEP_UP_LENGTH} skipped by the estimator")
 
     def check_phase(self):
         if self.errors:

@@ -78,18 +78,21 @@ def test_parser_reads_a_stub():
 def test_run_model_matches_the_models_capture():
     """Our capture-by-capture walk gives the same records as the model's own run."""
     slots = [programs.mseq(5, seed=3), programs.gold(5, 0b10010, 0b11110, 1, 5)]
+    # A 4-chip search-back window lets N = 31 get a TOA
     registers = programs.capture_registers(31, slots, periods=3, fmt=records.TAP_FLOAT, floor=1, noise_start=4,
-                                           noise_log2=3)
+                                           noise_log2=3, extra={0x140: 0x0004_1800})
     config = config_from(registers)
     code = programs.codes_of(slots, 31)[0]
     words = stimulus.channel_words(code, [(2.5, 40 + 5j), (9.0, -20j)], 400, noise_rms=3.0, seed=2)
     valid = stimulus.valid_with_gaps(np.random.default_rng(3), words.size, 0.05)
-    reference = capture(config, words=words, valid=valid, run_start_cycle=5, captures=6, time_origin=128 * 40)
+    reference = capture(config, words=words, valid=valid, run_start_cycle=5, captures=6, time_origin=128 * 40,
+                        estimate_toa=True)
     walk = RunModel(stimulus.Stream(words, valid, origin=100), run_start=105, time_zero=60,
                     settings=config.run).captures(config, 0, 6)
     assert len(walk) == len(reference) == 6
     for ours, theirs in zip(walk, reference):
         assert ours.record == theirs.record
+    assert all(code.toa_computed and code.toa for capture_ in walk for code in capture_.codes)
 
 
 def test_one_transmitter_matches_the_model():
@@ -112,3 +115,29 @@ def test_full_scale_words_reach_the_rails():
     code = programs.codes_of([programs.mseq(4)], 15)[0]
     values = unpack_words(stimulus.full_scale_words(code, 30))
     assert set(values.real.astype(int)) == {-128, 127} and set(values.imag.astype(int)) == {-128, 127}
+
+
+@pytest.mark.parametrize("length, window, computed", [(63, 39, True), (63, 40, False), (88, 100, True),
+                                                      (87, 100, False), (31, 32, False)])
+def test_toa_window_rules(length, window, computed):
+    from tbs_model import FirstPathEstimator, capture_chips
+
+    # Window values above 64 act as 64, and N must be at least the window plus 24 chips
+    chips = programs.ternary_code(np.random.default_rng(length), length, zeros=0.0)
+    registers = programs.capture_registers(length, [programs.memory(0)], periods=2,
+                                           extra={0x140: (window << 16) | 0x1800, **programs.code_memory_registers(chips)})
+    config = config_from(registers)
+    rng = np.random.default_rng(7)
+    ontime = rng.integers(-300, 300, 2 * length) + 1j * rng.integers(-300, 300, 2 * length)
+    midchip = rng.integers(-300, 300, 2 * length) + 1j * rng.integers(-300, 300, 2 * length)
+    result = capture_chips(config, ontime, midchip, timestamp=128 * 1000, estimate_toa=True)
+    code = result.codes[0]
+    assert code.toa_computed == computed
+    assert bool(result.header.flags & records.FLAG_NO_TOA) != computed
+    if computed:
+        estimator = FirstPathEstimator(factor=24.0, window_chips=min(window, 64), fixed_point=True)
+        taps = result.taps[0]
+        path = estimator.estimate(taps[0] + 1j * taps[1], taps[2] + 1j * taps[3], code.noise_mean)
+        assert code.toa == 128 * 1000 + int(path.delay)
+    else:
+        assert code.toa == 0

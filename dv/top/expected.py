@@ -73,7 +73,7 @@ class RunModel:
         header = Header(sequence=sequence, length=length, codes=config.code_count, fmt=config.fmt,
                         mode=config.mode, periods_done=config.periods, flags=flags,
                         timestamp=capture_timestamp(chips, first_chip, self.time_origin), clips=clips)
-        taps, applied, results, record = correlate_capture(config, accumulated, header)
+        taps, applied, results, record = correlate_capture(config, accumulated, header, estimate_toa=True)
         out = Capture(index, first_chip, accumulated, taps, applied, header, results, record)
         out.config = config
         out.start_cycle = self.origin + int(first_cycle)

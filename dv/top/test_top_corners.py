@@ -16,6 +16,7 @@ from test_top_capture import CaptureSpec, CaptureTest
 
 # Cycles from a beat at the converter port to its chips being numbered, as a bound
 CHAIN_CYCLES = 32
+RECOVERY_CAPTURES = 8
 
 
 def capture_start(run, spec, index):
@@ -180,17 +181,22 @@ class ReadoutStallDrops(CornerTest):
         spec = CaptureSpec(63, [programs.mseq(6, seed=7)], periods=2, paths=[stimulus.random_paths(rng, 3, 30, 40)])
         await self.setup_ring(records.RAW, 63, 1)
         env.scoreboard.gap_policy = "drop"
-        run = await self.continuous(spec, 40, extra=8)
+        run = await self.continuous(spec, 40, extra=40)
         stall_from = capture_start(run, spec, 4) + 10
         stall_until = stall_from + 1500
         await env.ticker.until(stall_from)
         env.memory.model.w_ready.stall(stall_until)
         await env.ticker.until(stall_until + 200)
         await env.wait_sequence(run.sequence_start + 39, 20_000)
+        self.logger.info(f"cycle {env.ticker.cycle}: record {run.sequence_start + 39} seen, stream ends at cycle "
+                         f"{run.stream.end}")
         await self.stop_continuous(run, spec)
         await env.settle()
 
         received = sorted(env.scoreboard.received)
+        self.logger.info("published (sequence at cycle, capture end): " + ", ".join(
+            f"{sequence} at {env.scoreboard.received[sequence].cycle} "
+            f"({capture_start(run, spec, sequence - run.sequence_start + 1)})" for sequence in received))
         missing = sorted(set(range(received[0], received[-1] + 1)) - set(received))
         dropped = await env.regs.read("CAPTURES_DROPPED")
         if not missing:
@@ -204,6 +210,13 @@ class ReadoutStallDrops(CornerTest):
         if not irq & reg.IRQ_DROP:
             raise TestFailure("IRQ_STATUS.DROP not set after drops")
         await self.expect_register("RECORDS_DISCARDED", 0)
+
+        # Once W is back and the FIFO and both buffers have drained, P = 2 at N = 63 is gap-free again
+        recovered = stall_until + RECOVERY_CAPTURES * spec.periods * spec.length // 2
+        late = [sequence for sequence in missing if capture_start(run, spec, sequence - run.sequence_start) > recovered]
+        if late:
+            raise TestFailure(f"captures {late} dropped after cycle {recovered}, {RECOVERY_CAPTURES} captures after "
+                              f"the W stall ended")
 
 
 @pyuvm.test(**watchdog(60_000))
@@ -555,9 +568,10 @@ class CountedRunAndStop(CornerTest):
         await self.expect_register("CAPTURES_STARTED", 5)
         top_coverage.sample_run("counted")
 
-        # Continuous, then STOP in the middle of capture 4: captures 0..4 complete, nothing after
+        # Continuous, then STOP in the middle of capture 4: captures 0..4 complete, nothing after.
+        # The STOP waits out the chain's depth so that capture 4 has reached the chip numberer.
         run = await self.continuous(spec, 5, extra=6)
-        await env.ticker.until(capture_start(run, spec, 4) + 20)
+        await env.ticker.until(capture_start(run, spec, 4) + CHAIN_CYCLES + 8)
         last = await self.stop_continuous(run, spec)
         if last != 4:
             raise TestFailure(f"STOP in the middle of capture 4 ended the run after capture {last}")

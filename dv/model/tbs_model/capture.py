@@ -15,6 +15,9 @@ from .record import (FLAG_FLOOR_NOT_APPLIED, FLAG_SAMPLE_GAP, FLAG_TOA_NOT_COMPU
 MODE_SHARED_REF = 0
 MODE_TRACKING = 1
 SLOTS = 4
+FP_WINDOW_MAX = 64
+FP_WINDOW_MARGIN = 24
+TIME_MASK = (1 << 64) - 1
 
 
 def _signed12(value):
@@ -99,16 +102,19 @@ def correlate_capture(config, bins, header, estimate_toa=False):
         applied.append(ok)
         noise, peak = statistics(r_i, r_q, config.noise_start, config.noise_log2)
         result = CodeResult(tap_i=[int(v) for v in r_i], tap_q=[int(v) for v in r_q], noise_mean=noise, peak=peak)
-        if estimate_toa:
-            estimator = FirstPathEstimator(factor=config.fp_factor, window_chips=config.fp_window,
-                                           fixed_point=True)
+
+        # Window values above 64 act as 64, and a code shorter than the window plus 24 chips gets no TOA
+        window = min(config.fp_window, FP_WINDOW_MAX)
+        if estimate_toa and config.code_length >= window + FP_WINDOW_MARGIN:
+            estimator = FirstPathEstimator(factor=config.fp_factor, window_chips=window, fixed_point=True)
             path = estimator.estimate(r_i + 1j * r_q, m_i + 1j * m_q, noise)
-            result.toa = header.timestamp + int(path.delay)
+            result.toa = (header.timestamp + int(path.delay)) & TIME_MASK
+            result.toa_computed = True
         results.append(result)
 
     if not all(applied):
         header.flags |= 1 << FLAG_FLOOR_NOT_APPLIED
-    if not estimate_toa:
+    if not all(result.toa_computed for result in results):
         header.flags |= 1 << FLAG_TOA_NOT_COMPUTED
     return taps, applied, results, pack_record(header, results)
 

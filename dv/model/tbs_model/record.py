@@ -62,6 +62,7 @@ class CodeResult:
     toa: int = 0
     noise_mean: int = 0
     peak: int = 0
+    toa_computed: bool = False
 
 
 @dataclass
