@@ -73,7 +73,7 @@ lint-sim:
 
 # Tests
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests dv/top/environment_check.py
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
 
 # The entries marked long in the suites, which CI leaves out for time
