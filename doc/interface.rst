@@ -12,9 +12,8 @@ model is written from it. Where it and any other document disagree, this one dec
 Two modes exist. In shared-reference mode the transmitter and the block run from one
 reference, the DC, carrier and timing loops are off, and every integer up to compression
 is exact. In tracking mode acquisition, the PLL and the DLL follow the transmitter. The
-current build contains the shared-reference chain. Acquisition, tracking and the
-first-path estimator are specified here but not built, so every record carries the
-TOA-not-computed flag (see Known issues).
+current build contains the shared-reference chain and the first-path estimator.
+Acquisition and tracking are specified here but not built (see Known issues).
 
 Ports
 -----
@@ -277,9 +276,22 @@ the 23 bits below the leading one.
 First path
 ~~~~~~~~~~
 
-Not built. The record's TOA word is 0 and flag 6 is set. The algorithm, its registers and
-its measured accuracy are in the first-path study. The TOA counts 1/64 chip,
-``TOA = capture timestamp + 64 * tap + fraction``.
+The first-path estimator answers every code of every capture with a time of arrival in
+1/64 chip, ``TOA = capture timestamp + 64 * tap + fraction``. It works on the half-chip CIR
+(the on-time and mid-chip taps interleaved) and follows the algorithm of the first-path
+study exactly, with its tables, its fixed-point normalization and its bisection to 1/64
+chip. ``FP_CONTROL`` gives the threshold factor F (unsigned 8.8, times the code's noise mean
+from the statistics above) and the search-back window W in chips, values above 64 acting as
+64. The settings and the capture timestamp are taken at a code's first tap.
+
+A code is answered as not computed (TOA word 0, flag 6 set in the header) when it is shorter
+than W + 24 chips, when its noise mean has not arrived 255 cycles after its last tap, when a
+path amplitude does not fit the datapath, or when the estimator is still busy with earlier
+codes and has no free snapshot. The estimator keeps up with codes back to back for N of 200
+and more, and at the gap-free limit for N of 129 and more. For shorter codes some are
+answered as not computed, never with a wrong TOA. A code with no path over the threshold
+before its strongest one gets the strongest path's TOA. A header-only stub carries flag 6,
+since it holds no TOA.
 
 Records and the ring
 --------------------
