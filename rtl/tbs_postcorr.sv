@@ -14,6 +14,7 @@ module tbs_postcorr
     input  logic                          rst_n,
     input  run_cfg_t                      control_run_cfg,
     input  capture_cfg_t [  CONTEXTS-1:0] control_ctx_cfg,
+    input  logic                          control_codegen_mem_write,
     input  logic                          accumulator_postcorr_job_valid,
     output logic                          postcorr_accumulator_job_ready,
     input  logic                          accumulator_postcorr_job_buffer,
@@ -53,7 +54,7 @@ module tbs_postcorr
   logic                                           sequencer_loader_valid;
   logic        [SLOT_IDX_W-1:0]                   sequencer_loader_code;
   logic        [CODE_LEN_W-1:0]                   sequencer_loader_length;
-  logic        [    FEED_W-1:0]                   sequencer_loader_feed;
+  logic        [    PASS_W-1:0]                   sequencer_loader_pass_last;
   logic                                           loader_sequencer_accept;
   logic                                           sequencer_loader_flush;
   logic                                           loader_sequencer_shadow_full;
@@ -71,14 +72,13 @@ module tbs_postcorr
   lane_ctrl_t                                     lanes_dc_ctrl;
   bin_t        [           1:0]                   lanes_dc_ontime;
   bin_t        [           1:0]                   lanes_dc_midchip;
-  logic        [    GROUPS-1:0]                   holding_lanes_shift;
+  logic                                           holding_lanes_shift_next;
   logic                                           lanes_holding_capture;
   pass_desc_t                                     lanes_holding_desc;
   hold_entry_t [           1:0]                   lanes_holding_head;
   tap_t                                           dc_holding_ontime;
   tap_t                                           dc_holding_midchip;
   logic                                           holding_sequencer_tap_fire;
-  logic                                           holding_sequencer_capture_done;
 
   // Engine ports
   assign postcorr_codegen_main_restart = loader_codegen_restart[0];
@@ -91,15 +91,12 @@ module tbs_postcorr
   assign codegen_loader_chip[1] = codegen_postcorr_shadow_chip;
   assign codegen_loader_valid = {codegen_postcorr_shadow_valid, codegen_postcorr_main_valid};
 
-  // Last tap pair of a capture leaving
-  assign holding_sequencer_capture_done = holding_sequencer_tap_fire
-      && postcorr_compressor_taps.capture_last;
-
   tbs_postcorr_sequencer u_sequencer (
       .clk                                (clk),
       .rst_n                              (rst_n),
       .control_run_cfg                    (control_run_cfg),
       .control_ctx_cfg                    (control_ctx_cfg),
+      .control_codegen_mem_write          (control_codegen_mem_write),
       .accumulator_postcorr_job_valid     (accumulator_postcorr_job_valid),
       .postcorr_accumulator_job_ready     (postcorr_accumulator_job_ready),
       .accumulator_postcorr_job_buffer    (accumulator_postcorr_job_buffer),
@@ -114,7 +111,7 @@ module tbs_postcorr
       .sequencer_loader_valid             (sequencer_loader_valid),
       .sequencer_loader_code              (sequencer_loader_code),
       .sequencer_loader_length            (sequencer_loader_length),
-      .sequencer_loader_feed              (sequencer_loader_feed),
+      .sequencer_loader_pass_last         (sequencer_loader_pass_last),
       .loader_sequencer_accept            (loader_sequencer_accept),
       .sequencer_loader_flush             (sequencer_loader_flush),
       .loader_sequencer_shadow_full       (loader_sequencer_shadow_full),
@@ -123,8 +120,7 @@ module tbs_postcorr
       .loader_sequencer_feed_chip         (loader_sequencer_feed_chip),
       .sequencer_loader_feed_pop          (sequencer_loader_feed_pop),
       .sequencer_lanes_ctrl               (sequencer_lanes_ctrl),
-      .holding_sequencer_tap_fire         (holding_sequencer_tap_fire),
-      .holding_sequencer_capture_done     (holding_sequencer_capture_done)
+      .holding_sequencer_tap_fire         (holding_sequencer_tap_fire)
   );
 
   tbs_postcorr_codeload u_codeload (
@@ -133,7 +129,7 @@ module tbs_postcorr
       .sequencer_loader_valid      (sequencer_loader_valid),
       .sequencer_loader_code       (sequencer_loader_code),
       .sequencer_loader_length     (sequencer_loader_length),
-      .sequencer_loader_feed       (sequencer_loader_feed),
+      .sequencer_loader_pass_last  (sequencer_loader_pass_last),
       .loader_sequencer_accept     (loader_sequencer_accept),
       .sequencer_loader_flush      (sequencer_loader_flush),
       .loader_sequencer_shadow_full(loader_sequencer_shadow_full),
@@ -159,7 +155,7 @@ module tbs_postcorr
       .lanes_dc_ctrl                    (lanes_dc_ctrl),
       .lanes_dc_ontime                  (lanes_dc_ontime),
       .lanes_dc_midchip                 (lanes_dc_midchip),
-      .holding_lanes_shift              (holding_lanes_shift),
+      .holding_lanes_shift_next         (holding_lanes_shift_next),
       .lanes_holding_capture            (lanes_holding_capture),
       .lanes_holding_desc               (lanes_holding_desc),
       .lanes_holding_head               (lanes_holding_head)
@@ -181,7 +177,7 @@ module tbs_postcorr
       .lanes_holding_capture     (lanes_holding_capture),
       .lanes_holding_desc        (lanes_holding_desc),
       .lanes_holding_head        (lanes_holding_head),
-      .holding_lanes_shift       (holding_lanes_shift),
+      .holding_lanes_shift_next  (holding_lanes_shift_next),
       .dc_holding_ontime         (dc_holding_ontime),
       .dc_holding_midchip        (dc_holding_midchip),
       .postcorr_compressor_valid (postcorr_compressor_valid),

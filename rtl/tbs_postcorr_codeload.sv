@@ -17,7 +17,7 @@ module tbs_postcorr_codeload
     input  logic                                          sequencer_loader_valid,
     input  logic       [SLOT_IDX_W-1:0]                   sequencer_loader_code,
     input  logic       [CODE_LEN_W-1:0]                   sequencer_loader_length,
-    input  logic       [    FEED_W-1:0]                   sequencer_loader_feed,
+    input  logic       [    PASS_W-1:0]                   sequencer_loader_pass_last,
     output logic                                          loader_sequencer_accept,
     input  logic                                          sequencer_loader_flush,
     output logic                                          loader_sequencer_shadow_full,
@@ -37,12 +37,14 @@ module tbs_postcorr_codeload
   logic                                          fill_engine_q;
   logic       [   ENGINES-1:0]                   loaded_q;
   logic       [   ENGINES-1:0][      FILL_W-1:0] fill_left_q;
-  logic       [   ENGINES-1:0][      FEED_W-1:0] fill_feed_q;
+  logic       [   ENGINES-1:0][  CODE_LEN_W-1:0] length_q;
+  logic       [   ENGINES-1:0][      PASS_W-1:0] pass_last_q;
   logic                                          shadow_full_q;
   code_chip_e [    WINDOW-1:0]                   shadow_q;
   code_chip_e [    WINDOW-1:0]                   shadow_next;
   code_chip_e [    WINDOW-1:0]                   handover_q;
-  logic       [   ENGINES-1:0][      FEED_W-1:0] feed_left_q;
+  logic       [   ENGINES-1:0][  CODE_LEN_W-1:0] feed_chips_q;
+  logic       [   ENGINES-1:0][PASS_COUNT_W-1:0] feed_passes_q;
   logic       [   ENGINES-1:0]                   restart_q;
   logic       [   ENGINES-1:0][  SLOT_IDX_W-1:0] slot_q;
   logic       [   ENGINES-1:0]                   engine_free;
@@ -72,7 +74,7 @@ module tbs_postcorr_codeload
   // has handed over every chip of its previous code, even while the other engine is still
   // filling, so the restart latency is spent while the queues drain.
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    assign engine_free[engine] = !loaded_q[engine] && (feed_left_q[engine] == '0);
+    assign engine_free[engine] = !loaded_q[engine] && (feed_passes_q[engine] == '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -86,11 +88,13 @@ module tbs_postcorr_codeload
       if (!rst_n) begin
         slot_q[engine] <= '0;
         fill_left_q[engine] <= '0;
-        fill_feed_q[engine] <= '0;
+        length_q[engine] <= '0;
+        pass_last_q[engine] <= '0;
       end else if (accept && (restart_engine_q == engine[0])) begin
         slot_q[engine] <= sequencer_loader_code;
         fill_left_q[engine] <= sequencer_loader_length + FILL_W'(2);
-        fill_feed_q[engine] <= sequencer_loader_feed;
+        length_q[engine] <= sequencer_loader_length;
+        pass_last_q[engine] <= sequencer_loader_pass_last;
       end else if (filling && (fill_engine_q == engine[0])) begin
         fill_left_q[engine] <= fill_left - FILL_W'(fill_take);
       end
@@ -217,29 +221,43 @@ module tbs_postcorr_codeload
   assign loader_lanes_handover = handover_q;
 
   // Feed of each engine's code into its chip queue
+  // The feed counts the chips left in the current pass and the passes left. A take of up to
+  // three chips may run over a pass end, where the engine simply goes on at the code's next
+  // turn, so only the last pass limits the offer.
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_feed
     logic [FEED_COUNT_W-1:0] room;
-    logic [FEED_W-1:0] offer;
+    logic [             1:0] offer;
+    logic                    pass_end;
 
-    assign room  = FEED_COUNT_W'(FEED_DEPTH) - queue_count[engine];
-    assign offer = (feed_left_q[engine] < FEED_W'(3)) ? feed_left_q[engine] : FEED_W'(3);
+    assign room = FEED_COUNT_W'(FEED_DEPTH) - queue_count[engine];
+    assign offer = ((feed_passes_q[engine] == PASS_COUNT_W'(1))
+        && (feed_chips_q[engine] < CODE_LEN_W'(3))) ? feed_chips_q[engine][1:0] : 2'd3;
+    assign pass_end = CODE_LEN_W'(feed_take[engine]) >= feed_chips_q[engine];
 
     always_comb begin
       feed_take[engine] = 2'd0;
-      if ((feed_left_q[engine] != '0) && codegen_loader_valid[engine]) begin
-        feed_take[engine] = (FEED_W'(room) < offer) ? room[1:0] : offer[1:0];
+      if ((feed_passes_q[engine] != '0) && codegen_loader_valid[engine]) begin
+        feed_take[engine] = (room < FEED_COUNT_W'(offer)) ? room[1:0] : offer;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        feed_left_q[engine] <= '0;
+        feed_chips_q[engine]  <= '0;
+        feed_passes_q[engine] <= '0;
       end else if (sequencer_loader_flush && (flush_engine == engine[0])) begin
-        feed_left_q[engine] <= '0;
+        feed_passes_q[engine] <= '0;
       end else if (fill_done_kept && (fill_engine_q == engine[0])) begin
-        feed_left_q[engine] <= fill_feed_q[engine];
+        feed_chips_q[engine]  <= length_q[engine];
+        feed_passes_q[engine] <= PASS_COUNT_W'(pass_last_q[engine]) + 1'b1;
       end else if (feed_take[engine] != 2'd0) begin
-        feed_left_q[engine] <= feed_left_q[engine] - FEED_W'(feed_take[engine]);
+        if (pass_end) begin
+          feed_chips_q[engine]  <= feed_chips_q[engine] + length_q[engine]
+              - CODE_LEN_W'(feed_take[engine]);
+          feed_passes_q[engine] <= feed_passes_q[engine] - 1'b1;
+        end else begin
+          feed_chips_q[engine] <= feed_chips_q[engine] - CODE_LEN_W'(feed_take[engine]);
+        end
       end
     end
 

@@ -2,8 +2,8 @@
 //
 // The first pass of a capture's first code streams every bin once, so we sum the root-register
 // bins during that pass. The result is copied aside in the cycle after its last add, before the
-// next capture's first pass can restart the sums, and the floor removal of all passes of the
-// capture reads that copy.
+// next capture's first pass can restart the sums, with the carries the sums still owe added
+// in, and the floor removal of all passes of the capture reads that copy.
 module tbs_postcorr_dc
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -25,6 +25,8 @@ module tbs_postcorr_dc
   logic done_q;
   tap_t ontime_sum;
   tap_t midchip_sum;
+  tap_carry_t ontime_carry;
+  tap_carry_t midchip_carry;
   tap_t ontime_q;
   tap_t midchip_q;
 
@@ -40,7 +42,8 @@ module tbs_postcorr_dc
       .chip_odd  (CHIP_PLUS),
       .value_even(lanes_dc_ontime[0].i),
       .value_odd (lanes_dc_ontime[1].i),
-      .sum       (ontime_sum.i)
+      .sum       (ontime_sum.i),
+      .carry     (ontime_carry.i)
   );
 
   tbs_postcorr_mac u_ontime_q (
@@ -51,7 +54,8 @@ module tbs_postcorr_dc
       .chip_odd  (CHIP_PLUS),
       .value_even(lanes_dc_ontime[0].q),
       .value_odd (lanes_dc_ontime[1].q),
-      .sum       (ontime_sum.q)
+      .sum       (ontime_sum.q),
+      .carry     (ontime_carry.q)
   );
 
   // Mid-chip sum
@@ -63,7 +67,8 @@ module tbs_postcorr_dc
       .chip_odd  (CHIP_PLUS),
       .value_even(lanes_dc_midchip[0].i),
       .value_odd (lanes_dc_midchip[1].i),
-      .sum       (midchip_sum.i)
+      .sum       (midchip_sum.i),
+      .carry     (midchip_carry.i)
   );
 
   tbs_postcorr_mac u_midchip_q (
@@ -74,7 +79,8 @@ module tbs_postcorr_dc
       .chip_odd  (CHIP_PLUS),
       .value_even(lanes_dc_midchip[0].q),
       .value_odd (lanes_dc_midchip[1].q),
-      .sum       (midchip_sum.q)
+      .sum       (midchip_sum.q),
+      .carry     (midchip_carry.q)
   );
 
   // Copy for the capture's floor removal
@@ -88,8 +94,8 @@ module tbs_postcorr_dc
 
   always_ff @(posedge clk) begin
     if (done_q) begin
-      ontime_q  <= ontime_sum;
-      midchip_q <= midchip_sum;
+      ontime_q  <= settle_tap(ontime_sum, ontime_carry);
+      midchip_q <= settle_tap(midchip_sum, midchip_carry);
     end
   end
 

@@ -2,32 +2,33 @@
 //
 // At the end of a pass all 128 lane sums move into the holding bank, which sits in the lanes.
 // We then shift the bank down by two taps a cycle into a small output queue, adding the floor
-// term on the way, and the queue feeds the valid/ready tap stream. The shift is driven by
-// registered enables, one per lane group, that are only raised when the queue is sure to have
-// room, so the consumer's ready never fans out to the bank. The sequencer keeps the queue from
-// being overrun by its own count of taps owed.
+// term and the carries the lane sums still owe on the way, and the queue feeds the valid/ready
+// tap stream. The shift enable is only raised when the queue is sure to have room, so the
+// consumer's ready never fans out to the bank. The bank is told a cycle ahead, because each lane
+// registers its own copy of the enable. The sequencer keeps the queue from being overrun by its
+// own count of taps owed.
 module tbs_postcorr_holding
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     lanes_holding_capture,
-    input  pass_desc_t               lanes_holding_desc,
-    input  hold_entry_t [       1:0] lanes_holding_head,
-    output logic        [GROUPS-1:0] holding_lanes_shift,
-    input  tap_t                     dc_holding_ontime,
-    input  tap_t                     dc_holding_midchip,
-    output logic                     postcorr_compressor_valid,
-    input  logic                     compressor_postcorr_ready,
-    output tap_pair_t                postcorr_compressor_taps,
-    output logic                     holding_sequencer_tap_fire
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              lanes_holding_capture,
+    input  pass_desc_t        lanes_holding_desc,
+    input  hold_entry_t [1:0] lanes_holding_head,
+    output logic              holding_lanes_shift_next,
+    input  tap_t              dc_holding_ontime,
+    input  tap_t              dc_holding_midchip,
+    output logic              postcorr_compressor_valid,
+    input  logic              compressor_postcorr_ready,
+    output tap_pair_t         postcorr_compressor_taps,
+    output logic              holding_sequencer_tap_fire
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned TAP_PAIR_W = $bits(tap_pair_t);
 
-  logic       [       GROUPS-1:0] pop_q;
+  logic                           pop_q;
   logic       [   TRANSFER_W-1:0] remaining_q;
   logic       [   TRANSFER_W-1:0] remaining_next;
   logic       [   TRANSFER_W-2:0] transfer_q;
@@ -57,7 +58,7 @@ module tbs_postcorr_holding
   assign capture = lanes_holding_capture;
   assign floor_applied = lanes_holding_desc.floor_applied;
   assign floor_negative = lanes_holding_desc.floor_negative;
-  assign pop = pop_q[0];
+  assign pop = pop_q;
   assign capture_transfers = TRANSFER_W'((lanes_holding_desc.count + 1'b1) >> 1);
 
   // Floor term of the pass
@@ -109,7 +110,7 @@ module tbs_postcorr_holding
     if (!rst_n) begin
       pop_q <= '0;
     end else begin
-      pop_q <= {GROUPS{pop_next}};
+      pop_q <= pop_next;
     end
   end
 
@@ -119,13 +120,17 @@ module tbs_postcorr_holding
   assign pass_end = (remaining_q == TRANSFER_W'(1));
 
   always_comb begin
-    push_taps.ontime[0]  = add_taps(lanes_holding_head[0].ontime, floor_ontime_q);
-    push_taps.midchip[0] = add_taps(lanes_holding_head[0].midchip, floor_midchip_q);
-    push_taps.ontime[1]  = '0;
+    push_taps.ontime[0] =
+        add_taps(lanes_holding_head[0].ontime, lanes_holding_head[0].ontime_carry, floor_ontime_q);
+    push_taps.midchip[0] = add_taps(lanes_holding_head[0].midchip,
+                                    lanes_holding_head[0].midchip_carry, floor_midchip_q);
+    push_taps.ontime[1] = '0;
     push_taps.midchip[1] = '0;
     if (upper_valid) begin
-      push_taps.ontime[1]  = add_taps(lanes_holding_head[1].ontime, floor_ontime_q);
-      push_taps.midchip[1] = add_taps(lanes_holding_head[1].midchip, floor_midchip_q);
+      push_taps.ontime[1] = add_taps(lanes_holding_head[1].ontime,
+                                     lanes_holding_head[1].ontime_carry, floor_ontime_q);
+      push_taps.midchip[1] = add_taps(lanes_holding_head[1].midchip,
+                                      lanes_holding_head[1].midchip_carry, floor_midchip_q);
     end
     push_taps.index = desc_q.base + BIN_IDX_W'({transfer_q, 1'b0});
     push_taps.upper_valid = upper_valid;
@@ -153,6 +158,6 @@ module tbs_postcorr_holding
   );
 
   assign holding_sequencer_tap_fire = postcorr_compressor_valid && compressor_postcorr_ready;
-  assign holding_lanes_shift = pop_q;
+  assign holding_lanes_shift_next   = pop_next;
 
 endmodule

@@ -2,10 +2,11 @@
 //
 // The control word of each pair request waits out the read latency and meets its bins in the
 // root register. A registered fan-out tree then copies bins and control into eight groups of
-// sixteen lanes. The code window sits beside the lanes and shifts under the same group control,
-// so it stays aligned with the bins, and at a code start it is taken from the handover copy of
-// the shadow window. The sums of a pass move into the holding bank, one register per lane, in
-// the cycle after its last update, and the bank drains through lanes 0 and 1.
+// sixteen lanes. The code window sits beside the lanes and holds the chips that the lanes use
+// in this cycle. It shifts under the group control, so it stays aligned with the bins, and
+// one cycle ahead of a code start it loads the handover copy of the shadow window. The sums of
+// a pass move into the holding bank, one register per lane, in the cycle after its last update,
+// and the bank drains through lanes 0 and 1.
 module tbs_postcorr_lane_array
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -19,7 +20,7 @@ module tbs_postcorr_lane_array
     output lane_ctrl_t               lanes_dc_ctrl,
     output bin_t        [       1:0] lanes_dc_ontime,
     output bin_t        [       1:0] lanes_dc_midchip,
-    input  logic        [GROUPS-1:0] holding_lanes_shift,
+    input  logic                     holding_lanes_shift_next,
     output logic                     lanes_holding_capture,
     output pass_desc_t               lanes_holding_desc,
     output hold_entry_t [       1:0] lanes_holding_head
@@ -36,10 +37,10 @@ module tbs_postcorr_lane_array
   lane_ctrl_t [          GROUPS-1:0]      group_ctrl_q;
   bin_t       [          GROUPS-1:0][1:0] group_ontime_q;
   bin_t       [          GROUPS-1:0][1:0] group_midchip_q;
+  logic       [          GROUPS-1:0]      group_handover_q;
   code_chip_e [          WINDOW-1:0]      window_q;
-  code_chip_e [          WINDOW-1:0]      window_use;
   code_chip_e [          WINDOW-1:0]      window_next;
-  logic       [          GROUPS-1:0]      capture_q;
+  logic                                   capture_q;
   pass_desc_t                             capture_desc_q;
 
   // Read latency
@@ -95,19 +96,28 @@ module tbs_postcorr_lane_array
       end
     end
 
+    // Window load ahead of a code start, in step with the root register
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_handover_q[group] <= 1'b0;
+      end else begin
+        group_handover_q[group] <= delay_ctrl_q[ARRIVE].valid && delay_ctrl_q[ARRIVE].code_start;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (root_ctrl_q.valid) begin
         group_ontime_q[group]  <= root_ontime_q;
         group_midchip_q[group] <= root_midchip_q;
       end
     end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        capture_q[group] <= 1'b0;
-      end else begin
-        capture_q[group] <= group_ctrl_q[group].valid && group_ctrl_q[group].last;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_q <= 1'b0;
+    end else begin
+      capture_q <= group_ctrl_q[0].valid && group_ctrl_q[0].last;
     end
   end
 
@@ -117,22 +127,21 @@ module tbs_postcorr_lane_array
   for (genvar entry = 0; entry < WINDOW; entry++) begin : g_window
     localparam int unsigned GROUP = (entry == 0) ? 0 : (entry - 1) / GROUP_LANES;
 
-    assign window_use[entry] = group_ctrl_q[GROUP].code_start ? loader_lanes_handover[entry]
-        : window_q[entry];
-
     if (entry == 0) begin : g_newest
       assign window_next[entry] = group_ctrl_q[GROUP].single ? group_ctrl_q[GROUP].chip_a
           : group_ctrl_q[GROUP].chip_b;
     end else if (entry == 1) begin : g_second
-      assign window_next[entry] = group_ctrl_q[GROUP].single ? window_use[0]
+      assign window_next[entry] = group_ctrl_q[GROUP].single ? window_q[0]
           : group_ctrl_q[GROUP].chip_a;
     end else begin : g_older
-      assign window_next[entry] = group_ctrl_q[GROUP].single ? window_use[entry-1]
-          : window_use[entry-2];
+      assign window_next[entry] = group_ctrl_q[GROUP].single ? window_q[entry-1]
+          : window_q[entry-2];
     end
 
     always_ff @(posedge clk) begin
-      if (group_ctrl_q[GROUP].valid) begin
+      if (group_handover_q[GROUP]) begin
+        window_q[entry] <= loader_lanes_handover[entry];
+      end else if (group_ctrl_q[GROUP].valid) begin
         window_q[entry] <= window_next[entry];
       end
     end
@@ -152,17 +161,18 @@ module tbs_postcorr_lane_array
     end
 
     tbs_postcorr_lane u_lane (
-        .clk      (clk),
-        .enable   (group_ctrl_q[GROUP].valid),
-        .restart  (group_ctrl_q[GROUP].first),
-        .chip_even(window_use[lane+1]),
-        .chip_odd (window_use[lane]),
-        .ontime   (group_ontime_q[GROUP]),
-        .midchip  (group_midchip_q[GROUP]),
-        .capture  (capture_q[GROUP]),
-        .shift    (holding_lanes_shift[GROUP]),
-        .hold_in  (hold_in),
-        .hold_out (hold_out)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .enable_next (root_ctrl_q.valid),
+        .restart_next(root_ctrl_q.first),
+        .chip_even   (window_q[lane+1]),
+        .chip_odd    (window_q[lane]),
+        .ontime      (group_ontime_q[GROUP]),
+        .midchip     (group_midchip_q[GROUP]),
+        .capture_next(group_ctrl_q[GROUP].valid && group_ctrl_q[GROUP].last),
+        .shift_next  (holding_lanes_shift_next),
+        .hold_in     (hold_in),
+        .hold_out    (hold_out)
     );
   end
 
@@ -178,7 +188,7 @@ module tbs_postcorr_lane_array
     end
   end
 
-  assign lanes_holding_capture = capture_q[0];
+  assign lanes_holding_capture = capture_q;
   assign lanes_holding_desc    = capture_desc_q;
 
 endmodule

@@ -1,10 +1,13 @@
 // One 36-bit correlator sum that adds two bins times ternary chips a cycle
 //
-// The running sum and the two products are reduced by one carry-save row and a single carry
-// add. A minus chip enters as the inverted bin, and its +1 goes into the free low bit of the
-// carry row or into the adder's carry-in, so no negation sits ahead of the add.
+// The running sum and the two products are reduced by one carry-save row, and the two rows
+// are added in two 18-bit halves. The carry out of the low half is held in a flop and enters
+// the high half one cycle later, so the stored sum is short of that pending carry, which the
+// reader adds at bit 18. A minus chip enters as the inverted bin, and its +1 goes into the
+// free low bit of the carry row or into the low adder's carry-in.
 module tbs_postcorr_mac
   import tbs_pkg::*;
+  import tbs_postcorr_pkg::*;
 (
     input  logic                    clk,
     input  logic                    enable,
@@ -13,22 +16,30 @@ module tbs_postcorr_mac
     input  code_chip_e              chip_odd,
     input  logic signed [BIN_W-1:0] value_even,
     input  logic signed [BIN_W-1:0] value_odd,
-    output logic signed [TAP_W-1:0] sum
+    output logic signed [TAP_W-1:0] sum,
+    output logic                    carry
 );
 
-  logic [TAP_W-1:0] sum_q;
-  logic [TAP_W-1:0] base;
-  logic [TAP_W-1:0] term_even;
-  logic [TAP_W-1:0] term_odd;
-  logic             carry_in_even;
-  logic             carry_in_odd;
-  logic [TAP_W-1:0] save_row;
-  // The carry out of the top bit falls off, as the sum is taken modulo 2^36
+  logic [     TAP_W-1:0] sum_q;
+  logic                  carry_q;
+  logic [     TAP_W-1:0] base;
+  logic                  carry_base;
+  logic [     TAP_W-1:0] term_even;
+  logic [     TAP_W-1:0] term_odd;
+  logic                  carry_in_even;
+  logic                  carry_in_odd;
+  logic [     TAP_W-1:0] save_row;
+  // The top bit of the row falls off, as the sum is taken modulo 2^36
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TAP_W-1:0] majority;
+  logic [     TAP_W-1:0] majority;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [TAP_W-1:0] carry_row;
-  logic [TAP_W-1:0] sum_next;
+  logic [     TAP_W-1:0] carry_row;
+  // Each half adds {save, 1} and {carry, carry-in}, and bit 0 of the result is dropped. The
+  // carry out of the high half falls off as well.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TAP_HALF_W+1:0] low_total;
+  logic [TAP_HALF_W+1:0] high_total;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Product terms
   always_comb begin
@@ -57,19 +68,27 @@ module tbs_postcorr_mac
     endcase
   end
 
-  // Carry-save row and carry add
+  // Carry-save row
   assign base = restart ? '0 : sum_q;
+  assign carry_base = !restart && carry_q;
   assign save_row = base ^ term_even ^ term_odd;
   assign majority = (base & term_even) | (base & term_odd) | (term_even & term_odd);
   assign carry_row = {majority[TAP_W-2:0], carry_in_even};
-  assign sum_next = save_row + carry_row + TAP_W'(carry_in_odd);
+
+  // Split carry add
+  assign low_total = {1'b0, save_row[TAP_HALF_W-1:0], 1'b1}
+      + {1'b0, carry_row[TAP_HALF_W-1:0], carry_in_odd};
+  assign high_total = {1'b0, save_row[TAP_W-1:TAP_HALF_W], 1'b1}
+      + {1'b0, carry_row[TAP_W-1:TAP_HALF_W], carry_base};
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      sum_q <= sum_next;
+      sum_q   <= {high_total[TAP_HALF_W:1], low_total[TAP_HALF_W:1]};
+      carry_q <= low_total[TAP_HALF_W+1];
     end
   end
 
-  assign sum = sum_q;
+  assign sum   = sum_q;
+  assign carry = carry_q;
 
 endmodule

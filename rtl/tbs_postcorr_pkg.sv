@@ -7,6 +7,7 @@ package tbs_postcorr_pkg;
   localparam int unsigned GROUPS = 8;
   localparam int unsigned GROUP_LANES = LANES / GROUPS;
   localparam int unsigned LANE_SHIFT = 7;
+  localparam int unsigned TAP_HALF_W = TAP_W / 2;
 
   // Pass sequencing
   localparam int unsigned PASS_W = 3;
@@ -17,7 +18,6 @@ package tbs_postcorr_pkg;
 
   // Code window loading
   localparam int unsigned FILL_W = CODE_LEN_W;
-  localparam int unsigned FEED_W = 14;
   localparam int unsigned FEED_DEPTH = 16;
   localparam int unsigned FEED_COUNT_W = $clog2(FEED_DEPTH + 1);
   localparam int unsigned ENGINES = 2;
@@ -55,7 +55,7 @@ package tbs_postcorr_pkg;
     pass_desc_t desc;
   } lane_ctrl_t;
 
-  // Accepted job with the counts of its passes worked out once
+  // Queued job with the counts of its passes worked out once
   typedef struct packed {
     logic buffer;
     logic [TAG_W-1:0] tag;
@@ -66,17 +66,30 @@ package tbs_postcorr_pkg;
     logic [SLOT_IDX_W-1:0] code_last;
     logic [SLOTS-1:0] floor_removal;
     logic [LANE_COUNT_W-1:0] tail_count;
-    logic [FEED_W-1:0] feed_total;
   } job_t;
+
+  // Lane sums as the lanes keep them, with the carry that the low half still owes the high half
+  typedef struct packed {
+    logic i;
+    logic q;
+  } tap_carry_t;
 
   typedef struct packed {
     tap_t ontime;
     tap_t midchip;
+    tap_carry_t ontime_carry;
+    tap_carry_t midchip_carry;
   } hold_entry_t;
 
-  function automatic tap_t add_taps(tap_t left, tap_t right);
-    add_taps.i = left.i + right.i;
-    add_taps.q = left.q + right.q;
+  // Lane sum with its owed carry at bit 18, plus the floor term
+  function automatic tap_t add_taps(tap_t left, tap_carry_t carry, tap_t right);
+    add_taps.i = left.i + right.i + TAP_W'({carry.i, {TAP_HALF_W{1'b0}}});
+    add_taps.q = left.q + right.q + TAP_W'({carry.q, {TAP_HALF_W{1'b0}}});
+  endfunction
+
+  function automatic tap_t settle_tap(tap_t sum, tap_carry_t carry);
+    settle_tap.i = sum.i + TAP_W'({carry.i, {TAP_HALF_W{1'b0}}});
+    settle_tap.q = sum.q + TAP_W'({carry.q, {TAP_HALF_W{1'b0}}});
   endfunction
 
   // Floor term of a pass, S times the DC sum with S = +1 or -1

@@ -1,13 +1,16 @@
 // Post-correlator job queue and pass sequencer
 //
-// Jobs queue up two deep. The head job is walked code by code and pass by pass with one pair
-// request a cycle, pass p starting at pair 64p and wrapping, while the loader is pointed at the
-// next code to fill, which may already belong to the next job. Once every queued code is
+// A job offer is registered as it is taken, its fields are worked out from the context of its
+// tag in the next cycle, and it joins the queue in the cycle after. Jobs queue up two deep,
+// the two intake stages counted. The head job is walked code by code and pass by pass with one
+// pair request a cycle, pass p starting at pair 64p and wrapping, while the loader is pointed at
+// the next code to fill, which may already belong to the next job. Once every queued code is
 // loaded, the loader fills code 0 of the job that has not arrived yet, with the run's N and
-// slot 0, and that job takes the fill over if it is still good when it arrives. A request
-// waits only for the shadow window at a code start, for feed chips, and, on the last cycle of a
-// pass, for room behind the holding bank. The last pass of a capture clears what it reads, and a
-// clear-only job clears pairs 0..511.
+// slot 0, and that job takes the fill over if it is still good when it arrives. The fill stands
+// through idle time and goes on a run change or, for a code memory slot, on a code memory
+// write. A request waits only for the shadow window at a code start, for feed chips, and, on the
+// last cycle of a pass, for room behind the holding bank. The last pass of a capture clears what
+// it reads, and a clear-only job clears pairs 0..511.
 module tbs_postcorr_sequencer
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -19,6 +22,7 @@ module tbs_postcorr_sequencer
     input  run_cfg_t                                        control_run_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  capture_cfg_t [  CONTEXTS-1:0]                   control_ctx_cfg,
+    input  logic                                            control_codegen_mem_write,
     input  logic                                            accumulator_postcorr_job_valid,
     output logic                                            postcorr_accumulator_job_ready,
     input  logic                                            accumulator_postcorr_job_buffer,
@@ -33,7 +37,7 @@ module tbs_postcorr_sequencer
     output logic                                            sequencer_loader_valid,
     output logic         [SLOT_IDX_W-1:0]                   sequencer_loader_code,
     output logic         [CODE_LEN_W-1:0]                   sequencer_loader_length,
-    output logic         [    FEED_W-1:0]                   sequencer_loader_feed,
+    output logic         [    PASS_W-1:0]                   sequencer_loader_pass_last,
     input  logic                                            loader_sequencer_accept,
     output logic                                            sequencer_loader_flush,
     input  logic                                            loader_sequencer_shadow_full,
@@ -42,14 +46,12 @@ module tbs_postcorr_sequencer
     input  code_chip_e   [   ENGINES-1:0][             1:0] loader_sequencer_feed_chip,
     output logic         [   ENGINES-1:0][             1:0] sequencer_loader_feed_pop,
     output lane_ctrl_t                                      sequencer_lanes_ctrl,
-    input  logic                                            holding_sequencer_tap_fire,
-    input  logic                                            holding_sequencer_capture_done
+    input  logic                                            holding_sequencer_tap_fire
 );
 
   localparam int unsigned JOB_SLOTS = 2;
   localparam int unsigned LOAD_SLOT_W = 2;
   localparam logic [PAIR_IDX_W-1:0] CLEAR_LAST = PAIR_IDX_W'(CLEAR_PAIRS - 1);
-  localparam int unsigned FLIGHT_W = 3;
 
   // Run settings that the first code of a job depends on
   typedef struct packed {
@@ -67,8 +69,14 @@ module tbs_postcorr_sequencer
   capture_cfg_t                    offered_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   job_t                            offered_job;
-  logic         [PASS_COUNT_W-1:0] offered_passes;
   logic                            job_accept;
+  logic                            intake_valid_q;
+  logic                            intake_buffer_q;
+  logic         [       TAG_W-1:0] intake_tag_q;
+  logic                            intake_clear_only_q;
+  job_t                            arrival_q;
+  logic                            arrival_valid_q;
+  logic                            job_push;
   logic                            job_pop;
 
   logic         [ LOAD_SLOT_W-1:0] load_slot_q;
@@ -83,20 +91,16 @@ module tbs_postcorr_sequencer
   logic                            load_advance;
   logic         [  SLOT_IDX_W-1:0] load_code_next;
 
-  run_watch_t                      run_watch;
+  run_watch_t                      run_watch_in_q;
+  logic                            mem_write_in_q;
+  logic                            mem_write_q;
   run_watch_t                      run_watch_q;
-  logic                            run_change;
-  logic         [PASS_COUNT_W-1:0] run_passes;
-  logic         [      FEED_W-1:0] run_feed_q;
+  logic                            run_change_q;
+  logic         [      PASS_W-1:0] run_pass_last_q;
   logic                            run_length_ok_q;
   logic                            run_lfsr;
-  logic         [    FLIGHT_W-1:0] flight_q;
-  logic         [    FLIGHT_W-1:0] flight_old_q;
-  logic         [    FLIGHT_W-1:0] flight_next;
-  logic         [    FLIGHT_W-1:0] flight_current;
-  logic         [    FLIGHT_W-1:0] flight_current_after;
+  logic                            run_stale;
   logic                            tap_take;
-  logic                            leave_old;
   logic                            spec_q;
   logic         [  CODE_LEN_W-1:0] spec_length_q;
   logic                            spec_start;
@@ -165,14 +169,34 @@ module tbs_postcorr_sequencer
   end
 
   // Job intake
-  assign offered_cfg = control_ctx_cfg[accumulator_postcorr_job_tag];
-  assign offered_passes = PASS_COUNT_W'((offered_cfg.code_length + CODE_LEN_W'(LANES - 1))
-      >> LANE_SHIFT);
+  assign postcorr_accumulator_job_ready = active_q && !job_valid_q[JOB_SLOTS-1]
+      && !(job_valid_q[0] && (intake_valid_q || arrival_valid_q))
+      && !(intake_valid_q && arrival_valid_q);
+  assign job_accept = accumulator_postcorr_job_valid && postcorr_accumulator_job_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_valid_q <= 1'b0;
+      intake_buffer_q <= 1'b0;
+      intake_tag_q <= '0;
+      intake_clear_only_q <= 1'b0;
+    end else begin
+      intake_valid_q <= job_accept;
+      if (job_accept) begin
+        intake_buffer_q <= accumulator_postcorr_job_buffer;
+        intake_tag_q <= accumulator_postcorr_job_tag;
+        intake_clear_only_q <= accumulator_postcorr_job_clear_only;
+      end
+    end
+  end
+
+  // Job fields from the context of the registered tag
+  assign offered_cfg = control_ctx_cfg[intake_tag_q];
 
   always_comb begin
-    offered_job.buffer = accumulator_postcorr_job_buffer;
-    offered_job.tag = accumulator_postcorr_job_tag;
-    offered_job.clear_only = accumulator_postcorr_job_clear_only;
+    offered_job.buffer = intake_buffer_q;
+    offered_job.tag = intake_tag_q;
+    offered_job.clear_only = intake_clear_only_q;
     offered_job.code_length = offered_cfg.code_length;
     offered_job.pair_last = PAIR_IDX_W'((offered_cfg.code_length - 1'b1) >> 1);
     offered_job.pass_last = PASS_W'((offered_cfg.code_length - 1'b1) >> LANE_SHIFT);
@@ -180,11 +204,21 @@ module tbs_postcorr_sequencer
     offered_job.floor_removal = offered_cfg.floor_removal;
     offered_job.tail_count = (offered_cfg.code_length[LANE_SHIFT-1:0] == '0) ?
         LANE_COUNT_W'(LANES) : LANE_COUNT_W'(offered_cfg.code_length[LANE_SHIFT-1:0]);
-    offered_job.feed_total = FEED_W'(offered_cfg.code_length) * FEED_W'(offered_passes);
   end
 
-  assign postcorr_accumulator_job_ready = active_q && !job_valid_q[JOB_SLOTS-1];
-  assign job_accept = accumulator_postcorr_job_valid && postcorr_accumulator_job_ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_q <= '0;
+      arrival_valid_q <= 1'b0;
+    end else begin
+      arrival_valid_q <= intake_valid_q;
+      if (intake_valid_q) begin
+        arrival_q <= offered_job;
+      end
+    end
+  end
+
+  assign job_push = arrival_valid_q;
 
   always_comb begin
     job_next = job_q;
@@ -194,12 +228,12 @@ module tbs_postcorr_sequencer
       job_valid_next[0] = job_valid_q[1];
       job_valid_next[1] = 1'b0;
     end
-    if (job_accept) begin
+    if (job_push) begin
       if (!job_valid_next[0]) begin
-        job_next[0] = offered_job;
+        job_next[0] = arrival_q;
         job_valid_next[0] = 1'b1;
       end else begin
-        job_next[1] = offered_job;
+        job_next[1] = arrival_q;
         job_valid_next[1] = 1'b1;
       end
     end
@@ -209,75 +243,63 @@ module tbs_postcorr_sequencer
     if (!rst_n) begin
       job_q <= '0;
       job_valid_q <= '0;
-    end else if (job_accept || job_pop) begin
+    end else if (job_push || job_pop) begin
       job_q <= job_next;
       job_valid_q <= job_valid_next;
     end
   end
 
   // Run watch
+  // The run settings and the code memory write strobe are registered as they come in, and a
+  // change is found in the next cycle and acts in the one after. A fill that starts meanwhile
+  // is thrown away when the change acts, so it never outlives the old settings or chips.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_watch_in_q <= '0;
+      mem_write_in_q <= 1'b0;
+    end else begin
+      run_watch_in_q <= '{code_length: control_run_cfg.code_length, slot: control_run_cfg.slot[0]};
+      mem_write_in_q <= control_codegen_mem_write;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_watch_q <= '0;
-      run_feed_q <= '0;
+      run_pass_last_q <= '0;
       run_length_ok_q <= 1'b0;
-    end else if (run_change) begin
-      run_watch_q <= run_watch;
-      run_feed_q <= FEED_W'(run_watch.code_length) * FEED_W'(run_passes);
-      run_length_ok_q <= (run_watch.code_length >= CODE_LEN_W'(CODE_LEN_MIN))
-          && (run_watch.code_length <= CODE_LEN_W'(CODE_LEN_MAX));
-    end
-  end
-
-  assign run_watch = '{code_length: control_run_cfg.code_length, slot: control_run_cfg.slot[0]};
-  assign run_change = (run_watch != run_watch_q);
-  assign run_passes = PASS_COUNT_W'((run_watch.code_length + CODE_LEN_W'(LANES - 1)) >> LANE_SHIFT);
-
-  // Correlation jobs in flight
-  // A job counts from its take until its last tap pair has left. Its capture context stays
-  // live at least that long, so the code memory cannot be written under it. The jobs in flight
-  // at a run change are counted apart as old, and only jobs of the current run vouch for a
-  // speculative fill.
-  assign tap_take = job_accept && !accumulator_postcorr_job_clear_only;
-  assign leave_old = holding_sequencer_capture_done && (flight_old_q != '0);
-  assign flight_next = flight_q + FLIGHT_W'(tap_take) - FLIGHT_W'(holding_sequencer_capture_done);
-  assign flight_current = flight_q - flight_old_q;
-  assign flight_current_after = flight_current
-      - FLIGHT_W'(holding_sequencer_capture_done && !leave_old);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight_q <= '0;
-    end else if (tap_take || holding_sequencer_capture_done) begin
-      flight_q <= flight_next;
+    end else begin
+      run_watch_q <= run_watch_in_q;
+      run_pass_last_q <= PASS_W'((run_watch_in_q.code_length - 1'b1) >> LANE_SHIFT);
+      run_length_ok_q <= (run_watch_in_q.code_length >= CODE_LEN_W'(CODE_LEN_MIN))
+          && (run_watch_in_q.code_length <= CODE_LEN_W'(CODE_LEN_MAX));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_old_q <= '0;
-    end else if (run_change) begin
-      flight_old_q <= flight_next;
-    end else if (leave_old) begin
-      flight_old_q <= flight_old_q - 1'b1;
+      run_change_q <= 1'b0;
+      mem_write_q  <= 1'b0;
+    end else begin
+      run_change_q <= (run_watch_in_q != run_watch_q);
+      mem_write_q  <= mem_write_in_q;
     end
   end
 
   // Speculative fill of the next job's code 0
-  // It starts once every queued code has been loaded. An LFSR code depends only on the watched
-  // run settings, so its fill may wait through idle time. A code memory slot may be rewritten
-  // while no capture context is live, so its fill starts only while a job of the current run is
-  // in flight and is thrown away when the last one leaves, which keeps code memory writes out
-  // until the next capture is live. A tap job that arrives while the fill stands, with the same
-  // N, takes it over. Any other tap job, or a run change, throws it away.
+  // It starts once every queued code has been loaded and stands through idle time. An LFSR code
+  // depends only on the watched run settings. A code memory slot can be rewritten while no
+  // capture context is live, so its fill goes on every code memory write. A tap job that
+  // arrives while the fill stands, with the same N, takes it over. Any other tap job throws it
+  // away.
+  assign tap_take = job_push && !arrival_q.clear_only;
   assign run_lfsr = (run_watch_q.slot.kind == SLOT_MSEQ) || (run_watch_q.slot.kind == SLOT_GOLD);
-  assign spec_start = active_q && !load_here && !spec_q && !job_accept && !run_change
-      && run_length_ok_q && (run_lfsr || (flight_current != '0));
+  assign run_stale = run_change_q || (mem_write_q && !run_lfsr);
+  assign spec_start = active_q && !load_here && !spec_q && !job_push && !run_stale
+      && run_length_ok_q;
   assign spec_accept = spec_start && loader_sequencer_accept;
-  assign claim = spec_q && tap_take && !run_change && (run_lfsr || (flight_current != '0))
-      && (offered_cfg.code_length == spec_length_q);
-  assign flush = spec_q && !claim
-      && (tap_take || run_change || (!run_lfsr && (flight_current_after == '0)));
+  assign claim = spec_q && tap_take && !run_stale && (arrival_q.code_length == spec_length_q);
+  assign flush = spec_q && !claim && (tap_take || run_stale);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,7 +326,7 @@ module tbs_postcorr_sequencer
   assign load_here  = (load_slot_q < LOAD_SLOT_W'(JOB_SLOTS)) && job_valid_q[load_slot_q[0]];
   assign load_skip  = load_here && load_job.clear_only;
   assign claim_here = claim && !load_here;
-  assign claim_next = claim_here && (offered_job.code_last != '0);
+  assign claim_next = claim_here && (arrival_q.code_last != '0);
   assign claim_late = claim_wait_q && load_here && !load_job.clear_only;
   assign load_taken = loader_sequencer_accept && !spec_start;
 
@@ -312,8 +334,8 @@ module tbs_postcorr_sequencer
     load_advance   = load_skip;
     load_code_next = load_code_q;
     if (claim_here) begin
-      if ((offered_job.code_last == '0)
-          || (load_taken && (offered_job.code_last == SLOT_IDX_W'(1)))) begin
+      if ((arrival_q.code_last == '0)
+          || (load_taken && (arrival_q.code_last == SLOT_IDX_W'(1)))) begin
         load_advance = 1'b1;
       end else begin
         load_code_next = load_taken ? SLOT_IDX_W'(2) : SLOT_IDX_W'(1);
@@ -349,7 +371,8 @@ module tbs_postcorr_sequencer
   assign sequencer_loader_code = spec_start ? '0 : claim_next ? SLOT_IDX_W'(1) : load_code_q;
   assign sequencer_loader_length = (spec_start || claim_next) ? run_watch_q.code_length
       : load_job.code_length;
-  assign sequencer_loader_feed = (spec_start || claim_next) ? run_feed_q : load_job.feed_total;
+  assign sequencer_loader_pass_last = (spec_start || claim_next) ? run_pass_last_q
+      : load_job.pass_last;
   assign sequencer_loader_flush = flush;
 
   always_ff @(posedge clk or negedge rst_n) begin

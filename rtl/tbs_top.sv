@@ -353,6 +353,7 @@ module tbs_top
     .rst_n                               (rst_n_sync),
     .control_run_cfg                     (control_run_cfg),
     .control_ctx_cfg                     (control_ctx_cfg),
+    .control_codegen_mem_write           (control_codegen_mem_write),
     .accumulator_postcorr_job_valid      (accumulator_postcorr_job_valid),
     .postcorr_accumulator_job_ready      (postcorr_accumulator_job_ready),
     .accumulator_postcorr_job_buffer     (accumulator_postcorr_job_buffer),

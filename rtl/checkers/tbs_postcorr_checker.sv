@@ -45,8 +45,6 @@ module tbs_postcorr_checker
     input logic [   ENGINES-1:0][FEED_COUNT_W-1:0] feed_count,
     input logic [   ENGINES-1:0][             1:0] feed_pop,
     input logic [   ENGINES-1:0][             1:0] feed_push,
-    input logic                                    capture_done,
-    input logic [           2:0]                   flight,
     input logic                                    spec,
     input logic                                    flush,
     input logic                                    load_accept
@@ -242,12 +240,7 @@ module tbs_postcorr_checker
     else $error("tbs_postcorr: chip queue %0d pushed past its depth", engine);
   end
 
-  // Speculative fill of a job's first code and the jobs in flight that vouch for it
-  flight_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (capture_done |-> (flight != '0)) and (flight != '1))
-  else $error("tbs_postcorr: %0d correlation jobs counted in flight", flight);
-
+  // Speculative fill of a job's first code
   flush_needs_spec_a :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> spec)
   else $error("tbs_postcorr: flush with no speculative fill standing");

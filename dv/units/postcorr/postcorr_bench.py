@@ -185,6 +185,8 @@ class Bench:
         # Control changes the run settings only with no job in the back end, well before the
         # next job of the new run, so jobs wait a few cycles after a change here
         self.run_cfg_cycle = 0
+        # Code memory write strobe for the next cycle
+        self.memory_write = False
 
     # Set-up
 
@@ -199,6 +201,7 @@ class Bench:
         dut = self.dut
         dut.control_run_cfg.value = 0
         dut.control_ctx_cfg.value = 0
+        dut.control_codegen_mem_write.value = 0
         dut.accumulator_postcorr_job_valid.value = 0
         dut.accumulator_postcorr_job_buffer.value = 0
         dut.accumulator_postcorr_job_tag.value = 0
@@ -213,7 +216,8 @@ class Bench:
         dut.compressor_postcorr_ready.value = 0
 
     def set_slots(self, slots, length, run_length=None):
-        """Slots of the run, and the run's N as control shows it (the jobs' N unless given)."""
+        """Slots of the run, and the run's N as control shows it (the jobs' N unless given).
+        Memory slots are written to the code memory, which strobes its write line."""
         codes = {k: slot.chips(length) for k, slot in enumerate(slots)}
         kinds = {k: slot.kind for k, slot in enumerate(slots)}
         for engine in self.engines:
@@ -222,6 +226,7 @@ class Bench:
         self.dut.control_run_cfg.value = model.pack_run_cfg(
             length if run_length is None else run_length, slots)
         self.run_cfg_cycle = self.cycle
+        self.memory_write = any(slot.kind == "memory" for slot in slots)
 
     def add_job(self, job):
         self.pending.append(job)
@@ -283,6 +288,8 @@ class Bench:
         elif self.in_reset:
             self.in_reset = False
             dut.rst_n.value = 1
+        dut.control_codegen_mem_write.value = int(self.memory_write)
+        self.memory_write = False
         # Job offer: a job goes out once its buffer is free
         if (self.offered is None and self.pending and not self.in_reset
                 and self.cycle > self.run_cfg_cycle + 2):

@@ -284,12 +284,17 @@ def start_delay(job):
     return job.reads[0][0] - job.take_cycle
 
 
+# Cycles from the take to the first read of a job whose code 0 is filled: two intake stages,
+# the queue and the read request register
+FILLED_START = 4
+
+
 @cocotb.test()
 async def speculative_fill(dut):
     """Code 0 of the next job is filled ahead and taken over by the next job, which then reads
-    two cycles after its take. An LFSR fill waits through idle time. A code memory fill is
-    only made while a job of the run is in flight and is thrown away when the last one has
-    left. Any fill is thrown away when slot 0 changes, and kept across a clear-only job."""
+    four cycles after its take. Every fill waits through idle time. A code memory fill is
+    thrown away on a code memory write, any fill when slot 0 changes, and a fill is kept
+    across a clear-only job."""
     bench = await new_bench(dut, ready=1.0)
     rng = bench.rng
     for engine in bench.engines:
@@ -303,11 +308,11 @@ async def speculative_fill(dut):
             return
         if claimed:
             assert bench.claims == claims + 1, f"N = {job.length}: {what}: fill not taken over"
-            assert start_delay(job) == 2, \
+            assert start_delay(job) == FILLED_START, \
                 f"N = {job.length}: {what}: first read {start_delay(job)} cycles after the take"
         else:
             assert bench.claims == claims, f"N = {job.length}: {what}: a fill was taken over"
-            assert start_delay(job) > 2
+            assert start_delay(job) > FILLED_START
 
     async def in_flight(job):
         """Offer job and return once all its reads are made and a fill has had time."""
@@ -323,26 +328,37 @@ async def speculative_fill(dut):
         bench.set_slots(slots, length)
         await bench.wait_cycles(60)
 
-        # The first job of a run finds an LFSR code filled while idle
+        # The first job of a run finds its code filled while idle
         first = make_job(bench, length, slots, buffer=0)
         await in_flight(first)
         cold = start_delay(first)
-        assert (cold == 2) == lfsr, f"N = {length}: first job started after {cold} cycles"
+        assert cold == FILLED_START, f"N = {length}: first job started after {cold} cycles"
 
         # The next job arrives while this one is in flight
         await follow(make_job(bench, length, slots, buffer=1), True, "job behind a job in flight")
 
-        # After an idle spell only an LFSR fill is still good. Software may rewrite the code
-        # memory while no capture is live, which we do here at the same base, so the run
-        # settings do not change and only the new chips show whether the old fill was used.
+        # Software may rewrite the code memory while no capture is live, which we do here at
+        # the same base, so the run settings do not change and only the new chips show whether
+        # the old fill was used. The write throws the fill away, and a new one is made while
+        # idle.
         flushes = bench.flushes
         if not lfsr:
             rewritten = memory_slot(rng)
             rewritten.base = slots[0].base
             slots = [rewritten] + slots[1:]
             bench.set_slots(slots, length)
-        await follow(make_job(bench, length, slots), lfsr, "job after an idle spell")
-        assert lfsr or bench.flushes > flushes
+            await bench.wait_cycles(60)
+            assert bench.flushes > flushes, f"N = {length}: fill kept over a code memory write"
+        await follow(make_job(bench, length, slots), True, "job after an idle spell")
+
+        # A job right behind a code memory write finds no fill of the old chips
+        if not lfsr:
+            await in_flight(make_job(bench, length, slots, buffer=0))
+            rewritten = memory_slot(rng)
+            rewritten.base = slots[0].base
+            slots = [rewritten] + slots[1:]
+            bench.set_slots(slots, length)
+            await follow(make_job(bench, length, slots, buffer=1), None, "job behind a write")
 
         # Slot 0 changes while a job is in flight: the old fill goes, and the taps show that no
         # chip of the old code reached the next job
@@ -366,7 +382,7 @@ async def speculative_fill(dut):
         await bench.run_until_idle(budget([cleared, last]))
         assert bench.claims == claims + 1, f"N = {length}: fill lost across a clear-only job"
         dut._log.info(f"N = {length}, code 0 {slots[0].kind}: start-up {cold} cycles for the "
-                      f"first job, 2 with a fill taken over")
+                      f"first job, {FILLED_START} with a fill taken over")
 
 
 # Job handling

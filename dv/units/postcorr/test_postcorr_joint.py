@@ -88,6 +88,7 @@ class JointBench:
         dut.rst_n.value = 0
         dut.control_run_cfg.value = 0
         dut.control_ctx_cfg.value = 0
+        dut.control_codegen_mem_write.value = 0
         dut.resampler_accumulator_chip.value = 0
         dut.resampler_accumulator_valid.value = 0
         dut.codegen_postcorr_main_chip.value = 0
@@ -311,9 +312,12 @@ async def run_limit(dut, cases, captures=CAPTURES):
         slots = slots_for(rng, length, codes, first)
         floor = [slot.kind == "mseq" or rng.random() < 0.5 for slot in slots]
         periods = bench.configure(length, slots, floor)
-        # Control changes the run settings with the back end idle and starts a few cycles later
+        # Control changes the run settings with the back end idle and starts a few cycles later.
+        # Memory codes are written to the code memory first, which strobes its write line.
+        dut.control_codegen_mem_write.value = int(any(slot.kind == "memory" for slot in slots))
         for _ in range(4):
             await FallingEdge(dut.clk)
+            dut.control_codegen_mem_write.value = 0
         sent = bench.queue_captures(length, slots, floor, periods, captures, tag)
         tag = (tag + captures) % CONTEXTS
         capture_cycles = periods * length // 2
@@ -374,7 +378,6 @@ async def limit_1023(dut):
 @cocotb.test()
 async def limit_memory_first(dut):
     """A code memory slot 0 at N = 15, 16 and 31 with K = 1, and at N = 15 with K = 2. The first
-    job of a run finds no window filled ahead, because a code memory fill is only trusted while
-    a job of the run is in flight, and one cold start at these N makes capture 2 late."""
+    job of a run must find its code 0 filled ahead while idle, or capture 2 is late."""
     await run_limit(dut, [(15, 1, "memory"), (16, 1, "memory"), (31, 1, "memory"),
                           (15, 2, "memory")])
