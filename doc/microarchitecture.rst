@@ -143,40 +143,33 @@ ceil(N/128) for a correlation job.
      - Hand-over. The buffer becomes CORRELATE.
    * - h + 1
      - Job offered and taken.
-   * - h + 3
-     - First read request. The capture's last write lands at the end of this cycle.
-   * - h + 2 + R
+   * - h + 2, h + 3
+     - The job's tag, buffer and fields are registered and looked up in the context.
+   * - h + 5
+     - First read request. The capture's last write landed two cycles earlier.
+   * - h + 4 + R
      - Last read request, clearing.
-   * - h + 3 + R
+   * - h + 5 + R
      - Release. The buffer is clean.
 
 The next capture that needs the buffer is two captures later, and its first chip arrives in
-cycle h + L + 1 for captures of L = P x N / 2 cycles. With D = R + 3 the slack is L + 1 - D
+cycle h + L + 1 for captures of L = P x N / 2 cycles. With D = R + 5 the slack is L + 1 - D
 cycles, and a slip shortens a capture by one cycle. At the gap-free limit P = 2K x ceil(N/128)
-and N = 15, K = 1, the capture lasts 15 cycles, R is 8 and the slack is 5 cycles. A switch
+and N = 15, K = 1, the capture lasts 15 cycles, R is 8 and the slack is 3 cycles. A switch
 from one code to the next costs no cycle, with one exception. Code 1 of a job that took a fill
 over is only loaded when the job is taken, so at N = 15 a code memory code 1 waits 3 cycles
 for its window.
 
-The post-correlator can start a job in the cycle after taking it only if its shadow window
-already holds code 0, because filling it takes ceil((N+2)/3) cycles after the engine's first
-chips. Once every code of the queued jobs has been loaded, the loader therefore fills code 0
-of the next job ahead of time, with slot 0 and N taken from ``control_run_cfg``. The next
-correlation job takes the fill over if its N matches. The fill is thrown away when N or
-slot 0 in ``control_run_cfg`` changes, and when a correlation job arrives that cannot take it.
-An LFSR code depends on nothing else, so its fill may wait through idle time. A code memory
-slot can be rewritten while no capture context is live, so a fill from the code memory is
-made only while a correlation job of the current run is in flight (from its take until its
-last tap pair has left, which is before its context can be freed), and it is thrown away when
-the last such job has left. A job without a fill first waits for the engine's restart and the
-fill, which at N = 15 is 9 cycles with an LFSR slot and 12 with a code memory slot.
-
-For that reason the first job of a run with a code memory slot 0 always starts without a fill.
-At K = 1 and P = 2 with N up to about 53 it clears its buffer too late for capture 2 of the
-run, which is dropped. The gap leaves the next job without a fill as well, so one capture in
-three is dropped for the rest of the run. Up to about N = 60 at K = 1, and at N = 15 with
-K = 2, the first captures of a run keep no cycle to spare for a slip. LFSR codes in slot 0 are
-not affected, and neither is a code memory slot 0 at twice the limit.
+The post-correlator can start a job soon after taking it only if its shadow window already
+holds code 0, because filling it takes ceil((N+2)/3) cycles after the engine's first chips.
+Once every code of the queued jobs has been loaded, the loader therefore fills code 0 of the
+next job ahead of time, with slot 0 and N taken from ``control_run_cfg``, and the fill may
+wait through idle time. The next correlation job takes the fill over if its N matches. The
+fill is thrown away when N or slot 0 in ``control_run_cfg`` changes, when a code-memory write
+(``control_codegen_mem_write``) could have changed a memory slot's chips, and when a
+correlation job arrives that cannot take it. Run settings and the write strobe are registered
+on the way in and act two cycles later, and a fill started in that gap is thrown away too, so
+a fill never uses old chips.
 
 Code streams
 ------------
