@@ -213,6 +213,8 @@ The compressor sends each code's integer noise mean (``noise_result_t``, the sum
 powers in the noise window shifted right by ``NOISE_LOG2``) to the first-path estimator no
 later than 64 cycles after the code's last tap transfer. The estimator answers every code
 of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it found
-no path above its threshold or had to skip the code to keep up. The readout holds a capture's
-header until all K results have arrived and releases the context only then, because the
-estimator reads the context's settings until its last result.
+no path above its threshold or had to skip the code to keep up. It answers captures the readout
+discards as well, so the readout matches results to captures by order and not by tag: each
+result goes to the oldest capture still missing results. The readout releases the context on
+the capture's last payload beat and holds the header until all K results have arrived. The
+estimator must therefore take every context setting it needs before that beat.

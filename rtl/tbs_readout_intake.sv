@@ -1,13 +1,18 @@
 // Readout intake: payload beats into the FIFO, header fields into the header store
 //
-// The first beat of a capture asks the tracker for a slot. An accepted capture streams its
-// beats into the payload FIFO and keeps each code's statistics, and after its last beat the
-// header writer copies the context fields into the header store, one beat a cycle, and releases
-// the context. A capture the tracker refuses is read and dropped whole, and counted.
+// The first beat of a capture asks the tracker for a slot. An accepted capture streams its beats
+// into the payload FIFO and leaves each code's statistics in a store indexed by record and code.
+// On the last beat we copy the context's header fields into a store indexed by record, release
+// the context and queue the capture for its header. First-path results are matched by order:
+// each goes to the oldest capture still missing results, whose first beat has queued it. The
+// header writer takes the header queue in order once the head record has all K results. A
+// capture the tracker refused is read and dropped whole, counted, and its results are dropped.
 module tbs_readout_intake
   import tbs_pkg::*;
   import tbs_readout_pkg::*;
-(
+#(
+    parameter int unsigned RECORDS = 16
+) (
     input  logic                                         clk,
     input  logic                                         rst_n,
     input  capture_cfg_t    [              CONTEXTS-1:0] control_ctx_cfg,
@@ -19,16 +24,21 @@ module tbs_readout_intake
     input  logic                                         firstpath_readout_valid,
     input  toa_result_t                                  firstpath_readout_toa,
     output capture_mark_t                                readout_control_release,
-    // Slot decision
+    // Slot decision and record size
     output logic                                         intake_tracker_start,
     output logic            [          CODE_COUNT_W-1:0] intake_tracker_codes,
-    output logic            [        RECORD_BEATS_W-1:0] intake_tracker_payload_beats,
     input  logic                                         tracker_intake_room,
     input  logic                                         tracker_intake_accept,
     input  logic            [              RECORD_W-1:0] tracker_intake_record,
+    output logic                                         intake_tracker_size_valid,
+    output logic            [              RECORD_W-1:0] intake_tracker_size_record,
+    output logic            [        RECORD_BEATS_W-1:0] intake_tracker_payload_beats,
+    // Headers and records that were never published
     output logic                                         intake_tracker_header_done,
     output logic            [              RECORD_W-1:0] intake_tracker_header_record,
-    input  logic                                         tracker_intake_retired_discard,
+    input  logic                                         tracker_intake_lost_valid,
+    input  logic            [              RECORD_W-1:0] tracker_intake_lost_record,
+    input  logic                                         tracker_intake_lost_counted,
     output logic                                         intake_discarded,
     // Payload FIFO and header store
     output logic                                         payload_push_valid,
@@ -39,96 +49,101 @@ module tbs_readout_intake
     output logic            [            AXI_DATA_W-1:0] header_write_data
 );
 
-  localparam int unsigned COUNT_W = 16;
-  localparam int unsigned FLOAT_W = 32;
+  localparam int unsigned CODE_ADDR_W = RECORD_W + SLOT_IDX_W;
+  localparam int unsigned CODE_ENTRIES = (1 << RECORD_W) * SLOTS;
+  localparam int unsigned PENDING = 2 * RECORDS;
+  localparam int unsigned RESULTS = 8;
+  localparam int unsigned AWAITING = 2 * RECORDS;
+  localparam int unsigned PENDING_COUNT_W = $clog2(PENDING + 1);
+  localparam int unsigned SUM_W = COUNT_W + 2;
+  localparam int unsigned RECORD_ADDR_W = (RECORDS > 1) ? $clog2(RECORDS) : 1;
 
-  function automatic logic [COUNT_W-1:0] saturating_add(input logic [COUNT_W-1:0] left,
-                                                        input logic [COUNT_W-1:0] right);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, left} + {1'b0, right};
-    saturating_add = sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  function automatic logic [COUNT_W-1:0] saturate(input logic [SUM_W-1:0] sum);
+    saturate = (sum > SUM_W'({COUNT_W{1'b1}})) ? '1 : COUNT_W'(sum);
   endfunction
 
-  // Payload beats of a record
-  function automatic logic [RECORD_BEATS_W-1:0] record_payload(input logic [CODE_LEN_W-1:0] length,
-                                                               input logic [CODE_COUNT_W-1:0] codes,
-                                                               input format_e format);
-    logic [RECORD_BEATS_W-1:0] groups;
-    logic [RECORD_BEATS_W-1:0] per_code;
-    logic [RECORD_BEATS_W-1:0] total;
-    groups = RECORD_BEATS_W'((length + 11'd15) >> 4);
-    unique case (format)
-      FORMAT_RAW: per_code = (groups << 3) + groups;
-      FORMAT_TAP_FLOAT: per_code = RECORD_BEATS_W'((length + 11'd3) >> 2);
-      default: per_code = groups << 2;
-    endcase
-    total = '0;
-    for (int bit_index = 0; bit_index < int'(CODE_COUNT_W); bit_index++) begin
-      if (codes[bit_index]) begin
-        total = total + (per_code << bit_index);
-      end
-    end
-    record_payload = total;
+  function automatic logic [SLOTS-1:0] code_mask(input logic [CODE_COUNT_W-1:0] codes);
+    code_mask = SLOTS'((1 << codes) - 1);
   endfunction
 
-  // Header writer state
-  logic writer_busy_q;
-  logic [HEADER_BEAT_W-1:0] writer_step_q;
-  logic [RECORD_W-1:0] writer_record_q;
-  logic [TAG_W-1:0] writer_tag_q;
-  logic [CODE_COUNT_W-1:0] writer_codes_q;
-  logic [COUNT_W-1:0] writer_discarded_q;
-  logic [COUNT_W-1:0] writer_dropped_carry_q;
-  logic writer_floor_missing_q;
-  logic [SLOTS-1:0] writer_toa_ok_q;
+  // A capture after its last beat, and as it waits in the header queue with its counts
+  typedef struct packed {
+    logic accepted;
+    logic [RECORD_W-1:0] record;
+    logic [TAG_W-1:0] tag;
+    logic [CODE_COUNT_W-1:0] codes;
+    logic floor_missing;
+  } closed_t;
+
+  typedef struct packed {
+    closed_t capture;
+    logic [COUNT_W-1:0] discarded;
+    logic [COUNT_W-1:0] dropped_carry;
+  } pending_t;
+
+  // Context fields a header needs, copied on the capture's last beat
+  typedef struct packed {
+    logic [31:0] sequence_number;
+    logic [TIME_W-1:0] timestamp;
+    logic [PERIOD_W-1:0] periods_done;
+    logic [15:0] slip_count;
+    logic [31:0] clip_count;
+    logic [15:0] dropped_before;
+    logic lock_lost;
+    logic sample_gap;
+    logic [CODE_LEN_W-1:0] code_length;
+    format_e format;
+    mode_e mode;
+  } header_fields_t;
+
+  // Counts that a record carries, kept until it is published or lost
+  typedef struct packed {
+    logic [COUNT_W-1:0] dropped;
+    logic [COUNT_W-1:0] discarded;
+  } carried_t;
 
   // Capture state
   logic in_capture_q;
   logic accepted_q;
   logic [RECORD_W-1:0] record_q;
   logic floor_missing_q;
-  logic [SLOTS-1:0][FLOAT_W-1:0] noise_q;
-  logic [SLOTS-1:0][FLOAT_W-1:0] peak_q;
-  logic [SLOTS-1:0][TIME_W-1:0] toa_q;
-  logic [SLOTS-1:0][TAG_W-1:0] toa_tag_q;
-  logic [SLOTS-1:0] toa_valid_q;
-  logic [COUNT_W-1:0] discarded_count_q;
-  logic [COUNT_W-1:0] dropped_carry_q;
 
   // Acceptance
-  // A first beat waits for a free record entry and never meets RING_INIT. While the header
-  // writer runs, a code's last beat waits too, because it would overwrite the statistics and
-  // the release the writer still needs.
+  // A first beat waits for a free record entry and never meets RING_INIT, and a last beat for
+  // room in the header queue.
   payload_beat_t beat;
-  logic [CODE_COUNT_W-1:0] beat_codes;
-  logic [SLOTS-1:0] beat_floor_removal;
+  // A record reads only some fields of its context
+  /* verilator lint_off UNUSEDSIGNAL */
+  capture_cfg_t beat_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic beat_fire;
   logic first_beat;
   logic accepted_now;
-  logic start_writer;
-  logic discard_end;
+  logic floor_missing_now;
+  logic last_accepted;
+  logic last_discarded;
+  logic pending_room;
+  logic awaiting_room;
 
   assign beat = compressor_readout_beat;
-  assign beat_codes = control_ctx_cfg[beat.tag].code_count;
-  assign beat_floor_removal = control_ctx_cfg[beat.tag].floor_removal;
+  assign beat_cfg = control_ctx_cfg[beat.tag];
   assign readout_compressor_ready = payload_push_ready
-      && (in_capture_q || (tracker_intake_room && !control_readout_ring_init))
-      && !(writer_busy_q && compressor_readout_valid && beat.code_last);
+      && (in_capture_q || (tracker_intake_room && awaiting_room && !control_readout_ring_init))
+      && (!beat.capture_last || pending_room);
   assign beat_fire = compressor_readout_valid && readout_compressor_ready;
   assign first_beat = !in_capture_q;
   assign accepted_now = first_beat ? tracker_intake_accept : accepted_q;
+  assign floor_missing_now = (!first_beat && floor_missing_q)
+      || (beat_cfg.floor_removal[beat.code] && !beat.floor_applied);
 
   assign intake_tracker_start = beat_fire && first_beat;
-  assign intake_tracker_codes = beat_codes;
-  assign intake_tracker_payload_beats = record_payload(
-      control_ctx_cfg[beat.tag].code_length, beat_codes, control_ctx_cfg[beat.tag].format
-  );
+  assign intake_tracker_codes = beat_cfg.code_count;
 
   assign payload_push_valid = beat_fire && accepted_now;
   assign payload_push_data = beat.data;
 
-  assign start_writer = beat_fire && beat.capture_last && accepted_now;
-  assign discard_end = beat_fire && beat.capture_last && !accepted_now;
+  assign last_accepted = beat_fire && beat.capture_last && accepted_now;
+  assign last_discarded = beat_fire && beat.capture_last && !accepted_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,94 +157,408 @@ module tbs_readout_intake
         accepted_q <= tracker_intake_accept;
         record_q   <= tracker_intake_record;
       end
-      floor_missing_q <= (!first_beat && floor_missing_q)
-          || (beat_floor_removal[beat.code] && !beat.floor_applied);
+      floor_missing_q <= floor_missing_now;
     end
   end
 
-  // Code statistics
+  // Record size
+  // The context fields are registered first, and the beat count follows in three short steps.
+  // The tracker waits for it before it cuts the record's first payload burst.
+  logic [3:1] size_valid_q;
+  logic [3:1][RECORD_W-1:0] size_record_q;
+  logic [3:1][CODE_COUNT_W-1:0] size_codes_q;
+  logic [2:1] size_raw_q;
+  logic [2:1] size_tap_float_q;
+  logic [CODE_LEN_W-1:0] size_length_q;
+  logic [RECORD_BEATS_W-1:0] size_groups_q;
+  logic [RECORD_BEATS_W-1:0] size_quads_q;
+  logic [RECORD_BEATS_W-1:0] size_per_code_q;
+  logic [RECORD_BEATS_W-1:0] size_total_q;
+  logic [RECORD_BEATS_W-1:0] size_per_code;
+  logic [RECORD_BEATS_W-1:0] size_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_valid_q <= '0;
+    end else begin
+      size_valid_q <= {size_valid_q[2:1], intake_tracker_start && tracker_intake_accept};
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (beat_fire && beat.code_last) begin
-      noise_q[beat.code] <= beat.noise_mean;
-      peak_q[beat.code]  <= beat.peak_power;
+    if (intake_tracker_start) begin
+      size_record_q[1] <= tracker_intake_record;
+      size_codes_q[1] <= beat_cfg.code_count;
+      size_raw_q[1] <= (beat_cfg.format == FORMAT_RAW);
+      size_tap_float_q[1] <= (beat_cfg.format == FORMAT_TAP_FLOAT);
+      size_length_q <= beat_cfg.code_length;
+    end
+    if (size_valid_q[1]) begin
+      size_record_q[2] <= size_record_q[1];
+      size_codes_q[2] <= size_codes_q[1];
+      size_raw_q[2] <= size_raw_q[1];
+      size_tap_float_q[2] <= size_tap_float_q[1];
+      size_groups_q <= RECORD_BEATS_W'(size_length_q[CODE_LEN_W-1:4])
+          + RECORD_BEATS_W'(size_length_q[3:0] != '0);
+      size_quads_q <= RECORD_BEATS_W'(size_length_q[CODE_LEN_W-1:2])
+          + RECORD_BEATS_W'(size_length_q[1:0] != '0);
+    end
+    if (size_valid_q[2]) begin
+      size_record_q[3] <= size_record_q[2];
+      size_codes_q[3]  <= size_codes_q[2];
+      size_per_code_q  <= size_per_code;
+    end
+    if (size_valid_q[3]) begin
+      size_total_q <= size_total;
     end
   end
 
-  // Arrival times
-  // A TOA counts for the capture whose tag it carries if it arrives before that capture's
-  // last payload beat. Later ones are dropped, and the header flags the code.
-  logic [SLOTS-1:0] toa_ok;
+  // Raw takes 9 beats per 16 taps, per-tap floats a beat per 4 taps, block floats 4 beats per 16
+  assign size_per_code = size_raw_q[2] ? (size_groups_q << 3) + size_groups_q
+      : size_tap_float_q[2] ? size_quads_q : size_groups_q << 2;
 
-  for (genvar code = 0; code < int'(SLOTS); code++) begin : g_toa
-    logic toa_arrives;
-    assign toa_arrives = firstpath_readout_valid
-        && (firstpath_readout_toa.code == SLOT_IDX_W'(code));
-    assign toa_ok[code] = toa_valid_q[code] && (toa_tag_q[code] == beat.tag)
-        && (CODE_COUNT_W'(code) < beat_codes);
+  always_comb begin
+    unique case (size_codes_q[3])
+      CODE_COUNT_W'(2): size_total = size_per_code_q << 1;
+      CODE_COUNT_W'(3): size_total = (size_per_code_q << 1) + size_per_code_q;
+      CODE_COUNT_W'(4): size_total = size_per_code_q << 2;
+      default: size_total = size_per_code_q;
+    endcase
+  end
+
+  logic size_out_valid_q;
+  logic [RECORD_W-1:0] size_out_record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_out_valid_q <= 1'b0;
+    end else begin
+      size_out_valid_q <= size_valid_q[3];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (size_valid_q[3]) begin
+      size_out_record_q <= size_record_q[3];
+    end
+  end
+
+  assign intake_tracker_size_valid = size_out_valid_q;
+  assign intake_tracker_size_record = size_out_record_q;
+  assign intake_tracker_payload_beats = size_total_q;
+
+  // Code statistics, by record and code
+  // Bits 127:64 of a code's header beat, written on the code's last beat.
+  logic [RECORD_W-1:0] beat_record;
+  logic stats_read;
+  logic [CODE_ADDR_W-1:0] code_read_addr;
+  header_stats_t stats_read_data;
+  header_stats_t beat_stats;
+
+  assign beat_record = first_beat ? tracker_intake_record : record_q;
+  assign beat_stats.peak_power = beat.peak_power;
+  assign beat_stats.noise_mean = beat.noise_mean;
+
+  tbs_ram_1r1w #(
+      .WIDTH($bits(header_stats_t)),
+      .DEPTH(CODE_ENTRIES)
+  ) u_stats_store (
+      .clk         (clk),
+      .write_enable(beat_fire && beat.code_last && accepted_now),
+      .write_addr  ({beat_record, beat.code}),
+      .write_data  (beat_stats),
+      .read_enable (stats_read),
+      .read_addr   (code_read_addr),
+      .read_data   (stats_read_data)
+  );
+
+  // Captures awaiting first-path results, queued on their first beat
+  typedef struct packed {
+    logic accepted;
+    logic [RECORD_W-1:0] record;
+    logic [TAG_W-1:0] tag;
+    logic [CODE_COUNT_W-1:0] codes;
+  } awaiting_t;
+
+  awaiting_t awaiting_entry;
+  // The head's tag is only read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  awaiting_t awaiting_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic awaiting_valid;
+  logic awaiting_pop;
+  logic awaiting_push_ready;
+  logic match;
+
+  assign awaiting_room = awaiting_push_ready;
+  assign awaiting_entry.accepted = tracker_intake_accept;
+  assign awaiting_entry.record = tracker_intake_record;
+  assign awaiting_entry.tag = beat.tag;
+  assign awaiting_entry.codes = beat_cfg.code_count;
+
+  tbs_fifo #(
+      .WIDTH($bits(awaiting_t)),
+      .DEPTH(AWAITING)
+  ) u_awaiting (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(intake_tracker_start),
+      .push_ready(awaiting_push_ready),
+      .push_data (awaiting_entry),
+      .pop_valid (awaiting_valid),
+      .pop_ready (awaiting_pop),
+      .pop_data  (awaiting_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // First-path results, in arrival order
+  // The estimator answers every code of every capture once, in capture and code order, and may
+  // run ahead of a capture's first beat, so results wait here for their capture. The queue cannot
+  // hold the estimator, and the checker flags a push into a full queue.
+  logic result_valid;
+  // Tags and codes, and the queue's room, are only read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  toa_result_t result_head;
+  logic result_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tbs_fifo #(
+      .WIDTH($bits(toa_result_t)),
+      .DEPTH(RESULTS)
+  ) u_results (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(firstpath_readout_valid),
+      .push_ready(result_push_ready),
+      .push_data (firstpath_readout_toa),
+      .pop_valid (result_valid),
+      .pop_ready (match),
+      .pop_data  (result_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Matching
+  // A result goes to the oldest awaiting capture, code by code. A refused capture's results are
+  // dropped, and an accepted one's TOA is stored by record and code.
+  logic match_code_step;
+  logic [SLOT_IDX_W-1:0] match_code_q;
+  logic [(1<<RECORD_W)-1:0] results_done_q;
+  logic [(1<<RECORD_W)-1:0] not_computed_q;
+  logic [TIME_W-1:0] toa_read_data;
+
+  assign match = result_valid && awaiting_valid;
+  assign awaiting_pop = match && (CODE_COUNT_W'(match_code_q) + 1'b1 == awaiting_head.codes);
+  assign match_code_step = match && !awaiting_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_code_q <= '0;
+    end else if (awaiting_pop) begin
+      match_code_q <= '0;
+    end else if (match_code_step) begin
+      match_code_q <= match_code_q + 1'b1;
+    end
+  end
+
+  for (genvar record = 0; record < (1 << RECORD_W); record++) begin : g_results
+    logic matched;
+    assign matched = match && awaiting_head.accepted && (awaiting_head.record == RECORD_W'(record));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        toa_valid_q[code] <= 1'b0;
-      end else if (toa_arrives || start_writer) begin
-        toa_valid_q[code] <= toa_arrives;
+        results_done_q[record] <= 1'b0;
+        not_computed_q[record] <= 1'b0;
+      end else if (intake_tracker_start && tracker_intake_accept
+          && (tracker_intake_record == RECORD_W'(record))) begin
+        results_done_q[record] <= 1'b0;
+      end else if (matched) begin
+        results_done_q[record] <= awaiting_pop;
+        not_computed_q[record] <= ((match_code_q != '0) && not_computed_q[record])
+            || !result_head.computed;
       end
     end
-
-    always_ff @(posedge clk) begin
-      if (toa_arrives) begin
-        toa_q[code] <= firstpath_readout_toa.toa;
-        toa_tag_q[code] <= firstpath_readout_toa.tag;
-      end
-    end
   end
 
-  // Discard count and dropped captures carried to the next header
-  logic intake_discard;
-  logic count_discard;
+  tbs_ram_1r1w #(
+      .WIDTH(TIME_W),
+      .DEPTH(CODE_ENTRIES)
+  ) u_toa_store (
+      .clk         (clk),
+      .write_enable(match && awaiting_head.accepted),
+      .write_addr  ({awaiting_head.record, match_code_q}),
+      .write_data  (result_head.computed ? result_head.toa : TIME_W'(0)),
+      .read_enable (stats_read),
+      .read_addr   (code_read_addr),
+      .read_data   (toa_read_data)
+  );
 
-  assign intake_discard = intake_tracker_start && !tracker_intake_accept;
-  assign count_discard  = intake_discard || tracker_intake_retired_discard;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      discarded_count_q <= '0;
-    end else if (start_writer || count_discard) begin
-      discarded_count_q <=
-          saturating_add(start_writer ? '0 : discarded_count_q, COUNT_W'(count_discard));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dropped_carry_q <= '0;
-    end else if (start_writer) begin
-      dropped_carry_q <= '0;
-    end else if (discard_end) begin
-      dropped_carry_q <=
-          saturating_add(dropped_carry_q, control_ctx_status[beat.tag].dropped_before);
-    end
-  end
+  // Counts carried to the next record
+  // A record copies both counts when its last beat is one cycle old, which places every discard
+  // event, registered here, on the right side of it. A record that is never published gives its
+  // counts back (plus itself, when it was discarded rather than the failed one), so the next
+  // published header still reports everything since the previous published one.
+  logic close_valid_q;
+  closed_t close_q;
+  logic discard_drop_valid_q;
+  logic [COUNT_W-1:0] discard_drop_q;
+  logic giveback_valid_q;
+  logic giveback_counted_q;
+  carried_t giveback;
+  logic [COUNT_W-1:0] discarded_count_q;
+  logic [COUNT_W-1:0] dropped_carry_q;
+  logic take_counts;
+  logic [SUM_W-1:0] discarded_sum;
+  logic [SUM_W-1:0] dropped_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intake_discarded <= 1'b0;
+      discard_drop_valid_q <= 1'b0;
+      giveback_valid_q <= 1'b0;
+      giveback_counted_q <= 1'b0;
     end else begin
-      intake_discarded <= intake_discard;
+      intake_discarded <= intake_tracker_start && !tracker_intake_accept;
+      discard_drop_valid_q <= last_discarded;
+      giveback_valid_q <= tracker_intake_lost_valid;
+      giveback_counted_q <= tracker_intake_lost_valid && tracker_intake_lost_counted;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (last_discarded) begin
+      discard_drop_q <= control_ctx_status[beat.tag].dropped_before;
+    end
+  end
+
+  assign take_counts = close_valid_q && close_q.accepted;
+  assign discarded_sum = SUM_W'(take_counts ? '0 : discarded_count_q)
+      + SUM_W'(giveback_valid_q ? giveback.discarded : '0)
+      + SUM_W'(intake_discarded) + SUM_W'(giveback_counted_q);
+  assign dropped_sum = SUM_W'(take_counts ? '0 : dropped_carry_q)
+      + SUM_W'(giveback_valid_q ? giveback.dropped : '0)
+      + SUM_W'(discard_drop_valid_q ? discard_drop_q : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discarded_count_q <= '0;
+      dropped_carry_q   <= '0;
+    end else begin
+      discarded_count_q <= saturate(discarded_sum);
+      dropped_carry_q   <= saturate(dropped_sum);
+    end
+  end
+
+  // Header queue
+  pending_t pending_entry;
+  pending_t pending_head;
+  logic pending_valid;
+  logic pending_pop;
+  logic [PENDING_COUNT_W-1:0] pending_count;
+  // The queue has room for every capture by construction; the checker watches push_ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pending_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pending_room = (32'(pending_count) + 32'(close_valid_q)) < PENDING;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+    end else begin
+      close_valid_q <= last_accepted || last_discarded;
+    end
+  end
+
+  // The context is final on the last beat, so its header fields are copied then and the context
+  // is released
+  /* verilator lint_off UNUSEDSIGNAL */
+  capture_status_t beat_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  header_fields_t  close_fields_q;
+
+  assign beat_status = control_ctx_status[beat.tag];
+
+  always_ff @(posedge clk) begin
+    if (last_accepted || last_discarded) begin
+      close_q.accepted <= accepted_now;
+      close_q.record <= beat_record;
+      close_q.tag <= beat.tag;
+      close_q.codes <= beat_cfg.code_count;
+      close_q.floor_missing <= floor_missing_now;
+    end
+    if (last_accepted) begin
+      close_fields_q.sequence_number <= beat_status.sequence_number;
+      close_fields_q.timestamp <= beat_status.timestamp;
+      close_fields_q.periods_done <= beat_status.periods_done;
+      close_fields_q.slip_count <= beat_status.slip_count;
+      close_fields_q.clip_count <= beat_status.clip_count;
+      close_fields_q.dropped_before <= beat_status.dropped_before;
+      close_fields_q.lock_lost <= beat_status.lock_lost;
+      close_fields_q.sample_gap <= beat_status.sample_gap;
+      close_fields_q.code_length <= beat_cfg.code_length;
+      close_fields_q.format <= beat_cfg.format;
+      close_fields_q.mode <= beat_cfg.mode;
+    end
+  end
+
+  // Header fields, by record
+  header_fields_t writer_fields;
+
+  tbs_ram_1r1w #(
+      .WIDTH($bits(header_fields_t)),
+      .DEPTH(1 << RECORD_W)
+  ) u_fields_store (
+      .clk         (clk),
+      .write_enable(close_valid_q && close_q.accepted),
+      .write_addr  (close_q.record),
+      .write_data  (close_fields_q),
+      .read_enable (pending_pop),
+      .read_addr   (pending_head.capture.record),
+      .read_data   (writer_fields)
+  );
+
+  assign pending_entry.capture = close_q;
+  assign pending_entry.discarded = discarded_count_q;
+  assign pending_entry.dropped_carry = dropped_carry_q;
+
+  tbs_fifo #(
+      .WIDTH($bits(pending_t)),
+      .DEPTH(PENDING)
+  ) u_pending (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(close_valid_q),
+      .push_ready(pending_push_ready),
+      .push_data (pending_entry),
+      .pop_valid (pending_valid),
+      .pop_ready (pending_pop),
+      .pop_data  (pending_head),
+      .count     (pending_count)
+  );
+
   // Header writer
+  // Step s writes header beat s, and step c + 1 reads the stored words of code c for step c + 2.
+  logic writer_busy_q;
+  logic [HEADER_BEAT_W-1:0] writer_step_q;
+  pending_t writer_q;
+  logic results_in;
   logic writer_last;
 
+  assign results_in = !pending_head.capture.accepted || results_done_q[pending_head.capture.record];
+  assign pending_pop = pending_valid && !writer_busy_q && results_in;
   assign writer_last = writer_busy_q
-      && (writer_step_q == HEADER_BEAT_W'(HEADER_FIXED_BEATS - 1) + HEADER_BEAT_W'(writer_codes_q));
+      && (writer_step_q == HEADER_BEAT_W'(HEADER_FIXED_BEATS - 1) + HEADER_BEAT_W'(writer_q.capture.codes));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writer_busy_q <= 1'b0;
       writer_step_q <= '0;
-    end else if (start_writer) begin
-      writer_busy_q <= 1'b1;
+    end else if (pending_pop) begin
+      writer_busy_q <= pending_head.capture.accepted;
       writer_step_q <= '0;
     end else if (writer_busy_q) begin
       writer_busy_q <= !writer_last;
@@ -238,75 +567,79 @@ module tbs_readout_intake
   end
 
   always_ff @(posedge clk) begin
-    if (start_writer) begin
-      writer_record_q <= record_q;
-      writer_tag_q <= beat.tag;
-      writer_codes_q <= beat_codes;
-      writer_discarded_q <= discarded_count_q;
-      writer_dropped_carry_q <= dropped_carry_q;
-      writer_floor_missing_q <= (!first_beat && floor_missing_q)
-          || (beat_floor_removal[beat.code] && !beat.floor_applied);
-      writer_toa_ok_q <= toa_ok;
+    if (pending_pop) begin
+      writer_q <= pending_head;
     end
   end
 
+  assign stats_read = writer_busy_q && (writer_step_q != '0)
+      && (writer_step_q <= HEADER_BEAT_W'(writer_q.capture.codes));
+  assign code_read_addr = {writer_q.capture.record, SLOT_IDX_W'(writer_step_q - 1'b1)};
+
   // Header beats
   logic [COUNT_W-1:0] header_dropped;
-  logic [7:0] header_flags;
-  logic [SLOT_IDX_W-1:0] writer_code;
-  logic [AXI_DATA_W-1:0] beat_zero;
-  logic [AXI_DATA_W-1:0] beat_one;
-  logic [AXI_DATA_W-1:0] beat_code;
+  header_fixed_t beat_zero;
+  header_counts_t beat_one;
+  header_code_t beat_code;
 
-  assign header_dropped = saturating_add(
-      control_ctx_status[writer_tag_q].dropped_before, writer_dropped_carry_q
+  assign header_dropped = saturate(
+      SUM_W'(writer_fields.dropped_before) + SUM_W'(writer_q.dropped_carry)
   );
-  assign writer_code = writer_step_q[SLOT_IDX_W-1:0] - SLOT_IDX_W'(HEADER_FIXED_BEATS);
 
   always_comb begin
-    header_flags = '0;
-    header_flags[FLAG_LOCK_LOST] = control_ctx_status[writer_tag_q].lock_lost;
-    header_flags[FLAG_SAMPLE_GAP] = control_ctx_status[writer_tag_q].sample_gap;
-    header_flags[FLAG_SLIPS] = (control_ctx_status[writer_tag_q].slip_count != '0);
-    header_flags[FLAG_CAPTURES_DROPPED] = (header_dropped != '0);
-    header_flags[FLAG_RECORDS_DISCARDED] = (writer_discarded_q != '0);
-    header_flags[FLAG_TOA_NOT_COMPUTED] = !(&(writer_toa_ok_q
-        | ~((SLOTS)'((1 << writer_codes_q) - 1))));
-    header_flags[FLAG_FLOOR_NOT_APPLIED] = writer_floor_missing_q;
-
     beat_zero = '0;
-    beat_zero[31:0] = control_ctx_status[writer_tag_q].sequence_number;
-    beat_zero[32+:CODE_LEN_W] = control_ctx_cfg[writer_tag_q].code_length;
-    beat_zero[48+:CODE_COUNT_W] = control_ctx_cfg[writer_tag_q].code_count;
-    beat_zero[52+:2] = control_ctx_cfg[writer_tag_q].format;
-    beat_zero[56] = control_ctx_cfg[writer_tag_q].mode;
-    beat_zero[64+:PERIOD_W] = control_ctx_status[writer_tag_q].periods_done;
-    beat_zero[FLAGS_LSB+:8] = header_flags;
-    beat_zero[112+:COUNT_W] = header_dropped;
+    beat_zero.sequence_number = writer_fields.sequence_number;
+    beat_zero.code_length = writer_fields.code_length;
+    beat_zero.code_count = writer_q.capture.codes;
+    beat_zero.format = writer_fields.format;
+    beat_zero.mode = writer_fields.mode;
+    beat_zero.periods_done = writer_fields.periods_done;
+    beat_zero.flags[FLAG_LOCK_LOST] = writer_fields.lock_lost;
+    beat_zero.flags[FLAG_SAMPLE_GAP] = writer_fields.sample_gap;
+    beat_zero.flags[FLAG_SLIPS] = (writer_fields.slip_count != '0);
+    beat_zero.flags[FLAG_CAPTURES_DROPPED] = (header_dropped != '0);
+    beat_zero.flags[FLAG_RECORDS_DISCARDED] = (writer_q.discarded != '0);
+    beat_zero.flags[FLAG_TOA_NOT_COMPUTED] = not_computed_q[writer_q.capture.record];
+    beat_zero.flags[FLAG_FLOOR_NOT_APPLIED] = writer_q.capture.floor_missing;
+    beat_zero.dropped = header_dropped;
 
-    beat_one = {
-      control_ctx_status[writer_tag_q].clip_count,
-      writer_discarded_q,
-      control_ctx_status[writer_tag_q].slip_count,
-      control_ctx_status[writer_tag_q].timestamp
-    };
+    beat_one.timestamp = writer_fields.timestamp;
+    beat_one.slip_count = writer_fields.slip_count;
+    beat_one.discarded = writer_q.discarded;
+    beat_one.clip_count = writer_fields.clip_count;
 
-    beat_code = {
-      peak_q[writer_code],
-      noise_q[writer_code],
-      writer_toa_ok_q[writer_code] ? toa_q[writer_code] : TIME_W'(0)
-    };
+    beat_code.stats = stats_read_data;
+    beat_code.toa = toa_read_data;
   end
 
   assign header_write_enable = writer_busy_q;
-  assign header_write_addr = {writer_record_q, writer_step_q};
-  assign header_write_data = (writer_step_q == '0) ? beat_zero
-      : (writer_step_q == HEADER_BEAT_W'(1)) ? beat_one : beat_code;
+  assign header_write_addr = {writer_q.capture.record, writer_step_q};
+  assign header_write_data = (writer_step_q == '0) ? AXI_DATA_W'(beat_zero)
+      : (writer_step_q == HEADER_BEAT_W'(1)) ? AXI_DATA_W'(beat_one) : AXI_DATA_W'(beat_code);
 
-  // Release once both fixed beats have copied the context
+  // Counts each record carries, for a give-back if it is never published
+  carried_t carried;
+
+  assign carried.dropped   = header_dropped;
+  assign carried.discarded = writer_q.discarded;
+
+  tbs_ram_1r1w #(
+      .WIDTH($bits(carried_t)),
+      .DEPTH(RECORDS)
+  ) u_carried_store (
+      .clk         (clk),
+      .write_enable(header_write_enable && (writer_step_q == '0)),
+      .write_addr  (RECORD_ADDR_W'(writer_q.capture.record)),
+      .write_data  (carried),
+      .read_enable (tracker_intake_lost_valid),
+      .read_addr   (RECORD_ADDR_W'(tracker_intake_lost_record)),
+      .read_data   (giveback)
+  );
+
+  // Release, on the last beat
   logic release_now;
 
-  assign release_now = discard_end || (writer_busy_q && (writer_step_q == HEADER_BEAT_W'(1)));
+  assign release_now = last_accepted || last_discarded;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,11 +653,11 @@ module tbs_readout_intake
     if (!rst_n) begin
       readout_control_release.tag <= '0;
     end else if (release_now) begin
-      readout_control_release.tag <= discard_end ? beat.tag : writer_tag_q;
+      readout_control_release.tag <= beat.tag;
     end
   end
 
   assign intake_tracker_header_done   = writer_last;
-  assign intake_tracker_header_record = writer_record_q;
+  assign intake_tracker_header_record = writer_q.capture.record;
 
 endmodule

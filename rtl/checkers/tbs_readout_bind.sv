@@ -7,6 +7,8 @@ bind tbs_readout tbs_readout_checker u_readout_checker (
     .compressor_readout_valid (compressor_readout_valid),
     .readout_compressor_ready (readout_compressor_ready),
     .compressor_readout_beat  (compressor_readout_beat),
+    .firstpath_readout_valid  (firstpath_readout_valid),
+    .firstpath_readout_toa    (firstpath_readout_toa),
     .readout_control_release  (readout_control_release),
     .readout_control_producer (readout_control_producer),
     .readout_control_published(readout_control_published),
@@ -37,5 +39,13 @@ bind tbs_readout tbs_readout_checker u_readout_checker (
     .fetch_valid              (u_writer.fetch_valid_q),
     .queue_push_ready         (u_writer.queue_push_ready),
     .unclaimed                (7'(u_tracker.unclaimed_q)),
-    .payload_count            (7'(payload_count))
+    .payload_count            (7'(payload_count)),
+    .pending_push             (u_intake.close_valid_q),
+    .pending_push_ready       (u_intake.pending_push_ready),
+    .result_push_ready        (u_intake.result_push_ready),
+    .result_match             (u_intake.match),
+    .result_tag               (u_intake.result_head.tag),
+    .result_code              (u_intake.result_head.code),
+    .awaiting_tag             (u_intake.awaiting_head.tag),
+    .awaiting_code            (u_intake.match_code_q)
 );

@@ -9,6 +9,8 @@ module tbs_readout_checker
     input logic                             compressor_readout_valid,
     input logic                             readout_compressor_ready,
     input payload_beat_t                    compressor_readout_beat,
+    input logic                             firstpath_readout_valid,
+    input toa_result_t                      firstpath_readout_toa,
     input capture_mark_t                    readout_control_release,
     input logic          [            15:0] readout_control_producer,
     input logic                             readout_control_published,
@@ -39,11 +41,20 @@ module tbs_readout_checker
     input logic                             fetch_valid,
     input logic                             queue_push_ready,
     input logic          [             6:0] unclaimed,
-    input logic          [             6:0] payload_count
+    input logic          [             6:0] payload_count,
+    input logic                             pending_push,
+    input logic                             pending_push_ready,
+    input logic                             result_push_ready,
+    input logic                             result_match,
+    input logic          [       TAG_W-1:0] result_tag,
+    input logic          [  SLOT_IDX_W-1:0] result_code,
+    input logic          [       TAG_W-1:0] awaiting_tag,
+    input logic          [  SLOT_IDX_W-1:0] awaiting_code
 );
 
   localparam int unsigned SLOTS_MAX = 1 << 16;
   localparam int unsigned IDS = 1 << AXI_ID_W;
+  localparam longint unsigned ADDR_MASK = (longint'(1) << AXI_ADDR_W) - 1;
 
   logic aw_fire;
   logic w_fire;
@@ -122,6 +133,28 @@ module tbs_readout_checker
   assert property (@(posedge clk) disable iff (!rst_n) unclaimed <= payload_count)
   else $error("tbs_readout: %0d beats unclaimed, %0d in the FIFO", unclaimed, payload_count);
 
+  // Inputs known when they count
+  beat_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) compressor_readout_valid |-> !$isunknown(
+      compressor_readout_beat
+  ))
+  else $error("tbs_readout: unknown payload beat while valid (stimulus)");
+
+  result_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) firstpath_readout_valid |-> !$isunknown(
+      firstpath_readout_toa
+  ))
+  else $error("tbs_readout: unknown first-path result while valid (stimulus)");
+
+  // A write that was not exclusive never gets EXOKAY
+  b_not_exclusive_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bresp != 2'b01)
+  else $error("tbs_readout: EXOKAY for a normal write (stimulus)");
+
+  header_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_push |-> pending_push_ready)
+  else $error("tbs_readout: header queue refused a capture");
+
   ring_init_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       control_readout_ring_init |-> !readout_control_busy)
@@ -144,7 +177,7 @@ module tbs_readout_checker
   int unsigned ring_count;
   int unsigned slot_outstanding[SLOTS_MAX];
   bit slot_header_ok[SLOTS_MAX];
-  int unsigned published_slot;
+  logic [15:0] published_slot;
   int unsigned last_producer;
   bit length_mismatch;
   bit id_in_use;
@@ -155,20 +188,28 @@ module tbs_readout_checker
   bit owned_write;
   bit producer_jump;
 
+  // Offsets are taken modulo 2^40, so a ring may wrap past the top of the address space
+  function automatic longint unsigned ring_offset(logic [AXI_ADDR_W-1:0] addr);
+    return (longint'(addr) - longint'(ring_base)) & ADDR_MASK;
+  endfunction
+
   function automatic int unsigned slot_of(logic [AXI_ADDR_W-1:0] addr);
     if (ring_stride == 0) begin
       return 0;
     end
-    return int'(((longint'(addr) - longint'(ring_base)) / longint'(ring_stride)) % longint'(SLOTS_MAX));
+    return int'((ring_offset(addr) / ring_stride) % longint'(SLOTS_MAX));
   endfunction
 
   function automatic bit is_slot_start(logic [AXI_ADDR_W-1:0] addr);
     if (ring_stride == 0) begin
       return 1'b0;
     end
-    return ((longint'(addr) - longint'(ring_base)) % longint'(ring_stride)) == 0;
+    return (ring_offset(addr) % ring_stride) == 0;
   endfunction
 
+  // The shadow models run in simulation only and update their state in order within the
+  // clock, so they use blocking assignments
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
     length_mismatch = 1'b0;
     id_in_use = 1'b0;
@@ -204,7 +245,7 @@ module tbs_readout_checker
 
       // Publication, seen one cycle after the last B response it needed
       if (readout_control_published) begin
-        published_slot = (int'(readout_control_producer) + ring_count - 1) % ring_count;
+        published_slot = 16'((int'(readout_control_producer) + ring_count - 1) % ring_count);
         publish_early = (slot_outstanding[published_slot] != 0) || !slot_header_ok[published_slot];
         slot_header_ok[published_slot] = 1'b0;
         producer_jump = (int'(readout_control_producer) != (last_producer + 1) % ring_count);
@@ -263,6 +304,7 @@ module tbs_readout_checker
       end
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   burst_length_a :
   assert property (@(posedge clk) disable iff (!rst_n) !length_mismatch)
@@ -296,5 +338,37 @@ module tbs_readout_checker
   producer_steps_a :
   assert property (@(posedge clk) disable iff (!rst_n) !producer_jump)
   else $error("tbs_readout: producer index moved by other than one published record");
+
+  // First-path results and context release
+  // Results are matched to captures by order, so the result given to the oldest awaiting capture
+  // must carry the tag and code it expects. The context goes back on the capture's last beat.
+  result_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) firstpath_readout_valid |-> result_push_ready)
+  else $error("tbs_readout: first-path result arrived with the result queue full");
+
+  result_match_a :
+  assert property (@(posedge clk) disable iff (!rst_n) result_match |->
+      result_tag == awaiting_tag && result_code == awaiting_code)
+  else
+    $error(
+        "tbs_readout: result for tag %0d code %0d given to tag %0d code %0d",
+        result_tag,
+        result_code,
+        awaiting_tag,
+        awaiting_code
+    );
+
+  release_on_last_beat_a :
+  assert property (@(posedge clk) disable iff (!rst_n) readout_control_release.valid == $past(
+      compressor_readout_valid && readout_compressor_ready && compressor_readout_beat.capture_last
+  ))
+  else $error("tbs_readout: context release not one cycle after a capture's last beat");
+
+  release_tag_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      readout_control_release.valid |-> readout_control_release.tag == $past(
+      compressor_readout_beat.tag
+  ))
+  else $error("tbs_readout: context released with the wrong tag");
 
 endmodule

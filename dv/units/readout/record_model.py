@@ -6,6 +6,7 @@ RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
 FLAG_LOCK_LOST, FLAG_SAMPLE_GAP, FLAG_SLIPS, FLAG_DROPPED = 0, 1, 2, 3
 FLAG_DISCARDED, FLAG_BUS_ERROR, FLAG_TOA, FLAG_FLOOR = 4, 5, 6, 7
 MASK16 = (1 << 16) - 1
+ADDRESS_SPACE = 1 << 40
 
 
 def beats_per_code(fmt, length):
@@ -20,7 +21,7 @@ class Capture:
     """One capture: its context fields, its payload beats and what became of it."""
 
     def __init__(self, rng, sequence, tag, length=None, codes=None, fmt=None, dropped=0,
-                 toa_codes=(), toa_late=()):
+                 computed=0.8):
         self.sequence = sequence
         self.tag = tag
         self.length = length or rng.choice([15, 16, 17, 31, 33, 64, rng.randint(15, 200)])
@@ -40,12 +41,13 @@ class Capture:
         self.peak = [rng.getrandbits(32) for _ in range(self.codes)]
         self.per_code = beats_per_code(self.fmt, self.length)
         self.data = [[rng.getrandbits(128) for _ in range(self.per_code)] for _ in range(self.codes)]
-        # TOAs that arrive during the payload, and ones sent only after its last beat
-        self.toa = {code: rng.getrandbits(64) for code in toa_codes if code < self.codes}
-        self.toa_late = {code: rng.getrandbits(64) for code in toa_late if code < self.codes}
+        # One first-path result per code: (computed, TOA)
+        self.results = [(int(rng.random() < computed), rng.getrandbits(64))
+                        for _ in range(self.codes)]
         self.fate = None      # allocated, discarded, lost
         self.slot = None
         self.stub = False
+        self.header_failed = False
         self.fatal = False
         self.retired = False
         self.published = False
@@ -91,7 +93,7 @@ class Capture:
         """Header beats; discarded and dropped_carry are the counts carried from earlier captures."""
         dropped = min(MASK16, self.dropped_before + dropped_carry)
         discarded = min(MASK16, discarded)
-        toa_missing = any(code not in self.toa for code in range(self.codes))
+        toa_missing = any(not computed for computed, _ in self.results)
         floor_missing = any((self.floor_removal >> code) & 1 and not self.floor_applied[code]
                             for code in range(self.codes))
         flags = (self.lock_lost << FLAG_LOCK_LOST) | (self.sample_gap << FLAG_SAMPLE_GAP)
@@ -110,7 +112,8 @@ class Capture:
             if self.stub:
                 beats.append(0)
             else:
-                beats.append(self.toa.get(code, 0) | (self.noise[code] << 64)
+                computed, toa = self.results[code]
+                beats.append((toa if computed else 0) | (self.noise[code] << 64)
                              | (self.peak[code] << 96))
         return beats
 
@@ -136,6 +139,7 @@ class Ring:
         self.alloc = 0
         self.halted = False
         self.slots = {}
+        self.epoch = []
         self.pending = []      # captures since the last published one, in order
 
     def init(self, base, stride, count):
@@ -143,6 +147,7 @@ class Ring:
         self.alloc = 0
         self.halted = False
         self.slots = {}
+        self.epoch = []        # records allocated since this RING_INIT, in retirement order
 
     def first_beat(self, capture, consumer):
         full = self.count == 0 or (self.alloc + 1) % self.count == consumer
@@ -153,18 +158,32 @@ class Ring:
         capture.fate = "allocated"
         capture.slot = self.alloc
         self.slots[self.alloc] = capture
+        self.epoch.append(capture)
         self.alloc = (self.alloc + 1) % self.count
 
+    def header_failed(self, capture):
+        """A header write failed. Only the first failure in retirement order since RING_INIT is
+        the fatal one; every later record of the same ring is discarded as it retires."""
+        capture.header_failed = True
+        for other in self.epoch:
+            other.fatal = False
+        for other in self.epoch:
+            if other.header_failed:
+                other.fatal = True
+                break
+
     def slot_address(self, slot):
-        return self.base + slot * self.stride
+        return (self.base + slot * self.stride) % ADDRESS_SPACE
 
     def carried(self, capture):
-        """Records discarded and captures dropped that the header of this capture reports."""
+        """Records discarded and captures dropped that the header of this capture reports: every
+        capture since the previous published record, which are all unpublished, counts its
+        dropped captures, and every one but the fatal record counts as discarded."""
         index = self.pending.index(capture)
-        earlier = self.pending[:index]
-        discarded = sum(1 for other in earlier if not other.fatal and other.fate != "lost")
-        dropped = sum(other.dropped_before for other in earlier if other.fate == "discarded")
-        return discarded, min(MASK16, dropped)
+        earlier = [other for other in self.pending[:index] if other.fate != "lost"]
+        discarded = sum(1 for other in earlier if not other.fatal)
+        dropped = sum(other.dropped_before for other in earlier)
+        return min(MASK16, discarded), min(MASK16, dropped)
 
     def published(self, capture):
         index = self.pending.index(capture)

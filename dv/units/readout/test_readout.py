@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from axi_write_slave import DECERR, OKAY, SLVERR, AxiWriteSlave
-from record_model import BLOCK_FLOAT, RAW, TAP_FLOAT, Capture, Ring
+from record_model import ADDRESS_SPACE, BLOCK_FLOAT, RAW, TAP_FLOAT, Capture, Ring
 from tbs_structs import (CAPTURE_CFG_FIELDS, CAPTURE_STATUS_FIELDS, CONTEXTS, PAYLOAD_BEAT_FIELDS,
                          RING_CFG_FIELDS, TOA_RESULT_FIELDS, pack, pack_array)
 
@@ -41,15 +41,26 @@ class Bench:
         self.in_idle = 0.0
         self.consume_delay = (0, 0)
         self.consume_hold = False
+        self.consume_budget = None  # consumer steps still allowed, or None for any number
         self.consume_at = []
         self.contexts = [{} for _ in range(CONTEXTS)]
         self.statuses = [{} for _ in range(CONTEXTS)]
         self.tag_busy = [None] * CONTEXTS
+        self.assign_tags = False    # the stand-in for control gives out the next free tag
+        self.last_tag = CONTEXTS - 1
+        self.tag_owner = {}
+        self.scribble = None        # random source that overwrites a context once released
+        self.tag_waits = 0
+        self.results_after_reuse = 0
         self.captures = []
         self.published = []
         self.events = {"discarded": 0, "bus_error": 0, "fatal": 0, "published": 0}
         self.header_parts = {}
-        self.toa_pending = []
+        self.results = []           # first-path results in the estimator's order, not yet sent
+        self.result_delay = (0, 20)
+        self.result_start_delay = (0, 3)
+        self.result_from_start = 0.0
+        self.result_hold = {}       # sequence -> extra delay of its results
         self.errors = []
         self.max_in_flight_slots = 0
         self.not_before = 0
@@ -87,7 +98,7 @@ class Bench:
     # Slave hooks
     def _classify(self, burst):
         ring = self.ring
-        offset = burst.addr - ring.base
+        offset = (burst.addr - ring.base) % ADDRESS_SPACE
         slot = offset // ring.stride if ring.stride else -1
         within = offset - slot * ring.stride if ring.stride else -1
         capture = ring.slots.get(slot)
@@ -110,6 +121,8 @@ class Bench:
                 self.errors.append(f"record {capture.sequence} got a second header")
         if (burst.addr + 16 * burst.length) % 4096 == 0 and within + 16 * burst.length < capture.record_bytes:
             self.page_cuts += 1
+        if burst.addr + 16 * burst.length > ADDRESS_SPACE:
+            self.errors.append(f"burst at {burst.addr:#x} runs past the 40-bit address space")
         if burst.header and within != 0:
             self.header_tails += 1
         if burst.header and within != 0 and self.header_parts.get(capture.sequence, 0) == 0:
@@ -128,7 +141,7 @@ class Bench:
         self.injected.append((burst.capture.sequence, kind, part))
         if resp != OKAY:
             if burst.header:
-                burst.capture.fatal = True
+                self.ring.header_failed(burst.capture)
             else:
                 burst.capture.stub = True
         return resp
@@ -148,9 +161,12 @@ class Bench:
             self.ring.init(base, stride, count)
             dut.control_readout_ring_init.value = 1
             self.ring_cfg = (base, stride, count)
-        elif self.consume_at and self.consume_at[0] <= self.cycle and not self.consume_hold:
+        elif (self.consume_at and self.consume_at[0] <= self.cycle and not self.consume_hold
+              and self.consume_budget != 0):
             self.consume_at.pop(0)
             self.consumer = (self.consumer + 1) % self.ring.count
+            if self.consume_budget is not None:
+                self.consume_budget -= 1
         base, stride, count = getattr(self, "ring_cfg", (0, 0, 0))
         dut.control_readout_ring.value = pack(RING_CFG_FIELDS, {
             "base": base, "stride": stride, "count": count, "consumer": self.consumer})
@@ -160,10 +176,23 @@ class Bench:
         if not self.presenting:
             if self.current is None and self.queue and self.cycle >= self.not_before:
                 capture = self.queue[0]
-                if self.tag_busy[capture.tag] is None:
+                if self.assign_tags:
+                    # Next free tag after the last one given out
+                    for step in range(1, CONTEXTS + 1):
+                        tag = (self.last_tag + step) % CONTEXTS
+                        if self.tag_busy[tag] is None:
+                            capture.tag = self.last_tag = tag
+                            break
+                if self.tag_busy[capture.tag] is not None:
+                    self.tag_waits += 1
+                else:
                     self.queue.pop(0)
+                    earlier = self.tag_owner.get(capture.tag)
+                    if earlier is not None:
+                        earlier.tag_reused = True
+                    self.tag_owner[capture.tag] = capture
                     self.started_at[capture.sequence] = self.cycle
-                    self.not_before = self.cycle + self.pace
+                    self.not_before = self.cycle + getattr(capture, "pace", self.pace)
                     self.current = capture
                     self.beats = capture.beats()
                     self.beat_index = 0
@@ -172,26 +201,38 @@ class Bench:
                     self.statuses[capture.tag] = capture.status()
                     dut.control_ctx_cfg.value = pack_array(CAPTURE_CFG_FIELDS, self.contexts)
                     dut.control_ctx_status.value = pack_array(CAPTURE_STATUS_FIELDS, self.statuses)
-                    for code, toa in capture.toa.items():
-                        when = self.rng.randint(0, len(self.beats) - 2)
-                        self.toa_pending.append((capture, code, toa, when))
+                    self._schedule_results(capture)
             if self.current is not None and self.rng.random() >= self.in_idle:
                 dut.compressor_readout_beat.value = pack(PAYLOAD_BEAT_FIELDS,
                                                          self.beats[self.beat_index])
                 self.presenting = True
         dut.compressor_readout_valid.value = int(self.presenting)
 
-    def _drive_toa(self):
+    def _schedule_results(self, capture):
+        """Queue the capture's K results. Some may be sent from the capture's start, before its
+        payload reaches the readout; the others after their code's last beat."""
+        from_start = self.rng.random() < self.result_from_start
+        for code in range(capture.codes):
+            delay = self.rng.randint(*(self.result_start_delay if from_start else self.result_delay))
+            delay += self.result_hold.get(capture.sequence, 0)
+            self.results.append({"capture": capture, "code": code, "delay": delay,
+                                 "due": self.cycle + delay if from_start else None})
+
+    def _drive_results(self):
+        """The estimator answers in capture and code order, one result a cycle at most."""
         dut = self.dut
         dut.firstpath_readout_valid.value = 0
-        for entry in list(self.toa_pending):
-            capture, code, toa, when = entry
-            if capture is self.current and self.beat_index >= when:
-                dut.firstpath_readout_valid.value = 1
-                dut.firstpath_readout_toa.value = pack(TOA_RESULT_FIELDS,
-                                                       {"tag": capture.tag, "code": code, "toa": toa})
-                self.toa_pending.remove(entry)
-                return
+        if self.results and self.results[0]["due"] is not None and self.results[0]["due"] <= self.cycle:
+            entry = self.results.pop(0)
+            capture = entry["capture"]
+            computed, toa = capture.results[entry["code"]]
+            dut.firstpath_readout_valid.value = 1
+            dut.firstpath_readout_toa.value = pack(TOA_RESULT_FIELDS, {
+                "tag": capture.tag, "code": entry["code"], "computed": computed, "toa": toa})
+            capture.results_sent = getattr(capture, "results_sent", 0) + 1
+            capture.last_result_at = self.cycle
+            if getattr(capture, "tag_reused", False):
+                self.results_after_reuse += 1
 
     def _sample_stream(self):
         dut = self.dut
@@ -200,26 +241,18 @@ class Bench:
             self.held_cycles.append(self.cycle)
         if self.presenting and int(dut.readout_compressor_ready.value):
             capture = self.current
+            beat = self.beats[self.beat_index]
             if self.beat_index == 0:
                 self.ring.first_beat(capture, self.consumer)
+            if beat["code_last"]:
+                for entry in self.results:
+                    if entry["capture"] is capture and entry["code"] == beat["code"] and entry["due"] is None:
+                        entry["due"] = self.cycle + 1 + entry["delay"]
             self.beat_index += 1
             self.presenting = False
             if self.beat_index == len(self.beats):
                 self.current = None
-                # A TOA sent after the last beat must be ignored
-                for code, toa in capture.toa_late.items():
-                    self.toa_pending.append((capture, code, toa, 0))
-
-    def _drive_late_toa(self):
-        dut = self.dut
-        for entry in list(self.toa_pending):
-            capture, code, toa, _ = entry
-            if capture is not self.current and capture.fate is not None:
-                dut.firstpath_readout_valid.value = 1
-                dut.firstpath_readout_toa.value = pack(TOA_RESULT_FIELDS,
-                                                       {"tag": capture.tag, "code": code, "toa": toa})
-                self.toa_pending.remove(entry)
-                return
+                capture.last_beat_at = self.cycle
 
     def _sample_events(self):
         dut = self.dut
@@ -231,14 +264,28 @@ class Bench:
                 self.errors.append(f"release of tag {tag} with no capture")
             else:
                 capture.released += 1
-                if self.current is capture:
-                    self.errors.append(f"tag {tag} released before its last beat")
+                # The context goes back the cycle after the capture's last beat, whatever its
+                # first-path results are doing
+                if getattr(capture, "last_beat_at", None) != self.cycle - 1:
+                    self.errors.append(f"tag {tag} of capture {capture.sequence} released in cycle "
+                                       f"{self.cycle}, its last beat was in cycle "
+                                       f"{getattr(capture, 'last_beat_at', None)}")
                 self.tag_busy[tag] = None
+                if self.scribble is not None:
+                    junk = Capture(self.scribble, 0xFFFF_FFFF, tag)
+                    self.contexts[tag] = junk.cfg()
+                    self.statuses[tag] = junk.status()
+                    dut.control_ctx_cfg.value = pack_array(CAPTURE_CFG_FIELDS, self.contexts)
+                    dut.control_ctx_status.value = pack_array(CAPTURE_STATUS_FIELDS, self.statuses)
         for name in ("discarded", "bus_error", "fatal"):
             if int(getattr(dut, f"readout_control_{name}").value):
                 self.events[name] += 1
         if int(dut.readout_control_fatal.value):
             self.ring.halted = True
+            oldest = [c for c in self.ring.epoch if not c.published and not c.retired]
+            if not oldest or not oldest[0].fatal:
+                self.errors.append("fatal error reported for a record that is not the first "
+                                   "failed header of the ring")
         if int(dut.readout_control_published.value):
             self.events["published"] += 1
             self._check_publication(int(dut.readout_control_producer.value))
@@ -257,8 +304,9 @@ class Bench:
         discarded, dropped = ring.carried(capture)
         expected = capture.record(discarded, dropped)
         base = ring.slot_address(slot)
+        capture.header_seen = expected[:capture.header_beats]
         for beat, want in enumerate(expected):
-            got = self.slave.memory.get(base + 16 * beat)
+            got = self.slave.memory.get((base + 16 * beat) % ADDRESS_SPACE)
             if got != want:
                 self.errors.append(f"record {capture.sequence} beat {beat}: got "
                                    f"{got if got is None else hex(got)} want {want:#x}")
@@ -278,9 +326,7 @@ class Bench:
         self.cycle += 1
         self._drive_ring()
         self._drive_stream()
-        self._drive_toa()
-        if not int(dut.firstpath_readout_valid.value):
-            self._drive_late_toa()
+        self._drive_results()
         self.slave.drive(dut, self.cycle)
         await Timer(SETTLE_NS, unit="ns")
         self._sample_events()
@@ -296,8 +342,10 @@ class Bench:
                 raise TestFailure("; ".join((self.errors + self.slave.errors)[:4]))
 
     def idle(self):
-        return (self.current is None and not self.queue and not self.slave.outstanding
-                and not self.slave.waiting_w and not int(self.dut.readout_control_busy.value))
+        return (self.current is None and not self.queue and not self.results
+                and not self.slave.outstanding and not self.slave.waiting_w
+                and not int(self.dut.readout_control_busy.value)
+                and all(self.tag_busy[tag] is None for tag in range(CONTEXTS)))
 
     async def run_until_idle(self, limit):
         """Run until every capture has left and the readout is idle, with a cycle watchdog."""
@@ -308,8 +356,8 @@ class Bench:
             quiet = quiet + 1 if self.idle() else 0
             if self.cycle - start > limit:
                 raise TestFailure(f"watchdog: not idle after {limit} cycles, "
-                                  f"{len(self.queue)} captures queued, busy "
-                                  f"{int(self.dut.readout_control_busy.value)}")
+                                  f"{len(self.queue)} captures queued, {len(self.results)} results "
+                                  f"unsent, busy {int(self.dut.readout_control_busy.value)}")
 
     def final_checks(self):
         """Every capture has one release, and every allocated record was published or was
@@ -452,6 +500,138 @@ async def header_error_halts_ring(dut):
 
 
 @cocotb.test()
+async def halted_discards_counted(dut):
+    """DECERR on record 0's header with about ten records in flight, and record 1's header
+    failing too, then short captures while the ring is halted. Only record 0 is fatal, every
+    other record is discarded and counted, and after RING_INIT the next header's discarded count
+    equals the number of discard events."""
+    bench = Bench(dut, 515)
+    await bench.start()
+    bench.ring_init(0x09_0000_0000, 0x400, 32)
+    bench.slave.b_delay = (0, 10)
+    bench.slave.reorder = True
+    bench.result_delay = (0, 5)
+    bench.consume_delay = (0, 10)
+    # Record 0's payload answers late, so records 1 to 9 stream in behind it; its header and
+    # record 1's header then fail
+    bench.hold = {(0, "payload", 0): 300, (0, "header", 0): 40}
+    bench.inject = {(0, "header", 0): DECERR, (1, "header", 0): DECERR}
+    for number in range(10):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=1, length=15,
+                          dropped=bench.rng.randint(0, 3)))
+    # Short captures keep coming while the ring is halted
+    for number in range(10, 40):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=1, length=15,
+                          dropped=bench.rng.randint(0, 3)))
+    both = 0
+    in_flight = 0
+    start = bench.cycle
+    while bench.queue or bench.current is not None:
+        await bench.step()
+        in_flight = max(in_flight, sum(1 for c in bench.captures if c.fate == "allocated"
+                                       and not c.published and not c.retired))
+        # The count must take an intake discard and a retired record in the same cycle
+        if int(dut.u_intake.intake_discarded.value) and int(dut.u_intake.giveback_counted_q.value):
+            both += 1
+        assert bench.cycle - start < 20000, "watchdog: captures not taken"
+    await bench.run_until_idle(20000)
+    assert bench.ring.halted and bench.events["fatal"] == 1, f"events {bench.events}"
+    assert not bench.published
+    assert bench.captures[0].fatal and bench.captures[1].header_failed and not bench.captures[1].fatal
+    discard_events = bench.events["discarded"]
+    bench.ring_init(0x09_0000_0000, 0x400, 32)
+    for number in range(40, 43):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=2, length=20))
+    await bench.run_until_idle(20000)
+    bench.final_checks()
+    first = bench.published[0]
+    reported = (first.header_seen[1] >> 80) & 0xFFFF
+    dut._log.info(f"{in_flight} records in flight at the halt, {discard_events} discard events, "
+                  f"{both} cycles with an intake and a retired discard together, next header "
+                  f"reports {reported}")
+    assert [c.sequence for c in bench.published] == [40, 41, 42]
+    assert in_flight >= 8 and both > 0
+    assert reported == discard_events == 39, f"header {reported}, events {discard_events}"
+
+
+@cocotb.test()
+async def unpublished_records_give_back_counts(dut):
+    """Counts carried by records that are never published reach the next published header.
+    Two captures are discarded at a full ring, the next record carries them, and it is then
+    discarded because the record before it fails its header, which was carrying nothing."""
+    bench = Bench(dut, 525)
+    await bench.start()
+    bench.ring_init(0x0A_0000_0000, 0x400, 8)
+    bench.slave.b_delay = (0, 10)
+    bench.consume_budget = 0
+    bench.hold = {(6, "payload", 0): 900}
+    bench.inject = {(6, "header", 0): DECERR}
+
+    def short(number):
+        return Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=1, length=15,
+                       dropped=bench.rng.randint(1, 5))
+
+    async def stream(numbers):
+        for number in numbers:
+            bench.add(short(number))
+        start = bench.cycle
+        while bench.queue or bench.current is not None:
+            await bench.step()
+            assert bench.cycle - start < 5000, "watchdog: captures not taken"
+
+    # Records 0 to 5 are published and kept by software, record 6 waits for its payload response,
+    # and captures 7 and 8 find the ring full
+    await stream(range(9))
+    for _ in range(100):
+        await bench.step()
+    assert [c.sequence for c in bench.published] == list(range(6))
+    assert [c.fate for c in bench.captures[7:9]] == ["discarded"] * 2
+    # Software frees one slot: record 9 takes it and carries both discards, capture 10 is discarded
+    bench.consume_budget = 1
+    await stream([9, 10])
+    assert bench.captures[9].fate == "allocated" and bench.captures[10].fate == "discarded"
+    # Record 6's header fails, record 9 is discarded as it retires, and more captures are refused
+    await stream(range(11, 15))
+    await bench.run_until_idle(20000)
+    assert bench.events["fatal"] == 1 and bench.captures[6].fatal
+    bench.consume_budget = None
+    bench.ring_init(0x0A_0000_0000, 0x400, 8)
+    await stream([15, 16])
+    await bench.run_until_idle(20000)
+    bench.final_checks()
+    first = bench.published[6]
+    discarded = (first.header_seen[1] >> 80) & 0xFFFF
+    dropped = (first.header_seen[0] >> 112) & 0xFFFF
+    expected_dropped = sum(c.dropped_before for c in bench.captures[6:16])
+    dut._log.info(f"record 15 reports {discarded} discarded and {dropped} dropped")
+    assert [c.sequence for c in bench.published[6:]] == [15, 16]
+    assert discarded == 8 and dropped == expected_dropped
+
+
+@cocotb.test()
+async def ring_wraps_address_space(dut):
+    """A ring whose slots run past the top of the 40-bit address space and continue at 0."""
+    bench = Bench(dut, 616)
+    await bench.start()
+    stride = 0x300
+    bench.ring_init(ADDRESS_SPACE - 3 * stride - 0x40, stride, 8)
+    bench.slave.aw_ready_prob = 0.8
+    bench.slave.b_delay = (0, 20)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 30)
+    for number in range(20):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT,
+                          codes=bench.rng.randint(1, 2), length=bench.rng.randint(15, 40)))
+    await bench.run_until_idle(30000)
+    bench.final_checks()
+    low = sum(1 for address in bench.slave.memory if address < 0x1000)
+    high = sum(1 for address in bench.slave.memory if address >= ADDRESS_SPACE - 0x1000)
+    dut._log.info(f"{len(bench.published)} published, {high} beats below 2^40 and {low} above 0")
+    assert len(bench.published) + sum(1 for c in bench.captures if c.fate == "discarded") == 20
+    assert len(bench.published) >= 12 and low > 0 and high > 0
+
+
+@cocotb.test()
 async def ring_full_discards(dut):
     """Software holds the consumer: records past RING_COUNT - 1 are discarded whole, nothing of
     them reaches memory, and the next published header counts them."""
@@ -479,20 +659,50 @@ async def ring_full_discards(dut):
 
 
 @cocotb.test()
-async def arrival_times(dut):
-    """TOAs that arrive during a capture land in its header; a missing or late one leaves 0 and
-    sets flag 6."""
+async def first_path_results(dut):
+    """Results that come before a capture's payload has ended and results that come thousands of
+    cycles after its last beat, some not computed. While the oldest header waits, later records'
+    payloads keep flowing up to the record table, and publication stays in order."""
     bench = Bench(dut, 707)
     await bench.start()
-    bench.ring_init(0x04_0000_0000, 0x1000, 8)
+    bench.ring_init(0x04_0000_0000, 0x1000, 32)
     bench.in_idle = 0.2
-    bench.add(Capture(bench.rng, 0, 0, codes=4, fmt=RAW, length=40, toa_codes=(0, 1, 2, 3)))
-    bench.add(Capture(bench.rng, 1, 1, codes=3, fmt=TAP_FLOAT, length=64, toa_codes=(0, 2),
-                      toa_late=(1,)))
-    bench.add(Capture(bench.rng, 2, 2, codes=2, fmt=BLOCK_FLOAT, length=50, toa_codes=(0, 1)))
+    bench.slave.b_delay = (0, 30)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 20)
+    bench.result_from_start = 0.3
+    bench.result_delay = (0, 30)
+    # Capture 0's results come 3,000 cycles after its codes end, and capture 20's 1,500
+    bench.result_hold = {0: 3000, 20: 1500}
+    for number in range(28):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, codes=bench.rng.randint(1, 4),
+                          length=bench.rng.randint(15, 40), computed=0.7))
+    payload_before_header = 0
+    records_waiting = 0
+    start = bench.cycle
+    while bench.cycle - start < 3000:
+        await bench.step()
+        waiting = [c for c in bench.captures if hasattr(c, "last_beat_at") and c.fate == "allocated"
+                   and not c.published]
+        records_waiting = max(records_waiting, len(waiting))
+    assert not bench.published, "a record published before the first capture's results came"
+    payload_before_header = sum(1 for c in bench.captures if c.sequence > 0 and c.fate == "allocated"
+                                and any(addr >= bench.ring.slot_address(c.slot)
+                                        + 16 * c.header_beats for addr in bench.slave.memory
+                                        if bench.ring.slot_address(c.slot) <= addr
+                                        < bench.ring.slot_address(c.slot) + c.record_bytes))
     await bench.run_until_idle(20000)
     bench.final_checks()
-    assert len(bench.published) == 3
+    late = [c for c in bench.captures if c.last_result_at - c.last_beat_at > 1000]
+    not_computed = sum(1 for c in bench.published for computed, _ in c.results if not computed)
+    early = sum(1 for c in bench.captures if c.last_result_at < c.last_beat_at)
+    dut._log.info(f"{len(bench.published)} published, {payload_before_header} later records had "
+                  f"payload in memory before the first header, up to {records_waiting} records "
+                  f"waiting, {len(late)} captures with results over 1,000 cycles late, {early} with "
+                  f"every result before the last beat, {not_computed} TOAs not computed")
+    assert len(bench.published) == 28
+    assert payload_before_header >= 6 and records_waiting >= 7
+    assert len(late) >= 2 and early >= 1 and not_computed > 0
 
 
 @cocotb.test()
@@ -526,7 +736,7 @@ async def reset_mid_burst(dut):
     bench.current = None
     bench.presenting = False
     bench.tag_busy = [None] * CONTEXTS
-    bench.toa_pending = []
+    bench.results = []
     bench.slave.reset()
     bench.ring.reset()
     bench.published = []
@@ -589,6 +799,7 @@ async def slow_responses_wrap_ids(dut):
     bench.slave.slow_delay = (300, 600)
     bench.slave.reorder = True
     bench.consume_delay = (0, 5)
+    bench.result_delay = (0, 0)
     for number in range(60):
         bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=1, length=15))
     peak = 0
@@ -599,3 +810,50 @@ async def slow_responses_wrap_ids(dut):
     bench.final_checks()
     dut._log.info(f"{len(bench.published)} published, up to {peak} bursts outstanding")
     assert len(bench.published) == 60 and peak == 16
+
+
+@cocotb.test()
+async def late_results_reused_tags(dut):
+    """Raw N = 31 and 63, K = 1 at the gap-free limit, with first-path results 250 to 450 cycles
+    after each capture's last beat. The stand-in for control has eight contexts, hands out the
+    next free tag in turn and scribbles over a context once it is released, so tags are reused while
+    older captures still wait for their results. No capture may wait for a context, the stream
+    is never held, and every record is byte-exact."""
+    bench = Bench(dut, 1111)
+    await bench.start()
+    bench.ring_init(0x0B_0000_0000, 0x400, 64)
+    bench.slave.b_delay = (10, 60)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 20)
+    bench.assign_tags = True
+    bench.scribble = random.Random(1112)
+    bench.result_delay = (250, 450)
+    for number in range(80):
+        length = 63 if bench.rng.random() < 0.25 else 31
+        capture = Capture(bench.rng, number, 0, fmt=RAW, codes=1, length=length,
+                          dropped=bench.rng.randint(0, 2), computed=0.8)
+        # A capture of P = 2 periods lasts N cycles
+        capture.pace = length
+        bench.add(capture)
+    bench.not_before = 3
+    waiting = 0
+    start = bench.cycle
+    while bench.queue or bench.current is not None:
+        await bench.step()
+        waiting = max(waiting, sum(1 for c in bench.captures if hasattr(c, "last_beat_at")
+                                   and getattr(c, "results_sent", 0) < c.codes))
+        assert bench.cycle - start < 20000, "watchdog: captures not taken"
+    await bench.run_until_idle(20000)
+    bench.final_checks()
+    starts = [bench.started_at[number] for number in range(80)]
+    late = [number for number in range(1, 80)
+            if starts[number] - starts[number - 1] != bench.captures[number - 1].pace]
+    reused = len({c.tag for c in bench.captures})
+    dut._log.info(f"{len(bench.published)} records, up to {waiting} captures waiting for results, "
+                  f"{bench.results_after_reuse} results arrived after their tag was reused, "
+                  f"{reused} tags used, {bench.tag_waits} cycles waiting for a context, stream "
+                  f"held {bench.held} cycles, {len(late)} captures late")
+    assert len(bench.published) == 80
+    assert bench.tag_waits == 0, f"captures waited {bench.tag_waits} cycles for a context"
+    assert not late and bench.held == 0, f"readout fell behind: late {late}, held {bench.held_cycles}"
+    assert waiting >= 8 and bench.results_after_reuse >= 40
