@@ -24,6 +24,7 @@ CAUGHT_KINDS = {"assertion", "checker", "watchdog"}
 
 # Rows whose status starts with one of these are not run
 SETTLED = ("waived", "equivalent", "dropped")
+KNOWN_ISSUE = "known issue"
 
 
 def read_table(path):
@@ -170,8 +171,14 @@ def main():
     killed = sum(verdict == "killed" for _, verdict, _ in results)
     survived = sum(verdict == "survived" for _, verdict, _ in results)
     other = len(results) - killed - survived
+    # A row marked as a known issue is run and reported, but like a known-issue test it does
+    # not fail the run
+    known = [row["id"] for row, verdict, _ in results
+             if verdict != "killed" and row["status"].startswith(KNOWN_ISSUE)]
+    if known:
+        print(f"known issues: {', '.join(known)} not killed")
     print(f"{killed} killed, {survived} survived, {other} not killed")
-    return 0 if killed == len(results) else 1
+    return 0 if killed + len(known) == len(results) else 1
 
 
 if __name__ == "__main__":
