@@ -2,10 +2,10 @@
 //
 // Two taps a cycle enter, and the front finds each tap's exponent and, for block floats, the
 // exponent of every 16-tap block while the block waits in a delay line. The back pipeline then
-// rounds every mantissa exactly once, gathers the per-code noise statistics and packs the pairs
-// into 128-bit beats. Every back stage moves on one enable, so a code's statistics reach the
-// packer together with its last pair. Raw output needs more than a beat a cycle and holds the
-// taps back through ready.
+// rounds every mantissa exactly once and packs the pairs into 128-bit beats. The statistics run
+// beside it on the input handshake without stalling, so the first-path estimator gets each code's
+// noise mean at a fixed latency, and the float32 results wait for the code's last pair at the
+// packer. Raw output needs more than a beat a cycle and holds the taps back through ready.
 module tbs_compressor
   import tbs_pkg::*;
   import tbs_compressor_pkg::*;
@@ -21,30 +21,41 @@ module tbs_compressor
     input  tap_pair_t                    postcorr_compressor_taps,
     output logic                         compressor_readout_valid,
     input  logic                         readout_compressor_ready,
-    output payload_beat_t                compressor_readout_beat
+    output payload_beat_t                compressor_readout_beat,
+    output logic                         compressor_firstpath_noise_valid,
+    output noise_result_t                compressor_firstpath_noise
 );
 
-  localparam int unsigned LAST_STAGE = 7;
+  // The statistics queue hands over its result with the data of stage 6 at the earliest, so
+  // the pipeline is one stage longer than rounding and formatting alone would need.
+  localparam int unsigned LAST_STAGE = 6;
   localparam int unsigned ROUND_STAGE = 2;
   localparam int unsigned FORMAT_STAGE = 3;
 
-  // Front
+  // Context fields
   format_e [CONTEXTS-1:0] context_format;
+  noise_window_t [CONTEXTS-1:0] context_window;
+
+  for (genvar context_index = 0; context_index < int'(CONTEXTS); context_index++) begin : g_context
+    assign context_format[context_index] = control_ctx_cfg[context_index].format;
+    assign context_window[context_index].start = control_ctx_cfg[context_index].noise_start;
+    assign context_window[context_index].log2 = control_ctx_cfg[context_index].noise_log2;
+  end
+
+  // Front
   logic pair_valid;
   logic pair_pop;
   compressor_pair_t head;
   logic exp_valid;
   logic exp_pop;
   logic [EXP_W-1:0] block_exp;
-
-  for (genvar context_index = 0; context_index < int'(CONTEXTS); context_index++) begin : g_format
-    assign context_format[context_index] = control_ctx_cfg[context_index].format;
-  end
+  logic stats_full;
 
   tbs_compressor_front u_front (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .context_format           (context_format),
+      .control_front_format     (context_format),
+      .stats_front_full         (stats_full),
       .postcorr_compressor_valid(postcorr_compressor_valid),
       .compressor_postcorr_ready(compressor_postcorr_ready),
       .postcorr_compressor_taps (postcorr_compressor_taps),
@@ -56,11 +67,46 @@ module tbs_compressor
       .front_back_exp           (block_exp)
   );
 
+  // Statistics
+  logic input_fire;
+  ontime_pair_t input_pair;
+  logic stats_valid;
+  logic stats_pop;
+  code_stats_t stats;
+
+  assign input_fire = postcorr_compressor_valid && compressor_postcorr_ready;
+
+  always_comb begin
+    input_pair.tap = postcorr_compressor_taps.ontime;
+    input_pair.index = postcorr_compressor_taps.index;
+    input_pair.upper_valid = postcorr_compressor_taps.upper_valid;
+    input_pair.code = postcorr_compressor_taps.code;
+    input_pair.code_last = postcorr_compressor_taps.code_last;
+    input_pair.capture_last = postcorr_compressor_taps.capture_last;
+    input_pair.floor_applied = postcorr_compressor_taps.floor_applied;
+    input_pair.tag = postcorr_compressor_taps.tag;
+  end
+
+  tbs_compressor_stats u_stats (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .control_stats_window       (context_window),
+      .postcorr_stats_valid       (input_fire),
+      .postcorr_stats_pair        (input_pair),
+      .stats_front_full           (stats_full),
+      .stats_firstpath_noise_valid(compressor_firstpath_noise_valid),
+      .stats_firstpath_noise      (compressor_firstpath_noise),
+      .stats_back_valid           (stats_valid),
+      .back_stats_pop             (stats_pop),
+      .stats_back_stats           (stats)
+  );
+
   // Release from the delay line
   // A block-float pair leaves only once its block exponent is queued.
   logic head_block;
   logic releasable;
   logic advance;
+  logic packer_valid;
   logic packer_take;
   logic [LAST_STAGE:0] stage_valid_q;
   compressor_mark_t head_mark;
@@ -100,14 +146,10 @@ module tbs_compressor
 
   // Stage 0 values
   tap_t [1:0] tap_q;
-  logic [BIN_IDX_W-1:0] noise_start_q;
-  logic [3:0] noise_log2_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       tap_q <= head.tap;
-      noise_start_q <= control_ctx_cfg[head.tag].noise_start;
-      noise_log2_q <= control_ctx_cfg[head.tag].noise_log2;
     end
   end
 
@@ -117,19 +159,19 @@ module tbs_compressor
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_round
     tbs_compressor_round u_round_i (
-        .clk     (clk),
-        .advance (advance),
-        .value   (tap_q[lane].i),
-        .exponent(mark_q[0].exp[lane]),
-        .mantissa(mantissa[lane][0])
+        .clk                (clk),
+        .back_round_advance (advance),
+        .back_round_value   (tap_q[lane].i),
+        .back_round_exponent(mark_q[0].exp[lane]),
+        .round_back_mantissa(mantissa[lane][0])
     );
 
     tbs_compressor_round u_round_q (
-        .clk     (clk),
-        .advance (advance),
-        .value   (tap_q[lane].q),
-        .exponent(mark_q[0].exp[lane]),
-        .mantissa(mantissa[lane][1])
+        .clk                (clk),
+        .back_round_advance (advance),
+        .back_round_value   (tap_q[lane].q),
+        .back_round_exponent(mark_q[0].exp[lane]),
+        .round_back_mantissa(mantissa[lane][1])
     );
   end
 
@@ -177,33 +219,22 @@ module tbs_compressor
     end
   end
 
-  // Statistics
+  // Packing
+  // A code's last pair waits for its statistics, which in steady traffic are already queued.
   packer_pair_t packer_pair;
 
-  tbs_compressor_stats u_stats (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .pair_valid (stage_valid_q[0]),
-      .tap        (tap_q),
-      .upper_valid(mark_q[0].upper_valid),
-      .index      (mark_q[0].index),
-      .noise_start(noise_start_q),
-      .noise_log2 (noise_log2_q),
-      .noise_mean (packer_pair.noise_mean),
-      .peak_power (packer_pair.peak_power)
-  );
-
-  // Packing
   assign packer_pair.mark = mark_q[LAST_STAGE];
   assign packer_pair.data = data_q[LAST_STAGE];
+  assign packer_pair.stats = stats;
+  assign packer_valid = stage_valid_q[LAST_STAGE] && (!mark_q[LAST_STAGE].code_last || stats_valid);
+  assign stats_pop = packer_take && mark_q[LAST_STAGE].code_last;
 
   tbs_compressor_packer u_packer (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .pair_valid              (stage_valid_q[LAST_STAGE]),
-      .pair_take               (packer_take),
-      .pair                    (packer_pair),
+      .back_packer_pair_valid  (packer_valid),
+      .packer_back_pair_take   (packer_take),
+      .back_packer_pair        (packer_pair),
       .compressor_readout_valid(compressor_readout_valid),
       .readout_compressor_ready(readout_compressor_ready),
       .compressor_readout_beat (compressor_readout_beat)

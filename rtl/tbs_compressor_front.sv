@@ -8,12 +8,15 @@ module tbs_compressor_front
   import tbs_pkg::*;
   import tbs_compressor_pkg::*;
 #(
+    // Nine, not eight: a block's first pair leaves in the cycle that the next block's first pair
+    // arrives, and the FIFO still counts itself full then. Sixteen would add 1,200 flops.
     parameter int unsigned DELAY_PAIRS = 9,
     parameter int unsigned BLOCK_QUEUE = 4
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
-    input  format_e          [CONTEXTS-1:0] context_format,
+    input  format_e          [CONTEXTS-1:0] control_front_format,
+    input  logic                            stats_front_full,
     input  logic                            postcorr_compressor_valid,
     output logic                            compressor_postcorr_ready,
     // Mid-chip taps and their marks are the first-path estimator's
@@ -91,7 +94,7 @@ module tbs_compressor_front
     input_pair.tag = postcorr_compressor_taps.tag;
   end
 
-  assign compressor_postcorr_ready = active_q && !skid_valid_q;
+  assign compressor_postcorr_ready = active_q && !skid_valid_q && !stats_front_full;
   assign input_fire = postcorr_compressor_valid && compressor_postcorr_ready;
   assign head_free = !head_valid_q || head_take;
   assign head_load = head_free && (skid_valid_q || input_fire);
@@ -155,7 +158,7 @@ module tbs_compressor_front
   always_ff @(posedge clk) begin
     if (head_take) begin
       search_pair_q <= head_pair_q;
-      search_format_q <= context_format[head_pair_q.tag];
+      search_format_q <= control_front_format[head_pair_q.tag];
       search_needs_q[0] <= head_needs[0];
       search_needs_q[1] <= head_pair_q.upper_valid ? head_needs[1] : '0;
     end

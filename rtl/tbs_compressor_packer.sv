@@ -11,9 +11,9 @@ module tbs_compressor_packer
 (
     input  logic          clk,
     input  logic          rst_n,
-    input  logic          pair_valid,
-    output logic          pair_take,
-    input  packer_pair_t  pair,
+    input  logic          back_packer_pair_valid,
+    output logic          packer_back_pair_take,
+    input  packer_pair_t  back_packer_pair,
     output logic          compressor_readout_valid,
     input  logic          readout_compressor_ready,
     output payload_beat_t compressor_readout_beat
@@ -42,8 +42,7 @@ module tbs_compressor_packer
     logic capture_last;
     logic floor_applied;
     logic [TAG_W-1:0] tag;
-    logic [FLOAT_W-1:0] noise_mean;
-    logic [FLOAT_W-1:0] peak_power;
+    code_stats_t stats;
   } code_mark_t;
 
   logic out_valid_q;
@@ -74,18 +73,17 @@ module tbs_compressor_packer
 
   assign out_free = !out_valid_q || readout_compressor_ready;
 
-  assign pair_mark.code = pair.mark.code;
-  assign pair_mark.capture_last = pair.mark.capture_last;
-  assign pair_mark.floor_applied = pair.mark.floor_applied;
-  assign pair_mark.tag = pair.mark.tag;
-  assign pair_mark.noise_mean = pair.noise_mean;
-  assign pair_mark.peak_power = pair.peak_power;
+  assign pair_mark.code = back_packer_pair.mark.code;
+  assign pair_mark.capture_last = back_packer_pair.mark.capture_last;
+  assign pair_mark.floor_applied = back_packer_pair.mark.floor_applied;
+  assign pair_mark.tag = back_packer_pair.mark.tag;
+  assign pair_mark.stats = back_packer_pair.stats;
 
-  assign pair_pos = pair.mark.index[3:1];
-  assign pair_raw = (pair.mark.format == FORMAT_RAW);
-  assign pair_float = (pair.mark.format == FORMAT_TAP_FLOAT);
+  assign pair_pos = back_packer_pair.mark.index[3:1];
+  assign pair_raw = (back_packer_pair.mark.format == FORMAT_RAW);
+  assign pair_float = (back_packer_pair.mark.format == FORMAT_TAP_FLOAT);
   assign pair_block = !pair_raw && !pair_float;
-  assign block_complete = pair.mark.code_last || (pair_pos == 3'(BLOCK_PAIRS - 1));
+  assign block_complete = back_packer_pair.mark.code_last || (pair_pos == 3'(BLOCK_PAIRS - 1));
   assign raw_idle = (raw_fill_q == '0) && !raw_pad_q;
 
   // Arbitration
@@ -93,25 +91,25 @@ module tbs_compressor_packer
   // pending, and raw or float pairs wait for the emit register, so beats never reorder.
   always_comb begin
     source = SOURCE_NONE;
-    pair_take = 1'b0;
+    packer_back_pair_take = 1'b0;
     if (emit_left_q != '0) begin
       source = SOURCE_EMIT;
     end else if (raw_fill_q == FILL_FULL) begin
       source = SOURCE_RAW_FLUSH;
     end else if (raw_pad_q) begin
       source = SOURCE_RAW_PAD;
-    end else if (pair_valid && pair_raw) begin
+    end else if (back_packer_pair_valid && pair_raw) begin
       source = SOURCE_RAW_PAIR;
-    end else if (pair_valid && pair_float && raw_idle) begin
+    end else if (back_packer_pair_valid && pair_float && raw_idle) begin
       source = SOURCE_FLOAT_PAIR;
     end
 
-    if (pair_valid) begin
+    if (back_packer_pair_valid) begin
       if (pair_block) begin
-        pair_take = raw_idle && (!block_complete || (emit_left_q == '0)
+        packer_back_pair_take = raw_idle && (!block_complete || (emit_left_q == '0)
             || ((emit_left_q == BLOCK_BEATS_W'(1)) && out_free));
       end else begin
-        pair_take = out_free && ((source == SOURCE_RAW_PAIR) || (source == SOURCE_FLOAT_PAIR));
+        packer_back_pair_take = out_free && ((source == SOURCE_RAW_PAIR) || (source == SOURCE_FLOAT_PAIR));
       end
     end
   end
@@ -123,7 +121,7 @@ module tbs_compressor_packer
   logic [PAIR_DATA_W-1:0] raw_incoming;
   logic [ AXI_DATA_W-1:0] hold_mask;
 
-  assign raw_incoming = (source == SOURCE_RAW_PAIR) ? pair.data : '0;
+  assign raw_incoming = (source == SOURCE_RAW_PAIR) ? back_packer_pair.data : '0;
   assign hold_mask = (AXI_DATA_W'(1) << (raw_fill_q * SLICE_W)) - AXI_DATA_W'(1);
   assign raw_combined = {AXI_DATA_W'(0), hold_q & hold_mask}
       | (COMBINED_W'(raw_incoming) << (raw_fill_q * SLICE_W));
@@ -136,7 +134,7 @@ module tbs_compressor_packer
 
   always_comb begin
     beat_valid = (source != SOURCE_NONE) && !((source == SOURCE_FLOAT_PAIR)
-        && !pair.mark.index[1] && !pair.mark.code_last);
+        && !back_packer_pair.mark.index[1] && !back_packer_pair.mark.code_last);
     beat_mark = pair_mark;
     beat_code_last = 1'b0;
     beat.data = '0;
@@ -156,9 +154,9 @@ module tbs_compressor_packer
         beat_mark = (source == SOURCE_RAW_PAD) ? raw_mark_q : pair_mark;
       end
       SOURCE_FLOAT_PAIR: begin
-        beat.data = pair.mark.index[1] ? {pair.data[2*FLOAT_W-1:0], hold_q[2*FLOAT_W-1:0]}
-            : AXI_DATA_W'(pair.data[2*FLOAT_W-1:0]);
-        beat_code_last = pair.mark.code_last;
+        beat.data = back_packer_pair.mark.index[1] ? {back_packer_pair.data[2*FLOAT_W-1:0], hold_q[2*FLOAT_W-1:0]}
+            : AXI_DATA_W'(back_packer_pair.data[2*FLOAT_W-1:0]);
+        beat_code_last = back_packer_pair.mark.code_last;
       end
       default: ;
     endcase
@@ -167,8 +165,8 @@ module tbs_compressor_packer
     beat.capture_last = beat_code_last && beat_mark.capture_last;
     beat.floor_applied = beat_mark.floor_applied;
     beat.tag = beat_mark.tag;
-    beat.noise_mean = beat_code_last ? beat_mark.noise_mean : '0;
-    beat.peak_power = beat_code_last ? beat_mark.peak_power : '0;
+    beat.noise_mean = beat_code_last ? beat_mark.stats.noise_mean : '0;
+    beat.peak_power = beat_code_last ? beat_mark.stats.peak_power : '0;
   end
 
   // Output register
@@ -209,7 +207,7 @@ module tbs_compressor_packer
         if (source == SOURCE_RAW_PAD) begin
           raw_pad_pos_q <= raw_pad_pos_q + 1'b1;
           raw_pad_q <= (raw_pad_pos_q != 3'(BLOCK_PAIRS - 1));
-        end else if (pair.mark.code_last) begin
+        end else if (back_packer_pair.mark.code_last) begin
           raw_done_q <= 1'b1;
           raw_pad_q <= (pair_pos != 3'(BLOCK_PAIRS - 1));
           raw_pad_pos_q <= pair_pos + 1'b1;
@@ -219,7 +217,7 @@ module tbs_compressor_packer
   end
 
   always_ff @(posedge clk) begin
-    if (pair_take && pair_raw) begin
+    if (packer_back_pair_take && pair_raw) begin
       raw_mark_q <= pair_mark;
     end
   end
@@ -228,8 +226,8 @@ module tbs_compressor_packer
   always_ff @(posedge clk) begin
     if (raw_step) begin
       hold_q <= raw_combined[COMBINED_W-1:AXI_DATA_W];
-    end else if (pair_take && pair_float && !pair.mark.index[1]) begin
-      hold_q <= AXI_DATA_W'(pair.data[2*FLOAT_W-1:0]);
+    end else if (packer_back_pair_take && pair_float && !back_packer_pair.mark.index[1]) begin
+      hold_q <= AXI_DATA_W'(back_packer_pair.data[2*FLOAT_W-1:0]);
     end
   end
 
@@ -240,16 +238,16 @@ module tbs_compressor_packer
 
   always_comb begin
     assembly_next = assembly_q;
-    assembly_next[pair_pos*BLOCK_PAIR_W+:BLOCK_PAIR_W] = pair.data[BLOCK_PAIR_W-1:0];
+    assembly_next[pair_pos*BLOCK_PAIR_W+:BLOCK_PAIR_W] = back_packer_pair.data[BLOCK_PAIR_W-1:0];
   end
 
   assign emit_step = (source == SOURCE_EMIT) && out_free;
-  assign emit_load = pair_take && pair_block && block_complete;
+  assign emit_load = packer_back_pair_take && pair_block && block_complete;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       assembly_q <= '0;
-    end else if (pair_take && pair_block) begin
+    end else if (packer_back_pair_take && pair_block) begin
       assembly_q <= block_complete ? '0 : assembly_next;
     end
   end
@@ -266,8 +264,8 @@ module tbs_compressor_packer
 
   always_ff @(posedge clk) begin
     if (emit_load) begin
-      emit_q <= EMIT_W'({pair.mark.exp[0], assembly_next});
-      emit_code_last_q <= pair.mark.code_last;
+      emit_q <= EMIT_W'({back_packer_pair.mark.exp[0], assembly_next});
+      emit_code_last_q <= back_packer_pair.mark.code_last;
       emit_mark_q <= pair_mark;
     end else if (emit_step) begin
       emit_q <= emit_q >> AXI_DATA_W;

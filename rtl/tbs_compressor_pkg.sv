@@ -10,7 +10,7 @@ package tbs_compressor_pkg;
   localparam int unsigned BLOCK_PAIR_W = 4 * MANT_W;
   localparam int unsigned BLOCK_W = BLOCK_TAPS * 2 * MANT_W;
   localparam int unsigned FLOAT_W = 32;
-  localparam int unsigned POWER_W = 72;
+  localparam int unsigned POWER_W = 2 * TAP_W;
 
   // The on-time half of a tap pair
   typedef struct packed {
@@ -52,12 +52,23 @@ package tbs_compressor_pkg;
     logic [TAG_W-1:0] tag;
   } compressor_mark_t;
 
-  // A formatted pair as the packer takes it
+  // Noise window of one context
+  typedef struct packed {
+    logic [BIN_IDX_W-1:0] start;
+    logic [3:0] log2;
+  } noise_window_t;
+
+  // Statistics of one code as the header carries them
+  typedef struct packed {
+    logic [FLOAT_W-1:0] noise_mean;
+    logic [FLOAT_W-1:0] peak_power;
+  } code_stats_t;
+
+  // A formatted pair as the packer takes it; stats are read on the code's last pair only
   typedef struct packed {
     compressor_mark_t mark;
     logic [PAIR_DATA_W-1:0] data;
-    logic [FLOAT_W-1:0] noise_mean;
-    logic [FLOAT_W-1:0] peak_power;
+    code_stats_t stats;
   } packer_pair_t;
 
 endpackage

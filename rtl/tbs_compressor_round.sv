@@ -7,10 +7,10 @@ module tbs_compressor_round
   import tbs_pkg::*;
 (
     input  logic                     clk,
-    input  logic                     advance,
-    input  logic signed [ TAP_W-1:0] value,
-    input  logic        [ EXP_W-1:0] exponent,
-    output logic signed [MANT_W-1:0] mantissa
+    input  logic                     back_round_advance,
+    input  logic signed [ TAP_W-1:0] back_round_value,
+    input  logic        [ EXP_W-1:0] back_round_exponent,
+    output logic signed [MANT_W-1:0] round_back_mantissa
 );
 
   localparam int unsigned QUOTIENT_W = MANT_W + 1;
@@ -26,14 +26,14 @@ module tbs_compressor_round
   logic sticky_q;
 
   // Bit 0 of shifted is the guard bit (bit exponent-1 of the value)
-  assign shifted = $signed({value, 1'b0}) >>> exponent;
-  assign below_guard = ((TAP_W'(1) << exponent) - TAP_W'(1)) >> 1;
+  assign shifted = $signed({back_round_value, 1'b0}) >>> back_round_exponent;
+  assign below_guard = ((TAP_W'(1) << back_round_exponent) - TAP_W'(1)) >> 1;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (back_round_advance) begin
       quotient_q <= shifted[QUOTIENT_W:1];
       guard_q <= shifted[0];
-      sticky_q <= |(value & below_guard);
+      sticky_q <= |(back_round_value & below_guard);
     end
   end
 
@@ -48,8 +48,8 @@ module tbs_compressor_round
   assign rounded  = quotient_q + QUOTIENT_W'(round_up);
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      mantissa <= rounded[MANT_W-1:0];
+    if (back_round_advance) begin
+      round_back_mantissa <= rounded[MANT_W-1:0];
     end
   end
 

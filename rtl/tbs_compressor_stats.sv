@@ -1,82 +1,144 @@
 // Noise-floor statistics of the on-time taps, per code
 //
-// Tap powers I^2 + Q^2 are exact. Each square is split into three 18-bit products so that no
-// stage holds more than one multiply. The noise sum and the peak restart on tap 0 of a code, and
-// the results reach the last stage together with the code's last pair, as float32 truncated
-// toward zero. The pipeline moves only on advance, in step with the compressor's data stages.
+// The statistics watch the compressor's input handshake and never stall, so a code's integer
+// noise mean reaches the first-path estimator a fixed six cycles after its last pair is taken.
+// Tap powers I^2 + Q^2 are exact, each square split into three 18-bit products so that no stage
+// holds more than one multiply. The float32 mean and peak of each code then wait in a small queue
+// until the back pipeline hands the code's last pair to the packer.
 module tbs_compressor_stats
   import tbs_pkg::*;
   import tbs_compressor_pkg::*;
-(
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 advance,
-    input  logic                 pair_valid,
-    input  tap_t [          1:0] tap,
-    input  logic                 upper_valid,
-    input  logic [BIN_IDX_W-1:0] index,
-    input  logic [BIN_IDX_W-1:0] noise_start,
-    input  logic [          3:0] noise_log2,
-    output logic [  FLOAT_W-1:0] noise_mean,
-    output logic [  FLOAT_W-1:0] peak_power
+#(
+    parameter int unsigned QUEUE_CODES = 4
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  noise_window_t [CONTEXTS-1:0] control_stats_window,
+    input  logic                         postcorr_stats_valid,
+    // Capture and floor marks are the packer's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ontime_pair_t                 postcorr_stats_pair,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         stats_front_full,
+    output logic                         stats_firstpath_noise_valid,
+    output noise_result_t                stats_firstpath_noise,
+    output logic                         stats_back_valid,
+    input  logic                         back_stats_pop,
+    output code_stats_t                  stats_back_stats
 );
 
   localparam int unsigned HALF_W = TAP_W / 2;
   localparam int unsigned VALUES = 4;
   localparam int unsigned SUM_W = POWER_W + BIN_IDX_W;
-  localparam int unsigned SUM_STAGE = 4;
-  localparam int unsigned MEAN_STAGE = 5;
+  localparam int unsigned LEAD_W = $clog2(POWER_W);
+  localparam int unsigned OPEN_W = $clog2(QUEUE_CODES + 1);
+  localparam int unsigned PRODUCT_STAGE = 2;
+  localparam int unsigned PAIR_STAGE = 5;
 
-  // The leading one and the bits below the 23 kept ones are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [FLOAT_W-1:0] to_float32(input logic [POWER_W-1:0] value);
-    int unsigned lead;
-    logic [POWER_W-1:0] normal;
-    lead = 0;
+  // Marks that travel with each pair
+  typedef struct packed {
+    logic first;
+    logic code_last;
+    logic [SLOT_IDX_W-1:0] code;
+    logic [TAG_W-1:0] tag;
+    logic [3:0] log2;
+  } stats_mark_t;
+
+  // Leading one of a non-zero value, and the float32 built from it, truncated toward zero
+  function automatic logic [LEAD_W-1:0] leading_one(input logic [POWER_W-1:0] value);
+    leading_one = '0;
     for (int bit_index = 0; bit_index < int'(POWER_W); bit_index++) begin
       if (value[bit_index]) begin
-        lead = bit_index;
+        leading_one = LEAD_W'(bit_index);
       end
     end
-    normal = value << (POWER_W - 1 - lead);
-    if (value == '0) begin
-      to_float32 = '0;
-    end else begin
-      to_float32 = {1'b0, 8'(127 + lead), normal[POWER_W-2-:23]};
-    end
+  endfunction
+
+  // The leading one and the bits below the 23 kept ones drop out of the shifted value
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [FLOAT_W-1:0] to_float32(
+      input logic [POWER_W-1:0] value, input logic [LEAD_W-1:0] lead, input logic zero);
+    logic [POWER_W-1:0] normal;
+    normal = value << (LEAD_W'(POWER_W - 1) - lead);
+    to_float32 = zero ? '0 : {1'b0, 8'(8'd127 + 8'(lead)), normal[POWER_W-2-:23]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Valid and window marks per stage
-  logic [SUM_STAGE:1] valid_q;
-  logic [SUM_STAGE:1] first_q;
-  logic [3:1][1:0] counted_q;
-  logic [MEAN_STAGE:1][3:0] log2_q;
-  logic [1:0] in_window;
-  logic [1:0] tap_present;
-
-  assign tap_present = {upper_valid, 1'b1};
-
-  for (genvar lane = 0; lane < 2; lane++) begin : g_window
-    logic [BIN_IDX_W:0] offset;
-    assign offset = {1'b0, index + BIN_IDX_W'(lane)} - {1'b0, noise_start};
-    assign in_window[lane] = tap_present[lane] && !offset[BIN_IDX_W]
-        && ((offset[BIN_IDX_W-1:0] >> noise_log2) == '0);
-  end
+  // Input register
+  logic in_valid_q;
+  tap_t [1:0] in_tap_q;
+  logic [BIN_IDX_W-1:0] in_index_q;
+  logic in_upper_valid_q;
+  logic in_code_last_q;
+  logic [SLOT_IDX_W-1:0] in_code_q;
+  logic [TAG_W-1:0] in_tag_q;
+  noise_window_t in_window_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
-    end else if (advance) begin
-      valid_q <= {valid_q[SUM_STAGE-1:1], pair_valid};
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= postcorr_stats_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      first_q <= {first_q[SUM_STAGE-1:1], index == '0};
-      counted_q <= {counted_q[2:1], in_window};
-      log2_q <= {log2_q[MEAN_STAGE-1:1], noise_log2};
+    if (postcorr_stats_valid) begin
+      in_tap_q <= postcorr_stats_pair.tap;
+      in_index_q <= postcorr_stats_pair.index;
+      in_upper_valid_q <= postcorr_stats_pair.upper_valid;
+      in_code_last_q <= postcorr_stats_pair.code_last;
+      in_code_q <= postcorr_stats_pair.code;
+      in_tag_q <= postcorr_stats_pair.tag;
+      in_window_q <= control_stats_window[postcorr_stats_pair.tag];
+    end
+  end
+
+  // Window membership
+  logic [1:0] tap_present;
+  logic [1:0] in_window;
+  stats_mark_t in_mark;
+
+  assign tap_present = {in_upper_valid_q, 1'b1};
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_window
+    logic [BIN_IDX_W:0] offset;
+    assign offset = {1'b0, in_index_q + BIN_IDX_W'(lane)} - {1'b0, in_window_q.start};
+    assign in_window[lane] = tap_present[lane] && !offset[BIN_IDX_W]
+        && ((offset[BIN_IDX_W-1:0] >> in_window_q.log2) == '0);
+  end
+
+  assign in_mark.first = (in_index_q == '0);
+  assign in_mark.code_last = in_code_last_q;
+  assign in_mark.code = in_code_q;
+  assign in_mark.tag = in_tag_q;
+  assign in_mark.log2 = in_window_q.log2;
+
+  // Stage valids and marks
+  logic [PAIR_STAGE:PRODUCT_STAGE] valid_q;
+  stats_mark_t [PAIR_STAGE:PRODUCT_STAGE] mark_q;
+  logic [PAIR_STAGE-1:PRODUCT_STAGE][1:0] counted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[PAIR_STAGE-1:PRODUCT_STAGE], in_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_q) begin
+      mark_q[PRODUCT_STAGE] <= in_mark;
+      counted_q[PRODUCT_STAGE] <= in_window;
+    end
+    for (int stage = PRODUCT_STAGE + 1; stage <= int'(PAIR_STAGE); stage++) begin
+      if (valid_q[stage-1]) begin
+        mark_q[stage] <= mark_q[stage-1];
+        if (stage < int'(PAIR_STAGE)) begin
+          counted_q[stage] <= counted_q[stage-1];
+        end
+      end
     end
   end
 
@@ -86,10 +148,10 @@ module tbs_compressor_stats
   logic signed [VALUES-1:0][TAP_W:0] high_low_q;
   logic [VALUES-1:0][TAP_W-1:0] low_low_q;
 
-  assign value[0] = tap[0].i;
-  assign value[1] = tap[0].q;
-  assign value[2] = upper_valid ? tap[1].i : '0;
-  assign value[3] = upper_valid ? tap[1].q : '0;
+  assign value[0] = in_tap_q[0].i;
+  assign value[1] = in_tap_q[0].q;
+  assign value[2] = in_upper_valid_q ? in_tap_q[1].i : '0;
+  assign value[3] = in_upper_valid_q ? in_tap_q[1].q : '0;
 
   for (genvar lane = 0; lane < int'(VALUES); lane++) begin : g_products
     logic signed [HALF_W-1:0] high;
@@ -98,7 +160,7 @@ module tbs_compressor_stats
     assign low  = value[lane][HALF_W-1:0];
 
     always_ff @(posedge clk) begin
-      if (advance) begin
+      if (in_valid_q) begin
         high_high_q[lane] <= high * high;
         high_low_q[lane]  <= high * $signed({1'b0, low});
         low_low_q[lane]   <= low * low;
@@ -115,7 +177,7 @@ module tbs_compressor_stats
         << (HALF_W + 1);
 
     always_ff @(posedge clk) begin
-      if (advance) begin
+      if (valid_q[PRODUCT_STAGE]) begin
         square_q[lane] <= {high_high_q[lane], low_low_q[lane]} + cross_term;
       end
     end
@@ -125,7 +187,7 @@ module tbs_compressor_stats
   logic [1:0][POWER_W-1:0] power_q;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (valid_q[PRODUCT_STAGE+1]) begin
       power_q[0] <= square_q[0] + square_q[1];
       power_q[1] <= square_q[2] + square_q[3];
     end
@@ -136,57 +198,151 @@ module tbs_compressor_stats
   logic [POWER_W-1:0] pair_peak_q;
   logic [1:0][POWER_W-1:0] counted_power;
 
-  assign counted_power[0] = counted_q[3][0] ? power_q[0] : '0;
-  assign counted_power[1] = counted_q[3][1] ? power_q[1] : '0;
+  assign counted_power[0] = counted_q[PAIR_STAGE-1][0] ? power_q[0] : '0;
+  assign counted_power[1] = counted_q[PAIR_STAGE-1][1] ? power_q[1] : '0;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (valid_q[PAIR_STAGE-1]) begin
       pair_sum_q  <= {1'b0, counted_power[0]} + {1'b0, counted_power[1]};
       pair_peak_q <= (power_q[1] > power_q[0]) ? power_q[1] : power_q[0];
     end
   end
 
-  // Per-code accumulation
+  // Per-code sums, restarted on tap 0
   logic [SUM_W-1:0] noise_sum_q;
   logic [POWER_W-1:0] peak_q;
-  logic accumulate;
-
-  assign accumulate = advance && valid_q[SUM_STAGE];
+  logic done_q;
+  logic [SLOT_IDX_W-1:0] done_code_q;
+  logic [TAG_W-1:0] done_tag_q;
+  logic [3:0] done_log2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       noise_sum_q <= '0;
       peak_q <= '0;
-    end else if (accumulate) begin
-      noise_sum_q <= (first_q[SUM_STAGE] ? '0 : noise_sum_q) + SUM_W'(pair_sum_q);
-      peak_q <= (first_q[SUM_STAGE] || (pair_peak_q > peak_q)) ? pair_peak_q : peak_q;
+    end else if (valid_q[PAIR_STAGE]) begin
+      noise_sum_q <= (mark_q[PAIR_STAGE].first ? '0 : noise_sum_q) + SUM_W'(pair_sum_q);
+      peak_q <= (mark_q[PAIR_STAGE].first || (pair_peak_q > peak_q)) ? pair_peak_q : peak_q;
     end
   end
 
-  // Mean
-  // The window holds at most 2^noise_log2 taps of at most 2^71 each, so the mean fits the
-  // power width.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= valid_q[PAIR_STAGE] && mark_q[PAIR_STAGE].code_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[PAIR_STAGE] && mark_q[PAIR_STAGE].code_last) begin
+      done_code_q <= mark_q[PAIR_STAGE].code;
+      done_tag_q  <= mark_q[PAIR_STAGE].tag;
+      done_log2_q <= mark_q[PAIR_STAGE].log2;
+    end
+  end
+
+  // Integer mean for the first-path estimator
+  // The window holds at most 2^log2 taps of at most 2^71 each, so the mean fits the power width.
+  logic mean_valid_q;
   logic [POWER_W-1:0] mean_q;
   logic [POWER_W-1:0] peak_hold_q;
+  logic [TAG_W-1:0] mean_tag_q;
+  logic [SLOT_IDX_W-1:0] mean_code_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  SUM_W-1:0] mean_wide;
+  logic [SUM_W-1:0] mean_wide;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mean_wide = noise_sum_q >> log2_q[MEAN_STAGE];
+  assign mean_wide = noise_sum_q >> done_log2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mean_valid_q <= 1'b0;
+    end else begin
+      mean_valid_q <= done_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (done_q) begin
       mean_q <= mean_wide[POWER_W-1:0];
       peak_hold_q <= peak_q;
+      mean_tag_q <= done_tag_q;
+      mean_code_q <= done_code_q;
     end
   end
 
-  // Float32, truncated toward zero
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      noise_mean <= to_float32(mean_q);
-      peak_power <= to_float32(peak_hold_q);
+  assign stats_firstpath_noise_valid = mean_valid_q;
+  assign stats_firstpath_noise = '{tag: mean_tag_q, code: mean_code_q, mean: mean_q};
+
+  // Float32 in two steps, the leading-one search and then the shift
+  logic lead_valid_q;
+  logic [1:0][POWER_W-1:0] lead_value_q;
+  logic [1:0][LEAD_W-1:0] lead_q;
+  logic [1:0] lead_zero_q;
+  logic float_valid_q;
+  code_stats_t float_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_valid_q  <= 1'b0;
+      float_valid_q <= 1'b0;
+    end else begin
+      lead_valid_q  <= mean_valid_q;
+      float_valid_q <= lead_valid_q;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (mean_valid_q) begin
+      lead_value_q <= {peak_hold_q, mean_q};
+      lead_q <= {leading_one(peak_hold_q), leading_one(mean_q)};
+      lead_zero_q <= {peak_hold_q == '0, mean_q == '0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lead_valid_q) begin
+      float_q.noise_mean <= to_float32(lead_value_q[0], lead_q[0], lead_zero_q[0]);
+      float_q.peak_power <= to_float32(lead_value_q[1], lead_q[1], lead_zero_q[1]);
+    end
+  end
+
+  // Results waiting for their code's last pair
+  // The front holds the input while QUEUE_CODES codes have ended and not yet been packed, so the
+  // queue never refuses a result.
+  logic [OPEN_W-1:0] open_q;
+  logic opened;
+  // The queue has room for every result by construction; the checker watches push_ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_push_ready;
+  logic [$clog2(QUEUE_CODES+1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign opened = postcorr_stats_valid && postcorr_stats_pair.code_last;
+  assign stats_front_full = (open_q == OPEN_W'(QUEUE_CODES));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else if (opened != back_stats_pop) begin
+      open_q <= opened ? open_q + 1'b1 : open_q - 1'b1;
+    end
+  end
+
+  tbs_fifo #(
+      .WIDTH($bits(code_stats_t)),
+      .DEPTH(QUEUE_CODES)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(float_valid_q),
+      .push_ready(queue_push_ready),
+      .push_data (float_q),
+      .pop_valid (stats_back_valid),
+      .pop_ready (back_stats_pop),
+      .pop_data  (stats_back_stats),
+      .count     (queue_count)
+  );
 
 endmodule

@@ -11,13 +11,21 @@ module tbs_compressor_checker
     input logic                         compressor_readout_valid,
     input logic                         readout_compressor_ready,
     input payload_beat_t                compressor_readout_beat,
+    input logic                         compressor_firstpath_noise_valid,
+    input noise_result_t                compressor_firstpath_noise,
     input logic          [         3:0] raw_fill,
     input logic          [         2:0] emit_left,
     input logic                         back_advance,
     input logic                         pair_pop,
     input logic                         pair_block,
-    input logic                         exp_valid
+    input logic                         exp_valid,
+    input logic                         stats_push,
+    input logic                         stats_push_ready,
+    input logic                         packer_code_last,
+    input logic                         stats_valid
 );
+
+  localparam longint unsigned NOISE_LATENCY_MAX = 64;
 
   // Known handshakes
   handshake_known_a :
@@ -26,7 +34,8 @@ module tbs_compressor_checker
         postcorr_compressor_valid,
         compressor_postcorr_ready,
         compressor_readout_valid,
-        readout_compressor_ready
+        readout_compressor_ready,
+        compressor_firstpath_noise_valid
       }
   ))
   else $error("tbs_compressor: unknown handshake");
@@ -39,7 +48,8 @@ module tbs_compressor_checker
 
   // Nothing is offered or taken in reset
   idle_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !compressor_readout_valid && !compressor_postcorr_ready)
+  assert property (@(posedge clk) !rst_n |-> !compressor_readout_valid && !compressor_postcorr_ready
+      && !compressor_firstpath_noise_valid)
   else $error("tbs_compressor: handshake open during reset");
 
   // Both streams hold an offer until it is taken
@@ -86,6 +96,82 @@ module tbs_compressor_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_pop && pair_block |-> exp_valid && back_advance)
   else $error("tbs_compressor: block pair released without its exponent");
+
+  // Statistics queue
+  stats_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_push |-> stats_push_ready)
+  else $error("tbs_compressor: statistics queue refused a result");
+
+  // The queue result is ready by the time its code's last pair reaches the packer, so the
+  // wait at the packer never costs a cycle
+  stats_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n) packer_code_last |-> stats_valid)
+  else $error("tbs_compressor: code's last pair reached the packer before its statistics");
+
+  // Noise means for the first-path estimator
+  // Every code's mean follows its last tap pair, in order and within 64 cycles.
+  typedef struct {
+    longint unsigned cycle;
+    logic [TAG_W-1:0] tag;
+    logic [SLOT_IDX_W-1:0] code;
+  } code_end_t;
+
+  code_end_t code_ends[$];
+  longint unsigned cycle;
+  bit noise_unexpected;
+  bit noise_mismatch;
+  bit noise_late;
+
+  // The reference queue runs in simulation only and updates in order within the clock, so it
+  // uses blocking assignments
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    noise_unexpected = 1'b0;
+    noise_mismatch = 1'b0;
+    noise_late = 1'b0;
+    if (!rst_n) begin
+      code_ends.delete();
+      cycle = 0;
+    end else begin
+      cycle++;
+      if (compressor_firstpath_noise_valid) begin
+        if (code_ends.size() == 0) begin
+          noise_unexpected = 1'b1;
+        end else begin
+          noise_mismatch = (code_ends[0].tag != compressor_firstpath_noise.tag)
+              || (code_ends[0].code != compressor_firstpath_noise.code);
+          void'(code_ends.pop_front());
+        end
+      end
+      if (code_ends.size() != 0 && cycle - code_ends[0].cycle > NOISE_LATENCY_MAX) begin
+        noise_late = 1'b1;
+      end
+      if (postcorr_compressor_valid && compressor_postcorr_ready && postcorr_compressor_taps.code_last)
+      begin
+        code_ends.push_back('{cycle, postcorr_compressor_taps.tag, postcorr_compressor_taps.code});
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  noise_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compressor_firstpath_noise_valid |-> !$isunknown(
+      compressor_firstpath_noise
+  ))
+  else $error("tbs_compressor: unknown noise mean while valid");
+
+  noise_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !noise_unexpected)
+  else $error("tbs_compressor: noise mean with no code ended");
+
+  noise_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !noise_mismatch)
+  else $error("tbs_compressor: noise mean of another code than the oldest ended one");
+
+  noise_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !noise_late)
+  else $error("tbs_compressor: noise mean more than 64 cycles after the code's last tap pair");
 
   // Beats per code
   // Every code of the capture must leave as exactly the beats its format and N call for, and

@@ -88,10 +88,16 @@ def float32_toward_zero(value):
     return ((127 + top) << 23) | mantissa
 
 
-def code_statistics(taps, noise_start, noise_log2):
-    """(noise mean, peak power) of one code as float32 bit patterns."""
+def noise_mean(taps, noise_start, noise_log2):
+    """Integer noise mean of one code: the window's tap powers summed and shifted right."""
     powers = [i * i + q * q for i, q in taps]
     last = min(noise_start + (1 << noise_log2) - 1, len(taps) - 1)
     window = powers[noise_start:last + 1] if noise_start < len(taps) else []
-    noise_mean = sum(window) >> noise_log2
-    return float32_toward_zero(noise_mean), float32_toward_zero(max(powers))
+    return sum(window) >> noise_log2
+
+
+def code_statistics(taps, noise_start, noise_log2):
+    """(noise mean, peak power) of one code as float32 bit patterns."""
+    powers = [i * i + q * q for i, q in taps]
+    return (float32_toward_zero(noise_mean(taps, noise_start, noise_log2)),
+            float32_toward_zero(max(powers)))

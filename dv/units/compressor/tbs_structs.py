@@ -30,7 +30,9 @@ PAYLOAD_BEAT_FIELDS = [
     ("tag", 3), ("noise_mean", 32), ("peak_power", 32),
 ]
 
-TOA_RESULT_FIELDS = [("tag", 3), ("code", 2), ("toa", 64)]
+TOA_RESULT_FIELDS = [("tag", 3), ("code", 2), ("computed", 1), ("toa", 64)]
+
+NOISE_RESULT_FIELDS = [("tag", 3), ("code", 2), ("mean", 2 * TAP_W)]
 
 RING_CFG_FIELDS = [("base", 40), ("stride", 24), ("count", 16), ("consumer", 16)]
 

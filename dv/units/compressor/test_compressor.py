@@ -7,11 +7,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 import compression_model as model
-from tbs_structs import (CAPTURE_CFG_FIELDS, CONTEXTS, PAYLOAD_BEAT_FIELDS, TAP_PAIR_FIELDS,
-                         pack, pack_array, unpack)
+from tbs_structs import (CAPTURE_CFG_FIELDS, CONTEXTS, NOISE_RESULT_FIELDS, PAYLOAD_BEAT_FIELDS,
+                         TAP_PAIR_FIELDS, pack, pack_array, unpack)
 
 CLOCK_NS = 2.778
 TAP_MIN, TAP_MAX = -(1 << 35), (1 << 35) - 1
+# The specification's bound from a code's last tap pair to its noise mean
+NOISE_LATENCY_MAX = 64
 
 
 class Capture:
@@ -51,6 +53,11 @@ class Capture:
                         fields[name] = rng.randint(TAP_MIN, TAP_MAX)
                 words.append(pack(TAP_PAIR_FIELDS, fields))
         return words
+
+    def expected_noise(self):
+        """(tag, code, integer noise mean) of every code, in order."""
+        return [(self.tag, code, model.noise_mean(taps, self.noise_start, self.noise_log2))
+                for code, taps in enumerate(self.taps)]
 
     def expected_beats(self):
         beats = []
@@ -103,6 +110,11 @@ class Bench:
         self.input_blocked = 0
         self.cycle = 0
         self.last_beat_cycle = 0
+        self.noise_expected = []
+        self.noise_received = 0
+        self.code_ends = []
+        self.noise_latency_max = 0
+        self.noise_errors = []
 
     async def start(self):
         self.dut.postcorr_compressor_valid.value = 0
@@ -117,9 +129,38 @@ class Bench:
         cocotb.start_soon(self._count())
 
     async def _count(self):
+        """Cycle count, and the noise means the compressor sends the first-path estimator."""
         while True:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
+            if not int(self.dut.rst_n.value) or not int(self.dut.compressor_firstpath_noise_valid.value):
+                continue
+            got = unpack(NOISE_RESULT_FIELDS, int(self.dut.compressor_firstpath_noise.value))
+            index = self.noise_received
+            self.noise_received += 1
+            if index >= len(self.noise_expected):
+                self.noise_errors.append(f"noise mean {got} with none expected")
+                continue
+            tag, code, mean = self.noise_expected[index]
+            if (got["tag"], got["code"], got["mean"]) != (tag, code, mean):
+                self.noise_errors.append(f"noise mean {index}: got tag {got['tag']} code "
+                                         f"{got['code']} {got['mean']:#x}, want tag {tag} code "
+                                         f"{code} {mean:#x}")
+            if index < len(self.code_ends):
+                latency = self.cycle - self.code_ends[index]
+                self.noise_latency_max = max(self.noise_latency_max, latency)
+                if latency > NOISE_LATENCY_MAX:
+                    self.noise_errors.append(f"noise mean {index} {latency} cycles after its code")
+            else:
+                self.noise_errors.append(f"noise mean {index} before its code's last pair was taken")
+
+    def forget(self):
+        """Drop every expectation, as a reset does."""
+        self.expected = []
+        self.received = 0
+        self.noise_expected = []
+        self.noise_received = 0
+        self.code_ends = []
 
     def configure(self, capture):
         self.contexts[capture.tag] = capture.cfg()
@@ -133,7 +174,8 @@ class Bench:
         while pending or presenting:
             await FallingEdge(self.dut.clk)
             if presenting and ready_seen:
-                pending.pop(0)
+                if unpack(TAP_PAIR_FIELDS, pending.pop(0))["code_last"]:
+                    self.code_ends.append(self.cycle)
                 presenting = False
             if not presenting and pending and self.rng.random() >= self.idle_in:
                 self.dut.postcorr_compressor_taps.value = pending[0]
@@ -166,6 +208,9 @@ class Bench:
         for _ in range(20):
             await FallingEdge(self.dut.clk)
             assert not int(self.dut.compressor_readout_valid.value), "beat after the last expected one"
+        assert not self.noise_errors, "; ".join(self.noise_errors[:4])
+        assert self.noise_received == len(self.noise_expected), (
+            f"{self.noise_received} of {len(self.noise_expected)} noise means")
 
     def describe(self, got, want):
         lines = [f"beat {self.received} differs"]
@@ -180,6 +225,7 @@ class Bench:
             self.configure(capture)
             words += capture.pairs(self.rng)
             self.expected += capture.expected_beats()
+            self.noise_expected += capture.expected_noise()
         limit = limit_cycles or 50 * (len(self.expected) + len(words)) + 200
         driver = cocotb.start_soon(self.drive(words))
         await self.monitor(limit)
@@ -352,6 +398,20 @@ async def throughput(dut):
         else:
             assert bench.input_blocked == 0, f"input held {bench.input_blocked} cycles"
             assert elapsed <= pairs + 32, f"{elapsed} cycles for {pairs} pairs"
+    # The shortest codes back to back, where a code's last pair reaches the packer soonest after
+    # its statistics are queued
+    for fmt in (model.TAP_FLOAT, model.BLOCK_FLOAT):
+        captures = [Capture(4 + number, fmt, 15, 4, rng=rng) for number in range(4)]
+        bench.input_blocked = 0
+        start = bench.cycle
+        await bench.run(captures)
+        elapsed = bench.last_beat_cycle - start
+        pairs = 4 * 4 * 8
+        dut._log.info(f"format {fmt}, N = 15: {pairs} pairs in {elapsed} cycles, input held "
+                      f"{bench.input_blocked} cycles, noise means after at most "
+                      f"{bench.noise_latency_max} cycles")
+        assert bench.input_blocked == 0, f"input held {bench.input_blocked} cycles"
+        assert elapsed <= pairs + 32, f"{elapsed} cycles for {pairs} pairs"
 
 
 @cocotb.test()
@@ -384,23 +444,25 @@ async def reset_in_mid_traffic(dut):
     rng = bench.rng
     capture = Capture(2, model.BLOCK_FLOAT, 200, 4, rng=rng)
     bench.configure(capture)
+    bench.noise_expected = capture.expected_noise()
     driver = cocotb.start_soon(bench.drive(capture.pairs(rng)))
     dut.readout_compressor_ready.value = 1
     await ClockCycles(dut.clk, 150)
     driver.cancel()
+    assert bench.noise_received > 0, "no noise mean before the reset"
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     dut.postcorr_compressor_valid.value = 0
     await Timer(1, unit="ns")
     assert not int(dut.compressor_readout_valid.value), "valid during reset"
     assert not int(dut.compressor_postcorr_ready.value), "ready during reset"
+    assert not int(dut.compressor_firstpath_noise_valid.value), "noise mean during reset"
     await ClockCycles(dut.clk, 2)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     # The next capture is offered in the first cycle after reset
     after = Capture(5, model.TAP_FLOAT, 33, 2, rng=rng)
-    bench.expected = []
-    bench.received = 0
+    bench.forget()
     bench.stall_out = 0.1
     await bench.run([after])
     after_raw = Capture(6, model.RAW, 40, 1, rng=rng)
