@@ -1,9 +1,9 @@
 // Readout: capture records into the ring over a 128-bit AXI4 write master
 //
-// The intake takes the compressor's beats into a 64-beat payload FIFO and the header fields
-// into a header store of one 8-beat slot per record in flight. The tracker allocates ring
-// slots, cuts payloads and headers into bursts, and publishes records in order once all their
-// B responses are back. The writer runs the AW, W and B channels.
+// The intake takes the compressor's beats into a 64-beat payload FIFO and, once a capture's
+// first-path results are all in, its header into a header store of one 8-beat slot per record in
+// flight. The tracker allocates ring slots, cuts payloads and headers into bursts, and publishes
+// records in order once all their B responses are back. The writer runs the AW, W and B channels.
 module tbs_readout
   import tbs_pkg::*;
   import tbs_readout_pkg::*;
@@ -64,13 +64,17 @@ module tbs_readout
   // Intake
   logic intake_start;
   logic [CODE_COUNT_W-1:0] intake_codes;
-  logic [RECORD_BEATS_W-1:0] intake_payload_beats;
   logic tracker_room;
   logic tracker_accept;
   logic [RECORD_W-1:0] tracker_record;
+  logic size_valid;
+  logic [RECORD_W-1:0] size_record;
+  logic [RECORD_BEATS_W-1:0] payload_beats;
   logic header_done;
   logic [RECORD_W-1:0] header_done_record;
-  logic retired_discard;
+  logic lost_valid;
+  logic [RECORD_W-1:0] lost_record;
+  logic lost_counted;
   logic intake_discarded;
   logic payload_push_valid;
   logic payload_push_ready;
@@ -79,34 +83,40 @@ module tbs_readout
   logic [RECORD_W+HEADER_BEAT_W-1:0] header_write_addr;
   logic [AXI_DATA_W-1:0] header_write_data;
 
-  tbs_readout_intake u_intake (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .control_ctx_cfg               (control_ctx_cfg),
-      .control_ctx_status            (control_ctx_status),
-      .control_readout_ring_init     (control_readout_ring_init),
-      .compressor_readout_valid      (compressor_readout_valid),
-      .readout_compressor_ready      (readout_compressor_ready),
-      .compressor_readout_beat       (compressor_readout_beat),
-      .firstpath_readout_valid       (firstpath_readout_valid),
-      .firstpath_readout_toa         (firstpath_readout_toa),
-      .readout_control_release       (readout_control_release),
-      .intake_tracker_start          (intake_start),
-      .intake_tracker_codes          (intake_codes),
-      .intake_tracker_payload_beats  (intake_payload_beats),
-      .tracker_intake_room           (tracker_room),
-      .tracker_intake_accept         (tracker_accept),
-      .tracker_intake_record         (tracker_record),
-      .intake_tracker_header_done    (header_done),
-      .intake_tracker_header_record  (header_done_record),
-      .tracker_intake_retired_discard(retired_discard),
-      .intake_discarded              (intake_discarded),
-      .payload_push_valid            (payload_push_valid),
-      .payload_push_ready            (payload_push_ready),
-      .payload_push_data             (payload_push_data),
-      .header_write_enable           (header_write_enable),
-      .header_write_addr             (header_write_addr),
-      .header_write_data             (header_write_data)
+  tbs_readout_intake #(
+      .RECORDS(RECORDS)
+  ) u_intake (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .control_ctx_cfg             (control_ctx_cfg),
+      .control_ctx_status          (control_ctx_status),
+      .control_readout_ring_init   (control_readout_ring_init),
+      .compressor_readout_valid    (compressor_readout_valid),
+      .readout_compressor_ready    (readout_compressor_ready),
+      .compressor_readout_beat     (compressor_readout_beat),
+      .firstpath_readout_valid     (firstpath_readout_valid),
+      .firstpath_readout_toa       (firstpath_readout_toa),
+      .readout_control_release     (readout_control_release),
+      .intake_tracker_start        (intake_start),
+      .intake_tracker_codes        (intake_codes),
+      .tracker_intake_room         (tracker_room),
+      .tracker_intake_accept       (tracker_accept),
+      .tracker_intake_record       (tracker_record),
+      .intake_tracker_size_valid   (size_valid),
+      .intake_tracker_size_record  (size_record),
+      .intake_tracker_payload_beats(payload_beats),
+      .intake_tracker_header_done  (header_done),
+      .intake_tracker_header_record(header_done_record),
+      .tracker_intake_lost_valid   (lost_valid),
+      .tracker_intake_lost_record  (lost_record),
+      .tracker_intake_lost_counted (lost_counted),
+      .intake_discarded            (intake_discarded),
+      .payload_push_valid          (payload_push_valid),
+      .payload_push_ready          (payload_push_ready),
+      .payload_push_data           (payload_push_data),
+      .header_write_enable         (header_write_enable),
+      .header_write_addr           (header_write_addr),
+      .header_write_data           (header_write_data)
   );
 
   // Payload FIFO
@@ -164,34 +174,39 @@ module tbs_readout
       .MAX_BURST  (MAX_BURST),
       .FIFO_DEPTH (FIFO_DEPTH)
   ) u_tracker (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .control_readout_ring          (control_readout_ring),
-      .control_readout_ring_init     (control_readout_ring_init),
-      .intake_tracker_start          (intake_start),
-      .intake_tracker_codes          (intake_codes),
-      .intake_tracker_payload_beats  (intake_payload_beats),
-      .tracker_intake_room           (tracker_room),
-      .tracker_intake_accept         (tracker_accept),
-      .tracker_intake_record         (tracker_record),
-      .intake_tracker_header_done    (header_done),
-      .intake_tracker_header_record  (header_done_record),
-      .tracker_intake_retired_discard(retired_discard),
-      .payload_pushed                (payload_push_valid && payload_push_ready),
-      .tracker_writer_cmd_valid      (cmd_valid),
-      .writer_tracker_cmd_ready      (cmd_ready),
-      .tracker_writer_cmd            (cmd),
-      .writer_tracker_b_valid        (b_valid),
-      .writer_tracker_b_id           (b_id),
-      .writer_tracker_b_error        (b_error),
-      .readout_control_producer      (readout_control_producer),
-      .readout_control_published     (readout_control_published),
-      .readout_control_bus_error     (readout_control_bus_error),
-      .readout_control_fatal         (readout_control_fatal),
-      .tracker_busy                  (readout_control_busy)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .control_readout_ring        (control_readout_ring),
+      .control_readout_ring_init   (control_readout_ring_init),
+      .intake_tracker_start        (intake_start),
+      .intake_tracker_codes        (intake_codes),
+      .tracker_intake_room         (tracker_room),
+      .tracker_intake_accept       (tracker_accept),
+      .tracker_intake_record       (tracker_record),
+      .intake_tracker_size_valid   (size_valid),
+      .intake_tracker_size_record  (size_record),
+      .intake_tracker_payload_beats(payload_beats),
+      .intake_tracker_header_done  (header_done),
+      .intake_tracker_header_record(header_done_record),
+      .tracker_intake_lost_valid   (lost_valid),
+      .tracker_intake_lost_record  (lost_record),
+      .tracker_intake_lost_counted (lost_counted),
+      .payload_pushed              (payload_push_valid && payload_push_ready),
+      .tracker_writer_cmd_valid    (cmd_valid),
+      .writer_tracker_cmd_ready    (cmd_ready),
+      .tracker_writer_cmd          (cmd),
+      .writer_tracker_b_valid      (b_valid),
+      .writer_tracker_b_id         (b_id),
+      .writer_tracker_b_error      (b_error),
+      .readout_control_producer    (readout_control_producer),
+      .readout_control_published   (readout_control_published),
+      .readout_control_bus_error   (readout_control_bus_error),
+      .readout_control_fatal       (readout_control_fatal),
+      .tracker_busy                (readout_control_busy)
   );
 
-  assign readout_control_discarded = intake_discarded || retired_discard;
+  // The tracker never retires a discarded record in the cycle after an intake discard
+  assign readout_control_discarded = intake_discarded || (lost_valid && lost_counted);
 
   // Writer
   tbs_readout_writer #(

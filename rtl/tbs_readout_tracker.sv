@@ -1,11 +1,12 @@
 // Readout ring and publication tracker
 //
-// Every accepted capture holds a record entry from its first beat until it is published. The
+// Every accepted capture holds a record entry from its first beat until it is retired. The
 // payload scheduler cuts each record's payload into bursts as its beats reach the FIFO, and the
 // header scheduler writes a record's header only once every payload burst of it has its B
 // response, as a stub when one of them failed. Records are retired strictly in order, and the
-// producer index moves past a record only when its header's B responses are back too. A failed
-// header halts the ring until RING_INIT.
+// producer index moves past a record only when its header's B responses are back too. The first
+// failed header halts the ring until RING_INIT, and every record retired while it is halted is
+// discarded, whatever became of its own header.
 module tbs_readout_tracker
   import tbs_pkg::*;
   import tbs_readout_pkg::*;
@@ -22,13 +23,17 @@ module tbs_readout_tracker
     // Intake
     input  logic                            intake_tracker_start,
     input  logic       [  CODE_COUNT_W-1:0] intake_tracker_codes,
-    input  logic       [RECORD_BEATS_W-1:0] intake_tracker_payload_beats,
     output logic                            tracker_intake_room,
     output logic                            tracker_intake_accept,
     output logic       [      RECORD_W-1:0] tracker_intake_record,
+    input  logic                            intake_tracker_size_valid,
+    input  logic       [      RECORD_W-1:0] intake_tracker_size_record,
+    input  logic       [RECORD_BEATS_W-1:0] intake_tracker_payload_beats,
     input  logic                            intake_tracker_header_done,
     input  logic       [      RECORD_W-1:0] intake_tracker_header_record,
-    output logic                            tracker_intake_retired_discard,
+    output logic                            tracker_intake_lost_valid,
+    output logic       [      RECORD_W-1:0] tracker_intake_lost_record,
+    output logic                            tracker_intake_lost_counted,
     input  logic                            payload_pushed,
     // Writer
     output logic                            tracker_writer_cmd_valid,
@@ -61,6 +66,7 @@ module tbs_readout_tracker
 
   // Record table
   logic [RECORDS-1:0] entry_valid_q;
+  logic [RECORDS-1:0] sized_q;
   logic [RECORDS-1:0] header_written_q;
   logic [RECORDS-1:0] payload_issued_q;
   logic [RECORDS-1:0] header_issued_q;
@@ -127,37 +133,58 @@ module tbs_readout_tracker
   logic [UNCLAIMED_W-1:0] unclaimed_q;
 
   // Payload scheduler
+  // A record's payload address is formed when it is loaded and its first burst length a cycle
+  // later. After each burst the next length comes from registered counts alone, so the 40-bit
+  // address add never follows the length logic.
   logic aw_loaded_q;
+  logic aw_sized_q;
   logic [AXI_ADDR_W-1:0] aw_addr_q;
   logic [RECORD_BEATS_W-1:0] aw_left_q;
+  logic [PAGE_ROOM_W-1:0] aw_room_q;
+  logic [BURST_LEN_W-1:0] aw_len_q;
   logic aw_load;
-  logic [BURST_LEN_W-1:0] payload_len;
   logic payload_ready;
   logic payload_issue;
   logic payload_last;
+  logic [RECORD_BEATS_W-1:0] aw_left_next;
+  logic [PAGE_ROOM_W-1:0] aw_room_next;
+  logic [PAGE_ROOM_W-1:0] aw_room_first;
 
-  assign aw_load = !aw_loaded_q && entry_valid_q[aw_ptr_q] && !payload_issued_q[aw_ptr_q];
-  assign payload_len = burst_length(
-      aw_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2], aw_left_q, BURST_LEN_W'(MAX_BURST)
-  );
-  assign payload_ready = aw_loaded_q && (RECORD_BEATS_W'(unclaimed_q) >= RECORD_BEATS_W'(payload_len));
-  assign payload_last = (aw_left_q == RECORD_BEATS_W'(payload_len));
+  assign aw_load = !aw_loaded_q && entry_valid_q[aw_ptr_q] && sized_q[aw_ptr_q]
+      && !payload_issued_q[aw_ptr_q];
+  assign payload_ready = aw_sized_q && (RECORD_BEATS_W'(unclaimed_q) >= RECORD_BEATS_W'(aw_len_q));
+  assign payload_last = (aw_left_q == RECORD_BEATS_W'(aw_len_q));
+  assign aw_room_first = PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
+      - PAGE_ROOM_W'(aw_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2]);
+  assign aw_left_next = aw_left_q - RECORD_BEATS_W'(aw_len_q);
+  assign aw_room_next = (aw_room_q == PAGE_ROOM_W'(aw_len_q)) ? PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
+      : aw_room_q - PAGE_ROOM_W'(aw_len_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_loaded_q <= 1'b0;
+      aw_sized_q <= 1'b0;
       aw_addr_q <= '0;
       aw_left_q <= '0;
+      aw_room_q <= '0;
+      aw_len_q <= '0;
       aw_ptr_q <= '0;
     end else if (aw_load) begin
       aw_loaded_q <= 1'b1;
       aw_addr_q <= slot_addr_q[aw_ptr_q]
           + (AXI_ADDR_W'(HEADER_FIXED_BEATS + codes_q[aw_ptr_q]) << BEAT_BYTES_LOG2);
       aw_left_q <= payload_beats_q[aw_ptr_q];
+    end else if (aw_loaded_q && !aw_sized_q) begin
+      aw_sized_q <= 1'b1;
+      aw_room_q  <= aw_room_first;
+      aw_len_q   <= burst_length(aw_room_first, aw_left_q, BURST_LEN_W'(MAX_BURST));
     end else if (payload_issue) begin
       aw_loaded_q <= !payload_last;
-      aw_addr_q   <= aw_addr_q + (AXI_ADDR_W'(payload_len) << BEAT_BYTES_LOG2);
-      aw_left_q   <= aw_left_q - RECORD_BEATS_W'(payload_len);
+      aw_sized_q <= !payload_last;
+      aw_addr_q <= aw_addr_q + (AXI_ADDR_W'(aw_len_q) << BEAT_BYTES_LOG2);
+      aw_left_q <= aw_left_next;
+      aw_room_q <= aw_room_next;
+      aw_len_q <= burst_length(aw_room_next, aw_left_next, BURST_LEN_W'(MAX_BURST));
       if (payload_last) begin
         aw_ptr_q <= aw_ptr_q + 1'b1;
       end
@@ -169,44 +196,52 @@ module tbs_readout_tracker
       unclaimed_q <= '0;
     end else if (payload_pushed || payload_issue) begin
       unclaimed_q <= unclaimed_q + UNCLAIMED_W'(payload_pushed)
-          - (payload_issue ? UNCLAIMED_W'(payload_len) : '0);
+          - (payload_issue ? UNCLAIMED_W'(aw_len_q) : '0);
     end
   end
 
   // Header scheduler
   // A header goes out only when every payload burst of its record has its B response. The
   // original header and the stub are therefore never both on the bus, and nothing of the record
-  // can land after its header.
+  // can land after its header. Lengths are formed a cycle ahead as for the payload.
   logic hdr_active_q;
+  logic hdr_sized_q;
   logic [AXI_ADDR_W-1:0] hdr_addr_q;
   logic [HEADER_BEAT_W-1:0] hdr_left_q;
   logic [HEADER_BEAT_W-1:0] hdr_offset_q;
+  logic [PAGE_ROOM_W-1:0] hdr_room_q;
+  logic [BURST_LEN_W-1:0] hdr_len_q;
   logic hdr_stub_q;
   logic hdr_eligible;
   logic hdr_load;
   logic hdr_skip;
-  logic [BURST_LEN_W-1:0] header_len;
   logic header_issue;
   logic header_last;
+  logic [HEADER_BEAT_W-1:0] hdr_left_next;
+  logic [PAGE_ROOM_W-1:0] hdr_room_next;
+  logic [PAGE_ROOM_W-1:0] hdr_room_first;
 
   assign hdr_eligible = !hdr_active_q && entry_valid_q[hdr_ptr_q] && header_written_q[hdr_ptr_q]
       && payload_issued_q[hdr_ptr_q] && (payload_outstanding_q[hdr_ptr_q] == '0)
       && !header_issued_q[hdr_ptr_q];
   assign hdr_load = hdr_eligible && !halted_q;
   assign hdr_skip = hdr_eligible && halted_q;
-  assign header_len = burst_length(
-      hdr_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2],
-      RECORD_BEATS_W'(hdr_left_q),
-      BURST_LEN_W'(MAX_BURST)
-  );
-  assign header_last = (hdr_left_q == HEADER_BEAT_W'(header_len));
+  assign header_last = (hdr_left_q == HEADER_BEAT_W'(hdr_len_q));
+  assign hdr_room_first = PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
+      - PAGE_ROOM_W'(hdr_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2]);
+  assign hdr_left_next = hdr_left_q - HEADER_BEAT_W'(hdr_len_q);
+  assign hdr_room_next = (hdr_room_q == PAGE_ROOM_W'(hdr_len_q)) ? PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
+      : hdr_room_q - PAGE_ROOM_W'(hdr_len_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_active_q <= 1'b0;
+      hdr_sized_q <= 1'b0;
       hdr_addr_q <= '0;
       hdr_left_q <= '0;
       hdr_offset_q <= '0;
+      hdr_room_q <= '0;
+      hdr_len_q <= '0;
       hdr_stub_q <= 1'b0;
       hdr_ptr_q <= '0;
     end else if (hdr_load) begin
@@ -217,11 +252,22 @@ module tbs_readout_tracker
       hdr_stub_q   <= payload_error_q[hdr_ptr_q];
     end else if (hdr_skip) begin
       hdr_ptr_q <= hdr_ptr_q + 1'b1;
+    end else if (hdr_active_q && !hdr_sized_q) begin
+      hdr_sized_q <= 1'b1;
+      hdr_room_q <= hdr_room_first;
+      hdr_len_q <= burst_length(
+          hdr_room_first, RECORD_BEATS_W'(hdr_left_q), BURST_LEN_W'(MAX_BURST)
+      );
     end else if (header_issue) begin
       hdr_active_q <= !header_last;
-      hdr_addr_q   <= hdr_addr_q + (AXI_ADDR_W'(header_len) << BEAT_BYTES_LOG2);
-      hdr_left_q   <= hdr_left_q - HEADER_BEAT_W'(header_len);
-      hdr_offset_q <= hdr_offset_q + HEADER_BEAT_W'(header_len);
+      hdr_sized_q <= !header_last;
+      hdr_addr_q <= hdr_addr_q + (AXI_ADDR_W'(hdr_len_q) << BEAT_BYTES_LOG2);
+      hdr_left_q <= hdr_left_next;
+      hdr_offset_q <= hdr_offset_q + HEADER_BEAT_W'(hdr_len_q);
+      hdr_room_q <= hdr_room_next;
+      hdr_len_q <= burst_length(
+          hdr_room_next, RECORD_BEATS_W'(hdr_left_next), BURST_LEN_W'(MAX_BURST)
+      );
       if (header_last) begin
         hdr_ptr_q <= hdr_ptr_q + 1'b1;
       end
@@ -242,25 +288,25 @@ module tbs_readout_tracker
   logic b_header;
 
   assign id_free = !id_busy_q[next_id_q] && (outstanding_q < OUTSTANDING_W'(OUTSTANDING));
-  assign tracker_writer_cmd_valid = id_free && (hdr_active_q || payload_ready);
+  assign tracker_writer_cmd_valid = id_free && (hdr_sized_q || payload_ready);
   assign cmd_fire = tracker_writer_cmd_valid && writer_tracker_cmd_ready;
-  assign header_issue = cmd_fire && hdr_active_q;
-  assign payload_issue = cmd_fire && !hdr_active_q;
+  assign header_issue = cmd_fire && hdr_sized_q;
+  assign payload_issue = cmd_fire && !hdr_sized_q;
   assign b_record = id_record_q[writer_tracker_b_id];
   assign b_header = id_header_q[writer_tracker_b_id];
 
   always_comb begin
     tracker_writer_cmd.id = next_id_q;
-    if (hdr_active_q) begin
+    if (hdr_sized_q) begin
       tracker_writer_cmd.addr = hdr_addr_q;
-      tracker_writer_cmd.len = header_len;
+      tracker_writer_cmd.len = hdr_len_q;
       tracker_writer_cmd.header = 1'b1;
       tracker_writer_cmd.record = RECORD_W'(hdr_ptr_q);
       tracker_writer_cmd.offset = hdr_offset_q;
       tracker_writer_cmd.stub = hdr_stub_q;
     end else begin
       tracker_writer_cmd.addr = aw_addr_q;
-      tracker_writer_cmd.len = payload_len;
+      tracker_writer_cmd.len = aw_len_q;
       tracker_writer_cmd.header = 1'b0;
       tracker_writer_cmd.record = RECORD_W'(aw_ptr_q);
       tracker_writer_cmd.offset = '0;
@@ -292,25 +338,29 @@ module tbs_readout_tracker
 
   always_ff @(posedge clk) begin
     if (cmd_fire) begin
-      id_record_q[next_id_q] <= hdr_active_q ? hdr_ptr_q : aw_ptr_q;
-      id_header_q[next_id_q] <= hdr_active_q;
+      id_record_q[next_id_q] <= hdr_sized_q ? hdr_ptr_q : aw_ptr_q;
+      id_header_q[next_id_q] <= hdr_sized_q;
     end
   end
 
   // Retirement, strictly in order
+  // The first failed header is the fatal event. From then on every record is discarded as it
+  // retires, its own header failed or not, until RING_INIT.
   logic retire_ready;
   logic retire_failed;
   logic retire_discard;
   logic retire;
   logic publish;
+  logic fatal;
 
   assign retire_ready = entry_valid_q[pub_ptr_q] && header_issued_q[pub_ptr_q]
       && (header_outstanding_q[pub_ptr_q] == '0);
   assign retire_failed = header_error_q[pub_ptr_q];
-  assign retire_discard = retire_ready && !retire_failed && halted_q;
+  assign retire_discard = retire_ready && halted_q;
   // A discard event of the intake takes the cycle, because control counts one event a cycle
   assign retire = retire_ready && !(retire_discard && intake_discard);
   assign publish = retire && !retire_failed && !halted_q;
+  assign fatal = retire && retire_failed && !halted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,7 +378,7 @@ module tbs_readout_tracker
         if (publish) begin
           producer_q <= (producer_q + 1'b1 == count_q) ? '0 : producer_q + 1'b1;
         end
-        if (retire && retire_failed) begin
+        if (fatal) begin
           halted_q <= 1'b1;
         end
       end
@@ -340,12 +390,20 @@ module tbs_readout_tracker
       readout_control_published <= 1'b0;
       readout_control_bus_error <= 1'b0;
       readout_control_fatal <= 1'b0;
-      tracker_intake_retired_discard <= 1'b0;
+      tracker_intake_lost_valid <= 1'b0;
+      tracker_intake_lost_counted <= 1'b0;
     end else begin
       readout_control_published <= publish;
       readout_control_bus_error <= publish && payload_error_q[pub_ptr_q];
-      readout_control_fatal <= retire && retire_failed;
-      tracker_intake_retired_discard <= retire && retire_discard;
+      readout_control_fatal <= fatal;
+      tracker_intake_lost_valid <= retire && !publish;
+      tracker_intake_lost_counted <= retire && retire_discard;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire) begin
+      tracker_intake_lost_record <= RECORD_W'(pub_ptr_q);
     end
   end
 
@@ -355,6 +413,7 @@ module tbs_readout_tracker
   // Record entries
   for (genvar entry = 0; entry < int'(RECORDS); entry++) begin : g_entry
     logic here_alloc;
+    logic here_sized;
     logic here_header_done;
     logic here_payload_issue;
     logic here_header_issue;
@@ -362,6 +421,8 @@ module tbs_readout_tracker
     logic here_retire;
 
     assign here_alloc = allocate && (alloc_ptr_q == POINTER_W'(entry));
+    assign here_sized = intake_tracker_size_valid
+        && (intake_tracker_size_record == RECORD_W'(entry));
     assign here_header_done = intake_tracker_header_done
         && (intake_tracker_header_record == RECORD_W'(entry));
     assign here_payload_issue = payload_issue && (aw_ptr_q == POINTER_W'(entry));
@@ -372,6 +433,7 @@ module tbs_readout_tracker
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_valid_q[entry] <= 1'b0;
+        sized_q[entry] <= 1'b0;
         header_written_q[entry] <= 1'b0;
         payload_issued_q[entry] <= 1'b0;
         header_issued_q[entry] <= 1'b0;
@@ -381,6 +443,7 @@ module tbs_readout_tracker
         header_outstanding_q[entry] <= '0;
       end else if (here_alloc) begin
         entry_valid_q[entry] <= 1'b1;
+        sized_q[entry] <= 1'b0;
         header_written_q[entry] <= 1'b0;
         payload_issued_q[entry] <= 1'b0;
         header_issued_q[entry] <= 1'b0;
@@ -391,6 +454,9 @@ module tbs_readout_tracker
       end else begin
         if (here_retire) begin
           entry_valid_q[entry] <= 1'b0;
+        end
+        if (here_sized) begin
+          sized_q[entry] <= 1'b1;
         end
         if (here_header_done) begin
           header_written_q[entry] <= 1'b1;
@@ -424,6 +490,8 @@ module tbs_readout_tracker
       if (here_alloc) begin
         slot_addr_q[entry] <= alloc_addr_q;
         codes_q[entry] <= intake_tracker_codes;
+      end
+      if (here_sized) begin
         payload_beats_q[entry] <= intake_tracker_payload_beats;
       end
     end

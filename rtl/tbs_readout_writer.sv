@@ -54,7 +54,7 @@ module tbs_readout_writer
 );
 
   localparam int unsigned BURST_DATA_W = $bits(burst_data_t);
-  localparam int unsigned W_QUEUE = 3;
+  localparam int unsigned W_QUEUE = 4;
   localparam int unsigned W_ENTRY_W = AXI_DATA_W + 1;
 
   logic active_q;
@@ -193,13 +193,16 @@ module tbs_readout_writer
 
   // Stub rewrite
   logic [AXI_DATA_W-1:0] fetched;
+  header_fixed_t stub_fixed;
 
   always_comb begin
+    stub_fixed = header_fixed_t'(header_read_data);
+    stub_fixed.flags[FLAG_BUS_ERROR] = 1'b1;
+    stub_fixed.flags[FLAG_TOA_NOT_COMPUTED] = 1'b1;
     fetched = fetch_header_q ? header_read_data : fetch_data_q;
     if (fetch_header_q && fetch_stub_q) begin
       if (fetch_header_beat_q == '0) begin
-        fetched[FLAGS_LSB+FLAG_BUS_ERROR] = 1'b1;
-        fetched[FLAGS_LSB+FLAG_TOA_NOT_COMPUTED] = 1'b1;
+        fetched = AXI_DATA_W'(stub_fixed);
       end else if (fetch_header_beat_q >= HEADER_BEAT_W'(HEADER_FIXED_BEATS)) begin
         fetched = '0;
       end
