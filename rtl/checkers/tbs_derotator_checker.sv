@@ -14,7 +14,6 @@ module tbs_derotator_checker
   localparam int unsigned LATENCY = 6;
   localparam int unsigned RAILS = 2 * SAMPLES_PER_CYCLE;
 
-  logic       range_ok;
   logic [3:0] up_cycles_q;
   logic       settled;
 
@@ -29,34 +28,18 @@ module tbs_derotator_checker
 
   assign settled = up_cycles_q >= 4'(LATENCY);
 
-  always_comb begin
-    range_ok = 1'b1;
-    for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
-      range_ok &= derotator_resampler_beat.sample[lane].i >= CHIP_W'(CHIP_MIN);
-      range_ok &= derotator_resampler_beat.sample[lane].q >= CHIP_W'(CHIP_MIN);
-    end
-  end
+  // Known outputs, latency, chip range and reset
+  tbs_beat_checker #(
+      .LATENCY(LATENCY),
+      .UNIT   ("tbs_derotator")
+  ) u_beat_checker (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(in_valid),
+      .beat    (derotator_resampler_beat)
+  );
 
-  // Known outputs
-  valid_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(derotator_resampler_beat.valid))
-  else $error("tbs_derotator: unknown beat valid");
-
-  payload_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      derotator_resampler_beat.valid |-> !$isunknown(
-      derotator_resampler_beat
-  ))
-  else $error("tbs_derotator: unknown payload on a valid beat");
-
-  // Fixed latency, fields that pass through
-  latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      settled |-> derotator_resampler_beat.valid == $past(
-      in_valid, LATENCY
-  ))
-  else $error("tbs_derotator: beat valid does not follow the input by %0d cycles", LATENCY);
-
+  // Fields that pass through
   pass_through_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && derotator_resampler_beat.valid
@@ -76,23 +59,5 @@ module tbs_derotator_checker
       in_clip_count, LATENCY
   ) + CLIP_COUNT_W'(RAILS))
   else $error("tbs_derotator: clip count did not grow by 0..%0d", RAILS);
-
-  // Chip range
-  chip_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) derotator_resampler_beat.valid |-> range_ok)
-  else $error("tbs_derotator: chip sample at -512");
-
-  // Reset
-  idle_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !derotator_resampler_beat.valid
-      && !derotator_resampler_beat.run_start)
-  else $error("tbs_derotator: beat valid or run start during reset");
-
-  // Run start is reset, so it is known on every beat, valid or not
-  run_start_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      derotator_resampler_beat.run_start
-  ))
-  else $error("tbs_derotator: unknown run start");
 
 endmodule

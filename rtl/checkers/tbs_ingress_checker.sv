@@ -13,7 +13,6 @@ module tbs_ingress_checker
   localparam int unsigned LATENCY = 2;
   localparam int unsigned RAILS = 2 * SAMPLES_PER_CYCLE;
 
-  logic       range_ok;
   logic [3:0] up_cycles_q;
   logic       settled;
 
@@ -28,37 +27,22 @@ module tbs_ingress_checker
 
   assign settled = up_cycles_q >= 4'(LATENCY);
 
-  always_comb begin
-    range_ok = 1'b1;
-    for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
-      range_ok &= ingress_derotator_beat.sample[lane].i >= CHIP_W'(CHIP_MIN);
-      range_ok &= ingress_derotator_beat.sample[lane].q >= CHIP_W'(CHIP_MIN);
-    end
-  end
-
-  // Known outputs
-  valid_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ingress_derotator_beat.valid))
-  else $error("tbs_ingress: unknown beat valid");
-
-  payload_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_derotator_beat.valid |-> !$isunknown(
-      ingress_derotator_beat
-  ))
-  else $error("tbs_ingress: unknown payload on a valid beat");
+  // Known outputs, latency, chip range and reset
+  tbs_beat_checker #(
+      .LATENCY(LATENCY),
+      .UNIT   ("tbs_ingress")
+  ) u_beat_checker (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(adc_valid),
+      .beat    (ingress_derotator_beat)
+  );
 
   stats_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ingress_control_stats))
   else $error("tbs_ingress: unknown statistics");
 
-  // Fixed latency and timestamps
-  latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      settled |-> ingress_derotator_beat.valid == $past(
-      adc_valid, LATENCY
-  ))
-  else $error("tbs_ingress: beat valid does not follow adc_valid by %0d cycles", LATENCY);
-
+  // Timestamps
   time_stamp_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && ingress_derotator_beat.valid
@@ -68,11 +52,7 @@ module tbs_ingress_checker
   else
     $error("tbs_ingress: beat time stamp is not control's time when its samples were at the port");
 
-  // Chip range and clip count
-  chip_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_derotator_beat.valid |-> range_ok)
-  else $error("tbs_ingress: chip sample at -512");
-
+  // Clip count
   clip_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_derotator_beat.valid |-> ingress_derotator_beat.clip_count <= CLIP_COUNT_W'(RAILS))
@@ -90,18 +70,5 @@ module tbs_ingress_checker
       ingress_control_stats.clip_total
   ))
   else $error("tbs_ingress: clip total went down");
-
-  // Reset
-  idle_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !ingress_derotator_beat.valid
-      && !ingress_derotator_beat.run_start)
-  else $error("tbs_ingress: beat valid or run start during reset");
-
-  // Run start is reset, so it is known on every beat, valid or not
-  run_start_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      ingress_derotator_beat.run_start
-  ))
-  else $error("tbs_ingress: unknown run start");
 
 endmodule
