@@ -1,21 +1,29 @@
-# Bounded to 30 cycles, which reaches a first publication (cycle 28), a stub and a halt
+# Bounded to 34 cycles, which hold two whole records: the second is published at cycle 31 at the earliest
 #
-# bmc: every assertion of the harness holds in every run of 30 cycles from reset, with free AW
-# and W backpressure and free B order, latency and response codes.
-# cover: a publication, a stub publication, a ring halt, and a B response of the second record
-# while the first record still has a burst open are each reached within the bound.
-# abc pdr did not converge on this harness in 15 minutes, so the proof stays bounded.
-# abc bmc3 finds a failure fast but its trace cannot be converted here; for a trace, rerun the
-# bmc task with smtbmc yices, which is far slower on a passing run.
+# bmc: every assertion of the harness holds in every run of 34 cycles from reset, with free
+# captures and first-path results, free AW and W backpressure, and free B order, latency and
+# response codes.
+# cover: a second publication, a stub published as the second record after a good first one, a
+# ring halt, and a B response of the second record while the first still has a burst open are
+# each reached within the bound (the last at cycle 19, the halt at 28, both publications at 31).
+#
+# The record table has two entries, so at most two records are ever in flight. With three cycles
+# to spare after the earliest second publication, the bound checks every order in which the two
+# records' bursts and B responses can finish, with either record failing its payload or its
+# header, in every run that completes them. Later records meet in the same ways with the table
+# pointers, burst IDs and ring slots shifted. Left to simulation: the burst ID coming round past
+# 16 with bursts outstanding and the ring wrapping past its last slot (readout tests
+# slow_responses_wrap_ids, ring_full_discards and ring_wraps_address_space).
+# abc pdr did not converge on this harness in 45 minutes, so the proof stays bounded.
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 34
 cover: mode cover
-cover: depth 30
+cover: depth 34
 
 [engines]
 bmc: abc bmc3

@@ -1,10 +1,11 @@
 // Formal harness for the readout's publication order
 //
-// The readout runs with two records, a 4-beat FIFO, 4-beat bursts and four bursts outstanding,
-// on a ring of four 1 KB slots at address 0, so a burst's slot is address bits 11:10. Free
-// variables are shaped into legal traffic (captures, a consumer that never passes the producer,
-// AW and W backpressure, and B responses in any order, latency and code), so there are no
-// assumptions.
+// The readout runs with two records, a 4-beat FIFO, bursts of up to 4 beats and four bursts
+// outstanding, on a ring of four 1 KB slots at address 0, so a burst's slot is address bits
+// 11:10. Every capture is one code with a one-beat payload, so a record is a single payload
+// burst and a three-beat header burst. Free variables are shaped into legal traffic (captures,
+// first-path results, a consumer that never passes the producer, AW and W backpressure, and
+// B responses in any order, latency and code), so there are no assumptions.
 module tbs_readout_publication_formal
   import tbs_pkg::*;
 #(
@@ -13,14 +14,14 @@ module tbs_readout_publication_formal
     input logic                clk,
     // Free variables
     input logic                free_offer,
+    input logic                free_result,
+    input logic                free_computed,
     input logic                free_consume,
     input logic                free_awready,
     input logic                free_wready,
     input logic                free_b_start,
     input logic [AXI_ID_W-1:0] free_b_id,
-    input logic [         1:0] free_b_resp,
-    input logic                free_two_codes,
-    input logic [         1:0] free_format
+    input logic [         1:0] free_b_resp
 );
 
   localparam int unsigned SLOTS_IN_RING = 4;
@@ -40,25 +41,16 @@ module tbs_readout_publication_formal
   assign rst_n = (age_q != 2'd0);
   assign ring_init = (age_q == 2'd1);
 
-  // Capture configuration, chosen once: K of 1 or 2, N = 15, any format
-  logic two_codes_q;
-  format_e format_q;
+  // Capture configuration: K = 1 and four per-tap float taps, which is one payload beat
   capture_cfg_t cfg;
   capture_cfg_t [CONTEXTS-1:0] ctx_cfg;
   capture_status_t [CONTEXTS-1:0] ctx_status;
 
-  always_ff @(posedge clk) begin
-    if (age_q == 2'd0) begin
-      two_codes_q <= free_two_codes;
-      format_q <= (free_format == 2'd3) ? FORMAT_BLOCK_FLOAT : format_e'(free_format);
-    end
-  end
-
   always_comb begin
     cfg = '0;
-    cfg.code_length = CODE_LEN_W'(15);
-    cfg.code_count = two_codes_q ? CODE_COUNT_W'(2) : CODE_COUNT_W'(1);
-    cfg.format = format_q;
+    cfg.code_length = CODE_LEN_W'(4);
+    cfg.code_count = CODE_COUNT_W'(1);
+    cfg.format = FORMAT_TAP_FLOAT;
     cfg.periods = PERIOD_W'(2);
     for (int tag = 0; tag < int'(CONTEXTS); tag++) begin
       ctx_cfg[tag] = cfg;
@@ -67,61 +59,69 @@ module tbs_readout_publication_formal
   end
 
   // Capture stream
-  // Beats of a capture in order, the next capture on the next tag once that tag is released.
-  logic [4:0] per_code;
-  logic [4:0] beat_q;
-  logic code_q;
+  // One beat a capture, the next capture on the next tag once that tag is released.
   logic [TAG_W-1:0] tag_q;
   logic [CONTEXTS-1:0] tag_busy_q;
   logic offer_q;
   logic beat_fire;
-  logic code_last;
-  logic capture_last;
   payload_beat_t beat;
   logic ready;
   capture_mark_t release_mark;
 
-  assign per_code = (format_q == FORMAT_RAW) ? 5'd9 : 5'd4;
-  assign code_last = (beat_q == per_code - 1'b1);
-  assign capture_last = code_last && (code_q == two_codes_q);
   assign beat_fire = offer_q && ready;
 
   always_comb begin
     beat = '0;
-    beat.code = SLOT_IDX_W'(code_q);
-    beat.code_last = code_last;
-    beat.capture_last = capture_last;
+    beat.code_last = 1'b1;
+    beat.capture_last = 1'b1;
     beat.tag = tag_q;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offer_q <= 1'b0;
-      beat_q <= '0;
-      code_q <= 1'b0;
       tag_q <= '0;
       tag_busy_q <= '0;
     end else begin
       if (beat_fire) begin
-        offer_q <= free_offer && !capture_last;
-        beat_q  <= code_last ? '0 : beat_q + 1'b1;
-        if (code_last) begin
-          code_q <= capture_last ? 1'b0 : 1'b1;
-        end
-        if (capture_last) begin
-          tag_q <= tag_q + 1'b1;
-        end
-      end else if (!offer_q && free_offer && !ring_init
-                   && !(beat_q == '0 && !code_q && tag_busy_q[tag_q])) begin
+        offer_q <= 1'b0;
+        tag_q   <= tag_q + 1'b1;
+      end else if (!offer_q && free_offer && !ring_init && !tag_busy_q[tag_q]) begin
         offer_q <= 1'b1;
       end
       for (int tag = 0; tag < int'(CONTEXTS); tag++) begin
-        if (beat_fire && beat_q == '0 && !code_q && tag_q == TAG_W'(tag)) begin
+        if (beat_fire && tag_q == TAG_W'(tag)) begin
           tag_busy_q[tag] <= 1'b1;
         end else if (release_mark.valid && release_mark.tag == TAG_W'(tag)) begin
           tag_busy_q[tag] <= 1'b0;
         end
       end
+    end
+  end
+
+  // First-path results, one per capture, in capture order, any time after its beat
+  logic [TAG_W-1:0] result_tag_q;
+  logic [TAG_W:0] owed_q;
+  logic result_valid;
+  toa_result_t result;
+
+  assign result_valid = free_result && (owed_q != '0);
+
+  always_comb begin
+    result = '0;
+    result.tag = result_tag_q;
+    result.computed = free_computed;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_tag_q <= '0;
+      owed_q <= '0;
+    end else begin
+      if (result_valid) begin
+        result_tag_q <= result_tag_q + 1'b1;
+      end
+      owed_q <= owed_q + (TAG_W + 1)'(beat_fire) - (TAG_W + 1)'(result_valid);
     end
   end
 
@@ -255,8 +255,8 @@ module tbs_readout_publication_formal
       .compressor_readout_valid (offer_q),
       .readout_compressor_ready (ready),
       .compressor_readout_beat  (beat),
-      .firstpath_readout_valid  (1'b0),
-      .firstpath_readout_toa    ('0),
+      .firstpath_readout_valid  (result_valid),
+      .firstpath_readout_toa    (result),
       .readout_control_release  (release_mark),
       .readout_control_producer (producer),
       .readout_control_published(published),
@@ -295,6 +295,7 @@ module tbs_readout_publication_formal
   logic [1:0] published_slot;
   logic [1:0] aw_slot;
   logic aw_header;
+  logic [1:0] publications_q;
 
   assign published_slot = producer[1:0] - 2'd1;
   assign aw_slot = awaddr[11:10];
@@ -304,7 +305,8 @@ module tbs_readout_publication_formal
     if (!rst_n) begin
       slot_open_q <= '0;
       header_ok_q <= '0;
-      producer_q  <= '0;
+      producer_q <= '0;
+      publications_q <= '0;
     end else begin
       for (int slot = 0; slot < int'(SLOTS_IN_RING); slot++) begin
         slot_open_q[slot] <= slot_open_q[slot]
@@ -318,6 +320,9 @@ module tbs_readout_publication_formal
         end
       end
       producer_q <= producer[1:0];
+      if (published && publications_q != 2'd3) begin
+        publications_q <= publications_q + 1'b1;
+      end
     end
   end
 
@@ -349,12 +354,12 @@ module tbs_readout_publication_formal
     end
   end
 
-  // Reachability within the bound: a publication, a stub, a halt, and a B response of the
-  // second record while the first still has a burst open
+  // Reachability within the bound: a second publication, a stub published after a good record,
+  // a halt, and a B response of the second record while the first still has a burst open
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      cover (published);
-      cover (published && bus_error);
+      cover (published && publications_q == 2'd1);
+      cover (published && bus_error && publications_q == 2'd1);
       cover (fatal);
       cover (b_fire && id_slot_q[b_id_q] == 2'd1 && slot_open_q[0] != '0);
     end

@@ -86,6 +86,10 @@ class Bench:
         Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
         for _ in range(3):
             await FallingEdge(dut.clk)
+        # Nothing is held or offered in reset, and no record is in flight after it
+        for name in ("readout_control_busy", "readout_compressor_ready", "m_axi_awvalid",
+                     "m_axi_wvalid", "m_axi_bready"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
         dut.rst_n.value = 1
 
     def ring_init(self, base, stride, count):
