@@ -396,8 +396,11 @@ header, with flag 5 set, no payload promised and the TOA and statistics words ze
 written only after every earlier B response of that record has returned, so the stub can
 never be overtaken by the original header. It is published in its turn with
 ``IRQ_STATUS.BUS_ERROR``. If a header write fails, the ring halts: ``STATUS.RING_HALTED`` and
-``IRQ_STATUS.FATAL`` are set, nothing more is published, and later records are discarded and
-counted until software writes ``CTRL.RING_INIT``.
+``IRQ_STATUS.FATAL`` are set, nothing more is published, and every later record, including
+one whose header was already written, is discarded and counted until software writes
+``CTRL.RING_INIT``. Only the first failure raises FATAL. A record that is never published
+hands its counts of dropped captures and discarded records on to the next published header,
+and a discarded record counts itself there too.
 
 ``CTRL.RING_INIT`` loads ``RING_BASE``, ``RING_STRIDE`` and ``RING_COUNT``, sets producer and
 consumer to 0 and clears the halt. It is refused with SLVERR while a record is in flight
