@@ -536,14 +536,13 @@ without its long test takes about two and a half minutes, the longest entry bein
 at about a minute and a half. ``top_full_scale_65536`` alone takes about seven minutes
 (497,000 cycles), has a 40-minute limit and runs only in ``make test-long``.
 
-The last run of the suite without its long entry, with the first-path estimator connected,
-passed 32 of its 36 entries and failed 4, all listed as known issues in the suite file. Each
-of them drops captures at P = 2, K = 1 and N <= 128, where the specification promises
-gap-free capture: ``top_limit_15`` after about 120 captures under backpressure within the
-stated W rate, ``top_run_level_change`` and ``top_code_memory_writes`` with the memory always
-ready, and ``top_readout_stall_drops`` for as long as the run lasts after a W stall.
-``top_ranging_two_paths`` found 19 of its 20 TOAs within 1/16 chip of truth (0.030 chip rms),
-every one equal to the model's. Across the suite 189 TOAs were checked against the model and
-3 codes below N = 200 came back not computed. The long entry passed in a run made just
-before the TOA check was added, and at N = 15 it expects no TOA either way. The
-Verilator build of the suite, used for line and branch coverage, was run for one entry only.
+The last ``make test`` run of the whole project on a clean clone passed 194 test cases,
+failed none and skipped 2 (the long entry, and a trace replay that only runs at the elastic
+buffer's formal size). Two more top-level entries failed as known issues, both drops at
+P = 2, K = 1 where the specification promises gap-free capture: ``top_limit_15`` after about
+110 captures under backpressure within the stated W rate, and ``top_run_level_change`` after
+a restart at N = 31 with the memory always ready. ``top_ranging_two_paths`` found 19 of its 20
+TOAs within 1/16 chip of truth (0.030 chip rms), every one equal to the model's. The long
+entry passed in a run made before the TOA check was added, and at N = 15 it expects no TOA
+either way. The Verilator build of the suite, used for line and branch coverage, was run for
+one entry only.
