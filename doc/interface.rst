@@ -11,9 +11,8 @@ model is written from it. Where it and any other document disagree, this one dec
 
 Two modes exist. In shared-reference mode the transmitter and the block run from one
 reference, the DC, carrier and timing loops are off, and every integer up to compression
-is exact. In tracking mode acquisition, the PLL and the DLL follow the transmitter. The
-current build contains the shared-reference chain and the first-path estimator.
-Acquisition and tracking are specified here but not built (see Known issues).
+is exact. In tracking mode acquisition finds the code phase, and then the PLL and the DLL
+follow the transmitter's carrier and chip clock while the block averages.
 
 Ports
 -----
@@ -188,6 +187,165 @@ sample 2k as its on-time value and sample 2k+1 as its mid-chip value, bit for bi
 other phase or step the Farrow window of a run's first chips reaches back to samples that
 arrived before the run start, and those chips take whatever samples the chain held then.
 Bit-exact captures therefore use ``TIMING_PHASE`` = 0.
+
+Acquisition
+~~~~~~~~~~~
+
+In tracking mode a run begins by searching for the code phase. Acquisition reads the ingress
+beats, ahead of the derotator, so a carrier offset costs it only the phase turned within one
+31-chip segment. It correlates slot 0's code, which must be defined for a tracking run. Samples
+are numbered ``n = 4b + l`` from the run-start beat (b = 0) over valid beats only, and
+``x[n]`` is the complex chip sample of the ingress. A chip slot u is the sample pair 2u, 2u+1.
+
+The search is a sequence of dwells. Dwell d starts at slot ``u_d``, with ``u_0 = 32``. It is
+active for ``31 * M`` slots, where M is ``ACQ_CONTROL.SEGMENTS`` (0 acts as 1), and is followed
+by a gap of 32 slots, so ``u_{d+1} = u_d + 31*M + 32``. The replica is a sequential run of slot
+0's chips from chip 0, consumed one chip per active slot. During the gap after a search dwell
+the replica is held, and during the gap after a verification dwell it advances by 16 chips. If
+``R_d`` is the code index of the replica's first chip in dwell d, then ``R_0 = 0`` and
+``R_{d+1} = (R_d + 31*M + g_d) mod N``, with g_d = 0 after a search dwell and 16 after a
+verification dwell.
+
+Lane h (0..31) of dwell d pairs replica chip k (k = 0 .. 31M-1) with sample
+``2(u_d + k) + h``. It sums each segment of 31 chips coherently and adds the squared magnitudes
+of the M segment sums::
+
+  S[h][j] = sum over k = 31j .. 31j+30 of x[2(u_d + k) + h] * c[(R_d + k) mod N]
+  E[h]    = sum over j = 0 .. M-1 of Re(S[h][j])^2 + Im(S[h][j])^2
+
+Every value is an exact integer. E[h] is at most 7.6e9, so it takes 33 bits. Lane h tests the
+half-chip phase ``p = (2 u_d + h - 2 R_d) mod 2N``, the hypothesis that code chip 0 begins at
+every sample n with ``n mod 2N = p``.
+
+The noise estimate Z has 8 fraction bits. Dwell 0 only sets ``Z = A_0 << 8``, where
+``A_d = (E[0] + ... + E[31]) >> 5`` is the dwell's mean energy, and makes no decision. Every
+later search dwell first compares and then updates
+``Z <= Z + (((A_d << 8) - Z) >>> ACQ_COUNTS.NOISE_SHIFT)``. Verification dwells leave Z alone.
+A lane detects when ``E[h] * 2^16 > ACQ_DETECT * Z``, with ``ACQ_DETECT`` an unsigned 8.8
+factor, so the comparison is exact and needs no divider.
+
+In a search dwell the detecting lane with the largest E[h] wins, the lowest h on a tie. Its phase
+is held, and the following dwells are verification dwells on the same lane, whose phase the
+verification gap leaves unchanged. Each dwell on the held phase that detects adds one to the run
+count, the search dwell counting as the first. When the run count reaches
+``ACQ_COUNTS.LOCK_COUNT`` (0 acts as 1) code lock is declared with phase p. A verification
+dwell that misses clears the run count and returns to the search, whose next dwell tests the 32
+phases after those of the dwell that detected. The phases therefore advance by 32 half chips a
+search dwell and wrap modulo 2N, so ``ceil(2N/32)`` search dwells sweep the whole period.
+
+At lock the acquired phase is handed to the resampler as an alignment: the half-sample bit is
+``p mod 2`` and the bin delta is ``(N - floor(p/2)) mod N``. From then on every chip instant
+lies ``p mod 2`` samples later than the timing NCO alone would put it, and every chip's bin is
+increased by the delta modulo N. In tracking mode with ``TIMING_PHASE`` = 0 this makes a
+chip's bin ``(m + D) mod N``, where m is the code chip it sits on to within half a chip. The
+acquisition measures p and the resampler numbers chips from the same run-start beat, so the
+latency between the two does not enter.
+
+In lock the acquisition stops dwelling and counts losses. For every code period the tracking
+loops report the prompt power ``Q = Re(P1)^2 + Im(P1)^2`` of the period's prompt sum P1 (see
+Tracking loops). A period misses when ``Q * 31 * M * 2^16 <= ACQ_BIT * Z * N``, which scales the
+bit threshold from a segment of 31 chips to N chips. A hit clears the miss count. When
+``ACQ_COUNTS.LOSS_COUNT`` (0 acts as 1) consecutive periods miss, lock is lost. The acquisition
+then waits for the next run start, and Z keeps its last value until then.
+
+A run start, an abort and reset return acquisition to its idle state, and a run start in
+tracking mode begins a new search with dwell 0. In shared-reference mode acquisition stays
+idle.
+
+A trial of the cold-acquisition test locks in time when lock is declared within
+``2 * ceil(2N/32) + 2 * LOCK_COUNT + 1`` dwells of the run start, and it locks correctly when
+the acquired phase is within one half chip of the true one, modulo 2N. SNR per chip is
+``A^2 / sigma^2``, where A is the magnitude of the received pulse at the chip's on-time instant
+and sigma^2 is the complex noise variance ``E|n|^2`` of one converter sample.
+
+Tracking loops
+~~~~~~~~~~~~~~
+
+Once the code phase is acquired, a second-order PLL steers the derotator and a second-order DLL
+steers the resampler's timing NCO. The loops read the resampler's chip stream ahead of the
+elastic buffer, so slips never reach them, and they only use chips numbered after the run's
+alignment. Chip k of the stream has an on-time value ``o[k]``, a mid-chip value ``m[k]`` half a
+chip later and a code phase ``(bin - D) mod N``. The first period starts at the first aligned
+chip of code phase 0, and a period is the N chips from there. Its three finger sums are::
+
+  P1 = sum of o[k] * c[phase(k)]            prompt
+  E1 = sum of m[k-1] * c[phase(k)]          early, the previous chip's mid-chip value
+  L1 = sum of m[k] * c[phase(k)]            late
+
+with c slot 0's code. For the first chip of the first period, ``m[k-1]`` is the mid-chip value
+of the chip before it in the stream. The update sums P, E and L add ``2^U`` periods, where U is
+``TRACK_CONTROL.LOG2_PERIODS`` (values above 7 act as 7). Every sum is exact, 28 bits per rail.
+
+Before the CORDIC the three vectors of an update share one shift: ``s`` is the smallest value
+at which every rail of P, E and L shifted right arithmetically by s lies in -16384..16383, and
+each rail is taken as ``v >>> s``. The frequency loop uses P1 on its own, with its own shift by
+the same rule.
+
+The CORDIC works in vectoring mode on a vector (x, y) of 16-bit signed values. If x < 0 the vector
+is turned by half a turn, ``(x, y) <- (-x, -y)`` and ``z = 32768``, otherwise ``z = 0``. With
+``X = x << 4`` and ``Y = y << 4``, for i = 0 .. 15: if ``Y >= 0`` then
+``X, Y, z <- X + (Y >>> i), Y - (X >>> i), z + A[i]``, otherwise
+``X, Y, z <- X - (Y >>> i), Y + (X >>> i), z - A[i]``, all at once. ``A[i]`` is
+``round(atan(2^-i) * 65536 / (2 pi))``. The angle is ``z mod 2^16``, read as a signed 16-bit
+value in units of 1/65,536 turn, and the magnitude is ``X >> 4``, which carries the CORDIC gain
+of about 1.6468.
+
+Discriminators, each computed once per update (the FLL once per period):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - loop
+     - discriminator
+   * - FLL
+     - ``df = wrap16(angle(P1_n) - angle(P1_{n-1}))``, the angle of the cross product of
+       successive prompts. It is unambiguous for carrier offsets up to 1/(2T), T being one
+       period.
+   * - PLL
+     - ``dp = angle(P)``.
+   * - DLL
+     - ``dd = sat16(((|L| - |E|) << 14) >>> q)``, where q is the position of the leading one
+       of ``|P|`` (``floor(log2 |P|)``, and dd = 0 when ``|P|`` is 0). A positive dd means the
+       chip instants are early.
+
+``sat16`` limits to -32768..32767. The loop filters act at once on each discriminator.
+``L2`` is ``ceil(log2(2N))``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - loop
+     - update
+   * - FLL
+     - ``F <- F + ((df << 16) >>> (L2 + FLL_GAIN.SHIFT))``
+   * - PLL
+     - ``F <- F + ((dp << 16) >>> PLL_GAINS.INTEGRAL)``, and the carrier phase gets
+       ``(dp << 16) >>> PLL_GAINS.PROPORTIONAL`` once.
+   * - DLL
+     - ``R <- R + ((dd << 16) >>> DLL_GAINS.INTEGRAL)``, and the timing phase gets
+       ``(dd << 16) >>> DLL_GAINS.PROPORTIONAL`` once.
+
+F is the frequency correction in ``CARRIER_FREQ`` units, added to the programmed frequency, and
+R the rate correction in units of 2^-32 sample per chip, added to ``TIMING_STEP``. Both are
+32-bit two's complement and wrap. A phase correction is added once to the derotator's phase
+(in ``CARRIER_PHASE`` units) or to the timing NCO's next instant (in units of 2^-32 sample).
+Every loop output leaves with a single update that carries F (or R) and the phase correction
+together.
+
+Pull-in runs in stages. With ``TRACK_CONTROL.FLL`` set the FLL runs first, once per period,
+until ``|df|`` has stayed at or below ``LOCK_THRESHOLD.CARRIER`` for 4 consecutive periods.
+The PLL and DLL then run, once per update. Carrier lock is set after 4 consecutive updates
+with ``|dp| <= LOCK_THRESHOLD.CARRIER`` and cleared after 4 consecutive updates above it. Code
+lock is set after 4 consecutive updates with ``|dd| <= LOCK_THRESHOLD.CODE`` and cleared
+likewise. The run moves from PULL_IN to RUN when both are set. The PLL and DLL keep running
+through every capture, and the FLL does not run again in the run.
+
+The prompt power of every period, ``Re(P1)^2 + Im(P1)^2``, goes to acquisition for its loss
+count from the first period on. A run start clears F, R, the finger sums and the lock flags, and
+the loops send one update with zero corrections so that the derotator and the timing NCO run
+on their programmed words. In shared-reference mode the loops stay off and send nothing.
 
 Chip numbering and captures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -438,8 +596,10 @@ Capture sequencer
      - A start is held until the block is ready, a clean buffer exists, a context is free
        and 32 cycles have passed since the last capture start, end or abort, so a start is
        never lost to a drop.
-   * - ACQUIRE, PULL_IN
-     - Tracking mode only: acquisition, then loop pull-in until lock (not built).
+   * - ACQUIRE
+     - Tracking mode only. The run has started and acquisition searches for the code phase.
+   * - PULL_IN
+     - Tracking mode only. Code lock is declared and the loops pull in.
    * - RUN
      - Captures follow each other with no gap.
    * - STOPPING
@@ -453,6 +613,46 @@ single (one capture), counted (``CAPTURE_COUNT`` captures) or continuous. In
 shared-reference mode capture 0 starts on the first cycle after PENDING ends, with bin 0 on
 sample 0 of that cycle's beat (or of the next valid beat), and the NCO phases restart from
 their programmed values. A dropped capture does not count toward a counted run.
+
+In tracking mode the run start leads to ACQUIRE instead, and captures start only in RUN, at
+the first chip of bin 0 after the sequencer enters it. The transitions of a tracking run are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - state
+     - event
+     - outcome
+   * - PENDING
+     - start allowed
+     - ACQUIRE. A run-start beat restarts the chain, acquisition and the loops.
+   * - ACQUIRE
+     - code lock declared
+     - PULL_IN. The alignment reaches the resampler and the loops start.
+   * - PULL_IN
+     - carrier lock and code lock from the loops
+     - RUN. Captures are enabled.
+   * - PULL_IN
+     - lock lost
+     - PENDING, and from there a new run start and ACQUIRE. ``IRQ_STATUS.LOCK_LOST`` is set.
+   * - RUN
+     - lock lost
+     - The open capture ends at its next period boundary with the lock-lost flag and the
+       periods done, and no capture follows. When it has ended, PENDING and a new ACQUIRE.
+       ``IRQ_STATUS.LOCK_LOST`` is set. A counted run still owes its missing captures.
+   * - ACQUIRE, PULL_IN
+     - STOP or ABORT
+     - IDLE, with ``RUN_DONE``.
+   * - ACQUIRE, PULL_IN
+     - committed run-level change
+     - RESTART, which restarts the run through PENDING and ACQUIRE.
+   * - RUN
+     - STOP, ABORT, run-level change
+     - as in shared-reference mode.
+
+Loss of the loops' carrier or code lock in RUN is reported in ``STATUS`` and
+``TRACK_STATUS`` but does not end a capture. Only the acquisition's loss count does.
 
 A capture that finds no clean buffer or no free context later in a run is dropped whole.
 Its chips are discarded at full rate for its P periods, the next capture starts on the
@@ -532,7 +732,10 @@ Registers
 ---------
 
 Every register is 32 bits. Unused bits read 0 and writes to them are ignored. An address
-outside the map returns DECERR. Shadowed registers read back the shadow value.
+outside the map returns DECERR. Shadowed registers read back the shadow value. A value wider
+than 32 bits (``TIME``, ``TRIGGER_TIME``, ``STAT_POWER``) is read low word first: reading the
+low word latches the high word, so the pair is never torn by an update between the two
+reads.
 
 .. list-table::
    :header-rows: 1
@@ -590,12 +793,12 @@ outside the map returns DECERR. Shadowed registers read back the shadow value.
      - TIME_LO
      - RO
      - 0
-     - timestamp counter [31:0], 128 counts a cycle. Reading it latches TIME_HI.
+     - timestamp counter [31:0], 128 counts a cycle
    * - 0x024
      - TIME_HI
      - RO
      - 0
-     - timestamp [63:32] as latched
+     - timestamp [63:32], as latched by the last TIME_LO read
    * - 0x028
      - TRIGGER_TIME_LO
      - RO
@@ -605,7 +808,7 @@ outside the map returns DECERR. Shadowed registers read back the shadow value.
      - TRIGGER_TIME_HI
      - RO
      - 0
-     - [63:32]
+     - [63:32], as latched by the last TRIGGER_TIME_LO read
    * - 0x030
      - CAPTURES_STARTED
      - RO
@@ -650,7 +853,7 @@ outside the map returns DECERR. Shadowed registers read back the shadow value.
      - STAT_POWER_HI
      - RO
      - 0
-     - power snapshot [39:32]
+     - power snapshot [39:32], as latched by the last STAT_POWER_LO read
    * - 0x058
      - STAT_PEAK
      - RO
@@ -772,6 +975,27 @@ outside the map returns DECERR. Shadowed registers read back the shadow value.
      - RW, R
      - 0x00040303
      - [7:0] lock count, [15:8] loss count, [19:16] noise smoothing shift
+   * - 0x170
+     - ACQ_STATUS
+     - RO
+     - 0
+     - [1:0] state (0 idle, 1 search, 2 verify, 3 locked), [15:8] run count in verification,
+       or consecutive misses in lock
+   * - 0x174
+     - ACQ_PHASE
+     - RO
+     - 0
+     - [10:0] acquired half-chip phase p
+   * - 0x178
+     - ACQ_NOISE
+     - RO
+     - 0
+     - noise estimate ``Z >> 8``, saturating at 2^32 - 1
+   * - 0x17C
+     - ACQ_DWELLS
+     - RO
+     - 0
+     - dwells since the run start, saturating
    * - 0x180
      - TRACK_CONTROL
      - RW, R
@@ -795,8 +1019,35 @@ outside the map returns DECERR. Shadowed registers read back the shadow value.
    * - 0x190
      - LOCK_THRESHOLD
      - RW, R
-     - 0x00000040
-     - [15:0] carrier-lock phase threshold
+     - 0x08000200
+     - [15:0] CARRIER, carrier-lock threshold in 1/65,536 turn; [31:16] CODE, code-lock
+       threshold on the DLL discriminator
+   * - 0x194
+     - ACQ_EVENTS
+     - RO
+     - 0
+     - [15:0] dwells that detected, [31:16] periods that missed in lock, both since the run
+       start and saturating
+   * - 0x198
+     - TRACK_STATUS
+     - RO
+     - 0
+     - [1:0] stage (0 off, 1 FLL, 2 PLL and DLL, 3 locked), 2 carrier lock, 3 code lock
+   * - 0x19C
+     - TRACK_FREQ
+     - RO
+     - 0
+     - F, the carrier frequency correction
+   * - 0x1A0
+     - TRACK_RATE
+     - RO
+     - 0
+     - R, the timing rate correction
+   * - 0x1A4
+     - TRACK_ERRORS
+     - RO
+     - 0
+     - [15:0] last dp, [31:16] last dd
    * - 0x200 + 16s
      - SLOT_KIND
      - RW, R

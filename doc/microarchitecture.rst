@@ -21,12 +21,50 @@ The derotator restarts its lane phases on a ``run_start`` beat. The resampler re
 timing NCO and chip counter on the same beat, latching step, phase, N and the bin offset. A
 run start that finds a capture open closes it and reports it as aborted.
 
-The loop inputs are tied off until tracking is built. ``tracking_derotator_freq`` is a signed
-correction in ``CARRIER_FREQ`` units, held from an update on, and
-``tracking_derotator_phase`` is added once to the first valid beat after an update.
+``tracking_derotator_freq`` is a signed correction in ``CARRIER_FREQ`` units, held from an
+update on, and ``tracking_derotator_phase`` is added once to the first valid beat after an
+update.
 ``tracking_resampler_rate`` and ``tracking_resampler_phase`` are signed, in units of 2^-32
 sample, the rate held and added to the step, the phase added once. The resampler clears its
 corrections at a run start, and the derotator leaves that to the loop.
+
+Acquisition and tracking
+------------------------
+
+``control_loop_cfg`` (``loop_cfg_t``) carries the committed acquisition and loop settings.
+Like ``control_run_cfg`` it changes only through a run-level commit, which restarts the run.
+
+``control_acquisition_enable`` is high while a tracking run is in ACQUIRE, PULL_IN, RUN or
+STOPPING, and ``control_tracking_enable`` while it is in PULL_IN, RUN or STOPPING. Control raises
+both enables no later than the ``control_ingress_run_start`` pulse that begins ACQUIRE, so the
+run-start beat always finds acquisition enabled. Acquisition reads ``ingress_derotator_beat``
+and starts a search on a run-start beat that it sees while enabled. When its enable falls it
+returns to idle at once.
+
+``acquisition_control_lock`` is a level, high from the declaration of code lock until the loss
+count drops it or the enable falls. In the cycle it rises, ``acquisition_resampler_align`` carries
+the alignment for one cycle. The resampler applies it to the first beat that reaches its timing
+NCO after the pulse and to every chip numbered after that beat, and sets ``aligned`` on those
+chips of ``resampler_tracking_chip``. Chips numbered before it keep their old bins, which is
+harmless because no capture is open before RUN.
+
+``resampler_tracking_chip[0..2]`` are the chips of one Farrow output beat, lane 0 the oldest,
+taken after the numberer and ahead of the elastic buffer, valid on lanes 0 .. n-1 only. Every
+chip of the run appears there, inside captures or not. There is no backpressure.
+
+``tracking_acquisition_prompt`` is valid for one cycle per code period with the period's prompt
+power. ``tracking_control_carrier_lock`` and ``tracking_control_code_lock`` are the lock
+monitor's flags, and the sequencer moves from PULL_IN to RUN in the first cycle both are high.
+``acquisition_control_status`` and ``tracking_control_status`` feed the status registers.
+
+On ``control_ingress_run_start`` in tracking mode the tracking unit clears its state and sends
+one update with zero frequency, rate and phase corrections, which reaches the derotator before
+the run-start beat does. Loop updates are single-cycle pulses on ``tracking_derotator_update``
+and ``tracking_resampler_update`` with the new values on the same cycle.
+
+Acquisition owns the acquisition engine of the code generator and tracking the tracking engine.
+Both use slot 0 of ``control_run_cfg``. Each restarts its engine when its enable rises or a
+run-start pulse arrives, and waits for the engine's ``valid`` before it pairs chips.
 
 Chip numberer and control
 -------------------------

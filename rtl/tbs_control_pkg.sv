@@ -53,11 +53,20 @@ package tbs_control_pkg;
   localparam logic [15:0] ADDR_ACQ_DETECT = 16'h0164;
   localparam logic [15:0] ADDR_ACQ_BIT = 16'h0168;
   localparam logic [15:0] ADDR_ACQ_COUNTS = 16'h016C;
+  localparam logic [15:0] ADDR_ACQ_STATUS = 16'h0170;
+  localparam logic [15:0] ADDR_ACQ_PHASE = 16'h0174;
+  localparam logic [15:0] ADDR_ACQ_NOISE = 16'h0178;
+  localparam logic [15:0] ADDR_ACQ_DWELLS = 16'h017C;
   localparam logic [15:0] ADDR_TRACK_CONTROL = 16'h0180;
   localparam logic [15:0] ADDR_PLL_GAINS = 16'h0184;
   localparam logic [15:0] ADDR_DLL_GAINS = 16'h0188;
   localparam logic [15:0] ADDR_FLL_GAIN = 16'h018C;
   localparam logic [15:0] ADDR_LOCK_THRESHOLD = 16'h0190;
+  localparam logic [15:0] ADDR_ACQ_EVENTS = 16'h0194;
+  localparam logic [15:0] ADDR_TRACK_STATUS = 16'h0198;
+  localparam logic [15:0] ADDR_TRACK_FREQ = 16'h019C;
+  localparam logic [15:0] ADDR_TRACK_RATE = 16'h01A0;
+  localparam logic [15:0] ADDR_TRACK_ERRORS = 16'h01A4;
   localparam logic [15:0] ADDR_SLOT_BASE = 16'h0200;
   localparam logic [15:0] ADDR_RING_BASE_LO = 16'h0300;
   localparam logic [15:0] ADDR_RING_BASE_HI = 16'h0304;
@@ -138,6 +147,7 @@ package tbs_control_pkg;
     logic [4:0] dll_integral;
     logic [4:0] fll_shift;
     logic [15:0] lock_threshold;
+    logic [15:0] code_threshold;
     slot_cfg_t [SLOTS-1:0] slot;
   } run_regs_t;
 
@@ -171,7 +181,8 @@ package tbs_control_pkg;
     value.dll_proportional = 5'd6;
     value.dll_integral = 5'd12;
     value.fll_shift = 5'd8;
-    value.lock_threshold = 16'h0040;
+    value.lock_threshold = 16'h0200;
+    value.code_threshold = 16'h0800;
     for (int s = 0; s < SLOTS; s++) begin
       value.slot[s].kind = SLOT_UNUSED;
     end

@@ -266,6 +266,109 @@ package tbs_pkg;
     logic signed [11:0] dc_q;
   } ingress_stats_t;
 
+  // Acquisition and tracking
+  localparam int unsigned ACQ_LANES = 32;
+  localparam int unsigned ACQ_SEGMENT_CHIPS = 31;
+  localparam int unsigned ACQ_FIRST_SLOT = 32;
+  localparam int unsigned ACQ_GAP_SLOTS = 32;
+  localparam int unsigned ACQ_SLIP_CHIPS = 16;
+  localparam int unsigned ACQ_ENERGY_W = 33;
+  localparam int unsigned ACQ_NOISE_W = 42;
+  localparam int unsigned ACQ_PHASE_W = 11;
+  localparam int unsigned PROMPT_POWER_W = 42;
+  localparam int unsigned TRACK_LOG2_PERIODS_MAX = 7;
+  localparam int unsigned FINGER_W = 28;
+  localparam int unsigned CORDIC_W = 16;
+  localparam int unsigned CORDIC_ITERATIONS = 16;
+  localparam int unsigned TRACK_LOCK_UPDATES = 4;
+
+  typedef enum logic [1:0] {
+    ACQ_IDLE = 2'd0,
+    ACQ_SEARCH = 2'd1,
+    ACQ_VERIFY = 2'd2,
+    ACQ_LOCKED = 2'd3
+  } acq_state_e;
+
+  typedef enum logic [1:0] {
+    TRACK_OFF = 2'd0,
+    TRACK_FLL = 2'd1,
+    TRACK_PULL = 2'd2,
+    TRACK_LOCKED = 2'd3
+  } track_stage_e;
+
+  // Acquisition settings (ACQ_CONTROL, ACQ_DETECT, ACQ_BIT, ACQ_COUNTS), run level
+  typedef struct packed {
+    logic [3:0] segments;
+    logic [15:0] detect_factor;
+    logic [15:0] bit_factor;
+    logic [7:0] lock_count;
+    logic [7:0] loss_count;
+    logic [3:0] noise_shift;
+  } acq_cfg_t;
+
+  // Loop settings (TRACK_CONTROL, PLL_GAINS, DLL_GAINS, FLL_GAIN, LOCK_THRESHOLD), run level
+  typedef struct packed {
+    logic [3:0] log2_periods;
+    logic fll_enable;
+    logic [4:0] pll_proportional;
+    logic [4:0] pll_integral;
+    logic [4:0] dll_proportional;
+    logic [4:0] dll_integral;
+    logic [4:0] fll_shift;
+    logic [15:0] carrier_threshold;
+    logic [15:0] code_threshold;
+  } track_cfg_t;
+
+  typedef struct packed {
+    acq_cfg_t acq;
+    track_cfg_t track;
+  } loop_cfg_t;
+
+  // Acquired alignment, one cycle. half_sample moves every later chip instant one sample later,
+  // and bin_delta is added modulo N to the bin of every later chip
+  typedef struct packed {
+    logic valid;
+    logic half_sample;
+    logic [BIN_IDX_W-1:0] bin_delta;
+  } acq_align_t;
+
+  // One chip of the resampler's stream as tracking sees it, ahead of the elastic buffer.
+  // code_phase is (bin - D) mod N, the chip's index in the code, and aligned is set on chips
+  // numbered after the run's acquired alignment took effect
+  typedef struct packed {
+    logic valid;
+    logic aligned;
+    chip_sample_t ontime;
+    chip_sample_t midchip;
+    logic [BIN_IDX_W-1:0] code_phase;
+  } track_chip_t;
+
+  // Prompt power of one code period, for the loss count
+  typedef struct packed {
+    logic valid;
+    logic [PROMPT_POWER_W-1:0] power;
+  } prompt_power_t;
+
+  typedef struct packed {
+    acq_state_e state;
+    logic [7:0] run_count;
+    logic [ACQ_PHASE_W-1:0] phase;
+    logic [31:0] noise;
+    logic [31:0] dwells;
+    logic [15:0] detections;
+    logic [15:0] misses;
+  } acq_status_t;
+
+  typedef struct packed {
+    track_stage_e stage;
+    logic carrier_lock;
+    logic code_lock;
+    logic signed [31:0] freq;
+    logic signed [31:0] rate;
+    logic signed [15:0] phase_error;
+    logic signed [15:0] code_error;
+  } track_status_t;
+
   // Accumulator read port latency seen by the post-correlator
   localparam int unsigned ACC_READ_LATENCY = 3;
 
