@@ -336,7 +336,8 @@ together.
 
 Pull-in runs in stages. With ``TRACK_CONTROL.FLL`` set the FLL runs first, once per period,
 until ``|df|`` has stayed at or below ``LOCK_THRESHOLD.CARRIER`` for 4 consecutive periods.
-The PLL and DLL then run, once per update. Carrier lock is set after 4 consecutive updates
+The PLL and DLL then run, once per update, and the first update block starts with the first
+period after the FLL stage ends (or with the first period when the FLL is off). Carrier lock is set after 4 consecutive updates
 with ``|dp| <= LOCK_THRESHOLD.CARRIER`` and cleared after 4 consecutive updates above it. Code
 lock is set after 4 consecutive updates with ``|dd| <= LOCK_THRESHOLD.CODE`` and cleared
 likewise. The run moves from PULL_IN to RUN when both are set. The PLL and DLL keep running
