@@ -244,7 +244,9 @@ latency between the two does not enter.
 In lock the acquisition stops dwelling and counts losses. For every code period the tracking
 loops report the prompt power ``Q = Re(P1)^2 + Im(P1)^2`` of the period's prompt sum P1 (see
 Tracking loops). A period misses when ``Q * 31 * M * 2^16 <= ACQ_BIT * Z * N``, which scales the
-bit threshold from a segment of 31 chips to N chips. A hit clears the miss count. When
+bit threshold from a segment of 31 chips to N chips. Note that P1 is taken after the
+derotator, whose tracking-mode scaling by about 1/sqrt(2) halves the prompt power against the
+acquisition's energies, and ``ACQ_BIT`` must allow for that. A hit clears the miss count. When
 ``ACQ_COUNTS.LOSS_COUNT`` (0 acts as 1) consecutive periods miss, lock is lost. The acquisition
 then waits for the next run start, and Z keeps its last value until then.
 
