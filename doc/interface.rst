@@ -200,11 +200,12 @@ are numbered ``n = 4b + l`` from the run-start beat (b = 0) over valid beats onl
 The search is a sequence of dwells. Dwell d starts at slot ``u_d``, with ``u_0 = 32``. It is
 active for ``31 * M`` slots, where M is ``ACQ_CONTROL.SEGMENTS`` (0 acts as 1), and is followed
 by a gap of 32 slots, so ``u_{d+1} = u_d + 31*M + 32``. The replica is a sequential run of slot
-0's chips from chip 0, consumed one chip per active slot. During the gap after a search dwell
-the replica is held, and during the gap after a verification dwell it advances by 16 chips. If
-``R_d`` is the code index of the replica's first chip in dwell d, then ``R_0 = 0`` and
-``R_{d+1} = (R_d + 31*M + g_d) mod N``, with g_d = 0 after a search dwell and 16 after a
-verification dwell.
+0's chips from chip 0, consumed one chip per active slot. During a gap that leads into a search
+dwell the replica advances by 16 chips, so the lanes move on by 32 half chips. During a gap that
+leads into a verification dwell it advances by 32 chips, one a slot, so the held phase stays put.
+If ``R_d`` is the code index of the replica's first chip in dwell d, then ``R_0 = 0`` and
+``R_{d+1} = (R_d + 31*M + g_d) mod N``, with g_d = 16 when dwell d+1 is a search dwell and 32
+when it is a verification dwell.
 
 Lane h (0..31) of dwell d pairs replica chip k (k = 0 .. 31M-1) with sample
 ``2(u_d + k) + h``. It sums each segment of 31 chips coherently and adds the squared magnitudes
@@ -445,14 +446,30 @@ chip. ``FP_CONTROL`` gives the threshold factor F (unsigned 8.8, times the code'
 from the statistics above) and the search-back window W in chips, values above 64 acting as
 64. The settings and the capture timestamp are taken at a code's first tap.
 
-A code is answered as not computed (TOA word 0, flag 6 set in the header) when it is shorter
-than W + 24 chips, when its noise mean has not arrived 255 cycles after its last tap, when a
-path amplitude does not fit the datapath, or when the estimator is still busy with earlier
-codes and has no free snapshot. The estimator keeps up with codes back to back for N of 200
-and more, and at the gap-free limit for N of 129 and more. For shorter codes some are
-answered as not computed, never with a wrong TOA. A code with no path over the threshold
-before its strongest one gets the strongest path's TOA. A header-only stub carries flag 6,
-since it holds no TOA.
+The CIR is circular, so tap t and tap t + N are the same tap, and every tap index of the
+algorithm is taken modulo 2N on the half-chip CIR. A search-back window longer than the code
+therefore wraps round the CIR and meets taps again, and the earliest position in the window
+still wins. For example, with N = 31 and W = 32 the window starts 64 half-chips before the
+strongest tap, which is the tap two half-chips after it.
+
+A code is answered as not computed (TOA word 0, flag 6 set in the header) in three cases:
+
+* its noise mean has not arrived 255 cycles after its last tap,
+* a path amplitude does not fit the estimator's 18-bit datapath after normalization,
+* it finds no room in the estimator.
+
+The estimator holds the taps of two codes at a time and answers codes in code order. A code
+finds room whenever the estimator's result for the code two before it has left by the time
+the code's first tap reaches the estimator, so only codes that arrive faster than the
+estimator works can be refused. Locating both paths of a two-path code takes 130 micro-ops
+on the estimator's one multiplier array, which issues one a cycle, and the contexts that feed
+it keep it busy about two thirds of the time. Every code is therefore answered at the
+gap-free limit for N of 129 and more, and back to back at the correlator's rate for N of 200
+and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer than one two-path
+code needs, so some codes are refused there. A refused code is never given a wrong TOA.
+
+A code with no path over the threshold before its strongest one gets the strongest path's
+TOA. A header-only stub carries flag 6, since it holds no TOA.
 
 Records and the ring
 --------------------
