@@ -2,8 +2,9 @@
 //
 // Words are stored in tbs_ram_1r1w and prefetched into a two-entry output stage (head and skid),
 // so pop_data is valid whenever pop_valid is, and a push and a pop can both complete every cycle.
-// A push into an empty FIFO bypasses the RAM and is visible on the next cycle. count covers every
-// word held, and push_ready is high while count is below DEPTH and the FIFO is out of reset.
+// A push that finds the RAM empty bypasses it and is visible on the next cycle, so pop_valid is
+// high whenever count is not zero. count covers every word held, and push_ready is high while
+// count is below DEPTH and the FIFO is out of reset.
 module tbs_fifo #(
     parameter  int unsigned WIDTH   = 32,
     parameter  int unsigned DEPTH   = 16,
@@ -68,7 +69,7 @@ module tbs_fifo #(
       - {1'b0, pop_fire};
   assign stage_room_after_pop = (stage_used <= 2'd1);
   assign ram_read = (stored_q != '0) && stage_room_after_pop;
-  assign bypass = push_fire && (stored_q == '0) && !read_pending_q && (stage_used <= 2'd1);
+  assign bypass = push_fire && (stored_q == '0) && stage_room_after_pop;
   assign ram_write = push_fire && !bypass;
 
   tbs_ram_1r1w #(
@@ -136,28 +137,32 @@ module tbs_fifo #(
   end
 
   // Output stage
-  // At most one word arrives a cycle, either from the RAM or by bypass, because a bypass
-  // needs an empty RAM with no read in flight.
+  // The words left after a pop come first, then the word the RAM returns, then a bypassed push.
+  // A bypass may land together with the last RAM word, because sending it through the RAM
+  // would leave the stage empty for a cycle. The stage room check keeps the total at two.
+  logic [1:0] kept_count;
+  logic [WIDTH-1:0] kept_first;
+  logic [WIDTH-1:0] arrive_second;
+  logic [1:0] stage_count;
+
+  assign kept_count = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, pop_fire};
+  assign kept_first = pop_fire ? skid_data_q : head_data_q;
   assign arrive_valid = read_pending_q || bypass;
   assign arrive_data = read_pending_q ? ram_read_data : push_data;
+  assign arrive_second = push_data;
+  assign stage_count = kept_count + {1'b0, read_pending_q} + {1'b0, bypass};
 
-  assign head_load = pop_fire ? (skid_valid_q || arrive_valid) : (!head_valid_q && arrive_valid);
-  assign head_next = skid_valid_q ? skid_data_q : arrive_data;
-  assign skid_load = arrive_valid && head_valid_q && (pop_fire ? skid_valid_q : !skid_valid_q);
+  assign head_load = pop_fire || (!head_valid_q && arrive_valid);
+  assign head_next = (kept_count != 2'd0) ? kept_first : arrive_data;
+  assign skid_load = (pop_fire || arrive_valid) && (kept_count != 2'd2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
-    end else if (pop_fire || arrive_valid) begin
-      head_valid_q <= head_load || (head_valid_q && !pop_fire);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       skid_valid_q <= 1'b0;
     end else if (pop_fire || arrive_valid) begin
-      skid_valid_q <= skid_load || (skid_valid_q && !pop_fire);
+      head_valid_q <= (stage_count != 2'd0);
+      skid_valid_q <= (stage_count == 2'd2);
     end
   end
 
@@ -169,7 +174,7 @@ module tbs_fifo #(
 
   always_ff @(posedge clk) begin
     if (skid_load) begin
-      skid_data_q <= arrive_data;
+      skid_data_q <= (kept_count == 2'd0) ? arrive_second : arrive_data;
     end
   end
 

@@ -81,7 +81,7 @@ module tbs_fifo_formal #(
       assert (count == queue_count_q);
       assert (count <= COUNT_W'(DEPTH));
       assert (!push_ready || count < COUNT_W'(DEPTH));
-      assert (count != '0 || !pop_valid);
+      assert ((count != '0) == pop_valid);
       assert (!pop_valid || pop_data == queue_q[0]);
     end
   end

@@ -87,9 +87,9 @@ module tbs_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pop_stall_q |-> pop_valid && pop_data == pop_data_q)
   else $error("tbs_fifo: pop word dropped or changed before it was taken");
 
-  // A stored word reaches the output within two cycles
+  // Every word held is offered at once, with no bubble after a word came back from the RAM
   pop_progress_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (count != '0) |-> ##[0:2] pop_valid)
-  else $error("tbs_fifo: stored word not offered within two cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) (count != '0) |-> pop_valid)
+  else $error("tbs_fifo: a word is held and none is offered");
 
 endmodule
