@@ -2,40 +2,43 @@
 //
 // The timing NCO places chip instants on the derotated sample stream, and the cubic Farrow
 // filter computes each chip's on-time and mid-chip values. The numberer gives every chip its
-// bin and decides the capture boundaries, and the elastic buffer hands the accumulator two
-// chips a cycle, slipping and logging whole slip units when it fills.
+// bin, shifted by the acquired alignment in tracking mode, decides the capture boundaries and
+// copies every chip to tracking. The elastic buffer hands the accumulator two chips a cycle,
+// slipping and logging whole slip units when it fills.
 module tbs_resampler
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
 #(
     parameter int unsigned ELASTIC_CHIPS = ELASTIC_DEPTH
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  run_cfg_t                     control_run_cfg,
-    input  capture_cfg_t                 control_capture_cfg,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  run_cfg_t                        control_run_cfg,
+    input  capture_cfg_t                    control_capture_cfg,
     // Timestamps come with the beats, so the time counter itself is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [ TIME_W-1:0] control_time,
+    input  logic           [    TIME_W-1:0] control_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         control_resampler_capture_enable,
-    input  logic                         control_resampler_end_request,
-    input  logic                         control_resampler_abort,
-    input  logic           [  TAG_W-1:0] control_resampler_tag,
-    input  logic                         control_resampler_tag_valid,
-    input  logic signed    [ RATE_W-1:0] tracking_resampler_rate,
-    input  logic signed    [PHASE_W-1:0] tracking_resampler_phase,
-    input  logic                         tracking_resampler_update,
-    input  sample_beat_t                 derotator_resampler_beat,
-    output capture_start_t               resampler_control_start,
-    output capture_end_t                 resampler_control_end,
-    output capture_mark_t                resampler_control_dropped,
-    output capture_mark_t                resampler_control_aborted,
-    output capture_slip_t                resampler_control_slip,
-    output capture_mark_t                resampler_control_gap,
-    output capture_clip_t                resampler_control_clip,
-    output chip_t          [        1:0] resampler_accumulator_chip,
-    output logic           [        1:0] resampler_accumulator_valid
+    input  logic                            control_resampler_capture_enable,
+    input  logic                            control_resampler_end_request,
+    input  logic                            control_resampler_abort,
+    input  logic           [     TAG_W-1:0] control_resampler_tag,
+    input  logic                            control_resampler_tag_valid,
+    input  logic signed    [    RATE_W-1:0] tracking_resampler_rate,
+    input  logic signed    [   PHASE_W-1:0] tracking_resampler_phase,
+    input  logic                            tracking_resampler_update,
+    input  acq_align_t                      acquisition_resampler_align,
+    input  sample_beat_t                    derotator_resampler_beat,
+    output capture_start_t                  resampler_control_start,
+    output capture_end_t                    resampler_control_end,
+    output capture_mark_t                   resampler_control_dropped,
+    output capture_mark_t                   resampler_control_aborted,
+    output capture_slip_t                   resampler_control_slip,
+    output capture_mark_t                   resampler_control_gap,
+    output capture_clip_t                   resampler_control_clip,
+    output chip_t          [           1:0] resampler_accumulator_chip,
+    output logic           [           1:0] resampler_accumulator_valid,
+    output track_chip_t    [CHIP_LANES-1:0] resampler_tracking_chip
 );
 
   logic nco_farrow_valid;
@@ -50,17 +53,18 @@ module tbs_resampler
   numbered_chip_t [CHIP_LANES-1:0] numberer_elastic_chip;
 
   tbs_resampler_nco u_nco (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .control_run_cfg          (control_run_cfg),
-      .control_capture_cfg      (control_capture_cfg),
-      .tracking_resampler_rate  (tracking_resampler_rate),
-      .tracking_resampler_phase (tracking_resampler_phase),
-      .tracking_resampler_update(tracking_resampler_update),
-      .derotator_resampler_beat (derotator_resampler_beat),
-      .nco_farrow_valid         (nco_farrow_valid),
-      .nco_farrow_sample        (nco_farrow_sample),
-      .nco_farrow_job           (nco_farrow_job)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .control_run_cfg            (control_run_cfg),
+      .control_capture_cfg        (control_capture_cfg),
+      .tracking_resampler_rate    (tracking_resampler_rate),
+      .tracking_resampler_phase   (tracking_resampler_phase),
+      .tracking_resampler_update  (tracking_resampler_update),
+      .acquisition_resampler_align(acquisition_resampler_align),
+      .derotator_resampler_beat   (derotator_resampler_beat),
+      .nco_farrow_valid           (nco_farrow_valid),
+      .nco_farrow_sample          (nco_farrow_sample),
+      .nco_farrow_job             (nco_farrow_job)
   );
 
   tbs_resampler_farrow u_farrow (
@@ -89,6 +93,7 @@ module tbs_resampler
       .farrow_numberer_chip            (farrow_numberer_chip),
       .farrow_numberer_clamp           (farrow_numberer_clamp),
       .numberer_elastic_chip           (numberer_elastic_chip),
+      .resampler_tracking_chip         (resampler_tracking_chip),
       .resampler_control_start         (resampler_control_start),
       .resampler_control_end           (resampler_control_end),
       .resampler_control_dropped       (resampler_control_dropped),

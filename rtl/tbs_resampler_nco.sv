@@ -1,9 +1,9 @@
 // Timing NCO of the resampler
 //
-// We register each beat, give it the step and phase correction in force when it arrived,
-// and on every valid beat find the chip instants T + j*S that fall below 4 samples. Chips of a
-// beat need samples up to two beats later for their mid-chip values, so each beat leaves with
-// the instants of the beat two valid beats older, alongside its own samples for the filter.
+// We register each beat, give it the step, phase correction and alignment in force when it
+// arrived, and on every valid beat find the chip instants T + j*S that fall below 4 samples.
+// Chips of a beat need samples up to two beats later for their mid-chip values, so each beat
+// leaves with the instants of the beat two valid beats older, alongside its own samples.
 module tbs_resampler_nco
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -18,6 +18,7 @@ module tbs_resampler_nco
     input  logic signed  [           RATE_W-1:0] tracking_resampler_rate,
     input  logic signed  [          PHASE_W-1:0] tracking_resampler_phase,
     input  logic                                 tracking_resampler_update,
+    input  acq_align_t                           acquisition_resampler_align,
     input  sample_beat_t                         derotator_resampler_beat,
     output logic                                 nco_farrow_valid,
     output chip_sample_t [SAMPLES_PER_CYCLE-1:0] nco_farrow_sample,
@@ -25,6 +26,7 @@ module tbs_resampler_nco
 );
 
   localparam logic signed [NCO_W-1:0] FOUR = NCO_W'(4) <<< NCO_FRAC_W;
+  localparam logic signed [NCO_W-1:0] ONE_SAMPLE = NCO_W'(1) <<< NCO_FRAC_W;
 
   // Port stage
   logic port_valid;
@@ -34,6 +36,8 @@ module tbs_resampler_nco
   logic signed [PHASE_W-1:0] phase_pending_q;
   logic signed [PHASE_W-1:0] beat_phase;
   logic gap_pending_q;
+  acq_align_t align_pending_q;
+  acq_align_t beat_align;
 
   // Stage 0
   logic valid_s0_q;
@@ -44,6 +48,7 @@ module tbs_resampler_nco
   logic signed [RATE_W-1:0] rate_s0_q;
   logic signed [PHASE_W-1:0] phase_s0_q;
   logic gap_s0_q;
+  acq_align_t align_s0_q;
   logic run_start_s0;
 
   // Run configuration, taken on the run-start beat
@@ -59,8 +64,11 @@ module tbs_resampler_nco
   logic [TIME_W-1:0] time_s1_q;
   logic [CLIP_COUNT_W-1:0] clip_s1_q;
   chip_sample_t [SAMPLES_PER_CYCLE-1:0] sample_s1_q;
-  logic signed [PHASE_W-1:0] phase_s1_q;
+  logic signed [NCO_W-1:0] phase_s1_q;
   logic gap_s1_q;
+  logic align_s1_q;
+  logic [BIN_IDX_W-1:0] bin_delta_s1_q;
+  logic [CODE_LEN_W-1:0] bin_delta_wrap_s1_q;
   logic signed [NCO_W-1:0] step_s1_q;
   logic signed [NCO_W-1:0] step_s1_next;
 
@@ -70,8 +78,11 @@ module tbs_resampler_nco
   logic [TIME_W-1:0] time_s2_q;
   logic [CLIP_COUNT_W-1:0] clip_s2_q;
   chip_sample_t [SAMPLES_PER_CYCLE-1:0] sample_s2_q;
-  logic signed [PHASE_W-1:0] phase_s2_q;
+  logic signed [NCO_W-1:0] phase_s2_q;
   logic gap_s2_q;
+  logic align_s2_q;
+  logic [BIN_IDX_W-1:0] bin_delta_s2_q;
+  logic [CODE_LEN_W-1:0] bin_delta_wrap_s2_q;
   logic signed [NCO_W-1:0] offset_s2_q[1:CHIP_LANES];
   logic signed [NCO_W-1:0] half_step_s2_q;
   logic run_start_s2;
@@ -139,6 +150,24 @@ module tbs_resampler_nco
     end
   end
 
+  // Alignment
+  // An acquired alignment goes to the first valid beat at or after its pulse, as a phase
+  // correction does. A run-start beat drops it, because acquisition restarts with the run.
+  always_comb begin
+    beat_align = acquisition_resampler_align.valid ? acquisition_resampler_align : align_pending_q;
+    if (port_run_start) begin
+      beat_align.valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_pending_q <= '0;
+    end else if (acquisition_resampler_align.valid || port_valid) begin
+      align_pending_q <= port_valid ? '0 : acquisition_resampler_align;
+    end
+  end
+
   // Sample gaps
   // A gap seen before the run start says nothing about the run, so the run-start beat
   // never carries one.
@@ -158,6 +187,14 @@ module tbs_resampler_nco
     end else begin
       valid_s0_q <= port_valid;
       run_start_s0_q <= port_run_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_s0_q <= '0;
+    end else if (port_valid) begin
+      align_s0_q <= beat_align;
     end
   end
 
@@ -216,9 +253,37 @@ module tbs_resampler_nco
       time_s1_q <= time_s0_q;
       clip_s1_q <= clip_s0_q;
       sample_s1_q <= sample_s0_q;
-      phase_s1_q <= phase_s0_q;
+      phase_s1_q <= NCO_W'(phase_s0_q) +
+          ((align_s0_q.valid && align_s0_q.half_sample) ? ONE_SAMPLE : '0);
       gap_s1_q <= gap_s0_q;
       step_s1_q <= step_s1_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_s1_q <= 1'b0;
+      align_s2_q <= 1'b0;
+    end else begin
+      if (valid_s0_q) begin
+        align_s1_q <= align_s0_q.valid;
+      end
+      if (valid_s1_q) begin
+        align_s2_q <= align_s1_q;
+      end
+    end
+  end
+
+  // The delta less N is taken as the beat leaves stage 0, where N is still that of the beat's
+  // own run even when a run-start beat follows right behind it.
+  always_ff @(posedge clk) begin
+    if (valid_s0_q) begin
+      bin_delta_s1_q <= align_s0_q.bin_delta;
+      bin_delta_wrap_s1_q <= CODE_LEN_W'(align_s0_q.bin_delta) - run_code_length_q;
+    end
+    if (valid_s1_q) begin
+      bin_delta_s2_q <= bin_delta_s1_q;
+      bin_delta_wrap_s2_q <= bin_delta_wrap_s1_q;
     end
   end
 
@@ -253,7 +318,7 @@ module tbs_resampler_nco
   // distance[j] is instant j less four samples, so instant j lies in this beat while it is
   // negative, and the first non-negative one is where the next beat starts.
   assign instant_base  = run_start_s2 ? $signed({{NCO_INT_W{1'b0}}, run_phase_q}) : phase_q;
-  assign instant_phase = NCO_W'(phase_s2_q);
+  assign instant_phase = phase_s2_q;
 
   always_comb begin
     distance[0] = instant_base + instant_phase - FOUR;
@@ -301,12 +366,15 @@ module tbs_resampler_nco
       for (int lane = 0; lane < CHIP_LANES; lane++) begin
         chip_s3_q[lane] <= chips_enable && before_end[lane];
       end
-      info_s3_q.run_start   <= run_start_s2;
-      info_s3_q.gap_before  <= gap_s2_q;
-      info_s3_q.time_stamp  <= time_s2_q;
-      info_s3_q.clip_count  <= clip_s2_q;
-      info_s3_q.code_length <= run_code_length_q;
-      info_s3_q.bin_start   <= run_bin_start_q;
+      info_s3_q.run_start      <= run_start_s2;
+      info_s3_q.gap_before     <= gap_s2_q;
+      info_s3_q.time_stamp     <= time_s2_q;
+      info_s3_q.clip_count     <= clip_s2_q;
+      info_s3_q.code_length    <= run_code_length_q;
+      info_s3_q.bin_start      <= run_bin_start_q;
+      info_s3_q.align          <= align_s2_q;
+      info_s3_q.bin_delta      <= CODE_LEN_W'(bin_delta_s2_q);
+      info_s3_q.bin_delta_wrap <= bin_delta_wrap_s2_q;
     end
   end
 

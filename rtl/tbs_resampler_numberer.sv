@@ -3,7 +3,8 @@
 // Every chip of a run gets its bin, counting from the run's start bin modulo N. Captures begin
 // on a bin-0 chip while control enables them, and end on the bin N-1 chip of their last period,
 // which is the P-th or the one in which control asked to end. We also mark each chip's slip
-// unit and bank for the elastic buffer, and raise the capture events for control.
+// unit and bank for the elastic buffer, raise the capture events for control, and copy every
+// chip of the run to tracking with its code phase.
 module tbs_resampler_numberer
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -24,6 +25,7 @@ module tbs_resampler_numberer
     input  farrow_chip_t   [CHIP_LANES-1:0]                    farrow_numberer_chip,
     input  logic           [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
     output numbered_chip_t [CHIP_LANES-1:0]                    numberer_elastic_chip,
+    output track_chip_t    [CHIP_LANES-1:0]                    resampler_tracking_chip,
     output capture_start_t                                     resampler_control_start,
     output capture_end_t                                       resampler_control_end,
     output capture_mark_t                                      resampler_control_dropped,
@@ -55,6 +57,11 @@ module tbs_resampler_numberer
   logic [CODE_LEN_W-1:0] code_length;
   logic [BIN_IDX_W-1:0] last_bin;
   logic code_odd;
+  logic [BIN_IDX_W-1:0] aligned_sum;
+  logic [CODE_LEN_W-1:0] aligned_wrap;
+  logic [BIN_IDX_W-1:0] aligned_bin;
+  logic beat_aligned;
+  logic aligned_q;
   logic [BIN_IDX_W-1:0] bin[0:CHIP_LANES];
   logic final_period;
   logic end_wanted;
@@ -80,6 +87,19 @@ module tbs_resampler_numberer
   logic [CHIP_LANES-1:0] lane_valid_q;
   logic [CHIP_LANES-1:0] lane_keep_q;
   numbered_chip_t lane_data_q[CHIP_LANES];
+
+  // Tracking copy
+  logic [BIN_IDX_W-1:0] run_offset;
+  logic [BIN_IDX_W-1:0] run_offset_q;
+  logic track_aligned_q;
+  logic [CODE_LEN_W-1:0] track_offset_q;
+  logic [BIN_IDX_W-1:0] track_offset_wrap_q;
+  logic [BIN_IDX_W-1:0] track_phase[CHIP_LANES];
+  logic [CHIP_LANES-1:0] track_valid_q;
+  logic [CHIP_LANES-1:0] track_aligned_lane_q;
+  chip_sample_t track_ontime_q[CHIP_LANES];
+  chip_sample_t track_midchip_q[CHIP_LANES];
+  logic [BIN_IDX_W-1:0] track_phase_q[CHIP_LANES];
 
   // Event stage
   logic start_n0_q;
@@ -128,8 +148,20 @@ module tbs_resampler_numberer
   assign last_bin = BIN_IDX_W'(code_length - CODE_LEN_W'(1));
   assign code_odd = code_length[0];
 
+  // An aligned beat adds the bin delta modulo N. Both sums are formed at once, so the wrap
+  // costs a mux and not a second carry chain ahead of the increments.
+  assign aligned_sum = bin_q + BIN_IDX_W'(farrow_numberer_info.bin_delta);
+  assign aligned_wrap = CODE_LEN_W'(bin_q) + farrow_numberer_info.bin_delta_wrap;
+  assign aligned_bin = aligned_wrap[CODE_LEN_W-1] ? aligned_sum : BIN_IDX_W'(aligned_wrap);
+
   always_comb begin
-    bin[0] = farrow_numberer_info.run_start ? farrow_numberer_info.bin_start : bin_q;
+    if (farrow_numberer_info.run_start) begin
+      bin[0] = farrow_numberer_info.bin_start;
+    end else if (farrow_numberer_info.align) begin
+      bin[0] = aligned_bin;
+    end else begin
+      bin[0] = bin_q;
+    end
     for (int index = 1; index <= CHIP_LANES; index++) begin
       bin[index] = (bin[index-1] == last_bin) ? '0 : bin[index-1] + 1'b1;
     end
@@ -259,6 +291,18 @@ module tbs_resampler_numberer
     end
   end
 
+  // Alignment holds until the next run start
+  assign beat_aligned = !farrow_numberer_info.run_start &&
+      (farrow_numberer_info.align || aligned_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aligned_q <= 1'b0;
+    end else if (beat) begin
+      aligned_q <= beat_aligned;
+    end
+  end
+
   // End requests hold until the open capture ends
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,6 +348,66 @@ module tbs_resampler_numberer
       numberer_elastic_chip[index] = lane_data_q[index];
       numberer_elastic_chip[index].valid = lane_valid_q[index];
       numberer_elastic_chip[index].keep = lane_keep_q[index];
+    end
+  end
+
+  // Chips to tracking
+  // code_phase is (bin - D) mod N, taken a stage after the lanes from both differences. D is
+  // kept from the run-start beat, because beats of the old run still in the pipeline when a
+  // new run starts carry the new run's D.
+  assign run_offset = farrow_numberer_info.run_start ? farrow_numberer_info.bin_start :
+      run_offset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_offset_q <= '0;
+      track_aligned_q <= 1'b0;
+      track_offset_q <= '0;
+      track_offset_wrap_q <= '0;
+    end else if (beat) begin
+      run_offset_q <= run_offset;
+      track_aligned_q <= beat_aligned;
+      track_offset_q <= CODE_LEN_W'(run_offset);
+      track_offset_wrap_q <= BIN_IDX_W'(code_length - CODE_LEN_W'(run_offset));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_valid_q <= '0;
+    end else begin
+      track_valid_q <= lane_valid_q;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      logic [CODE_LEN_W-1:0] phase;
+      logic [ BIN_IDX_W-1:0] phase_wrap;
+      phase = CODE_LEN_W'(lane_data_q[index].chip.bin) - track_offset_q;
+      phase_wrap = lane_data_q[index].chip.bin + track_offset_wrap_q;
+      track_phase[index] = phase[CODE_LEN_W-1] ? phase_wrap : BIN_IDX_W'(phase);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      if (lane_valid_q[index]) begin
+        track_aligned_lane_q[index] <= track_aligned_q;
+        track_ontime_q[index] <= lane_data_q[index].chip.ontime;
+        track_midchip_q[index] <= lane_data_q[index].chip.midchip;
+        track_phase_q[index] <= track_phase[index];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      resampler_tracking_chip[index].valid = track_valid_q[index];
+      resampler_tracking_chip[index].aligned = track_aligned_lane_q[index];
+      resampler_tracking_chip[index].ontime = track_ontime_q[index];
+      resampler_tracking_chip[index].midchip = track_midchip_q[index];
+      resampler_tracking_chip[index].code_phase = track_phase_q[index];
     end
   end
 

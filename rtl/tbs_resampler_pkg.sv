@@ -46,7 +46,8 @@ package tbs_resampler_pkg;
     logic signed [TIME_OFFSET_W-1:0] time_offset;
   } instant_t;
 
-  // Everything the numberer needs about one valid beat besides the chip values
+  // Everything the numberer needs about one valid beat besides the chip values. align marks
+  // the beat that takes an acquired alignment, whose bin delta comes both as it is and less N.
   typedef struct packed {
     logic run_start;
     logic gap_before;
@@ -54,6 +55,9 @@ package tbs_resampler_pkg;
     logic [CLIP_COUNT_W-1:0] clip_count;
     logic [CODE_LEN_W-1:0] code_length;
     logic [BIN_IDX_W-1:0] bin_start;
+    logic align;
+    logic [CODE_LEN_W-1:0] bin_delta;
+    logic [CODE_LEN_W-1:0] bin_delta_wrap;
   } beat_info_t;
 
   typedef struct packed {

@@ -15,6 +15,8 @@ bind tbs_resampler tbs_resampler_checker #(
     .resampler_control_clip     (resampler_control_clip),
     .resampler_accumulator_chip (resampler_accumulator_chip),
     .resampler_accumulator_valid(resampler_accumulator_valid),
+    .acquisition_resampler_align(acquisition_resampler_align),
+    .resampler_tracking_chip    (resampler_tracking_chip),
     .run_start_s0               (u_nco.run_start_s0),
     .run_step                   (u_nco.run_step_q),
     .run_rate                   (u_nco.rate_q),

@@ -20,6 +20,8 @@ module tbs_resampler_checker
     input capture_clip_t                   resampler_control_clip,
     input chip_t          [           1:0] resampler_accumulator_chip,
     input logic           [           1:0] resampler_accumulator_valid,
+    input acq_align_t                      acquisition_resampler_align,
+    input track_chip_t    [CHIP_LANES-1:0] resampler_tracking_chip,
     input logic                            run_start_s0,
     input logic           [    STEP_W-1:0] run_step,
     input logic signed    [    RATE_W-1:0] run_rate,
@@ -425,5 +427,50 @@ module tbs_resampler_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       resampler_control_end.valid |-> resampler_control_end.periods_done != '0)
   else $error("tbs_resampler: capture end with no period done");
+
+  // Alignment and the tracking copy
+  align_delta_in_code_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acquisition_resampler_align.valid |->
+      CODE_LEN_W'(acquisition_resampler_align.bin_delta) < code_length)
+  else $error("tbs_resampler: bin delta %0d not below N", acquisition_resampler_align.bin_delta);
+
+  // The tracking copy leaves a cycle after the lanes that code_length belongs to
+  logic [CHIP_LANES-1:0] tracking_valid;
+  logic [CHIP_LANES-1:0] tracking_aligned;
+  logic [CHIP_LANES-1:0] tracking_phase_ok;
+  logic [CODE_LEN_W-1:0] tracking_code_length_q;
+
+  always_ff @(posedge clk) begin
+    tracking_code_length_q <= code_length;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < CHIP_LANES; lane++) begin
+      tracking_valid[lane] = resampler_tracking_chip[lane].valid;
+      tracking_aligned[lane] = resampler_tracking_chip[lane].aligned;
+      tracking_phase_ok[lane] = !$isunknown(resampler_tracking_chip[lane]) &&
+          CODE_LEN_W'(resampler_tracking_chip[lane].code_phase) < tracking_code_length_q;
+    end
+  end
+
+  tracking_valid_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tracking_valid))
+  else $error("tbs_resampler: unknown tracking chip valid");
+
+  for (genvar lane = 0; lane < CHIP_LANES; lane++) begin : g_tracking_lane
+    tracking_phase_in_code_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tracking_valid[lane] |-> tracking_phase_ok[lane])
+    else $error("tbs_resampler: tracking lane %0d unknown or its code phase not below N", lane);
+
+    if (lane > 0) begin : g_later
+      tracking_lanes_packed_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tracking_valid[lane] |-> tracking_valid[lane-1] &&
+          tracking_aligned[lane] == tracking_aligned[lane-1])
+      else $error("tbs_resampler: tracking lanes %0d and %0d disagree", lane - 1, lane);
+    end
+  end
 
 endmodule

@@ -29,6 +29,7 @@ class Segment:
         self.aborts = []
         self.end_requests = []
         self.occupancy = []
+        self.tracking = []
 
 
 class ResamplerBench:
@@ -54,6 +55,8 @@ class ResamplerBench:
         self.end_request = 0
         self.abort = 0
         self.update = None
+        self.align = None
+        self.align_driven = False
         self.watch_occupancy = False
         self.driven = None
         self.first_after_reset = False
@@ -75,6 +78,7 @@ class ResamplerBench:
         self.dut.tracking_resampler_rate.value = 0
         self.dut.tracking_resampler_phase.value = 0
         self.dut.tracking_resampler_update.value = 0
+        self.dut.acquisition_resampler_align.value = 0
         self.dut.control_time.value = 0
 
     def drive_config(self):
@@ -150,13 +154,24 @@ class ResamplerBench:
         if self.update is not None:
             self.dut.tracking_resampler_rate.value = self.update["rate"] & 0xFFFFFFFF
             self.dut.tracking_resampler_phase.value = self.update["phase"] & 0xFFFFFFFF
-        segment.cycles.append({"beat": beat, "update": self.update, "config": dict(self.config)})
+        align = None
+        if self.align is not None:
+            align = (self.align["half_sample"], self.align["bin_delta"])
+            self.dut.acquisition_resampler_align.value = fields.pack(
+                fields.ALIGN, {"valid": 1, "half_sample": align[0], "bin_delta": align[1]})
+            self.align_driven = True
+        elif self.align_driven:
+            self.dut.acquisition_resampler_align.value = 0
+            self.align_driven = False
+        segment.cycles.append({"beat": beat, "update": self.update, "align": align,
+                               "config": dict(self.config)})
         segment.periods_at[number] = self.config["periods"]
         if self.abort:
             segment.aborts.append(number)
         if self.end_request:
             segment.end_requests.append(number)
         self.update = None
+        self.align = None
         self.end_request = 0
         self.abort = 0
 
@@ -179,8 +194,23 @@ class ResamplerBench:
                 segment.events[name].append((number, event))
                 if name == "start" and self.tag_follow:
                     self.tag = (self.tag + 1) % 8
+        self.read_tracking(segment, number)
         if self.watch_occupancy:
             segment.occupancy.append(int(self.dut.u_elastic.count_q.value))
+
+    def read_tracking(self, segment, number):
+        """Valid lanes of the tracking copy, lane 0 first. Invalid lanes may hold unknowns."""
+        bits = str(self.dut.resampler_tracking_chip.value)
+        size = fields.width(fields.TRACK_CHIP)
+        chips = []
+        for lane in range(3):
+            lane_bits = bits[len(bits) - (lane + 1) * size:len(bits) - lane * size]
+            if lane_bits[0] == "1":
+                chips.append(fields.unpack(fields.TRACK_CHIP, int(lane_bits, 2)))
+            else:
+                assert lane_bits[0] == "0", f"tracking lane {lane} valid is {lane_bits[0]}"
+        if chips:
+            segment.tracking.append((number, chips))
 
     def reference(self, segment=None):
         segment = segment or self.segments[-1]

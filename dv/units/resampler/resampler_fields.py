@@ -32,6 +32,13 @@ CAPTURE_CFG = [
     ("fp_threshold", 16, False), ("fp_window", 7, False),
 ]
 
+ALIGN = [("valid", 1, False), ("half_sample", 1, False), ("bin_delta", 10, False)]
+
+TRACK_CHIP = [
+    ("valid", 1, False), ("aligned", 1, False), ("ontime", CHIP_SAMPLE), ("midchip", CHIP_SAMPLE),
+    ("code_phase", 10, False),
+]
+
 START = [("valid", 1, False), ("tag", 3, False), ("timestamp", 64, False)]
 END = [("valid", 1, False), ("tag", 3, False), ("periods_done", 17, False)]
 MARK = [("valid", 1, False), ("tag", 3, False)]

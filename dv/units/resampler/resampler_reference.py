@@ -1,7 +1,8 @@
 """Reference of the resampler's arithmetic and numbering, written from the specification.
 
 The timing NCO, the Farrow filter and the chip numbering follow the interface
-specification's sections Resampler and Chip numbering and captures, in plain Python integers.
+specification's sections Resampler, Acquisition and Chip numbering and captures, in plain
+Python integers.
 A Scoreboard then checks what the design delivered against those chips, using only the events
 the design reported to decide which captures ran and which slip units it dropped.
 """
@@ -16,6 +17,8 @@ ONE = 1 << FRACTION
 FOUR = 4 << FRACTION
 CHIP_MAX = 511
 CLIP_MAX = 31
+# Cycles from a beat at the port to its chips on the tracking copy, with room to spare
+TRACKING_TAIL = 24
 
 
 # Coefficients
@@ -96,6 +99,7 @@ class Beat:
     gap_before: bool
     rate: int = 0
     phase: int = 0
+    align: tuple = None
     chips: list = field(default_factory=list)
 
 
@@ -111,6 +115,8 @@ class Chip:
     midchip: tuple
     clamps: int
     time_stamp: int
+    aligned: bool = False
+    code_phase: int = 0
 
 
 @dataclass
@@ -122,13 +128,19 @@ class Run:
     bin_offset: int
     first_beat: int
     chips: list = field(default_factory=list)
+    bin_delta: int = 0
+    aligned: bool = False
 
 
 class Reference:
     """Chips of every run since a reset, from the cycles the testbench drove.
 
-    Each cycle record holds the beat at the port (or None), the tracking update (or None) and
-    the run configuration in force.
+    Each cycle record holds the beat at the port (or None), the tracking update (or None), the
+    acquired alignment as (half_sample, bin_delta) (or None) and the run configuration in force.
+
+    An alignment acts like a phase correction: the first valid beat in or after its cycle takes
+    it, unless that beat starts a run, which drops it. From that beat on every instant of the
+    run lies half_sample samples later and every bin is increased by bin_delta modulo N.
     """
 
     def __init__(self, table, cycles):
@@ -143,9 +155,12 @@ class Reference:
         rate_q = 0
         phase_pending = 0
         gap_pending = False
+        align_pending = None
         for number, record in enumerate(cycles):
             beat = record["beat"]
             update = record.get("update")
+            align = record.get("align")
+            beat_align = align if align is not None else align_pending
             valid = beat is not None
             run_start = valid and beat["run_start"]
             if update is not None:
@@ -159,7 +174,8 @@ class Reference:
                     cycle=number, index=len(self.beats), run_start=run_start,
                     time_stamp=beat["time_stamp"], clip_count=beat["clip_count"],
                     samples=list(beat["samples"]), gap_before=gap_pending and not run_start,
-                    rate=rate_next, phase=beat_phase))
+                    rate=rate_next, phase=beat_phase,
+                    align=None if run_start else beat_align))
                 if run_start:
                     # Run-level configuration is taken the cycle after the port cycle
                     config = cycles[number + 1]["config"] if number + 1 < len(cycles) \
@@ -168,6 +184,10 @@ class Reference:
                     self.runs.append(Run(len(self.runs), config["timing_step"],
                                          config["timing_phase"], config["code_length"],
                                          offset, len(self.beats) - 1))
+            if valid:
+                align_pending = None
+            elif align is not None:
+                align_pending = align
             if update is not None or run_start:
                 rate_q = rate_next
             if valid:
@@ -187,6 +207,11 @@ class Reference:
                 continue
             step = run.step + beat.rate
             instant += beat.phase
+            if beat.align is not None:
+                half_sample, bin_delta = beat.align
+                instant += half_sample * ONE
+                run.bin_delta = (run.bin_delta + bin_delta) % run.code_length
+                run.aligned = True
             lane = 0
             while instant < FOUR:
                 assert lane < 3, "a fourth chip instant in one beat"
@@ -194,7 +219,9 @@ class Reference:
                 chip = Chip(run=run.index, k=len(run.chips), beat=beat.index, lane=lane,
                             instant=instant, bin=0, ontime=(0, 0), midchip=(0, 0), clamps=0,
                             time_stamp=beat.time_stamp + (instant >> (FRACTION - 5)))
-                chip.bin = (chip.k + run.bin_offset) % run.code_length
+                chip.bin = (chip.k + run.bin_offset + run.bin_delta) % run.code_length
+                chip.code_phase = (chip.bin - run.bin_offset) % run.code_length
+                chip.aligned = run.aligned
                 chip.midchip_instant = midchip
                 run.chips.append(chip)
                 beat.chips.append(chip)
@@ -228,6 +255,45 @@ class Reference:
         """Chips whose beat has the two valid beats after it, which their values need."""
         last = len(self.beats) - 3
         return [chip for run in self.runs for chip in run.chips if chip.beat <= last]
+
+    def complete_beats(self):
+        """Beats with chips whose values are complete, in stream order."""
+        return [beat for beat in self.beats[:max(0, len(self.beats) - 2)] if beat.chips]
+
+
+def check_tracking(reference, tracking, cut_short=False):
+    """Checks the tracking copy: every chip of every run, one beat's chips a cycle, lane 0 the
+    oldest, with its values, its code phase (bin - D) mod N and its aligned flag.
+
+    tracking: (cycle, [chip, ...]) for every cycle with a valid lane. Chips of the beats that
+    reached the port in the last TRACKING_TAIL cycles may still be in the pipeline. With
+    cut_short (a reset ended the segment) any prefix of the expected stream is enough.
+    """
+    errors = []
+    beats = reference.complete_beats()
+    last_cycle = reference.beats[-1].cycle if reference.beats else 0
+    required = 0 if cut_short else \
+        len([beat for beat in beats if beat.cycle + TRACKING_TAIL <= last_cycle])
+    if not required <= len(tracking) <= len(beats):
+        errors.append(f"{len(tracking)} cycles carried tracking chips, {required} to "
+                      f"{len(beats)} beats expected")
+    for (cycle, got), beat in zip(tracking, beats):
+        if len(got) != len(beat.chips):
+            errors.append(f"cycle {cycle}: {len(got)} tracking chips, beat {beat.index} has "
+                          f"{len(beat.chips)}")
+            break
+        for lane, (chip_got, chip) in enumerate(zip(got, beat.chips)):
+            values = ((chip_got["ontime"]["i"], chip_got["ontime"]["q"]),
+                      (chip_got["midchip"]["i"], chip_got["midchip"]["q"]),
+                      chip_got["code_phase"], bool(chip_got["aligned"]))
+            wanted = (chip.ontime, chip.midchip, chip.code_phase, chip.aligned)
+            if values != wanted:
+                errors.append(f"cycle {cycle} lane {lane}: run {chip.run} chip {chip.k} got "
+                              f"{values}, expected {wanted}")
+                break
+        if errors:
+            break
+    return errors
 
 
 def unit_of(bin_index, code_length):

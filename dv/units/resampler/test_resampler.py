@@ -5,11 +5,17 @@ import random
 import cocotb
 
 from resampler_bench import STEP_TWO, BeatSource, ResamplerBench
-from resampler_reference import ONE, step_from_ppm, unit_of
+from resampler_reference import ONE, check_tracking, step_from_ppm, unit_of
 
 
 def report(errors):
     assert not errors, "\n".join(errors)
+
+
+def check_stream(bench, segment=None, cut_short=False):
+    """The tracking copy of a segment against the reference."""
+    segment = segment or bench.segments[-1]
+    report(check_tracking(bench.reference(segment), segment.tracking, cut_short))
 
 
 async def run_beats(bench, source, cycles, run_start=True, gap_rate=0.0, rng=None, hook=None):
@@ -61,6 +67,7 @@ async def test_passthrough(dut):
 
     segment = bench.segments[-1]
     report(bench.scoreboard().check())
+    check_stream(bench)
     assert not segment.events["slip"], "slip at step 2.0"
 
     # Direct check against the raw samples, independent of the filter arithmetic
@@ -96,6 +103,7 @@ async def test_random_steps(dut):
         await drain(bench, source, drain_cycles(bench.config))
     scoreboard = bench.scoreboard()
     report(scoreboard.check())
+    check_stream(bench)
     gaps, clips, _ = scoreboard.expected_beat_events()
     segment = bench.segments[-1]
     assert [(event["tag"], event["count"]) for _, event in segment.events["clip"]] == clips
@@ -118,6 +126,7 @@ async def test_offsets(dut):
         await drain(bench, source, drain_cycles(bench.config))
     segment = bench.segments[-1]
     report(bench.scoreboard().check())
+    check_stream(bench)
     assert not segment.events["slip"], "slip with a buffer that never filled"
 
 
@@ -338,6 +347,7 @@ async def test_tracking_corrections(dut):
     await drain(bench, source, drain_cycles(bench.config))
     scoreboard = bench.scoreboard()
     report(scoreboard.check())
+    check_stream(bench)
     chips = delivered(bench.segments[-1])
     assert chips[0]["bin"] == 0 and scoreboard.captures[0].first == 24 - 7
 
@@ -362,7 +372,9 @@ async def test_reset_in_traffic(dut):
     before = bench.scoreboard(first)
     before.cut_short = True
     report(before.check())
+    check_stream(bench, first, cut_short=True)
     report(bench.scoreboard().check())
+    check_stream(bench)
     second = bench.segments[-1]
     assert second.cycles[0]["beat"]["run_start"], "first cycle after reset had no run start"
     assert second.events["start"], "no capture after reset"
@@ -383,6 +395,8 @@ async def test_shared_reference_long(dut):
     await drain(bench, source, drain_cycles(bench.config))
     segment = bench.segments[-1]
     report(bench.scoreboard().check())
+    check_stream(bench)
+    assert not any(chip["aligned"] for _, chips in segment.tracking for chip in chips)
     assert not segment.events["slip"]
     assert max(segment.occupancy) <= 2, f"occupancy reached {max(segment.occupancy)}"
     first = segment.outputs[0][0]
@@ -390,3 +404,132 @@ async def test_shared_reference_long(dut):
     assert all(counts.get(cycle) == 2 for cycle in range(first, first + 15990)), \
         "the buffer did not deliver two chips every cycle"
     assert len(segment.events["start"]) >= 120
+
+
+# Beats from the alignment pulse to capture enable, more than the pipeline from the port to the
+# numberer, so that no capture is open when the aligned beat is numbered, as in RUN
+ENABLE_AFTER_ALIGN = 40
+
+
+def alignment_of(phase, code_length):
+    """The specification's alignment for an acquired half-chip phase p."""
+    return {"half_sample": phase % 2, "bin_delta": (code_length - phase // 2) % code_length}
+
+
+async def aligned_run(bench, source, beats, align_at, align, enable_at, gap_at_align=False):
+    """A tracking run: run start, an alignment pulse, then captures enabled as in RUN."""
+    bench.enable = 0
+    for index in range(beats):
+        if index == align_at and align is not None:
+            bench.align = align
+        if index == enable_at:
+            bench.enable = 1
+        if index == align_at and gap_at_align:
+            await bench.step(None)
+        await bench.step(source.beat(bench.cycle, index == 0))
+
+
+def code_chip_under(reference, chip, phase, code_length):
+    """Code chip under a chip's on-time instant for acquired phase p, from the sample index.
+
+    Samples count from the run-start beat over valid beats, and code chip 0 begins at every
+    sample n with n mod 2N = p.
+    """
+    run = reference.runs[chip.run]
+    assert chip.instant % ONE == 0, "instant off the sample grid"
+    sample = 4 * (chip.beat - run.first_beat) + (chip.instant >> 32)
+    return ((sample - phase) // 2) % code_length
+
+
+@cocotb.test()
+async def test_alignment(dut):
+    """Acquired alignments at step 2.0: half_sample 0 and 1, bin deltas, a pulse in a gap, a
+    pulse dropped by a run start, and the bins the specification promises."""
+    rng = random.Random(107)
+    bench = ResamplerBench(dut, watchdog_cycles=20000)
+    await bench.start()
+    source = BeatSource(rng)
+    code_length = 31
+    offset = 5
+    bench.set_config(mode=1, code_length=code_length, periods=2, bin_offset=offset,
+                     timing_step=STEP_TWO, timing_phase=0)
+    # (phase p, beat of the pulse, pulse in a gap cycle)
+    cases = [(37, 30, False), (20, 41, True), (0, 25, False), (2 * code_length - 1, 33, True),
+             (13, 1, False)]
+    for phase, align_at, gap in cases:
+        await aligned_run(bench, source, 420, align_at, alignment_of(phase, code_length),
+                          enable_at=align_at + ENABLE_AFTER_ALIGN, gap_at_align=gap)
+        await drain(bench, source, drain_cycles(bench.config))
+
+    # A pulse in a gap whose next beat starts a run is dropped with the old run
+    bench.align = alignment_of(9, code_length)
+    await bench.step(None)
+    await aligned_run(bench, source, 300, None, None, enable_at=10)
+    await drain(bench, source, drain_cycles(bench.config))
+
+    segment = bench.segments[-1]
+    scoreboard = bench.scoreboard()
+    report(scoreboard.check())
+    check_stream(bench)
+    reference = scoreboard.reference
+    assert len(reference.runs) == len(cases) + 1
+
+    for run, (phase, align_at, _) in zip(reference.runs, cases):
+        aligned = [chip for chip in run.chips if chip.aligned]
+        assert aligned and aligned[0].k > 0, f"run {run.index}: no alignment taken"
+        assert all(chip.aligned for chip in run.chips[aligned[0].k:])
+        first_beat = reference.beats[aligned[0].beat]
+        assert first_beat.align == (phase % 2, (code_length - phase // 2) % code_length)
+        for chip in aligned:
+            want = code_chip_under(reference, chip, phase, code_length)
+            assert chip.code_phase == want, \
+                f"run {run.index} chip {chip.k}: code phase {chip.code_phase}, chip {want} under it"
+            assert chip.bin == (want + offset) % code_length
+    last = reference.runs[-1]
+    assert not any(chip.aligned for chip in last.chips), "a dropped alignment was applied"
+    assert all(chip.code_phase == chip.k % code_length for chip in last.chips)
+
+    # Captures run on the aligned bins
+    runs_with_captures = {capture.run for capture in scoreboard.captures}
+    assert runs_with_captures == set(range(len(cases) + 1)), f"captures in {runs_with_captures}"
+    assert all(capture.periods_done == 2 for capture in scoreboard.captures)
+    gap_cycles = [number for number, record in enumerate(segment.cycles)
+                  if record["align"] is not None and record["beat"] is None]
+    assert len(gap_cycles) == 3, f"pulses in gap cycles: {gap_cycles}"
+
+
+@cocotb.test()
+async def test_alignment_offsets(dut):
+    """Alignments at +/-200 ppm, with beats of one and of three chips after them. The tracking
+    copy carries every chip and the captures run on the aligned bins."""
+    rng = random.Random(109)
+    bench = ResamplerBench(dut, watchdog_cycles=20000)
+    await bench.start()
+    source = BeatSource(rng)
+    code_length = 63
+    # (ppm, first instant, p, beat of the pulse, pulse in a gap cycle)
+    cases = [
+        # The half-sample move lifts the instant past S - 2 at once: a beat of one chip
+        (200, ONE - 5000, 77, 20, False),
+        # The instant falls below 4 - 2S some 40 beats in: a beat of three chips
+        (-200, int(0.033 * ONE), 96, 20, False),
+        (-200, 1000, 125, 10, True),
+        (200, rng.randint(0, ONE - 1), 4, 15, True),
+    ]
+    for ppm, first, phase, align_at, gap in cases:
+        bench.set_config(mode=1, code_length=code_length, periods=3,
+                         bin_offset=rng.randint(0, code_length - 1),
+                         timing_step=step_from_ppm(ppm), timing_phase=first)
+        await aligned_run(bench, source, 900, align_at, alignment_of(phase, code_length),
+                          enable_at=align_at + ENABLE_AFTER_ALIGN, gap_at_align=gap)
+        await drain(bench, source, drain_cycles(bench.config))
+
+    scoreboard = bench.scoreboard()
+    report(scoreboard.check())
+    check_stream(bench)
+    reference = scoreboard.reference
+    widths = {(len(beat.chips), beat.chips[0].aligned) for beat in reference.complete_beats()}
+    assert (1, True) in widths, f"no aligned beat of one chip: {sorted(widths)}"
+    assert (3, True) in widths, f"no aligned beat of three chips: {sorted(widths)}"
+    assert {capture.run for capture in scoreboard.captures} == set(range(len(cases)))
+    assert not bench.segments[-1].events["slip"]
