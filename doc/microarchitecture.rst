@@ -34,10 +34,11 @@ Acquisition and tracking
 ``control_loop_cfg`` (``loop_cfg_t``) carries the committed acquisition and loop settings.
 Like ``control_run_cfg`` it changes only through a run-level commit, which restarts the run.
 
-``control_acquisition_enable`` is high while a tracking run is in ACQUIRE, PULL_IN, RUN or
-STOPPING, and ``control_tracking_enable`` while it is in PULL_IN, RUN or STOPPING. Control raises
-both enables no later than the ``control_ingress_run_start`` pulse that begins ACQUIRE, so the
-run-start beat always finds acquisition enabled. Acquisition reads ``ingress_derotator_beat``
+``control_acquisition_enable`` is high while a tracking run is in ACQUIRE, PULL_IN, RUN,
+STOPPING or RESTART, and ``control_tracking_enable`` while it is in PULL_IN, RUN, STOPPING or
+RESTART, so a capture that completes during RESTART is still tracked. Control raises the
+acquisition enable no later than the ``control_ingress_run_start`` pulse that begins ACQUIRE, so
+the run-start beat always finds acquisition enabled. Acquisition reads ``ingress_derotator_beat``
 and starts a search on a run-start beat that it sees while enabled. When its enable falls it
 returns to idle at once.
 
@@ -218,11 +219,18 @@ chips. ``<user>_codegen_restart`` with ``_slot`` restarts the engine at chip 0 o
 ``codegen_<user>_valid`` is high. ``<user>_codegen_take`` (0..3) consumes that many chips in
 the cycle, and the following cycle shows the next ones. Take must be 0 while valid is low.
 The period is the run's N: after chip N-1 comes chip 0 again. An LFSR slot's first
-chips are valid the cycle after a restart. A memory slot's are valid within 4 cycles when
-it restarts alone and within 12 when several memory engines restart together, so every
-consumer waits for valid. A memory engine shares the code memory's read port
-with the others and with register reads, and it is never starved for more than a cycle
-while it consumes at most two chips a cycle.
+chips are valid the cycle after a restart. A memory engine holds its first chips back until a
+whole word of 16 is buffered, and they are valid within 4 cycles when it restarts alone and
+within 12 when several memory engines restart together, so every consumer waits for valid.
+A memory engine shares the code memory's read port with the others and with register reads.
+Once valid, the correlator's main and shadow engines are never starved while they take up to
+three chips a cycle and the tracking and acquisition engines up to two, unless all four are in
+their first period after a restart and reading partial words. That can happen when a tracking
+run starts while a capture of the previous run is correlating, and then a fill can wait a cycle
+or two. The correlator relies on this, because it fills a code window at three chips a cycle
+during the previous code's pass of ceil(N/2) cycles. At two chips a cycle the fill of N + 2
+chips would outlast the pass, and every code switch at N of 128 or less would cost up to five
+cycles.
 
 Tap stream
 ----------

@@ -2,10 +2,10 @@
 //
 // Software reaches the block through the AXI4-Lite front end and the register file, which keeps
 // the shadow, committed and in-force configuration sets. The sequencer turns START, STOP, ABORT,
-// trigger edges and run-level commits into run starts and capture enable for the chip numberer,
-// and the context table follows every capture from its start to the release of its record. The
-// accumulator's drop marks and the resampler's clip counts are registered here, because each
-// feeds a wide add.
+// trigger edges, run-level commits and the lock flags of acquisition and tracking into run starts,
+// loop enables, capture enable and end requests for the chip numberer, and the context table
+// follows every capture from its start to the release of its record. The accumulator's drop marks
+// and the resampler's clip counts are registered here, because each feeds a wide add.
 module tbs_control
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -46,6 +46,14 @@ module tbs_control
     output logic            [          TAG_W-1:0] control_resampler_tag,
     output logic                                  control_resampler_tag_valid,
     output capture_mark_t                         control_accumulator_abort,
+    output loop_cfg_t                             control_loop_cfg,
+    output logic                                  control_acquisition_enable,
+    output logic                                  control_tracking_enable,
+    input  logic                                  acquisition_control_lock,
+    input  acq_status_t                           acquisition_control_status,
+    input  logic                                  tracking_control_carrier_lock,
+    input  logic                                  tracking_control_code_lock,
+    input  track_status_t                         tracking_control_status,
     input  ingress_stats_t                        ingress_control_stats,
     input  capture_start_t                        resampler_control_start,
     input  capture_end_t                          resampler_control_end,
@@ -103,6 +111,8 @@ module tbs_control
   logic sequencer_regs_run_active;
   logic sequencer_regs_run_load;
   logic sequencer_regs_run_done;
+  logic sequencer_regs_lock_lost;
+  logic sequencer_contexts_lock_lost;
 
   // Contexts
   logic sequencer_contexts_counted;
@@ -133,9 +143,6 @@ module tbs_control
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_kind
     assign regs_contexts_slot_kind[s] = control_run_cfg.slot[s].kind;
   end
-
-  // Lock lost ends a capture early, and the lock monitor is not in this build
-  assign control_resampler_end_request = 1'b0;
 
   // Drop marks and clip counts, one cycle late
   // A context outlives the last event of its capture by more than a cycle, and a freed tag is
@@ -216,6 +223,7 @@ module tbs_control
       .sequencer_regs_run_active      (sequencer_regs_run_active),
       .sequencer_regs_run_load        (sequencer_regs_run_load),
       .sequencer_regs_run_done        (sequencer_regs_run_done),
+      .sequencer_regs_lock_lost       (sequencer_regs_lock_lost),
       .contexts_regs_busy             (contexts_regs_busy),
       .contexts_regs_memory_live      (contexts_regs_memory_live),
       .contexts_regs_drop_event       (contexts_regs_drop_event),
@@ -231,6 +239,10 @@ module tbs_control
       .accumulator_control_ready      (accumulator_control_ready),
       .accumulator_control_correlating(accumulator_control_correlating),
       .ingress_control_stats          (ingress_control_stats),
+      .acquisition_control_lock       (acquisition_control_lock),
+      .acquisition_control_status     (acquisition_control_status),
+      .tracking_control_carrier_lock  (tracking_control_carrier_lock),
+      .tracking_control_status        (tracking_control_status),
       .readout_control_producer       (readout_control_producer),
       .readout_control_published      (readout_control_published),
       .readout_control_discarded      (readout_control_discarded),
@@ -239,6 +251,7 @@ module tbs_control
       .readout_control_busy           (readout_control_busy),
       .control_run_cfg                (control_run_cfg),
       .control_capture_cfg            (control_capture_cfg),
+      .control_loop_cfg               (control_loop_cfg),
       .control_readout_ring           (control_readout_ring),
       .control_readout_ring_init      (control_readout_ring_init),
       .control_ingress_dc_measure     (control_ingress_dc_measure),
@@ -265,19 +278,28 @@ module tbs_control
       .contexts_sequencer_free         (control_resampler_tag_valid),
       .contexts_sequencer_running      (contexts_sequencer_running),
       .contexts_sequencer_counted_drop (contexts_sequencer_counted_drop),
+      .readout_control_busy            (readout_control_busy),
       .resampler_control_start_valid   (resampler_control_start.valid),
       .resampler_control_end_valid     (resampler_control_end.valid),
       .resampler_control_dropped_valid (resampler_control_dropped.valid),
       .resampler_control_aborted_valid (resampler_control_aborted.valid),
+      .acquisition_control_lock        (acquisition_control_lock),
+      .tracking_control_carrier_lock   (tracking_control_carrier_lock),
+      .tracking_control_code_lock      (tracking_control_code_lock),
       .sequencer_regs_state            (sequencer_regs_state),
       .sequencer_regs_armed            (sequencer_regs_armed),
       .sequencer_regs_run_active       (sequencer_regs_run_active),
       .sequencer_regs_run_load         (sequencer_regs_run_load),
       .sequencer_regs_run_done         (sequencer_regs_run_done),
+      .sequencer_regs_lock_lost        (sequencer_regs_lock_lost),
       .sequencer_contexts_counted      (sequencer_contexts_counted),
+      .sequencer_contexts_lock_lost    (sequencer_contexts_lock_lost),
       .control_ingress_run_start       (control_ingress_run_start),
       .control_resampler_capture_enable(control_resampler_capture_enable),
-      .control_resampler_abort         (control_resampler_abort)
+      .control_resampler_end_request   (control_resampler_end_request),
+      .control_resampler_abort         (control_resampler_abort),
+      .control_acquisition_enable      (control_acquisition_enable),
+      .control_tracking_enable         (control_tracking_enable)
   );
 
   tbs_control_contexts u_contexts (
@@ -295,6 +317,7 @@ module tbs_control
       .accumulator_control_dropped_q  (accumulator_control_dropped_q),
       .readout_control_release        (readout_control_release),
       .sequencer_contexts_counted     (sequencer_contexts_counted),
+      .sequencer_contexts_lock_lost   (sequencer_contexts_lock_lost),
       .control_ctx_cfg                (control_ctx_cfg),
       .control_ctx_status             (control_ctx_status),
       .control_resampler_tag          (control_resampler_tag),

@@ -3,10 +3,11 @@
 // Eight contexts, indexed by the capture tag, hold the configuration and the running status of
 // every capture between its start at the chip numberer and the moment the readout has copied its
 // header fields. We offer the lowest free tag to the resampler, load the capture set in force at
-// a start, fold slip, gap, clip and end events into the status, and free a context on release or
-// when the resampler reports that an abort closed its capture. A capture the accumulator drops
-// keeps its context, deaf to events, until the numberer ends or aborts it, so its tag is never
-// offered while the numberer still numbers chips under it. The capture counters live here too.
+// a start, fold slip, gap, clip, lock-loss and end events into the status, and free a context on
+// release or when the resampler reports that an abort closed its capture. A capture the
+// accumulator drops keeps its context, deaf to events, until the numberer ends or aborts it, so
+// its tag is never offered while the numberer still numbers chips under it. The capture counters
+// live here too.
 module tbs_control_contexts
   import tbs_pkg::*;
 (
@@ -24,6 +25,7 @@ module tbs_control_contexts
     input  capture_mark_t                  accumulator_control_dropped_q,
     input  capture_mark_t                  readout_control_release,
     input  logic                           sequencer_contexts_counted,
+    input  logic                           sequencer_contexts_lock_lost,
     output capture_cfg_t    [CONTEXTS-1:0] control_ctx_cfg,
     output capture_status_t [CONTEXTS-1:0] control_ctx_status,
     output logic            [   TAG_W-1:0] control_resampler_tag,
@@ -214,6 +216,7 @@ module tbs_control_contexts
     logic slip_hit;
     logic gap_hit;
     logic clip_hit;
+    logic lock_hit;
     logic update;
     logic [32:0] clip_sum;
     capture_status_t status_next;
@@ -227,7 +230,12 @@ module tbs_control_contexts
     assign clip_hit = live && resampler_control_clip_q.valid &&
         resampler_control_clip_q.tag == TAG_W'(i);
     assign clip_sum = 33'(status_q[i].clip_count) + 33'(resampler_control_clip_q.count);
-    assign update = start_hit || end_hit || slip_hit || gap_hit || clip_hit;
+
+    // While the end request of a lost lock is out, the capture at the numberer and any capture
+    // whose start is still on its way carry the flag
+    assign lock_hit = live && sequencer_contexts_lock_lost &&
+        (start_hit || (running_valid_q && running_tag_q == TAG_W'(i)));
+    assign update = start_hit || end_hit || slip_hit || gap_hit || clip_hit || lock_hit;
 
     always_comb begin
       status_next = start_hit ? start_status : status_q[i];
@@ -242,6 +250,9 @@ module tbs_control_contexts
       end
       if (gap_hit) begin
         status_next.sample_gap = 1'b1;
+      end
+      if (lock_hit) begin
+        status_next.lock_lost = 1'b1;
       end
       if (start_hit) begin
         status_next.clip_count = clip_hit ? 32'(resampler_control_clip_q.count) : '0;

@@ -36,6 +36,7 @@ module tbs_control_regs
     input  logic                             sequencer_regs_run_active,
     input  logic                             sequencer_regs_run_load,
     input  logic                             sequencer_regs_run_done,
+    input  logic                             sequencer_regs_lock_lost,
     input  logic                             contexts_regs_busy,
     input  logic                             contexts_regs_memory_live,
     input  logic                             contexts_regs_drop_event,
@@ -51,6 +52,10 @@ module tbs_control_regs
     input  logic                             accumulator_control_ready,
     input  logic                             accumulator_control_correlating,
     input  ingress_stats_t                   ingress_control_stats,
+    input  logic                             acquisition_control_lock,
+    input  acq_status_t                      acquisition_control_status,
+    input  logic                             tracking_control_carrier_lock,
+    input  track_status_t                    tracking_control_status,
     input  logic           [           15:0] readout_control_producer,
     input  logic                             readout_control_published,
     input  logic                             readout_control_discarded,
@@ -59,6 +64,7 @@ module tbs_control_regs
     input  logic                             readout_control_busy,
     output run_cfg_t                         control_run_cfg,
     output capture_cfg_t                     control_capture_cfg,
+    output loop_cfg_t                        control_loop_cfg,
     output ring_cfg_t                        control_readout_ring,
     output logic                             control_readout_ring_init,
     output logic                             control_ingress_dc_measure,
@@ -68,6 +74,31 @@ module tbs_control_regs
   localparam int unsigned PORT_READ = 0;
   localparam int unsigned PORT_WRITE = 1;
   localparam logic [4:0] STAT_WINDOW_RESET = 5'd10;
+
+  // Acquisition and loop settings of a run set, which reads only the loop fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic loop_cfg_t loop_settings(run_regs_t run);
+    loop_cfg_t loop;
+    loop.acq.segments = run.acq_segments;
+    loop.acq.detect_factor = run.acq_detect;
+    loop.acq.bit_factor = run.acq_bit;
+    loop.acq.lock_count = run.acq_lock_count;
+    loop.acq.loss_count = run.acq_loss_count;
+    loop.acq.noise_shift = run.acq_noise_shift;
+    loop.track.log2_periods = run.track_log2_periods;
+    loop.track.fll_enable = run.track_fll_enable;
+    loop.track.pll_proportional = run.pll_proportional;
+    loop.track.pll_integral = run.pll_integral;
+    loop.track.dll_proportional = run.dll_proportional;
+    loop.track.dll_integral = run.dll_integral;
+    loop.track.fll_shift = run.fll_shift;
+    loop.track.carrier_threshold = run.lock_threshold;
+    loop.track.code_threshold = run.code_threshold;
+    return loop;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam loop_cfg_t LOOP_RESET = loop_settings(RUN_REGS_RESET);
 
   // Configuration sets
   run_regs_t run_shadow_q;
@@ -90,6 +121,8 @@ module tbs_control_regs
   logic [11:0] force_dc_offset_i_q;
   logic [11:0] force_dc_offset_q_q;
   slot_cfg_t [SLOTS-1:0] force_slot_q;
+  loop_cfg_t force_loop_q;
+  loop_cfg_t committed_loop;
 
   // Registers that act at once
   logic [IRQ_BITS-1:0] irq_enable_q;
@@ -125,6 +158,8 @@ module tbs_control_regs
   logic count_published_q;
   logic count_discarded_q;
   logic [31:0] time_hi_q;
+  logic [31:0] trigger_time_hi_q;
+  logic [7:0] stat_power_hi_q;
 
   // Commit checks
   logic run_differs;
@@ -149,6 +184,9 @@ module tbs_control_regs
   logic ring_init_request;
   logic readout_busy;
   logic [15:0] status_word;
+  logic [31:0] acq_status_word;
+  logic [31:0] track_status_word;
+  logic [AXIL_ADDR_W-1:0] read_word_addr;
 
   // Register views, one decoder shared by the read and the write port
   assign port_addr[PORT_READ]  = axil_regs_read_addr;
@@ -162,8 +200,20 @@ module tbs_control_regs
     status_word[3] = sequencer_regs_armed;
     status_word[4] = ring_halted_q;
     status_word[5] = readout_busy;
+    status_word[6] = acquisition_control_lock;
+    status_word[7] = tracking_control_carrier_lock;
     status_word[8] = accumulator_control_correlating;
     status_word[14:12] = sequencer_regs_state;
+  end
+
+  always_comb begin
+    acq_status_word = '0;
+    acq_status_word[1:0] = acquisition_control_status.state;
+    acq_status_word[15:8] = acquisition_control_status.run_count;
+    track_status_word = '0;
+    track_status_word[1:0] = tracking_control_status.stage;
+    track_status_word[2] = tracking_control_status.carrier_lock;
+    track_status_word[3] = tracking_control_status.code_lock;
   end
 
   always_comb begin
@@ -184,7 +234,7 @@ module tbs_control_regs
         ADDR_TIME_LO: port_view[port] = control_time[31:0];
         ADDR_TIME_HI: port_view[port] = time_hi_q;
         ADDR_TRIGGER_TIME_LO: port_view[port] = time_trigger_time[31:0];
-        ADDR_TRIGGER_TIME_HI: port_view[port] = time_trigger_time[63:32];
+        ADDR_TRIGGER_TIME_HI: port_view[port] = trigger_time_hi_q;
         ADDR_CAPTURES_STARTED: port_view[port] = contexts_regs_captures_started;
         ADDR_CAPTURES_DROPPED: port_view[port] = contexts_regs_captures_dropped;
         ADDR_RECORDS_PUBLISHED: port_view[port] = records_published_q;
@@ -193,7 +243,7 @@ module tbs_control_regs
         ADDR_SLIP_LAST: port_view[port] = contexts_regs_slip_last;
         ADDR_DC_CONTROL: port_view[port] = 32'(dc_measure_q);
         ADDR_STAT_POWER_LO: port_view[port] = ingress_control_stats.power[31:0];
-        ADDR_STAT_POWER_HI: port_view[port] = 32'(ingress_control_stats.power[39:32]);
+        ADDR_STAT_POWER_HI: port_view[port] = 32'(stat_power_hi_q);
         ADDR_STAT_PEAK: port_view[port] = 32'(ingress_control_stats.peak);
         ADDR_CLIP_TOTAL: port_view[port] = ingress_control_stats.clip_total;
         ADDR_STAT_DC:
@@ -235,7 +285,21 @@ module tbs_control_regs
         ADDR_DLL_GAINS:
         port_view[port] = {19'd0, run_shadow_q.dll_integral, 3'd0, run_shadow_q.dll_proportional};
         ADDR_FLL_GAIN: port_view[port] = 32'(run_shadow_q.fll_shift);
-        ADDR_LOCK_THRESHOLD: port_view[port] = 32'(run_shadow_q.lock_threshold);
+        ADDR_LOCK_THRESHOLD:
+        port_view[port] = {run_shadow_q.code_threshold, run_shadow_q.lock_threshold};
+        ADDR_ACQ_STATUS: port_view[port] = acq_status_word;
+        ADDR_ACQ_PHASE: port_view[port] = 32'(acquisition_control_status.phase);
+        ADDR_ACQ_NOISE: port_view[port] = acquisition_control_status.noise;
+        ADDR_ACQ_DWELLS: port_view[port] = acquisition_control_status.dwells;
+        ADDR_ACQ_EVENTS:
+        port_view[port] = {
+          acquisition_control_status.misses, acquisition_control_status.detections
+        };
+        ADDR_TRACK_STATUS: port_view[port] = track_status_word;
+        ADDR_TRACK_FREQ: port_view[port] = tracking_control_status.freq;
+        ADDR_TRACK_RATE: port_view[port] = tracking_control_status.rate;
+        ADDR_TRACK_ERRORS:
+        port_view[port] = {tracking_control_status.code_error, tracking_control_status.phase_error};
         {
           ADDR_SLOT_BASE[15:6], 6'b??_??00
         } : begin
@@ -373,7 +437,10 @@ module tbs_control_regs
           run_shadow_next.dll_integral = write_merged[12:8];
         end
         ADDR_FLL_GAIN: run_shadow_next.fll_shift = write_merged[4:0];
-        ADDR_LOCK_THRESHOLD: run_shadow_next.lock_threshold = write_merged[15:0];
+        ADDR_LOCK_THRESHOLD: begin
+          run_shadow_next.lock_threshold = write_merged[15:0];
+          run_shadow_next.code_threshold = write_merged[31:16];
+        end
         {
           ADDR_SLOT_BASE[15:6], 6'b??_??00
         } : begin
@@ -479,6 +546,7 @@ module tbs_control_regs
       force_dc_offset_i_q <= RUN_REGS_RESET.dc_offset_i;
       force_dc_offset_q_q <= RUN_REGS_RESET.dc_offset_q;
       force_slot_q <= RUN_REGS_RESET.slot;
+      force_loop_q <= LOOP_RESET;
     end else if (sequencer_regs_run_load) begin
       force_mode_q <= run_committed_q.mode;
       force_code_length_q <= run_committed_q.code_length;
@@ -491,8 +559,12 @@ module tbs_control_regs
       force_dc_offset_i_q <= run_committed_q.dc_offset_i;
       force_dc_offset_q_q <= run_committed_q.dc_offset_q;
       force_slot_q <= run_committed_q.slot;
+      force_loop_q <= committed_loop;
     end
   end
+
+  assign committed_loop   = loop_settings(run_committed_q);
+  assign control_loop_cfg = force_loop_q;
 
   always_comb begin
     control_run_cfg.mode = force_mode_q;
@@ -587,8 +659,7 @@ module tbs_control_regs
     irq_set[IRQ_DISCARD] = readout_control_discarded;
     irq_set[IRQ_DROP] = contexts_regs_drop_event;
     irq_set[IRQ_BUS_ERROR] = readout_control_bus_error;
-    // The lock monitor is not in this build, so lock is never lost
-    irq_set[IRQ_LOCK_LOST] = 1'b0;
+    irq_set[IRQ_LOCK_LOST] = sequencer_regs_lock_lost;
     irq_set[IRQ_FATAL] = readout_control_fatal;
     irq_set[IRQ_SLIP] = resampler_control_slip_valid;
     irq_set[IRQ_COMMIT_ERROR] = commit_refuse;
@@ -619,9 +690,12 @@ module tbs_control_regs
 
   assign irq = irq_q;
 
-  // Counters and the TIME_HI snapshot
+  // Counters and the high-word snapshots
   // The record counters take their events a cycle late, which keeps the readout ports out of the
-  // adders.
+  // adders. Reading the low word of TIME, TRIGGER_TIME or STAT_POWER latches its high word, so an
+  // update between the two reads cannot tear the pair.
+  assign read_word_addr = {axil_regs_read_addr[AXIL_ADDR_W-1:2], 2'b00};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_published_q <= 1'b0;
@@ -629,6 +703,8 @@ module tbs_control_regs
       records_published_q <= '0;
       records_discarded_q <= '0;
       time_hi_q <= '0;
+      trigger_time_hi_q <= '0;
+      stat_power_hi_q <= '0;
     end else begin
       count_published_q <= readout_control_published;
       count_discarded_q <= readout_control_discarded;
@@ -638,9 +714,14 @@ module tbs_control_regs
       if (count_discarded_q) begin
         records_discarded_q <= records_discarded_q + 1'b1;
       end
-      if (axil_regs_read_valid &&
-          {axil_regs_read_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_TIME_LO) begin
+      if (axil_regs_read_valid && read_word_addr == ADDR_TIME_LO) begin
         time_hi_q <= control_time[63:32];
+      end
+      if (axil_regs_read_valid && read_word_addr == ADDR_TRIGGER_TIME_LO) begin
+        trigger_time_hi_q <= time_trigger_time[63:32];
+      end
+      if (axil_regs_read_valid && read_word_addr == ADDR_STAT_POWER_LO) begin
+        stat_power_hi_q <= ingress_control_stats.power[39:32];
       end
     end
   end

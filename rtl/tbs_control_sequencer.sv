@@ -2,9 +2,11 @@
 //
 // A start (a CTRL write, or a trigger edge while armed) waits in PENDING until the accumulator
 // is ready, a clean buffer and a free context exist and the chain has been quiet for a while, and
-// then starts the run with one run-start cycle that also raises capture enable. Single and counted
-// runs count the captures that took a context and give one back when the accumulator drops it,
-// so a dropped capture is retaken. STOP, ABORT and a committed run-level change end the run.
+// then starts the run with one run-start cycle. In shared-reference mode that cycle also raises
+// capture enable, and in tracking mode it raises the acquisition enable and the run waits in ACQUIRE
+// and PULL_IN for the locks. Single and counted runs count the captures that took a context and
+// give one back when the accumulator drops it, so a dropped capture is retaken. STOP, ABORT and a
+// committed run-level change end the run, and a lost lock sends it back through PENDING.
 module tbs_control_sequencer
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -31,19 +33,28 @@ module tbs_control_sequencer
     input  logic              contexts_sequencer_free,
     input  logic              contexts_sequencer_running,
     input  logic              contexts_sequencer_counted_drop,
+    input  logic              readout_control_busy,
     input  logic              resampler_control_start_valid,
     input  logic              resampler_control_end_valid,
     input  logic              resampler_control_dropped_valid,
     input  logic              resampler_control_aborted_valid,
+    input  logic              acquisition_control_lock,
+    input  logic              tracking_control_carrier_lock,
+    input  logic              tracking_control_code_lock,
     output seq_state_e        sequencer_regs_state,
     output logic              sequencer_regs_armed,
     output logic              sequencer_regs_run_active,
     output logic              sequencer_regs_run_load,
     output logic              sequencer_regs_run_done,
+    output logic              sequencer_regs_lock_lost,
     output logic              sequencer_contexts_counted,
+    output logic              sequencer_contexts_lock_lost,
     output logic              control_ingress_run_start,
     output logic              control_resampler_capture_enable,
-    output logic              control_resampler_abort
+    output logic              control_resampler_end_request,
+    output logic              control_resampler_abort,
+    output logic              control_acquisition_enable,
+    output logic              control_tracking_enable
 );
 
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
@@ -58,6 +69,11 @@ module tbs_control_sequencer
   logic [31:0] remaining_next;
   logic [SETTLE_W-1:0] settle_q;
   logic settled;
+  logic tracking_run_q;
+  logic tracking_run_next;
+  logic lock_prev_q;
+  logic lock_lost_q;
+  logic lock_lost_next;
 
   logic abort;
   logic start_request;
@@ -72,6 +88,10 @@ module tbs_control_sequencer
   logic remaining_take;
   logic remaining_give;
   logic remaining_left;
+  logic lock_loss;
+  logic loops_locked;
+  logic acquisition_state;
+  logic tracking_state;
 
   // Commands
   // ABORT and STOP mask a START written with them, and DISARM wins over ARM.
@@ -91,6 +111,12 @@ module tbs_control_sequencer
   assign counted_run_ends = !continuous_q && remaining_q == '0 &&
       !contexts_sequencer_counted_drop && !contexts_sequencer_running && settled;
   assign restart_wanted = regs_sequencer_run_change && (continuous_q || remaining_q != '0);
+
+  // Lock
+  // A lock that falls while the acquisition enable is still high is a loss. When we drop the enable
+  // ourselves the lock follows it down, and that is not one.
+  assign lock_loss = lock_prev_q && !acquisition_control_lock && control_acquisition_enable;
+  assign loops_locked = tracking_control_carrier_lock && tracking_control_code_lock;
 
   // Next state
   always_comb begin
@@ -128,14 +154,28 @@ module tbs_control_sequencer
           run_begin = 1'b1;
         end
       end
-      // Lock never comes in this build, so a tracking run waits here until it is ended
-      SEQ_ACQUIRE, SEQ_PULL_IN: begin
+      SEQ_ACQUIRE: begin
         if (regs_sequencer_abort || regs_sequencer_stop) begin
           state_next = SEQ_IDLE;
           abort = regs_sequencer_abort;
           sequencer_regs_run_done = 1'b1;
         end else if (regs_sequencer_run_change) begin
           state_next = SEQ_RESTART;
+        end else if (acquisition_control_lock) begin
+          state_next = SEQ_PULL_IN;
+        end
+      end
+      SEQ_PULL_IN: begin
+        if (regs_sequencer_abort || regs_sequencer_stop) begin
+          state_next = SEQ_IDLE;
+          abort = regs_sequencer_abort;
+          sequencer_regs_run_done = 1'b1;
+        end else if (lock_loss) begin
+          state_next = SEQ_PENDING;
+        end else if (regs_sequencer_run_change) begin
+          state_next = SEQ_RESTART;
+        end else if (loops_locked) begin
+          state_next = SEQ_RUN;
         end
       end
       SEQ_RUN: begin
@@ -150,6 +190,8 @@ module tbs_control_sequencer
         end else if (counted_run_ends) begin
           state_next = SEQ_IDLE;
           sequencer_regs_run_done = 1'b1;
+        end else if (lock_lost_q && !contexts_sequencer_running && settled) begin
+          state_next = SEQ_PENDING;
         end
       end
       SEQ_STOPPING: begin
@@ -170,7 +212,7 @@ module tbs_control_sequencer
         end else if (regs_sequencer_stop) begin
           state_next = SEQ_STOPPING;
         end else if (!contexts_sequencer_running && settled &&
-                     !accumulator_control_correlating) begin
+                     !accumulator_control_correlating && !readout_control_busy) begin
           state_next = SEQ_PENDING;
         end
       end
@@ -195,6 +237,25 @@ module tbs_control_sequencer
   assign remaining_left = remaining_give || (remaining_q > 32'd1) ||
       (remaining_q == 32'd1 && !remaining_take);
 
+  // Loop enables and the end request
+  // The run's mode is taken at run begin, one cycle before the mode in force follows, so the
+  // acquisition enable rises together with the run-start pulse. A loss with a capture open holds
+  // the end request until the sequencer leaves for PENDING or IDLE.
+  assign tracking_run_next = run_begin ? (regs_sequencer_mode == MODE_TRACKING) : tracking_run_q;
+  assign acquisition_state = state_next == SEQ_ACQUIRE || tracking_state;
+  assign tracking_state = state_next == SEQ_PULL_IN || state_next == SEQ_RUN ||
+      state_next == SEQ_STOPPING || state_next == SEQ_RESTART;
+
+  always_comb begin
+    lock_lost_next = lock_lost_q;
+    if (lock_loss && (state_q == SEQ_RUN || state_q == SEQ_STOPPING)) begin
+      lock_lost_next = 1'b1;
+    end
+    if (state_next == SEQ_PENDING || state_next == SEQ_IDLE) begin
+      lock_lost_next = 1'b0;
+    end
+  end
+
   always_comb begin
     remaining_next = remaining_q;
     if (run_load) begin
@@ -216,14 +277,22 @@ module tbs_control_sequencer
       held_start_q <= 1'b0;
       continuous_q <= 1'b0;
       restarting_q <= 1'b0;
+      tracking_run_q <= 1'b0;
+      lock_prev_q <= 1'b0;
+      lock_lost_q <= 1'b0;
       remaining_q <= '0;
       settle_q <= '0;
       control_ingress_run_start <= 1'b0;
       control_resampler_capture_enable <= 1'b0;
       control_resampler_abort <= 1'b0;
+      control_acquisition_enable <= 1'b0;
+      control_tracking_enable <= 1'b0;
     end else begin
       state_q <= state_next;
       remaining_q <= remaining_next;
+      tracking_run_q <= tracking_run_next;
+      lock_prev_q <= acquisition_control_lock;
+      lock_lost_q <= lock_lost_next;
 
       if (regs_sequencer_disarm || trigger_start) begin
         armed_q <= 1'b0;
@@ -240,7 +309,8 @@ module tbs_control_sequencer
         continuous_q <= (regs_sequencer_run_kind == RUN_CONTINUOUS);
       end
 
-      if (state_q == SEQ_RESTART && state_next == SEQ_PENDING) begin
+      if ((state_q == SEQ_RESTART || state_q == SEQ_PULL_IN || state_q == SEQ_RUN) &&
+          state_next == SEQ_PENDING) begin
         restarting_q <= 1'b1;
       end else if (state_q != SEQ_RESTART && state_q != SEQ_PENDING) begin
         restarting_q <= 1'b0;
@@ -257,13 +327,18 @@ module tbs_control_sequencer
       // A run-level commit drops capture enable at once, so the old run takes no capture after it
       control_ingress_run_start <= run_begin;
       control_resampler_capture_enable <= (state_next == SEQ_RUN) &&
-          (continuous_q || remaining_left) && !regs_sequencer_run_commit;
+          (continuous_q || remaining_left) && !regs_sequencer_run_commit && !lock_lost_next;
       control_resampler_abort <= abort;
+      control_acquisition_enable <= tracking_run_next && acquisition_state;
+      control_tracking_enable <= tracking_run_next && tracking_state;
     end
   end
 
   assign sequencer_regs_state = state_q;
   assign sequencer_regs_armed = armed_q;
   assign sequencer_regs_run_active = (state_q != SEQ_CLEAR) && (state_q != SEQ_IDLE);
+  assign sequencer_regs_lock_lost = lock_loss;
+  assign sequencer_contexts_lock_lost = lock_lost_q;
+  assign control_resampler_end_request = lock_lost_q;
 
 endmodule

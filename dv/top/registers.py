@@ -61,11 +61,20 @@ def _registers():
         ("ACQ_DETECT", 0x164, "RW", 0x400, 0xFFFF),
         ("ACQ_BIT", 0x168, "RW", 0x200, 0xFFFF),
         ("ACQ_COUNTS", 0x16C, "RW", 0x00040303, 0x000FFFFF),
+        ("ACQ_STATUS", 0x170, "RO", 0, 0xFF03),
+        ("ACQ_PHASE", 0x174, "RO", 0, 0x7FF),
+        ("ACQ_NOISE", 0x178, "RO", 0, 0xFFFFFFFF),
+        ("ACQ_DWELLS", 0x17C, "RO", 0, 0xFFFFFFFF),
         ("TRACK_CONTROL", 0x180, "RW", 0x2, 0x1F),
         ("PLL_GAINS", 0x184, "RW", 0xC06, 0x1F1F),
         ("DLL_GAINS", 0x188, "RW", 0xC06, 0x1F1F),
         ("FLL_GAIN", 0x18C, "RW", 0x8, 0x1F),
-        ("LOCK_THRESHOLD", 0x190, "RW", 0x40, 0xFFFF),
+        ("LOCK_THRESHOLD", 0x190, "RW", 0x08000200, 0xFFFFFFFF),
+        ("ACQ_EVENTS", 0x194, "RO", 0, 0xFFFFFFFF),
+        ("TRACK_STATUS", 0x198, "RO", 0, 0xF),
+        ("TRACK_FREQ", 0x19C, "RO", 0, 0xFFFFFFFF),
+        ("TRACK_RATE", 0x1A0, "RO", 0, 0xFFFFFFFF),
+        ("TRACK_ERRORS", 0x1A4, "RO", 0, 0xFFFFFFFF),
     ]
     for slot in range(4):
         base = 0x200 + 16 * slot

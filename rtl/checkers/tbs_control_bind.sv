@@ -43,5 +43,11 @@ bind tbs_control tbs_control_checker u_control_checker (
     .control_time                    (control_time),
     .commit_accept                   (u_regs.commit_accept),
     .commit_pending                  (u_regs.commit_pending_q),
-    .run_mode                        (control_run_cfg.mode)
+    .run_mode                        (control_run_cfg.mode),
+    .control_acquisition_enable      (control_acquisition_enable),
+    .control_tracking_enable         (control_tracking_enable),
+    .control_resampler_end_request   (control_resampler_end_request),
+    .acquisition_control_lock        (acquisition_control_lock),
+    .tracking_control_carrier_lock   (tracking_control_carrier_lock),
+    .tracking_control_code_lock      (tracking_control_code_lock)
 );

@@ -46,7 +46,14 @@ module tbs_control_checker
     input logic       [     TIME_W-1:0] control_time,
     input logic                         commit_accept,
     input logic                         commit_pending,
-    input mode_e                        run_mode
+    input mode_e                        run_mode,
+    // Tracking runs
+    input logic                         control_acquisition_enable,
+    input logic                         control_tracking_enable,
+    input logic                         control_resampler_end_request,
+    input logic                         acquisition_control_lock,
+    input logic                         tracking_control_carrier_lock,
+    input logic                         tracking_control_code_lock
 );
 
   // Nothing is accepted or offered during reset
@@ -226,5 +233,79 @@ module tbs_control_checker
       control_time
   ) + TIME_W'(TIME_COUNTS_PER_CYCLE))
   else $error("tbs_control: timestamp did not advance by one cycle");
+
+  // Tracking runs
+  logic acquisition_states;
+  logic tracking_states;
+  logic tracking_run;
+
+  assign acquisition_states = sequencer_state == SEQ_ACQUIRE || tracking_states;
+  assign tracking_states = sequencer_state == SEQ_PULL_IN || sequencer_state == SEQ_RUN ||
+      sequencer_state == SEQ_STOPPING || sequencer_state == SEQ_RESTART;
+  assign tracking_run = run_mode == MODE_TRACKING;
+
+  acquisition_enable_states_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_acquisition_enable == (tracking_run && acquisition_states))
+  else $error("tbs_control: acquisition enable differs from a tracking run in ACQUIRE..RESTART");
+
+  tracking_enable_states_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_tracking_enable == (tracking_run && tracking_states))
+  else $error("tbs_control: tracking enable differs from a tracking run in PULL_IN..RESTART");
+
+  tracking_run_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_ingress_run_start && tracking_run |->
+      control_acquisition_enable && !control_resampler_capture_enable)
+  else $error("tbs_control: tracking run start without acquisition or with capture enable");
+
+  tracking_capture_enable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_resampler_capture_enable && tracking_run |-> control_tracking_enable)
+  else $error("tbs_control: capture enable in a tracking run with the loops off");
+
+  pull_in_needs_lock_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sequencer_state == SEQ_ACQUIRE && !acquisition_control_lock |=>
+      sequencer_state != SEQ_PULL_IN)
+  else $error("tbs_control: PULL_IN entered without code lock");
+
+  run_needs_loop_locks_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sequencer_state == SEQ_PULL_IN &&
+      !(tracking_control_carrier_lock && tracking_control_code_lock) |=>
+      sequencer_state != SEQ_RUN)
+  else $error("tbs_control: RUN entered without carrier and code lock");
+
+  pull_in_loss_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n) sequencer_state == SEQ_PULL_IN && $fell(
+      acquisition_control_lock
+  ) && control_acquisition_enable |=> sequencer_state == SEQ_PENDING || sequencer_state == SEQ_IDLE)
+  else $error("tbs_control: lock lost in PULL_IN without a return to PENDING");
+
+  end_request_on_loss_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      acquisition_control_lock
+  ) && control_acquisition_enable && (sequencer_state == SEQ_RUN || sequencer_state == SEQ_STOPPING)
+      |=> control_resampler_end_request || sequencer_state == SEQ_IDLE)
+  else $error("tbs_control: lock lost with captures enabled and no end request");
+
+  lock_lost_irq_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      acquisition_control_lock
+  ) && control_acquisition_enable |=> irq_status[IRQ_LOCK_LOST])
+  else $error("tbs_control: lock lost without IRQ_STATUS.LOCK_LOST");
+
+  end_request_tracking_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_resampler_end_request |-> tracking_run && !control_resampler_capture_enable)
+  else $error("tbs_control: end request outside a tracking run or with capture enable");
+
+  end_request_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_resampler_end_request && contexts_running |=>
+      control_resampler_end_request || sequencer_state == SEQ_IDLE)
+  else $error("tbs_control: end request dropped while the capture is still running");
 
 endmodule

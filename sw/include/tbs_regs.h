@@ -53,17 +53,28 @@
 #define TBS_REG_ACQ_DETECT        0x164u
 #define TBS_REG_ACQ_BIT           0x168u
 #define TBS_REG_ACQ_COUNTS        0x16Cu
+#define TBS_REG_ACQ_STATUS        0x170u
+#define TBS_REG_ACQ_PHASE         0x174u
+#define TBS_REG_ACQ_NOISE         0x178u
+#define TBS_REG_ACQ_DWELLS        0x17Cu
 #define TBS_REG_TRACK_CONTROL     0x180u
 #define TBS_REG_PLL_GAINS         0x184u
 #define TBS_REG_DLL_GAINS         0x188u
 #define TBS_REG_FLL_GAIN          0x18Cu
 #define TBS_REG_LOCK_THRESHOLD    0x190u
+#define TBS_REG_ACQ_EVENTS        0x194u
+#define TBS_REG_TRACK_STATUS      0x198u
+#define TBS_REG_TRACK_FREQ        0x19Cu
+#define TBS_REG_TRACK_RATE        0x1A0u
+#define TBS_REG_TRACK_ERRORS      0x1A4u
 #define TBS_REG_RING_BASE_LO      0x300u
 #define TBS_REG_RING_BASE_HI      0x304u
 #define TBS_REG_RING_STRIDE       0x308u
 #define TBS_REG_RING_COUNT        0x30Cu
 #define TBS_REG_RING_PRODUCER     0x310u
 #define TBS_REG_RING_CONSUMER     0x314u
+
+/* TIME, TRIGGER_TIME and STAT_POWER are read low word first, which latches the high word */
 
 /* Code slots s = 0..3 */
 #define TBS_SLOTS                 4u
@@ -211,7 +222,39 @@
 #define TBS_GAIN_INTEGRAL_SHIFT     8u
 #define TBS_GAIN_INTEGRAL_MASK      0x00001F00u
 #define TBS_FLL_SHIFT_MASK          0x0000001Fu
-#define TBS_LOCK_THRESHOLD_MASK     0x0000FFFFu
+#define TBS_LOCK_CARRIER_SHIFT      0u
+#define TBS_LOCK_CARRIER_MASK       0x0000FFFFu
+#define TBS_LOCK_CODE_SHIFT         16u
+#define TBS_LOCK_CODE_MASK          0xFFFF0000u
+
+/* ACQ_STATUS, ACQ_PHASE and ACQ_EVENTS */
+#define TBS_ACQ_STATE_SHIFT         0u
+#define TBS_ACQ_STATE_MASK          0x00000003u
+#define TBS_ACQ_IDLE                0u
+#define TBS_ACQ_SEARCH              1u
+#define TBS_ACQ_VERIFY              2u
+#define TBS_ACQ_LOCKED              3u
+#define TBS_ACQ_RUN_COUNT_SHIFT     8u
+#define TBS_ACQ_RUN_COUNT_MASK      0x0000FF00u
+#define TBS_ACQ_PHASE_MASK          0x000007FFu
+#define TBS_ACQ_DETECTIONS_SHIFT    0u
+#define TBS_ACQ_DETECTIONS_MASK     0x0000FFFFu
+#define TBS_ACQ_MISSES_SHIFT        16u
+#define TBS_ACQ_MISSES_MASK         0xFFFF0000u
+
+/* TRACK_STATUS and TRACK_ERRORS */
+#define TBS_TRACK_STAGE_SHIFT       0u
+#define TBS_TRACK_STAGE_MASK        0x00000003u
+#define TBS_TRACK_OFF               0u
+#define TBS_TRACK_FLL               1u
+#define TBS_TRACK_PULL              2u
+#define TBS_TRACK_LOCKED            3u
+#define TBS_TRACK_CARRIER_LOCK      (1u << 2)
+#define TBS_TRACK_CODE_LOCK         (1u << 3)
+#define TBS_TRACK_PHASE_ERROR_SHIFT 0u
+#define TBS_TRACK_PHASE_ERROR_MASK  0x0000FFFFu
+#define TBS_TRACK_CODE_ERROR_SHIFT  16u
+#define TBS_TRACK_CODE_ERROR_MASK   0xFFFF0000u
 
 /* SLOT_KIND */
 #define TBS_SLOT_KIND_MASK        0x00000003u

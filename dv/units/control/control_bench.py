@@ -55,6 +55,9 @@ class Outputs:
         "ctx_status": ("control_ctx_status",
                        lambda word: spec.unpack_array(spec.CAPTURE_STATUS, word, spec.CONTEXTS)),
         "ring": ("control_readout_ring", lambda word: spec.RING_CFG.unpack(word)),
+        "loop_cfg": ("control_loop_cfg", lambda word: spec.LOOP_CFG.unpack(word)),
+        "acq_enable": ("control_acquisition_enable", None),
+        "track_enable": ("control_tracking_enable", None),
         "state": ("sequencer_regs_state", None),
         "awready": ("s_axil_awready", None),
         "wready": ("s_axil_wready", None),
@@ -86,7 +89,8 @@ class Outputs:
 
 
 Moment = collections.namedtuple(
-    "Moment", "cycle run_start enable abort acc_abort acc_abort_tag tag_valid tag correlating clean state")
+    "Moment", "cycle run_start enable abort acc_abort acc_abort_tag tag_valid tag correlating clean state "
+    "end_request acq_enable track_enable")
 
 
 class Inputs:
@@ -116,7 +120,8 @@ class Resampler:
     after a run start. At a boundary it decides from the enable and the offered tag of that cycle,
     and it reports a start, an end or a drop, and the slip, gap and clip events it draws, exactly
     `report_delay` cycles later, as the real numberer does. An abort request closes the open capture
-    and is answered with that capture's tag `abort_delay` cycles later, never before its start."""
+    and is answered with that capture's tag `abort_delay` cycles later, never before its start. An end
+    request seen at a boundary ends the open capture there, with the periods it has done."""
 
     def __init__(self, bench, period=8, latency=4, report_delay=2, abort_delay=2):
         self.bench = bench
@@ -170,7 +175,7 @@ class Resampler:
             self.next_boundary += self.period
             if self.capture is not None:
                 self.capture["done"] += 1
-                if self.capture["done"] == self.capture["periods"]:
+                if self.capture["done"] == self.capture["periods"] or out.end_request:
                     tag = self.capture["tag"]
                     self._schedule(cycle + delay, "end", (tag, self.capture["done"]))
                     self.owned[tag] = cycle + delay
@@ -458,6 +463,12 @@ class ContextModel:
                 "lock_lost": 0, "sample_gap": 0, "ended": 0,
             }
             live.add(tag)
+        # While an end request for a lost lock is out, the capture still open carries the flag
+        if out.end_request:
+            for tag in live:
+                if not self.allocated[tag]["ended"]:
+                    self.allocated[tag]["lock_lost"] = 1
+                    self.changed = True
         if start is not None or inputs.dropped:
             self.started += 1
         self.dropped_since = 0 if start is not None and not abort_of_start else pending
@@ -587,6 +598,11 @@ class ControlBench:
         self.check_model = True
         self.check_time = True
         self.stats = spec.INGRESS_STATS.pack()
+        self.acquisition_lock = 0
+        self.carrier_lock = 0
+        self.code_lock = 0
+        self.acq_status = spec.ACQ_STATUS.pack()
+        self.track_status = spec.TRACK_STATUS.pack()
         self.readout_flags = {"discarded": 0, "bus_error": 0, "fatal": 0}
         self.producer = 0
         self.stride_in_force = 0
@@ -692,6 +708,11 @@ class ControlBench:
         self._set("codegen_control_mem_rvalid", inputs.mem_rvalid)
         self._set("codegen_control_mem_rdata", inputs.mem_rdata)
         self._set("ingress_control_stats", self.stats)
+        self._set("acquisition_control_lock", self.acquisition_lock)
+        self._set("tracking_control_carrier_lock", self.carrier_lock)
+        self._set("tracking_control_code_lock", self.code_lock)
+        self._set("acquisition_control_status", self.acq_status)
+        self._set("tracking_control_status", self.track_status)
         cycle = self.cycle
         self._set("accumulator_control_ready", int(not self.in_reset and self.accumulator.ready(cycle)))
         self._set("accumulator_control_clean", int(not self.in_reset and self.accumulator.clean()))
@@ -732,7 +753,7 @@ class ControlBench:
             self.history.append(Moment(cycle, out.run_start, out.enable, out.abort, out.acc_abort["valid"],
                                        out.acc_abort["tag"], out.tag_valid, out.tag,
                                        int(self.accumulator.correlating()), int(self.accumulator.clean()),
-                                       out.state))
+                                       out.state, out.end_request, out.acq_enable, out.track_enable))
             self.cycle_event.set()
             self.cycle_event = Event()
 

@@ -76,11 +76,20 @@ REGISTERS = [
     Register("ACQ_DETECT", 0x164, "RW", 0x400, 0xFFFF),
     Register("ACQ_BIT", 0x168, "RW", 0x200, 0xFFFF),
     Register("ACQ_COUNTS", 0x16C, "RW", 0x00040303, 0x000FFFFF),
+    Register("ACQ_STATUS", 0x170, "RO", 0, 0xFF03),
+    Register("ACQ_PHASE", 0x174, "RO", 0, 0x7FF),
+    Register("ACQ_NOISE", 0x178, "RO", 0),
+    Register("ACQ_DWELLS", 0x17C, "RO", 0),
     Register("TRACK_CONTROL", 0x180, "RW", 0x2, 0x1F),
     Register("PLL_GAINS", 0x184, "RW", 0xC06, 0x1F1F),
     Register("DLL_GAINS", 0x188, "RW", 0xC06, 0x1F1F),
     Register("FLL_GAIN", 0x18C, "RW", 0x8, 0x1F),
-    Register("LOCK_THRESHOLD", 0x190, "RW", 0x40, 0xFFFF),
+    Register("LOCK_THRESHOLD", 0x190, "RW", 0x08000200),
+    Register("ACQ_EVENTS", 0x194, "RO", 0),
+    Register("TRACK_STATUS", 0x198, "RO", 0, 0xF),
+    Register("TRACK_FREQ", 0x19C, "RO", 0),
+    Register("TRACK_RATE", 0x1A0, "RO", 0),
+    Register("TRACK_ERRORS", 0x1A4, "RO", 0),
     *_slot_registers(),
     Register("RING_BASE_LO", 0x300, "RW", 0, 0xFFFFFFF0),
     Register("RING_BASE_HI", 0x304, "RW", 0, 0xFF),
@@ -111,7 +120,7 @@ START, STOP, ABORT, COMMIT, ARM, DISARM, RING_INIT = (1 << bit for bit in range(
 
 # STATUS
 READY, COMMIT_PENDING, COMMIT_ERROR, ARMED, RING_HALTED, READOUT_BUSY = (1 << bit for bit in range(6))
-CORRELATING = 1 << 8
+CODE_LOCK, CARRIER_LOCK, CORRELATING = 1 << 6, 1 << 7, 1 << 8
 CLEAR, IDLE, PENDING, ACQUIRE, PULL_IN, RUN, STOPPING, RESTART = range(8)
 
 
@@ -244,6 +253,61 @@ CAPTURE_SLIP = Struct([("valid", 1), ("tag", 3), ("period", 17), ("bin", 10)])
 CAPTURE_CLIP = Struct([("valid", 1), ("tag", 3), ("count", 5)])
 INGRESS_STATS = Struct([("power", 40), ("peak", 8), ("clip_total", 32), ("dc_i", 12), ("dc_q", 12)])
 RING_CFG = Struct([("base", 40), ("stride", 24), ("count", 16), ("consumer", 16)])
+LOOP_CFG = Struct([("segments", 4), ("detect_factor", 16), ("bit_factor", 16), ("lock_count", 8),
+                   ("loss_count", 8), ("noise_shift", 4), ("log2_periods", 4), ("fll_enable", 1),
+                   ("pll_proportional", 5), ("pll_integral", 5), ("dll_proportional", 5), ("dll_integral", 5),
+                   ("fll_shift", 5), ("carrier_threshold", 16), ("code_threshold", 16)])
+ACQ_STATUS = Struct([("state", 2), ("run_count", 8), ("phase", 11), ("noise", 32), ("dwells", 32),
+                     ("detections", 16), ("misses", 16)])
+TRACK_STATUS = Struct([("stage", 2), ("carrier_lock", 1), ("code_lock", 1), ("freq", 32), ("rate", 32),
+                       ("phase_error", 16), ("code_error", 16)])
+
+# Acquisition states and tracking stages as ACQ_STATUS and TRACK_STATUS show them
+ACQ_IDLE, ACQ_SEARCH, ACQ_VERIFY, ACQ_LOCKED = range(4)
+TRACK_OFF, TRACK_FLL, TRACK_PULL, TRACK_LOCKED = range(4)
+
+
+def loop_settings(registers):
+    """Acquisition and loop settings that the run-level registers ACQ_CONTROL .. LOCK_THRESHOLD carry,
+    from a dict of register values."""
+    counts = registers["ACQ_COUNTS"]
+    track = registers["TRACK_CONTROL"]
+    return {
+        "segments": registers["ACQ_CONTROL"] & 0xF,
+        "detect_factor": registers["ACQ_DETECT"] & 0xFFFF,
+        "bit_factor": registers["ACQ_BIT"] & 0xFFFF,
+        "lock_count": counts & 0xFF,
+        "loss_count": (counts >> 8) & 0xFF,
+        "noise_shift": (counts >> 16) & 0xF,
+        "log2_periods": track & 0xF,
+        "fll_enable": (track >> 4) & 1,
+        "pll_proportional": registers["PLL_GAINS"] & 0x1F,
+        "pll_integral": (registers["PLL_GAINS"] >> 8) & 0x1F,
+        "dll_proportional": registers["DLL_GAINS"] & 0x1F,
+        "dll_integral": (registers["DLL_GAINS"] >> 8) & 0x1F,
+        "fll_shift": registers["FLL_GAIN"] & 0x1F,
+        "carrier_threshold": registers["LOCK_THRESHOLD"] & 0xFFFF,
+        "code_threshold": registers["LOCK_THRESHOLD"] >> 16,
+    }
+
+
+LOOP_REGISTERS = ["ACQ_CONTROL", "ACQ_DETECT", "ACQ_BIT", "ACQ_COUNTS", "TRACK_CONTROL", "PLL_GAINS",
+                  "DLL_GAINS", "FLL_GAIN", "LOCK_THRESHOLD"]
+
+
+def status_registers(acq, track):
+    """Words of the acquisition and tracking status registers for the status fields acq and track."""
+    return {
+        "ACQ_STATUS": acq["state"] | acq["run_count"] << 8,
+        "ACQ_PHASE": acq["phase"],
+        "ACQ_NOISE": acq["noise"],
+        "ACQ_DWELLS": acq["dwells"],
+        "ACQ_EVENTS": acq["detections"] | acq["misses"] << 16,
+        "TRACK_STATUS": track["stage"] | track["carrier_lock"] << 2 | track["code_lock"] << 3,
+        "TRACK_FREQ": track["freq"],
+        "TRACK_RATE": track["rate"],
+        "TRACK_ERRORS": track["phase_error"] | track["code_error"] << 16,
+    }
 
 CONTEXTS = 8
 

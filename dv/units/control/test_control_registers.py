@@ -14,8 +14,8 @@ import control_spec as spec
 from control_bench import CLOCK_PERIOD_NS, TIME_PER_CYCLE, ControlBench, Inputs, Outputs, value
 
 LIVE = {"TIME_LO", "TIME_HI", "STATUS"}
-UNMAPPED_EDGES = [0x04C, 0x068, 0x0FC, 0x13C, 0x144, 0x15C, 0x170, 0x17C, 0x194, 0x1FC, 0x240, 0x2FC,
-                  0x318, 0x31C, 0xFFC, 0x1100, 0x1104, 0x2000, 0x8000, 0xFFFC]
+UNMAPPED_EDGES = [0x04C, 0x068, 0x0FC, 0x13C, 0x144, 0x15C, 0x1A8, 0x1AC, 0x1FC, 0x240, 0x2FC, 0x318,
+                  0x31C, 0xFFC, 0x1100, 0x1104, 0x2000, 0x8000, 0xFFFC]
 
 
 def random_unmapped(rng, count):
@@ -796,9 +796,64 @@ async def time_counter_wrap(dut):
         high_word = await axil.read_ok(spec.addr("TIME_HI"))
         assert operation["rdata"] == times[read_cycle] & 0xFFFFFFFF
         assert high_word == times[read_cycle] >> 32, f"TIME_HI {high_word:#x} not latched with TIME_LO"
-        trigger = await axil.read_ok(spec.addr("TRIGGER_TIME_HI")) << 32 | \
-            await axil.read_ok(spec.addr("TRIGGER_TIME_LO"))
+        trigger_low = await axil.read_ok(spec.addr("TRIGGER_TIME_LO"))
+        trigger = await axil.read_ok(spec.addr("TRIGGER_TIME_HI")) << 32 | trigger_low
         assert trigger == times[pin_cycle], f"TRIGGER_TIME {trigger:#x}, pin cycle time {times[pin_cycle]:#x}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def read_pairs_across_update(dut):
+    """A 64-bit or 40-bit value read low word first is never torn: the value changes between the two
+    reads, and the high word still belongs to the low word's value."""
+    bench = ControlBench(dut, seed=25, use_master=False)
+    await bench.start()
+    await bench.wait_ready()
+    axil = bench.cycle_axil
+    rng = random.Random(25)
+
+    # STAT_POWER: a new window snapshot lands between the reads
+    for _ in range(4):
+        old = rng.getrandbits(40)
+        new = (old + rng.randrange(1, 255) * (1 << 32)) % (1 << 40)
+        bench.stats = spec.INGRESS_STATS.pack(power=old)
+        await bench.cycles(2)
+        low_word = await axil.read_ok("STAT_POWER_LO")
+        bench.stats = spec.INGRESS_STATS.pack(power=new)
+        await bench.cycles(2)
+        high_word = await axil.read_ok("STAT_POWER_HI")
+        assert high_word << 32 | low_word == old, (
+            f"STAT_POWER read as {high_word:#x}:{low_word:#010x} across an update from {old:#x} to {new:#x}")
+
+    # TRIGGER_TIME: a second edge after the carry into the high half lands between the reads
+    bench.check_time = False
+    times = {}
+    bench.hooks.append(lambda cycle, out, inputs: times.__setitem__(cycle, out.time))
+    low_last = (1 << 28) - 1
+
+    def load():
+        dut.u_time.cycle_low_q.value = low_last - 30
+        dut.u_time.cycle_high_q.value = 0x1234
+
+    async def edge():
+        await RisingEdge(dut.clk)
+        await Timer(500, unit="ps")
+        dut.trigger_in.value = 1
+        pin_cycle = bench.cycle + 1
+        await bench.cycles(4)
+        dut.trigger_in.value = 0
+        await bench.cycles(4)
+        return pin_cycle
+
+    await bench.reset(on_release=load)
+    first = await edge()
+    low_word = await axil.read_ok("TRIGGER_TIME_LO")
+    await bench.until(lambda: bench.cycle > first + 40, 60, "carry into the high half")
+    second = await edge()
+    assert times[second] >> 32 != times[first] >> 32, "stimulus problem: both edges share a high word"
+    high_word = await axil.read_ok("TRIGGER_TIME_HI")
+    assert high_word << 32 | low_word == times[first], (
+        f"TRIGGER_TIME read as {high_word:#x}:{low_word:#010x}, first edge at {times[first]:#x}, "
+        f"second at {times[second]:#x}")
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
@@ -884,7 +939,15 @@ def header_checks():
         "TBS_FP_THRESHOLD_MASK": 0xFFFF, "TBS_FP_WINDOW_MASK": 0x7F << 16, "TBS_ACQ_SEGMENTS_MASK": 0xF,
         "TBS_ACQ_LOCK_COUNT_MASK": 0xFF, "TBS_ACQ_LOSS_COUNT_MASK": 0xFF00, "TBS_ACQ_NOISE_SHIFT_MASK": 0xF0000,
         "TBS_TRACK_LOG2_PERIODS_MASK": 0xF, "TBS_TRACK_FLL_ENABLE": 0x10, "TBS_GAIN_PROPORTIONAL_MASK": 0x1F,
-        "TBS_GAIN_INTEGRAL_MASK": 0x1F00, "TBS_FLL_SHIFT_MASK": 0x1F, "TBS_LOCK_THRESHOLD_MASK": 0xFFFF,
+        "TBS_GAIN_INTEGRAL_MASK": 0x1F00, "TBS_FLL_SHIFT_MASK": 0x1F, "TBS_LOCK_CARRIER_MASK": 0xFFFF,
+        "TBS_LOCK_CODE_MASK": 0xFFFF0000, "TBS_LOCK_CODE_SHIFT": 16, "TBS_ACQ_STATE_MASK": 0x3,
+        "TBS_ACQ_RUN_COUNT_MASK": 0xFF00, "TBS_ACQ_RUN_COUNT_SHIFT": 8, "TBS_ACQ_PHASE_MASK": 0x7FF,
+        "TBS_ACQ_DETECTIONS_MASK": 0xFFFF, "TBS_ACQ_MISSES_MASK": 0xFFFF0000, "TBS_ACQ_MISSES_SHIFT": 16,
+        "TBS_ACQ_IDLE": 0, "TBS_ACQ_SEARCH": 1, "TBS_ACQ_VERIFY": 2, "TBS_ACQ_LOCKED": 3,
+        "TBS_TRACK_STAGE_MASK": 0x3, "TBS_TRACK_OFF": 0, "TBS_TRACK_FLL": 1, "TBS_TRACK_PULL": 2,
+        "TBS_TRACK_LOCKED": 3, "TBS_TRACK_CARRIER_LOCK": 1 << 2, "TBS_TRACK_CODE_LOCK": 1 << 3,
+        "TBS_TRACK_PHASE_ERROR_MASK": 0xFFFF, "TBS_TRACK_CODE_ERROR_MASK": 0xFFFF0000,
+        "TBS_TRACK_CODE_ERROR_SHIFT": 16,
         "TBS_SLOT_KIND_MASK": 0x3, "TBS_LFSR_TAPS_MASK": 0x3FF, "TBS_LFSR_SEED_MASK": 0x3FF << 10,
         "TBS_LFSR_DEGREE_MASK": 0xF << 24, "TBS_SLOT_MEM_BASE_MASK": 0x3FF, "TBS_RING_BASE_LO_MASK": 0xFFFFFFF0,
         "TBS_RING_BASE_HI_MASK": 0xFF, "TBS_RING_STRIDE_MASK": 0x00FFFFF0, "TBS_RING_COUNT_MASK": 0xFFFF,
@@ -1024,3 +1087,81 @@ async def register_header(dut):
         assert decoded[:len(expected)] == expected, "payload helpers decode differently from the layouts"
     assert len(checks) > 200, f"only {len(checks)} header checks"
     await Timer(1, unit="ns")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def loop_status_registers(dut):
+    """ACQ_STATUS .. TRACK_ERRORS show the acquisition and tracking status fields as the register table
+    lays them out, and STATUS carries the acquisition lock and the carrier lock."""
+    bench = ControlBench(dut, seed=26)
+    await bench.start()
+    await bench.wait_ready()
+    rng = random.Random(26)
+    extremes = [{name: 0 for name, _ in spec.ACQ_STATUS.fields}, {name: (1 << width) - 1 for name, width in
+                                                                   spec.ACQ_STATUS.fields}]
+    track_extremes = [{name: 0 for name, _ in spec.TRACK_STATUS.fields},
+                      {name: (1 << width) - 1 for name, width in spec.TRACK_STATUS.fields}]
+    draws = list(zip(extremes, track_extremes))
+    for _ in range(8):
+        draws.append(({name: rng.getrandbits(width) for name, width in spec.ACQ_STATUS.fields},
+                      {name: rng.getrandbits(width) for name, width in spec.TRACK_STATUS.fields}))
+    for acq, track in draws:
+        bench.acq_status = spec.ACQ_STATUS.pack(**acq)
+        bench.track_status = spec.TRACK_STATUS.pack(**track)
+        await bench.cycles(2)
+        for name, expected in spec.status_registers(acq, track).items():
+            observed = await bench.read(name)
+            assert observed == expected, f"{name} reads {observed:#x}, expected {expected:#x} for {acq} {track}"
+
+    for acquisition, carrier, code in ((1, 0, 0), (0, 1, 0), (0, 0, 1), (1, 1, 1), (0, 0, 0)):
+        bench.acquisition_lock, bench.carrier_lock, bench.code_lock = acquisition, carrier, code
+        await bench.cycles(2)
+        status = await bench.status()
+        assert bool(status & spec.CODE_LOCK) == bool(acquisition), f"STATUS {status:#x}"
+        assert bool(status & spec.CARRIER_LOCK) == bool(carrier), f"STATUS {status:#x}"
+        assert spec.state_of(status) == spec.IDLE, "a lock flag moved the sequencer out of IDLE"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def loop_settings(dut):
+    """control_loop_cfg carries the committed acquisition and loop registers from reset on, ignores shadow
+    writes, and follows a commit only when the run is loaded: at once in IDLE, at the restart in a run."""
+    bench = ControlBench(dut, seed=27)
+    await bench.start()
+    await bench.wait_ready()
+    rng = random.Random(27)
+    registers = {name: spec.BY_NAME[name].reset for name in spec.LOOP_REGISTERS}
+    assert bench.trace[-1][1].loop_cfg == spec.loop_settings(registers), "loop settings after reset"
+    bench.accumulator.correlate = 10
+    await bench.configure(n=31, k=1, periods=2, stride=0x10000)
+
+    for _ in range(4):
+        committed = dict(registers)
+        for name in spec.LOOP_REGISTERS:
+            registers[name] = rng.getrandbits(32) & spec.BY_NAME[name].mask
+            await bench.write(name, registers[name])
+        await bench.cycles(3)
+        assert bench.trace[-1][1].loop_cfg == spec.loop_settings(committed), "a shadow write reached the loops"
+        await bench.ctrl(spec.COMMIT)
+        await bench.cycles(3)
+        assert bench.trace[-1][1].loop_cfg == spec.loop_settings(registers), "commit in IDLE not loaded"
+
+    # In a run the new settings wait for the restart
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(bench.resampler.starts) >= 2, 300, "captures")
+    committed = dict(registers)
+    seen = []
+    bench.hooks.append(lambda cycle, out, inputs: seen.append((cycle, out.loop_cfg, out.run_start)))
+    for name in spec.LOOP_REGISTERS:
+        registers[name] = rng.getrandbits(32) & spec.BY_NAME[name].mask
+        await bench.write(name, registers[name])
+    await bench.ctrl(spec.COMMIT)
+    assert await bench.state() == spec.RESTART
+    await bench.until(lambda: any(run_start for _, _, run_start in seen), 400, "restart")
+    await bench.cycles(2)
+    restart = next(cycle for cycle, _, run_start in seen if run_start)
+    for cycle, loop, _ in seen:
+        expected = spec.loop_settings(registers if cycle >= restart else committed)
+        assert loop == expected, f"cycle {cycle}: loop settings {loop}, restart in cycle {restart}"
+    await bench.ctrl(spec.ABORT)

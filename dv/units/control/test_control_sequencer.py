@@ -946,3 +946,465 @@ async def commands_in_clear(dut):
         assert await bench.state() == spec.IDLE
         assert not run_starts(bench), f"a START cancelled by {command:#x} in CLEAR started a run"
         await bench.reset()
+
+
+# Tracking runs: the bench drives the lock flags of acquisition and of the loops
+
+def moment_at(bench, cycle):
+    moment = bench.history[cycle - bench.history[0].cycle]
+    assert moment.cycle == cycle
+    return moment
+
+
+def moments(bench, first, last):
+    return [moment for moment in bench.history if first <= moment.cycle <= last]
+
+
+def set_locks(bench, **levels):
+    """Drive lock flags (acquisition, carrier, code) from the next cycle on, and return that cycle."""
+    for name, level in levels.items():
+        setattr(bench, f"{name}_lock", int(level))
+    return bench.cycle + 1
+
+
+def fall_at(bench, cycle):
+    """Drop the acquisition lock in cycle `cycle`."""
+    def hook(now, out, inputs):
+        if now == cycle:
+            bench.acquisition_lock = 0
+            bench.hooks.remove(hook)
+    bench.hooks.append(hook)
+
+
+def locks_follow_enables(bench):
+    """Like acquisition and the loops, drop each lock at once when its enable is low, and clear the
+    loop locks at every run start."""
+    def hook(cycle, out, inputs):
+        if not out.acq_enable:
+            bench.acquisition_lock = 0
+        if out.run_start or not out.track_enable:
+            bench.carrier_lock = bench.code_lock = 0
+    bench.hooks.append(hook)
+
+
+def record_ends(bench):
+    """Every capture end as (report cycle, tag, periods done, context status two cycles later)."""
+    ends, waiting = [], []
+
+    def hook(cycle, out, inputs):
+        for item in [item for item in waiting if item[0] == cycle]:
+            waiting.remove(item)
+            ends.append((item[1], item[2], item[3], out.ctx_status[item[2]]))
+        if inputs.end is not None:
+            waiting.append((cycle + 2, cycle, inputs.end[0], inputs.end[1]))
+    bench.hooks.append(hook)
+    return ends
+
+
+async def tracking_start(bench):
+    count = len(run_starts(bench))
+    await bench.ctrl(spec.START)
+    return await wait_run_start(bench, count + 1)
+
+
+async def wait_state(bench, state, limit=200):
+    await bench.until(lambda: bench.history[-1].state == state, limit, f"state {state}")
+    return bench.history[-1].cycle
+
+
+async def lock_up(bench):
+    """From ACQUIRE, declare code lock, then loop lock, and return the cycle the sequencer is in RUN."""
+    await bench.cycles(bench.rng.randrange(5, 30))
+    set_locks(bench, acquisition=1)
+    await wait_state(bench, spec.PULL_IN, 10)
+    await bench.cycles(bench.rng.randrange(5, 30))
+    set_locks(bench, carrier=1, code=1)
+    return await wait_state(bench, spec.RUN, 10)
+
+
+async def tracking_bench(dut, seed, periods=2, run_kind=spec.CONTINUOUS, count=1, use_master=True):
+    bench = await start_bench(dut, seed=seed, use_master=use_master)
+    bench.accumulator.correlate = 10
+    locks_follow_enables(bench)
+    await bench.configure(n=31, k=1, periods=periods, mode=1, stride=0x10000)
+    await bench.write("RUN_CONTROL", run_kind)
+    await bench.write("CAPTURE_COUNT", count)
+    return bench
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def tracking_run_locks(dut):
+    """A tracking run start enters ACQUIRE with the acquisition enable already high, code lock moves it to
+    PULL_IN with the loops enabled, and only both loop locks move it to RUN, where captures start at the
+    next bin 0. A loop lock lost in RUN ends nothing, and STOPPING keeps the loops running."""
+    bench = await tracking_bench(dut, seed=61)
+    start = await tracking_start(bench)
+    moment = moment_at(bench, start)
+    assert moment.state == spec.ACQUIRE and moment.acq_enable, f"run start {moment}"
+    assert not moment.track_enable and not moment.enable, f"run start {moment}"
+    assert not moment_at(bench, start - 1).acq_enable, "acquisition enabled before the run start"
+
+    # ACQUIRE waits for code lock
+    await bench.cycles(60)
+    for moment in moments(bench, start, bench.cycle):
+        assert moment.state == spec.ACQUIRE and moment.acq_enable and not moment.track_enable, moment
+        assert not moment.enable and not moment.end_request, moment
+    lock = set_locks(bench, acquisition=1)
+    await bench.cycles(3)
+    assert moment_at(bench, lock).state == spec.ACQUIRE
+    moment = moment_at(bench, lock + 1)
+    assert moment.state == spec.PULL_IN and moment.acq_enable and moment.track_enable and not moment.enable, moment
+    status = await bench.status()
+    assert status & spec.CODE_LOCK and not status & spec.CARRIER_LOCK, f"STATUS {status:#x}"
+
+    # One loop lock is not enough
+    for carrier, code in ((1, 0), (0, 1), (0, 0)):
+        set_locks(bench, carrier=carrier, code=code)
+        await bench.cycles(40)
+        status = await bench.status()
+        assert spec.state_of(status) == spec.PULL_IN, f"carrier {carrier}, code {code}: STATUS {status:#x}"
+        assert bool(status & spec.CARRIER_LOCK) == bool(carrier), f"STATUS {status:#x}"
+    assert not bench.resampler.decisions, "capture taken before RUN"
+    assert not (await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"]
+
+    # Both: RUN in the next cycle, and the first capture at the next bin 0
+    both = set_locks(bench, carrier=1, code=1)
+    await bench.until(lambda: bench.resampler.decisions, 100, "first capture")
+    assert moment_at(bench, both).state == spec.PULL_IN
+    moment = moment_at(bench, both + 1)
+    assert moment.state == spec.RUN and moment.enable and moment.track_enable, moment
+    boundary = start + bench.resampler.latency
+    while boundary < both + 1:
+        boundary += bench.resampler.period
+    assert bench.resampler.decisions[0] == (boundary, 0), (
+        f"first capture {bench.resampler.decisions[0]}, next bin 0 after RUN in cycle {boundary}")
+
+    # A loop lock lost in RUN is only reported
+    await bench.until(lambda: len(bench.resampler.starts) >= 2, 200, "second capture")
+    mark = set_locks(bench, carrier=0)
+    await bench.until(lambda: len(bench.resampler.starts) >= 6, 400, "captures after the carrier lock fell")
+    status = await bench.status()
+    assert spec.state_of(status) == spec.RUN and not status & spec.CARRIER_LOCK, f"STATUS {status:#x}"
+    assert not any(moment.end_request for moment in moments(bench, mark, bench.cycle))
+    assert not (await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"]
+
+    # STOPPING keeps both loops on until IDLE
+    await bench.ctrl(spec.STOP)
+    await wait_idle(bench)
+    stopping = [moment for moment in bench.history if moment.state == spec.STOPPING]
+    assert stopping, "no STOPPING after STOP"
+    assert all(moment.acq_enable and moment.track_enable for moment in stopping)
+    idle = next(m.cycle for m in bench.history if m.cycle > stopping[-1].cycle and m.state == spec.IDLE)
+    assert not moment_at(bench, idle).acq_enable and not moment_at(bench, idle).track_enable
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["RUN_DONE"]
+    await wait_released(bench)
+    assert len(run_starts(bench)) == 1
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def lock_lost_in_pull_in(dut):
+    """Code lock lost in PULL_IN drops both enables and returns to PENDING, which starts the run again
+    into ACQUIRE. Every loss sets IRQ_STATUS.LOCK_LOST, and no capture is ever taken."""
+    bench = await tracking_bench(dut, seed=62)
+    await tracking_start(bench)
+    for loss in range(3):
+        await bench.cycles(bench.rng.randrange(5, 30))
+        set_locks(bench, acquisition=1)
+        await wait_state(bench, spec.PULL_IN, 10)
+        if loss == 2:
+            set_locks(bench, carrier=1)
+        await bench.cycles(bench.rng.randrange(5, 30))
+        assert not (await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"], "LOCK_LOST before any loss"
+        count = len(run_starts(bench))
+        fall = set_locks(bench, acquisition=0)
+        restart = await wait_run_start(bench, count + 1)
+        assert moment_at(bench, fall).state == spec.PULL_IN
+        for moment in moments(bench, fall + 1, restart - 1):
+            assert moment.state == spec.PENDING and not moment.acq_enable and not moment.track_enable, moment
+        moment = moment_at(bench, restart)
+        assert moment.state == spec.ACQUIRE and moment.acq_enable and not moment.track_enable, moment
+        assert (await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"], f"loss {loss}: no LOCK_LOST"
+        await bench.write("IRQ_STATUS", spec.IRQ["LOCK_LOST"])
+    assert not bench.resampler.decisions, "capture taken in a run that never reached RUN"
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def lock_lost_in_run(dut):
+    """Code lock lost in RUN: the open capture ends at its next period boundary with the lock-lost flag
+    and its periods done, no capture follows, and once it has ended the run goes through PENDING into a
+    new ACQUIRE. The counted run then delivers the captures it still owes."""
+    bench = await tracking_bench(dut, seed=63, periods=3, run_kind=spec.COUNTED, count=5)
+    ends = record_ends(bench)
+    await bench.write("IRQ_ENABLE", spec.IRQ["LOCK_LOST"])
+    await tracking_start(bench)
+    await lock_up(bench)
+    await bench.until(lambda: len(bench.resampler.starts) >= 3 and bench.resampler.capture is not None
+                      and bench.resampler.capture["done"] == 1, 400, "third capture in its second period")
+    await bench.cycles(2)
+    open_tag = bench.resampler.capture["tag"]
+    fall = set_locks(bench, acquisition=0)
+    end_boundary = next_decision(bench, fall + 1)
+    restart = await wait_run_start(bench, 2)
+
+    assert not moment_at(bench, fall).end_request
+    pending = next(m.cycle for m in moments(bench, fall, restart) if m.state == spec.PENDING)
+    for moment in moments(bench, fall + 1, pending - 1):
+        assert moment.state == spec.RUN and moment.end_request and not moment.enable, moment
+    assert not moment_at(bench, pending).end_request
+    late = [cycle for cycle, _ in bench.resampler.decisions if cycle > fall]
+    assert not late, f"captures taken after the loss in cycles {late}"
+    closing = [item for item in ends if item[1] == open_tag and item[0] > fall]
+    assert closing, "the open capture did not end"
+    report, _, periods_done, status = closing[0]
+    assert report == end_boundary + bench.resampler.report_delay, (
+        f"open capture ended in cycle {report}, next period boundary after the loss in cycle {end_boundary}")
+    assert periods_done == 2 and status["periods_done"] == 2, (periods_done, status)
+    assert status["lock_lost"] == 1, f"open capture's status {status}"
+    assert pending > report, "PENDING before the open capture ended"
+    earlier = [item for item in ends if item[0] < fall]
+    assert len(earlier) == 2 and not any(item[3]["lock_lost"] for item in earlier), earlier
+    assert moment_at(bench, restart).acq_enable and moment_at(bench, restart).state == spec.ACQUIRE
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"]
+    assert bench.trace[-1][1].irq
+
+    # The run still owes two captures
+    await lock_up(bench)
+    await wait_idle(bench)
+    await wait_released(bench)
+    assert len(accepted_tags(bench)) == 5, f"captures {bench.resampler.starts}"
+    assert len(run_starts(bench)) == 2
+    assert (await bench.read("IRQ_STATUS")) & spec.IRQ["RUN_DONE"]
+    assert sum(item[3]["lock_lost"] for item in ends) == 1
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def lock_lost_meets_boundary(dut):
+    """Code lock lost in RUN a few cycles around a period boundary: the capture open at the numberer ends
+    at the next boundary with the flag and its periods, captures that ended earlier carry no flag, and
+    none starts after the loss."""
+    bench = await tracking_bench(dut, seed=64, periods=2, use_master=False)
+    ends = record_ends(bench)
+    for offset in (-3, -2, -1, 0, 1, 2, 3):
+        count = len(run_starts(bench))
+        await tracking_start(bench)
+        run = await lock_up(bench)
+        await bench.until(lambda: len([c for c, _ in bench.resampler.decisions if c > run]) >= 2, 200, "captures")
+        fall = next_decision(bench, bench.cycle + 6) + offset
+        snapshot = {}
+
+        def look(cycle, out, inputs, fall=fall, snapshot=snapshot):
+            if cycle == fall:
+                snapshot.update(capture=dict(bench.resampler.capture or {}),
+                                boundary=bench.resampler.next_boundary)
+        bench.hooks.append(look)
+        fall_at(bench, fall)
+        restart = await wait_run_start(bench, count + 2, limit=600)
+        bench.hooks.remove(look)
+        capture = snapshot["capture"]
+        assert capture, f"offset {offset}: stimulus problem, no capture open at the loss"
+        late = [cycle for cycle, _ in bench.resampler.decisions if fall < cycle < restart]
+        assert not late, f"offset {offset}: captures taken after the loss in cycles {late}"
+        closing = [item for item in ends if item[1] == capture["tag"] and item[0] > fall]
+        assert closing, f"offset {offset}: the capture open at the loss did not end"
+        report, _, periods_done, status = closing[0]
+        assert report == snapshot["boundary"] + bench.resampler.report_delay, f"offset {offset}: end in {report}"
+        assert periods_done == capture["done"] + 1 == status["periods_done"], (offset, capture, status)
+        assert status["lock_lost"] == 1, f"offset {offset}: status {status}"
+        # A capture that ended at a boundary within the report delay before the loss is still open as
+        # far as control can tell, so only earlier ones are checked
+        before = [item for item in ends if run < item[0] < fall]
+        assert before, f"offset {offset}: stimulus problem, no capture ended before the loss"
+        assert not any(item[3]["lock_lost"] for item in before), f"offset {offset}: {before}"
+        assert not moment_at(bench, fall).end_request and moment_at(bench, fall + 1).end_request
+        await bench.ctrl(spec.ABORT)
+        await wait_idle(bench)
+        await wait_released(bench)
+        set_locks(bench, carrier=0, code=0)
+        await bench.write("IRQ_STATUS", spec.IRQ["LOCK_LOST"])
+    lost = [item for item in ends if item[3]["lock_lost"]]
+    assert len(lost) >= 7
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def tracking_ends_before_run(dut):
+    """STOP or ABORT in ACQUIRE or PULL_IN ends the run in IDLE with RUN_DONE, and a committed run-level
+    change there restarts the run through PENDING into a new ACQUIRE with the new loop settings."""
+    bench = await tracking_bench(dut, seed=65)
+    for state in (spec.ACQUIRE, spec.PULL_IN):
+        for command in (spec.STOP, spec.ABORT):
+            await tracking_start(bench)
+            await bench.cycles(10)
+            if state == spec.PULL_IN:
+                set_locks(bench, acquisition=1)
+                await wait_state(bench, spec.PULL_IN, 10)
+                await bench.cycles(10)
+            assert await bench.state() == state
+            await bench.write("IRQ_STATUS", spec.IRQ["RUN_DONE"])
+            mark = bench.cycle
+            await bench.ctrl(command)
+            await wait_state(bench, spec.IDLE, 5)
+            await bench.cycles(3)
+            idle = next(m.cycle for m in moments(bench, mark, bench.cycle) if m.state == spec.IDLE)
+            for moment in moments(bench, idle, bench.cycle):
+                assert not moment.acq_enable and not moment.track_enable, moment
+            assert (await bench.read("IRQ_STATUS")) & spec.IRQ["RUN_DONE"], f"state {state} command {command:#x}"
+            aborts = [moment for moment in moments(bench, mark, bench.cycle) if moment.abort]
+            assert len(aborts) == int(command == spec.ABORT)
+            set_locks(bench, acquisition=0)
+            await bench.cycles(40)
+    assert not bench.resampler.decisions
+    assert not (await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"], "a STOP or ABORT counted as a loss"
+
+    # Run-level change: RESTART with both enables high, then PENDING with both low and a new ACQUIRE
+    detect = 0x0400
+    for state in (spec.ACQUIRE, spec.PULL_IN):
+        count = len(run_starts(bench))
+        await tracking_start(bench)
+        await bench.cycles(10)
+        if state == spec.PULL_IN:
+            set_locks(bench, acquisition=1)
+            await wait_state(bench, spec.PULL_IN, 10)
+        old = bench.trace[-1][1].loop_cfg
+        detect += 0x0123
+        detects = []
+
+        def watch(cycle, out, inputs, detects=detects):
+            detects.append((cycle, out.loop_cfg["detect_factor"]))
+        bench.hooks.append(watch)
+        await bench.write("ACQ_DETECT", detect)
+        await bench.ctrl(spec.COMMIT)
+        restart = await wait_run_start(bench, count + 2)
+        bench.hooks.remove(watch)
+        assert all(value == (detect if cycle >= restart else old["detect_factor"]) for cycle, value in detects), (
+            f"loop settings changed outside the restart in cycle {restart}")
+        states = [moment.state for moment in moments(bench, run_starts(bench)[count].cycle, restart)]
+        assert spec.RESTART in states and spec.PENDING in states, f"state {state}: states {set(states)}"
+        first_restart = next(m.cycle for m in bench.history if m.cycle > run_starts(bench)[count].cycle
+                             and m.state == spec.RESTART)
+        for moment in moments(bench, first_restart, restart - 1):
+            # The loops stay enabled in RESTART, so a capture completing there is still tracked
+            in_restart = moment.state == spec.RESTART
+            assert moment.state in (spec.RESTART, spec.PENDING), moment
+            assert moment.acq_enable == in_restart and moment.track_enable == in_restart, moment
+        moment = moment_at(bench, restart)
+        assert moment.state == spec.ACQUIRE and moment.acq_enable and not moment.track_enable
+        set_locks(bench, acquisition=0)
+        await bench.cycles(2)
+        assert bench.trace[-1][1].loop_cfg == dict(old, detect_factor=detect), bench.trace[-1][1].loop_cfg
+        await bench.ctrl(spec.ABORT)
+        await wait_idle(bench)
+    assert not bench.resampler.decisions
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def tracking_run_commands(dut):
+    """In RUN a tracking run takes STOP, ABORT and run-level changes as a shared-reference run does, and
+    its loops stay enabled exactly while it is in RUN, STOPPING or RESTART."""
+    bench = await tracking_bench(dut, seed=66, periods=3)
+    ends = record_ends(bench)
+    for command in ("stop", "abort", "change"):
+        count = len(run_starts(bench))
+        await tracking_start(bench)
+        await lock_up(bench)
+        await bench.until(lambda: len([c for c, _ in bench.resampler.decisions
+                                       if c > run_starts(bench)[count].cycle]) >= 2
+                          and bench.resampler.capture is not None, 300, "captures")
+        running = bench.resampler.capture["tag"]
+        mark = bench.cycle
+        if command == "stop":
+            await bench.ctrl(spec.STOP)
+            await wait_idle(bench)
+            assert any(item[1] == running and item[0] > mark and not item[3]["lock_lost"] for item in ends), (
+                "the capture open at STOP did not complete")
+        elif command == "abort":
+            await bench.ctrl(spec.ABORT)
+            await wait_idle(bench)
+            assert [tag for cycle, tag in bench.resampler.aborted if cycle > mark] == [running]
+        else:
+            await bench.write("LOCK_THRESHOLD", 0x01230045)
+            await bench.ctrl(spec.COMMIT)
+            restart = await wait_run_start(bench, count + 2)
+            assert moment_at(bench, restart).state == spec.ACQUIRE
+            assert any(item[1] == running and mark < item[0] < restart for item in ends), (
+                "the capture open at the commit did not complete")
+            assert bench.trace[-1][1].loop_cfg["code_threshold"] == 0x0123
+            assert bench.trace[-1][1].loop_cfg["carrier_threshold"] == 0x0045
+            await bench.ctrl(spec.ABORT)
+            await wait_idle(bench)
+        for moment in moments(bench, mark, bench.cycle):
+            tracking = moment.state in (spec.PULL_IN, spec.RUN, spec.STOPPING, spec.RESTART)
+            assert moment.track_enable == tracking, moment
+            assert moment.acq_enable == (tracking or moment.state == spec.ACQUIRE), moment
+            assert not moment.end_request
+        set_locks(bench, acquisition=0, carrier=0, code=0)
+        await wait_released(bench)
+    assert not (await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"]
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def random_tracking(dut):
+    """Random commands and commits in tracking and shared-reference mode while acquisition and the loops
+    gain and lose lock at random, with the context model and the bound assertions checking throughout.
+    No capture is taken between a loss and the next entry into RUN, every run ends and every context is
+    released."""
+    bench = await start_bench(dut, seed=67)
+    rng = random.Random(67)
+    bench.accumulator.correlate = 12
+    bench.resampler.event_rate = 0.1
+    locks_follow_enables(bench)
+    losses = []
+
+    def locks(cycle, out, inputs):
+        if out.acq_enable and not bench.acquisition_lock and rng.random() < 0.02:
+            bench.acquisition_lock = 1
+        elif out.acq_enable and bench.acquisition_lock and rng.random() < 0.004:
+            bench.acquisition_lock = 0
+            losses.append(cycle)
+        if out.track_enable and rng.random() < 0.03:
+            bench.carrier_lock = int(rng.random() < 0.8)
+            bench.code_lock = int(rng.random() < 0.8)
+    bench.hooks.append(locks)
+    await bench.configure(n=31, k=1, periods=2, mode=1, stride=0x10000)
+    for step in range(100):
+        action = rng.random()
+        if action < 0.3:
+            await bench.write("RUN_CONTROL", rng.choice([0, 1, 2]))
+            await bench.write("CAPTURE_COUNT", rng.randrange(1, 6))
+            await bench.ctrl(spec.START)
+        elif action < 0.36:
+            await bench.ctrl(spec.STOP)
+        elif action < 0.42:
+            await bench.ctrl(spec.ABORT)
+        elif action < 0.55:
+            await bench.write("PERIODS", rng.randrange(1, 4))
+            await bench.ctrl(spec.COMMIT)
+        elif action < 0.62:
+            await bench.write("LOCK_THRESHOLD", rng.getrandbits(32))
+            await bench.ctrl(spec.COMMIT)
+        elif action < 0.66:
+            await bench.write("MODE", int(rng.random() < 0.75))
+            await bench.ctrl(spec.COMMIT)
+        elif action < 0.74:
+            bench.readout.stalled = not bench.readout.stalled
+        await bench.cycles(rng.randrange(10, 120))
+    bench.readout.stalled = False
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+    await wait_released(bench)
+    await bench.cycles(40)
+
+    runs = [m.cycle for m in bench.history if m.state == spec.RUN and moment_at(bench, m.cycle - 1).state != spec.RUN]
+    tracked = [cycle for cycle in losses if moment_at(bench, cycle).state in (spec.RUN, spec.STOPPING)]
+    assert len(tracked) >= 3, f"only {len(tracked)} losses in RUN, too few to test"
+    for cycle in tracked:
+        back = next((run for run in runs if run > cycle), bench.cycle)
+        late = [decision for decision, _ in bench.resampler.decisions if cycle < decision < back]
+        assert not late, f"loss in cycle {cycle}: captures taken in cycles {late} before RUN again"
+    model = bench.model
+    assert model.started > 10, f"only {model.started} captures in the random run"
+    assert await bench.read("CAPTURES_STARTED") == model.started
+    assert await bench.read("CAPTURES_DROPPED") == model.dropped
+    assert await bench.read("RECORDS_PUBLISHED") == model.published
+    assert not (await bench.status()) & spec.READOUT_BUSY
