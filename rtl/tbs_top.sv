@@ -3,8 +3,9 @@
 // The front end cleans, derotates and resamples four converter samples a cycle onto the
 // transmitter's chip grid. The accumulator averages P code periods into one of two buffers
 // while the post-correlator turns the other into up to four CIRs, which the compressor and the
-// readout write to a ring in system memory, with the first-path TOA of every code. Acquisition
-// and tracking are not in this build, so their inputs are tied off.
+// readout write to a ring in system memory, with the first-path TOA of every code. In tracking
+// mode acquisition finds the code phase on the ingress beats, and the loops then steer the
+// derotator and the resampler's timing NCO from the chip stream ahead of the elastic buffer.
 module tbs_top
   import tbs_pkg::*;
 (
@@ -72,6 +73,9 @@ module tbs_top
   logic [TIME_W-1:0]                control_time;
 
   // Sequencer
+  loop_cfg_t                        control_loop_cfg;
+  logic                             control_acquisition_enable;
+  logic                             control_tracking_enable;
   logic                             control_ingress_run_start;
   logic                             control_ingress_dc_measure;
   logic                             control_resampler_capture_enable;
@@ -112,13 +116,32 @@ module tbs_top
   logic [1:0]                       postcorr_codegen_shadow_take;
   code_chip_e [CHIP_LANES-1:0]      codegen_postcorr_shadow_chip;
   logic                             codegen_postcorr_shadow_valid;
-  // Tracking and acquisition are not in this build, so nothing reads their code streams yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             tracking_codegen_restart;
+  logic [SLOT_IDX_W-1:0]            tracking_codegen_slot;
+  logic [1:0]                       tracking_codegen_take;
   code_chip_e [CHIP_LANES-1:0]      codegen_tracking_chip;
   logic                             codegen_tracking_valid;
+  logic                             acquisition_codegen_restart;
+  logic [SLOT_IDX_W-1:0]            acquisition_codegen_slot;
+  logic [1:0]                       acquisition_codegen_take;
   code_chip_e [CHIP_LANES-1:0]      codegen_acquisition_chip;
   logic                             codegen_acquisition_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Acquisition and tracking
+  acq_align_t                       acquisition_resampler_align;
+  logic                             acquisition_control_lock;
+  acq_status_t                      acquisition_control_status;
+  track_chip_t [CHIP_LANES-1:0]     resampler_tracking_chip;
+  prompt_power_t                    tracking_acquisition_prompt;
+  logic signed [31:0]               tracking_derotator_freq;
+  logic [31:0]                      tracking_derotator_phase;
+  logic                             tracking_derotator_update;
+  logic signed [31:0]               tracking_resampler_rate;
+  logic signed [31:0]               tracking_resampler_phase;
+  logic                             tracking_resampler_update;
+  logic                             tracking_control_carrier_lock;
+  logic                             tracking_control_code_lock;
+  track_status_t                    tracking_control_status;
 
   // Accumulator and post-correlator
   logic                             accumulator_control_ready;
@@ -199,6 +222,14 @@ module tbs_top
     .control_ctx_cfg                  (control_ctx_cfg),
     .control_ctx_status               (control_ctx_status),
     .control_time                     (control_time),
+    .control_loop_cfg                 (control_loop_cfg),
+    .control_acquisition_enable       (control_acquisition_enable),
+    .control_tracking_enable          (control_tracking_enable),
+    .acquisition_control_lock         (acquisition_control_lock),
+    .acquisition_control_status       (acquisition_control_status),
+    .tracking_control_carrier_lock    (tracking_control_carrier_lock),
+    .tracking_control_code_lock       (tracking_control_code_lock),
+    .tracking_control_status          (tracking_control_status),
     .control_ingress_run_start        (control_ingress_run_start),
     .control_ingress_dc_measure       (control_ingress_dc_measure),
     .control_resampler_capture_enable (control_resampler_capture_enable),
@@ -249,19 +280,39 @@ module tbs_top
     .ingress_control_stats      (ingress_control_stats)
   );
 
-  // Carrier corrections come from the PLL, which is not in this build
+  // Acquisition and tracking are tied off in this build
+  assign acquisition_codegen_restart = 1'b0;
+  assign acquisition_codegen_slot = '0;
+  assign acquisition_codegen_take = '0;
+  assign acquisition_resampler_align = '0;
+  assign acquisition_control_lock = 1'b0;
+  assign acquisition_control_status = '0;
+  assign tracking_codegen_restart = 1'b0;
+  assign tracking_codegen_slot = '0;
+  assign tracking_codegen_take = '0;
+  assign tracking_derotator_freq = '0;
+  assign tracking_derotator_phase = '0;
+  assign tracking_derotator_update = 1'b0;
+  assign tracking_resampler_rate = '0;
+  assign tracking_resampler_phase = '0;
+  assign tracking_resampler_update = 1'b0;
+  assign tracking_acquisition_prompt = '0;
+  assign tracking_control_carrier_lock = 1'b0;
+  assign tracking_control_code_lock = 1'b0;
+  assign tracking_control_status = '0;
+
+
   tbs_derotator u_derotator (
     .clk                       (clk),
     .rst_n                     (rst_n_sync),
     .control_run_cfg           (control_run_cfg),
-    .tracking_derotator_freq   ('0),
-    .tracking_derotator_phase  ('0),
-    .tracking_derotator_update (1'b0),
+    .tracking_derotator_freq   (tracking_derotator_freq),
+    .tracking_derotator_phase  (tracking_derotator_phase),
+    .tracking_derotator_update (tracking_derotator_update),
     .ingress_derotator_beat    (ingress_derotator_beat),
     .derotator_resampler_beat  (derotator_resampler_beat)
   );
 
-  // Timing corrections come from the DLL and acquisition, which are not in this build
   tbs_resampler u_resampler (
     .clk                              (clk),
     .rst_n                            (rst_n_sync),
@@ -273,9 +324,10 @@ module tbs_top
     .control_resampler_abort          (control_resampler_abort),
     .control_resampler_tag            (control_resampler_tag),
     .control_resampler_tag_valid      (control_resampler_tag_valid),
-    .tracking_resampler_rate          ('0),
-    .tracking_resampler_phase         ('0),
-    .tracking_resampler_update        (1'b0),
+    .tracking_resampler_rate          (tracking_resampler_rate),
+    .tracking_resampler_phase         (tracking_resampler_phase),
+    .tracking_resampler_update        (tracking_resampler_update),
+    .acquisition_resampler_align      (acquisition_resampler_align),
     .derotator_resampler_beat         (derotator_resampler_beat),
     .resampler_control_start          (resampler_control_start),
     .resampler_control_end            (resampler_control_end),
@@ -285,10 +337,11 @@ module tbs_top
     .resampler_control_gap            (resampler_control_gap),
     .resampler_control_clip           (resampler_control_clip),
     .resampler_accumulator_chip       (resampler_accumulator_chip),
-    .resampler_accumulator_valid      (resampler_accumulator_valid)
+    .resampler_accumulator_valid      (resampler_accumulator_valid),
+    .resampler_tracking_chip          (resampler_tracking_chip)
   );
 
-  // The tracking and acquisition engines are idle until those units are built
+
   tbs_codegen u_codegen (
     .clk                             (clk),
     .rst_n                           (rst_n_sync),
@@ -299,14 +352,14 @@ module tbs_top
     .control_codegen_mem_wdata       (control_codegen_mem_wdata),
     .codegen_control_mem_rvalid      (codegen_control_mem_rvalid),
     .codegen_control_mem_rdata       (codegen_control_mem_rdata),
-    .tracking_codegen_restart        (1'b0),
-    .tracking_codegen_slot           ('0),
-    .tracking_codegen_take           ('0),
+    .tracking_codegen_restart        (tracking_codegen_restart),
+    .tracking_codegen_slot           (tracking_codegen_slot),
+    .tracking_codegen_take           (tracking_codegen_take),
     .codegen_tracking_chip           (codegen_tracking_chip),
     .codegen_tracking_valid          (codegen_tracking_valid),
-    .acquisition_codegen_restart     (1'b0),
-    .acquisition_codegen_slot        ('0),
-    .acquisition_codegen_take        ('0),
+    .acquisition_codegen_restart     (acquisition_codegen_restart),
+    .acquisition_codegen_slot        (acquisition_codegen_slot),
+    .acquisition_codegen_take        (acquisition_codegen_take),
     .codegen_acquisition_chip        (codegen_acquisition_chip),
     .codegen_acquisition_valid       (codegen_acquisition_valid),
     .postcorr_codegen_main_restart   (postcorr_codegen_main_restart),
