@@ -1,0 +1,277 @@
+"""Tests of tbs_tracking against the loop model, update by update."""
+
+import random
+
+import cocotb
+
+from tbs_model.loops import STAGE_LOCKED, STAGE_PULL, TrackSettings
+from tracking_bench import (TrackingBench, beat_pattern, fixed_pattern, label, code_of_length,
+                            random_values, signal_values)
+
+DRAIN_CYCLES = 200
+
+
+def events_with(events, key, value=None):
+    return [e for _, e in events if key in e and (value is None or e[key] == value)]
+
+
+async def tracking_run(bench, values, align_index, phase_offset, per_cycle, rng):
+    await bench.run_start()
+    await bench.idle(rng.randint(2, 6))
+    chips = label(values, bench.code_length, align_index, phase_offset, rng)
+    await bench.stream(chips, per_cycle)
+    await bench.idle(DRAIN_CYCLES)
+
+
+@cocotb.test()
+async def test_random_chips(dut):
+    """Random chips on random codes with zeros, one to three a beat with gaps."""
+    rng = random.Random(11)
+    for trial, code_length in enumerate((15, 31, 63, 100)):
+        code = [rng.choice((1, -1, 1, -1, 0)) for _ in range(code_length)]
+        settings = TrackSettings(log2_periods=rng.randint(0, 2), fll_enable=trial % 2,
+                                 carrier_threshold=0x4000, code_threshold=0x4000)
+        bench = TrackingBench(dut, code, settings, seed=trial, memory=trial >= 2, stall=0.1)
+        await bench.start(clock=trial == 0)
+        periods = 24
+        values = random_values(periods * code_length + 2 * code_length, rng)
+        await tracking_run(bench, values, rng.randint(1, 20), rng.randrange(code_length),
+                           beat_pattern(rng), rng)
+        events, owed = bench.check(1, exact=True)
+        assert owed >= periods, f"only {owed} periods"
+        assert events_with(events, "derotator"), "no loop update"
+
+
+@cocotb.test()
+async def test_signal_pull_in(dut):
+    """A received code with a small offset: FLL, then PLL and DLL until both locks are set."""
+    rng = random.Random(12)
+    code_length = 63
+    code = code_of_length(code_length, rng)
+    settings = TrackSettings(log2_periods=1)
+    bench = TrackingBench(dut, code, settings, seed=3, memory=True, stall=0.1)
+    await bench.start()
+    offset = rng.randrange(code_length)
+    values = signal_values(40 * code_length, code, offset, rng, phase=0.001, turn_per_chip=1e-6,
+                           early=0.5)
+    await tracking_run(bench, values, 7, offset, beat_pattern(rng), rng)
+    events, _ = bench.check(1, exact=True)
+    assert events_with(events, "stage", STAGE_PULL), "the FLL stage never ended"
+    assert events_with(events, "stage", STAGE_LOCKED), "the loops never locked"
+
+
+@cocotb.test()
+async def test_signal_lock_loss(dut):
+    """Locks set, then a timing error and a phase step make them fall again."""
+    rng = random.Random(13)
+    code_length = 31
+    code = code_of_length(code_length, rng)
+    settings = TrackSettings(log2_periods=0, fll_enable=0, carrier_threshold=0x300,
+                             code_threshold=0x600)
+    bench = TrackingBench(dut, code, settings, seed=4)
+    await bench.start()
+    offset = 5
+    first = signal_values(12 * code_length, code, offset, rng, phase=0.002, noise=5.0)
+    second = signal_values(12 * code_length, code, offset + 12 * code_length, rng, phase=0.1,
+                           early=0.8, noise=5.0)
+    await tracking_run(bench, first + second, 3, offset, beat_pattern(rng, gaps=0.0), rng)
+    events, _ = bench.check(1, exact=True)
+    assert events_with(events, "carrier_lock", True) and events_with(events, "carrier_lock", False)
+    assert events_with(events, "code_lock", True) and events_with(events, "code_lock", False)
+
+
+@cocotb.test()
+async def test_throughput_n15_u0(dut):
+    """N = 15 and one update a period: 2.67 chips a cycle from an LFSR-like replica, then
+    about two a cycle in bursts of three from a stalling memory-like replica."""
+    rng = random.Random(14)
+    code = code_of_length(15, rng)
+    for fll, memory, pattern in ((1, False, fixed_pattern((3, 3, 2))),
+                                 (0, True, beat_pattern(rng, gaps=0.0, weights=(1, 1, 1)))):
+        settings = TrackSettings(log2_periods=0, fll_enable=fll)
+        bench = TrackingBench(dut, code, settings, seed=5 + fll, memory=memory, stall=0.1)
+        await bench.start(clock=fll == 1)
+        offset = rng.randrange(15)
+        values = signal_values(120 * 15, code, offset, rng, phase=0.003, turn_per_chip=2e-5)
+        await tracking_run(bench, values, 2, offset, pattern, rng)
+        events, owed = bench.check(1, exact=True)
+        assert owed >= 119
+        assert len(events_with(events, "resampler")) >= 100, "too few updates"
+
+
+@cocotb.test()
+async def test_widths_n1023_u7(dut):
+    """N = 1023 with 128-period updates and full-scale chips: the widest sums."""
+    rng = random.Random(15)
+    code = code_of_length(1023, rng)
+    settings = TrackSettings(log2_periods=7, fll_enable=1, carrier_threshold=0x7FFF)
+    bench = TrackingBench(dut, code, settings, seed=6)
+    await bench.start()
+    offset = rng.randrange(1023)
+    periods = 4 + 2 * 128 + 1
+    values = [({"i": 511 * c, "q": -511 * c}, {"i": 511 * c, "q": 511 * c})
+              for c in (code[(k + offset) % 1023] for k in range(periods * 1023 + 1))]
+    await tracking_run(bench, values, 1, offset, fixed_pattern((2,)), rng)
+    events, _ = bench.check(1, exact=True)
+    assert len(events_with(events, "resampler")) == 2, "expected two 128-period updates"
+    assert max(e["prompt_power"] for _, e in events if "prompt_power" in e) == 2 * (511 * 1023) ** 2
+
+
+@cocotb.test()
+async def test_fll_off(dut):
+    """FLL disabled: the first update block starts with the first period."""
+    rng = random.Random(16)
+    code = code_of_length(127, rng)
+    settings = TrackSettings(log2_periods=2, fll_enable=0)
+    bench = TrackingBench(dut, code, settings, seed=7)
+    await bench.start()
+    offset = rng.randrange(127)
+    values = signal_values(30 * 127, code, offset, rng, phase=0.01, early=0.6)
+    await tracking_run(bench, values, 40, offset, beat_pattern(rng), rng)
+    events, _ = bench.check(1, exact=True)
+    assert not events_with(events, "df"), "the FLL ran although disabled"
+    assert len(events_with(events, "resampler")) == 1 + 30 // 4
+
+
+@cocotb.test()
+async def test_run_start_mid_run(dut):
+    """A run start in mid-period clears the loops, and the next run starts from scratch."""
+    rng = random.Random(17)
+    code = code_of_length(31, rng)
+    settings = TrackSettings(log2_periods=0)
+    bench = TrackingBench(dut, code, settings, seed=8, memory=True, stall=0.05)
+    await bench.start()
+    offset = rng.randrange(31)
+    values = signal_values(40 * 31 + 17, code, offset, rng, phase=0.002, turn_per_chip=1e-5)
+    await bench.run_start()
+    await bench.stream(label(values, 31, 4, offset, rng), beat_pattern(rng))
+    offset = rng.randrange(31)
+    values = signal_values(30 * 31, code, offset, rng, phase=-0.004)
+    await bench.run_start()
+    await bench.stream(label(values, 31, 9, offset, rng), beat_pattern(rng))
+    await bench.idle(DRAIN_CYCLES)
+    _, owed = bench.check(1, exact=False)
+    assert owed >= 30
+    bench.check(2, exact=True)
+    assert bench.segments[2].updates[0][1:] == ((0, 0), (0, 0)), "no zero update at the run start"
+
+
+@cocotb.test()
+async def test_enable_falling(dut):
+    """Enable falls in mid-run: no update and no prompt power until the next run start."""
+    rng = random.Random(18)
+    code = code_of_length(31, rng)
+    settings = TrackSettings(log2_periods=0)
+    bench = TrackingBench(dut, code, settings, seed=9)
+    await bench.start()
+    offset = rng.randrange(31)
+    values = signal_values(50 * 31, code, offset, rng, phase=0.002)
+    chips = label(values, 31, 2, offset, rng)
+    await bench.run_start()
+    await bench.stream(chips[:25 * 31 + 11], beat_pattern(rng))
+    bench.enable = 0
+    await bench.stream(chips[25 * 31 + 11:], beat_pattern(rng))
+    fall = bench.segment.cut_cycle
+    held = bench.segment.status[-1][1]
+    await bench.idle(50)
+    assert all(cycle < fall for cycle, *_ in bench.segment.updates), "update after enable fell"
+    assert all(cycle < fall + 3 for cycle, _ in bench.segment.prompts), "prompt power after enable fell"
+    assert bench.segment.status[-1][1] == held, "state changed while disabled"
+    _, owed = bench.check(1, exact=False)
+    assert owed >= 15
+
+    # A new run with the enable high again
+    bench.enable = 1
+    offset = rng.randrange(31)
+    values = signal_values(20 * 31, code, offset, rng, phase=0.001)
+    await tracking_run(bench, values, 3, offset, beat_pattern(rng), rng)
+    bench.check(2, exact=True)
+
+
+@cocotb.test()
+async def test_shared_reference(dut):
+    """Shared-reference mode: a run start sends nothing, clears what a tracking run left in the
+    status, and the loops stay quiet."""
+    rng = random.Random(19)
+    code = code_of_length(15, rng)
+    bench = TrackingBench(dut, code, TrackSettings(log2_periods=0, fll_enable=0), seed=10)
+    await bench.start()
+    values = signal_values(30 * 15, code, 0, rng, phase=0.001, noise=2.0)
+    await tracking_run(bench, values, 1, 0, beat_pattern(rng), rng)
+    events, _ = bench.check(1, exact=True)
+    assert events_with(events, "stage", STAGE_LOCKED), "the tracking run did not lock"
+
+    bench.set_mode(0)
+    await bench.idle(2)
+    shared = len(bench.segments) - 1
+    start_cycle = bench.cycle + 1
+    taken = bench.taken
+    await bench.step(run_start=1)
+    values = random_values(40 * 15, rng)
+    await bench.stream(label(values, 15, 0, 0, rng), beat_pattern(rng))
+    await bench.idle(DRAIN_CYCLES)
+    segment = bench.segments[shared]
+    assert len(bench.segments) - 1 == shared, "a shared-reference run start opened a run"
+    assert all(cycle < start_cycle for cycle, *_ in segment.updates), "update in shared-reference mode"
+    assert all(cycle < start_cycle for cycle, _ in segment.prompts), "prompt power in shared-reference mode"
+    assert bench.taken == taken, "replica chips taken in shared-reference mode"
+    zero = {"stage": 0, "carrier_lock": 0, "code_lock": 0, "freq": 0, "rate": 0, "phase_error": 0,
+            "code_error": 0}
+    assert all(status == zero for cycle, status in segment.status if cycle > start_cycle), \
+        "status not cleared by the shared-reference run start"
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset in mid-run: quiet until the next run start, which then matches the model."""
+    rng = random.Random(20)
+    code = code_of_length(31, rng)
+    settings = TrackSettings(log2_periods=1)
+    bench = TrackingBench(dut, code, settings, seed=11, memory=True, stall=0.1)
+    await bench.start()
+    offset = rng.randrange(31)
+    values = signal_values(20 * 31 + 9, code, offset, rng, phase=0.002)
+    await bench.run_start()
+    await bench.stream(label(values, 31, 3, offset, rng), beat_pattern(rng))
+
+    bench = TrackingBench(dut, code, settings, seed=12, memory=True, stall=0.1)
+    await bench.start(clock=False)
+    bench.enable = 0
+    for _ in range(20):
+        await bench.step(label(random_values(2, rng), 31, 0, 0, rng))
+        bench.check_quiet("after reset")
+    bench.enable = 1
+    offset = rng.randrange(31)
+    values = signal_values(20 * 31, code, offset, rng, phase=-0.003)
+    await tracking_run(bench, values, 3, offset, beat_pattern(rng), rng)
+    bench.check(1, exact=True)
+
+
+@cocotb.test()
+async def test_random_settings(dut):
+    """Random N, block length, gains and thresholds, over signal-like and random chips."""
+    rng = random.Random(21)
+    for trial in range(8):
+        code_length = rng.choice((15, 16, 31, 47, 63, 100, 127, 255))
+        code = code_of_length(code_length, rng)
+        settings = TrackSettings(
+            log2_periods=rng.choice((0, 1, 2, 3, 9)), fll_enable=rng.randint(0, 1),
+            pll_proportional=rng.randint(0, 31), pll_integral=rng.randint(0, 31),
+            dll_proportional=rng.randint(0, 31), dll_integral=rng.randint(0, 31),
+            fll_shift=rng.randint(0, 31), carrier_threshold=rng.choice((0, 0x100, 0x800, 0xFFFF)),
+            code_threshold=rng.choice((0, 0x400, 0x2000, 0xFFFF)))
+        bench = TrackingBench(dut, code, settings, seed=30 + trial, memory=rng.random() < 0.5,
+                              stall=0.1)
+        await bench.start(clock=trial == 0)
+        offset = rng.randrange(code_length)
+        periods = max(12, 1500 // code_length)
+        if trial % 3 == 2:
+            values = random_values(periods * code_length, rng)
+        else:
+            values = signal_values(periods * code_length, code, offset, rng,
+                                   phase=rng.uniform(-0.5, 0.5), turn_per_chip=rng.uniform(-1e-4, 1e-4),
+                                   early=rng.uniform(0.3, 0.7), noise=rng.uniform(2.0, 60.0))
+        await tracking_run(bench, values, rng.randint(1, code_length), offset,
+                           beat_pattern(rng, gaps=rng.uniform(0.0, 0.3)), rng)
+        events, owed = bench.check(1, exact=True)
+        assert owed >= periods - 2
