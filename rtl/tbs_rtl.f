@@ -14,4 +14,5 @@ tbs_farrow_table_pkg.sv
 -F units/readout.f
 -F units/control.f
 -F units/firstpath.f
+-F units/tracking.f
 tbs_top.sv

@@ -12,3 +12,4 @@ macros/fakeregfile_128x64.sv
 -F checkers/readout.f
 -F checkers/control.f
 -F checkers/firstpath.f
+-F checkers/tracking.f

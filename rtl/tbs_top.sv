@@ -280,26 +280,13 @@ module tbs_top
     .ingress_control_stats      (ingress_control_stats)
   );
 
-  // Acquisition and tracking are tied off in this build
+  // Acquisition is tied off in this build
   assign acquisition_codegen_restart = 1'b0;
   assign acquisition_codegen_slot = '0;
   assign acquisition_codegen_take = '0;
   assign acquisition_resampler_align = '0;
   assign acquisition_control_lock = 1'b0;
   assign acquisition_control_status = '0;
-  assign tracking_codegen_restart = 1'b0;
-  assign tracking_codegen_slot = '0;
-  assign tracking_codegen_take = '0;
-  assign tracking_derotator_freq = '0;
-  assign tracking_derotator_phase = '0;
-  assign tracking_derotator_update = 1'b0;
-  assign tracking_resampler_rate = '0;
-  assign tracking_resampler_phase = '0;
-  assign tracking_resampler_update = 1'b0;
-  assign tracking_acquisition_prompt = '0;
-  assign tracking_control_carrier_lock = 1'b0;
-  assign tracking_control_code_lock = 1'b0;
-  assign tracking_control_status = '0;
 
 
   tbs_derotator u_derotator (
@@ -341,6 +328,30 @@ module tbs_top
     .resampler_tracking_chip          (resampler_tracking_chip)
   );
 
+  tbs_tracking u_tracking (
+    .clk                           (clk),
+    .rst_n                         (rst_n_sync),
+    .control_run_cfg               (control_run_cfg),
+    .control_loop_cfg              (control_loop_cfg),
+    .control_tracking_enable       (control_tracking_enable),
+    .control_ingress_run_start     (control_ingress_run_start),
+    .resampler_tracking_chip       (resampler_tracking_chip),
+    .tracking_codegen_restart      (tracking_codegen_restart),
+    .tracking_codegen_slot         (tracking_codegen_slot),
+    .tracking_codegen_take         (tracking_codegen_take),
+    .codegen_tracking_chip         (codegen_tracking_chip),
+    .codegen_tracking_valid        (codegen_tracking_valid),
+    .tracking_derotator_freq       (tracking_derotator_freq),
+    .tracking_derotator_phase      (tracking_derotator_phase),
+    .tracking_derotator_update     (tracking_derotator_update),
+    .tracking_resampler_rate       (tracking_resampler_rate),
+    .tracking_resampler_phase      (tracking_resampler_phase),
+    .tracking_resampler_update     (tracking_resampler_update),
+    .tracking_acquisition_prompt   (tracking_acquisition_prompt),
+    .tracking_control_carrier_lock (tracking_control_carrier_lock),
+    .tracking_control_code_lock    (tracking_control_code_lock),
+    .tracking_control_status       (tracking_control_status)
+  );
 
   tbs_codegen u_codegen (
     .clk                             (clk),
