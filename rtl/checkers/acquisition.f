@@ -1,0 +1,3 @@
+// acquisition checkers
+tbs_acquisition_checker.sv
+tbs_acquisition_bind.sv
