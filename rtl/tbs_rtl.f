@@ -15,4 +15,5 @@ tbs_farrow_table_pkg.sv
 -F units/control.f
 -F units/firstpath.f
 -F units/tracking.f
+-F units/acquisition.f
 tbs_top.sv

@@ -13,3 +13,4 @@ macros/fakeregfile_128x64.sv
 -F checkers/control.f
 -F checkers/firstpath.f
 -F checkers/tracking.f
+-F checkers/acquisition.f

@@ -280,14 +280,23 @@ module tbs_top
     .ingress_control_stats      (ingress_control_stats)
   );
 
-  // Acquisition is tied off in this build
-  assign acquisition_codegen_restart = 1'b0;
-  assign acquisition_codegen_slot = '0;
-  assign acquisition_codegen_take = '0;
-  assign acquisition_resampler_align = '0;
-  assign acquisition_control_lock = 1'b0;
-  assign acquisition_control_status = '0;
-
+  tbs_acquisition u_acquisition (
+    .clk                          (clk),
+    .rst_n                        (rst_n_sync),
+    .control_run_cfg              (control_run_cfg),
+    .control_loop_cfg             (control_loop_cfg),
+    .control_acquisition_enable   (control_acquisition_enable),
+    .ingress_derotator_beat       (ingress_derotator_beat),
+    .tracking_acquisition_prompt  (tracking_acquisition_prompt),
+    .acquisition_codegen_restart  (acquisition_codegen_restart),
+    .acquisition_codegen_slot     (acquisition_codegen_slot),
+    .acquisition_codegen_take     (acquisition_codegen_take),
+    .codegen_acquisition_chip     (codegen_acquisition_chip),
+    .codegen_acquisition_valid    (codegen_acquisition_valid),
+    .acquisition_resampler_align  (acquisition_resampler_align),
+    .acquisition_control_lock     (acquisition_control_lock),
+    .acquisition_control_status   (acquisition_control_status)
+  );
 
   tbs_derotator u_derotator (
     .clk                       (clk),
