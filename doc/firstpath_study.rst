@@ -135,9 +135,8 @@ leaves 5 dB of margin under the weakest lobe top of a 20 dB path.
 The behavioural reference is ``tbs_model.firstpath.FirstPathEstimator`` in the NumPy model,
 which the study runs with ``fixed_point=True`` (normalized taps and rounded tables, as
 above). One code costs about 4,200 real multiplications (ten delay searches of eight
-17-tap products, ten amplitudes and nine removals of 35 taps). With 32 multipliers that is
-about 130 cycles, inside the correlator's time per code for N > 128. Shorter codes need a
-wider datapath or more time per code, which the RTL design must settle.
+17-tap products, ten amplitudes and nine removals of 35 taps). How the RTL spends them is
+described under Hardware cost below.
 
 Results
 -------
@@ -253,6 +252,57 @@ sampling noise.
 The study leaves out the Farrow filter and the tracking loops, which pass samples unchanged
 in shared-reference mode and add an error about 57 dB down in tracking mode, and channels
 of three or more paths.
+
+Hardware cost
+-------------
+
+The estimator runs the algorithm on one array of 35 lanes, each a 38 x 19-bit product made of
+two multipliers, that takes one micro-op a cycle. A micro-op is one of: 17 phase-referenced
+taps, two slope or correlation sums of the delay search, one rail of an amplitude, or one rail
+of a removal. A location takes 11 micro-ops (one for the phase-referenced taps, eight for the
+bisection and two for the amplitude) and each removal two more. A code with an earlier path
+takes ten locations and ten removals, 130 micro-ops, and a code without one takes 13. Two
+engine contexts share the array, and two snapshots hold the taps around each code's peak.
+
+The gap-free limit gives a code N x ceil(N/128) cycles. That covers 130 micro-ops from
+N = 129 up, and below it no schedule of this array can keep up with a stream of two-path
+codes. At N = 15 the limit leaves 15 cycles a code, so answering every code would take about
+4,200 / 15 = 280 multipliers, four times the array's 70, or a far shorter refinement. We kept
+the array and the algorithm, and codes that find no room are answered as not computed. The
+unit tests measured this at the limit with K = 1 to 4 (30 codes of each length, random one-
+and two-path channels):
+
+.. list-table:: Codes at the gap-free limit
+   :header-rows: 1
+
+   * - N
+     - cycles a code
+     - codes with a TOA
+   * - 15
+     - 15
+     - 10 of 30
+   * - 31
+     - 31
+     - 13 of 30
+   * - 127
+     - 127
+     - 24 of 30
+   * - 129
+     - 258
+     - 30 of 30
+   * - 255
+     - 510
+     - 30 of 30
+
+Short codes and long windows need no special case in the algorithm, because every index is
+taken modulo 2N. The hardware keeps the taps of the code's half-chip CIR in snapshot slots
+counted back from the peak, and the search back reads them eight a cycle. When the window
+reaches past 2N slots, the slots turn round like the CIR as the scan shifts them, so slot q
+always holds tap (lead - q) mod 2N. Below 24 chips the 45-tap working windows also hold the
+CIR more than once, and the snapshot copies each slot of the window's range from the slot one
+period nearer before the engine loads it. A path's removal can then reach a working window
+through two or three images of the CIR (N = 15 has 30 half-chip taps against a 79-lane reach),
+and the engine applies each image in turn, which adds two micro-ops for each extra image.
 
 Farrow interpolation
 --------------------

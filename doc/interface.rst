@@ -450,23 +450,24 @@ The CIR is circular, so tap t and tap t + N are the same tap, and every tap inde
 algorithm is taken modulo 2N on the half-chip CIR. A search-back window longer than the code
 therefore wraps round the CIR and meets taps again, and the earliest position in the window
 still wins. For example, with N = 31 and W = 32 the window starts 64 half-chips before the
-strongest tap, which is the tap two half-chips after it.
+strongest tap, which on the 62 half-chip taps is the tap two half-chips before it, and runs
+once round the whole CIR to end there again.
 
 A code is answered as not computed (TOA word 0, flag 6 set in the header) in three cases:
 
 * its noise mean has not arrived 255 cycles after its last tap,
-* a path amplitude does not fit the estimator's 18-bit datapath after normalization,
+* a path amplitude, after normalization, falls outside the 18-bit signed range,
 * it finds no room in the estimator.
 
 The estimator holds the taps of two codes at a time and answers codes in code order. A code
 finds room whenever the estimator's result for the code two before it has left by the time
 the code's first tap reaches the estimator, so only codes that arrive faster than the
-estimator works can be refused. Locating both paths of a two-path code takes 130 micro-ops
-on the estimator's one multiplier array, which issues one a cycle, and the contexts that feed
-it keep it busy about two thirds of the time. Every code is therefore answered at the
-gap-free limit for N of 129 and more, and back to back at the correlator's rate for N of 200
-and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer than one two-path
-code needs, so some codes are refused there. A refused code is never given a wrong TOA.
+estimator works can be refused. Locating both paths of a two-path code takes at least 130
+micro-ops on the estimator's one multiplier array, which issues one a cycle. Every code is
+answered at the gap-free limit for N of 129 and more, and back to back at the correlator's
+rate for N of 200 and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer
+than a two-path code needs, so some codes are refused there. A refused code is never given a
+wrong TOA.
 
 A code with no path over the threshold before its strongest one gets the strongest path's
 TOA. A header-only stub carries flag 6, since it holds no TOA.

@@ -47,6 +47,7 @@ module tbs_firstpath_context
     output logic         [             SHIFT_W-1:0]                context_scan_shift,
     output logic         [                     1:0]                context_scan_lane,
     output logic         [            WINDOW_W-1:0]                context_scan_window,
+    output logic         [              SIZE_W-1:0]                context_scan_size,
     output logic         [                    15:0]                context_scan_factor,
     output logic         [             2*TAP_W-1:0]                context_scan_noise,
     output logic         [             POWER_W-1:0]                context_scan_peak_power,
@@ -132,22 +133,50 @@ module tbs_firstpath_context
   assign amp_source = source_early ? amp_early_q : amp_strong_q;
 
   // Removal alignment: window lane of the removal's first lane, registered in CX_ALIGN to keep it
-  // off the array's request path
-  logic signed [ALIGN_W+1:0] align_wide;
-  logic align_hits;
-  logic signed [ALIGN_W-1:0] align_q;
-  logic align_hits_q;
+  // off the array's request path. On a short code the CIR repeats every 2N half-chips, so a
+  // removal can reach a window through up to three images, and we apply each one in turn.
+  localparam int unsigned REACH_W = SIZE_W + 3;
+  localparam int unsigned IMAGES = REM_IMAGES;
+
+  logic signed [REACH_W-1:0] align_wide;
+  logic [IMAGES-1:0][ALIGN_W-1:0] image_align;
+  logic [IMAGES-1:0] image_hits;
+  logic [IMAGES-1:0][ALIGN_W-1:0] image_align_q;
+  logic [IMAGES-1:0] image_pending_q;
+  logic image_first_q;
+  logic [IMAGES-1:0] image_now;
+  logic signed [ALIGN_W-1:0] image_lane;
+  logic image_any;
 
   always_comb begin
-    align_wide = (ALIGN_W + 2)'(delta_source >>> 5) + (ALIGN_W + 2)'(5);
+    align_wide = REACH_W'(delta_source >>> 5) + REACH_W'(5);
     if (source_early && !target_early) begin
-      align_wide = align_wide - (ALIGN_W + 2)'(dist_q);
+      align_wide = align_wide - REACH_W'(dist_q);
     end else if (!source_early && target_early) begin
-      align_wide = align_wide + (ALIGN_W + 2)'(dist_q);
+      align_wide = align_wide + REACH_W'(dist_q);
     end
-    align_hits = (align_wide >= (ALIGN_W + 2)'(ALIGN_MIN))
-        && (align_wide <= (ALIGN_W + 2)'(ALIGN_MAX));
+    for (int m = 0; m < int'(IMAGES); m++) begin
+      logic signed [REACH_W-1:0] lane;
+      lane = align_wide + REACH_W'(m - int'(IMAGES) / 2) * $signed({3'b000, record_q.size});
+      image_hits[m] = (lane >= REACH_W'(ALIGN_MIN)) && (lane <= REACH_W'(ALIGN_MAX));
+      image_align[m] = ALIGN_W'(lane);
+    end
   end
+
+  // The lowest pending image goes next
+  always_comb begin
+    image_now  = '0;
+    image_lane = '0;
+    for (int m = int'(IMAGES) - 1; m >= 0; m--) begin
+      if (image_pending_q[m]) begin
+        image_now = '0;
+        image_now[m] = 1'b1;
+        image_lane = image_align_q[m];
+      end
+    end
+  end
+
+  assign image_any = |image_pending_q;
 
   // Delay search geometry: centre tap and the offset v = 32 centre - start
   logic signed [DELTA_W-1:0] centre;
@@ -296,11 +325,11 @@ module tbs_firstpath_context
         end
       end
       CX_REM: begin
-        wants_array = align_hits_q && (issued_q < 3'd2);
+        wants_array = image_any && (issued_q < 3'd2);
         context_array_info.kind = OP_REM;
         context_array_info.part = issued_q[0];
         context_array_info.amp_offset = delta_source[4:0];
-        context_array_info.align = align_q;
+        context_array_info.align = image_lane;
         for (int i = 0; i < int'(AMP_TAPS); i++) begin
           context_array_operand[i] = issued_q[0] ? OPERAND_W'(amp_source.q)
               : OPERAND_W'(amp_source.i);
@@ -396,7 +425,7 @@ module tbs_firstpath_context
           state_q <= CX_REM;
         end
         CX_REM: begin
-          if (!align_hits_q) begin
+          if (!image_any) begin
             state_q  <= (step_q == 4'd1) ? CX_SCAN : CX_Y;
             issued_q <= '0;
           end else begin
@@ -404,8 +433,10 @@ module tbs_firstpath_context
               issued_q <= issued_q + 1'b1;
             end
             if (rem_last) begin
-              state_q  <= (step_q == 4'd1) ? CX_SCAN : CX_Y;
               issued_q <= '0;
+              if (image_pending_q == image_now) begin
+                state_q <= (step_q == 4'd1) ? CX_SCAN : CX_Y;
+              end
             end
           end
         end
@@ -486,6 +517,22 @@ module tbs_firstpath_context
     end
   end
 
+  // Removal images still to apply, and whether the next one starts from the clean window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_pending_q <= '0;
+      image_first_q   <= 1'b0;
+    end else if (fail) begin
+      image_pending_q <= '0;
+    end else if (state_q == CX_ALIGN) begin
+      image_pending_q <= image_hits;
+      image_first_q   <= 1'b1;
+    end else if (state_q == CX_REM && rem_last) begin
+      image_pending_q <= image_pending_q & ~image_now;
+      image_first_q   <= 1'b0;
+    end
+  end
+
   // Snapshot release once the scan has taken the taps, or on a failure while it is held
   assign context_release = holds_q && ((state_q == CX_SCAN_WAIT && scan_here) || fail);
 
@@ -511,11 +558,10 @@ module tbs_firstpath_context
     end
 
     if (state_q == CX_ALIGN) begin
-      align_q <= ALIGN_W'(align_wide);
-      align_hits_q <= align_hits;
+      image_align_q <= image_align;
     end
 
-    if (state_q == CX_REM && !align_hits_q) begin
+    if (state_q == CX_REM && !image_any) begin
       for (int k = 0; k < int'(WIN_TAPS); k++) begin
         norm_tap_t tap;
         tap = target_early ? early_q[k] : strong_q[k];
@@ -524,11 +570,13 @@ module tbs_firstpath_context
     end else if (rem_here) begin
       for (int k = 0; k < int'(WIN_TAPS); k++) begin
         norm_tap_t tap;
-        tap = target_early ? early_q[k] : strong_q[k];
+        other_tap_t base;
+        tap  = target_early ? early_q[k] : strong_q[k];
+        base = image_first_q ? '{q: OTHER_W'(tap.q), i: OTHER_W'(tap.i)} : other_q[k];
         if (array_rem_tag.info.part) begin
-          other_q[k].q <= OTHER_W'(tap.q) - OTHER_W'($signed(array_rem_value[k]));
+          other_q[k].q <= base.q - OTHER_W'($signed(array_rem_value[k]));
         end else begin
-          other_q[k].i <= OTHER_W'(tap.i) - OTHER_W'($signed(array_rem_value[k]));
+          other_q[k].i <= base.i - OTHER_W'($signed(array_rem_value[k]));
         end
       end
     end
@@ -605,6 +653,7 @@ module tbs_firstpath_context
   assign context_scan_shift  = record_q.shift;
   assign context_scan_lane   = record_q.peak_lane;
   assign context_scan_window = record_q.window;
+  assign context_scan_size   = record_q.size;
   assign context_scan_factor = record_q.factor;
   assign context_scan_noise  = snapshot_noise;
 

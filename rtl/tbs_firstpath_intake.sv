@@ -381,7 +381,7 @@ module tbs_firstpath_intake
   assign length_s8 = control_ctx_cfg[transfer_s8.tag].code_length;
   assign window_cfg_s8 = control_ctx_cfg[transfer_s8.tag].fp_window;
   assign window_chips = (window_cfg_s8 > 7'(WINDOW_MAX)) ? 7'(WINDOW_MAX) : window_cfg_s8;
-  assign computable = {1'b0, length_s8} >= 12'(window_chips) + 12'(WINDOW_MARGIN);
+  assign computable = (length_s8 >= CODE_LEN_W'(CODE_MIN));
   assign keep_new = first_s8 && computable && snapshot_intake_free;
 
   logic [TAG_W-1:0] code_tag_q;

@@ -37,7 +37,8 @@ package tbs_firstpath_pkg;
   localparam int unsigned SCAN_LANES = 8;
   localparam int unsigned WINDOW_MAX = 64;
   localparam int unsigned WINDOW_W = 7;
-  localparam int unsigned WINDOW_MARGIN = 24;
+  // Shortest code the estimator answers. Windows longer than the code wrap round the CIR.
+  localparam int unsigned CODE_MIN = 15;
 
   // Working windows: 45 half-chip taps around a path, the path's tap in lane 22
   localparam int unsigned WIN_TAPS = 45;
@@ -64,6 +65,8 @@ package tbs_firstpath_pkg;
   localparam int signed ALIGN_MIN = -34;
   localparam int signed ALIGN_MAX = 44;
   localparam int unsigned BISECT_W = 7;
+  // A removal is tried at five images of the CIR, two periods of 2N half-chips either side
+  localparam int unsigned REM_IMAGES = 5;
 
   // Engine resources
   localparam int unsigned FP_CONTEXTS = 2;

@@ -19,6 +19,7 @@ module tbs_firstpath_scan
     input  logic        [ FP_CONTEXTS-1:0][             SHIFT_W-1:0] context_scan_shift,
     input  logic        [ FP_CONTEXTS-1:0][                     1:0] context_scan_lane,
     input  logic        [ FP_CONTEXTS-1:0][            WINDOW_W-1:0] context_scan_window,
+    input  logic        [ FP_CONTEXTS-1:0][              SIZE_W-1:0] context_scan_size,
     input  logic        [ FP_CONTEXTS-1:0][                    15:0] context_scan_factor,
     input  logic        [ FP_CONTEXTS-1:0][             2*TAP_W-1:0] context_scan_noise,
     input  logic        [ FP_CONTEXTS-1:0][             POWER_W-1:0] context_scan_peak_power,
@@ -56,6 +57,7 @@ module tbs_firstpath_scan
   logic [SHIFT_W-1:0] shift_q;
   logic signed [REL_W-1:0] lead_rel_q;
   logic [WINDOW_W-1:0] window_q;
+  logic [SIZE_W-1:0] size_q;
   logic [CHUNK_W-1:0] chunks_q;
   logic [CHUNK_W-1:0] read_q;
   logic [CHUNK_W+2:0] age_q;
@@ -106,6 +108,7 @@ module tbs_firstpath_scan
       shift_q <= context_scan_shift[grant_ctx];
       lead_rel_q <= REL_W'(SNAP_LEAD) - REL_W'(context_scan_lane[grant_ctx]);
       window_q <= context_scan_window[grant_ctx];
+      size_q <= context_scan_size[grant_ctx];
       taps = 9'({context_scan_window[grant_ctx], 1'b0}) + 9'(SNAP_LEAD + WIN_CENTRE + 1)
           - 9'(context_scan_lane[grant_ctx]);
       chunks_q <= CHUNK_W'((taps + 9'(SCAN_LANES - 1)) >> 3);
@@ -159,17 +162,42 @@ module tbs_firstpath_scan
     threshold_q <= (capped_q > floor_q) ? capped_q : floor_q;
   end
 
-  // Stage 1: raw slots of the chunk
+  // Position of the chunk's first slot on the CIR, modulo 2N, for windows that wrap
+  logic [SIZE_W-1:0] circle_q;
+  logic [SIZE_W:0] circle_next;
+
+  assign circle_next = {1'b0, circle_q} + (SIZE_W + 1)'(SCAN_LANES);
+
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      circle_q <= '0;
+    end else if (reading) begin
+      circle_q <= (circle_next >= {1'b0, size_q}) ? SIZE_W'(circle_next - {1'b0, size_q})
+          : SIZE_W'(circle_next);
+    end
+  end
+
+  // Stage 1: raw slots of the chunk and their places on the CIR
   logic [CHUNK_W-1:0] p1_chunk_q;
+  logic [SIZE_W-1:0] p1_circle_q;
+  logic [SCAN_LANES-1:0][SIZE_W-1:0] p1_position_q;
   stored_tap_t [SCAN_LANES-1:0] p1_raw_q;
 
   always_ff @(posedge clk) begin
-    p1_chunk_q <= read_q;
-    p1_raw_q   <= snapshot_scan_slots[snapshot_q];
+    p1_chunk_q  <= read_q;
+    p1_circle_q <= circle_q;
+    p1_raw_q    <= snapshot_scan_slots[snapshot_q];
+    for (int i = 0; i < int'(SCAN_LANES); i++) begin
+      logic [SIZE_W:0] position;
+      position = {1'b0, circle_q} + (SIZE_W + 1)'(i);
+      p1_position_q[i] <= (position >= {1'b0, size_q}) ? SIZE_W'(position - {1'b0, size_q})
+          : SIZE_W'(position);
+    end
   end
 
   // Stage 2: normalized taps, and the residual in place of the taps of the strongest path
   logic [CHUNK_W-1:0] p2_chunk_q;
+  logic [SIZE_W-1:0] p2_circle_q;
   norm_tap_t [SCAN_LANES-1:0] p2_tap_q;
   other_tap_t [SCAN_LANES-1:0] p2_residual_q;
   localparam int unsigned VIEW_TAPS = 64;
@@ -183,7 +211,8 @@ module tbs_firstpath_scan
   end
 
   always_ff @(posedge clk) begin
-    p2_chunk_q <= p1_chunk_q;
+    p2_chunk_q  <= p1_chunk_q;
+    p2_circle_q <= p1_circle_q;
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       logic [SHIFT_W-1:0] move;
       norm_tap_t tap;
@@ -192,7 +221,12 @@ module tbs_firstpath_scan
       tap.i = p1_raw_q[i].i >>> move;
       tap.q = p1_raw_q[i].q >>> move;
       p2_tap_q[i] <= tap;
-      lane = int'(lead_rel_q) + int'(WIN_CENTRE) - int'(p1_chunk_q) * int'(SCAN_LANES) - i;
+      lane = int'(lead_rel_q) + int'(WIN_CENTRE) - int'(p1_position_q[i]);
+      if (lane >= int'(WIN_TAPS)) begin
+        lane = lane - int'(size_q);
+      end else if (lane < 0) begin
+        lane = lane + int'(size_q);
+      end
       if (lane >= 0 && lane < int'(WIN_TAPS)) begin
         p2_residual_q[i] <= residual[lane[5:0]];
       end else begin
@@ -203,12 +237,14 @@ module tbs_firstpath_scan
 
   // Stage 3: partial squares, rail = high * 2^10 + low with a signed high part
   logic [CHUNK_W-1:0] p3_chunk_q;
+  logic [SIZE_W-1:0] p3_circle_q;
   logic [SCAN_LANES-1:0][1:0][2*SQUARE_SPLIT-1:0] p3_high_q;
   logic [SCAN_LANES-1:0][1:0][2*SQUARE_SPLIT:0] p3_cross_q;
   logic [SCAN_LANES-1:0][1:0][2*SQUARE_SPLIT-1:0] p3_low_q;
 
   always_ff @(posedge clk) begin
-    p3_chunk_q <= p2_chunk_q;
+    p3_chunk_q  <= p2_chunk_q;
+    p3_circle_q <= p2_circle_q;
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       for (int r = 0; r < 2; r++) begin
         logic signed [OTHER_W-1:0] rail;
@@ -226,11 +262,13 @@ module tbs_firstpath_scan
 
   // Stage 4: powers, with the two chunks before (later taps) as history
   logic [CHUNK_W-1:0] p4_chunk_q;
+  logic [SIZE_W-1:0] p4_circle_q;
   logic [SCAN_LANES-1:0][POWER_W-1:0] p4_power_q;
   logic [HISTORY-1:0][POWER_W-1:0] history_q;
 
   always_ff @(posedge clk) begin
-    p4_chunk_q <= p3_chunk_q;
+    p4_chunk_q  <= p3_chunk_q;
+    p4_circle_q <= p3_circle_q;
     history_q  <= {history_q[SCAN_LANES-1:0], p4_power_q};
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       logic signed [POWER_W:0] sum;
@@ -245,7 +283,7 @@ module tbs_firstpath_scan
   end
 
   // Stage 5: candidates and how far each climbs
-  logic [CHUNK_W-1:0] p5_chunk_q;
+  logic [SIZE_W-1:0] p5_circle_q;
   logic [SCAN_LANES-1:0] p5_accept_q;
   logic [SCAN_LANES-1:0][1:0] p5_climb_q;
 
@@ -264,7 +302,7 @@ module tbs_firstpath_scan
   endfunction
 
   always_ff @(posedge clk) begin
-    p5_chunk_q <= p4_chunk_q;
+    p5_circle_q <= p4_circle_q;
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       logic signed [REL_W+1:0] rel;
       logic [POWER_W-1:0] power;
@@ -318,6 +356,27 @@ module tbs_firstpath_scan
 
   assign p5_live = busy_q && (age_q >= 8'(DEPTH)) && (age_q < 8'(chunks_q) + 8'(DEPTH));
 
+  // Distance back from the peak of each lane's candidate, modulo 2N, which a window longer than
+  // the code needs
+  logic [SCAN_LANES-1:0][DIST_W-1:0] lane_dist;
+
+  always_comb begin
+    for (int i = 0; i < int'(SCAN_LANES); i++) begin
+      int position;
+      position = int'(p5_circle_q) + i - int'(p5_climb_q[i]);
+      if (position < 0) begin
+        position = position + int'(size_q);
+      end else if (position >= int'(size_q)) begin
+        position = position - int'(size_q);
+      end
+      position = position - int'(lead_rel_q);
+      if (position < 0) begin
+        position = position + int'(size_q);
+      end
+      lane_dist[i] = DIST_W'(position);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       found_q <= 1'b0;
@@ -344,8 +403,7 @@ module tbs_firstpath_scan
           pick = i;
         end
       end
-      dist_q <= DIST_W'(int'(p5_chunk_q) * int'(SCAN_LANES) + pick - int'(p5_climb_q[pick])
-                        - int'(lead_rel_q));
+      dist_q <= lane_dist[pick];
       offset = 9 - pick + int'(p5_climb_q[pick]);
       for (int k = 0; k < int'(WIN_TAPS); k++) begin
         window_taps_q[k] <= line[k+offset];

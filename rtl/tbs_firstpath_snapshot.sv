@@ -39,7 +39,8 @@ module tbs_firstpath_snapshot
     SNAP_STREAM = 3'd1,
     SNAP_REPLAY = 3'd2,
     SNAP_READY  = 3'd3,
-    SNAP_OWNED  = 3'd4
+    SNAP_OWNED  = 3'd4,
+    SNAP_FOLD   = 3'd5
   } snap_state_e;
 
   localparam int unsigned STEP_W = $clog2(REPLAY_STEPS + 1);
@@ -47,6 +48,7 @@ module tbs_firstpath_snapshot
 
   snap_state_e state_q;
   logic [STEP_W-1:0] replay_step_q;
+  logic fold_step_q;
   logic [HALF_IDX_W-1:0] lead_q;
   code_record_t record_q;
   logic noise_valid_q;
@@ -59,10 +61,17 @@ module tbs_firstpath_snapshot
   logic bulk;
   logic replaying;
   logic wraps_late;
+  logic folds;
+  logic folding;
 
   assign streaming = intake_write && (state_q == SNAP_STREAM || intake_start);
   assign bulk = streaming && intake_lanes.new_peak;
   assign replaying = (state_q == SNAP_REPLAY);
+  assign folding = (state_q == SNAP_FOLD);
+
+  // A code of fewer than 24 chips repeats inside the working windows' slots, which we fill from
+  // the slots one period nearer once every tap has landed
+  assign folds = (record_q.size <= SIZE_W'(WIN_SLOT_TOP));
   assign wraps_late = intake_lanes.new_peak
       ? (intake_lanes.base + HALF_IDX_W'(SNAP_LEAD) >= record_q.size) : (lead_q >= record_q.size);
 
@@ -71,6 +80,7 @@ module tbs_firstpath_snapshot
     if (!rst_n) begin
       state_q <= SNAP_FREE;
       replay_step_q <= '0;
+      fold_step_q <= 1'b0;
     end else begin
       unique case (state_q)
         SNAP_FREE: begin
@@ -82,13 +92,21 @@ module tbs_firstpath_snapshot
           if (intake_abandon) begin
             state_q <= SNAP_FREE;
           end else if (intake_end) begin
-            state_q <= wraps_late ? SNAP_REPLAY : SNAP_READY;
+            state_q <= wraps_late ? SNAP_REPLAY : folds ? SNAP_FOLD : SNAP_READY;
             replay_step_q <= '0;
+            fold_step_q <= 1'b0;
           end
         end
         SNAP_REPLAY: begin
           replay_step_q <= replay_step_q + 1'b1;
           if (replay_step_q == STEP_W'(REPLAY_STEPS - 1)) begin
+            state_q <= folds ? SNAP_FOLD : SNAP_READY;
+          end
+        end
+        // Two cycles, because the last tap writes land one cycle late
+        SNAP_FOLD: begin
+          fold_step_q <= 1'b1;
+          if (fold_step_q) begin
             state_q <= SNAP_READY;
           end
         end
@@ -142,7 +160,8 @@ module tbs_firstpath_snapshot
       if (state_q != SNAP_FREE && noise_match) begin
         noise_valid_q <= 1'b1;
       end
-      if ((state_q == SNAP_REPLAY || state_q == SNAP_READY || state_q == SNAP_OWNED)
+      if ((state_q == SNAP_REPLAY || state_q == SNAP_FOLD || state_q == SNAP_READY
+          || state_q == SNAP_OWNED)
           && !noise_valid_q && wait_q != WAIT_W'(NOISE_WAIT)) begin
         wait_q <= wait_q + 1'b1;
       end
@@ -219,16 +238,46 @@ module tbs_firstpath_snapshot
     lane_data_q <= lane_data;
   end
 
+  // The scan shift turns the slots below 2N round like the CIR, so that a window longer than the
+  // code reads the same taps again.
+  localparam int unsigned WRAP_SLOT_MIN = 2 * CODE_MIN - SCAN_LANES;
+  localparam int unsigned FOLD_SLOT_MIN = 2 * CODE_MIN;
+
+  stored_tap_t [SNAP_SLOTS-1:0] slot_shifted;
+
+  always_comb begin
+    for (int q = 0; q < int'(SNAP_SLOTS); q++) begin
+      slot_shifted[q] = (q + int'(SCAN_LANES) < int'(SNAP_SLOTS)) ? slot_q[q+int'(SCAN_LANES)]
+          : slot_q[q];
+      if (q >= int'(WRAP_SLOT_MIN)) begin
+        for (int l = 0; l < int'(SCAN_LANES); l++) begin
+          if ({1'b0, record_q.size} == (SIZE_W + 1)'(q + int'(SCAN_LANES) - l)) begin
+            slot_shifted[q] = slot_q[l];
+          end
+        end
+      end
+    end
+  end
+
   // Slots: scan shift, window load on a new peak, or the lane that maps to the slot
   always_ff @(posedge clk) begin
     if (engine_scan_shift) begin
-      slot_q[SNAP_SLOTS-SCAN_LANES-1:0] <= slot_q[SNAP_SLOTS-1:SCAN_LANES];
+      slot_q <= slot_shifted;
     end else if (bulk_q) begin
       slot_q[SNAP_SLOTS-1:SNAP_AHEAD] <= intake_window;
     end else begin
       for (int l = 0; l < int'(IN_LANES); l++) begin
         if (lane_write_q[l]) begin
           slot_q[lane_pos_q[l]] <= lane_data_q[l];
+        end
+      end
+      if (folding) begin
+        for (int q = int'(FOLD_SLOT_MIN); q <= int'(WIN_SLOT_TOP); q++) begin
+          for (int period = int'(FOLD_SLOT_MIN); period <= q; period += 2) begin
+            if (record_q.size == SIZE_W'(period)) begin
+              slot_q[q] <= slot_q[q-period];
+            end
+          end
         end
       end
     end

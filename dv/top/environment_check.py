@@ -117,12 +117,12 @@ def test_full_scale_words_reach_the_rails():
     assert set(values.real.astype(int)) == {-128, 127} and set(values.imag.astype(int)) == {-128, 127}
 
 
-@pytest.mark.parametrize("length, window, computed", [(63, 39, True), (63, 40, False), (88, 100, True),
-                                                      (87, 100, False), (31, 32, False)])
+@pytest.mark.parametrize("length, window, computed", [(63, 39, True), (63, 40, True), (88, 100, True),
+                                                      (87, 100, True), (31, 32, True), (15, 64, True)])
 def test_toa_window_rules(length, window, computed):
     from tbs_model import FirstPathEstimator, capture_chips
 
-    # Window values above 64 act as 64, and N must be at least the window plus 24 chips
+    # Window values above 64 act as 64, and a window longer than the code wraps round the CIR
     chips = programs.ternary_code(np.random.default_rng(length), length, zeros=0.0)
     registers = programs.capture_registers(length, [programs.memory(0)], periods=2,
                                            extra={0x140: (window << 16) | 0x1800, **programs.code_memory_registers(chips)})

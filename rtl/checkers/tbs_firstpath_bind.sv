@@ -26,6 +26,10 @@ bind tbs_firstpath tbs_firstpath_checker u_firstpath_checker (
     .engine_result_taken(engine_result_taken),
     .intake_snapshot_abandon(intake_snapshot_abandon),
     .snapshot_replaying({g_snapshot[1].u_snapshot.replaying, g_snapshot[0].u_snapshot.replaying}),
+    .snapshot_folding({g_snapshot[1].u_snapshot.folding, g_snapshot[0].u_snapshot.folding}),
+    .context_images({
+      g_context[1].u_context.image_pending_q, g_context[0].u_context.image_pending_q
+    }),
     .context_fail({g_context[1].u_context.fail, g_context[0].u_context.fail}),
     .scan_context_done(scan_context_done),
     .scan_context_found(scan_context_found),

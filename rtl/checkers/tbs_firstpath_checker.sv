@@ -29,6 +29,8 @@ module tbs_firstpath_checker
     input logic [FP_CONTEXTS-1:0] engine_result_taken,
     input logic intake_snapshot_abandon,
     input logic [FP_SNAPSHOTS-1:0] snapshot_replaying,
+    input logic [FP_SNAPSHOTS-1:0] snapshot_folding,
+    input logic [FP_CONTEXTS-1:0][REM_IMAGES-1:0] context_images,
     input logic [FP_CONTEXTS-1:0] context_fail,
     input logic scan_context_done,
     input logic scan_context_found,
@@ -162,6 +164,17 @@ module tbs_firstpath_checker
   // Rare paths: a late peak's replay, a code cut off, a context giving up, a scan with no candidate
   replay_c :
   cover property (@(posedge clk) disable iff (!rst_n) |snapshot_replaying);
+
+  // Short codes: a snapshot folded into the working slots, a removal reaching a window through
+  // two or three images
+  fold_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |snapshot_folding);
+  for (genvar c = 0; c < int'(FP_CONTEXTS); c++) begin : g_images
+    images_c :
+    cover property (@(posedge clk) disable iff (!rst_n) $countones(context_images[c]) >= 2);
+    images_three_c :
+    cover property (@(posedge clk) disable iff (!rst_n) $countones(context_images[c]) == 3);
+  end
   abandon_c :
   cover property (@(posedge clk) disable iff (!rst_n) intake_snapshot_abandon);
   context_fail_c :

@@ -16,7 +16,6 @@ MODE_SHARED_REF = 0
 MODE_TRACKING = 1
 SLOTS = 4
 FP_WINDOW_MAX = 64
-FP_WINDOW_MARGIN = 24
 TIME_MASK = (1 << 64) - 1
 
 
@@ -103,9 +102,9 @@ def correlate_capture(config, bins, header, estimate_toa=False):
         noise, peak = statistics(r_i, r_q, config.noise_start, config.noise_log2)
         result = CodeResult(tap_i=[int(v) for v in r_i], tap_q=[int(v) for v in r_q], noise_mean=noise, peak=peak)
 
-        # Window values above 64 act as 64, and a code shorter than the window plus 24 chips gets no TOA
+        # Window values above 64 act as 64. A window longer than the code wraps round the CIR.
         window = min(config.fp_window, FP_WINDOW_MAX)
-        if estimate_toa and config.code_length >= window + FP_WINDOW_MARGIN:
+        if estimate_toa:
             estimator = FirstPathEstimator(factor=config.fp_factor, window_chips=window, fixed_point=True)
             path = estimator.estimate(r_i + 1j * r_q, m_i + 1j * m_q, noise)
             result.toa = (header.timestamp + int(path.delay)) & TIME_MASK

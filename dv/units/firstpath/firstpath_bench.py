@@ -17,7 +17,7 @@ CLOCK_PS = 2778
 TAP_W = 36
 CONTEXTS = 8
 WINDOW_MAX = 64
-WINDOW_MARGIN = 24
+CODE_MIN = 15
 TIME_MASK = (1 << 64) - 1
 
 # Packed layouts of tbs_pkg, first member in the most significant bits
@@ -109,10 +109,9 @@ class Code:
         tap_i = self.ontime.real.astype(np.int64)
         tap_q = self.ontime.imag.astype(np.int64)
         self.noise_mean, _ = statistics(tap_i, tap_q, self.noise_start, self.noise_log2)
-        # Window values above 64 act as 64; the model's estimator takes its window as given.
-        # Codes shorter than the window plus 24 chips get no TOA.
+        # Window values above 64 act as 64; the model's estimator takes its window as given
         window = min(self.window, WINDOW_MAX)
-        if self.length < window + WINDOW_MARGIN:
+        if self.length < CODE_MIN:
             self.expected = None
             return
         estimator = FirstPathEstimator(factor=self.factor / 256.0, window_chips=window,
@@ -273,12 +272,13 @@ class Bench:
         Codes are configured as their first pair goes out, so tags may be reused. With stall,
         a pair waits a cycle with that probability, as holding-bank stalls would delay it.
         reset_at is a (first, last) pair of cycles with rst_n low. Returns the cycle of each
-        code's last pair.
+        code's last pair, and keeps the cycle of each code's first pair in sent_first.
         """
         events = correlator_schedule(codes, start=self.cycle + 2, gap=gap)
         queue = []
         noise_at = {}
         sent_last = {}
+        self.sent_first = {}
         times = sorted(events)
         cursor = 0
         driving = False
@@ -304,6 +304,7 @@ class Bench:
                 number, word, first, last = queue.pop(0)
                 if first:
                     self.configure(codes[number])
+                    self.sent_first[number] = self.cycle
                 self.dut.postcorr_firstpath_taps.value = word
                 valid = 1
                 if last:
@@ -343,3 +344,57 @@ class Bench:
                 quiet = 0
             else:
                 quiet += 1
+
+
+def label_captures(codes, per_capture, first_tag=0, rng=None):
+    """Give codes their capture tag, slot and capture timestamp, per_capture codes a capture."""
+    timestamp = 0
+    for number, code in enumerate(codes):
+        capture, slot = divmod(number, per_capture)
+        if slot == 0:
+            timestamp = rng.getrandbits(64) if rng else 1000 * capture
+        code.tag = (first_tag + capture) % 8
+        code.slot = slot
+        code.timestamp = timestamp
+        code.prepare()
+    return codes
+
+
+def check(bench, codes, log, require_all=True, results=None):
+    """Results must answer the codes one for one, in order; returns (computed, skipped) numbers.
+
+    A code the model gives a TOA must come back computed with exactly that TOA, unless it was
+    skipped to keep up (allowed only without require_all). A code with no TOA in the model
+    (shorter than 15 chips, or given up on purpose by the test) must come back not
+    computed with a zero TOA.
+    """
+    results = bench.results if results is None else results
+    wrong = []
+    if len(results) != len(codes):
+        wrong.append(f"{len(results)} results for {len(codes)} codes")
+    computed = {}
+    skipped = []
+    for number, (code, result) in enumerate(zip(codes, results)):
+        cycle, tag, slot, done, toa = result
+        if (tag, slot) != (code.tag, code.slot):
+            wrong.append(f"result {number} is for tag {tag} slot {slot}, expected the code of tag "
+                         f"{code.tag} slot {code.slot} ({code.label})")
+        elif code.expected is None:
+            if done or toa:
+                wrong.append(f"{code.label}: computed TOA {toa:#x} where the model has none")
+        elif not done:
+            if toa:
+                wrong.append(f"{code.label}: not computed but TOA {toa:#x}")
+            skipped.append(number)
+        elif toa != code.expected:
+            wrong.append(f"{code.label} (tag {tag} slot {slot}): TOA {toa:#x}, model "
+                         f"{code.expected:#x}, delay {(toa - code.timestamp) & TIME_MASK} "
+                         f"against {code.delay}")
+        else:
+            computed[number] = (cycle, toa)
+    for line in wrong[:20]:
+        log.error(line)
+    assert not wrong, f"{len(wrong)} wrong or unexpected results"
+    if require_all:
+        assert not skipped, f"no TOA for {[codes[n].label for n in skipped]}"
+    return computed, skipped

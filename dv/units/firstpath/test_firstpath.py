@@ -5,66 +5,16 @@ import random
 import cocotb
 import numpy as np
 
-from firstpath_bench import (STUDY_LENGTH, TIME_MASK, Bench, Code, random_code, study_code)
+from firstpath_bench import (STUDY_LENGTH, TIME_MASK, Bench, Code, check, label_captures,
+                             random_code, study_code, wrapped_pulse)
 from tbs_model import Channel, Config, Path, capture_chips, mseq_slot
 from tbs_model.channel import baseband
+from tbs_model.compress import statistics
+from tbs_model.firstpath import FirstPathEstimator
+from tbs_model.pulse import raised_cosine
 
 TOLERANCE_CHIPS = 1.0 / 16.0
 RANGING_TARGET = 0.95
-
-
-def label_captures(codes, per_capture, first_tag=0, rng=None):
-    """Give codes their capture tag, slot and capture timestamp, per_capture codes a capture."""
-    timestamp = 0
-    for number, code in enumerate(codes):
-        capture, slot = divmod(number, per_capture)
-        if slot == 0:
-            timestamp = rng.getrandbits(64) if rng else 1000 * capture
-        code.tag = (first_tag + capture) % 8
-        code.slot = slot
-        code.timestamp = timestamp
-        code.prepare()
-    return codes
-
-
-def check(bench, codes, log, require_all=True, results=None):
-    """Results must answer the codes one for one, in order; returns (computed, skipped) numbers.
-
-    A code the model gives a TOA must come back computed with exactly that TOA, unless it was
-    skipped to keep up (allowed only without require_all). A code with no TOA in the model
-    (shorter than the window allows, or given up on purpose by the test) must come back not
-    computed with a zero TOA.
-    """
-    results = bench.results if results is None else results
-    wrong = []
-    if len(results) != len(codes):
-        wrong.append(f"{len(results)} results for {len(codes)} codes")
-    computed = {}
-    skipped = []
-    for number, (code, result) in enumerate(zip(codes, results)):
-        cycle, tag, slot, done, toa = result
-        if (tag, slot) != (code.tag, code.slot):
-            wrong.append(f"result {number} is for tag {tag} slot {slot}, expected the code of tag "
-                         f"{code.tag} slot {code.slot} ({code.label})")
-        elif code.expected is None:
-            if done or toa:
-                wrong.append(f"{code.label}: computed TOA {toa:#x} where the model has none")
-        elif not done:
-            if toa:
-                wrong.append(f"{code.label}: not computed but TOA {toa:#x}")
-            skipped.append(number)
-        elif toa != code.expected:
-            wrong.append(f"{code.label} (tag {tag} slot {slot}): TOA {toa:#x}, model "
-                         f"{code.expected:#x}, delay {(toa - code.timestamp) & TIME_MASK} "
-                         f"against {code.delay}")
-        else:
-            computed[number] = (cycle, toa)
-    for line in wrong[:20]:
-        log.error(line)
-    assert not wrong, f"{len(wrong)} wrong or unexpected results"
-    if require_all:
-        assert not skipped, f"no TOA for {[codes[n].label for n in skipped]}"
-    return computed, skipped
 
 
 def latency_report(log, codes, matched, sent_last):
@@ -293,25 +243,71 @@ async def test_reset_mid_traffic(dut):
     dut._log.info(f"reset: {len(before_reset)} results before it, {len(bench.results) - start} after")
 
 
+def clear_earlier_path(rng, length):
+    """A first path and a path 6 dB stronger 2.5 to 4 chips after it, 40 dB over the noise, so
+    that the search back finds the first one on a code of any length. A short code has no taps
+    free of the paths for its noise mean, so the threshold factor is a quarter."""
+    delay = np.arange(2 * length) / 2.0
+    first = rng.uniform(0, length)
+    later = first + rng.uniform(2.5, 4.0)
+    cir = np.exp(2j * np.pi * rng.uniform()) * wrapped_pulse(delay, first, length)
+    cir = cir + 2.0 * np.exp(2j * np.pi * rng.uniform()) * wrapped_pulse(delay, later, length)
+    sigma = np.sqrt(1e-4 / 2.0)
+    cir = cir + sigma * (rng.standard_normal(2 * length) + 1j * rng.standard_normal(2 * length))
+    cir = np.round(cir.real * 2 ** 20) + 1j * np.round(cir.imag * 2 ** 20)
+    return Code(length, cir[0::2], cir[1::2], factor=64, window=int(rng.choice([8, 16, 64])),
+                noise_start=0, noise_log2=4, truth=first,
+                label=f"N={length} first path at {first:.3f}, stronger one at {later % length:.3f}")
+
+
 @cocotb.test()
 async def test_short_codes(dut):
-    """A code shorter than W + 24 chips is answered as not computed; a short code with a small
-    window gets its TOA."""
+    """Codes of 15 to 39 chips, where the working windows hold the CIR more than once and a
+    removal reaches them through up to three images, with windows from 0 to over 64 chips."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(606)
-    codes = [random_code(rng, 31, paths=1, snr_db=30.0, window=32, factor=6144),
-             random_code(rng, 31, paths=1, snr_db=30.0, window=4, factor=6144),
-             random_code(rng, 63, paths=2, snr_db=30.0, window=39, factor=6144),
-             random_code(rng, 63, paths=2, snr_db=30.0, window=40, factor=6144),
-             random_code(rng, 15, paths=1, snr_db=None, window=0, factor=6144)]
-    label_captures(codes, 1, rng=random.Random(11))
+    codes = [random_code(rng, 15, paths=1, snr_db=None, window=0, factor=6144),
+             random_code(rng, 31, paths=1, snr_db=30.0, window=32, factor=6144),
+             random_code(rng, 31, paths=1, snr_db=30.0, window=4, factor=6144)]
+    for length in [15, 16, 17, 20, 23, 24, 25, 31, 32, 39]:
+        for _ in range(3):
+            codes.append(random_code(rng, length, paths=int(rng.integers(1, 3)),
+                                     snr_db=[None, 30.0, 20.0][len(codes) % 3],
+                                     window=int(rng.choice([4, 8, 16, 32, 64, 100])),
+                                     factor=int(rng.choice([1024, 4000, 6144]))))
+        codes.append(clear_earlier_path(rng, length))
+    label_captures(codes, 2, rng=random.Random(11))
     await bench.play(codes, rng, gap=600)
     await bench.drain(800)
     matched, _ = check(bench, codes, dut._log)
-    assert sorted(matched) == [n for n, c in enumerate(codes) if c.expected is not None]
-    dut._log.info(f"short codes: {len(matched)} of {len(codes)} computed, the rest answered as not "
-                  f"computed")
+    earlier = sum(1 for c in codes if c.earlier)
+    dut._log.info(f"short codes: {len(matched)} of {len(codes)} bit-exact, {earlier} with an earlier "
+                  f"path found")
+    assert earlier >= 8, "too few short codes exercise the earlier path"
+
+
+@cocotb.test()
+async def test_wrapped_windows(dut):
+    """Windows longer than the code wrap round the circular CIR: N = 40 to 100 with W up to 64
+    (and settings over 64), paths anywhere, the earlier path often found across the wrap."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(616)
+    codes = []
+    for length in [40, 41, 47, 55, 63, 64, 79, 87, 100]:
+        for _ in range(3):
+            window = int(rng.choice([length - 23, length, 64, 100]))
+            codes.append(random_code(rng, length, paths=2, snr_db=[None, 30.0, 20.0][len(codes) % 3],
+                                     window=window, factor=int(rng.choice([1024, 4000, 6144]))))
+    label_captures(codes, 3, rng=random.Random(16))
+    await bench.play(codes, rng, gap=500)
+    await bench.drain(900)
+    check(bench, codes, dut._log)
+    wrapped = sum(1 for c in codes if min(c.window, 64) + 24 > c.length)
+    earlier = sum(1 for c in codes if c.earlier)
+    dut._log.info(f"{len(codes)} codes bit-exact, {wrapped} with a window that wraps, {earlier} with "
+                  f"an earlier path found")
 
 
 @cocotb.test()
@@ -335,3 +331,72 @@ async def test_lost_inputs(dut):
     dut._log.info("lost inputs: the code without noise and the cut code answered as not computed, "
                   "the others right")
 
+
+
+class TapReferenced(FirstPathEstimator):
+    """The model's estimator with one change: the first refinement of the strongest path takes
+    the phase of the strongest tap (with the earlier path removed) instead of the path's
+    amplitude. Used only to pick channels on which the two references give different TOAs."""
+
+    def estimate(self, ontime, midchip, noise_mean):
+        self._calls = 0
+        return super().estimate(ontime, midchip, noise_mean)
+
+    def _normalize(self, cir, peak, noise_mean):
+        self._peak = peak
+        return super()._normalize(cir, peak, noise_mean)
+
+    def _delay(self, cir, start, reference):
+        self._calls += 1
+        if self._calls == 3:
+            reference = np.conj(cir[self._peak % cir.size])
+        return super()._delay(cir, start, reference)
+
+
+def split_strong_path(rng, length=255):
+    """An earlier path and, 2 to 6 chips later, a stronger pair of paths 0.3 to 0.9 chip apart
+    and turned 60 to 120 degrees against each other, so that the strongest tap and the fitted
+    amplitude of the strong path point in clearly different directions."""
+    delay = np.arange(2 * length) / 2.0
+    first = 40 + rng.uniform()
+    later = first + rng.uniform(2.0, 6.0)
+    spread = rng.uniform(0.3, 0.9)
+    phase = np.exp(2j * np.pi * rng.uniform())
+    turn = np.exp(1j * rng.uniform(np.pi / 3, 2 * np.pi / 3) * rng.choice([-1, 1]))
+    cir = phase * raised_cosine(delay - first)
+    cir = cir + 2.0 * phase * np.exp(2j * np.pi * rng.uniform()) * (
+        raised_cosine(delay - later) + turn * raised_cosine(delay - later - spread))
+    sigma = np.sqrt(1e-3 / 2.0)
+    cir = cir + sigma * (rng.standard_normal(2 * length) + 1j * rng.standard_normal(2 * length))
+    cir = np.round(cir.real * 2 ** 20) + 1j * np.round(cir.imag * 2 ** 20)
+    return Code(length, cir[0::2], cir[1::2], factor=6144, window=32, noise_start=128, noise_log2=6,
+                truth=first, label=f"split strong path, first at {first:.3f}, pair at {later:.3f}")
+
+
+@cocotb.test()
+async def test_phase_reference(dut):
+    """The refinement rounds take each path's phase from its fitted amplitude, not from its
+    strongest tap. Channels on which the two choices give different TOAs go through the RTL."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(1021)
+    codes = []
+    for _ in range(800):
+        code = split_strong_path(rng)
+        tap_i = code.ontime.real.astype(np.int64)
+        tap_q = code.ontime.imag.astype(np.int64)
+        noise_mean, _ = statistics(tap_i, tap_q, code.noise_start, code.noise_log2)
+        right = FirstPathEstimator(factor=code.factor / 256.0, window_chips=code.window,
+                                   fixed_point=True).estimate(code.ontime, code.midchip, noise_mean)
+        other = TapReferenced(factor=code.factor / 256.0, window_chips=code.window,
+                              fixed_point=True).estimate(code.ontime, code.midchip, noise_mean)
+        if right.delay != other.delay:
+            codes.append(code)
+        if len(codes) == 12:
+            break
+    assert len(codes) >= 8, f"only {len(codes)} channels tell the phase references apart"
+    label_captures(codes, 2, rng=random.Random(21))
+    await bench.play(codes, rng, gap=600)
+    await bench.drain(800)
+    check(bench, codes, dut._log)
+    dut._log.info(f"{len(codes)} channels where the tap's phase would move the TOA, all bit-exact")
