@@ -77,13 +77,13 @@ Every code's TOA word is checked against the model's first-path estimator
 (``tbs_model.firstpath.FirstPathEstimator`` with ``fixed_point`` set), run on the model's
 on-time and mid-chip taps of that code with the capture's committed ``FP_CONTROL`` and the
 code's integer noise mean. The expected TOA is the capture timestamp plus the estimator's
-delay, in 1/64 chip. A search-back window above 64 chips is taken as 64. A code shorter than
-the window plus 24 chips (N = 15 and 31 at the reset window of 32) must come back not
-computed, that is with TOA 0, and the record must then carry flag 6.
+delay, in 1/64 chip. A search-back window above 64 chips is taken as 64, and a window longer
+than the code wraps round the CIR, so every code of 15 chips and more has a TOA in the model.
 
-The specification leaves it to the design whether the estimator keeps up with short codes,
-so we accept two answers for a code with N < 200 that the model gives a TOA: the model's TOA,
-or not computed (TOA 0 and flag 6). From N = 200 every such code must carry exactly the
+The specification lets the estimator refuse codes that arrive faster than it works, which
+happens below N = 200 back to back, so we accept two answers for a code with N < 200: the
+model's TOA, or not computed (TOA 0 and flag 6). The estimator's own testbench checks the
+exact rule for a refusal. From N = 200 every such code must carry exactly the
 model's TOA and flag 6 must be clear when all codes of the record have one. The scoreboard
 reports how many TOAs it checked and how many short codes were skipped. A header-only stub
 carries TOA 0 in every code, as the specification requires. The remaining fields of every
@@ -250,7 +250,8 @@ the proofs and ``make study`` the first-path and Farrow studies.
      - ``top_float_formats``, ``top_code_1024``
      - make test
    * - first-path time of arrival
-     - ``firstpath``, ``firstpath_array``, the first-path study
+     - ``firstpath``, ``firstpath_array``, ``firstpath_limit``, ``firstpath_limit_short``,
+       the first-path study
      - every capture test, TOA against the model's estimator (see Time of arrival)
      - make test, make study
    * - integer path never rounds before compression
