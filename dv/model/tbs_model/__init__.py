@@ -1,8 +1,9 @@
 """Transaction-level NumPy model of the Tabernas-UWB baseband.
 
 The shared-reference integer path (ingress to correlation) and compression are bit-exact
-against the interface specification. The first-path estimator is the study's behavioural
-reference. Acquisition, the tracking loops, slips and drops are not modelled.
+against the interface specification, and so is acquisition. The first-path estimator is the
+study's behavioural reference. The loop arithmetic is exact, while a closed-loop tracking run
+(tracking.py) is behavioural in its timing and its elastic buffer. Drops are not modelled.
 
 Typical use::
 
@@ -13,6 +14,8 @@ Typical use::
     expected[0].record                         # the bytes the ring slot must hold
 """
 
+from .acquisition import (AcqResult, AcqSettings, Dwell, acquire, alignment, allowed_dwells, ingress_chips,
+                          loss_period)
 from .capture import MODE_SHARED_REF, MODE_TRACKING, Capture, Config, capture, capture_chips
 from .channel import Channel, Path, converter_samples, converter_words, pack_words, unpack_words
 from .codes import (GOLD7_TAPS, MSEQ_TAPS, SLOT_GOLD, SLOT_MEMORY, SLOT_MSEQ, SLOT_UNUSED, Lfsr, Slot,
@@ -22,6 +25,7 @@ from .compress import (FORMAT_BLOCK_FLOAT, FORMAT_RAW, FORMAT_TAP_FLOAT, block_f
 from .core import accumulate, code_taps, correlate
 from .firstpath import FirstPath, FirstPathEstimator
 from .frontend import RunSettings, derotate, farrow, front_end, load_farrow_table, sin_cos
+from .loops import CORDIC_ANGLES, TrackingLoops, TrackSettings, cordic, fingers, normalize
 from .pulse import ROLL_OFF, raised_cosine
 from .record import (Header, pack_record, pack_stub, parse_header, parse_payload, parse_record,
                      payload_beats, record_bytes)

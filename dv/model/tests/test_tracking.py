@@ -1,0 +1,75 @@
+import numpy as np
+
+from tbs_model.channel import Channel, Path
+from tbs_model.codes import mseq
+from tbs_model.loops import TrackSettings
+from tbs_model.tracking import (SIX_PATHS, converter_stream, fit_cir, floor_removed_taps, ideal_cir, peak_tap_share,
+                                period_at, plain_cir, processing_gain, run_tracking, six_path_channel)
+
+LOOPS = TrackSettings(log2_periods=1, fll_enable=1, fll_shift=1, pll_proportional=1, pll_integral=14,
+                      dll_proportional=1, dll_integral=13)
+
+
+def test_six_path_channel_meets_the_peak_share():
+    assert peak_tap_share(SIX_PATHS, 255) >= 0.28
+
+
+def test_fit_recovers_delay_and_gain():
+    taps = (3000 - 1200j) * ideal_cir(SIX_PATHS, 255, 17.3)
+    delay, gain, ratio, _ = fit_cir(taps, SIX_PATHS)
+    assert abs(delay - 17.3) < 1e-6
+    assert abs(gain - (3000 - 1200j)) < 1e-3
+    assert ratio < 1e-12
+
+
+def test_fit_counts_a_stray_tap():
+    taps = 1000 * ideal_cir(SIX_PATHS, 255, 40.0)
+    peak = np.max(np.abs(taps))
+    taps[200] += peak * 10 ** (-40 / 20)
+    ratio = fit_cir(taps, SIX_PATHS)[2]
+    assert -41.0 < 10 * np.log10(ratio) < -39.0
+
+
+def test_processing_gain_of_white_noise():
+    rng = np.random.default_rng(2)
+    periods, length, amplitude, chip_noise = 64, 255, 50.0, 400.0
+    paths = (Path(0.0, 1.0),)
+    ideal = amplitude * ideal_cir(paths, length, 5.0)
+    tap_sigma = np.sqrt(periods * length * chip_noise / 2)
+    noise = tap_sigma * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
+    plain = periods * plain_cir(ideal) + noise
+    gain = processing_gain(plain, paths, periods, chip_noise, amplitude)
+    assert abs(gain - 10 * np.log10(periods * length)) < 0.5
+
+
+def test_closed_loop_run_under_drift():
+    code = mseq(7)
+    periods = 32
+    channel = six_path_channel(clock_ppm=40.0, carrier_offset_hz=200e3)
+    words, _ = converter_stream(code, channel, 4000 + (200 + periods) * code.size // 2)
+    run = run_tracking(words, code, track=LOOPS, periods=periods)
+    assert run.run_period is not None and run.loss_period is None
+    assert run.captures and not run.captures[0].slips
+    freq = 200e3 / 1.44e9 * 2 ** 32
+    assert abs(run.periods[-1]['freq'] - freq) < 0.02 * freq
+    assert abs(run.periods[-1]['rate'] - 80e-6 * 2 ** 32) < 0.05 * 80e-6 * 2 ** 32
+    removed = floor_removed_taps(run.captures[0].bins, code)
+    assert 10 * np.log10(fit_cir(removed, SIX_PATHS)[2]) < -40.0
+
+
+
+def test_noise_ends_the_capture_with_lock_lost():
+    code = mseq(7)
+    periods = 64
+    channel = six_path_channel(clock_ppm=-40.0, carrier_offset_hz=-200e3)
+    words, _ = converter_stream(code, channel, 4000 + (200 + periods) * code.size // 2)
+    first = run_tracking(words, code, track=LOOPS, periods=periods)
+    switch = first.periods[first.captures[0].first_period + 20]['first_beat']
+    quiet, _ = converter_stream(code, Channel(paths=[], noise_rms=4.0, seed=8), 40 * code.size)
+
+    run = run_tracking(np.concatenate([words[:switch], quiet]), code, track=LOOPS, periods=periods)
+    capture = run.captures[0]
+    assert capture.lock_lost
+    # Noise from a period start: that period and the next two miss
+    assert run.loss_period - period_at(run, switch) == 2
+    assert capture.periods_done == run.loss_period - capture.first_period + 1
