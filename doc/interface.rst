@@ -240,7 +240,10 @@ lies ``p mod 2`` samples later than the timing NCO alone would put it, and every
 increased by the delta modulo N. In tracking mode with ``TIMING_PHASE`` = 0 this makes a
 chip's bin ``(m + D) mod N``, where m is the code chip it sits on to within half a chip. The
 acquisition measures p and the resampler numbers chips from the same run-start beat, so the
-latency between the two does not enter.
+latency between the two does not enter. The alignment counts two samples a chip, so a tracking
+run must use ``TIMING_STEP`` = 2.0 and leave the rate to the DLL. With another step the chip
+grid has moved away from the sample grid by the time lock is declared (0.8 chip at 40 ppm
+after 21,000 chips).
 
 In lock the acquisition stops dwelling and counts losses. For every code period the tracking
 loops report the prompt power ``Q = Re(P1)^2 + Im(P1)^2`` of the period's prompt sum P1 (see
@@ -336,6 +339,17 @@ R the rate correction in units of 2^-32 sample per chip, added to ``TIMING_STEP`
 (in ``CARRIER_PHASE`` units) or to the timing NCO's next instant (in units of 2^-32 sample).
 Every loop output leaves with a single update that carries F (or R) and the phase correction
 together.
+
+The gains are shifts, so software chooses them for the code length and the update interval.
+The finger sums see the error in the middle of their block while a correction lands at its end,
+and a second-order loop of proportional gain k1 and integral gain k2 per update is then stable
+only when ``k2 < 2 * k1``. For the PLL ``k1 = 2^-PROPORTIONAL`` and
+``k2 = 2N * 2^U * 2^-INTEGRAL``, so INTEGRAL must exceed ``PROPORTIONAL + L2 + U - 1`` with
+margin. For example, at N = 255 and U = 0 the settings PROPORTIONAL = 2 and INTEGRAL = 12
+give k1 = 1/4 and k2 = 1/8. The DLL follows the same rule with its discriminator's slope. The
+FLL hands over to the PLL at ``|df| <= CARRIER`` per period, which is ``2^U * CARRIER`` per
+update, so U must keep that well under an eighth of a turn (8192). A prompt sum of exactly zero
+gives the CORDIC angle 18,182 (the sum of the A[i]), which the PLL and FLL take as an error.
 
 Pull-in runs in stages. With ``TRACK_CONTROL.FLL`` set the FLL runs first, once per period,
 until ``|df|`` has stayed at or below ``LOCK_THRESHOLD.CARRIER`` for 4 consecutive periods.
@@ -591,14 +605,26 @@ Gap-free capture
 Capture has no gaps, so no period is dropped, whenever all of the following hold:
 
 * ``P >= 2 * K * ceil(N/128)``,
-* the W channel accepts, over every window of 1,024 cycles, at least the fraction
-  ``(payload beats + header beats) / (K * N * ceil(N/128))`` of cycles,
+* ``wready`` is high in at least ``ceil(256 * f)`` cycles of every window of 256 consecutive
+  cycles, where ``f = (payload beats + header beats) / (K * N * ceil(N/128))``,
 * every B response returns within 64 cycles of its burst's last W beat, and
 * software keeps at least one slot free.
 
-For example, raw output at N = 127, K = 1 needs 75 beats in 127 cycles, and raw at N = 15,
-K = 1 needs 12 beats in 15 cycles. The correlator spends ``ceil(N/2) * ceil(N/128)`` cycles
-on each code and the readout FIFO holds 64 beats.
+A capture at the limit lasts ``K * N * ceil(N/128)`` cycles and leaves one record, so f is the
+share of cycles the W channel must take on average. For example, raw output at N = 127, K = 1
+needs 75 beats in 127 cycles (f = 0.59), and raw at N = 15, K = 1 needs 12 beats in 15 cycles
+(f = 0.8). The correlator spends ``ceil(N/2) * ceil(N/128)`` cycles on each code.
+
+The window is what gives the readout its margin. The rule allows W to be refused for at most
+``(1 - f) * 256`` cycles in one stretch, and in that time at most ``f * (1 - f) * 256`` beats,
+never more than 64, reach the readout, whose payload FIFO holds 64 beats. The same average over
+a window of 1,024 cycles would allow a refusal of 205 cycles at N = 15, in which 164 beats
+arrive, and captures are then dropped.
+
+The readout holds at most 16 records between a capture's first payload beat and the record's
+publication. A record also waits for the first-path answers of its codes, so when a run-level
+change shortens the captures, the sequencer starts the new run only after every record of the
+old run has been published or discarded.
 
 Capture sequencer
 -----------------
@@ -673,7 +699,13 @@ the first chip of bin 0 after the sequencer enters it. The transitions of a trac
      - as in shared-reference mode.
 
 Loss of the loops' carrier or code lock in RUN is reported in ``STATUS`` and
-``TRACK_STATUS`` but does not end a capture. Only the acquisition's loss count does.
+``TRACK_STATUS`` but does not end a capture. Only the acquisition's loss count does. A loss in
+STOPPING, or in RESTART with a capture still open, ends that capture in the same way with the
+lock-lost flag, and the sequencer then goes on to IDLE or PENDING as it would have. A capture
+ended by a loss counts toward a counted run. PULL_IN has no time-out: software that sees a run
+stay in PULL_IN can stop it. Note that the loss count needs ``LOSS_COUNT`` missed periods, so
+the periods that missed before the loss was declared may already sit in a capture that closed
+normally without the flag.
 
 A capture that finds no clean buffer or no free context later in a run is dropped whole.
 Its chips are discarded at full rate for its P periods, the next capture starts on the

@@ -32,7 +32,8 @@ Acquisition and tracking
 ------------------------
 
 ``control_loop_cfg`` (``loop_cfg_t``) carries the committed acquisition and loop settings.
-Like ``control_run_cfg`` it changes only through a run-level commit, which restarts the run.
+Like ``control_run_cfg`` it is loaded when a run starts and holds for the whole run, so a
+run-level commit takes effect only when RESTART starts the run again.
 
 ``control_acquisition_enable`` is high while a tracking run is in ACQUIRE, PULL_IN, RUN,
 STOPPING or RESTART, and ``control_tracking_enable`` while it is in PULL_IN, RUN, STOPPING or
@@ -61,7 +62,10 @@ monitor's flags, and the sequencer moves from PULL_IN to RUN in the first cycle 
 On ``control_ingress_run_start`` in tracking mode the tracking unit clears its state and sends
 one update with zero frequency, rate and phase corrections, which reaches the derotator before
 the run-start beat does. Loop updates are single-cycle pulses on ``tracking_derotator_update``
-and ``tracking_resampler_update`` with the new values on the same cycle.
+and ``tracking_resampler_update`` with the new values on the same cycle. An FLL update leaves
+about 30 cycles after the last chip of its period reaches the tracking unit, and a PLL or DLL
+update 36 to 42 cycles after the last chip of its block. At N = 15 that is several periods, which
+the gain choice must allow for.
 
 Acquisition owns the acquisition engine of the code generator and tracking the tracking engine.
 Both use slot 0 of ``control_run_cfg``. Each restarts its engine when its enable rises or a
