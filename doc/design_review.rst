@@ -69,13 +69,18 @@ First review
      - major
      - The tap path runs at two taps a cycle, N is at least 15, the header is 2 + K beats,
        and the guarantee states the W acceptance and B latency it needs.
-     - ``readout`` (sustained rate at N = 15), ``top_limit_15`` and ``top_limit_127``
+     - ``readout`` (sustained rate at N = 15), ``top_limit_15``, ``top_limit_15_long`` (600
+       captures at three seeds, with the burstiest W pattern the guarantee allows),
+       ``top_limit_15_four_codes`` and ``top_limit_127``
    * - 8
      - N = 31, K = 2. Filling a full 128-chip shadow window takes 52 cycles against a
        16-cycle pass, so every code switch was late.
      - major
      - For N < 128 only min(N,128) + 1 chips are loaded.
-     - ``postcorr_throughput``, ``postcorr_joint_short`` and ``top_limit_31_two_codes``
+     - ``postcorr_throughput``, ``postcorr_joint_short``, ``codegen`` (correlator engines at
+       three chips a cycle on memory slots), ``top_limit_31_two_codes``,
+       ``top_limit_31_four_codes``, ``top_limit_31_memory``, ``top_limit_127_memory`` and
+       ``top_limit_1024_memory``
    * - 9
      - Per-tap float of I = 16382, Q = 21. The carry of I moves e from 2 to 3, Q is rounded
        twice and decodes to 16, 0.625 ulp off.

@@ -622,9 +622,12 @@ a window of 1,024 cycles would allow a refusal of 205 cycles at N = 15, in which
 arrive, and captures are then dropped.
 
 The readout holds at most 16 records between a capture's first payload beat and the record's
-publication. A record also waits for the first-path answers of its codes, so when a run-level
-change shortens the captures, the sequencer starts the new run only after every record of the
-old run has been published or discarded.
+publication, and a record's header waits for the first-path answers of its codes. Gap-free
+capture therefore also needs the answers of every capture within 16 captures of its first
+payload beat, less the B round trips of its payload and its header. At N = 15, K = 1 that
+leaves about 100 cycles. When a run-level change shortens the captures, the sequencer starts
+the new run only after every record of the old run has been published or discarded, so the
+old run's answers never hold up the new one.
 
 Capture sequencer
 -----------------

@@ -355,7 +355,23 @@ module tbs_codegen_engine
   logic [COUNT_W-1:0] arrive_added;
   logic [COUNT_W-1:0] issue_reserved;
 
-  assign memory_valid = memory_mode && (filled_q >= FILL_W'(LOOKAHEAD));
+  // Priming
+  // After a restart the stream is held back until a word's worth of chips is buffered, so a
+  // consumer taking three a cycle never catches up with the reads that follow.
+  logic primed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      primed_q <= 1'b0;
+    end else if (codegen_engine_restart) begin
+      primed_q <= 1'b0;
+    end else if (filled_q >= FILL_W'(WORD_CHIPS)) begin
+      primed_q <= 1'b1;
+    end
+  end
+
+  assign memory_valid = memory_mode && (filled_q >= FILL_W'(LOOKAHEAD))
+      && (primed_q || (filled_q >= FILL_W'(WORD_CHIPS)));
   assign memory_take = memory_valid ? codegen_engine_take : '0;
   assign arrive_added = arrive_valid_q ? arrive_count_q : '0;
   assign issue_reserved = fetch_issue ? fetch_count : '0;

@@ -453,6 +453,39 @@ async def test_two_chip_consumers_never_starve(dut):
     assert bench.reads_checked > 100, f"only {bench.reads_checked} reads served"
 
 
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def test_correlator_engines_take_three(dut):
+    """The correlator's main and shadow engines take three chips every cycle on memory slots at
+    the worst word alignment, restarting together and in turn, while the acquisition engine
+    restarts with them and the tracking engine streams, both at two a cycle: once valid, no
+    engine ever drops valid."""
+    bench = CodegenBench(dut, 40)
+    await bench.start()
+    await bench.write_words({address: random_word(bench.rng, ternary=True) for address in range(64)})
+    takes = {"tracking": 2, "acquisition": 2, "main": 3, "shadow": 3}
+    for length, bases in ((18, (15, 47, 79, 111)), (15, (15, 31, 1007, 14)), (17, (15, 31, 63, 95)),
+                          (34, (15, 255, 511, 1023)), (255, (1, 15, 500, 1000)), (1024, (15, 31, 63, 95))):
+        await bench.set_config(length=length, slots=[memory_slot(base) for base in bases])
+        for engine in bench.engines:
+            engine.take_policy = (lambda take: (lambda engine: take))(takes[engine.name])
+            engine.starved_after_valid = 0
+        await bench.cycle(restarts={0: 0})
+        for _ in range(100):
+            await bench.cycle(read=bench.rng.randint(0, 63))
+        await bench.cycle(restarts={1: 1, 2: 2, 3: 3})
+        for _ in range(300):
+            await bench.cycle(read=bench.rng.randint(0, 63))
+        for turn in range(6):
+            await bench.cycle(restarts={2 + turn % 2: bench.rng.randint(1, 3)})
+            for _ in range(bench.rng.randint(20, 60)):
+                await bench.cycle(read=bench.rng.randint(0, 63))
+        for engine in bench.engines:
+            assert engine.starved_after_valid == 0, (
+                f"N={length}: engine {engine.name} starved {engine.starved_after_valid} cycles")
+            assert engine.chips_checked > 300
+    assert bench.reads_checked > 100, f"only {bench.reads_checked} reads served"
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_restart_latency(dut):
     """One engine restarting alone gets chips within 4 cycles for every word offset of the

@@ -32,6 +32,8 @@ class AxiWriteSlave:
         self.memory = {}
         self.aw_ready_prob = 1.0
         self.w_ready_prob = 1.0
+        # A callable of the cycle giving wready, in place of w_ready_prob when set
+        self.w_ready_pattern = None
         self.b_delay = (0, 0)
         self.slow_prob = 0.0
         self.slow_delay = (200, 400)
@@ -57,7 +59,10 @@ class AxiWriteSlave:
     def drive(self, dut, cycle):
         """Values for the coming clock edge."""
         self.aw_ready = int(self.rng.random() < self.aw_ready_prob)
-        self.w_ready = int(self.rng.random() < self.w_ready_prob)
+        if self.w_ready_pattern is None:
+            self.w_ready = int(self.rng.random() < self.w_ready_prob)
+        else:
+            self.w_ready = int(self.w_ready_pattern(cycle))
         dut.m_axi_awready.value = self.aw_ready
         dut.m_axi_wready.value = self.w_ready
         if self.presenting is None:

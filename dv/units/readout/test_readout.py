@@ -67,6 +67,7 @@ class Bench:
         self.pace = 0
         self.started_at = {}
         self.held = 0
+        self.w_idle_with_beats = 0
         self.error_cycles = 0
         self.held_cycles = []
         self.header_tails = 0
@@ -333,6 +334,9 @@ class Bench:
         self._drive_results()
         self.slave.drive(dut, self.cycle)
         await Timer(SETTLE_NS, unit="ns")
+        if (self.slave.w_ready and not int(dut.m_axi_wvalid.value)
+                and int(dut.u_writer.queue_count.value) != 0):
+            self.w_idle_with_beats += 1
         self._sample_events()
         self._sample_stream()
         sent = self.slave.sample(dut, self.cycle)
@@ -788,6 +792,38 @@ async def sustained_rate(dut):
                   f"{len(late)} captures late, up to {bench.max_in_flight_slots} records with "
                   f"bursts in flight")
     assert len(bench.published) == 40
+    assert not late and bench.held == 0, f"readout fell behind: late {late}, held {bench.held_cycles}"
+
+
+@cocotb.test()
+async def sustained_rate_window(dut):
+    """Raw N = 15, K = 1 at the gap-free limit for 200 captures, with W ready in ceil(256 x 0.8)
+    cycles of every 256 and refused in one stretch for the rest, the burstiest pattern the
+    specification allows, and B within 64 cycles. The stream is never held, and W is never idle
+    while the writer has a beat queued."""
+    bench = Bench(dut, 910)
+    await bench.start()
+    bench.ring_init(0x07_4000_0000, 0x100, 64)
+    window = 256
+    ready_cycles = -(-window * 12 // 15)
+    phase = bench.rng.randrange(window)
+    bench.slave.w_ready_pattern = lambda cycle: (cycle + phase) % window < ready_cycles
+    bench.slave.b_delay = (1, 64)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    captures = 200
+    for number in range(captures):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=1, length=15))
+    bench.pace = 15
+    bench.not_before = 3
+    await bench.run_until_idle(40000)
+    bench.final_checks()
+    starts = [bench.started_at[number] for number in range(captures)]
+    late = [number for number in range(1, captures) if starts[number] - starts[number - 1] != 15]
+    dut._log.info(f"{len(bench.published)} records, stream held {bench.held} cycles, "
+                  f"{len(late)} captures late, W idle with a beat queued {bench.w_idle_with_beats} cycles")
+    assert len(bench.published) == captures
+    assert bench.w_idle_with_beats == 0, f"W idle in {bench.w_idle_with_beats} ready cycles with a beat queued"
     assert not late and bench.held == 0, f"readout fell behind: late {late}, held {bench.held_cycles}"
 
 
