@@ -134,15 +134,25 @@ acquisition and tracking are not in this build.
    * - ``top_sample_gaps``
      - ``adc_valid`` gaps: exact CIRs, the sample-gap flag inside a capture, and no flag for a
        gap between two captures.
-   * - ``top_limit_15``, ``top_limit_127``, ``top_limit_255``, ``top_limit_1023``
-     - Continuous runs at P = 2 K ceil(N/128), raw, with W ready at a quota just above the
-       specification's rate in every 1,024 cycles, AW ready half the time and B within 40
-       cycles, out of order. No capture may be dropped, sequence numbers must be
-       consecutive, and ``CAPTURES_DROPPED``, ``RECORDS_DISCARDED`` and the counts of
-       started and published captures must agree.
+   * - ``top_limit_15``, ``top_limit_15_seed5``, ``top_limit_63``, ``top_limit_127``,
+       ``top_limit_255``, ``top_limit_1023``
+     - Continuous runs at P = 2 K ceil(N/128), raw, with W ready for ceil(256 f) cycles in a
+       row out of every 256 and refused for the rest, the burstiest pattern the specification
+       allows, AW ready half the time and B within 40 or 64 cycles, out of order. No capture
+       may be dropped, sequence numbers must be consecutive, every record must match the
+       model, and ``CAPTURES_DROPPED``, ``RECORDS_DISCARDED`` and the counts of started and
+       published captures must agree.
+   * - ``top_limit_15_long``, ``top_limit_15_long_seed2``, ``top_limit_15_long_seed3``
+     - The same at N = 15 for 600 captures with B anywhere up to 64 cycles, at three seeds.
    * - ``top_limit_31_two_codes``
      - The same at N = 31, K = 2, P = 4 in per-tap float, where the shadow code window is
        swapped at every code.
+   * - ``top_limit_15_four_codes``, ``top_limit_31_four_codes``
+     - K = 4 of m-sequences and Gold codes at N = 15 and 31, P = 8.
+   * - ``top_limit_31_memory``, ``top_limit_127_memory``, ``top_limit_1024_memory``
+     - Code-memory codes at the limit: two binary and two ternary codes at N = 31 and 127,
+       K = 4, one at the worst word alignment and one wrapping past chip 1023, and one ternary
+       code filling the memory at N = 1024.
    * - ``top_back_end_change``
      - FORMAT, PERIODS and FLOOR_REMOVAL, then CODE_COUNT, committed in the middle of a
        capture. The next capture takes the new set with no gap, and ``COMMIT_PENDING`` is set
@@ -421,12 +431,13 @@ Design-review findings
      - ``top_limit_15``
      - make test
    * - 7
-     -
-     - ``top_limit_127``, ``top_limit_15``
+     - ``readout`` (``sustained_rate``, ``sustained_rate_window``)
+     - ``top_limit_127``, ``top_limit_15``, ``top_limit_15_long``, ``top_limit_15_four_codes``
      - make test
    * - 8
-     - ``postcorr_throughput``
-     - ``top_limit_31_two_codes``
+     - ``postcorr_throughput``, ``codegen`` (``test_correlator_engines_take_three``)
+     - ``top_limit_31_two_codes``, ``top_limit_31_four_codes``, ``top_limit_31_memory``,
+       ``top_limit_127_memory``, ``top_limit_1024_memory``
      - make test
    * - 9
      - ``compressor`` (``directed_carry_boundaries``, ``random_floats_bit_exact``)
