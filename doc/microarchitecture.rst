@@ -45,10 +45,12 @@ returns to idle at once.
 
 ``acquisition_control_lock`` is a level, high from the declaration of code lock until the loss
 count drops it or the enable falls. In the cycle it rises, ``acquisition_resampler_align`` carries
-the alignment for one cycle. The resampler applies it to the first beat that reaches its timing
-NCO after the pulse and to every chip numbered after that beat, and sets ``aligned`` on those
-chips of ``resampler_tracking_chip``. Chips numbered before it keep their old bins, which is
-harmless because no capture is open before RUN.
+the alignment for one cycle. The resampler applies it, as it does a phase correction, to the
+first valid beat on ``derotator_resampler_beat`` in the cycle of the pulse or later: the
+instants of that beat and of every later one move ``half_sample`` samples, and the chips of that
+beat and of every later one get the bin delta and ``aligned`` on ``resampler_tracking_chip``. A
+run-start beat drops a pending alignment. Chips numbered before the aligned beat keep their old
+bins, which is harmless because no capture is open before RUN.
 
 ``resampler_tracking_chip[0..2]`` are the chips of one Farrow output beat, lane 0 the oldest,
 taken after the numberer and ahead of the elastic buffer, valid on lanes 0 .. n-1 only. Every
