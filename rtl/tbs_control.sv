@@ -134,6 +134,7 @@ module tbs_control
   // Registered event inputs
   capture_mark_t accumulator_control_dropped_q;
   capture_clip_t resampler_control_clip_q;
+  logic resampler_control_dropped_valid_q;
 
   // Every register is open to every initiator, so the protection bits are not used. A capture
   // dropped at the chip numberer has no context, so its tag field carries nothing.
@@ -151,9 +152,11 @@ module tbs_control
     if (!rst_n) begin
       accumulator_control_dropped_q <= '0;
       resampler_control_clip_q <= '0;
+      resampler_control_dropped_valid_q <= 1'b0;
     end else begin
       accumulator_control_dropped_q <= accumulator_control_dropped;
       resampler_control_clip_q <= resampler_control_clip;
+      resampler_control_dropped_valid_q <= resampler_control_dropped.valid;
     end
   end
 
@@ -303,35 +306,36 @@ module tbs_control
   );
 
   tbs_control_contexts u_contexts (
-      .clk                            (clk),
-      .rst_n                          (rst_n),
-      .control_capture_cfg            (control_capture_cfg),
-      .regs_contexts_slot_kind        (regs_contexts_slot_kind),
-      .resampler_control_start        (resampler_control_start),
-      .resampler_control_end          (resampler_control_end),
-      .resampler_control_dropped_valid(resampler_control_dropped.valid),
-      .resampler_control_aborted      (resampler_control_aborted),
-      .resampler_control_slip         (resampler_control_slip),
-      .resampler_control_gap          (resampler_control_gap),
-      .resampler_control_clip_q       (resampler_control_clip_q),
-      .accumulator_control_dropped_q  (accumulator_control_dropped_q),
-      .readout_control_release        (readout_control_release),
-      .sequencer_contexts_counted     (sequencer_contexts_counted),
-      .sequencer_contexts_lock_lost   (sequencer_contexts_lock_lost),
-      .control_ctx_cfg                (control_ctx_cfg),
-      .control_ctx_status             (control_ctx_status),
-      .control_resampler_tag          (control_resampler_tag),
-      .control_resampler_tag_valid    (control_resampler_tag_valid),
-      .control_accumulator_abort      (control_accumulator_abort),
-      .contexts_sequencer_running     (contexts_sequencer_running),
-      .contexts_sequencer_counted_drop(contexts_sequencer_counted_drop),
-      .contexts_regs_busy             (contexts_regs_busy),
-      .contexts_regs_memory_live      (contexts_regs_memory_live),
-      .contexts_regs_drop_event       (contexts_regs_drop_event),
-      .contexts_regs_captures_started (contexts_regs_captures_started),
-      .contexts_regs_captures_dropped (contexts_regs_captures_dropped),
-      .contexts_regs_slip_total       (contexts_regs_slip_total),
-      .contexts_regs_slip_last        (contexts_regs_slip_last)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .control_capture_cfg              (control_capture_cfg),
+      .regs_contexts_slot_kind          (regs_contexts_slot_kind),
+      .resampler_control_start          (resampler_control_start),
+      .resampler_control_end            (resampler_control_end),
+      .resampler_control_dropped_valid  (resampler_control_dropped.valid),
+      .resampler_control_dropped_valid_q(resampler_control_dropped_valid_q),
+      .resampler_control_aborted        (resampler_control_aborted),
+      .resampler_control_slip           (resampler_control_slip),
+      .resampler_control_gap            (resampler_control_gap),
+      .resampler_control_clip_q         (resampler_control_clip_q),
+      .accumulator_control_dropped_q    (accumulator_control_dropped_q),
+      .readout_control_release          (readout_control_release),
+      .sequencer_contexts_counted       (sequencer_contexts_counted),
+      .sequencer_contexts_lock_lost     (sequencer_contexts_lock_lost),
+      .control_ctx_cfg                  (control_ctx_cfg),
+      .control_ctx_status               (control_ctx_status),
+      .control_resampler_tag            (control_resampler_tag),
+      .control_resampler_tag_valid      (control_resampler_tag_valid),
+      .control_accumulator_abort        (control_accumulator_abort),
+      .contexts_sequencer_running       (contexts_sequencer_running),
+      .contexts_sequencer_counted_drop  (contexts_sequencer_counted_drop),
+      .contexts_regs_busy               (contexts_regs_busy),
+      .contexts_regs_memory_live        (contexts_regs_memory_live),
+      .contexts_regs_drop_event         (contexts_regs_drop_event),
+      .contexts_regs_captures_started   (contexts_regs_captures_started),
+      .contexts_regs_captures_dropped   (contexts_regs_captures_dropped),
+      .contexts_regs_slip_total         (contexts_regs_slip_total),
+      .contexts_regs_slip_last          (contexts_regs_slip_last)
   );
 
   tbs_control_time u_time (

@@ -18,6 +18,7 @@ module tbs_control_contexts
     input  capture_start_t                 resampler_control_start,
     input  capture_end_t                   resampler_control_end,
     input  logic                           resampler_control_dropped_valid,
+    input  logic                           resampler_control_dropped_valid_q,
     input  capture_mark_t                  resampler_control_aborted,
     input  capture_slip_t                  resampler_control_slip,
     input  capture_mark_t                  resampler_control_gap,
@@ -44,6 +45,8 @@ module tbs_control_contexts
 
   localparam logic [15:0] COUNT16_MAX = '1;
   localparam logic [31:0] COUNT32_MAX = '1;
+  localparam int unsigned CLIP_LOW_W = 8;
+  localparam int unsigned CLIP_HIGH_W = 32 - CLIP_LOW_W;
 
   logic [CONTEXTS-1:0] allocated_q;
   logic [CONTEXTS-1:0] dropped_q;
@@ -67,7 +70,9 @@ module tbs_control_contexts
   logic [BIN_IDX_W-1:0] count_slip_bin_q;
   logic [31:0] captures_started_q;
   logic [31:0] captures_dropped_q;
-  logic [31:0] slip_total_q;
+  logic [15:0] slip_total_low_q;
+  logic [15:0] slip_total_high_q;
+  logic [15:0] slip_total_high_next_q;
   logic [31:0] slip_last_q;
 
   logic [CONTEXTS-1:0] allocate_mask;
@@ -82,6 +87,8 @@ module tbs_control_contexts
   logic abort_hit;
   logic abort_hands_on;
   logic abort_of_start;
+  logic [17:0] dropped_base;
+  logic [17:0] dropped_with[CONTEXTS];
   logic [17:0] dropped_sum;
   logic [15:0] dropped_pending;
   logic [1:0] drops_now;
@@ -165,16 +172,22 @@ module tbs_control_contexts
   end
 
   // Drops since the last capture that took a context
-  // A capture that ends without a record hands its own count on, so none is lost.
+  // A capture that ends without a record hands its own count on, so none is lost. The
+  // numberer's drop mark is taken a cycle late, like the accumulator's, to keep the port out of
+  // this sum. The numberer never drops a capture and starts the next one within two cycles, so
+  // the late mark still counts toward the capture after it.
+  // The abort mark arrives late in the cycle, so the sum is formed with every context's own
+  // count beforehand and the aborted tag only picks one of them.
   always_comb begin
-    drops_now   = 2'(resampler_control_dropped_valid) + 2'(accumulator_drop_hit);
-    dropped_sum = 18'(dropped_since_q) + 18'(drops_now);
+    drops_now = 2'(resampler_control_dropped_valid_q) + 2'(accumulator_drop_hit);
+    dropped_base = 18'(dropped_since_q) + 18'(drops_now);
     if (accumulator_drop_hit) begin
-      dropped_sum = dropped_sum + 18'(status_q[accumulator_control_dropped_q.tag].dropped_before);
+      dropped_base = dropped_base + 18'(status_q[accumulator_control_dropped_q.tag].dropped_before);
     end
-    if (abort_hands_on) begin
-      dropped_sum = dropped_sum + 18'(status_q[resampler_control_aborted.tag].dropped_before);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      dropped_with[c] = dropped_base + 18'(status_q[c].dropped_before);
     end
+    dropped_sum = abort_hands_on ? dropped_with[resampler_control_aborted.tag] : dropped_base;
     dropped_pending = (dropped_sum > 18'(COUNT16_MAX)) ? COUNT16_MAX : dropped_sum[15:0];
   end
 
@@ -209,6 +222,10 @@ module tbs_control_contexts
 
   // Each field is updated from the stored status, and a start replaces the stored one, so no
   // adder sits behind the start multiplexer.
+  // The clip count adds in its low byte only. The high part's increment and its all-ones test
+  // are taken from the stored count into flops every cycle, and a carry into an all-ones high
+  // part saturates the count. They are a cycle old, which is safe because an event adds at most
+  // 31 clips, so no carry follows a start or another carry in the next cycle.
   for (genvar i = 0; i < CONTEXTS; i++) begin : g_context
     logic start_hit;
     logic live;
@@ -218,7 +235,11 @@ module tbs_control_contexts
     logic clip_hit;
     logic lock_hit;
     logic update;
-    logic [32:0] clip_sum;
+    logic [CLIP_LOW_W:0] clip_low_sum;
+    logic clip_carry;
+    logic clip_saturate;
+    logic [CLIP_HIGH_W-1:0] clip_high_next_q;
+    logic clip_high_full_q;
     capture_status_t status_next;
 
     assign start_hit = allocate_mask[i];
@@ -229,7 +250,10 @@ module tbs_control_contexts
     assign gap_hit = live && resampler_control_gap.valid && resampler_control_gap.tag == TAG_W'(i);
     assign clip_hit = live && resampler_control_clip_q.valid &&
         resampler_control_clip_q.tag == TAG_W'(i);
-    assign clip_sum = 33'(status_q[i].clip_count) + 33'(resampler_control_clip_q.count);
+    assign clip_low_sum = (CLIP_LOW_W + 1)'(status_q[i].clip_count[CLIP_LOW_W-1:0]) +
+        (CLIP_LOW_W + 1)'(resampler_control_clip_q.count);
+    assign clip_carry = clip_low_sum[CLIP_LOW_W];
+    assign clip_saturate = clip_carry && clip_high_full_q;
 
     // While the end request of a lost lock is out, the capture at the numberer and any capture
     // whose start is still on its way carry the flag
@@ -257,7 +281,13 @@ module tbs_control_contexts
       if (start_hit) begin
         status_next.clip_count = clip_hit ? 32'(resampler_control_clip_q.count) : '0;
       end else if (clip_hit) begin
-        status_next.clip_count = clip_sum[32] ? COUNT32_MAX : clip_sum[31:0];
+        if (clip_saturate) begin
+          status_next.clip_count = COUNT32_MAX;
+        end else if (clip_carry) begin
+          status_next.clip_count = {clip_high_next_q, clip_low_sum[CLIP_LOW_W-1:0]};
+        end else begin
+          status_next.clip_count[CLIP_LOW_W-1:0] = clip_low_sum[CLIP_LOW_W-1:0];
+        end
       end
     end
 
@@ -267,6 +297,8 @@ module tbs_control_contexts
         counted_q[i] <= 1'b0;
         uses_memory_q[i] <= 1'b0;
         status_q[i] <= '0;
+        clip_high_next_q <= CLIP_HIGH_W'(1);
+        clip_high_full_q <= 1'b0;
       end else begin
         if (start_hit) begin
           cfg_q[i] <= control_capture_cfg;
@@ -276,6 +308,8 @@ module tbs_control_contexts
         if (update) begin
           status_q[i] <= status_next;
         end
+        clip_high_next_q <= status_q[i].clip_count[31:CLIP_LOW_W] + 1'b1;
+        clip_high_full_q <= &status_q[i].clip_count[31:CLIP_LOW_W];
       end
     end
   end
@@ -313,7 +347,9 @@ module tbs_control_contexts
       count_slip_bin_q <= '0;
       captures_started_q <= '0;
       captures_dropped_q <= '0;
-      slip_total_q <= '0;
+      slip_total_low_q <= '0;
+      slip_total_high_q <= '0;
+      slip_total_high_next_q <= 16'd1;
       slip_last_q <= '0;
     end else begin
       counted_drop_q <= accumulator_drop_hit && counted_q[accumulator_control_dropped_q.tag];
@@ -335,9 +371,15 @@ module tbs_control_contexts
       if (count_drops_q != 2'd0) begin
         captures_dropped_q <= captures_dropped_q + 32'(count_drops_q);
       end
+      // The slip total's upper half takes an increment kept ready in flops, since it moves only
+      // once in 65,536 slips
+      slip_total_high_next_q <= slip_total_high_q + 1'b1;
       if (count_slip_q) begin
-        slip_total_q <= slip_total_q + 1'b1;
-        slip_last_q  <= {5'd0, count_slip_period_q, count_slip_bin_q};
+        slip_total_low_q <= slip_total_low_q + 1'b1;
+        if (&slip_total_low_q) begin
+          slip_total_high_q <= slip_total_high_next_q;
+        end
+        slip_last_q <= {5'd0, count_slip_period_q, count_slip_bin_q};
       end
     end
   end
@@ -352,7 +394,7 @@ module tbs_control_contexts
   assign contexts_regs_drop_event = (drops_now != 2'd0);
   assign contexts_regs_captures_started = captures_started_q;
   assign contexts_regs_captures_dropped = captures_dropped_q;
-  assign contexts_regs_slip_total = slip_total_q;
+  assign contexts_regs_slip_total = {slip_total_high_q, slip_total_low_q};
   assign contexts_regs_slip_last = slip_last_q;
 
 endmodule

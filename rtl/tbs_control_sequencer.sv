@@ -65,8 +65,12 @@ module tbs_control_sequencer
   logic held_start_q;
   logic continuous_q;
   logic restarting_q;
-  logic [31:0] remaining_q;
-  logic [31:0] remaining_next;
+  logic [31:0] remaining_base_q;
+  logic [31:0] remaining_base_next;
+  logic remaining_down_q;
+  logic remaining_up_q;
+  logic remaining_zero;
+  logic remaining_one;
   logic [SETTLE_W-1:0] settle_q;
   logic settled;
   logic tracking_run_q;
@@ -108,9 +112,9 @@ module tbs_control_sequencer
   assign start_allowed = accumulator_control_ready && accumulator_control_clean &&
       contexts_sequencer_free && !contexts_sequencer_running && settled &&
       (!regs_sequencer_run_change || !accumulator_control_correlating);
-  assign counted_run_ends = !continuous_q && remaining_q == '0 &&
+  assign counted_run_ends = !continuous_q && remaining_zero &&
       !contexts_sequencer_counted_drop && !contexts_sequencer_running && settled;
-  assign restart_wanted = regs_sequencer_run_change && (continuous_q || remaining_q != '0);
+  assign restart_wanted = regs_sequencer_run_change && (continuous_q || !remaining_zero);
 
   // Lock
   // A lock that falls while the acquisition enable is still high is a loss. When we drop the enable
@@ -222,9 +226,16 @@ module tbs_control_sequencer
   // Captures left in a single or counted run
   // A start is reported up to two cycles after the numberer took it, when the run may already
   // be stopping or restarting, so every start from run begin until the run ends counts. Starts
-  // reported in IDLE or PENDING belong to a run that was aborted. Whether any are left after this
-  // cycle is decided from remaining_q itself, which keeps the 32-bit increment and decrement out
-  // of the capture enable path.
+  // reported in IDLE or PENDING belong to a run that was aborted.
+  // The count is held as a base and the take or give of the cycle before, which the base
+  // absorbs one cycle later. This keeps the start port out of the 32-bit increment and
+  // decrement, and the count itself is only ever compared with 0 and 1.
+  assign remaining_zero = (!remaining_down_q && !remaining_up_q && remaining_base_q == 32'd0) ||
+      (remaining_down_q && remaining_base_q == 32'd1) ||
+      (remaining_up_q && remaining_base_q == '1);
+  assign remaining_one = (!remaining_down_q && !remaining_up_q && remaining_base_q == 32'd1) ||
+      (remaining_down_q && remaining_base_q == 32'd2) ||
+      (remaining_up_q && remaining_base_q == 32'd0);
   assign run_load = (state_q == SEQ_CLEAR || state_q == SEQ_IDLE) &&
       (start_request || trigger_start);
   assign run_owns_starts = state_q != SEQ_CLEAR && state_q != SEQ_IDLE && state_q != SEQ_PENDING;
@@ -234,8 +245,8 @@ module tbs_control_sequencer
   assign remaining_give = !continuous_q && contexts_sequencer_counted_drop &&
       !sequencer_contexts_counted &&
       (run_owns_starts || (state_q == SEQ_PENDING && restarting_q));
-  assign remaining_left = remaining_give || (remaining_q > 32'd1) ||
-      (remaining_q == 32'd1 && !remaining_take);
+  assign remaining_left = remaining_give || (!remaining_zero && !remaining_one) ||
+      (remaining_one && !remaining_take);
 
   // Loop enables and the end request
   // The run's mode is taken at run begin, one cycle before the mode in force follows, so the
@@ -248,7 +259,8 @@ module tbs_control_sequencer
 
   always_comb begin
     lock_lost_next = lock_lost_q;
-    if (lock_loss && (state_q == SEQ_RUN || state_q == SEQ_STOPPING)) begin
+    if (lock_loss && (state_q == SEQ_RUN || state_q == SEQ_STOPPING ||
+                      (state_q == SEQ_RESTART && contexts_sequencer_running))) begin
       lock_lost_next = 1'b1;
     end
     if (state_next == SEQ_PENDING || state_next == SEQ_IDLE) begin
@@ -257,16 +269,16 @@ module tbs_control_sequencer
   end
 
   always_comb begin
-    remaining_next = remaining_q;
+    remaining_base_next = remaining_base_q;
     if (run_load) begin
       unique case (regs_sequencer_run_kind)
-        RUN_COUNTED: remaining_next = regs_sequencer_capture_count;
-        default: remaining_next = 32'd1;
+        RUN_COUNTED: remaining_base_next = regs_sequencer_capture_count;
+        default: remaining_base_next = 32'd1;
       endcase
-    end else if (remaining_take) begin
-      remaining_next = remaining_q - 1'b1;
-    end else if (remaining_give) begin
-      remaining_next = remaining_q + 1'b1;
+    end else if (remaining_down_q) begin
+      remaining_base_next = remaining_base_q - 1'b1;
+    end else if (remaining_up_q) begin
+      remaining_base_next = remaining_base_q + 1'b1;
     end
   end
 
@@ -280,7 +292,9 @@ module tbs_control_sequencer
       tracking_run_q <= 1'b0;
       lock_prev_q <= 1'b0;
       lock_lost_q <= 1'b0;
-      remaining_q <= '0;
+      remaining_base_q <= '0;
+      remaining_down_q <= 1'b0;
+      remaining_up_q <= 1'b0;
       settle_q <= '0;
       control_ingress_run_start <= 1'b0;
       control_resampler_capture_enable <= 1'b0;
@@ -289,7 +303,9 @@ module tbs_control_sequencer
       control_tracking_enable <= 1'b0;
     end else begin
       state_q <= state_next;
-      remaining_q <= remaining_next;
+      remaining_base_q <= remaining_base_next;
+      remaining_down_q <= remaining_take && !run_load;
+      remaining_up_q <= remaining_give && !run_load;
       tracking_run_q <= tracking_run_next;
       lock_prev_q <= acquisition_control_lock;
       lock_lost_q <= lock_lost_next;

@@ -24,26 +24,31 @@ module tbs_control_time
 
   logic [LOW_W-1:0] cycle_low_q;
   logic [HIGH_W-1:0] cycle_high_q;
+  logic [HIGH_W-1:0] cycle_high_next_q;
   logic wrap_next_q;
 
   logic trigger_sync;
   logic trigger_prev_q;
   logic [LOW_W-1:0] pin_low;
   logic [HIGH_W-1:0] pin_high;
-  logic pin_borrow;
+  logic pin_borrow_q;
+  logic [HIGH_W-1:0] high_before_q;
   logic [CYCLE_W-1:0] trigger_cycle_q;
 
   // Cycle counter with split carry
+  // The upper half's increment is kept ready in flops, so the wrap flag only selects it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_low_q  <= '0;
-      cycle_high_q <= '0;
-      wrap_next_q  <= 1'b0;
+      cycle_low_q       <= '0;
+      cycle_high_q      <= '0;
+      cycle_high_next_q <= HIGH_W'(1);
+      wrap_next_q       <= 1'b0;
     end else begin
-      cycle_low_q <= cycle_low_q + 1'b1;
-      wrap_next_q <= (cycle_low_q == LOW_LAST - 1'b1);
+      cycle_low_q       <= cycle_low_q + 1'b1;
+      cycle_high_next_q <= cycle_high_q + 1'b1;
+      wrap_next_q       <= (cycle_low_q == LOW_LAST - 1'b1);
       if (wrap_next_q) begin
-        cycle_high_q <= cycle_high_q + 1'b1;
+        cycle_high_q <= cycle_high_next_q;
       end
     end
   end
@@ -73,9 +78,24 @@ module tbs_control_time
   assign time_trigger_edge = trigger_sync && !trigger_prev_q;
 
   // Edge time at the pin
-  assign pin_borrow = (cycle_low_q < LOW_W'(SYNC_DELAY));
-  assign pin_low = cycle_low_q - LOW_W'(SYNC_DELAY);
-  assign pin_high = cycle_high_q - HIGH_W'(pin_borrow);
+  // Taking the delay off the low half borrows from the high half only while the low half is 0
+  // or 1, just after a carry. We keep that flag and the high half from before the carry in
+  // flops, so no 29-bit decrement follows the low half's compare. Both reset to the time of two
+  // cycles before reset ends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_borrow_q  <= 1'b1;
+      high_before_q <= '1;
+    end else begin
+      pin_borrow_q <= (cycle_low_q == LOW_LAST) || (cycle_low_q < LOW_W'(SYNC_DELAY - 1));
+      if (wrap_next_q) begin
+        high_before_q <= cycle_high_q;
+      end
+    end
+  end
+
+  assign pin_low  = cycle_low_q - LOW_W'(SYNC_DELAY);
+  assign pin_high = pin_borrow_q ? high_before_q : cycle_high_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

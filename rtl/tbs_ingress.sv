@@ -36,9 +36,14 @@ module tbs_ingress
   localparam int unsigned SAMPLE_POWER_W = 16;
   localparam int unsigned CYCLE_POWER_W = 18;
   localparam int unsigned POWER_W = 40;
+  localparam int unsigned POWER_LOW_W = 20;
+  localparam int unsigned POWER_HIGH_W = POWER_W - POWER_LOW_W;
   localparam int unsigned WINDOW_W = 32;
   localparam int unsigned WINDOW_LOG2_W = $bits(control_run_cfg.stat_log2_window);
+  localparam int unsigned DC_SHIFT_W = $bits(control_run_cfg.dc_shift);
   localparam int unsigned CLIP_TOTAL_W = 32;
+  localparam int unsigned CLIP_LOW_W = 8;
+  localparam int unsigned CLIP_HIGH_W = CLIP_TOTAL_W - CLIP_LOW_W;
 
   typedef logic signed [ADC_W-1:0] adc_rail_t;
   typedef logic signed [DC_W-1:0] dc_t;
@@ -112,10 +117,8 @@ module tbs_ingress
   // Scale, subtract and clamp
   chip_sample_t [SAMPLES_PER_CYCLE-1:0] chip_s0;
   logic         [            RAILS-1:0] clipped_s0;
-  logic         [     CLIP_COUNT_W-1:0] clip_count_s0;
 
   always_comb begin
-    clip_count_s0 = '0;
     for (int lane = 0; lane < SAMPLES_PER_CYCLE; lane++) begin
       logic signed [DIFF_W-1:0] diff_i;
       logic signed [DIFF_W-1:0] diff_q;
@@ -128,16 +131,14 @@ module tbs_ingress
       clipped_s0[2*lane+1] = (sample_s0[lane].q == ADC_LOWEST)
           || (sample_s0[lane].q == ADC_HIGHEST) || (DIFF_W'(chip_s0[lane].q) != diff_q);
     end
-    for (int rail = 0; rail < RAILS; rail++) begin
-      clip_count_s0 = clip_count_s0 + CLIP_COUNT_W'(clipped_s0[rail]);
-    end
   end
 
   // Beat register
   logic                                 beat_valid_q;
   logic                                 beat_run_start_q;
   logic         [           TIME_W-1:0] beat_time_q;
-  logic         [     CLIP_COUNT_W-1:0] beat_clip_count_q;
+  logic         [            RAILS-1:0] beat_clipped_q;
+  logic         [     CLIP_COUNT_W-1:0] beat_clip_count;
   chip_sample_t [SAMPLES_PER_CYCLE-1:0] beat_sample_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,16 +155,25 @@ module tbs_ingress
 
   always_ff @(posedge clk) begin
     if (valid_s0) begin
-      beat_time_q       <= time_s0;
-      beat_clip_count_q <= clip_count_s0;
-      beat_sample_q     <= chip_s0;
+      beat_time_q    <= time_s0;
+      beat_clipped_q <= clipped_s0;
+      beat_sample_q  <= chip_s0;
+    end
+  end
+
+  // The clipped rails are counted behind the beat register, so control's mode and offset
+  // reach only the subtract and clamp in the cycle before.
+  always_comb begin
+    beat_clip_count = '0;
+    for (int rail = 0; rail < RAILS; rail++) begin
+      beat_clip_count = beat_clip_count + CLIP_COUNT_W'(beat_clipped_q[rail]);
     end
   end
 
   assign ingress_derotator_beat.valid      = beat_valid_q;
   assign ingress_derotator_beat.run_start  = beat_run_start_q;
   assign ingress_derotator_beat.time_stamp = beat_time_q;
-  assign ingress_derotator_beat.clip_count = beat_clip_count_q;
+  assign ingress_derotator_beat.clip_count = beat_clip_count;
   assign ingress_derotator_beat.sample     = beat_sample_q;
 
   // DC loop input
@@ -198,27 +208,40 @@ module tbs_ingress
   end
 
   // DC loop
-  // The update is defined per valid cycle, so the recurrence closes in one cycle: a 24-bit
-  // subtract, a four-level shifter and a 24-bit add.
-  logic signed [DC_ACC_W-1:0] dc_acc_i_q;
-  logic signed [DC_ACC_W-1:0] dc_acc_q_q;
-  logic signed [DC_ACC_W-1:0] dc_target_i;
-  logic signed [DC_ACC_W-1:0] dc_target_q;
-  logic signed [DC_ACC_W-1:0] dc_step_i;
-  logic signed [DC_ACC_W-1:0] dc_step_q;
+  // The update is defined per valid cycle, so the recurrence closes in one cycle. We never
+  // shift a difference there: (T - E) >>> s is (T >>> s) - (E >>> s), less one where the low s
+  // bits of T are below those of E, so the shifters work beside each other and a single
+  // three-input add with the borrow as carry follows them.
+  typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
+
+  function automatic dc_acc_t dc_next(input dc_acc_t acc, input dc_acc_t target,
+                                      input logic [DC_SHIFT_W-1:0] shift);
+    logic    [DC_ACC_W-1:0] mask;
+    dc_acc_t                acc_high;
+    dc_acc_t                target_high;
+    dc_acc_t                borrow;
+    mask        = ~({DC_ACC_W{1'b1}} << shift);
+    acc_high    = acc >>> shift;
+    target_high = target >>> shift;
+    borrow      = dc_acc_t'((target & mask) < (acc & mask));
+    return acc - acc_high + target_high - borrow;
+  endfunction
+
+  dc_acc_t dc_acc_i_q;
+  dc_acc_t dc_acc_q_q;
+  dc_acc_t dc_target_i;
+  dc_acc_t dc_target_q;
 
   assign dc_target_i = DC_ACC_W'(dc_sum_i_q) <<< DC_SUM_SHIFT;
   assign dc_target_q = DC_ACC_W'(dc_sum_q_q) <<< DC_SUM_SHIFT;
-  assign dc_step_i   = (dc_target_i - dc_acc_i_q) >>> control_run_cfg.dc_shift;
-  assign dc_step_q   = (dc_target_q - dc_acc_q_q) >>> control_run_cfg.dc_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_acc_i_q <= '0;
       dc_acc_q_q <= '0;
     end else if (dc_update_q) begin
-      dc_acc_i_q <= dc_acc_i_q + dc_step_i;
-      dc_acc_q_q <= dc_acc_q_q + dc_step_q;
+      dc_acc_i_q <= dc_next(dc_acc_i_q, dc_target_i, control_run_cfg.dc_shift);
+      dc_acc_q_q <= dc_next(dc_acc_q_q, dc_target_q, control_run_cfg.dc_shift);
     end
   end
 
@@ -292,13 +315,21 @@ module tbs_ingress
 
   // Statistics window
   // A change of the window length restarts the window, so every snapshot covers exactly 2^W
-  // valid cycles of one setting.
+  // valid cycles of one setting. The window end is only looked at while the stored length
+  // matches the setting, so it is decided from the stored length alone.
+  // The power sum adds in its low 20 bits only. The high part's increment and its all-ones test
+  // are taken from the sum into flops every cycle. They are a cycle old, which is safe because a
+  // cycle adds less than 2^18, so no carry follows a clear or another carry in the next cycle.
   logic [WINDOW_LOG2_W-1:0] window_log2_q;
   logic [     WINDOW_W-1:0] window_count_q;
-  logic [     WINDOW_W-1:0] window_last;
+  logic [     WINDOW_W-1:0] window_last_q;
   logic                     window_restart;
   logic                     window_end;
-  logic [        POWER_W:0] power_sum;
+  logic [    POWER_LOW_W:0] power_low_sum;
+  logic                     power_carry;
+  logic                     power_saturate;
+  logic [ POWER_HIGH_W-1:0] power_high_next_q;
+  logic                     power_high_full_q;
   logic [      POWER_W-1:0] power_acc_q;
   logic [      POWER_W-1:0] power_next;
   logic [      POWER_W-1:0] power_snap_q;
@@ -306,16 +337,26 @@ module tbs_ingress
   logic [        ADC_W-1:0] peak_next;
   logic [        ADC_W-1:0] peak_snap_q;
 
-  assign window_last = ~({WINDOW_W{1'b1}} << control_run_cfg.stat_log2_window);
   assign window_restart = window_log2_q != control_run_cfg.stat_log2_window;
-  assign window_end = stat_valid_s2 && (window_count_q == window_last);
-  assign power_sum = {1'b0, power_acc_q} + (POWER_W + 1)'(cycle_power_s2);
-  assign power_next = power_sum[POWER_W] ? {POWER_W{1'b1}} : power_sum[POWER_W-1:0];
+  assign window_end = stat_valid_s2 && (window_count_q == window_last_q);
+  assign power_low_sum = {1'b0, power_acc_q[POWER_LOW_W-1:0]} + (POWER_LOW_W + 1)'(cycle_power_s2);
+  assign power_carry = power_low_sum[POWER_LOW_W];
+  assign power_saturate = power_carry && power_high_full_q;
   assign peak_next = (cycle_peak_s2 > peak_acc_q) ? cycle_peak_s2 : peak_acc_q;
+
+  always_comb begin
+    power_next = {power_acc_q[POWER_W-1:POWER_LOW_W], power_low_sum[POWER_LOW_W-1:0]};
+    if (power_saturate) begin
+      power_next = '1;
+    end else if (power_carry) begin
+      power_next[POWER_W-1:POWER_LOW_W] = power_high_next_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_log2_q  <= '0;
+      window_last_q  <= '0;
       window_count_q <= '0;
       power_acc_q    <= '0;
       peak_acc_q     <= '0;
@@ -323,6 +364,7 @@ module tbs_ingress
       peak_snap_q    <= '0;
     end else if (window_restart) begin
       window_log2_q  <= control_run_cfg.stat_log2_window;
+      window_last_q  <= ~({WINDOW_W{1'b1}} << control_run_cfg.stat_log2_window);
       window_count_q <= '0;
       power_acc_q    <= '0;
       peak_acc_q     <= '0;
@@ -339,17 +381,52 @@ module tbs_ingress
     end
   end
 
-  // Clip total
-  logic [  CLIP_TOTAL_W:0] clip_sum;
-  logic [CLIP_TOTAL_W-1:0] clip_total_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_high_next_q <= POWER_HIGH_W'(1);
+      power_high_full_q <= 1'b0;
+    end else begin
+      power_high_next_q <= power_acc_q[POWER_W-1:POWER_LOW_W] + 1'b1;
+      power_high_full_q <= &power_acc_q[POWER_W-1:POWER_LOW_W];
+    end
+  end
 
-  assign clip_sum = {1'b0, clip_total_q} + (CLIP_TOTAL_W + 1)'(beat_clip_count_q);
+  // Clip total
+  // The count adds in its low byte only. The high part's increment and its all-ones test are
+  // taken from the count into flops every cycle, and a carry into an all-ones high part
+  // saturates the count. They are a cycle old, which is safe because a beat adds at most eight
+  // clips, so two carries are never in consecutive cycles.
+  logic [   CLIP_LOW_W:0] clip_low_sum;
+  logic [ CLIP_LOW_W-1:0] clip_low_q;
+  logic [CLIP_HIGH_W-1:0] clip_high_q;
+  logic [CLIP_HIGH_W-1:0] clip_high_next_q;
+  logic                   clip_high_full_q;
+  logic                   clip_carry;
+  logic                   clip_saturate;
+
+  assign clip_low_sum  = {1'b0, clip_low_q} + (CLIP_LOW_W + 1)'(beat_clip_count);
+  assign clip_carry    = clip_low_sum[CLIP_LOW_W];
+  assign clip_saturate = clip_carry && clip_high_full_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clip_total_q <= '0;
-    end else if (beat_valid_q) begin
-      clip_total_q <= clip_sum[CLIP_TOTAL_W] ? {CLIP_TOTAL_W{1'b1}} : clip_sum[CLIP_TOTAL_W-1:0];
+      clip_low_q       <= '0;
+      clip_high_q      <= '0;
+      clip_high_next_q <= CLIP_HIGH_W'(1);
+      clip_high_full_q <= 1'b0;
+    end else begin
+      clip_high_next_q <= clip_high_q + 1'b1;
+      clip_high_full_q <= &clip_high_q;
+      if (beat_valid_q) begin
+        if (clip_saturate) begin
+          clip_low_q <= '1;
+        end else begin
+          clip_low_q <= clip_low_sum[CLIP_LOW_W-1:0];
+        end
+        if (clip_carry && !clip_high_full_q) begin
+          clip_high_q <= clip_high_next_q;
+        end
+      end
     end
   end
 
@@ -369,7 +446,7 @@ module tbs_ingress
 
   assign ingress_control_stats.power      = power_snap_q;
   assign ingress_control_stats.peak       = peak_snap_q;
-  assign ingress_control_stats.clip_total = clip_total_q;
+  assign ingress_control_stats.clip_total = {clip_high_q, clip_low_q};
   assign ingress_control_stats.dc_i       = dc_report_i_q;
   assign ingress_control_stats.dc_q       = dc_report_q_q;
 

@@ -83,24 +83,29 @@ module tbs_tracking_vectors
         HALF_W + 1)) + SQUARE_W'({1'b0, partial.low_low});
   endfunction
 
-  logic                       power_valid_s1;
-  logic                       power_valid_s2;
-  partial_t                   partial_i_s1;
-  partial_t                   partial_q_s1;
-  logic signed [SQUARE_W-1:0] square_i_s2;
-  logic signed [SQUARE_W-1:0] square_q_s2;
+  logic                         power_valid_s0;
+  logic                         power_valid_s1;
+  logic                         power_valid_s2;
+  period_value_t                prompt_s0;
+  partial_t                     partial_i_s1;
+  partial_t                     partial_q_s1;
+  logic signed   [SQUARE_W-1:0] square_i_s2;
+  logic signed   [SQUARE_W-1:0] square_q_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      power_valid_s0              <= 1'b0;
       power_valid_s1              <= 1'b0;
       power_valid_s2              <= 1'b0;
       tracking_acquisition_prompt <= '0;
     end else if (flush) begin
+      power_valid_s0              <= 1'b0;
       power_valid_s1              <= 1'b0;
       power_valid_s2              <= 1'b0;
       tracking_acquisition_prompt <= '0;
     end else begin
-      power_valid_s1                    <= fingers_loops_valid;
+      power_valid_s0                    <= fingers_loops_valid;
+      power_valid_s1                    <= power_valid_s0;
       power_valid_s2                    <= power_valid_s1;
       tracking_acquisition_prompt.valid <= power_valid_s2;
       if (power_valid_s2) begin
@@ -110,10 +115,15 @@ module tbs_tracking_vectors
     end
   end
 
+  // The prompt is copied first, because the period register also fans out to the queue and
+  // the FLL, and the half products need the whole cycle.
   always_ff @(posedge clk) begin
     if (fingers_loops_valid) begin
-      partial_i_s1 <= partial_squares(fingers_loops_period.prompt.i);
-      partial_q_s1 <= partial_squares(fingers_loops_period.prompt.q);
+      prompt_s0 <= fingers_loops_period.prompt;
+    end
+    if (power_valid_s0) begin
+      partial_i_s1 <= partial_squares(prompt_s0.i);
+      partial_q_s1 <= partial_squares(prompt_s0.q);
     end
     if (power_valid_s1) begin
       square_i_s2 <= square(partial_i_s1);

@@ -287,7 +287,8 @@ module tbs_control_checker
   end_request_on_loss_a :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       acquisition_control_lock
-  ) && control_acquisition_enable && (sequencer_state == SEQ_RUN || sequencer_state == SEQ_STOPPING)
+  ) && control_acquisition_enable && (sequencer_state == SEQ_RUN || sequencer_state == SEQ_STOPPING
+      || (sequencer_state == SEQ_RESTART && contexts_running))
       |=> control_resampler_end_request || sequencer_state == SEQ_IDLE)
   else $error("tbs_control: lock lost with captures enabled and no end request");
 
