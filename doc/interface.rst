@@ -1036,7 +1036,7 @@ reads.
      - RO
      - 0
      - [1:0] state (0 idle, 1 search, 2 verify, 3 locked), [15:8] run count in verification,
-       or consecutive misses in lock
+       or consecutive misses in lock, and 0 in idle and search
    * - 0x174
      - ACQ_PHASE
      - RO

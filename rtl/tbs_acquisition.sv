@@ -46,20 +46,29 @@ module tbs_acquisition
   localparam int unsigned FACTOR_W = 16;
   localparam int unsigned SEGMENTS_W = 4;
   localparam int unsigned WEIGHT_W = 9;
-  localparam int unsigned DETECT_PRODUCT_W = 64 + FACTOR_W;
-  localparam int unsigned LENGTH_PRODUCT_W = 64 + CODE_LEN_W;
-  localparam int unsigned PROMPT_PRODUCT_W = 64 + WEIGHT_W;
-  localparam int unsigned COMPARE_W = PROMPT_PRODUCT_W;
-  localparam int unsigned COMPARE_HALF_W = COMPARE_W / 2;
+  localparam int unsigned DIFFERENCE_W = ACQ_NOISE_W + 1;
+  localparam int unsigned NOISE_LOW_W = ACQ_NOISE_W / 2;
+  localparam int unsigned NOISE_HIGH_W = ACQ_NOISE_W - NOISE_LOW_W;
+  localparam int unsigned BIT_PRODUCT_W = ACQ_NOISE_W + FACTOR_W;
+  localparam int unsigned THRESHOLD_X_W = BIT_PRODUCT_W;
+  localparam int unsigned LENGTH_PRODUCT_W = BIT_PRODUCT_W + CODE_LEN_W;
+  localparam int unsigned PROMPT_PRODUCT_W = PROMPT_POWER_W + WEIGHT_W;
+  localparam int unsigned COMPARE_W = LENGTH_PRODUCT_W - THRESHOLD_SHIFT;
+  localparam int unsigned COMPARE_LOW_W = COMPARE_W / 2;
   localparam int unsigned DETECTIONS_W = 16;
   localparam int unsigned MISSES_W = 16;
   localparam int unsigned DWELLS_W = 32;
-  localparam int unsigned PROMPT_QUEUE = 2;
 
   // Replica advance over a gap: 32 chips keep the phase for a verification dwell, and 16 move
   // the next search dwell 32 half chips on
   localparam int unsigned VERIFY_GAP_CHIPS = ACQ_GAP_SLOTS;
   localparam int unsigned SEARCH_GAP_CHIPS = ACQ_SLIP_CHIPS;
+
+  typedef enum logic [1:0] {
+    PRODUCT_DETECT,
+    PRODUCT_BIT,
+    PRODUCT_LENGTH
+  } product_e;
 
   typedef struct packed {
     logic active;
@@ -89,14 +98,14 @@ module tbs_acquisition
 
   // Run settings, taken on the run-start beat
   acq_cfg_t settings_q;
+  logic settings_load_q;
   logic [CODE_LEN_W-1:0] length_q;
-  logic [ACQ_PHASE_W:0] run_period;
   logic [ACQ_PHASE_W:0] period_half_chips_q;
   logic [ACQ_PHASE_W-1:0] search_phase_step_q;
   logic [SEGMENTS_W-1:0] segments;
   logic [7:0] lock_count;
   logic [7:0] loss_count;
-  logic [WEIGHT_W-1:0] segment_weight;
+  logic [WEIGHT_W-1:0] segment_weight_q;
 
   // Dwell windows
   position_t position_q;
@@ -134,19 +143,19 @@ module tbs_acquisition
   // Lane energies and the pending decision are observed by the checker and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ACQ_ENERGY_W-1:0] energy_lane[ACQ_LANES];
+  logic decision_pending_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Search state
   acq_state_e state_q;
   logic first_dwell_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic decision_pending_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LANE_W-1:0] held_lane_q;
   logic [7:0] count_q;
   logic [ACQ_PHASE_W-1:0] base_phase_q;
   logic [DWELLS_W-1:0] dwells_q;
   logic [DETECTIONS_W-1:0] detections_q;
+  logic counted_q;
+  logic counted_detection_q;
   logic [MISSES_W-1:0] misses_q;
 
   // Decision
@@ -157,50 +166,75 @@ module tbs_acquisition
   logic lock_now;
   logic to_verify;
   logic [ACQ_ENERGY_W-1:0] dwell_mean;
+  logic [ACQ_NOISE_W-1:0] dwell_level;
 
   // Noise estimate
   logic [ACQ_NOISE_W-1:0] noise_q;
+  logic set_s1_q;
   logic update_s1_q;
-  logic signed [ACQ_NOISE_W:0] difference_s1_q;
+  logic [ACQ_NOISE_W-1:0] level_s1_q;
+  logic [NOISE_LOW_W:0] difference_low_s1_q;
+  logic [NOISE_HIGH_W-1:0] level_high_s1_q;
+  logic [NOISE_HIGH_W-1:0] noise_high_s1_q;
   logic update_s2_q;
-  logic signed [ACQ_NOISE_W:0] step_s2_q;
+  logic signed [DIFFERENCE_W-1:0] difference_s2_q;
+  logic update_s3_q;
+  logic signed [DIFFERENCE_W-1:0] step_s3_q;
+  logic update_s4_q;
+  logic [NOISE_LOW_W:0] sum_low_s4_q;
+  logic signed [DIFFERENCE_W-NOISE_LOW_W-1:0] step_high_s4_q;
+  logic update_s5_q;
+  logic [ACQ_NOISE_W-1:0] noise_next;
   logic noise_changed_q;
+  logic bit_issue_q;
 
   // Thresholds
-  logic detect_result_valid;
-  logic [DETECT_PRODUCT_W-1:0] detect_product;
-  logic bit_result_valid;
-  // B * Z stays below 2^58, so its top bits are always zero
+  logic products_flush;
+  logic product_issue;
+  logic [THRESHOLD_X_W-1:0] product_x;
+  logic [FACTOR_W-1:0] product_y;
+  product_e product_tag;
+  logic product_valid;
+  logic [$bits(product_e)-1:0] product_result_tag;
+  // Only the bits above the threshold shift are compared
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [DETECT_PRODUCT_W-1:0] bit_product;
+  logic [THRESHOLD_X_W+FACTOR_W-1:0] product_result;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic length_result_valid;
-  logic [LENGTH_PRODUCT_W-1:0] length_product;
+  // Observed by the bound checker only, and the prompt product needs no tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic product_busy;
+  logic prompt_busy;
+  logic prompt_result_tag;
+  logic detect_ready_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ACQ_NOISE_W-1:0] detect_threshold_q;
   logic [COMPARE_W-1:0] bit_threshold_q;
   logic thresholds_ready_q;
 
   // Lock and loss count
+  logic lock_clear;
   logic lock_s1_q;
   logic [ACQ_PHASE_W:0] phase_sum_s1_q;
   logic lock_s2_q;
-  logic [ACQ_PHASE_W-1:0] phase_s2_q;
+  logic [ACQ_PHASE_W:0] phase_s2_q;
+  logic lock_s3_q;
+  logic [ACQ_PHASE_W-1:0] phase_s3_q;
+  logic lock_wait_q;
+  logic lock_rise;
   logic lock_q;
   acq_align_t align_q;
   logic [ACQ_PHASE_W-1:0] phase_q;
-  logic [1:0] prompt_count_q;
-  logic [PROMPT_POWER_W-1:0] prompt_power_q[PROMPT_QUEUE];
-  logic prompt_push;
   logic prompt_issue;
-  logic prompt_slot;
   logic prompt_result_valid;
   logic [PROMPT_PRODUCT_W-1:0] prompt_product;
+  logic [COMPARE_W-1:0] prompt_scaled;
   logic compare_s1_q;
   logic high_less_s1_q;
   logic high_equal_s1_q;
   logic low_not_greater_s1_q;
   logic compare_s2_q;
   logic miss_s2_q;
+  logic loss;
 
   function automatic position_t advance(input position_t position,
                                         input logic [SEGMENTS_W-1:0] segment_count);
@@ -222,6 +256,11 @@ module tbs_acquisition
       advance.chip = '0;
       advance.segment = '0;
     end
+  endfunction
+
+  function automatic logic [ACQ_PHASE_W:0] reduce_phase(input logic [ACQ_PHASE_W:0] phase,
+                                                         input logic [ACQ_PHASE_W:0] period);
+    return (phase >= period) ? phase - period : phase;
   endfunction
 
   // Reduce a phase below 3 x 2N into 0 .. 2N-1
@@ -274,28 +313,35 @@ module tbs_acquisition
   assign pipeline_flush = beat_start_q || !enable_q;
 
   // Run settings
-  assign run_period = {control_run_cfg.code_length, 1'b0};
-
+  // Values derived from the settings are registered a cycle later. The first dwell decides
+  // dozens of cycles after the run start, so nothing reads them before then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settings_q          <= '0;
+      settings_load_q     <= 1'b0;
       length_q            <= CODE_LEN_W'(CODE_LEN_MIN);
       period_half_chips_q <= (ACQ_PHASE_W + 1)'(2 * CODE_LEN_MIN);
       search_phase_step_q <= '0;
-    end else if (beat_start_q) begin
-      settings_q <= control_loop_cfg.acq;
-      length_q <= control_run_cfg.code_length;
-      period_half_chips_q <= run_period;
-      search_phase_step_q <= wrap_phase(
-          (ACQ_PHASE_W + 2)'(2 * (ACQ_GAP_SLOTS - SEARCH_GAP_CHIPS)), run_period
-      );
+      segment_weight_q    <= '0;
+    end else begin
+      settings_load_q <= beat_start_q;
+      if (beat_start_q) begin
+        settings_q <= control_loop_cfg.acq;
+        length_q <= control_run_cfg.code_length;
+        period_half_chips_q <= {control_run_cfg.code_length, 1'b0};
+      end
+      if (settings_load_q) begin
+        search_phase_step_q <= wrap_phase(
+            (ACQ_PHASE_W + 2)'(2 * (ACQ_GAP_SLOTS - SEARCH_GAP_CHIPS)), period_half_chips_q
+        );
+        segment_weight_q <= (WEIGHT_W'(segments) << 5) - WEIGHT_W'(segments);
+      end
     end
   end
 
   assign segments = (settings_q.segments == '0) ? SEGMENTS_W'(1) : settings_q.segments;
   assign lock_count = (settings_q.lock_count == '0) ? 8'd1 : settings_q.lock_count;
   assign loss_count = (settings_q.loss_count == '0) ? 8'd1 : settings_q.loss_count;
-  assign segment_weight = (WEIGHT_W'(segments) << 5) - WEIGHT_W'(segments);
 
   // Dwell windows
   // Window A of beat b is slot 2b - 15 and window B slot 2b - 14. Both hold a replica chip
@@ -385,204 +431,283 @@ module tbs_acquisition
   assign lock_now = detected && (run_next >= lock_count);
   assign to_verify = detected && !lock_now;
   assign dwell_mean = ACQ_ENERGY_W'(energy_total >> LANE_W);
+  assign dwell_level = ACQ_NOISE_W'(dwell_mean) << NOISE_FRAC_W;
 
   assign replica_skip = decide && !lock_now;
   assign replica_skip_chips = to_verify ? REPLICA_POINTER_W'(VERIFY_GAP_CHIPS)
       : REPLICA_POINTER_W'(SEARCH_GAP_CHIPS);
 
+  // The next search dwell tests the 32 phases after this one, and base plus step stays below
+  // two periods, so one subtraction wraps it.
+  function automatic logic [ACQ_PHASE_W-1:0] next_base(input logic [ACQ_PHASE_W-1:0] base,
+                                                       input logic [ACQ_PHASE_W-1:0] step,
+                                                       input logic [ACQ_PHASE_W:0] period);
+    return ACQ_PHASE_W'(reduce_phase((ACQ_PHASE_W + 1)'(base) + (ACQ_PHASE_W + 1)'(step), period));
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q            <= ACQ_IDLE;
-      first_dwell_q      <= 1'b0;
       decision_pending_q <= 1'b0;
-      held_lane_q        <= '0;
-      count_q            <= '0;
-      base_phase_q       <= '0;
-      dwells_q           <= '0;
-      detections_q       <= '0;
+    end else if (flush) begin
+      decision_pending_q <= 1'b0;
+    end else if ((end_a || end_b) && (end_segment == segments - 1'b1)) begin
+      decision_pending_q <= 1'b1;
+    end else if (decide) begin
+      decision_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= ACQ_IDLE;
+      first_dwell_q <= 1'b0;
+      held_lane_q   <= '0;
+      count_q       <= '0;
+      base_phase_q  <= '0;
     end else if (!control_acquisition_enable) begin
-      state_q            <= ACQ_IDLE;
-      decision_pending_q <= 1'b0;
-    end else if (beat_start_q) begin
-      state_q <= beat_tracking_q ? ACQ_SEARCH : ACQ_IDLE;
-      first_dwell_q <= 1'b1;
-      decision_pending_q <= 1'b0;
-      held_lane_q <= '0;
+      state_q <= ACQ_IDLE;
       count_q <= '0;
-      base_phase_q <= wrap_phase((ACQ_PHASE_W + 2)'(2 * ACQ_FIRST_SLOT), run_period);
-      dwells_q <= '0;
-      detections_q <= '0;
-    end else begin
-      if ((end_a || end_b) && (end_segment == segments - 1'b1)) begin
-        decision_pending_q <= 1'b1;
-      end else if (decide) begin
-        decision_pending_q <= 1'b0;
+    end else if (beat_start_q) begin
+      state_q       <= beat_tracking_q ? ACQ_SEARCH : ACQ_IDLE;
+      first_dwell_q <= 1'b1;
+      held_lane_q   <= '0;
+      count_q       <= '0;
+    end else if (settings_load_q) begin
+      base_phase_q <= wrap_phase((ACQ_PHASE_W + 2)'(2 * ACQ_FIRST_SLOT), period_half_chips_q);
+    end else if (decide) begin
+      first_dwell_q <= 1'b0;
+      if (searching && detected) begin
+        held_lane_q <= energy_winner;
       end
 
-      if (decide) begin
-        first_dwell_q <= 1'b0;
-        if (dwells_q != '1) begin
+      if (lock_now) begin
+        state_q <= ACQ_LOCKED;
+        count_q <= '0;
+      end else if (to_verify) begin
+        state_q <= ACQ_VERIFY;
+        count_q <= run_next;
+      end else begin
+        state_q <= ACQ_SEARCH;
+        count_q <= '0;
+        base_phase_q <= next_base(base_phase_q, search_phase_step_q, period_half_chips_q);
+      end
+    end else if (lock_q && compare_s2_q) begin
+      // The count stops at the loss count, which is at most 255, so it cannot wrap
+      if (loss) begin
+        state_q <= ACQ_IDLE;
+        count_q <= '0;
+      end else if (miss_s2_q) begin
+        count_q <= count_q + 1'b1;
+      end else begin
+        count_q <= '0;
+      end
+    end
+  end
+
+  // Dwell counts
+  // These are counted a cycle after the decision, away from the enable port. A run start in that
+  // cycle clears them, which drops a dwell of the old run.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q           <= 1'b0;
+      counted_detection_q <= 1'b0;
+      dwells_q            <= '0;
+      detections_q        <= '0;
+    end else begin
+      counted_q           <= decide;
+      counted_detection_q <= decide && detected;
+      if (beat_start_q) begin
+        dwells_q     <= '0;
+        detections_q <= '0;
+      end else begin
+        if (counted_q && (dwells_q != '1)) begin
           dwells_q <= dwells_q + 1'b1;
         end
-        if (detected && (detections_q != '1)) begin
+        if (counted_detection_q && (detections_q != '1)) begin
           detections_q <= detections_q + 1'b1;
-        end
-        if (searching && detected) begin
-          held_lane_q <= energy_winner;
-        end
-
-        if (lock_now) begin
-          state_q <= ACQ_LOCKED;
-          count_q <= '0;
-        end else if (to_verify) begin
-          state_q <= ACQ_VERIFY;
-          count_q <= run_next;
-        end else begin
-          state_q <= ACQ_SEARCH;
-          count_q <= '0;
-          base_phase_q <= wrap_phase(
-              (ACQ_PHASE_W + 2)'(base_phase_q) + (ACQ_PHASE_W + 2)'(search_phase_step_q),
-              period_half_chips_q
-          );
-        end
-      end else if (lock_q && compare_s2_q) begin
-        // Lock falls when the count reaches the loss count, which is at most 255, so the
-        // count cannot wrap
-        if (!miss_s2_q) begin
-          count_q <= '0;
-        end else begin
-          count_q <= count_q + 1'b1;
-        end
-        if (miss_s2_q && (count_q + 1'b1 >= loss_count)) begin
-          state_q <= ACQ_IDLE;
         end
       end
     end
   end
 
   // Noise estimate
-  // Dwell 0 sets Z, and every later search dwell moves it after its own comparison. The
-  // estimate survives a run start until dwell 0 of the new run sets it.
+  // Dwell 0 sets Z, and every later search dwell moves it after its own comparison. The update
+  // is 43 bits wide, so its subtraction and its addition are each split over two stages at
+  // bit 21. A decided dwell always completes its update, and the estimate survives a run start
+  // until dwell 0 of the new run sets it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      noise_q         <= '0;
+      set_s1_q        <= 1'b0;
       update_s1_q     <= 1'b0;
       update_s2_q     <= 1'b0;
+      update_s3_q     <= 1'b0;
+      update_s4_q     <= 1'b0;
+      update_s5_q     <= 1'b0;
       noise_changed_q <= 1'b0;
+      bit_issue_q     <= 1'b0;
+      noise_q         <= '0;
     end else begin
+      bit_issue_q     <= noise_changed_q;
+      set_s1_q        <= decide && first_dwell_q;
       update_s1_q     <= decide && searching && !first_dwell_q;
-      update_s2_q     <= update_s1_q && !flush;
-      noise_changed_q <= 1'b0;
-      if (decide && first_dwell_q) begin
-        noise_q         <= ACQ_NOISE_W'(dwell_mean) << NOISE_FRAC_W;
-        noise_changed_q <= 1'b1;
-      end else if (update_s2_q && !flush) begin
-        noise_q         <= ACQ_NOISE_W'($signed({1'b0, noise_q}) + step_s2_q);
-        noise_changed_q <= 1'b1;
+      update_s2_q     <= update_s1_q;
+      update_s3_q     <= update_s2_q;
+      update_s4_q     <= update_s3_q;
+      update_s5_q     <= update_s4_q;
+      noise_changed_q <= set_s1_q || update_s5_q;
+      if (set_s1_q) begin
+        noise_q <= level_s1_q;
+      end else if (update_s5_q) begin
+        noise_q <= noise_next;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (decide) begin
-      difference_s1_q <= $signed({1'b0, ACQ_NOISE_W'(dwell_mean) << NOISE_FRAC_W}) -
-          $signed({1'b0, noise_q});
+      level_s1_q          <= dwell_level;
+      difference_low_s1_q <= {1'b0, dwell_level[NOISE_LOW_W-1:0]}
+          - {1'b0, noise_q[NOISE_LOW_W-1:0]};
+      level_high_s1_q     <= dwell_level[ACQ_NOISE_W-1:NOISE_LOW_W];
+      noise_high_s1_q     <= noise_q[ACQ_NOISE_W-1:NOISE_LOW_W];
     end
     if (update_s1_q) begin
-      step_s2_q <= difference_s1_q >>> settings_q.noise_shift;
+      difference_s2_q <= {
+        (NOISE_HIGH_W + 1)'(level_high_s1_q) - (NOISE_HIGH_W + 1)'(noise_high_s1_q)
+            - (NOISE_HIGH_W + 1)'(difference_low_s1_q[NOISE_LOW_W]),
+        difference_low_s1_q[NOISE_LOW_W-1:0]
+      };
+    end
+    if (update_s2_q) begin
+      step_s3_q <= difference_s2_q >>> settings_q.noise_shift;
+    end
+    if (update_s3_q) begin
+      sum_low_s4_q   <= {1'b0, noise_q[NOISE_LOW_W-1:0]} + {1'b0, step_s3_q[NOISE_LOW_W-1:0]};
+      step_high_s4_q <= step_s3_q[DIFFERENCE_W-1:NOISE_LOW_W];
     end
   end
 
+  assign noise_next = {
+    NOISE_HIGH_W'($signed({1'b0, noise_q[ACQ_NOISE_W-1:NOISE_LOW_W]}) + step_high_s4_q
+        + $signed({1'b0, sum_low_s4_q[NOISE_LOW_W]})),
+    sum_low_s4_q[NOISE_LOW_W-1:0]
+  };
+
   // Thresholds
   // E * 2^16 > F * Z holds exactly when E > (F * Z) >> 16, and Q * 31M * 2^16 <= B * Z * N
-  // exactly when Q * 31M <= (B * Z * N) >> 16, so we keep only the shifted products.
-  tbs_acquisition_multiply #(
-      .X_W(ACQ_NOISE_W),
-      .Y_W(FACTOR_W)
-  ) u_detect_product (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .issue_valid   (noise_changed_q),
-      .issue_x       (noise_q),
-      .issue_y       (settings_q.detect_factor),
-      .result_valid  (detect_result_valid),
-      .result_product(detect_product)
-  );
+  // exactly when Q * 31M <= (B * Z * N) >> 16, so we keep only the shifted products. One
+  // multiplier forms F * Z, then B * Z a cycle later, and B * Z * N when B * Z comes out. Z moves
+  // at most once a dwell, so the three never meet. A run start changes the factors and drops any
+  // product in flight.
+  assign products_flush = beat_start_q;
+
+  always_comb begin
+    product_issue = 1'b1;
+    product_x = THRESHOLD_X_W'(noise_q);
+    product_y = settings_q.detect_factor;
+    product_tag = PRODUCT_DETECT;
+    if (bit_issue_q) begin
+      product_y   = settings_q.bit_factor;
+      product_tag = PRODUCT_BIT;
+    end else if (product_valid && (product_result_tag == PRODUCT_BIT)) begin
+      product_x   = product_result[THRESHOLD_X_W-1:0];
+      product_y   = FACTOR_W'(length_q);
+      product_tag = PRODUCT_LENGTH;
+    end else if (!noise_changed_q) begin
+      product_issue = 1'b0;
+    end
+  end
 
   tbs_acquisition_multiply #(
-      .X_W(ACQ_NOISE_W),
-      .Y_W(FACTOR_W)
-  ) u_bit_product (
+      .X_W  (THRESHOLD_X_W),
+      .Y_W  (FACTOR_W),
+      .TAG_W($bits(product_e))
+  ) u_threshold_product (
       .clk           (clk),
       .rst_n         (rst_n),
-      .issue_valid   (noise_changed_q),
-      .issue_x       (noise_q),
-      .issue_y       (settings_q.bit_factor),
-      .result_valid  (bit_result_valid),
-      .result_product(bit_product)
+      .flush         (products_flush),
+      .issue_valid   (product_issue),
+      .issue_x       (product_x),
+      .issue_y       (product_y),
+      .issue_tag     (product_tag),
+      .result_valid  (product_valid),
+      .result_tag    (product_result_tag),
+      .result_product(product_result),
+      .busy          (product_busy)
   );
 
-  tbs_acquisition_multiply #(
-      .X_W(64),
-      .Y_W(CODE_LEN_W)
-  ) u_length_product (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .issue_valid   (bit_result_valid),
-      .issue_x       (bit_product[63:0]),
-      .issue_y       (length_q),
-      .result_valid  (length_result_valid),
-      .result_product(length_product)
-  );
-
+  // A decision that moves Z withdraws the thresholds until the bit threshold of the new Z lands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       detect_threshold_q <= '0;
       bit_threshold_q    <= '0;
+      detect_ready_q     <= 1'b0;
       thresholds_ready_q <= 1'b0;
     end else begin
-      if (noise_changed_q) begin
+      if ((decide && searching) || beat_start_q) begin
+        detect_ready_q     <= 1'b0;
         thresholds_ready_q <= 1'b0;
-      end else if (length_result_valid) begin
-        thresholds_ready_q <= 1'b1;
+      end else if (product_valid) begin
+        if (product_result_tag == PRODUCT_DETECT) begin
+          detect_ready_q <= 1'b1;
+        end
+        if (product_result_tag == PRODUCT_LENGTH) begin
+          thresholds_ready_q <= 1'b1;
+        end
       end
-      if (detect_result_valid) begin
-        detect_threshold_q <= ACQ_NOISE_W'(detect_product >> THRESHOLD_SHIFT);
+      if (product_valid && (product_result_tag == PRODUCT_DETECT)) begin
+        detect_threshold_q <= ACQ_NOISE_W'(product_result >> THRESHOLD_SHIFT);
       end
-      if (length_result_valid) begin
-        bit_threshold_q <= COMPARE_W'(length_product >> THRESHOLD_SHIFT);
+      if (product_valid && (product_result_tag == PRODUCT_LENGTH)) begin
+        bit_threshold_q <= product_result[LENGTH_PRODUCT_W-1:THRESHOLD_SHIFT];
       end
     end
   end
 
   // Lock
+  // Lock rises only once the thresholds of the final Z are in place. Z never moves in lock, so
+  // every prompt finds its bit threshold ready and goes straight into the product.
+  assign lock_clear = !control_acquisition_enable || beat_start_q;
+  assign lock_rise = lock_wait_q && thresholds_ready_q;
+  assign loss = lock_q && compare_s2_q && miss_s2_q && (count_q + 1'b1 >= loss_count);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_s1_q <= 1'b0;
-      lock_s2_q <= 1'b0;
-      lock_q    <= 1'b0;
-      align_q   <= '0;
-      phase_q   <= '0;
-    end else if (!control_acquisition_enable || beat_start_q) begin
-      lock_s1_q <= 1'b0;
-      lock_s2_q <= 1'b0;
-      lock_q    <= 1'b0;
-      align_q   <= '0;
+      lock_s1_q   <= 1'b0;
+      lock_s2_q   <= 1'b0;
+      lock_s3_q   <= 1'b0;
+      lock_wait_q <= 1'b0;
+      lock_q      <= 1'b0;
+      align_q     <= '0;
+      phase_q     <= '0;
+    end else if (lock_clear) begin
+      lock_s1_q   <= 1'b0;
+      lock_s2_q   <= 1'b0;
+      lock_s3_q   <= 1'b0;
+      lock_wait_q <= 1'b0;
+      lock_q      <= 1'b0;
+      align_q     <= '0;
       if (beat_start_q) begin
         phase_q <= '0;
       end
     end else begin
       lock_s1_q <= decide && lock_now;
       lock_s2_q <= lock_s1_q;
+      lock_s3_q <= lock_s2_q;
       align_q   <= '0;
-      if (lock_s2_q) begin
+      if (lock_s3_q) begin
+        lock_wait_q <= 1'b1;
+      end else if (lock_rise) begin
+        lock_wait_q <= 1'b0;
+      end
+      if (lock_rise) begin
         lock_q <= 1'b1;
-        phase_q <= phase_s2_q;
+        phase_q <= phase_s3_q;
         align_q.valid <= 1'b1;
-        align_q.half_sample <= phase_s2_q[0];
-        align_q.bin_delta     <= (phase_s2_q[ACQ_PHASE_W-1:1] == '0) ? '0
-            : BIN_IDX_W'(length_q - CODE_LEN_W'(phase_s2_q[ACQ_PHASE_W-1:1]));
-      end else if (compare_s2_q && miss_s2_q && (count_q + 1'b1 >= loss_count)) begin
+        align_q.half_sample <= phase_s3_q[0];
+        align_q.bin_delta     <= (phase_s3_q[ACQ_PHASE_W-1:1] == '0) ? '0
+            : BIN_IDX_W'(length_q - CODE_LEN_W'(phase_s3_q[ACQ_PHASE_W-1:1]));
+      end else if (loss) begin
         lock_q <= 1'b0;
       end
     end
@@ -594,49 +719,15 @@ module tbs_acquisition
           + (ACQ_PHASE_W + 1)'(searching ? energy_winner : held_lane_q);
     end
     if (lock_s1_q) begin
-      phase_s2_q <= wrap_phase((ACQ_PHASE_W + 2)'(phase_sum_s1_q), period_half_chips_q);
+      phase_s2_q <= reduce_phase(phase_sum_s1_q, period_half_chips_q);
+    end
+    if (lock_s2_q) begin
+      phase_s3_q <= ACQ_PHASE_W'(reduce_phase(phase_s2_q, period_half_chips_q));
     end
   end
 
   // Loss count
-  // Prompts queue here while a noise update is still reaching the bit threshold. A lock at a
-  // search dwell has its threshold about ten cycles after lock rises, and prompts come at least
-  // N/2 cycles apart, so two entries are enough.
-  assign prompt_push  = tracking_acquisition_prompt.valid && lock_q;
-  assign prompt_issue = (prompt_count_q != '0) && thresholds_ready_q;
-  assign prompt_slot  = (prompt_count_q - 2'(prompt_issue)) == 2'd1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prompt_count_q <= '0;
-      compare_s1_q   <= 1'b0;
-      compare_s2_q   <= 1'b0;
-      misses_q       <= '0;
-    end else if (!control_acquisition_enable || beat_start_q) begin
-      prompt_count_q <= '0;
-      compare_s1_q   <= 1'b0;
-      compare_s2_q   <= 1'b0;
-      if (beat_start_q) begin
-        misses_q <= '0;
-      end
-    end else begin
-      prompt_count_q <= prompt_count_q + 2'(prompt_push) - 2'(prompt_issue);
-      compare_s1_q   <= prompt_result_valid && lock_q;
-      compare_s2_q   <= compare_s1_q && lock_q;
-      if (lock_q && compare_s2_q && miss_s2_q && (misses_q != '1)) begin
-        misses_q <= misses_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prompt_issue) begin
-      prompt_power_q[0] <= prompt_power_q[1];
-    end
-    if (prompt_push) begin
-      prompt_power_q[prompt_slot] <= tracking_acquisition_prompt.power;
-    end
-  end
+  assign prompt_issue = tracking_acquisition_prompt.valid && lock_q;
 
   tbs_acquisition_multiply #(
       .X_W(PROMPT_POWER_W),
@@ -644,21 +735,47 @@ module tbs_acquisition
   ) u_prompt_product (
       .clk           (clk),
       .rst_n         (rst_n),
+      .flush         (lock_clear),
       .issue_valid   (prompt_issue),
-      .issue_x       (prompt_power_q[0]),
-      .issue_y       (segment_weight),
+      .issue_x       (tracking_acquisition_prompt.power),
+      .issue_y       (segment_weight_q),
+      .issue_tag     (1'b0),
       .result_valid  (prompt_result_valid),
-      .result_product(prompt_product)
+      .result_tag    (prompt_result_tag),
+      .result_product(prompt_product),
+      .busy          (prompt_busy)
   );
+
+  assign prompt_scaled = COMPARE_W'(prompt_product);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_s1_q <= 1'b0;
+      compare_s2_q <= 1'b0;
+      misses_q     <= '0;
+    end else if (lock_clear) begin
+      compare_s1_q <= 1'b0;
+      compare_s2_q <= 1'b0;
+      if (beat_start_q) begin
+        misses_q <= '0;
+      end
+    end else begin
+      compare_s1_q <= prompt_result_valid && lock_q;
+      compare_s2_q <= compare_s1_q && lock_q;
+      if (lock_q && compare_s2_q && miss_s2_q && (misses_q != '1)) begin
+        misses_q <= misses_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (prompt_result_valid) begin
-      high_less_s1_q <= prompt_product[COMPARE_W-1:COMPARE_HALF_W]
-          < bit_threshold_q[COMPARE_W-1:COMPARE_HALF_W];
-      high_equal_s1_q <= prompt_product[COMPARE_W-1:COMPARE_HALF_W]
-          == bit_threshold_q[COMPARE_W-1:COMPARE_HALF_W];
-      low_not_greater_s1_q <= prompt_product[COMPARE_HALF_W-1:0]
-          <= bit_threshold_q[COMPARE_HALF_W-1:0];
+      high_less_s1_q <= prompt_scaled[COMPARE_W-1:COMPARE_LOW_W]
+          < bit_threshold_q[COMPARE_W-1:COMPARE_LOW_W];
+      high_equal_s1_q <= prompt_scaled[COMPARE_W-1:COMPARE_LOW_W]
+          == bit_threshold_q[COMPARE_W-1:COMPARE_LOW_W];
+      low_not_greater_s1_q <= prompt_scaled[COMPARE_LOW_W-1:0]
+          <= bit_threshold_q[COMPARE_LOW_W-1:0];
     end
     if (compare_s1_q) begin
       miss_s2_q <= high_less_s1_q || (high_equal_s1_q && low_not_greater_s1_q);

@@ -12,7 +12,9 @@ module tbs_acquisition_energy
     localparam int unsigned GROUPS = ACQ_LANES / GROUP_LANES,
     localparam int unsigned GROUP_W = $clog2(GROUPS),
     localparam int unsigned LANE_W = $clog2(ACQ_LANES),
-    localparam int unsigned SQUARE_W = 2 * SUM_W - 1,
+    // A segment sum is at most 31 x 511 in magnitude, which fits in 14 bits
+    localparam int unsigned MAGNITUDE_W = 14,
+    localparam int unsigned SQUARE_W = 2 * MAGNITUDE_W,
     localparam int unsigned POWER_W = SQUARE_W + 1,
     localparam int unsigned TOTAL_W = ACQ_ENERGY_W + LANE_W
 ) (
@@ -53,13 +55,14 @@ module tbs_acquisition_energy
   logic sweep_last_q;
 
   sweep_t select_s1_q;
-  logic signed [SUM_W-1:0] select_i_s1_q[GROUP_LANES];
-  logic signed [SUM_W-1:0] select_q_s1_q[GROUP_LANES];
+  logic [MAGNITUDE_W-1:0] select_i_s1_q[GROUP_LANES];
+  logic [MAGNITUDE_W-1:0] select_q_s1_q[GROUP_LANES];
   sweep_t square_s2_q;
   logic [SQUARE_W-1:0] square_i_s2_q[GROUP_LANES];
   logic [SQUARE_W-1:0] square_q_s2_q[GROUP_LANES];
   sweep_t power_s3_q;
   logic [POWER_W-1:0] power_s3_q_value[GROUP_LANES];
+  logic [ACQ_ENERGY_W-1:0] earlier_s3_q[GROUP_LANES];
   sweep_t energy_s4_q;
   logic [ACQ_ENERGY_W-1:0] energy_s4_q_value[GROUP_LANES];
 
@@ -90,6 +93,10 @@ module tbs_acquisition_energy
   logic detect_held_q;
   best_t best_q;
   logic [TOTAL_W-1:0] total_q;
+
+  function automatic logic [MAGNITUDE_W-1:0] magnitude(input logic signed [SUM_W-1:0] value);
+    return MAGNITUDE_W'((value < 0) ? -value : value);
+  endfunction
 
   function automatic best_t better(input best_t low, input best_t high);
     return (high.energy > low.energy) ? high : low;
@@ -152,8 +159,8 @@ module tbs_acquisition_energy
   always_ff @(posedge clk) begin
     if (select_valid) begin
       for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        select_i_s1_q[lane] <= lanes_energy_sum_i[GROUP_LANES*select_group+lane];
-        select_q_s1_q[lane] <= lanes_energy_sum_q[GROUP_LANES*select_group+lane];
+        select_i_s1_q[lane] <= magnitude(lanes_energy_sum_i[GROUP_LANES*select_group+lane]);
+        select_q_s1_q[lane] <= magnitude(lanes_energy_sum_q[GROUP_LANES*select_group+lane]);
       end
     end
   end
@@ -162,17 +169,21 @@ module tbs_acquisition_energy
   always_ff @(posedge clk) begin
     if (select_s1_q.valid) begin
       for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        square_i_s2_q[lane] <= SQUARE_W'(select_i_s1_q[lane] * select_i_s1_q[lane]);
-        square_q_s2_q[lane] <= SQUARE_W'(select_q_s1_q[lane] * select_q_s1_q[lane]);
+        square_i_s2_q[lane] <= SQUARE_W'(select_i_s1_q[lane]) * SQUARE_W'(select_i_s1_q[lane]);
+        square_q_s2_q[lane] <= SQUARE_W'(select_q_s1_q[lane]) * SQUARE_W'(select_q_s1_q[lane]);
       end
     end
   end
 
   // Power
+  // The group's earlier energy is read here, a stage ahead of the add, so that the add has no
+  // mux in front of it. The group was last written a whole segment ago.
   always_ff @(posedge clk) begin
     if (square_s2_q.valid) begin
       for (int lane = 0; lane < GROUP_LANES; lane++) begin
         power_s3_q_value[lane] <= POWER_W'(square_i_s2_q[lane]) + POWER_W'(square_q_s2_q[lane]);
+        earlier_s3_q[lane] <= square_s2_q.first ? '0
+            : energy_q[GROUP_LANES*square_s2_q.group+lane];
       end
     end
   end
@@ -182,10 +193,7 @@ module tbs_acquisition_energy
     if (power_s3_q.valid) begin
       for (int lane = 0; lane < GROUP_LANES; lane++) begin
         logic [ACQ_ENERGY_W-1:0] sum;
-        sum = ACQ_ENERGY_W'(power_s3_q_value[lane]);
-        if (!power_s3_q.first) begin
-          sum = sum + energy_q[GROUP_LANES*power_s3_q.group+lane];
-        end
+        sum = ACQ_ENERGY_W'(power_s3_q_value[lane]) + earlier_s3_q[lane];
         energy_q[GROUP_LANES*power_s3_q.group+lane] <= sum;
         energy_s4_q_value[lane] <= sum;
       end

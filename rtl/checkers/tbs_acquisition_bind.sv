@@ -17,8 +17,13 @@ bind tbs_acquisition tbs_acquisition_checker u_acquisition_checker (
     .decision_pending           (decision_pending_q),
     .decide                     (decide),
     .first_dwell                (first_dwell_q),
+    .detect_ready               (detect_ready_q),
     .thresholds_ready           (thresholds_ready_q),
-    .prompt_count               (prompt_count_q),
+    .noise_changed              (noise_changed_q),
+    .bit_issue                  (bit_issue_q),
+    .product_valid              (product_valid),
+    .product_tag                (product_result_tag),
+    .product_busy               (product_busy),
     .lock_count                 (lock_count),
     .period_half_chips          (period_half_chips_q)
 );

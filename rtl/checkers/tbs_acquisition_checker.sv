@@ -25,12 +25,20 @@ module tbs_acquisition_checker
     input logic                          decision_pending,
     input logic                          decide,
     input logic                          first_dwell,
+    input logic                          detect_ready,
     input logic                          thresholds_ready,
-    input logic          [          1:0] prompt_count,
+    input logic                          noise_changed,
+    input logic                          bit_issue,
+    input logic                          product_valid,
+    input logic          [          1:0] product_tag,
+    input logic                          product_busy,
     input logic          [          7:0] lock_count,
     input logic          [ACQ_PHASE_W:0] period_half_chips
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // Tag of B * Z in the threshold multiplier
+  localparam logic [1:0] PRODUCT_BIT = 2'd1;
 
   logic [ACQ_PHASE_W:0] locked_phase;
 
@@ -58,8 +66,17 @@ module tbs_acquisition_checker
   else $error("tbs_acquisition: next dwell started before the decision");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (decide && !first_dwell) |-> thresholds_ready)
+      (decide && !first_dwell) |-> detect_ready)
   else $error("tbs_acquisition: decision with a stale detect threshold");
+
+  // Threshold multiplier
+  // Z moves at most once a dwell, so its three products never meet in the multiplier
+  assert property (@(posedge clk) disable iff (!rst_n) noise_changed |-> !product_busy)
+  else $error("tbs_acquisition: Z moved while its threshold products were in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bit_issue |-> !(product_valid && (product_tag == PRODUCT_BIT)))
+  else $error("tbs_acquisition: two threshold products issued in one cycle");
 
   // Lock, alignment and state
   assert property (@(posedge clk) disable iff (!rst_n) acquisition_control_lock |-> $past(
@@ -102,9 +119,19 @@ module tbs_acquisition_checker
       acquisition_control_lock |-> (locked_phase < period_half_chips))
   else $error("tbs_acquisition: acquired phase beyond one code period");
 
-  // Prompt queue
+  // Prompts
+  // Lock waits for the bit threshold and Z stands still in lock, so a prompt never waits
+  assert property (@(posedge clk) disable iff (!rst_n) acquisition_control_lock |-> thresholds_ready)
+  else $error("tbs_acquisition: lock without a bit threshold");
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      (tracking_acquisition_prompt.valid && acquisition_control_lock) |-> (prompt_count < 2'd2))
-  else $error("tbs_acquisition: prompt queue overflow");
+      acquisition_control_lock |-> !(noise_changed || product_busy))
+  else $error("tbs_acquisition: Z moved in lock");
+
+  // Status
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acquisition_control_status.state inside {ACQ_IDLE, ACQ_SEARCH})
+          |-> (acquisition_control_status.run_count == '0))
+  else $error("tbs_acquisition: run count outside verification and lock");
 
 endmodule

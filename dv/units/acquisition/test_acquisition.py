@@ -10,6 +10,10 @@ from acquisition_bench import AcquisitionBench, code_signal, compare_result, sam
 
 DEFAULT = model.AcqSettings()
 
+# Lock must fall within this many cycles of the losing prompt. The specification sets no
+# figure, so the bound is the unit's own.
+LOSS_LATENCY_MAX = 12
+
 
 def mseq_code(length):
     return codes.mseq(int(np.log2(length + 1)))
@@ -225,11 +229,11 @@ async def test_thresholds(dut):
             assert not expected.locked, "model locked on noise at the default threshold"
 
 
-async def lock_then_prompts(bench, code, settings, phase, powers, early=False):
+async def lock_then_prompts(bench, code, settings, phase, powers, early=False, spacing=None):
     """Lock on a signal, then send prompts around the bit threshold and check the loss count.
 
-    With early set, the first prompt comes in the cycle after lock rises, while a lock at a
-    search dwell still has its noise update on the way to the bit threshold.
+    With early set, the first prompt comes in the cycle after lock rises, and the prompts follow
+    every `spacing` cycles (8 unless given).
     """
     real, imag = signal_run(code, settings, phase, amplitude=70, sigma=20, seed=phase)
     if early:
@@ -237,9 +241,12 @@ async def lock_then_prompts(bench, code, settings, phase, powers, early=False):
         bench.clear_records()
         bench.enable = 1
         bench.queue_run(real, imag)
+        idle = 0
         while not bench.lock_rises:
-            assert bench.beats, "no lock before the samples ran out"
-            await bench.step()
+            if not bench.beats:
+                idle += 1
+                assert idle < 200, "no lock within 200 cycles of the last sample"
+            await bench.step(beat=bool(bench.beats))
         bench.beats = []
         expected = model.acquire((real, imag), code, settings)
     else:
@@ -250,7 +257,9 @@ async def lock_then_prompts(bench, code, settings, phase, powers, early=False):
     sequence = [max(0, threshold + offset) for offset in powers]
     assert bench.last_lock == 1
     falls_before = len(bench.lock_falls)
-    await bench.send_prompts(sequence, spacing=8 if early else max(8, len(code) // 2))
+    if spacing is None:
+        spacing = 8 if early else max(8, len(code) // 2)
+    await bench.send_prompts(sequence, spacing=spacing)
     falls = bench.lock_falls[falls_before:]
     if early:
         compare_result(bench, expected, len(code), misses=None)
@@ -272,11 +281,12 @@ async def lock_then_prompts(bench, code, settings, phase, powers, early=False):
     else:
         assert len(falls) == 1, "lock did not fall once"
         assert status["state"] == model.STATE_IDLE, f"state {status['state']} after the loss"
+        # ACQ_STATUS[15:8] counts only in verification and in lock
+        assert status["run_count"] == 0, f"run count {status['run_count']} in idle after the loss"
         prompt_cycle = bench.prompt_cycles[-len(sequence) + lost_at]
-        next_prompt = bench.prompt_cycles[-len(sequence) + lost_at + 1] if lost_at + 1 < len(
-            sequence) else None
         assert falls[0] > prompt_cycle, "lock fell before the losing period"
-        assert next_prompt is None or falls[0] <= next_prompt + 1, "lock fell late"
+        assert falls[0] <= prompt_cycle + LOSS_LATENCY_MAX, (
+            f"lock fell {falls[0] - prompt_cycle} cycles after the losing prompt")
     return lost_at
 
 
@@ -306,6 +316,12 @@ async def test_loss_count(dut):
     settings = model.AcqSettings(lock_count=1, noise_shift=2)
     lost = await lock_then_prompts(bench, code, settings, 140, [0, 1, 0, 0, 0], early=True)
     assert lost == 4
+
+    # Prompts on every cycle from the cycle after lock, far closer than any code period
+    settings = model.AcqSettings(lock_count=1, loss_count=3, noise_shift=3)
+    pattern = [1, 0, 0, 1, 0, 1, 0, 0, 0, 1]
+    lost = await lock_then_prompts(bench, code, settings, 141, pattern, early=True, spacing=1)
+    assert lost == 8
 
 
 @cocotb.test()
