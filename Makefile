@@ -26,7 +26,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet
 SLANG_LINT := slang -Werror --quiet
 
 .PHONY: check-tools help pnr-% lint lint-common lint-rtl lint-sim test test-long elab elab-common elab-top mutants formal \
-  coverage synth pnr study
+  coverage synth synth-% pnr study
 
 help:
 	@echo "make lint      Verilator -Wall and slang on the synthesizable and simulation builds"
@@ -37,6 +37,7 @@ help:
 	@echo "make formal    every proof in dv/formal/*.sby"
 	@echo "make coverage  line and branch coverage under Verilator (build/coverage)"
 	@echo "make synth     full-size synthesis of tbs_top at the slow corner (build/synth)"
+	@echo "make synth-U   synthesis of unit U alone, such as synth-tbs_derotator"
 	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
 	@echo "make study     first-path and Farrow studies"
 	@echo "CI runs: make lint test elab mutants"
@@ -119,6 +120,10 @@ PNR_DESIGNS ?= tbs_ingress tbs_derotator tbs_resampler tbs_codegen tbs_accumulat
 
 synth:
 	$(call synth_run,$(TOP))
+
+# One unit alone, such as make synth-tbs_derotator
+synth-%:
+	$(call synth_run,$*)
 
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
 
