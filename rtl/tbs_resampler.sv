@@ -49,6 +49,9 @@ module tbs_resampler
   beat_info_t farrow_numberer_info;
   farrow_chip_t [CHIP_LANES-1:0] farrow_numberer_chip;
   logic [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp;
+  logic farrow_numberer_next_align;
+  logic [BIN_IDX_W-1:0] farrow_numberer_next_delta;
+  logic [CODE_LEN_W-1:0] farrow_numberer_next_delta_wrap;
 
   numbered_chip_t [CHIP_LANES-1:0] numberer_elastic_chip;
 
@@ -68,15 +71,18 @@ module tbs_resampler
   );
 
   tbs_resampler_farrow u_farrow (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .nco_farrow_valid     (nco_farrow_valid),
-      .nco_farrow_sample    (nco_farrow_sample),
-      .nco_farrow_job       (nco_farrow_job),
-      .farrow_numberer_valid(farrow_numberer_valid),
-      .farrow_numberer_info (farrow_numberer_info),
-      .farrow_numberer_chip (farrow_numberer_chip),
-      .farrow_numberer_clamp(farrow_numberer_clamp)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .nco_farrow_valid               (nco_farrow_valid),
+      .nco_farrow_sample              (nco_farrow_sample),
+      .nco_farrow_job                 (nco_farrow_job),
+      .farrow_numberer_valid          (farrow_numberer_valid),
+      .farrow_numberer_info           (farrow_numberer_info),
+      .farrow_numberer_chip           (farrow_numberer_chip),
+      .farrow_numberer_clamp          (farrow_numberer_clamp),
+      .farrow_numberer_next_align     (farrow_numberer_next_align),
+      .farrow_numberer_next_delta     (farrow_numberer_next_delta),
+      .farrow_numberer_next_delta_wrap(farrow_numberer_next_delta_wrap)
   );
 
   tbs_resampler_numberer u_numberer (
@@ -92,6 +98,9 @@ module tbs_resampler
       .farrow_numberer_info            (farrow_numberer_info),
       .farrow_numberer_chip            (farrow_numberer_chip),
       .farrow_numberer_clamp           (farrow_numberer_clamp),
+      .farrow_numberer_next_align      (farrow_numberer_next_align),
+      .farrow_numberer_next_delta      (farrow_numberer_next_delta),
+      .farrow_numberer_next_delta_wrap (farrow_numberer_next_delta_wrap),
       .numberer_elastic_chip           (numberer_elastic_chip),
       .resampler_tracking_chip         (resampler_tracking_chip),
       .resampler_control_start         (resampler_control_start),

@@ -16,7 +16,10 @@ module tbs_resampler_farrow
     output logic                                                    farrow_numberer_valid,
     output beat_info_t                                              farrow_numberer_info,
     output farrow_chip_t [       CHIP_LANES-1:0]                    farrow_numberer_chip,
-    output logic         [       CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp
+    output logic         [       CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
+    output logic                                                    farrow_numberer_next_align,
+    output logic         [        BIN_IDX_W-1:0]                    farrow_numberer_next_delta,
+    output logic         [       CODE_LEN_W-1:0]                    farrow_numberer_next_delta_wrap
 );
 
   localparam int unsigned RAILS = 2;
@@ -254,7 +257,13 @@ module tbs_resampler_farrow
 
   // Outputs
   assign farrow_numberer_valid = meta_valid_q[HORNER_STAGES];
-  assign farrow_numberer_info  = meta_info_q[HORNER_STAGES];
+  assign farrow_numberer_info = meta_info_q[HORNER_STAGES];
+
+  // The beat that leaves next cycle, when it takes an alignment
+  assign farrow_numberer_next_align = meta_valid_q[HORNER_STAGES-1] &&
+      meta_info_q[HORNER_STAGES-1].align;
+  assign farrow_numberer_next_delta = BIN_IDX_W'(meta_info_q[HORNER_STAGES-1].bin_delta);
+  assign farrow_numberer_next_delta_wrap = meta_info_q[HORNER_STAGES-1].bin_delta_wrap;
 
   always_comb begin
     for (int lane = 0; lane < CHIP_LANES; lane++) begin

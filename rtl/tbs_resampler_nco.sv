@@ -26,7 +26,7 @@ module tbs_resampler_nco
 );
 
   localparam logic signed [NCO_W-1:0] FOUR = NCO_W'(4) <<< NCO_FRAC_W;
-  localparam logic signed [NCO_W-1:0] ONE_SAMPLE = NCO_W'(1) <<< NCO_FRAC_W;
+  localparam logic signed [NCO_W-1:0] THREE = NCO_W'(3) <<< NCO_FRAC_W;
 
   // Port stage
   logic port_valid;
@@ -64,9 +64,11 @@ module tbs_resampler_nco
   logic [TIME_W-1:0] time_s1_q;
   logic [CLIP_COUNT_W-1:0] clip_s1_q;
   chip_sample_t [SAMPLES_PER_CYCLE-1:0] sample_s1_q;
-  logic signed [NCO_W-1:0] phase_s1_q;
+  logic signed [PHASE_W-1:0] phase_s1_q;
   logic gap_s1_q;
   logic align_s1_q;
+  logic half_sample_s1_q;
+  logic signed [NCO_W-1:0] beat_end_s1;
   logic [BIN_IDX_W-1:0] bin_delta_s1_q;
   logic [CODE_LEN_W-1:0] bin_delta_wrap_s1_q;
   logic signed [NCO_W-1:0] step_s1_q;
@@ -78,12 +80,12 @@ module tbs_resampler_nco
   logic [TIME_W-1:0] time_s2_q;
   logic [CLIP_COUNT_W-1:0] clip_s2_q;
   chip_sample_t [SAMPLES_PER_CYCLE-1:0] sample_s2_q;
-  logic signed [NCO_W-1:0] phase_s2_q;
+  logic signed [PHASE_W-1:0] phase_s2_q;
   logic gap_s2_q;
   logic align_s2_q;
   logic [BIN_IDX_W-1:0] bin_delta_s2_q;
   logic [CODE_LEN_W-1:0] bin_delta_wrap_s2_q;
-  logic signed [NCO_W-1:0] offset_s2_q[1:CHIP_LANES];
+  logic signed [NCO_W-1:0] offset_s2_q[0:CHIP_LANES];
   logic signed [NCO_W-1:0] half_step_s2_q;
   logic run_start_s2;
 
@@ -253,8 +255,7 @@ module tbs_resampler_nco
       time_s1_q <= time_s0_q;
       clip_s1_q <= clip_s0_q;
       sample_s1_q <= sample_s0_q;
-      phase_s1_q <= NCO_W'(phase_s0_q) +
-          ((align_s0_q.valid && align_s0_q.half_sample) ? ONE_SAMPLE : '0);
+      phase_s1_q <= phase_s0_q;
       gap_s1_q <= gap_s0_q;
       step_s1_q <= step_s1_next;
     end
@@ -263,10 +264,12 @@ module tbs_resampler_nco
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_s1_q <= 1'b0;
+      half_sample_s1_q <= 1'b0;
       align_s2_q <= 1'b0;
     end else begin
       if (valid_s0_q) begin
         align_s1_q <= align_s0_q.valid;
+        half_sample_s1_q <= align_s0_q.valid && align_s0_q.half_sample;
       end
       if (valid_s1_q) begin
         align_s2_q <= align_s1_q;
@@ -288,6 +291,10 @@ module tbs_resampler_nco
   end
 
   // Stage 2: step multiples less four samples
+  // An acquired half-sample move is folded in here, as three samples taken off instead of
+  // four, so it costs no operand in the instant search below.
+  assign beat_end_s1 = half_sample_s1_q ? THREE : FOUR;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2_q <= 1'b0;
@@ -305,9 +312,10 @@ module tbs_resampler_nco
       sample_s2_q <= sample_s1_q;
       phase_s2_q <= phase_s1_q;
       gap_s2_q <= gap_s1_q;
-      offset_s2_q[1] <= step_s1_q - FOUR;
-      offset_s2_q[2] <= (step_s1_q <<< 1) - FOUR;
-      offset_s2_q[3] <= step_s1_q + (step_s1_q <<< 1) - FOUR;
+      offset_s2_q[0] <= -beat_end_s1;
+      offset_s2_q[1] <= step_s1_q - beat_end_s1;
+      offset_s2_q[2] <= (step_s1_q <<< 1) - beat_end_s1;
+      offset_s2_q[3] <= step_s1_q + (step_s1_q <<< 1) - beat_end_s1;
       half_step_s2_q <= (step_s1_q >>> 1) + FOUR;
     end
   end
@@ -318,11 +326,10 @@ module tbs_resampler_nco
   // distance[j] is instant j less four samples, so instant j lies in this beat while it is
   // negative, and the first non-negative one is where the next beat starts.
   assign instant_base  = run_start_s2 ? $signed({{NCO_INT_W{1'b0}}, run_phase_q}) : phase_q;
-  assign instant_phase = phase_s2_q;
+  assign instant_phase = NCO_W'(phase_s2_q);
 
   always_comb begin
-    distance[0] = instant_base + instant_phase - FOUR;
-    for (int lane = 1; lane <= CHIP_LANES; lane++) begin
+    for (int lane = 0; lane <= CHIP_LANES; lane++) begin
       distance[lane] = instant_base + instant_phase + offset_s2_q[lane];
     end
     for (int lane = 0; lane <= CHIP_LANES; lane++) begin

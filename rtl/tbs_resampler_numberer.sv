@@ -21,9 +21,15 @@ module tbs_resampler_numberer
     input  logic           [     TAG_W-1:0]                    control_resampler_tag,
     input  logic                                               control_resampler_tag_valid,
     input  logic                                               farrow_numberer_valid,
+    // The bin delta is taken a cycle early from the next beat's fields
+    /* verilator lint_off UNUSEDSIGNAL */
     input  beat_info_t                                         farrow_numberer_info,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  farrow_chip_t   [CHIP_LANES-1:0]                    farrow_numberer_chip,
     input  logic           [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
+    input  logic                                               farrow_numberer_next_align,
+    input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_next_delta,
+    input  logic           [CODE_LEN_W-1:0]                    farrow_numberer_next_delta_wrap,
     output numbered_chip_t [CHIP_LANES-1:0]                    numberer_elastic_chip,
     output track_chip_t    [CHIP_LANES-1:0]                    resampler_tracking_chip,
     output capture_start_t                                     resampler_control_start,
@@ -60,6 +66,7 @@ module tbs_resampler_numberer
   logic [BIN_IDX_W-1:0] aligned_sum;
   logic [CODE_LEN_W-1:0] aligned_wrap;
   logic [BIN_IDX_W-1:0] aligned_bin;
+  logic [BIN_IDX_W-1:0] aligned_bin_q;
   logic beat_aligned;
   logic aligned_q;
   logic [BIN_IDX_W-1:0] bin[0:CHIP_LANES];
@@ -148,17 +155,11 @@ module tbs_resampler_numberer
   assign last_bin = BIN_IDX_W'(code_length - CODE_LEN_W'(1));
   assign code_odd = code_length[0];
 
-  // An aligned beat adds the bin delta modulo N. Both sums are formed at once, so the wrap
-  // costs a mux and not a second carry chain ahead of the increments.
-  assign aligned_sum = bin_q + BIN_IDX_W'(farrow_numberer_info.bin_delta);
-  assign aligned_wrap = CODE_LEN_W'(bin_q) + farrow_numberer_info.bin_delta_wrap;
-  assign aligned_bin = aligned_wrap[CODE_LEN_W-1] ? aligned_sum : BIN_IDX_W'(aligned_wrap);
-
   always_comb begin
     if (farrow_numberer_info.run_start) begin
       bin[0] = farrow_numberer_info.bin_start;
     end else if (farrow_numberer_info.align) begin
-      bin[0] = aligned_bin;
+      bin[0] = aligned_bin_q;
     end else begin
       bin[0] = bin_q;
     end
@@ -291,7 +292,24 @@ module tbs_resampler_numberer
     end
   end
 
-  // Alignment holds until the next run start
+  // Bin of an aligned beat
+  // The filter shows a cycle early whether the next beat takes an alignment. We then add its
+  // bin delta modulo N to the bin this cycle leaves behind and register it, so the aligned
+  // beat finds its first bin in a register and no adder sits ahead of its capture logic.
+  // Both sums are formed at once, so the wrap costs a mux and not a second carry chain.
+  assign aligned_sum  = bin_next + farrow_numberer_next_delta;
+  assign aligned_wrap = CODE_LEN_W'(bin_next) + farrow_numberer_next_delta_wrap;
+  assign aligned_bin  = aligned_wrap[CODE_LEN_W-1] ? aligned_sum : BIN_IDX_W'(aligned_wrap);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aligned_bin_q <= '0;
+    end else if (farrow_numberer_next_align) begin
+      aligned_bin_q <= aligned_bin;
+    end
+  end
+
+  // Chips are aligned from the aligned beat until the next run start
   assign beat_aligned = !farrow_numberer_info.run_start &&
       (farrow_numberer_info.align || aligned_q);
 

@@ -140,7 +140,8 @@ class Reference:
 
     An alignment acts like a phase correction: the first valid beat in or after its cycle takes
     it, unless that beat starts a run, which drops it. From that beat on every instant of the
-    run lies half_sample samples later and every bin is increased by bin_delta modulo N.
+    run lies half_sample samples later, every bin is increased by bin_delta modulo N and every
+    chip is marked aligned.
     """
 
     def __init__(self, table, cycles):

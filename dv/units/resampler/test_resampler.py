@@ -478,8 +478,10 @@ async def test_alignment(dut):
         aligned = [chip for chip in run.chips if chip.aligned]
         assert aligned and aligned[0].k > 0, f"run {run.index}: no alignment taken"
         assert all(chip.aligned for chip in run.chips[aligned[0].k:])
-        first_beat = reference.beats[aligned[0].beat]
-        assert first_beat.align == (phase % 2, (code_length - phase // 2) % code_length)
+        taken = [beat for beat in reference.beats if beat.align is not None
+                 and beat.index >= run.first_beat and beat.chips and beat.chips[0].run == run.index]
+        assert len(taken) == 1 and aligned[0].beat == taken[0].index
+        assert taken[0].align == (phase % 2, (code_length - phase // 2) % code_length)
         for chip in aligned:
             want = code_chip_under(reference, chip, phase, code_length)
             assert chip.code_phase == want, \
