@@ -1,10 +1,11 @@
 // Carrier NCO and derotator
 //
 // A 32-bit phase accumulator gives each of the four lanes its own phase, which indexes a
-// quarter-wave sine table. Every sample is then rotated by that phase with four multiplies,
-// rounded, clamped to the chip range and counted if the clamp changed it. The pipeline is six
-// stages deep and never stalls, and the phase restarts on run_start beats and advances only on
-// valid beats.
+// quarter-wave sine table. The table is read at the angle and at its mirror, each rail is
+// multiplied by both values, and the quadrant then sorts the products into the sine and cosine
+// terms of the rotation. The result is rounded, clamped to the chip range and counted if the
+// clamp changed it. The pipeline is six stages deep and never stalls, and the phase restarts on
+// run_start beats and advances only on valid beats.
 module tbs_derotator
   import tbs_pkg::*;
   import tbs_sine_table_pkg::*;
@@ -29,9 +30,12 @@ module tbs_derotator
   localparam int unsigned INDEX_LSB = PHASE_W - INDEX_W;
   localparam int unsigned MAGNITUDE_W = SINE_W;
   localparam int unsigned PRODUCT_W = CHIP_W + MAGNITUDE_W + 1;
+  localparam int unsigned SPLIT_W = MAGNITUDE_W / 2;
+  localparam int unsigned PARTIAL_W = CHIP_W + SPLIT_W + 1;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned ROUND_SHIFT = 13;
   localparam int unsigned ROUNDED_W = SUM_W - ROUND_SHIFT;
+  localparam int unsigned ANGLES = 1 << ANGLE_W;
   localparam int unsigned ROUND_HALF = 1 << (ROUND_SHIFT - 1);
   localparam int unsigned SCALE_FACTOR = 5793;
   localparam int unsigned SCALE_W = MAGNITUDE_W + ROUND_SHIFT;
@@ -39,7 +43,8 @@ module tbs_derotator
   localparam int unsigned RAILS = 2 * SAMPLE_LANES;
 
   typedef logic [MAGNITUDE_W-1:0] magnitude_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [PARTIAL_W-1:0] partial_t;
+  typedef partial_t [1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   function automatic logic signed [CHIP_W-1:0] clamp_chip(input logic signed [ROUNDED_W-1:0] value);
@@ -51,14 +56,25 @@ module tbs_derotator
     return value[CHIP_W-1:0];
   endfunction
 
-  // Signed rotation term: the product, or its complement when the table value is negative.
-  // The missing +1 of each negation is added with the rounding constant.
+  // A product is kept as two partial products, one per half of the table value, and is
+  // negated by complementing both. The two missing +1 of each negation are added with the
+  // rounding constant.
   function automatic sum_t signed_term(input product_t product, input logic negate);
-    return negate ? ~SUM_W'(product) : SUM_W'(product);
+    sum_t high;
+    sum_t low;
+    high = SUM_W'(product[1]) <<< SPLIT_W;
+    low  = SUM_W'(product[0]);
+    return negate ? ~high + ~low : high + low;
   endfunction
 
   function automatic sum_t round_term(input logic first_negate, input logic second_negate);
-    return SUM_W'(ROUND_HALF) | (SUM_W'(first_negate) + SUM_W'(second_negate));
+    return SUM_W'(ROUND_HALF) | ((SUM_W'(first_negate) + SUM_W'(second_negate)) << 1);
+  endfunction
+
+  function automatic product_t partial_products(input logic signed [CHIP_W-1:0] sample,
+                                                input magnitude_t magnitude);
+    partial_products[1] = sample * $signed({1'b0, magnitude[MAGNITUDE_W-1:SPLIT_W]});
+    partial_products[0] = sample * $signed({1'b0, magnitude[SPLIT_W-1:0]});
   endfunction
 
   logic tracking_mode;
@@ -68,31 +84,41 @@ module tbs_derotator
   // Frequency correction
   // A correction presented with update in cycle t is in force for every beat that enters from
   // cycle t+2 on. Both corrections act in tracking mode only and are cleared in shared-reference
-  // mode, so the programmed words stay exact there.
+  // mode, so the programmed words stay exact there. Three steps are kept in a register of their
+  // own, so that every lane phase below is a three-input add.
   logic [PHASE_W-1:0] freq_correction_q;
+  logic [PHASE_W-1:0] correction_triple_q;
   logic [PHASE_W-1:0] freq_q;
+  logic [PHASE_W-1:0] freq_triple_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq_correction_q <= '0;
-      freq_q            <= '0;
+      freq_correction_q   <= '0;
+      correction_triple_q <= '0;
+      freq_q              <= '0;
+      freq_triple_q       <= '0;
     end else begin
       if (!tracking_mode) begin
-        freq_correction_q <= '0;
+        freq_correction_q   <= '0;
+        correction_triple_q <= '0;
       end else if (tracking_derotator_update) begin
-        freq_correction_q <= tracking_derotator_freq;
+        freq_correction_q   <= tracking_derotator_freq;
+        correction_triple_q <= tracking_derotator_freq + (tracking_derotator_freq << 1);
       end
       freq_q <= control_run_cfg.carrier_freq + freq_correction_q;
+      freq_triple_q <= control_run_cfg.carrier_freq + (control_run_cfg.carrier_freq << 1) +
+          correction_triple_q;
     end
   end
 
   // Phase correction
+  // The sum is formed from registers alone, and the beat's valid only picks the result.
   logic               phase_update_q;
   logic [PHASE_W-1:0] phase_step_q;
   logic [PHASE_W-1:0] phase_pending_q;
-  logic [PHASE_W-1:0] phase_pending_kept;
+  logic [PHASE_W-1:0] phase_pending_sum;
 
-  assign phase_pending_kept = ingress_derotator_beat.valid ? '0 : phase_pending_q;
+  assign phase_pending_sum = phase_pending_q + phase_step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,9 +133,9 @@ module tbs_derotator
       if (!tracking_mode) begin
         phase_pending_q <= '0;
       end else if (phase_update_q) begin
-        phase_pending_q <= phase_pending_kept + phase_step_q;
-      end else begin
-        phase_pending_q <= phase_pending_kept;
+        phase_pending_q <= ingress_derotator_beat.valid ? phase_step_q : phase_pending_sum;
+      end else if (ingress_derotator_beat.valid) begin
+        phase_pending_q <= '0;
       end
     end
   end
@@ -124,7 +150,7 @@ module tbs_derotator
   assign lane_phase[0] = phase_base + phase_pending_q;
   assign lane_phase[1] = phase_base + phase_pending_q + freq_q;
   assign lane_phase[2] = phase_base + phase_pending_q + (freq_q << 1);
-  assign lane_phase[3] = phase_base + phase_pending_q + freq_q + (freq_q << 1);
+  assign lane_phase[3] = phase_base + phase_pending_q + freq_triple_q;
   assign phase_next = phase_base + phase_pending_q + (freq_q << 2);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,16 +196,24 @@ module tbs_derotator
   end
 
   // Stage 2: table lookup
+  // The mirrored reads T[1024 - a] come from a table of their own, indexed by a like the
+  // rising reads, so no subtraction sits in front of the lookup.
   logic                            valid_s2;
   logic                            run_start_s2;
   logic                            scale_s2;
   logic         [      TIME_W-1:0] time_s2;
   logic         [CLIP_COUNT_W-1:0] clip_s2;
   chip_sample_t [SAMPLE_LANES-1:0] sample_s2;
-  magnitude_t   [SAMPLE_LANES-1:0] sin_s2;
-  magnitude_t   [SAMPLE_LANES-1:0] cos_s2;
+  magnitude_t   [SAMPLE_LANES-1:0] rising_s2;
+  magnitude_t   [SAMPLE_LANES-1:0] falling_s2;
+  logic         [SAMPLE_LANES-1:0] swap_s2;
   logic         [SAMPLE_LANES-1:0] sin_negative_s2;
   logic         [SAMPLE_LANES-1:0] cos_negative_s2;
+  magnitude_t                      falling_table   [ANGLES];
+
+  for (genvar angle = 0; angle < ANGLES; angle++) begin : g_falling
+    assign falling_table[angle] = SINE_TABLE[ANGLES-angle];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,14 +237,11 @@ module tbs_derotator
       for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
         logic [QUADRANT_W-1:0] quadrant;
         logic [ANGLE_W-1:0] angle;
-        magnitude_t rising;
-        magnitude_t falling;
         quadrant = index_s1[lane][INDEX_W-1-:QUADRANT_W];
         angle = index_s1[lane][ANGLE_W-1:0];
-        rising = SINE_TABLE[{1'b0, angle}];
-        falling = SINE_TABLE[(ANGLE_W+1)'(1<<ANGLE_W)-(ANGLE_W+1)'(angle)];
-        sin_s2[lane] <= quadrant[0] ? falling : rising;
-        cos_s2[lane] <= quadrant[0] ? rising : falling;
+        rising_s2[lane] <= SINE_TABLE[{1'b0, angle}];
+        falling_s2[lane] <= falling_table[angle];
+        swap_s2[lane] <= quadrant[0];
         sin_negative_s2[lane] <= quadrant[1];
         cos_negative_s2[lane] <= quadrant[1] ^ quadrant[0];
       end
@@ -223,8 +254,9 @@ module tbs_derotator
   logic         [      TIME_W-1:0] time_s3;
   logic         [CLIP_COUNT_W-1:0] clip_s3;
   chip_sample_t [SAMPLE_LANES-1:0] sample_s3;
-  magnitude_t   [SAMPLE_LANES-1:0] sin_s3;
-  magnitude_t   [SAMPLE_LANES-1:0] cos_s3;
+  magnitude_t   [SAMPLE_LANES-1:0] rising_s3;
+  magnitude_t   [SAMPLE_LANES-1:0] falling_s3;
+  logic         [SAMPLE_LANES-1:0] swap_s3;
   logic         [SAMPLE_LANES-1:0] sin_negative_s3;
   logic         [SAMPLE_LANES-1:0] cos_negative_s3;
 
@@ -250,16 +282,19 @@ module tbs_derotator
       time_s3         <= time_s2;
       clip_s3         <= clip_s2;
       sample_s3       <= sample_s2;
+      swap_s3         <= swap_s2;
       sin_negative_s3 <= sin_negative_s2;
       cos_negative_s3 <= cos_negative_s2;
       for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
-        sin_s3[lane] <= scale_s2 ? scale_magnitude(sin_s2[lane]) : sin_s2[lane];
-        cos_s3[lane] <= scale_s2 ? scale_magnitude(cos_s2[lane]) : cos_s2[lane];
+        rising_s3[lane]  <= scale_s2 ? scale_magnitude(rising_s2[lane]) : rising_s2[lane];
+        falling_s3[lane] <= scale_s2 ? scale_magnitude(falling_s2[lane]) : falling_s2[lane];
       end
     end
   end
 
-  // Stage 4: products
+  // Stage 4: partial products
+  // Each rail is multiplied by both table values, and the quadrant sorts the products into
+  // sine and cosine terms behind the multipliers.
   logic                        valid_s4;
   logic                        run_start_s4;
   logic     [      TIME_W-1:0] time_s4;
@@ -290,30 +325,32 @@ module tbs_derotator
       sin_negative_s4 <= sin_negative_s3;
       cos_negative_s4 <= cos_negative_s3;
       for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
-        product_t rail_i;
-        product_t rail_q;
-        product_t sin_value;
-        product_t cos_value;
-        rail_i = PRODUCT_W'(sample_s3[lane].i);
-        rail_q = PRODUCT_W'(sample_s3[lane].q);
-        sin_value = PRODUCT_W'(sin_s3[lane]);
-        cos_value = PRODUCT_W'(cos_s3[lane]);
-        i_cos_s4[lane] <= rail_i * cos_value;
-        q_sin_s4[lane] <= rail_q * sin_value;
-        q_cos_s4[lane] <= rail_q * cos_value;
-        i_sin_s4[lane] <= rail_i * sin_value;
+        product_t i_rising;
+        product_t i_falling;
+        product_t q_rising;
+        product_t q_falling;
+        i_rising  = partial_products(sample_s3[lane].i, rising_s3[lane]);
+        i_falling = partial_products(sample_s3[lane].i, falling_s3[lane]);
+        q_rising  = partial_products(sample_s3[lane].q, rising_s3[lane]);
+        q_falling = partial_products(sample_s3[lane].q, falling_s3[lane]);
+        i_cos_s4[lane] <= swap_s3[lane] ? i_rising : i_falling;
+        q_sin_s4[lane] <= swap_s3[lane] ? q_falling : q_rising;
+        q_cos_s4[lane] <= swap_s3[lane] ? q_rising : q_falling;
+        i_sin_s4[lane] <= swap_s3[lane] ? i_falling : i_rising;
       end
     end
   end
 
-  // Stage 5: sum, round and clamp
+  // Stage 5: sum and round
   // yi = xi*cos + xq*sin and yq = xq*cos - xi*sin, where the signs come from the quadrant.
-  logic                            valid_s5;
-  logic                            run_start_s5;
-  logic         [      TIME_W-1:0] time_s5;
-  logic         [CLIP_COUNT_W-1:0] clip_s5;
-  chip_sample_t [SAMPLE_LANES-1:0] rotated_s5;
-  logic         [       RAILS-1:0] clamped_s5;
+  typedef logic signed [ROUNDED_W-1:0] rounded_t;
+
+  logic                        valid_s5;
+  logic                        run_start_s5;
+  logic     [      TIME_W-1:0] time_s5;
+  logic     [CLIP_COUNT_W-1:0] clip_s5;
+  rounded_t [SAMPLE_LANES-1:0] rounded_i_s5;
+  rounded_t [SAMPLE_LANES-1:0] rounded_q_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,8 +374,6 @@ module tbs_derotator
         sum_t round_q;
         sum_t sum_i;
         sum_t sum_q;
-        logic signed [ROUNDED_W-1:0] rounded_i;
-        logic signed [ROUNDED_W-1:0] rounded_q;
         i_sin_negate = !sin_negative_s4[lane];
         round_i = round_term(cos_negative_s4[lane], sin_negative_s4[lane]);
         round_q = round_term(cos_negative_s4[lane], i_sin_negate);
@@ -346,22 +381,29 @@ module tbs_derotator
             signed_term(q_sin_s4[lane], sin_negative_s4[lane]) + round_i;
         sum_q = signed_term(q_cos_s4[lane], cos_negative_s4[lane]) +
             signed_term(i_sin_s4[lane], i_sin_negate) + round_q;
-        rounded_i = ROUNDED_W'(sum_i >>> ROUND_SHIFT);
-        rounded_q = ROUNDED_W'(sum_q >>> ROUND_SHIFT);
-        rotated_s5[lane].i   <= clamp_chip(rounded_i);
-        rotated_s5[lane].q   <= clamp_chip(rounded_q);
-        clamped_s5[2*lane]   <= ROUNDED_W'(clamp_chip(rounded_i)) != rounded_i;
-        clamped_s5[2*lane+1] <= ROUNDED_W'(clamp_chip(rounded_q)) != rounded_q;
+        rounded_i_s5[lane] <= ROUNDED_W'(sum_i >>> ROUND_SHIFT);
+        rounded_q_s5[lane] <= ROUNDED_W'(sum_q >>> ROUND_SHIFT);
       end
     end
   end
 
-  // Stage 6: clip count and output beat
+  // Stage 6: clamp, clip count and output beat
   logic                            valid_s6;
   logic                            run_start_s6;
   logic         [      TIME_W-1:0] time_s6;
   logic         [CLIP_COUNT_W-1:0] clip_s6;
   chip_sample_t [SAMPLE_LANES-1:0] sample_s6;
+  chip_sample_t [SAMPLE_LANES-1:0] clamped_sample;
+  logic         [       RAILS-1:0] clamped;
+
+  always_comb begin
+    for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
+      clamped_sample[lane].i = clamp_chip(rounded_i_s5[lane]);
+      clamped_sample[lane].q = clamp_chip(rounded_q_s5[lane]);
+      clamped[2*lane] = ROUNDED_W'(clamped_sample[lane].i) != rounded_i_s5[lane];
+      clamped[2*lane+1] = ROUNDED_W'(clamped_sample[lane].q) != rounded_q_s5[lane];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,11 +422,11 @@ module tbs_derotator
       logic [CLIP_COUNT_W-1:0] clip_sum;
       clip_sum = clip_s5;
       for (int rail = 0; rail < RAILS; rail++) begin
-        clip_sum = clip_sum + CLIP_COUNT_W'(clamped_s5[rail]);
+        clip_sum = clip_sum + CLIP_COUNT_W'(clamped[rail]);
       end
       time_s6   <= time_s5;
       clip_s6   <= clip_sum;
-      sample_s6 <= rotated_s5;
+      sample_s6 <= clamped_sample;
     end
   end
 
