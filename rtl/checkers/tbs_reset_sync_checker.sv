@@ -6,8 +6,10 @@ module tbs_reset_sync_checker (
 );
 
   // Assertion follows rst_n at once
+  // The simulation's first clock edge is left out. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at that edge.
   reset_asserts_a :
-  assert property (@(posedge clk) !rst_n |-> !rst_n_sync)
+  assert property (@(posedge clk) ##1 !rst_n |-> !rst_n_sync)
   else $error("tbs_reset_sync: rst_n_sync high while rst_n is low");
 
   // Release takes two clean edges
