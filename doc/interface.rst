@@ -467,8 +467,9 @@ still wins. For example, with N = 31 and W = 32 the window starts 64 half-chips 
 strongest tap, which on the 62 half-chip taps is the tap two half-chips before it, and runs
 once round the whole CIR to end there again.
 
-A code is answered as not computed (TOA word 0, flag 6 set in the header) in three cases:
+A code is answered as not computed (TOA word 0, flag 6 set in the header) in four cases:
 
+* its capture is shorter than 200 chips (``P * N < 200``),
 * its noise mean has not arrived 255 cycles after its last tap,
 * a path amplitude, after normalization, falls outside the 18-bit signed range,
 * it finds no room in the estimator.
@@ -482,6 +483,24 @@ answered at the gap-free limit for N of 129 and more, and back to back at the co
 rate for N of 200 and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer
 than a two-path code needs, so some codes are refused there. A refused code is never given a
 wrong TOA.
+
+The rule on short captures keeps the estimator from holding up the readout. A computed code
+is answered at most 1,200 cycles after its last tap, which happens when it arrives while the
+other snapshot holds a two-path code. Because answers leave in code order, every later record
+waits as well, and the readout holds only 16 records (see Gap-free capture). A capture of
+``P * N`` chips lasts ``P * N / 2`` cycles, so 16 captures of 200 chips last 1,600 cycles. That
+covers one capture of correlation, the 1,200 cycles and the record's own bus round trips with
+about 160 cycles to spare, whereas 16 captures at N = 15, P = 2 last only 240 cycles. The
+estimator takes P and N from the capture's context at the code's first tap and answers a code
+of a shorter capture as soon as the codes before it have been answered. For example, N = 15
+needs P >= 14 for a TOA and N = 31 needs P >= 7. From N = 100 every P of 2 or more
+qualifies, and from N = 200 every P. At the gap-free limit with N of 128 or less, P = 2K, so
+the codes of captures with ``K * N < 100`` are refused there.
+
+P is a capture-level setting. A committed change of P that takes a run of captures of 200
+chips or more to shorter ones can still drop captures, because the first short records wait
+up to 1,200 cycles for the last computed answers. To avoid it, software makes such a change
+between runs and starts the new run once the last record of the old one is in the ring.
 
 A code with no path over the threshold before its strongest one gets the strongest path's
 TOA. A header-only stub carries flag 6, since it holds no TOA.

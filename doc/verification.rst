@@ -81,10 +81,12 @@ delay, in 1/64 chip. A search-back window above 64 chips is taken as 64, and a w
 than the code wraps round the CIR, so every code of 15 chips and more has a TOA in the model.
 
 The specification lets the estimator refuse codes that arrive faster than it works, which
-happens below N = 200 back to back, so we accept two answers for a code with N < 200: the
-model's TOA, or not computed (TOA 0 and flag 6). The estimator's own testbench checks the
-exact rule for a refusal. From N = 200 every such code must carry exactly the
-model's TOA and flag 6 must be clear when all codes of the record have one. The scoreboard
+happens below N = 200 back to back, and codes of captures under 200 chips (P x N), which all
+have N < 200. So we accept two answers for a code with N < 200: the model's TOA, or not
+computed (TOA 0 and flag 6). The estimator's own testbench checks the exact rules for a
+refusal and measures the answer latency that the 200-chip rule is derived from. From N = 200
+every such code must carry exactly the model's TOA and flag 6 must be clear when all codes of
+the record have one. The scoreboard
 reports how many TOAs it checked and how many short codes were skipped. A header-only stub
 carries TOA 0 in every code, as the specification requires. The remaining fields of every
 record stay bit-exact.
@@ -261,7 +263,7 @@ the proofs and ``make study`` the first-path and Farrow studies.
      - make test
    * - first-path time of arrival
      - ``firstpath``, ``firstpath_array``, ``firstpath_limit``, ``firstpath_limit_short``,
-       the first-path study
+       ``firstpath_latency``, the first-path study
      - every capture test, TOA against the model's estimator (see Time of arrival)
      - make test, make study
    * - integer path never rounds before compression

@@ -34,6 +34,10 @@ module tbs_firstpath_checker
     input logic [FP_CONTEXTS-1:0] context_fail,
     input logic scan_context_done,
     input logic scan_context_found,
+    input logic intake_first,
+    input logic [PERIOD_W-1:0] intake_periods,
+    input logic [CODE_LEN_W-1:0] intake_length,
+    input logic snapshot_intake_free,
     input logic intake_order_valid,
     input logic order_push_ready
 );
@@ -60,8 +64,10 @@ module tbs_firstpath_checker
   ))
   else $error("tbs_firstpath: unknown TOA while valid");
 
+  // The simulation's first clock edge is left out. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at that edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !firstpath_readout_valid)
+  assert property (@(posedge clk) ##1 !rst_n |-> !firstpath_readout_valid)
   else $error("tbs_firstpath: result during reset");
 
   // Tap pairs start at an even tap
@@ -155,6 +161,28 @@ module tbs_firstpath_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       snapshot_free == '0 && intake_snapshot_start == 1'b0 && postcorr_firstpath_valid
       && postcorr_firstpath_index == '0);
+
+  // Short captures: no snapshot under 200 chips, and one whenever a longer capture finds room
+  localparam int unsigned CHIPS_W = PERIOD_W + CODE_LEN_W;
+
+  logic [CHIPS_W-1:0] intake_chips;
+
+  assign intake_chips = intake_periods * intake_length;
+
+  short_refused_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_first && intake_chips < CHIPS_W'(CAPTURE_CHIPS_MIN) |-> !intake_snapshot_start)
+  else $error("tbs_firstpath: snapshot for a capture under 200 chips");
+
+  long_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_first && intake_chips >= CHIPS_W'(CAPTURE_CHIPS_MIN)
+      && intake_length >= CODE_LEN_W'(CODE_MIN) && snapshot_intake_free |-> intake_snapshot_start)
+  else $error("tbs_firstpath: capture of 200 chips or more refused with a snapshot free");
+
+  short_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      intake_first && intake_chips < CHIPS_W'(CAPTURE_CHIPS_MIN) && snapshot_intake_free);
 
   // The order queue holds every code of the eight live captures, so it never refuses one
   order_room_a :

@@ -18,6 +18,8 @@ TAP_W = 36
 CONTEXTS = 8
 WINDOW_MAX = 64
 CODE_MIN = 15
+# Codes of captures of fewer chips (P x N) are answered as not computed
+CAPTURE_CHIPS_MIN = 200
 TIME_MASK = (1 << 64) - 1
 
 # Packed layouts of tbs_pkg, first member in the most significant bits
@@ -93,6 +95,8 @@ class Code:
     window: int = STUDY_WINDOW
     noise_start: int = STUDY_NOISE_START
     noise_log2: int = STUDY_NOISE_LOG2
+    periods: int = 64
+    capture_rule: bool = True
     truth: float = None
     label: str = ""
     tag: int = 0
@@ -111,7 +115,8 @@ class Code:
         self.noise_mean, _ = statistics(tap_i, tap_q, self.noise_start, self.noise_log2)
         # Window values above 64 act as 64; the model's estimator takes its window as given
         window = min(self.window, WINDOW_MAX)
-        if self.length < CODE_MIN:
+        if self.length < CODE_MIN or (self.capture_rule
+                                      and self.periods * self.length < CAPTURE_CHIPS_MIN):
             self.expected = None
             return
         estimator = FirstPathEstimator(factor=self.factor / 256.0, window_chips=window,
@@ -190,15 +195,33 @@ def random_code(rng, length, paths=2, snr_db=20.0, scale_log2=20, position=None,
     return code
 
 
+def clear_earlier_path(rng, length):
+    """A first path and a path 6 dB stronger 2.5 to 4 chips after it, 40 dB over the noise, so
+    that the search back finds the first one on a code of any length. A short code has no taps
+    free of the paths for its noise mean, so the threshold factor is a quarter."""
+    delay = np.arange(2 * length) / 2.0
+    first = rng.uniform(0, length)
+    later = first + rng.uniform(2.5, 4.0)
+    cir = np.exp(2j * np.pi * rng.uniform()) * wrapped_pulse(delay, first, length)
+    cir = cir + 2.0 * np.exp(2j * np.pi * rng.uniform()) * wrapped_pulse(delay, later, length)
+    sigma = np.sqrt(1e-4 / 2.0)
+    cir = cir + sigma * (rng.standard_normal(2 * length) + 1j * rng.standard_normal(2 * length))
+    cir = np.round(cir.real * 2 ** 20) + 1j * np.round(cir.imag * 2 ** 20)
+    return Code(length, cir[0::2], cir[1::2], factor=64, window=int(rng.choice([8, 16, 64])),
+                noise_start=0, noise_log2=4, truth=first,
+                label=f"N={length} first path at {first:.3f}, stronger one at {later % length:.3f}")
+
+
 def correlator_schedule(codes, start=0, gap=0):
     """Transfer cycles of back-to-back codes as the post-correlator drains its holding bank.
 
     A code costs ceil(N/2) * ceil(N/128) cycles in passes of ceil(N/2) cycles, and the taps of a
-    pass leave at one pair a cycle once the pass is done. gap adds idle cycles after each code.
-    Returns {cycle: (code number, tap-pair word, first pair, last pair)}.
+    pass leave at one pair a cycle once the pass is done. gap adds idle cycles after each code,
+    the same for all or one value per code. Returns {cycle: (code number, tap-pair word, first pair, last pair)}.
     """
     events = {}
     cycle = start
+    gaps = list(gap) if hasattr(gap, "__len__") else [gap] * len(codes)
     for number, code in enumerate(codes):
         words = code.pairs()
         pass_cycles = (code.length + 1) // 2
@@ -212,7 +235,7 @@ def correlator_schedule(codes, start=0, gap=0):
                 events[first + t] = (number, words[position + t], index == 0,
                                      index + 2 >= code.length)
             position += count
-        cycle += pass_cycles * passes + gap
+        cycle += pass_cycles * passes + gaps[number]
     return events
 
 
@@ -258,7 +281,7 @@ class Bench:
     def configure(self, code):
         """Capture context of the code's tag: length, noise window and first-path settings."""
         self.contexts_cfg[code.tag] = {
-            "code_length": code.length, "code_count": 4, "periods": 2,
+            "code_length": code.length, "code_count": 4, "periods": code.periods,
             "noise_start": code.noise_start, "noise_log2": code.noise_log2,
             "fp_threshold": code.factor, "fp_window": code.window,
         }
@@ -364,9 +387,9 @@ def check(bench, codes, log, require_all=True, results=None):
     """Results must answer the codes one for one, in order; returns (computed, skipped) numbers.
 
     A code the model gives a TOA must come back computed with exactly that TOA, unless it was
-    skipped to keep up (allowed only without require_all). A code with no TOA in the model
-    (shorter than 15 chips, or given up on purpose by the test) must come back not
-    computed with a zero TOA.
+    skipped to keep up (allowed only without require_all). A code with no TOA expected (shorter
+    than 15 chips, in a capture of fewer than 200 chips, or given up on purpose by the test) must
+    come back not computed with a zero TOA.
     """
     results = bench.results if results is None else results
     wrong = []

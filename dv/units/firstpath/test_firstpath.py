@@ -5,8 +5,8 @@ import random
 import cocotb
 import numpy as np
 
-from firstpath_bench import (STUDY_LENGTH, TIME_MASK, Bench, Code, check, label_captures,
-                             random_code, study_code, wrapped_pulse)
+from firstpath_bench import (CAPTURE_CHIPS_MIN, STUDY_LENGTH, TIME_MASK, Bench, Code, check,
+                             clear_earlier_path, label_captures, random_code, study_code)
 from tbs_model import Channel, Config, Path, capture_chips, mseq_slot
 from tbs_model.channel import baseband
 from tbs_model.compress import statistics
@@ -14,6 +14,8 @@ from tbs_model.firstpath import FirstPathEstimator
 from tbs_model.pulse import raised_cosine
 
 TOLERANCE_CHIPS = 1.0 / 16.0
+# A refused code with nothing ahead of it leaves through the intake and the result order
+REFUSAL_LATENCY = 16
 RANGING_TARGET = 0.95
 
 
@@ -110,6 +112,7 @@ def model_capture(rng, degree, count, tag):
         r_i, r_q, m_i, m_q = result.taps[slot]
         code = Code(length, np.asarray(r_i) + 1j * np.asarray(r_q), np.asarray(m_i) + 1j * np.asarray(m_q),
                     factor=24 * 256, window=32, noise_start=config.noise_start, noise_log2=config.noise_log2,
+                    periods=periods,
                     label=f"model capture N={length} K={count} slot {slot}", tag=tag, slot=slot,
                     timestamp=timestamp)
         code.prepare()
@@ -243,27 +246,11 @@ async def test_reset_mid_traffic(dut):
     dut._log.info(f"reset: {len(before_reset)} results before it, {len(bench.results) - start} after")
 
 
-def clear_earlier_path(rng, length):
-    """A first path and a path 6 dB stronger 2.5 to 4 chips after it, 40 dB over the noise, so
-    that the search back finds the first one on a code of any length. A short code has no taps
-    free of the paths for its noise mean, so the threshold factor is a quarter."""
-    delay = np.arange(2 * length) / 2.0
-    first = rng.uniform(0, length)
-    later = first + rng.uniform(2.5, 4.0)
-    cir = np.exp(2j * np.pi * rng.uniform()) * wrapped_pulse(delay, first, length)
-    cir = cir + 2.0 * np.exp(2j * np.pi * rng.uniform()) * wrapped_pulse(delay, later, length)
-    sigma = np.sqrt(1e-4 / 2.0)
-    cir = cir + sigma * (rng.standard_normal(2 * length) + 1j * rng.standard_normal(2 * length))
-    cir = np.round(cir.real * 2 ** 20) + 1j * np.round(cir.imag * 2 ** 20)
-    return Code(length, cir[0::2], cir[1::2], factor=64, window=int(rng.choice([8, 16, 64])),
-                noise_start=0, noise_log2=4, truth=first,
-                label=f"N={length} first path at {first:.3f}, stronger one at {later % length:.3f}")
-
-
 @cocotb.test()
 async def test_short_codes(dut):
     """Codes of 15 to 39 chips, where the working windows hold the CIR more than once and a
-    removal reaches them through up to three images, with windows from 0 to over 64 chips."""
+    removal reaches them through up to three images, with windows from 0 to over 64 chips. The
+    captures are long enough to be computed, half of them only just."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(606)
@@ -277,6 +264,10 @@ async def test_short_codes(dut):
                                      window=int(rng.choice([4, 8, 16, 32, 64, 100])),
                                      factor=int(rng.choice([1024, 4000, 6144]))))
         codes.append(clear_earlier_path(rng, length))
+    # Every other capture has just enough periods to be computed
+    for number, code in enumerate(codes):
+        if number // 2 % 2 == 0:
+            code.periods = -(-CAPTURE_CHIPS_MIN // code.length)
     label_captures(codes, 2, rng=random.Random(11))
     await bench.play(codes, rng, gap=600)
     await bench.drain(800)
@@ -400,3 +391,37 @@ async def test_phase_reference(dut):
     await bench.drain(800)
     check(bench, codes, dut._log)
     dut._log.info(f"{len(codes)} channels where the tap's phase would move the TOA, all bit-exact")
+
+
+@cocotb.test()
+async def test_short_captures(dut):
+    """Codes of captures under 200 chips (P x N) are answered as not computed, at once and in
+    order, and codes of captures of 200 chips or more are computed: the pairs on each side of the
+    line for N = 15, 31, 99/100 and 199/200, period counts whose low bits alias a short count,
+    and the largest count."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(1111)
+    cases = [(15, 13), (15, 14), (31, 6), (31, 7), (99, 2), (100, 2), (199, 1), (200, 1),
+             (15, 16), (15, 17), (15, 30), (15, 31), (17, 65536), (16, 12), (16, 13), (22, 9),
+             (23, 9), (40, 4), (40, 5), (67, 3), (67, 2)]
+    codes = []
+    for length, periods in cases:
+        code = random_code(rng, length, paths=int(rng.integers(1, 3)), snr_db=30.0, window=16,
+                           factor=6144)
+        code.periods = periods
+        code.label += f" P={periods}"
+        codes.append(code)
+    label_captures(codes, 1, rng=random.Random(31))
+    sent_last = await bench.play(codes, rng, gap=1300)
+    await bench.drain(1500)
+    matched, _ = check(bench, codes, dut._log)
+    for number, code in enumerate(codes):
+        expected = code.periods * code.length >= CAPTURE_CHIPS_MIN
+        assert (number in matched) == expected, f"{code.label}: computed is {number in matched}"
+        if not expected:
+            waited = bench.results[number][0] - sent_last[number]
+            assert waited <= REFUSAL_LATENCY, f"{code.label}: refused {waited} cycles late"
+    dut._log.info(f"{len(codes)} codes on both sides of the 200-chip line, {len(matched)} "
+                  f"computed, short captures answered within {REFUSAL_LATENCY} cycles")
+

@@ -5,9 +5,19 @@ import random
 import cocotb
 import numpy as np
 
-from firstpath_bench import Bench, check, label_captures, random_code
+from firstpath_bench import Bench, check, clear_earlier_path, label_captures, random_code
 
 CAPTURES_PER_COUNT = 3
+LATENCY_LENGTHS = [15, 16, 17, 20, 23, 24, 31, 63, 127, 255]
+LATENCY_LONE_CODES = 6
+LATENCY_LONE_GAP = 1500
+LATENCY_CODES = 120
+LATENCY_GAP_MAX = 500
+LATENCY_BOUND = 1200
+READOUT_RECORDS = 16
+RECORD_ROUND_TRIPS = 140
+NOISE_LATEST = 64
+WINDOW_LONGEST = 64
 
 
 def limit_gap(length):
@@ -17,9 +27,13 @@ def limit_gap(length):
     return length * passes - (length + 1) // 2 * passes
 
 
-def limit_codes(rng, pyrng, length):
-    """Captures of K = 1..4 codes, three of each, with random paths, windows and thresholds. The
-    windows include ones longer than the code."""
+def limit_periods(length, count):
+    return 2 * count * ((length + 127) // 128)
+
+
+def limit_codes(rng, pyrng, length, capture_rule=True):
+    """Captures of K = 1..4 codes, three of each, with random paths, windows and thresholds, at
+    the period count of the gap-free limit. The windows include ones longer than the code."""
     codes = []
     tag = 0
     for count in range(1, 5):
@@ -29,6 +43,9 @@ def limit_codes(rng, pyrng, length):
                                    window=int(rng.choice([8, 16, 32, 64, 100])),
                                    factor=int(rng.choice([4000, 6144, 9000])))
                        for _ in range(count)]
+            for code in capture:
+                code.periods = limit_periods(length, count)
+                code.capture_rule = capture_rule
             label_captures(capture, count, first_tag=tag, rng=pyrng)
             tag += 1
             codes += capture
@@ -49,6 +66,14 @@ def refused_without_cause(bench, codes, results, skipped):
     return wrong
 
 
+def readout_budget(code):
+    """Cycles from a code's last tap pair by which its answer must leave so that the record
+    publishes within the readout's 16 records: 16 captures of P x N / 2 cycles, less one capture
+    for the correlation and the round trips of the record's bursts."""
+    capture = code.periods * code.length // 2
+    return (READOUT_RECORDS - 1) * capture - RECORD_ROUND_TRIPS
+
+
 async def run_limit(dut, lengths, seed, require_all=True):
     bench = Bench(dut)
     await bench.start()
@@ -56,9 +81,9 @@ async def run_limit(dut, lengths, seed, require_all=True):
     pyrng = random.Random(seed)
     summary = []
     for length in lengths:
-        codes = limit_codes(rng, pyrng, length)
+        codes = limit_codes(rng, pyrng, length, capture_rule=not require_all or length > 128)
         start = len(bench.results)
-        await bench.play(codes, rng, gap=limit_gap(length))
+        sent_last = await bench.play(codes, rng, gap=limit_gap(length))
         await bench.drain(2000)
         results = bench.results[start:]
         matched, skipped = check(bench, codes, dut._log, require_all=require_all, results=results)
@@ -66,10 +91,20 @@ async def run_limit(dut, lengths, seed, require_all=True):
         for number in wrong:
             dut._log.error(f"N = {length}: {codes[number].label} refused with room to spare")
         assert not wrong, f"N = {length}: {len(wrong)} codes refused with room to spare"
-        summary.append((length, len(codes), len(matched), len(skipped)))
-    for length, total, got, skipped in summary:
+        late = [n for n in range(len(codes))
+                if results[n][0] - sent_last[n] > readout_budget(codes[n])]
+        for number in late[:10]:
+            dut._log.error(f"N = {length}: {codes[number].label} answered "
+                           f"{results[number][0] - sent_last[number]} cycles after its taps, "
+                           f"budget {readout_budget(codes[number])}")
+        assert not late, f"N = {length}: {len(late)} answers too late for the readout"
+        short = sum(1 for code in codes if code.expected is None)
+        worst = max(results[n][0] - sent_last[n] for n in range(len(codes)))
+        summary.append((length, len(codes), len(matched), short, len(skipped), worst))
+    for length, total, got, short, skipped, worst in summary:
         dut._log.info(f"N = {length} at the gap-free limit, K = 1..4: {got} of {total} codes with "
-                      f"the model's TOA, {skipped} refused for room")
+                      f"the model's TOA, {short} of short captures, {skipped} refused for room, "
+                      f"worst answer {worst} cycles after the code's taps")
     return summary
 
 
@@ -82,13 +117,67 @@ async def test_limit_long(dut):
 @cocotb.test()
 async def test_limit_short(dut):
     """N = 15, 31 and 127 at the gap-free limit with K = 1..4: every TOA that comes is the
-    model's, and a code is refused only as the specification allows, for want of room while the
-    code two ahead of it is still in the estimator."""
+    model's, codes of captures under 200 chips are not computed, another code is refused only
+    for want of room while the code two ahead of it is still in the estimator, and every answer
+    leaves in time for the readout."""
     await run_limit(dut, [15, 31, 127], seed=1015, require_all=False)
 
 
 @cocotb.test()
 async def test_limit_every_code(dut):
     """N = 15, 31 and 127 at the gap-free limit with K = 1..4, held to the requirement that every
-    code gets the model's TOA."""
+    code gets the model's TOA, short captures included."""
     await run_limit(dut, [15, 31, 127], seed=1015)
+
+
+async def latencies(bench, rng, pyrng, codes, gaps, first_tag):
+    """Plays codes with the longest search back and the noise mean as late as the compressor may
+    send it. Returns the latency of each computed code and the worst latency of any answer."""
+    for code in codes:
+        code.window = WINDOW_LONGEST
+    label_captures(codes, 1, first_tag=first_tag, rng=pyrng)
+    start = len(bench.results)
+    sent_last = await bench.play(codes, rng, gap=gaps, noise_delay=(NOISE_LATEST, NOISE_LATEST))
+    await bench.drain(2000)
+    results = bench.results[start:]
+    matched, _ = check(bench, codes, bench.dut._log, require_all=False, results=results)
+    computed = [results[n][0] - sent_last[n] for n in matched]
+    answered = [results[n][0] - sent_last[n] for n in range(len(codes))]
+    return computed, max(answered)
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """Worst answer latency, from a code's last tap pair to its result, for two-path codes whose
+    earlier path is found (the longest work a code can bring), with the noise mean as late as
+    the compressor may send it. Each length runs once with every code alone in the estimator
+    and once with codes arriving while the other snapshot holds such a code.
+
+    The older code has the array and the scan first, so a code that arrives behind another
+    waits at most for the other's noise mean and work and then its own work, which
+    NOISE_LATEST + twice the worst lone latency bounds. The test
+    checks the busy latencies against that and against LATENCY_BOUND, the figure the
+    not-computed rule for short captures is derived from."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(1414)
+    pyrng = random.Random(1414)
+    summary = []
+    for length in LATENCY_LENGTHS:
+        codes = [clear_earlier_path(rng, length) for _ in range(LATENCY_LONE_CODES)]
+        lone, _ = await latencies(bench, rng, pyrng, codes, LATENCY_LONE_GAP, 2 * len(summary))
+        assert len(lone) == len(codes), f"N = {length}: a lone code was refused"
+        count = LATENCY_CODES if length < 32 else LATENCY_CODES // 2
+        codes = [clear_earlier_path(rng, length) for _ in range(count)]
+        gaps = [int(rng.integers(0, LATENCY_GAP_MAX)) for _ in codes]
+        busy, worst_answer = await latencies(bench, rng, pyrng, codes, gaps, 2 * len(summary) + 1)
+        summary.append((length, max(lone), len(busy), count, max(busy), worst_answer))
+    dut._log.info("N, worst lone work, computed behind another, worst latency computed, any answer")
+    for length, lone, got, count, busy, answer in summary:
+        dut._log.info(f"N = {length:4d}: lone {lone:4d}, {got:3d} of {count:3d} computed, worst "
+                      f"{busy:4d}, any answer {answer:4d} cycles")
+    worst_lone = max(row[1] for row in summary)
+    worst = max(row[5] for row in summary)
+    dut._log.info(f"worst answer latency {worst} cycles, bound {LATENCY_BOUND}")
+    assert worst <= NOISE_LATEST + 2 * worst_lone, "a code waited longer than two codes' work"
+    assert worst <= LATENCY_BOUND, f"answer latency {worst} over the bound of {LATENCY_BOUND}"
