@@ -841,7 +841,7 @@ reads.
      - RO
      - 0
      - 0 READY, 1 COMMIT_PENDING, 2 COMMIT_ERROR, 3 ARMED, 4 RING_HALTED, 5 READOUT_BUSY,
-       6 CODE_LOCK, 7 CARRIER_LOCK, 8 CORRELATING, [14:12] state (0 CLEAR, 1 IDLE,
+       6 CODE_LOCK (acquisition's code lock), 7 CARRIER_LOCK (the loops' carrier lock), 8 CORRELATING, [14:12] state (0 CLEAR, 1 IDLE,
        2 PENDING, 3 ACQUIRE, 4 PULL_IN, 5 RUN, 6 STOPPING, 7 RESTART)
    * - 0x010
      - IRQ_STATUS
