@@ -192,15 +192,6 @@ def acquire_alignment(words, code, acq_settings, run):
     return half, delta, acquisition.dwell_last_sample(result.lock_dwell, acq_settings), result
 
 
-def true_alignment(channel, code_length, lock_sample):
-    """Alignment from the known delay of the strongest path, for use without acquisition."""
-    strongest = max(channel.paths, key=lambda path: abs(path.amplitude))
-    chip_samples = 2.0 * (1.0 + channel.clock_ppm * 1e-6)
-    phase = int(round(strongest.delay * chip_samples + lock_sample * (1 - 1 / (1 + channel.clock_ppm * 1e-6))))
-    phase %= 2 * code_length
-    return phase % 2, (code_length - phase // 2) % code_length
-
-
 def run_tracking(words, code, track=None, run=None, acq_settings=None, periods=256, captures=1, latency=24,
                  alignment=None, lock_sample=None, clean_words=None, max_pull_in=2000, table=None):
     """Closed-loop tracking run on a converter word stream (one valid word a cycle from the run start).
