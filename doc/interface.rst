@@ -346,7 +346,10 @@ and a second-order loop of proportional gain k1 and integral gain k2 per update 
 only when ``k2 < 2 * k1``. For the PLL ``k1 = 2^-PROPORTIONAL`` and
 ``k2 = 2N * 2^U * 2^-INTEGRAL``, so INTEGRAL must exceed ``PROPORTIONAL + L2 + U - 1`` with
 margin. For example, at N = 255 and U = 0 the settings PROPORTIONAL = 2 and INTEGRAL = 12
-give k1 = 1/4 and k2 = 1/8. The DLL follows the same rule with its discriminator's slope. The
+give k1 = 1/4 and k2 = 1/8. The DLL follows the same rule with its discriminator's slope.
+The reset values (U = 1 with the FLL on and an FLL shift of 1, PLL shifts 1 and 14, DLL shifts
+1 and 13) were chosen for N = 255 with the model's six-path channel at +/-40 ppm and
++/-250 kHz, where they lock in about 50 periods. The
 FLL hands over to the PLL at ``|df| <= CARRIER`` per period, which is ``2^U * CARRIER`` per
 update, so U must keep that well under an eighth of a turn (8192). A prompt sum of exactly zero
 gives the CORDIC angle 18,182 (the sum of the A[i]), which the PLL and FLL take as an error.
@@ -1074,22 +1077,22 @@ reads.
    * - 0x180
      - TRACK_CONTROL
      - RW, R
-     - 0x00000002
+     - 0x00000011
      - [3:0] log2 periods per update, 4 FLL enable
    * - 0x184
      - PLL_GAINS
      - RW, R
-     - 0x00000C06
+     - 0x00000E01
      - [4:0] proportional shift, [12:8] integral shift
    * - 0x188
      - DLL_GAINS
      - RW, R
-     - 0x00000C06
+     - 0x00000D01
      - [4:0] proportional shift, [12:8] integral shift
    * - 0x18C
      - FLL_GAIN
      - RW, R
-     - 0x00000008
+     - 0x00000001
      - [4:0] shift
    * - 0x190
      - LOCK_THRESHOLD

@@ -93,15 +93,15 @@ class TrackSettings:
         def reg(offset, reset):
             return regs.get(offset, reset)
 
-        control = reg(0x180, 0x2)
-        pll = reg(0x184, 0xC06)
-        dll = reg(0x188, 0xC06)
+        control = reg(0x180, 0x11)
+        pll = reg(0x184, 0xE01)
+        dll = reg(0x188, 0xD01)
         threshold = reg(0x190, 0x08000200)
         return cls(
             log2_periods=control & 0xF, fll_enable=(control >> 4) & 1,
             pll_proportional=pll & 0x1F, pll_integral=(pll >> 8) & 0x1F,
             dll_proportional=dll & 0x1F, dll_integral=(dll >> 8) & 0x1F,
-            fll_shift=reg(0x18C, 0x8) & 0x1F,
+            fll_shift=reg(0x18C, 0x1) & 0x1F,
             carrier_threshold=threshold & 0xFFFF, code_threshold=(threshold >> 16) & 0xFFFF)
 
     def registers(self):

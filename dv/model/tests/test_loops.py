@@ -108,7 +108,9 @@ def test_fingers_against_correlation():
 
 def test_settings_reset_values():
     # TRACK_CONTROL resets with the FLL off, unlike the constructor's default
-    assert TrackSettings.from_registers({}) == TrackSettings(fll_enable=0)
+    assert TrackSettings.from_registers({}) == TrackSettings(
+        log2_periods=1, fll_enable=1, pll_proportional=1, pll_integral=14, dll_proportional=1, dll_integral=13,
+        fll_shift=1)
     settings = TrackSettings(log2_periods=5, fll_enable=0, pll_proportional=3, pll_integral=9,
                              dll_proportional=4, dll_integral=11, fll_shift=2, carrier_threshold=0x123,
                              code_threshold=0x4567)
