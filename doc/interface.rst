@@ -1110,7 +1110,8 @@ reads.
      - TRACK_STATUS
      - RO
      - 0
-     - [1:0] stage (0 off, 1 FLL, 2 PLL and DLL, 3 locked), 2 carrier lock, 3 code lock
+     - [1:0] stage (0 off, 1 FLL, 2 PLL and DLL, 3 PLL and DLL with both locks set), 2 carrier
+       lock, 3 code lock
    * - 0x19C
      - TRACK_FREQ
      - RO
