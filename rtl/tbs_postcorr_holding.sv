@@ -2,11 +2,11 @@
 //
 // At the end of a pass all 128 lane sums move into the holding bank, which sits in the lanes.
 // We then shift the bank down by two taps a cycle into a small output queue, adding the floor
-// term and the carries the lane sums still owe on the way, and the queue feeds the valid/ready
-// tap stream. The shift enable is only raised when the queue is sure to have room, so the
-// consumer's ready never fans out to the bank. The bank is told a cycle ahead, because each lane
-// registers its own copy of the enable. The sequencer keeps the queue from being overrun by its
-// own count of taps owed.
+// term and the carries the lane sums still owe in a stage of their own on the way, and the
+// queue feeds the valid/ready tap stream. The shift enable is only raised when the queue is
+// sure to have room, so the consumer's ready never fans out to the bank. The bank is told a
+// cycle ahead, because each lane registers its own copy of the enable. The sequencer keeps the
+// queue from being overrun by its own count of taps owed.
 module tbs_postcorr_holding
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -48,6 +48,8 @@ module tbs_postcorr_holding
   logic                           upper_valid;
   logic                           pass_end;
   tap_pair_t                      push_taps;
+  logic                           push_valid_q;
+  tap_pair_t                      push_taps_q;
   // The pop enables guarantee room, and the bound checker watches this
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           queue_push_ready;
@@ -102,7 +104,9 @@ module tbs_postcorr_holding
   end
 
   // Pop enables
-  assign queue_count_next = queue_count + QUEUE_COUNT_W'(pop)
+  // A popped pair reaches the queue a cycle later, after the add stage, so the pair in that
+  // stage counts as queued too
+  assign queue_count_next = queue_count + QUEUE_COUNT_W'(push_valid_q) + QUEUE_COUNT_W'(pop)
       - QUEUE_COUNT_W'(holding_sequencer_tap_fire);
   assign pop_next = (remaining_next != '0) && (queue_count_next < QUEUE_COUNT_W'(OUT_DEPTH));
 
@@ -141,6 +145,21 @@ module tbs_postcorr_holding
     push_taps.tag = desc_q.tag;
   end
 
+  // Add stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= 1'b0;
+    end else begin
+      push_valid_q <= pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      push_taps_q <= push_taps;
+    end
+  end
+
   // Output queue
   tbs_fifo #(
       .WIDTH(TAP_PAIR_W),
@@ -148,9 +167,9 @@ module tbs_postcorr_holding
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(pop),
+      .push_valid(push_valid_q),
       .push_ready(queue_push_ready),
-      .push_data (push_taps),
+      .push_data (push_taps_q),
       .pop_valid (postcorr_compressor_valid),
       .pop_ready (compressor_postcorr_ready),
       .pop_data  (postcorr_compressor_taps),

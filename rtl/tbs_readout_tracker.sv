@@ -54,13 +54,28 @@ module tbs_readout_tracker
   localparam int unsigned UNCLAIMED_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned SLOT_W = 16;
+  localparam int unsigned STRIDE_W = 24;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - STRIDE_W;
+  localparam int unsigned PAGE_LOW_W = BEAT_BYTES_LOG2 + PAGE_BEATS_LOG2;
+  localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_LOW_W;
+  localparam int unsigned PAGE_HALF_W = PAGE_W / 2;
+
+  // Page plus one, as two half-width increments so that the carry chain stays short
+  function automatic logic [PAGE_W-1:0] page_plus_one(input logic [PAGE_W-1:0] page);
+    logic [PAGE_HALF_W-1:0] low_half;
+    logic [PAGE_W-PAGE_HALF_W-1:0] high_half;
+    low_half  = page[PAGE_HALF_W-1:0] + 1'b1;
+    high_half = page[PAGE_W-1:PAGE_HALF_W] + (PAGE_W - PAGE_HALF_W)'(&page[PAGE_HALF_W-1:0]);
+    return {high_half, low_half};
+  endfunction
 
   // Ring
   logic [AXI_ADDR_W-1:0] base_q;
-  logic [23:0] stride_q;
+  logic [HIGH_W-1:0] base_high_next_q;
+  logic [STRIDE_W-1:0] stride_q;
   logic [SLOT_W-1:0] count_q;
-  logic [SLOT_W-1:0] alloc_slot_q;
   logic [AXI_ADDR_W-1:0] alloc_addr_q;
+  logic [HIGH_W-1:0] alloc_high_next_q;
   logic [SLOT_W-1:0] producer_q;
   logic halted_q;
 
@@ -85,37 +100,66 @@ module tbs_readout_tracker
   // Slot decision
   // The ring is full when the next slot to allocate is the one before the consumer, so every
   // record in flight already owns its slot. A ring of zero slots takes nothing.
-  logic [SLOT_W-1:0] next_slot;
-  logic next_slot_wraps;
+  // The slot after the current one is kept in next_slot_q, so that the full test is a compare
+  // of registers and the slot increment stays off the allocation path.
+  logic [SLOT_W-1:0] next_slot_q;
+  logic next_slot_wraps_q;
+  logic [SLOT_W-1:0] following_slot;
+  logic following_wraps;
   logic ring_full;
   logic allocate;
   logic intake_discard;
 
-  assign next_slot_wraps = (alloc_slot_q + 1'b1 == count_q);
-  assign next_slot = next_slot_wraps ? '0 : alloc_slot_q + 1'b1;
-  assign ring_full = (count_q == '0) || (next_slot == control_readout_ring.consumer);
+  assign following_wraps = (next_slot_q + 1'b1 == count_q);
+  assign following_slot = following_wraps ? '0 : next_slot_q + 1'b1;
+  assign ring_full = (count_q == '0) || (next_slot_q == control_readout_ring.consumer);
   assign tracker_intake_accept = !halted_q && !ring_full;
   assign tracker_intake_room = !entry_valid_q[alloc_ptr_q];
   assign tracker_intake_record = RECORD_W'(alloc_ptr_q);
   assign allocate = intake_tracker_start && tracker_intake_accept;
   assign intake_discard = intake_tracker_start && !tracker_intake_accept;
 
+  // Slot address
+  // The stride is added to the low 24 bits only. The upper bits take a copy of themselves plus
+  // one, held in alloc_high_next_q, when that add carries, so no 40-bit carry chain is needed.
+  logic [STRIDE_W:0] alloc_low_sum;
+  logic [HIGH_W-1:0] ring_base_high;
+
+  assign alloc_low_sum  = {1'b0, alloc_addr_q[STRIDE_W-1:0]} + {1'b0, stride_q};
+  assign ring_base_high = control_readout_ring.base[AXI_ADDR_W-1:STRIDE_W];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q <= '0;
+      base_high_next_q <= '0;
       stride_q <= '0;
       count_q <= '0;
-      alloc_slot_q <= '0;
+      next_slot_q <= '0;
+      next_slot_wraps_q <= 1'b0;
       alloc_addr_q <= '0;
+      alloc_high_next_q <= '0;
     end else if (control_readout_ring_init) begin
       base_q <= control_readout_ring.base;
+      base_high_next_q <= ring_base_high + 1'b1;
       stride_q <= control_readout_ring.stride;
       count_q <= control_readout_ring.count;
-      alloc_slot_q <= '0;
+      next_slot_q <= (control_readout_ring.count == SLOT_W'(1)) ? '0 : SLOT_W'(1);
+      next_slot_wraps_q <= control_readout_ring.count == SLOT_W'(1);
       alloc_addr_q <= control_readout_ring.base;
+      alloc_high_next_q <= ring_base_high + 1'b1;
     end else if (allocate) begin
-      alloc_slot_q <= next_slot;
-      alloc_addr_q <= next_slot_wraps ? base_q : alloc_addr_q + AXI_ADDR_W'(stride_q);
+      next_slot_q <= following_slot;
+      next_slot_wraps_q <= following_wraps;
+      if (next_slot_wraps_q) begin
+        alloc_addr_q <= base_q;
+        alloc_high_next_q <= base_high_next_q;
+      end else begin
+        alloc_addr_q[STRIDE_W-1:0] <= alloc_low_sum[STRIDE_W-1:0];
+        if (alloc_low_sum[STRIDE_W]) begin
+          alloc_addr_q[AXI_ADDR_W-1:STRIDE_W] <= alloc_high_next_q;
+          alloc_high_next_q <= alloc_high_next_q + 1'b1;
+        end
+      end
     end
   end
 
@@ -134,11 +178,23 @@ module tbs_readout_tracker
 
   // Payload scheduler
   // A record's payload address is formed when it is loaded and its first burst length a cycle
-  // later. After each burst the next length comes from registered counts alone, so the 40-bit
-  // address add never follows the length logic.
+  // later. After each burst the next length comes from registered counts alone.
+  // Bursts never cross a 4 KB page, so a burst adds only to the low 12 address bits, and the
+  // page takes aw_page_next_q when a burst ends exactly on a boundary. aw_page_next_q is formed
+  // from the registered page every cycle, so it lags a page change by one cycle. That is safe
+  // because two crossings are at least 16 bursts apart, a load is always followed by its sizing
+  // cycle, and a payload pushed past a boundary by the header offset starts at most 96 bytes
+  // into the page. That carry of the header offset is applied in the sizing cycle.
   logic aw_loaded_q;
   logic aw_sized_q;
   logic [AXI_ADDR_W-1:0] aw_addr_q;
+  logic [PAGE_W-1:0] aw_page_next_q;
+  logic [PAGE_W-1:0] aw_slot_next_q;
+  logic aw_load_carry_q;
+  logic [AXI_ADDR_W-1:0] aw_slot_addr;
+  logic [PAGE_LOW_W:0] aw_load_low;
+  logic [PAGE_LOW_W:0] aw_step_low;
+  logic [PAGE_W-1:0] aw_page;
   logic [RECORD_BEATS_W-1:0] aw_left_q;
   logic [PAGE_ROOM_W-1:0] aw_room_q;
   logic [BURST_LEN_W-1:0] aw_len_q;
@@ -157,6 +213,12 @@ module tbs_readout_tracker
   assign aw_room_first = PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
       - PAGE_ROOM_W'(aw_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2]);
   assign aw_left_next = aw_left_q - RECORD_BEATS_W'(aw_len_q);
+  assign aw_slot_addr = slot_addr_q[aw_ptr_q];
+  assign aw_load_low = {1'b0, aw_slot_addr[PAGE_LOW_W-1:0]}
+      + ((PAGE_LOW_W + 1)'(HEADER_FIXED_BEATS + codes_q[aw_ptr_q]) << BEAT_BYTES_LOG2);
+  assign aw_step_low = {1'b0, aw_addr_q[PAGE_LOW_W-1:0]}
+      + ((PAGE_LOW_W + 1)'(aw_len_q) << BEAT_BYTES_LOG2);
+  assign aw_page = aw_addr_q[AXI_ADDR_W-1:PAGE_LOW_W];
   assign aw_room_next = (aw_room_q == PAGE_ROOM_W'(aw_len_q)) ? PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
       : aw_room_q - PAGE_ROOM_W'(aw_len_q);
 
@@ -165,29 +227,46 @@ module tbs_readout_tracker
       aw_loaded_q <= 1'b0;
       aw_sized_q <= 1'b0;
       aw_addr_q <= '0;
+      aw_load_carry_q <= 1'b0;
       aw_left_q <= '0;
       aw_room_q <= '0;
       aw_len_q <= '0;
       aw_ptr_q <= '0;
     end else if (aw_load) begin
       aw_loaded_q <= 1'b1;
-      aw_addr_q <= slot_addr_q[aw_ptr_q]
-          + (AXI_ADDR_W'(HEADER_FIXED_BEATS + codes_q[aw_ptr_q]) << BEAT_BYTES_LOG2);
+      aw_addr_q <= {aw_slot_addr[AXI_ADDR_W-1:PAGE_LOW_W], aw_load_low[PAGE_LOW_W-1:0]};
+      aw_load_carry_q <= aw_load_low[PAGE_LOW_W];
       aw_left_q <= payload_beats_q[aw_ptr_q];
     end else if (aw_loaded_q && !aw_sized_q) begin
       aw_sized_q <= 1'b1;
-      aw_room_q  <= aw_room_first;
-      aw_len_q   <= burst_length(aw_room_first, aw_left_q, BURST_LEN_W'(MAX_BURST));
+      if (aw_load_carry_q) begin
+        aw_addr_q[AXI_ADDR_W-1:PAGE_LOW_W] <= aw_slot_next_q;
+      end
+      aw_room_q <= aw_room_first;
+      aw_len_q  <= burst_length(aw_room_first, aw_left_q, BURST_LEN_W'(MAX_BURST));
     end else if (payload_issue) begin
       aw_loaded_q <= !payload_last;
       aw_sized_q <= !payload_last;
-      aw_addr_q <= aw_addr_q + (AXI_ADDR_W'(aw_len_q) << BEAT_BYTES_LOG2);
+      aw_addr_q[PAGE_LOW_W-1:0] <= aw_step_low[PAGE_LOW_W-1:0];
+      if (aw_step_low[PAGE_LOW_W]) begin
+        aw_addr_q[AXI_ADDR_W-1:PAGE_LOW_W] <= aw_page_next_q;
+      end
       aw_left_q <= aw_left_next;
       aw_room_q <= aw_room_next;
-      aw_len_q <= burst_length(aw_room_next, aw_left_next, BURST_LEN_W'(MAX_BURST));
+      aw_len_q  <= burst_length(aw_room_next, aw_left_next, BURST_LEN_W'(MAX_BURST));
       if (payload_last) begin
         aw_ptr_q <= aw_ptr_q + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_page_next_q <= '0;
+      aw_slot_next_q <= '0;
+    end else begin
+      aw_page_next_q <= page_plus_one(aw_page);
+      aw_slot_next_q <= page_plus_one(aw_slot_addr[AXI_ADDR_W-1:PAGE_LOW_W]);
     end
   end
 
@@ -203,10 +282,14 @@ module tbs_readout_tracker
   // Header scheduler
   // A header goes out only when every payload burst of its record has its B response. The
   // original header and the stub are therefore never both on the bus, and nothing of the record
-  // can land after its header. Lengths are formed a cycle ahead as for the payload.
+  // can land after its header. Lengths are formed a cycle ahead, and the address is split at the
+  // page as for the payload. A header of at most six beats crosses a page once at most, and
+  // never in the cycle after its sizing.
   logic hdr_active_q;
   logic hdr_sized_q;
   logic [AXI_ADDR_W-1:0] hdr_addr_q;
+  logic [PAGE_W-1:0] hdr_page_next_q;
+  logic [PAGE_LOW_W:0] hdr_step_low;
   logic [HEADER_BEAT_W-1:0] hdr_left_q;
   logic [HEADER_BEAT_W-1:0] hdr_offset_q;
   logic [PAGE_ROOM_W-1:0] hdr_room_q;
@@ -230,6 +313,8 @@ module tbs_readout_tracker
   assign hdr_room_first = PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
       - PAGE_ROOM_W'(hdr_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2]);
   assign hdr_left_next = hdr_left_q - HEADER_BEAT_W'(hdr_len_q);
+  assign hdr_step_low = {1'b0, hdr_addr_q[PAGE_LOW_W-1:0]}
+      + ((PAGE_LOW_W + 1)'(hdr_len_q) << BEAT_BYTES_LOG2);
   assign hdr_room_next = (hdr_room_q == PAGE_ROOM_W'(hdr_len_q)) ? PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
       : hdr_room_q - PAGE_ROOM_W'(hdr_len_q);
 
@@ -261,7 +346,10 @@ module tbs_readout_tracker
     end else if (header_issue) begin
       hdr_active_q <= !header_last;
       hdr_sized_q <= !header_last;
-      hdr_addr_q <= hdr_addr_q + (AXI_ADDR_W'(hdr_len_q) << BEAT_BYTES_LOG2);
+      hdr_addr_q[PAGE_LOW_W-1:0] <= hdr_step_low[PAGE_LOW_W-1:0];
+      if (hdr_step_low[PAGE_LOW_W]) begin
+        hdr_addr_q[AXI_ADDR_W-1:PAGE_LOW_W] <= hdr_page_next_q;
+      end
       hdr_left_q <= hdr_left_next;
       hdr_offset_q <= hdr_offset_q + HEADER_BEAT_W'(hdr_len_q);
       hdr_room_q <= hdr_room_next;
@@ -271,6 +359,14 @@ module tbs_readout_tracker
       if (header_last) begin
         hdr_ptr_q <= hdr_ptr_q + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_page_next_q <= '0;
+    end else begin
+      hdr_page_next_q <= page_plus_one(hdr_addr_q[AXI_ADDR_W-1:PAGE_LOW_W]);
     end
   end
 

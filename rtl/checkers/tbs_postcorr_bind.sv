@@ -23,7 +23,7 @@ bind tbs_postcorr tbs_postcorr_checker u_postcorr_checker (
     .postcorr_compressor_valid          (postcorr_compressor_valid),
     .compressor_postcorr_ready          (compressor_postcorr_ready),
     .postcorr_compressor_taps           (postcorr_compressor_taps),
-    .queue_push_valid                   (u_holding.pop_q),
+    .queue_push_valid                   (u_holding.push_valid_q),
     .queue_push_ready                   (u_holding.queue_push_ready),
     .hold_capture                       (lanes_holding_capture),
     .hold_pop                           (u_holding.pop_q),
