@@ -601,10 +601,14 @@ every B response of that record and of all earlier records has returned. Softwar
 next slot to allocate is the one before ``RING_CONSUMER``, so it holds at most
 ``RING_COUNT - 1`` records.
 
-The readout decides when a record's first payload beat arrives whether a slot is free. If
-the ring is full the whole record is discarded, never written in part, counted in the next
-record's header and in ``RECORDS_DISCARDED``, and ``IRQ_STATUS.DISCARD`` is set. A consumer
-write that frees a slot is seen by the next record's decision.
+The readout decides when a record's first payload beat arrives whether a slot is free. If the
+ring is full the whole record is discarded, never written in part, counted in the next record's
+header and in ``RECORDS_DISCARDED``, and ``IRQ_STATUS.DISCARD`` is set. A consumer write that
+frees a slot is seen by the next record's decision. A slot is held from that beat until the
+record is published, which includes the wait for its first-path answers (up to about 1,200
+cycles), so a ring of a few slots can discard records even when software keeps up with the
+captures. For example, at N = 31, P = 8 a ring of 4 slots keeps about half the records. A ring
+should hold at least as many slots as captures finish in 1,500 cycles.
 
 If a payload burst returns SLVERR or DECERR, the record becomes a header-only stub: its
 header, with flag 5 set, no payload promised and the TOA and statistics words zero, is

@@ -230,7 +230,11 @@ class RingFullDiscards(CornerTest):
         spec = CaptureSpec(31, [programs.mseq(5, seed=4)], periods=8)
         await self.setup_ring(records.RAW, 31, 1, slots=4)
         env.scoreboard.gap_policy = "discard"
-        run = await self.continuous(spec, 30, extra=6)
+        # STOP follows the first record from 29 on, and with the ring this small most records wait
+        # for their first-path answer (up to 1,200 cycles) holding a slot, so several in a row are
+        # discarded. The stream must outlast that, or the capture after it never ends and STOP
+        # never completes.
+        run = await self.continuous(spec, 30, extra=20)
         await env.wait_records([run.sequence_start + 1], 5000)
         env.ring.paused = True
         await env.ticker.wait(12 * 124)
