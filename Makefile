@@ -39,7 +39,7 @@ help:
 	@echo "make synth     full-size synthesis of tbs_top at the slow corner (build/synth)"
 	@echo "make synth-U   synthesis of unit U alone, such as synth-tbs_derotator"
 	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
-	@echo "make study     first-path and Farrow studies"
+	@echo "make study     first-path, Farrow, acquisition and tracking studies"
 	@echo "CI runs: make lint test elab mutants"
 
 check-tools:
@@ -133,3 +133,5 @@ pnr-%:
 study:
 	$(PYTHON) dv/study/firstpath_study.py
 	$(PYTHON) dv/study/farrow_error.py
+	$(PYTHON) dv/study/acquisition_study.py
+	$(PYTHON) dv/study/tracking_study.py
