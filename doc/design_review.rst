@@ -179,3 +179,126 @@ Second review
      - An explicit end-of-capture mark travels through the elastic buffer and moves to the
        youngest chip still buffered when its unit is dropped.
      - ``resampler_elastic`` (a whole capture's last unit slipped) and the elastic-buffer proof
+
+Third review
+------------
+
+Acquisition, the tracking loops and the tracking-mode sequencer were reviewed in the same way
+once they had been specified, while their RTL was being written. Findings 22 and 29 did not
+hold against the design as specified, and the fix column says why.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 28 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 21
+     - N = 255, U = 2 with the reset gains (PLL proportional shift 6, integral shift 12). The
+       blocked finger sums see the error in the middle of a block, so a second-order loop is
+       stable only with k2 < 2 k1. Here k1 = 1/64 and k2 = 0.5, and the phase error doubles
+       every 26 periods. No one setting is stable from N = 15 to 1024 and U = 0 to 7.
+     - critical
+     - The stability rule and the PLL's k1 and k2 in terms of the shifts, N and U are in the
+       specification, with a working example, and software sets the gains for its N and U.
+       The reset values are now a stable setting for N = 255 (U = 1, PLL shifts 1 and 14, DLL
+       shifts 1 and 13, FLL shift 1).
+     - ``top_drift_plus``, ``top_drift_minus`` (gains chosen by the rule) and the tracking
+       study
+   * - 22
+     - A shared-reference run after a tracking run keeps the loops' frequency and rate
+       corrections, so its CIRs are no longer exact.
+     - critical
+     - None needed. The derotator clears its corrections whenever the run is in
+       shared-reference mode, and the resampler clears its own at every run start.
+     - ``derotator``, ``resampler_alignment`` and ``top_tracking_mode_change``
+   * - 23
+     - The DLL does not run while the FLL pulls in. With an FLL shift of 8 at +250 kHz the FLL
+       stage lasts about 600 periods of 255 chips, and 40 ppm moves the code by 6 chips.
+     - major
+     - Not changed. The FLL gain is programmable, and with a shift of 0 to 2 the FLL stage
+       lasts a few periods, over which 40 ppm moves the code by a few hundredths of a chip.
+     - ``top_drift_plus``, ``top_drift_minus`` (FLL on at +/-40 ppm)
+   * - 24
+     - U of 6 or 7. The FLL hands over at one threshold per period, which is up to a whole
+       turn per update, so the prompt sums of the first PLL updates cancel.
+     - major
+     - The specification requires U to keep ``2^U`` times the carrier threshold well under an
+       eighth of a turn.
+     - none (a rule for the settings)
+   * - 25
+     - Lock is declared after 4 updates within the thresholds, which can happen while the
+       loops still swing, so the first capture misses the error target.
+     - major
+     - The thresholds are programmable. The drift tests set them from the loop budget.
+     - ``top_drift_plus``, ``top_drift_minus``
+   * - 26
+     - A second path one chip from the strongest one moves the DLL's null by up to 0.19 chip,
+       so the CIR no longer sits on the ideal chip grid.
+     - major
+     - The use case 1 error is measured after fitting one common delay and one complex gain to
+       the ideal CIR (see the verification plan), so the loops' choice of grid is not counted
+       as error.
+     - ``top_drift_plus``, ``top_drift_minus``
+   * - 27
+     - The signal goes in period 15 of a 16-period capture with a loss count of 3. That
+       capture closes normally with two dead periods and no flag, and only the next one is
+       flagged.
+     - major
+     - Not fixed. The specification says that periods missed before the loss is declared can
+       sit in a capture without the flag. It is listed in the known issues.
+     - ``top_lock_lost`` (the flagged capture and the periods done)
+   * - 28
+     - TIMING_STEP programmed for a known 40 ppm. The acquired phase assumes two samples a
+       chip, so the alignment is off by 0.8 chip at N = 1023 when lock comes late.
+     - major
+     - A tracking run must use TIMING_STEP = 2.0, stated in the specification. The commit
+       check does not enforce it (known issue).
+     - none (a rule for the settings)
+   * - 29
+     - A code or N committed in the middle of a tracking capture reaches the fingers before
+       the capture ends.
+     - major
+     - None needed. The run and loop settings are loaded when a run starts and hold for the
+       whole run, so a commit acts only when RESTART starts the run again.
+     - ``control_sequencer`` (``tracking_ends_before_run``)
+   * - 30
+     - At N = 15 a period lasts 7.5 cycles and a loop update comes tens of cycles later, so a
+       high FLL or PLL gain is unstable.
+     - minor
+     - The update latency is given in the microarchitecture, so the gains can allow for it.
+     - ``tracking_limits`` (N = 15, one update a period)
+   * - 31
+     - The dwell decision must be ready before the replica is advanced for the next dwell,
+       about 8 cycles into the 16-cycle gap, and the decision path is 7 to 8 stages.
+     - minor
+     - A 64-chip replica buffer that skips 16 or 32 chips in one cycle lets the decision come
+       late in the gap. The checker asserts that the decision precedes the next dwell's first
+       chip. The margin is 2 cycles.
+     - ``acquisition_search``, ``acquisition_phases``, ``acquisition_control``,
+       ``acquisition_random`` (with the checker)
+   * - 32
+     - N = 15 at -5 dB SNR per chip. Each period misses the bit threshold with a probability
+       of 0.34, so three misses in a row come after about 38 periods and lock is lost before
+       pull-in ends.
+     - minor
+     - Not changed. ACQ_BIT and LOSS_COUNT are programmable. Listed in the known issues.
+     - none
+   * - 33
+     - The sequencer table gave no outcome for a loss in STOPPING or RESTART, for a counted run
+       that loses lock, or for a run that never leaves PULL_IN.
+     - minor
+     - The specification now gives each, and PULL_IN has no time-out (software can stop the
+       run).
+     - ``control_sequencer`` (``lock_lost_in_run``, ``lock_lost_meets_boundary``,
+       ``random_tracking``)
+   * - 34
+     - A prompt sum of exactly zero gives the CORDIC angle 18,182, which the PLL and FLL take
+       as an error.
+     - minor
+     - Not changed, and stated in the specification. A whole period of zero samples does not
+       occur with a converter and noise.
+     - ``tracking_cordic`` (zero vector)

@@ -98,12 +98,109 @@ own ``capture()``, a sum of one transmitter against the model's converter, the W
 against its window rate, and the TOA rules above (the window limit of 64 and the shortest
 code that gets a TOA) against the model's estimator.
 
+Cold acquisition
+~~~~~~~~~~~~~~~~
+
+The cold-acquisition tests run tracking-mode searches on the whole block and compare each one
+with the model's acquisition. A trial is a single path carrying the 255-chip m-sequence at a
+random code phase and fractional delay, with a clock offset uniform in +/-40 ppm, a carrier
+offset uniform in +/-250 kHz and 20 LSB rms of noise per rail. Signal trials are at -5 dB SNR
+per chip, and every trial is drawn from a fixed seed. As for captures, START is written with
+``adc_valid`` low and the stream opens once ``STATUS`` shows ACQUIRE, so the model's sample 0 is
+the first valid beat. The model runs on the same converter words with the DC loop at zero. We
+stop the converter as soon as ``STATUS`` leaves ACQUIRE, so the loops see no beat and the
+registers hold still, and a trial that does not lock gets exactly the beats of its allowed
+dwells. ``ACQ_STATUS``, ``ACQ_PHASE``, ``ACQ_NOISE``, ``ACQ_DWELLS`` and ``ACQ_EVENTS`` must
+then equal the model's values trial by trial, and the state must be PULL_IN after a lock and
+ACQUIRE otherwise. ``top_acquisition_cold`` runs 10 noise-only and 10 signal trials.
+``top_acquisition_full`` runs 200 of each and also requires no false lock and at least 98%
+correct locks in time, judged on the block's own registers. Both print their misses and false
+locks. The settings are the register reset values (M = 4, ``ACQ_DETECT`` = 4.0, lock count 3,
+noise shift 4). The acquisition study (``dv/study/acquisition_study.py``) found that they give
+no false lock in 2,000 noise-only trials and 99.8% correct locks in time in 2,000 trials at
+-5 dB, with a clip rate of 1e-8 of rail values. At -7 dB the rate falls to 86%.
+
+Tracking tests
+~~~~~~~~~~~~~~
+
+Records in tracking mode cannot be compared bit for bit, because the loops' trajectory depends
+on pipeline latencies that the model only approximates. The loop arithmetic itself (fingers,
+shift, CORDIC, discriminators, loop filters and lock counts) is exact in the model and is
+compared bit for bit at the tracking unit's testbench. At the top level each tracking record is
+judged by the figures of use case 1, and the closed-loop model (``tbs_model.tracking``)
+computes the same figures on the same converter words for the log. The tests
+(``dv/tests/suites/top_tracking.yaml``) cover the drift case at +/-40 ppm and +/-250 kHz with
+and without noise, lock lost halfway through a capture, the floor case with DC measured and
+held, the derotator's scaling at 45 degrees, pull-in at 0.95/(2T) for a 1023-chip code, a mode
+change during a capture (the next shared-reference record must be bit-exact), a stalled
+readout, and slips in a long capture. Slip counts are compared with the model within one and
+lock-loss timing within two periods.
+
+The ideal CIR is the noise-free channel sampled on the chip grid the loops settle on,
+``h[t] = sum over paths of a_p g(t - tau_p - tau_0)`` wrapped modulo N, where g is the model's
+transmit pulse. One common delay ``tau_0`` and one complex gain G are fitted by least squares
+to the floor-removed on-time taps R[t]. The residual ``sum |R[t] - G h[t]|^2`` is the error,
+quoted in dB against the peak tap power ``max |R[t]|^2``. The peak loss is the peak tap of a
+zero-offset, noise-free capture over that of the drifting capture, in dB. Processing gain is
+measured on the plain slot, whose ideal is ``(N+1) h - sum(h)``. The residual of that fit over
+N - 2 is the noise per tap, and the output SNR is ``(P N a)^2`` over it, where a is the fitted
+strongest path's amplitude per chip. The input SNR is ``A0^2 / sigma_c^2``, where A0 is that
+amplitude in the zero-offset capture and ``sigma_c^2`` the noise per chip in the chip stream.
+The model measures ``sigma_c^2`` on the same words against a noise-free twin, so it includes
+the Farrow's noise gain (0.882 averaged over mu) and the derotator's scaling. The model's
+six-path channel puts 50.6% of the CIR energy in the peak tap, above the 28% that the error
+budget needs. Short captures of 16 periods (the 1023-chip pull-in and the stalled readout) are
+held to a -35 dB sanity bound, because the model itself gives -44 to -50 dB there.
+
+Unit testbenches of acquisition and tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The acquisition has its own testbench in ``dv/units/acquisition``. It drives
+``ingress_derotator_beat`` directly with chip samples and plays slot 0's code stream itself,
+honouring take, with a restart latency of one cycle for an LFSR slot and up to 12 cycles for a
+memory slot, and a memory slot that drops valid for a single cycle now and then. After lock the
+testbench sends prompt powers on either side of the bit threshold. Every dwell the unit decides is
+compared with ``tbs_model.acquisition.acquire`` run on the same samples: its kind, the 32 lane
+energies, the mean, Z before the dwell, the detected lane and the run count. The lock dwell,
+``ACQ_PHASE``, the alignment, the dwell, detection and miss counts and ``ACQ_NOISE`` are checked
+too, and the loss point against ``loss_period``. The directed cases cover every code class from
+15 to 1024 chips, m-sequence, Gold, binary and ternary memory codes, the true phase in each of
+the 32 lanes (with exact ties that the lowest lane must win) and across the period wrap, a
+verification that fails, M of 0, 1, 4 and 15, detect factors, lock counts including 0 and 1,
+noise shifts from 0 to 15, all-zero and full-scale input, loss counts of 0, 1 and 3 with a prompt
+exactly on the threshold, ``adc_valid`` low on up to 40% of cycles, the enable falling
+mid-search, a run start replacing a search, shared-reference mode, and a reset mid-search
+followed by a run start in the first cycle after reset. A random entry adds 40 runs with random
+kinds, lengths, settings, SNR from -5 to 15 dB, carrier offset and invalid beats. The bound
+checker asserts the take handshake, that the replica buffer never runs dry, that the decision
+arrives before the next dwell reads its first chip, the one-cycle alignment at the rise of lock,
+lock only while enabled, and no overflow of the prompt queue.
+
+The tracking unit has a testbench of its own in ``dv/units/tracking`` (suite ``tracking.yaml``),
+which drives ``tbs_tracking`` alone. Its chip streams are either random values or a received code
+with a slow carrier rotation, a timing error and noise, and they arrive one to three chips a beat
+with gaps. The replica engine behaves like an LFSR slot or like a memory slot that starts up to
+four cycles late and misses single cycles. Expected values come from the model's loop arithmetic
+(``tbs_model.loops``). The testbench cuts the chips it drove into periods from the first aligned
+chip of code phase 0, forms each period's finger sums with ``fingers()`` and feeds them to
+``TrackingLoops``. Every prompt power, every update on both outputs in order, dp and dd, and the
+sequence of stages and lock flags must match exactly. A run cut short by a run start or a falling
+enable must report a prefix of the model's events, and that prefix must hold every period that
+ended at least 80 cycles before the cut. The CORDIC is also tested alone against ``cordic()`` on
+every octant, the axes, the extremes of the 16-bit range and zero. Further entries cover N = 15
+with one update a period at up to 2.67 chips a cycle, N = 1023 with 128-period updates on
+full-scale chips (the widest sums), the FLL switched off, random loop settings, a run start in
+mid-period, a falling enable, a reset in mid-run and shared-reference mode. The bound checker
+asserts that neither the chip FIFO nor the period queue overflows and that no CORDIC input is
+replaced before it is used.
+
 Tests
 -----
 
 The top-level tests are in ``dv/tests/suites/top.yaml``, one entry per test so that the
-runner spreads them over the cores. All of them run in shared-reference mode, because
-acquisition and tracking are not in this build.
+runner spreads them over the cores. They run in shared-reference mode. The tracking-mode
+and cold-acquisition entries are in ``top_tracking.yaml`` and ``top_acquisition.yaml`` and are
+described above.
 
 .. list-table::
    :header-rows: 1
@@ -330,9 +427,10 @@ Use cases
      - top-level tests
      - run
    * - 1, long coherent average under drift
-     - the Farrow error study
-     - not yet written (tracking is not built)
-     - make study
+     - the Farrow error study, the tracking study, ``tracking_*``
+     - ``top_drift_plus``, ``top_drift_minus``, ``top_processing_gain``,
+       ``top_processing_gain_minus``
+     - make study, make test
    * - 2, exact capture with a shared reference
      -
      - ``top_raw_*``, ``top_float_formats``, ``top_single_path_floor``,
@@ -347,9 +445,10 @@ Use cases
      - ``top_two_transmitters``
      - make test
    * - 5, cold acquisition
-     -
-     - not yet written (acquisition is not built)
-     -
+     - the acquisition study, ``acquisition_*``
+     - ``top_acquisition_cold`` (20 trials), ``top_acquisition_full`` (400 trials),
+       ``top_acquisition_sequencer``
+     - make study, make test, make test-long
 
 Corner cases and invariants
 ---------------------------
@@ -364,24 +463,24 @@ Corner cases and invariants
      - run
    * - slip exactly at a period boundary
      - ``resampler_slips`` (``test_slips_every_bin``), the ``resampler_elastic`` proof
-     -
-     - make test, make formal
+     - ``top_tracking_slips`` (slips in a long capture at -40 ppm)
+     - make test, make formal, make test-long
    * - carrier offset near 1/(2T) for the longest code
-     -
-     - not yet written (tracking is not built)
-     -
+     - ``tracking_widths`` (N = 1023)
+     - ``top_pull_in_1023`` (0.95/(2T))
+     - make test
    * - lock lost halfway through an average
-     -
-     - not yet written (tracking is not built)
-     -
+     - ``control_sequencer`` (``lock_lost_in_run``, ``lock_lost_meets_boundary``),
+       ``acquisition_phases`` (``test_loss_count``)
+     - ``top_lock_lost``
+     - make test
    * - mode written during a capture
      - ``control_sequencer`` (``restart_on_commit``)
-     - ``top_back_end_change``, ``top_run_level_change``. A change between the two modes is
-       not yet written, as tracking is not built
+     - ``top_back_end_change``, ``top_run_level_change``, ``top_tracking_mode_change``
      - make test
    * - readout stalled while the next buffer completes
      -
-     - ``top_readout_stall_drops``, ``top_ring_init_refused``
+     - ``top_readout_stall_drops``, ``top_ring_init_refused``, ``top_tracking_readout_stall``
      - make test
    * - integer path exact up to compression
      - ``postcorr_*``, ``accumulator_*``
@@ -513,7 +612,8 @@ Each test writes its cover points to ``top_coverage.xml`` in its build folder, a
    * - ``top.record.periods``
      - 1, 2..15, 16..255, 256..65535, 65536
    * - ``top.record.mode``
-     - shared reference (tracking is not built)
+     - shared reference (tracking-mode records are checked by the tracking tests, which do
+       not write cover points)
    * - ``top.record.code_kind``
      - m-sequence, Gold, memory
    * - ``top.record.sample_gap``, ``captures_dropped``, ``records_discarded``,
@@ -538,8 +638,8 @@ Each test writes its cover points to ``top_coverage.xml`` in its build folder, a
    * - ``top.event.code_memory_write``
      - refused, accepted
 
-Slips, lock loss and the tracking mode have no top-level cover point, because no top-level
-test can reach them in this build.
+Slips, lock loss and the tracking mode have no top-level cover point. The tracking tests
+reach them and check them, but their testbench does not write cover points yet.
 
 Run time and results
 --------------------
