@@ -2,10 +2,10 @@ Design review
 =============
 
 The plan was reviewed twice by engineers who had no part in it and who were given only the
-requirements and the plan. They worked concrete cases through it and reported the faults
-they could show. Every fault below was fixed in the plan before the RTL was written, and the
-last column names the test or run that covers it. A covering test marked "not yet written"
-does not exist in this build. Unit tests are named by their runner entry and, like the
+requirements and the plan, and a third time when acquisition and tracking were specified. They
+worked concrete cases through it and reported the faults they could show. Every fault of the
+first two reviews was fixed in the plan before the RTL was written. The last column names the
+test or run that covers a fault. Unit tests are named by their runner entry and, like the
 top-level tests, run with ``make test`` unless the row says otherwise.
 
 First review
@@ -35,7 +35,7 @@ First review
        slack then drops the next capture.
      - major
      - The correlator's margin from finding 1 absorbs shortened captures.
-     - Not yet written at the top level, since shared-reference mode never slips and the model does not predict slips. ``resampler_slips`` covers the slips themselves
+     - ``top_tracking_slips`` (``make test-long``): two 4,096-period tracking captures slip 8 and 21 times, every slip is in its record and no capture is dropped. ``resampler_slips`` covers the slips themselves
    * - 3
      - In shared-reference mode chips arrive at exactly two a cycle, so any accumulator
        stall at a capture boundary becomes permanent elastic-buffer occupancy and later a
@@ -93,7 +93,7 @@ First review
      - major
      - Processing gain is specified on the plain correlation of the same code in a second
        slot. Floor removal stays exact for the noise-free error test.
-     - Not yet written: processing gain is measured in tracking mode, which is not built
+     - ``top_processing_gain`` and ``top_processing_gain_minus`` (48.01 and 48.42 dB against 48.15 dB)
    * - 11
      - Ranging with the first path 20 dB over the noise. Chip-spaced taps alone reach 52 to
        80% within 1/16 chip, not 95%.
@@ -114,7 +114,7 @@ First review
      - minor
      - Tighter allocations (-50.6 dB in all), a stated peak-energy condition on the model's
        channel, and a -55 dB Farrow.
-     - The Farrow error measurement (``make study``). The use-case-1 test needs tracking and is not yet written
+     - The Farrow error measurement (``make study``), ``top_drift_plus`` and ``top_drift_minus`` (-57.3 and -54.3 dB against the peak tap)
    * - 14
      - A mode change took effect at a tracking bin wrap with mu and carrier phase non-zero,
        so the next shared-reference capture was not exact, and in the other direction a
@@ -122,7 +122,7 @@ First review
      - minor
      - A change of mode, N or codes ends the run and restarts the sequencer. Back-end-only
        changes apply at the next capture start.
-     - ``control_sequencer`` (restart on a run-level commit), ``top_back_end_change`` and ``top_run_level_change``. A change between the two modes is not yet written, since tracking is not built
+     - ``control_sequencer`` (restart on a run-level commit), ``top_back_end_change``, ``top_run_level_change`` and ``top_tracking_mode_change`` (tracking to shared reference, the next record bit-exact)
    * - 15
      - A 45-degree rotation of a full-scale sample reaches 718, outside the 10-bit chip range.
      - minor
@@ -148,14 +148,14 @@ Second review
      - major
      - The DC loop learns only while software sets ``DC_CONTROL.MEASURE`` with the
        transmitter off and holds its estimate otherwise.
-     - ``ingress`` (DC loop measure and hold). The tracking-mode floor test needs tracking and is not yet written
+     - ``ingress`` (DC loop measure and hold) and ``top_tracking_floor_dc`` (worst off-peak tap -76 dB)
    * - 17
      - Tracking mode, a signal at 45 degrees with peaks of 120 at the converter. The PLL
        turns it onto one rail at 679, the derotator clamps it to 511, and no clip is counted.
      - major
      - The derotator scales by 1/sqrt(2) in tracking mode, and every later clamp counts in
        the record's clip count.
-     - ``derotator`` (tracking-mode scaling) and ``ingress`` (clip rule)
+     - ``derotator`` (tracking-mode scaling), ``ingress`` (clip rule) and ``top_derotator_scaling`` (no clip, -62 dB)
    * - 18
      - An abort, then a single capture 1,000 cycles later while the aborted buffer's
        clear-only pass waits behind a correlation. The capture finds no clean buffer and is

@@ -347,8 +347,8 @@ the proofs and ``make study`` the first-path and Farrow studies.
      - ``top_raw_msequences`` (P = 1 to 256), ``top_full_scale_65536``
      - make test, make test-long
    * - tracking of 40 ppm clock and carrier offset
-     - ``resampler_arithmetic``, ``resampler_slips``, ``derotator``
-     - not yet written (tracking is not built)
+     - ``resampler_arithmetic``, ``resampler_slips``, ``derotator``, ``tracking_*``
+     - ``top_drift_plus``, ``top_drift_minus``, ``top_pull_in_1023``
      - make test
    * - CIR at one tap a chip, up to four codes
      - ``postcorr_*``
@@ -511,10 +511,9 @@ Design-review findings
      - ``top_limit_1023``, ``top_limit_255``, ``top_limit_127``
      - make test, make formal
    * - 2
-     -
-     - not yet written: shared-reference mode cannot slip, and the model does not predict
-       slips
-     -
+     - ``resampler_slips``
+     - ``top_tracking_slips``
+     - make test, make test-long
    * - 3
      - ``resampler_captures`` (``test_shared_reference_long``)
      - the resampler checker in every continuous run
@@ -545,9 +544,9 @@ Design-review findings
      - ``top_float_formats``
      - make test
    * - 10
-     -
-     - not yet written (use case 1 needs tracking)
-     -
+     - the tracking study
+     - ``top_processing_gain``, ``top_processing_gain_minus``
+     - make study, make test
    * - 11
      - the first-path study, ``firstpath`` (``test_ranging``)
      -
@@ -557,13 +556,13 @@ Design-review findings
      -
      - make test
    * - 13
-     - the Farrow error study
-     - the use-case-1 test is not yet written
-     - make study
+     - the Farrow error study, the tracking study
+     - ``top_drift_plus``, ``top_drift_minus``
+     - make study, make test
    * - 14
      - ``control_sequencer`` (``restart_on_commit``)
      - ``top_back_end_change``, ``top_run_level_change`` (a change of N within shared-
-       reference mode). A change between modes is not yet written
+       reference mode), ``top_tracking_mode_change`` (tracking to shared reference)
      - make test
    * - 15
      - ``derotator`` (``test_full_scale_offset_clamps``)
