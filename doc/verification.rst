@@ -644,18 +644,20 @@ Run time and results
 --------------------
 
 cocotb on the simulator runs ``tbs_top`` at a few hundred cycles a second while the
-correlator is busy and a few thousand while it is idle. On 8 cores the top-level suite
-without its long test takes about two and a half minutes, the longest entry being ``top_limit_1023``
-at about a minute and a half. ``top_full_scale_65536`` alone takes about seven minutes
-(497,000 cycles), has a 40-minute limit and runs only in ``make test-long``.
+correlator is busy and a few thousand while it is idle. On 8 cores ``make test`` takes about
+five minutes. The longest entries are ``postcorr_throughput_1023`` (about three minutes) and
+``top_limit_1023``, the tracking tests and ``top_acquisition_cold`` (about a minute each).
+The three long entries run only in ``make test-long``: ``top_full_scale_65536`` (about seven
+minutes, 497,000 cycles), ``top_acquisition_full`` (about 15 minutes) and
+``top_tracking_slips`` (about 16 minutes).
 
-The last ``make test`` run of the whole project on a clean clone passed 194 test cases,
-failed none and skipped 2 (the long entry, and a trace replay that only runs at the elastic
-buffer's formal size). Two more top-level entries failed as known issues, both drops at
-P = 2, K = 1 where the specification promises gap-free capture: ``top_limit_15`` after about
-110 captures under backpressure within the stated W rate, and ``top_run_level_change`` after
-a restart at N = 31 with the memory always ready. ``top_ranging_two_paths`` found 19 of its 20
-TOAs within 1/16 chip of truth (0.030 chip rms), every one equal to the model's. The long
-entry passed in a run made before the TOA check was added, and at N = 15 it expects no TOA
-either way. The Verilator build of the suite, used for line and branch coverage, was run for
-one entry only.
+The last run of ``bash .ci/run`` on a clean clone passed 262 test cases, failed none and
+skipped 4 (the three long entries, and a trace replay that only runs at the elastic buffer's
+formal size), after 193 passing tests of the model and of the testbench's pieces. One entry
+failed as a known issue, ``firstpath_limit_every_code``, because short codes at the gap-free
+limit are not all given a TOA. ``top_ranging_two_paths`` found 19 of its 20 TOAs within 1/16
+chip of truth, every one equal to the model's. Each long entry passed in its own run after the
+last change to the first-path estimator's rules (``top_full_scale_65536``) or to the tracking
+and acquisition RTL (``top_acquisition_full``, ``top_tracking_slips``), but ``make test-long``
+was not run as a whole. The Verilator build of the suite, used for line and branch coverage,
+was run for the acquisition, tracking and front-end entries only.
