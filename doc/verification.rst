@@ -656,8 +656,8 @@ skipped 4 (the three long entries, and a trace replay that only runs at the elas
 formal size), after 193 passing tests of the model and of the testbench's pieces. One entry
 failed as a known issue, ``firstpath_limit_every_code``, because short codes at the gap-free
 limit are not all given a TOA. ``top_ranging_two_paths`` found 19 of its 20 TOAs within 1/16
-chip of truth, every one equal to the model's. Each long entry passed in its own run after the
-last change to the first-path estimator's rules (``top_full_scale_65536``) or to the tracking
-and acquisition RTL (``top_acquisition_full``, ``top_tracking_slips``), but ``make test-long``
-was not run as a whole. The Verilator build of the suite, used for line and branch coverage,
+chip of truth, every one equal to the model's. Each long entry passed in its own run on the
+final RTL (``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
+to the model, and ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21), but
+``make test-long`` was not run as a whole. The Verilator build of the suite, used for line and branch coverage,
 was run for the acquisition, tracking and front-end entries only.
