@@ -566,9 +566,15 @@ least that and a multiple of 16.
      - 80:64
      - periods done (1..65,536)
    * - 0
+     - 95:81
+     - missed periods of this capture (saturating at 32,767)
+   * - 0
      - 103:96
      - flags: 0 lock lost, 1 sample gap, 2 slips, 3 captures dropped, 4 records
        discarded, 5 bus error, 6 TOA not computed, 7 floor not applied
+   * - 0
+     - 104
+     - flag 8, the capture closed during a run of missed periods
    * - 0
      - 127:112
      - captures dropped since the previous record (saturating)
@@ -760,7 +766,9 @@ never sees half a configuration. A commit that fails its checks is refused whole
 committed set is unchanged and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_ERROR`` are
 set. The checks are 15 <= N <= 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots
 0..K-1 defined with LFSR degrees 4..10, and a ring stride in force (the one loaded by the
-last RING_INIT) of at least the record size. A RING_INIT whose new stride is below the
+last RING_INIT) of at least the record size. In tracking mode the commit also requires
+``TIMING_STEP`` = 2.0 and ``BIN_OFFSET`` < N, because the acquired alignment counts two samples
+a chip and the tracked path must sit on a bin of the code. A RING_INIT whose new stride is below the
 committed record size is refused with SLVERR. Before the first accepted commit the committed
 record size counts as zero. A write with both COMMIT and RING_INIT checks the commit against
 the new stride and the RING_INIT against the newly committed record, so both can change in
