@@ -24,6 +24,7 @@ package tbs_pkg;
   localparam int unsigned PAIR_IDX_W = 9;
   localparam int unsigned PERIOD_W = 17;
   localparam int unsigned PERIODS_MAX = 65536;
+  localparam int unsigned MISSED_COUNT_W = 15;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_IDX_W = 2;
   localparam int unsigned CODE_COUNT_W = 3;
@@ -180,6 +181,8 @@ package tbs_pkg;
     logic [15:0] slip_count;
     logic [31:0] clip_count;
     logic [15:0] dropped_before;
+    logic [MISSED_COUNT_W-1:0] missed_periods;
+    logic miss_run;
     logic lock_lost;
     logic sample_gap;
     logic ended;
@@ -396,5 +399,6 @@ package tbs_pkg;
   localparam int unsigned FLAG_BUS_ERROR = 5;
   localparam int unsigned FLAG_TOA_NOT_COMPUTED = 6;
   localparam int unsigned FLAG_FLOOR_NOT_APPLIED = 7;
+  localparam int unsigned FLAG_MISS_RUN = 8;
 
 endpackage

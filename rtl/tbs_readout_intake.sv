@@ -89,6 +89,8 @@ module tbs_readout_intake
     logic [15:0] slip_count;
     logic [31:0] clip_count;
     logic [15:0] dropped_before;
+    logic [MISSED_COUNT_W-1:0] missed_periods;
+    logic miss_run;
     logic lock_lost;
     logic sample_gap;
     logic [CODE_LEN_W-1:0] code_length;
@@ -497,6 +499,8 @@ module tbs_readout_intake
       close_fields_q.slip_count <= beat_status.slip_count;
       close_fields_q.clip_count <= beat_status.clip_count;
       close_fields_q.dropped_before <= beat_status.dropped_before;
+      close_fields_q.missed_periods <= beat_status.missed_periods;
+      close_fields_q.miss_run <= beat_status.miss_run;
       close_fields_q.lock_lost <= beat_status.lock_lost;
       close_fields_q.sample_gap <= beat_status.sample_gap;
       close_fields_q.code_length <= beat_cfg.code_length;
@@ -594,6 +598,8 @@ module tbs_readout_intake
     beat_zero.format = writer_fields.format;
     beat_zero.mode = writer_fields.mode;
     beat_zero.periods_done = writer_fields.periods_done;
+    beat_zero.missed_periods = writer_fields.missed_periods;
+    beat_zero.flags[FLAG_MISS_RUN] = writer_fields.miss_run;
     beat_zero.flags[FLAG_LOCK_LOST] = writer_fields.lock_lost;
     beat_zero.flags[FLAG_SAMPLE_GAP] = writer_fields.sample_gap;
     beat_zero.flags[FLAG_SLIPS] = (writer_fields.slip_count != '0);

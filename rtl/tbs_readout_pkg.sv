@@ -22,9 +22,9 @@ package tbs_readout_pkg;
   // Header beat 0
   typedef struct packed {
     logic [COUNT_W-1:0] dropped;
-    logic [7:0] reserved_104;
-    logic [7:0] flags;
-    logic [14:0] reserved_81;
+    logic [6:0] reserved_105;
+    logic [8:0] flags;
+    logic [MISSED_COUNT_W-1:0] missed_periods;
     logic [PERIOD_W-1:0] periods_done;
     logic [6:0] reserved_57;
     mode_e mode;

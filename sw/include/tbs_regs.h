@@ -306,9 +306,12 @@
 #define TBS_HDR_MODE_MASK              0x01000000u
 #define TBS_HDR_PERIODS_WORD           2u
 #define TBS_HDR_PERIODS_MASK           0x0001FFFFu
+#define TBS_HDR_MISSED_WORD            2u
+#define TBS_HDR_MISSED_SHIFT           17u
+#define TBS_HDR_MISSED_MASK            0xFFFE0000u
 #define TBS_HDR_FLAGS_WORD             3u
 #define TBS_HDR_FLAGS_SHIFT            0u
-#define TBS_HDR_FLAGS_MASK             0x000000FFu
+#define TBS_HDR_FLAGS_MASK             0x000001FFu
 #define TBS_HDR_DROPPED_WORD           3u
 #define TBS_HDR_DROPPED_SHIFT          16u
 #define TBS_HDR_DROPPED_MASK           0xFFFF0000u
@@ -448,6 +451,7 @@ static inline unsigned tbs_block_exponent(const uint32_t *group)
 #define TBS_FLAG_BUS_ERROR          (1u << 5)
 #define TBS_FLAG_TOA_NOT_COMPUTED   (1u << 6)
 #define TBS_FLAG_FLOOR_NOT_APPLIED  (1u << 7)
+#define TBS_FLAG_MISS_RUN           (1u << 8)
 
 /* Time counts 1/64 chip, 128 counts a cycle */
 #define TBS_TIME_COUNTS_PER_CHIP  64u

@@ -460,7 +460,7 @@ class ContextModel:
             self.allocated[tag] = {
                 "sequence_number": self.started & 0xFFFFFFFF, "timestamp": timestamp, "periods_done": 0,
                 "slip_count": 0, "clip_count": 0, "dropped_before": pending,
-                "lock_lost": 0, "sample_gap": 0, "ended": 0,
+                "missed_periods": 0, "miss_run": 0, "lock_lost": 0, "sample_gap": 0, "ended": 0,
             }
             live.add(tag)
         # While an end request for a lost lock is out, the capture still open carries the flag

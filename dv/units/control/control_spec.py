@@ -240,7 +240,7 @@ CAPTURE_CFG = Struct([("mode", 1), ("code_length", 11), ("code_count", 3), ("per
                       ("noise_log2", 4), ("fp_threshold", 16), ("fp_window", 7)])
 CAPTURE_STATUS = Struct([("sequence_number", 32), ("timestamp", 64), ("periods_done", 17),
                          ("slip_count", 16), ("clip_count", 32), ("dropped_before", 16),
-                         ("lock_lost", 1), ("sample_gap", 1), ("ended", 1)])
+                         ("missed_periods", 15), ("miss_run", 1), ("lock_lost", 1), ("sample_gap", 1), ("ended", 1)])
 SLOT_CFG = Struct([("kind", 2), ("degree_a", 4), ("taps_a", 10), ("seed_a", 10), ("degree_b", 4),
                    ("taps_b", 10), ("seed_b", 10), ("mem_base", 10)])
 RUN_CFG = Struct([("mode", 1), ("code_length", 11), ("carrier_freq", 32), ("carrier_phase", 32),

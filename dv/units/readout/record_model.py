@@ -4,7 +4,7 @@ import random
 
 RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
 FLAG_LOCK_LOST, FLAG_SAMPLE_GAP, FLAG_SLIPS, FLAG_DROPPED = 0, 1, 2, 3
-FLAG_DISCARDED, FLAG_BUS_ERROR, FLAG_TOA, FLAG_FLOOR = 4, 5, 6, 7
+FLAG_DISCARDED, FLAG_BUS_ERROR, FLAG_TOA, FLAG_FLOOR, FLAG_MISS_RUN = 4, 5, 6, 7, 8
 MASK16 = (1 << 16) - 1
 ADDRESS_SPACE = 1 << 40
 
@@ -44,6 +44,10 @@ class Capture:
         # One first-path result per code: (computed, TOA)
         self.results = [(int(rng.random() < computed), rng.getrandbits(64))
                         for _ in range(self.codes)]
+        # Drawn apart so that the main stream, and with it every test's timing, stays as it was
+        extra = random.Random(sequence)
+        self.missed = extra.choice([0, extra.getrandbits(15)])
+        self.miss_run = extra.randint(0, 1)
         self.fate = None      # allocated, discarded, lost
         self.slot = None
         self.stub = False
@@ -74,6 +78,7 @@ class Capture:
         return {"sequence_number": self.sequence, "timestamp": self.timestamp,
                 "periods_done": self.periods_done, "slip_count": self.slips,
                 "clip_count": self.clip, "dropped_before": self.dropped_before,
+                "missed_periods": self.missed, "miss_run": self.miss_run,
                 "lock_lost": self.lock_lost, "sample_gap": self.sample_gap, "ended": 1}
 
     def beats(self):
@@ -102,10 +107,11 @@ class Capture:
         flags |= int(discarded != 0) << FLAG_DISCARDED
         flags |= int(toa_missing) << FLAG_TOA
         flags |= int(floor_missing) << FLAG_FLOOR
+        flags |= self.miss_run << FLAG_MISS_RUN
         if self.stub:
             flags |= (1 << FLAG_BUS_ERROR) | (1 << FLAG_TOA)
         beat0 = (self.sequence | (self.length << 32) | (self.codes << 48) | (self.fmt << 52)
-                 | (self.mode << 56) | (self.periods_done << 64) | (flags << 96) | (dropped << 112))
+                 | (self.mode << 56) | (self.periods_done << 64) | (self.missed << 81) | (flags << 96) | (dropped << 112))
         beat1 = (self.timestamp | (self.slips << 64) | (discarded << 80) | (self.clip << 96))
         beats = [beat0, beat1]
         for code in range(self.codes):
