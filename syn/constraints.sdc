@@ -24,6 +24,23 @@ set_input_delay -clock clk -min $input_min_delay $data_inputs
 set_output_delay -clock clk -max $output_max_delay [all_outputs]
 set_output_delay -clock clk -min $output_min_delay [all_outputs]
 
+# Unit inputs driven straight from a neighbour's register
+# A unit laid out alone keeps 30% of the period on each port. Where the top drives an input
+# straight from a register of the neighbouring unit, that neighbour spends only its
+# clock-to-output delay and the wire, so the input may take 85% of the period and we budget
+# 15% outside. Each entry below names its port and the register that drives it. The names
+# exist only on a unit's own top, so in the whole-block synthesis the list matches nothing and
+# every path between units is timed through both units' logic.
+set registered_input_ports {
+}
+set registered_input_max_delay [expr {0.15 * $clock_period}]
+foreach port_pattern $registered_input_ports {
+  set matched_ports [get_ports -quiet $port_pattern]
+  if {[llength $matched_ports] > 0} {
+    set_input_delay -clock clk -max $registered_input_max_delay $matched_ports
+  }
+}
+
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
