@@ -2,6 +2,7 @@
 # The root Makefile includes this file, and nothing outside tools/ names these programs.
 
 TOOLS_DIR ?= tools
+BUILD_DIR ?= build
 
 # Programs that CI needs and that no package registry carries
 CI_TOOLS := poppy gatesyn
@@ -14,8 +15,8 @@ export TBS_SIM_DRIVER := $(abspath $(TOOLS_DIR)/sim/driver.py)
 ELAB_LINT = gatesyn lint --rules chip --no-latches --ours $(MACRO_MODEL)
 
 # Synthesis (make synth, and each unit of make pnr)
-# synth_run TOP: netlist, stages, log and summary in build/synth/TOP
-SYNTH_THREADS ?= $(shell nproc)
+# synth_run TOP: netlist, stages, log and summary in $(BUILD_DIR)/synth/TOP
+SYNTH_THREADS ?= 4
 SYNTH_SCRIPT := $(TOOLS_DIR)/synth/synth.tcl
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -26,32 +27,50 @@ SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(MACRO_LIBS)
 
 define synth_run
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@rm -rf build/synth/$(1) && mkdir -p build/synth/$(1)
+	@rm -rf $(BUILD_DIR)/synth/$(1) && mkdir -p $(BUILD_DIR)/synth/$(1)
 	@echo "synth: $(1)"
 	@TBS_TOP=$(1) TBS_FILELIST=$(abspath $(RTL_LIST)) TBS_SDC=$(abspath $(SDC)) \
-	  TBS_LIBS="$(SYNTH_LIBS)" TBS_OUT=$(abspath build/synth/$(1)) TBS_THREADS=$(SYNTH_THREADS) \
-	  gatesyn $(SYNTH_SCRIPT) > build/synth/$(1)/synth.log 2>&1 \
-	  || { tail -30 build/synth/$(1)/synth.log; echo "synth: $(1) failed"; exit 1; }
-	@$(PYTHON) $(TOOLS_DIR)/synth/summary.py build/synth/$(1) $(1)
+	  TBS_LIBS="$(SYNTH_LIBS)" TBS_OUT=$(abspath $(BUILD_DIR)/synth/$(1)) TBS_THREADS=$(SYNTH_THREADS) \
+	  gatesyn $(SYNTH_SCRIPT) > $(BUILD_DIR)/synth/$(1)/synth.log 2>&1 \
+	  || { tail -30 $(BUILD_DIR)/synth/$(1)/synth.log; echo "synth: $(1) failed"; exit 1; }
+	@$(PYTHON) $(TOOLS_DIR)/synth/summary.py $(BUILD_DIR)/synth/$(1) $(1)
 endef
 
 # Layout and equivalence (make pnr)
 # pnr_run DESIGN: synthesis, the stock flow on the router, sign-off checks, equivalence
 ROUTER_EXE ?= $(shell command -v laypnr)
+PNR_CORES ?= 3
 
 define pnr_run
 	$(call synth_run,$(1))
 	@test -n "$(ROUTER_EXE)" || { echo "pnr: the router is not on PATH"; exit 1; }
-	@rm -rf build/pnr/$(1) && mkdir -p build/pnr/$(1)
+	@rm -rf $(BUILD_DIR)/pnr/$(1) && mkdir -p $(BUILD_DIR)/pnr/$(1)
 	@echo "pnr: $(1)"
-	@$(MAKE) --no-print-directory -C build/pnr/$(1) -f $(FLOW_HOME)/Makefile \
+	@$(MAKE) --no-print-directory -C $(BUILD_DIR)/pnr/$(1) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) \
-	  WORK_HOME=$(abspath build/pnr/$(1)) OPENROAD_EXE=$(ROUTER_EXE) \
-	  SYNTH_NETLIST_FILES=$(abspath build/synth/$(1)/$(1).v) NUM_CORES=$(shell nproc) \
-	  > build/pnr/$(1)/flow.log 2>&1 \
-	  || { tail -30 build/pnr/$(1)/flow.log; echo "pnr: the flow stopped on $(1)"; exit 1; }
-	@$(PYTHON) $(TOOLS_DIR)/flow/check_layout.py build/pnr/$(1)/logs/asap7/$(1)/base
+	  WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(1)) OPENROAD_EXE=$(ROUTER_EXE) \
+	  SYNTH_NETLIST_FILES=$(abspath $(BUILD_DIR)/synth/$(1)/$(1).v) NUM_CORES=$(PNR_CORES) \
+	  > $(BUILD_DIR)/pnr/$(1)/flow.log 2>&1 \
+	  || { tail -30 $(BUILD_DIR)/pnr/$(1)/flow.log; echo "pnr: the flow stopped on $(1)"; exit 1; }
+	@$(PYTHON) $(TOOLS_DIR)/flow/check_layout.py $(BUILD_DIR)/pnr/$(1) $(1)
 	@$(TOOLS_DIR)/equiv/run_equiv.sh $(1) \
-	  build/pnr/$(1)/results/asap7/$(1)/base/6_final.v build/synth/$(1)/stages \
-	  build/equiv/$(1) $(abspath $(RTL_LIST)) "$(SYNTH_LIBS)"
+	  $(BUILD_DIR)/pnr/$(1)/results/asap7/$(1)/base/6_final.v $(BUILD_DIR)/synth/$(1)/stages \
+	  $(BUILD_DIR)/equiv/$(1) $(abspath $(RTL_LIST)) "$(SYNTH_LIBS)"
+endef
+
+# Gate-level tests (make gate): the synthesized whole block under the cocotb entries of
+# dv/tests/gate, with the kit's cell models and the project's macro model
+ASAP7_CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(ASAP7_CELL_MODEL_DIR)/empty.v
+GATE_JOBS ?= 2
+
+define gate_run
+	@test -f $(BUILD_DIR)/synth/$(1)/$(1).v || { echo "gate: no netlist of $(1), run make synth"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/gate
+	@printf '%s\n' $(abspath $(ASAP7_CELL_MODELS)) $(abspath $(MACRO_MODEL)) \
+	  $(abspath $(BUILD_DIR)/synth/$(1)/$(1).v) > $(BUILD_DIR)/gate/$(1).f
+	TBS_SIM_DRIVER=$(abspath $(TOOLS_DIR)/sim/gate_driver.py) \
+	  TBS_GATE_FILELIST=$(abspath $(BUILD_DIR)/gate/$(1).f) \
+	  $(PYTHON) dv/run_tests.py --suites-dir dv/tests/gate --build-dir $(BUILD_DIR)/gate -j $(GATE_JOBS)
 endef
