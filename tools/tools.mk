@@ -38,6 +38,8 @@ endef
 
 # Layout and equivalence (make pnr)
 # pnr_run DESIGN: synthesis, the stock flow on the router, sign-off checks, equivalence
+# The flow runs in a make of its own, serial and without -k, because its stages write side
+# files (the .sdc of each stage) that a parallel make does not wait for.
 ROUTER_EXE ?= $(shell command -v laypnr)
 PNR_CORES ?= 3
 
@@ -46,7 +48,7 @@ define pnr_run
 	@test -n "$(ROUTER_EXE)" || { echo "pnr: the router is not on PATH"; exit 1; }
 	@rm -rf $(BUILD_DIR)/pnr/$(1) && mkdir -p $(BUILD_DIR)/pnr/$(1)
 	@echo "pnr: $(1)"
-	@$(MAKE) --no-print-directory -C $(BUILD_DIR)/pnr/$(1) -f $(FLOW_HOME)/Makefile \
+	@MAKEFLAGS= make -j1 --no-print-directory -C $(BUILD_DIR)/pnr/$(1) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) \
 	  WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$(1)) OPENROAD_EXE=$(ROUTER_EXE) \
 	  SYNTH_NETLIST_FILES=$(abspath $(BUILD_DIR)/synth/$(1)/$(1).v) NUM_CORES=$(PNR_CORES) \
