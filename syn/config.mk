@@ -28,3 +28,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# Sign-off figures per corner for the layout check
+export POST_FINAL_REPORT_TCL = $(TBS_SYN_DIR)signoff.tcl
