@@ -26,7 +26,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet
 SLANG_LINT := slang -Werror --quiet
 
 .PHONY: check-tools help pnr-% lint lint-common lint-rtl lint-sim test test-long elab elab-common elab-top mutants formal \
-  coverage synth synth-% pnr study
+  coverage synth synth-% pnr gate study
 
 help:
 	@echo "make lint      Verilator -Wall and slang on the synthesizable and simulation builds"
@@ -39,6 +39,7 @@ help:
 	@echo "make synth     full-size synthesis of tbs_top at the slow corner (build/synth)"
 	@echo "make synth-U   synthesis of unit U alone, such as synth-tbs_derotator"
 	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
+	@echo "make gate      gate-level tests of the synthesized block (run make synth first)"
 	@echo "make study     first-path, Farrow, acquisition and tracking studies"
 	@echo "CI runs: make lint test elab mutants"
 
@@ -115,8 +116,8 @@ coverage:
 
 # Implementation
 # The whole design is far over 40,000 cells, so the layout runs unit by unit (syn/config.mk)
-PNR_DESIGNS ?= tbs_ingress tbs_derotator tbs_resampler tbs_codegen tbs_accumulator \
-  tbs_postcorr tbs_compressor tbs_readout tbs_control
+PNR_DESIGNS ?= tbs_ingress tbs_control tbs_codegen tbs_compressor tbs_derotator tbs_tracking \
+  tbs_accumulator tbs_readout tbs_acquisition tbs_resampler tbs_postcorr tbs_firstpath
 
 synth:
 	$(call synth_run,$(TOP))
@@ -126,6 +127,10 @@ synth-%:
 	$(call synth_run,$*)
 
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
+
+# Gate-level tests of the netlist that make synth wrote
+gate:
+	$(call gate_run,$(TOP))
 
 pnr-%:
 	$(call pnr_run,$*)
