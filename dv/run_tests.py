@@ -107,10 +107,10 @@ def load_driver(sim):
     return module
 
 
-def load_suites():
+def load_suites(folder=SUITES_DIR):
     """Suite name -> list of entries, or an error string for a file that cannot be used."""
     suites = {}
-    for path in sorted(SUITES_DIR.glob("*.yaml")):
+    for path in sorted(folder.glob("*.yaml")):
         try:
             entries = yaml.safe_load(path.read_text()) or []
         except yaml.YAMLError as error:
@@ -137,7 +137,7 @@ def load_suites():
 def repo_path(text, rtl_dir):
     """A path from a suite file, relative to the repository root. With --rtl-dir, files
     under rtl/ are taken from that copy instead."""
-    relative = Path(text)
+    relative = Path(os.path.expandvars(text))
     if rtl_dir is not None and relative.parts and relative.parts[0] == "rtl":
         return rtl_dir.joinpath(*relative.parts[1:])
     return ROOT / relative
@@ -349,6 +349,7 @@ def main():
     parser.add_argument("--coverage", action="store_true", help="collect coverage (Verilator)")
     parser.add_argument("--rtl-dir", help="take files under rtl/ from this copy")
     parser.add_argument("--build-dir", help="folder for the entries' build folders")
+    parser.add_argument("--suites-dir", help="take the suite files from this folder")
     parser.add_argument("--json", help="also write the outcomes to this file")
     parser.add_argument("--list", action="store_true", help="list the entries and stop")
     parser.add_argument("--long", action="store_true", help="also run the entries marked long")
@@ -356,7 +357,7 @@ def main():
     if args.coverage and args.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
 
-    suites = load_suites()
+    suites = load_suites(Path(args.suites_dir).resolve() if args.suites_dir else SUITES_DIR)
     unknown = [name for name in args.suite if name not in suites]
     if unknown:
         parser.error(f"unknown suite {', '.join(unknown)}; suites: {', '.join(suites)}")
