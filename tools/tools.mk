@@ -65,7 +65,8 @@ endef
 ASAP7_CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) \
   $(ASAP7_CELL_MODEL_DIR)/empty.v
-GATE_JOBS ?= 2
+# One at a time: the whole block takes about 8 GB in the simulator
+GATE_JOBS ?= 1
 
 define gate_run
 	@test -f $(BUILD_DIR)/synth/$(1)/$(1).v || { echo "gate: no netlist of $(1), run make synth"; exit 1; }
