@@ -1,0 +1,100 @@
+Tabernas-UWB implementation
+===========================
+
+The block is far over 40,000 cells, so we lay it out unit by unit. ``make pnr`` synthesizes
+each unit alone at the slow corner, takes the netlist through the stock OpenROAD flow on ASAP7
+with the router, checks the layout and proves the routed netlist equal to the unit's RTL. Every
+unit shares one flow configuration (``syn/config.mk``, keyed on ``DESIGN_NAME`` where a unit
+needs its own floorplan) and one constraint file (``syn/constraints.sdc``). The whole block is
+synthesized and timed as one netlist by ``make synth``, and that netlist is the one the
+gate-level tests run on (``make gate``).
+
+Constraints
+-----------
+
+There is one clock, ``clk``, at 360 MHz (2,777 ps). Setup carries 50 ps of uncertainty for
+jitter and margin and hold carries 10 ps. A unit laid out alone cannot see its neighbours, so
+its ports get a share of the period for the logic on the other side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - port
+     - maximum delay
+     - minimum delay
+     - share of the period outside
+   * - input (default)
+     - 833 ps
+     - 40 ps
+     - 30%
+   * - input driven straight from a neighbour's register (``registered_input_ports``)
+     - 417 ps
+     - 40 ps
+     - 15%
+   * - output
+     - 833 ps
+     - -30 ps
+     - 30%
+
+The minimum delays are the fastest clock-to-output of a peer (inputs) and a peer's hold time
+(outputs), so every port is timed for hold as well as setup. ``registered_input_ports`` is
+filled by the designers, and each entry must name a port that the top drives from a register
+of the neighbouring unit with no logic in between. At the top these names match nothing, so
+whole-block synthesis times every path between units through both units' logic.
+
+Inputs are driven by a ``BUFx2`` and outputs carry 2 fF. ``rst_n`` of a unit comes from the
+reset synchronizer at the top, so inside a unit it keeps its input delays and its recovery and
+removal checks. At the top ``rst_n`` and ``trigger_in`` are false paths into their
+synchronizers.
+
+Corners
+-------
+
+Setup is signed off at the slow corner (WC, SS, 0.63 V, 100 C) and hold at the fast corner
+(BC, FF, 0.77 V, 25 C). Both checks are also run at the other corner, and a negative slack of
+either kind at either corner fails the layout. The flow repairs hold itself, with its own
+margin, after placement and after the clock tree. Hold is never fixed in the RTL.
+
+Sign-off checks
+---------------
+
+At the end of the flow ``syn/signoff.tcl`` writes ``6_signoff.rpt`` in the unit's report
+folder. It holds setup and hold worst and total slack for each corner, cells without fillers,
+taps and decaps, cell area against core area, the signal nets and how many have no wire, and
+power at the slow corner from the extracted parasitics. The layout check then fails the unit
+on any of the following:
+
+* a negative setup or hold slack at WC or BC,
+* a router DRC violation in the router's metrics or its DRC report,
+* a signal net of two or more pins without wire,
+* a port of the final netlist without both a minimum and a maximum delay in the final SDC, or
+  with a minimum not below its maximum,
+* a missing report or section, or a line of the sign-off report it cannot read.
+
+The routed netlist (``6_final.v``) is then proven equal to the unit's RTL by the equivalence
+checker, with the register-file macros compared at their pins. Only a proof counts, so an
+undecided run fails like a counterexample.
+
+Macros
+------
+
+The accumulator holds 32 and the readout FIFO two ``fakeregfile_128x64`` register files
+(one read and one write port, 8.36 um by 33.6 um, pins on M4). They are placed by the flow's
+macro placer with a halo of 2 um, and their power comes from the platform's macro grid, which
+ties M4 to the M5 straps.
+
+Gate-level tests
+----------------
+
+``make gate`` runs two cocotb entries on the synthesized whole block, with the PDK's
+behavioural cell models, the project's own macro model (``rtl/macros/``) and no specify blocks.
+Every register and memory starts unknown.
+
+* ``gate_reset_from_unknown`` drives nothing for 3 ns, then holds ``rst_n`` low for 8 cycles
+  with the clock running. From the first edge after release, for 1,200 cycles, every AXI
+  valid, ready and response and ``irq`` must be known, the write master must stay idle and
+  ``irq`` low. STATUS must then read READY and IDLE, IRQ_STATUS zero and ID its reset value,
+  each with every bit known.
+* ``gate_bring_up`` is the top-level ``BringUp`` test unchanged: a raw shared-reference capture
+  of a 15-chip m-sequence through a two-path channel, checked bit for bit against the model.
