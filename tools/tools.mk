@@ -37,13 +37,13 @@ define synth_run
 endef
 
 # Layout and equivalence (make pnr)
-# pnr_run DESIGN: synthesis, the stock flow on the router, sign-off checks, equivalence
+# layout_run DESIGN: synthesis, the stock flow on the router and the sign-off checks
 # The flow runs in a make of its own, serial and without -k, because its stages write side
 # files (the .sdc of each stage) that a parallel make does not wait for.
 ROUTER_EXE ?= $(shell command -v laypnr)
 PNR_CORES ?= 3
 
-define pnr_run
+define layout_run
 	$(call synth_run,$(1))
 	@test -n "$(ROUTER_EXE)" || { echo "pnr: the router is not on PATH"; exit 1; }
 	@rm -rf $(BUILD_DIR)/pnr/$(1) && mkdir -p $(BUILD_DIR)/pnr/$(1)
@@ -55,6 +55,12 @@ define pnr_run
 	  > $(BUILD_DIR)/pnr/$(1)/flow.log 2>&1 \
 	  || { tail -30 $(BUILD_DIR)/pnr/$(1)/flow.log; echo "pnr: the flow stopped on $(1)"; exit 1; }
 	@$(PYTHON) $(TOOLS_DIR)/flow/check_layout.py $(BUILD_DIR)/pnr/$(1) $(1)
+endef
+
+# equiv_run DESIGN: the routed netlist of layout_run against the RTL
+define equiv_run
+	@test -f $(BUILD_DIR)/pnr/$(1)/results/asap7/$(1)/base/6_final.v \
+	  || { echo "equivalence: no routed netlist of $(1)"; exit 1; }
 	@$(TOOLS_DIR)/equiv/run_equiv.sh $(1) \
 	  $(BUILD_DIR)/pnr/$(1)/results/asap7/$(1)/base/6_final.v $(BUILD_DIR)/synth/$(1)/stages \
 	  $(BUILD_DIR)/equiv/$(1) $(abspath $(RTL_LIST)) "$(SYNTH_LIBS)"
