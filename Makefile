@@ -25,7 +25,7 @@ COMMON_CONFIGS := \
 VERILATOR_LINT := verilator --lint-only -Wall --quiet
 SLANG_LINT := slang -Werror --quiet
 
-.PHONY: check-tools help pnr-% lint lint-common lint-rtl lint-sim test test-long elab elab-common elab-top mutants formal \
+.PHONY: check-tools help pnr-% layout-% equiv-% lint lint-common lint-rtl lint-sim test test-long elab elab-common elab-top mutants formal \
   coverage synth synth-% pnr gate study
 
 help:
@@ -39,6 +39,7 @@ help:
 	@echo "make synth     full-size synthesis of tbs_top at the slow corner (build/synth)"
 	@echo "make synth-U   synthesis of unit U alone, such as synth-tbs_derotator"
 	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
+	@echo "make layout-U  layout and checks of unit U alone; make equiv-U its equivalence"
 	@echo "make gate      gate-level tests of the synthesized block (run make synth first)"
 	@echo "make study     first-path, Farrow, acquisition and tracking studies"
 	@echo "CI runs: make lint test elab mutants"
@@ -132,8 +133,16 @@ pnr: $(addprefix pnr-,$(PNR_DESIGNS))
 gate:
 	$(call gate_run,$(TOP))
 
+# One unit: layout and checks, then equivalence. Each half also runs alone.
 pnr-%:
-	$(call pnr_run,$*)
+	$(call layout_run,$*)
+	$(call equiv_run,$*)
+
+layout-%:
+	$(call layout_run,$*)
+
+equiv-%:
+	$(call equiv_run,$*)
 
 study:
 	$(PYTHON) dv/study/firstpath_study.py
