@@ -16,7 +16,7 @@ export SDC_FILE = $(TBS_SYN_DIR)constraints.sdc
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO ?= 2 2
+export MACRO_PLACE_HALO = 2 2
 
 # Corners: sign-off at the slow corner, hold also at the fast one
 export CORNER = WC
@@ -25,17 +25,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The register files have 212 pins on M4 along one 33.6 um edge, with their own M4 supply
-# stripes between them. With the default 2 um halo the accumulator's 32 macros were packed
-# 2 um apart, so the macro units get 8 um beside the pin edges and the accumulator a core
-# large enough to hold that. The router still leaves spacing faults at the pins of both
-# units (see the implementation notes).
-ifneq ($(filter $(DESIGN_NAME),tbs_accumulator tbs_readout),)
-export MACRO_PLACE_HALO = 8 4
-endif
-ifeq ($(DESIGN_NAME),tbs_accumulator)
-export CORE_UTILIZATION = 12
-endif
+# A wider macro halo (8 um beside the pin edges) and, for the accumulator, a core at 12% were
+# tried against the router faults at the register files' pins and did not clear them (see the
+# implementation document, section Macros), so every unit keeps the same floorplan settings.
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
