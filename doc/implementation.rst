@@ -79,10 +79,34 @@ undecided run fails like a counterexample.
 Macros
 ------
 
-The accumulator holds 32 and the readout FIFO two ``fakeregfile_128x64`` register files
-(one read and one write port, 8.36 um by 33.6 um, pins on M4). They are placed by the flow's
-macro placer with a halo of 2 um, and their power comes from the platform's macro grid, which
-ties M4 to the M5 straps.
+The accumulator holds 32 and the readout four ``fakeregfile_128x64`` register files (one read
+and one write port, 8.36 um by 33.6 um). Each has 212 signal pins on M4, 0.024 um squares at
+a pitch of 0.144 um along one short edge, and its own M4 supply stripes end 0.048 um from that
+edge. The flow's macro placer puts them with a halo of 2 um, and their supply comes from the
+platform's macro grid, which ties their M4 stripes to the M5 straps.
+
+These pins are where the layout does not close. The router leaves spacing, end-of-line and
+short faults at the pin columns, where a via or a wire end at a pin comes closer to the
+macro's own supply stripes than the M4 rules allow. We tried two floorplans on each unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - unit
+     - 2 um halo, core at 35%
+     - 8 um halo beside the pin edges, 4 um above and below
+   * - ``tbs_accumulator``
+     - 6,140 router faults, flow stopped at extraction
+     - 5,418 router faults (5,351 within 0.6 um of a pin edge) and unrouted nets, with the
+       core at 12%
+   * - ``tbs_readout``
+     - 314 router faults, every one at a pin edge
+     - 630 router faults
+
+The wider halo did not help, so both units keep the common settings. Neither passes the
+layout check. The readout's routed netlist is proven equal to its RTL, while the accumulator's
+flow stops before it writes one.
 
 Gate-level tests
 ----------------
@@ -91,10 +115,14 @@ Gate-level tests
 behavioural cell models, the project's own macro model (``rtl/macros/``) and no specify blocks.
 Every register and memory starts unknown.
 
-* ``gate_reset_from_unknown`` drives nothing for 3 ns, then holds ``rst_n`` low for 8 cycles
-  with the clock running. From the first edge after release, for 1,200 cycles, every AXI
-  valid, ready and response and ``irq`` must be known, the write master must stay idle and
-  ``irq`` low. STATUS must then read READY and IDLE, IRQ_STATUS zero and ID its reset value,
-  each with every bit known.
+* ``gate_reset_from_unknown`` drives nothing for 3 ns and checks that the outputs are still
+  unknown, then holds ``rst_n`` low for 8 cycles with the clock running. From the first edge
+  after release, for 1,200 cycles, every AXI valid, ready and response and ``irq`` must be
+  known, the write master must stay idle and ``irq`` low. STATUS must then read READY and
+  IDLE, IRQ_STATUS zero and ID its reset value, each with every bit known.
 * ``gate_bring_up`` is the top-level ``BringUp`` test unchanged: a raw shared-reference capture
   of a 15-chip m-sequence through a two-path channel, checked bit for bit against the model.
+
+The netlist has about 864,000 cells. The simulator then needs 9 GB to 13 GB and runs about
+5 ns of simulated time a second, so each entry takes 10 to 15 minutes and they run one at a
+time.
