@@ -39,13 +39,17 @@ def test_parser_reads_the_models_records(fmt, length):
         tap_i, tap_q = random_taps(rng, length, bits)
         results.append(CodeResult(tap_i, tap_q, toa=int(rng.integers(0, 1 << 63)), noise_mean=int(rng.integers(0, 1 << 40)),
                                   peak=int(rng.integers(0, 1 << 60))))
-    header = Header(sequence=123456, length=length, codes=codes, fmt=fmt, mode=0, periods_done=65536, flags=0b11000101,
-                    dropped_before=7, timestamp=(1 << 50) + 12345, slips=3, discarded_before=9, clips=99)
+    missed = (0, 1, 32767, 40000)[length % 4]
+    header = Header(sequence=123456, length=length, codes=codes, fmt=fmt, mode=0, periods_done=65536,
+                    flags=0b111000101, missed=missed, dropped_before=7, timestamp=(1 << 50) + 12345, slips=3,
+                    discarded_before=9, clips=99)
     data = pack_record(header, results)
     parsed, payloads = records.parse(data)
     assert parsed.size() == len(data)
     assert (parsed.sequence, parsed.length, parsed.codes, parsed.fmt, parsed.periods, parsed.flags) == \
-        (123456, length, codes, fmt, 65536 & 0x1FFFF, 0b11000101)
+        (123456, length, codes, fmt, 65536 & 0x1FFFF, 0b111000101)
+    assert parsed.missed == min(missed, 32767)
+    assert "miss_run" in parsed.flag_names()
     assert (parsed.dropped, parsed.timestamp, parsed.slips, parsed.discarded, parsed.clips) == \
         (7, (1 << 50) + 12345, 3, 9, 99)
     assert parsed.reserved == 0

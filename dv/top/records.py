@@ -4,9 +4,9 @@ from dataclasses import dataclass, field
 
 BEAT = 16
 FLAG_NAMES = ("lock_lost", "sample_gap", "slips", "captures_dropped", "records_discarded", "bus_error",
-              "toa_not_computed", "floor_not_applied")
+              "toa_not_computed", "floor_not_applied", "miss_run")
 FLAG_LOCK_LOST, FLAG_SAMPLE_GAP, FLAG_SLIPS, FLAG_DROPPED, FLAG_DISCARDED, FLAG_BUS_ERROR, FLAG_NO_TOA, \
-    FLAG_NO_FLOOR = (1 << bit for bit in range(8))
+    FLAG_NO_FLOOR, FLAG_MISS_RUN = (1 << bit for bit in range(9))
 RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
 
 
@@ -60,6 +60,7 @@ class RecordHeader:
     clips: int
     code_words: list = field(default_factory=list)
     reserved: int = 0
+    missed: int = 0
 
     @property
     def stub(self):
@@ -75,7 +76,7 @@ class RecordHeader:
 # Bits of beat 0 that hold no field
 BEAT0_RESERVED = ((1 << 128) - 1) ^ (
     (0xFFFFFFFF) | (0x7FF << 32) | (0x7 << 48) | (0x3 << 52) | (1 << 56) | (0x1FFFF << 64)
-    | (0xFF << 96) | (0xFFFF << 112))
+    | (0x7FFF << 81) | (0x1FF << 96) | (0xFFFF << 112))
 
 
 def parse_header(data):
@@ -84,7 +85,7 @@ def parse_header(data):
     header = RecordHeader(
         sequence=bits(beat0, 0, 32), length=bits(beat0, 32, 11), codes=bits(beat0, 48, 3),
         fmt=bits(beat0, 52, 2), mode=bits(beat0, 56, 1), periods=bits(beat0, 64, 17),
-        flags=bits(beat0, 96, 8), dropped=bits(beat0, 112, 16), timestamp=bits(beat1, 0, 64),
+        missed=bits(beat0, 81, 15), flags=bits(beat0, 96, 9), dropped=bits(beat0, 112, 16), timestamp=bits(beat1, 0, 64),
         slips=bits(beat1, 64, 16), discarded=bits(beat1, 80, 16), clips=bits(beat1, 96, 32),
         reserved=beat0 & BEAT0_RESERVED)
     for code in range(min(header.codes, 4)):

@@ -20,6 +20,8 @@ FLAG_RECORDS_DISCARDED = 4
 FLAG_BUS_ERROR = 5
 FLAG_TOA_NOT_COMPUTED = 6
 FLAG_FLOOR_NOT_APPLIED = 7
+FLAG_MISS_RUN = 8
+MISSED_BITS = 15
 
 
 def ceil_div(a, b):
@@ -74,6 +76,7 @@ class Header:
     mode: int
     periods_done: int
     flags: int = 0
+    missed: int = 0
     dropped_before: int = 0
     timestamp: int = 0
     slips: int = 0
@@ -127,7 +130,8 @@ def pack_header(header):
              | (header.fmt & 0x3) << 52
              | (header.mode & 0x1) << 56
              | (header.periods_done & 0x1FFFF) << 64
-             | (header.flags & 0xFF) << 96
+             | saturate(header.missed, MISSED_BITS) << 81
+             | (header.flags & 0x1FF) << 96
              | saturate(header.dropped_before, 16) << 112)
     beat1 = ((header.timestamp & (2 ** 64 - 1))
              | saturate(header.slips, 16) << 64
@@ -185,7 +189,8 @@ def parse_header(data):
     header = Header(
         sequence=field_bits(beat0, 0, 32), length=field_bits(beat0, 32, 11), codes=codes,
         fmt=field_bits(beat0, 52, 2), mode=field_bits(beat0, 56, 1),
-        periods_done=field_bits(beat0, 64, 17), flags=field_bits(beat0, 96, 8),
+        periods_done=field_bits(beat0, 64, 17), missed=field_bits(beat0, 81, MISSED_BITS),
+        flags=field_bits(beat0, 96, 9),
         dropped_before=field_bits(beat0, 112, 16), timestamp=field_bits(beat1, 0, 64),
         slips=field_bits(beat1, 64, 16), discarded_before=field_bits(beat1, 80, 16),
         clips=field_bits(beat1, 96, 32))

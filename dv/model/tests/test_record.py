@@ -88,3 +88,19 @@ def test_parse_round_trip_and_stub():
     assert len(stub) == 16 * 4
     parsed, codes = parse_record(stub)
     assert parsed.flags == 1 << 5 and codes == [] and parsed.toa == [0, 0]
+
+
+def test_missed_periods_and_flag_8():
+    fields = header()
+    fields.missed = 40000
+    fields.flags = 1 << 8
+    data = pack_record(fields, [CodeResult(tap_i=[0] * 0x3FF, tap_q=[0] * 0x3FF)])
+    beat0 = int.from_bytes(data[0:16], "little")
+    assert (beat0 >> 81) & 0x7FFF == 32767
+    assert (beat0 >> 104) & 1 == 1
+    assert (beat0 >> 96) & 0xFF == 0
+    assert (beat0 >> 64) & 0x1FFFF == 65536
+
+    fields.missed = 5
+    parsed, _ = parse_record(pack_record(fields, [CodeResult(tap_i=[0] * 0x3FF, tap_q=[0] * 0x3FF)]))
+    assert parsed.missed == 5 and parsed.flags == 1 << 8 and parsed.periods_done == 65536
