@@ -283,3 +283,79 @@ class CtrlBitPriorities(CaptureTest):
             errors.append(f"COMMIT with START captured N = {header.length}, the set before the commit")
         if errors:
             raise TestFailure("; ".join(errors))
+
+
+@pyuvm.test(**watchdog(60_000))
+class TrackingCommitChecks(CaptureTest):
+    """In tracking mode a commit needs TIMING_STEP = 2.0 and BIN_OFFSET < N. Shared-reference mode
+    takes the same values, and a refused commit leaves the set committed before."""
+
+    async def commit_outcome(self, values, accepted):
+        """Write values into the shadow set and commit; returns the problems seen."""
+        regs = self.env.regs
+        await regs.write("IRQ_STATUS", reg.IRQ_COMMIT_ERROR)
+        await regs.write_all(values)
+        await regs.commit(accepted=accepted)
+        status = await regs.status()
+        irq = await regs.read("IRQ_STATUS")
+        refused = bool(status & reg.COMMIT_ERROR) and bool(irq & reg.IRQ_COMMIT_ERROR)
+        if accepted and irq & reg.IRQ_COMMIT_ERROR:
+            return [f"commit refused (STATUS {status:#x}, IRQ_STATUS {irq:#x})"]
+        if not accepted and not refused:
+            return [f"commit not refused (STATUS {status:#x}, IRQ_STATUS {irq:#x})"]
+        return []
+
+    async def scenario(self):
+        env = self.env
+        regs = env.regs
+        errors = []
+        good = CaptureSpec(31, [programs.mseq(5, seed=3)], periods=2)
+        await self.setup_ring(records.RAW, 63, 1, slots=16)
+        await env.program(good.registers())
+        committed = dict(regs.committed)
+
+        # Tracking commits that break the step or the bin offset, each with a larger N and P so
+        # that an accepted set would show in the record
+        tracking = {"MODE": 1, "CODE_LENGTH": 63, "PERIODS": 4,
+                    "SLOT0_LFSR_A": programs.mseq(6, seed=5).lfsr_a.register()}
+        bad = [
+            ("step 2.0 plus 2^-24", {"TIMING_STEP_LO": 0x100, "TIMING_STEP_HI": 2, "BIN_OFFSET": 0}),
+            ("step 3.0", {"TIMING_STEP_LO": 0, "TIMING_STEP_HI": 3, "BIN_OFFSET": 0}),
+            ("step 1.999", {"TIMING_STEP_LO": 0xFFBE76C8, "TIMING_STEP_HI": 1, "BIN_OFFSET": 0}),
+            ("BIN_OFFSET = N", {"TIMING_STEP_LO": 0, "TIMING_STEP_HI": 2, "BIN_OFFSET": 63}),
+            ("BIN_OFFSET = 1023", {"TIMING_STEP_LO": 0, "TIMING_STEP_HI": 2, "BIN_OFFSET": 1023}),
+        ]
+        for label, values in bad:
+            for problem in await self.commit_outcome({**tracking, **values}, accepted=False):
+                errors.append(f"tracking, {label}: {problem}")
+            for name in {**tracking, **values}:
+                offset = reg.offset(name)
+                await regs.write(offset, committed.get(offset, REGISTERS[name].reset))
+        if errors:
+            raise TestFailure("; ".join(errors))
+
+        # The refused sets left the shared-reference set in force
+        regs.shadow = dict(committed)
+        regs.committed = dict(committed)
+        run = await env.start_run(good.stream_factory(), kind=reg.RUN_SINGLE)
+        await env.wait_records([run.sequence_start], 8000)
+        await regs.wait_state(reg.STATE_IDLE, limit=4000)
+
+        # The same values in shared-reference mode are accepted. A step of 2 + 2^-24 keeps mu at
+        # zero for every chip of the capture, so no chip reaches back before the run start.
+        shared = CaptureSpec(63, [programs.mseq(6, seed=5)], periods=4)
+        values = shared.registers()
+        values.update({reg.offset("TIMING_STEP_LO"): 0x100, reg.offset("BIN_OFFSET"): 100})
+        for problem in await self.commit_outcome(values, accepted=True):
+            errors.append(f"shared reference, step 2.0 plus 2^-24 and BIN_OFFSET 100: {problem}")
+        run = await env.start_run(shared.stream_factory(), kind=reg.RUN_SINGLE)
+        await env.wait_records([run.sequence_start], 12000)
+        await regs.wait_state(reg.STATE_IDLE, limit=4000)
+
+        # Tracking with the step at 2.0 and the offset at N - 1 is accepted
+        values = {**tracking, "TIMING_STEP_LO": 0, "TIMING_STEP_HI": 2, "BIN_OFFSET": 62}
+        for problem in await self.commit_outcome(values, accepted=True):
+            errors.append(f"tracking, step 2.0 and BIN_OFFSET = N - 1: {problem}")
+        await env.settle()
+        if errors:
+            raise TestFailure("; ".join(errors))
