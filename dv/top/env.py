@@ -25,6 +25,7 @@ CLOCK_PS = 2780
 RESET_HOLD_CYCLES = 2
 KIND_NAMES = {0: "m-sequence", 1: "Gold", 2: "memory"}
 KEEP_UP_LENGTH = 200
+LIMIT_ANSWERED_LENGTH = 129
 
 # cocotbext-axi still calls cocotb 1.x names
 warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\..*")
@@ -426,6 +427,8 @@ class Scoreboard(uvm_subscriber):
         self.float_checks = 0
         self.toa_checks = 0
         self.toa_skips = 0
+        self.toa_by_length = {}
+        self.toa_refusal = "short"
         self.max_errors = 5
 
     def add_run(self, run):
@@ -491,11 +494,25 @@ class Scoreboard(uvm_subscriber):
         if len(self.errors) >= self.max_errors:
             raise TestFailure(f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}")
 
+    def may_refuse(self, header):
+        """Whether the estimator may answer a code of this record as not computed.
+
+        toa_refusal is "never" for captures spaced apart, where every code finds room, "limit"
+        for runs at the gap-free limit, where only codes below N = 129 arrive faster than the
+        estimator works, and "short" for codes below N = 200, which also covers captures of
+        fewer than 200 chips.
+        """
+        if self.toa_refusal == "never":
+            return False
+        if self.toa_refusal == "limit":
+            return header.length < LIMIT_ANSWERED_LENGTH
+        return header.length < KEEP_UP_LENGTH
+
     def with_skips(self, capture, received, stub=False):
         """The model's header and codes, with the TOAs the block may have skipped taken as not computed.
 
-        Below N = 200 the estimator may skip a code to keep up, so a code that comes back with TOA 0
-        is expected as not computed (TOA 0, flag 6). From N = 200 every TOA must be the model's.
+        A code that comes back with TOA 0 where may_refuse() allows it is expected as not computed
+        (TOA 0, flag 6). Every other TOA must be the model's.
         """
         header = copy.deepcopy(capture.header)
         codes = copy.deepcopy(capture.codes)
@@ -506,17 +523,30 @@ class Scoreboard(uvm_subscriber):
             return header, codes
         if received is None:
             return header, codes
+        tally = self.toa_by_length.setdefault((header.length, header.codes), [0, 0])
         for code, word in zip(codes, received.code_words):
             if not code.toa_computed:
                 continue
-            if word.toa == 0 and header.length < KEEP_UP_LENGTH:
+            if word.toa == 0 and self.may_refuse(header):
                 code.toa = 0
                 code.toa_computed = False
                 header.flags |= records.FLAG_NO_TOA
                 self.toa_skips += 1
+                tally[1] += 1
             else:
                 self.toa_checks += 1
+                tally[0] += 1
         return header, codes
+
+    def toa_summary(self):
+        """One line per (N, K): codes answered with the model's TOA out of the codes checked."""
+        lines = []
+        for (length, codes), (answered, refused) in sorted(self.toa_by_length.items()):
+            total = answered + refused
+            if total:
+                lines.append(f"N = {length}, K = {codes}: {answered} of {total} codes answered "
+                             f"({100.0 * answered / total:.1f}%)")
+        return lines
 
     def expected_bytes(self, capture, missing, stub, received=None):
         header, codes = self.with_skips(capture, received, stub)
@@ -661,7 +691,10 @@ class Scoreboard(uvm_subscriber):
     def report_phase(self):
         self.logger.info(f"{len(self.received)} records checked against the model, "
                          f"{self.float_checks} float taps checked to half an ulp, {self.toa_checks} TOAs "
-                         f"checked, {self.toa_skips} codes below N = {KEEP_UP_LENGTH} skipped by the estimator")
+                         f"checked, {self.toa_skips} codes answered as not computed, as the {self.toa_refusal!r} "
+                         f"rule allows")
+        for line in self.toa_summary():
+            self.logger.info(f"first-path answers: {line}")
 
     def check_phase(self):
         if self.errors:

@@ -73,6 +73,7 @@ class LimitTest(CaptureTest):
 
         memory = env.memory.model
         rng = env.rng
+        env.scoreboard.toa_refusal = "limit"
         fraction = w_fraction(spec)
         memory.w_ready = WindowPattern(rng, fraction)
         memory.aw_ready = ReadyPattern.for_fraction(rng, 0.5)
@@ -121,6 +122,8 @@ class LimitTest(CaptureTest):
         if env.scoreboard.errors:
             raise TestFailure(env.scoreboard.errors[0])
         self.logger.info(f"{len(received)} consecutive records at the limit, none dropped")
+        for line in env.scoreboard.toa_summary():
+            self.logger.info(f"first-path answers at the limit: {line}")
 
 
 def spec_15(periods=2, slots=None):
@@ -154,6 +157,17 @@ class Limit15FourCodes(LimitTest):
         spec = CaptureSpec(15, slots, periods=8, paths=[stimulus.random_paths(rng, 2, 10, 30) for _ in range(4)],
                            noise_rms=4.0)
         await self.limit_run(spec, 200, b_latency=B_LATENCY_FULL)
+
+
+@pyuvm.test(**watchdog(120_000))
+class Limit31(LimitTest):
+    """N = 31, P = 2, raw: 21 beats every 31 cycles."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(33)
+        spec = CaptureSpec(31, [programs.mseq(5, seed=9)], periods=2, paths=[stimulus.random_paths(rng, 3, 20, 40)],
+                           noise_rms=4.0)
+        await self.limit_run(spec, 100, b_latency=B_LATENCY_FULL)
 
 
 @pyuvm.test(**watchdog(150_000))
