@@ -250,6 +250,24 @@ def period_misses(prompt_power, noise, code_length, settings):
             <= settings.bit * int(noise) * code_length)
 
 
+def miss_factor(prompt_power, noise, code_length, segments):
+    """Smallest ACQ_BIT factor (unsigned 8.8 as a real) at which a period of this prompt power misses."""
+    return int(prompt_power) * SEGMENT_CHIPS * segments * 256 / (int(noise) * code_length)
+
+
+def run_probability(miss, run_length, periods):
+    """Probability that `periods` independent periods, each missing with probability `miss`,
+    hold at least one run of `run_length` consecutive misses."""
+    # State i counts the consecutive misses so far, and state run_length absorbs
+    step = np.zeros((run_length + 1, run_length + 1))
+    step[:run_length, 0] = 1.0 - miss
+    for count in range(run_length):
+        step[count, count + 1] = miss
+    step[run_length, run_length] = 1.0
+    state = np.linalg.matrix_power(step, periods)[0]
+    return float(state[run_length])
+
+
 def loss_period(prompt_powers, noise, code_length, settings):
     """Index of the period at which the loss count drops lock, or None."""
     misses = 0

@@ -52,6 +52,8 @@ class TrackingCapture:
     chip_noise: float = None
     periods_done: int = 0
     lock_lost: bool = False
+    missed: int = 0
+    miss_run: bool = False
 
 
 @dataclass
@@ -282,7 +284,10 @@ def run_tracking(words, code, track=None, run=None, acq_settings=None, periods=2
             # Loss count of the acquisition, on the prompt power of every period
             if noise is not None:
                 missed = acquisition.period_misses(merged['prompt_power'], noise, length, acq_settings)
+                out.periods[-1]['missed'] = missed
                 misses = misses + 1 if missed else 0
+                if open_capture is not None and missed:
+                    open_capture['missed'] += 1
                 if misses >= acq_settings.loss_used:
                     out.loss_period = period
 
@@ -293,7 +298,8 @@ def run_tracking(words, code, track=None, run=None, acq_settings=None, periods=2
                     clean_bins=open_capture['clean'] if len(values) > 1 else None,
                     slips=open_capture['slips'],
                     chip_noise=open_capture['noise'] / (done * length) if len(values) > 1 else None,
-                    periods_done=done, lock_lost=out.loss_period is not None))
+                    periods_done=done, lock_lost=out.loss_period is not None, missed=open_capture['missed'],
+                    miss_run=misses > 0))
                 open_capture = None
             if out.loss_period is not None:
                 break
@@ -303,7 +309,7 @@ def run_tracking(words, code, track=None, run=None, acq_settings=None, periods=2
                 out.run_period = period
             if out.run_period is not None and open_capture is None and len(out.captures) < captures:
                 zero = tuple(np.zeros(length, np.int64) for _ in range(4))
-                open_capture = dict(first=period, sums=zero, clean=zero, slips=[], noise=0.0, done=0)
+                open_capture = dict(first=period, sums=zero, clean=zero, slips=[], noise=0.0, done=0, missed=0)
 
             previous_mid = midchip[-1]
     except EOFError:

@@ -297,3 +297,28 @@ def test_alignment_numbers_the_code_chip():
             instant = 2 * chip + half
             code_chip = ((instant - phase) // 2) % length
             assert (chip + delta) % length == code_chip
+
+
+def test_run_probability_against_enumeration():
+    from itertools import product
+
+    from tbs_model.acquisition import run_probability
+    for miss, run_length, periods in ((0.3, 2, 6), (0.5, 3, 8), (0.9, 4, 7), (0.1, 1, 5)):
+        total = 0.0
+        for pattern in product((0, 1), repeat=periods):
+            text = "".join(map(str, pattern))
+            if "1" * run_length in text:
+                total += miss ** sum(pattern) * (1 - miss) ** (periods - sum(pattern))
+        assert abs(run_probability(miss, run_length, periods) - total) < 1e-12
+    assert run_probability(0.0, 3, 100) == 0.0
+    assert run_probability(1.0, 3, 3) == 1.0
+    assert run_probability(1.0, 3, 2) == 0.0
+
+
+def test_miss_factor_is_the_threshold():
+    from tbs_model.acquisition import miss_factor, period_misses
+    noise = 123456 << 8
+    for power in (1000, 54321, 10 ** 7, 3 * 123456 * 63):
+        lowest = int(np.ceil(miss_factor(power, noise, 63, 4) * 256))
+        assert period_misses(power, noise, 63, AcqSettings(segments=4, bit=lowest))
+        assert not period_misses(power, noise, 63, AcqSettings(segments=4, bit=lowest - 1))

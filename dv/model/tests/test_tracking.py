@@ -73,3 +73,27 @@ def test_noise_ends_the_capture_with_lock_lost():
     # Noise from a period start: that period and the next two miss
     assert run.loss_period - period_at(run, switch) == 2
     assert capture.periods_done == run.loss_period - capture.first_period + 1
+
+
+def test_missed_periods_are_counted_per_capture():
+    code = mseq(7)
+    periods = 8
+    channel = six_path_channel(clock_ppm=10.0, carrier_offset_hz=50e3)
+    words, _ = converter_stream(code, channel, 4000 + (200 + 4 * periods) * code.size // 2)
+    first = run_tracking(words, code, track=LOOPS, periods=periods, captures=4)
+    quiet, _ = converter_stream(code, Channel(paths=[], noise_rms=4.0, seed=8), words.size)
+
+    # Two whole periods off inside capture 1, and the last period of capture 2 off
+    def beats_of(period):
+        return first.periods[period]['first_beat'] - 2, first.periods[period]['last_beat'] + 4
+
+    gated = words.copy()
+    start = first.captures[1].first_period
+    for period in (start + 3, start + 4, start + 2 * periods - 1):
+        low, high = beats_of(period)
+        gated[low:high] = quiet[low:high]
+    run = run_tracking(gated, code, track=LOOPS, periods=periods, captures=4)
+    assert run.loss_period is None
+    assert [capture.missed for capture in run.captures] == [0, 2, 1, 0]
+    assert [capture.miss_run for capture in run.captures] == [False, False, True, False]
+    assert sum(entry.get('missed', False) for entry in run.periods) == 3
