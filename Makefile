@@ -39,7 +39,7 @@ help:
 	@echo "make synth     full-size synthesis of tbs_top at the slow corner (build/synth)"
 	@echo "make synth-U   synthesis of unit U alone, such as synth-tbs_derotator"
 	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
-	@echo "make study     first-path, Farrow, acquisition and tracking studies"
+	@echo "make study     first-path, Farrow, acquisition, tracking and lock studies"
 	@echo "CI runs: make lint test elab mutants"
 
 check-tools:
@@ -135,3 +135,4 @@ study:
 	$(PYTHON) dv/study/farrow_error.py
 	$(PYTHON) dv/study/acquisition_study.py
 	$(PYTHON) dv/study/tracking_study.py
+	$(PYTHON) dv/study/lock_study.py

@@ -254,6 +254,30 @@ acquisition's energies, and ``ACQ_BIT`` must allow for that. A hit clears the mi
 ``ACQ_COUNTS.LOSS_COUNT`` (0 acts as 1) consecutive periods miss, lock is lost. The acquisition
 then waits for the next run start, and Z keeps its last value until then.
 
+The bit threshold and the loss count must suit the code length, because the prompt power of a
+period grows with N while Z does not. At -5 dB SNR per chip with the reset values, a 15-chip
+code misses about two periods in three and loses lock within a few periods of pull-in. The
+settings below hold lock at -5 dB. With each of them the lock study found both a false loss
+within 65,536 periods and a lock still held 4,096 chips after the transmitter stops less likely
+than 0.1%. Codes under 127 chips were pulled in with the FLL off, because at those lengths its
+discriminator is mostly noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - ``ACQ_BIT``
+     - ``LOSS_COUNT``
+   * - 15 to 30
+     - 0x0040 (0.25)
+     - 5
+   * - 31 to 126
+     - 0x0060 (0.375)
+     - 3
+   * - 127 to 1024
+     - 0x0200 (2.0, the reset value)
+     - 3
+
 A run start, an abort and reset return acquisition to its idle state, and a run start in
 tracking mode begins a new search with dwell 0. In shared-reference mode acquisition stays
 idle.

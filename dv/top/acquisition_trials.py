@@ -1,11 +1,12 @@
 """Cold-acquisition trials: random single-path channels at a fixed SNR per chip, scored on the model."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 from tbs_model import AcqSettings, Channel, Path, acquire, allowed_dwells, converter_words, ingress_chips, mseq
 from tbs_model.acquisition import dwell_first_slot
 from tbs_model.channel import ADC_MAX, ADC_MIN, SAMPLES_PER_BEAT, unpack_rails
+from tbs_model.loops import TrackSettings
 
 CODE_DEGREE = 8
 SNR_DB = -5.0
@@ -15,6 +16,41 @@ CARRIER_LIMIT_HZ = 250e3
 TRIAL_SEED = 5150
 
 SETTINGS = AcqSettings(segments=4, detect=0x400, bit=0x200, lock_count=3, loss_count=3, noise_shift=4)
+
+# Bit threshold and loss count that hold lock at -5 dB per chip, by code length (the lock study)
+LOCK_BANDS = (
+    (15, 30, 0x40, 5),
+    (31, 126, 0x60, 3),
+    (127, 1024, 0x200, 3),
+)
+
+
+# The loops of use case 1 do not pull in a 15-chip code at -5 dB, because their FLL integrates a
+# discriminator that is mostly noise. Codes under 127 chips run with the FLL off and eight periods
+# an update. At -5 dB the phase noise of an update is near the carrier-lock threshold of use case 1,
+# so every length takes wider lock thresholds.
+LOCK_THRESHOLDS = dict(carrier_threshold=0x1000, code_threshold=0x2000)
+LONG_CODE_LOOPS = TrackSettings(log2_periods=1, fll_enable=1, fll_shift=1, pll_proportional=1, pll_integral=14,
+                                dll_proportional=1, dll_integral=13, **LOCK_THRESHOLDS)
+SHORT_CODE_UPDATE = 3
+PULL_IN_LIMIT = 1600
+
+
+def loop_settings(length):
+    """Loop settings for a run at -5 dB per chip."""
+    if length >= 127:
+        return LONG_CODE_LOOPS
+    integral = int(np.ceil(np.log2(2 * length))) + SHORT_CODE_UPDATE + 2
+    return TrackSettings(log2_periods=SHORT_CODE_UPDATE, fll_enable=0, fll_shift=1, pll_proportional=2,
+                         pll_integral=integral, dll_proportional=2, dll_integral=integral, **LOCK_THRESHOLDS)
+
+
+def lock_settings(length, base=SETTINGS):
+    """Acquisition settings with the study's bit threshold and loss count for a code length."""
+    for low, high, bit, loss_count in LOCK_BANDS:
+        if low <= length <= high:
+            return replace(base, bit=bit, loss_count=loss_count)
+    raise ValueError(f"no lock band holds N = {length}")
 
 
 @dataclass
