@@ -1,22 +1,25 @@
 """Tracking-mode runs at the top level, judged by the acceptance metrics and the closed-loop model."""
 
+from dataclasses import replace
+
 import cocotb
 import numpy as np
 import pyuvm
-from tbs_model import Path, RunSettings
+from tbs_model import AcqSettings, Channel, Path, RunSettings
 from tbs_model.channel import unpack_rails
 from tbs_model.frontend import TRACKING_SCALE
 from tbs_model.tracking import floor_removed_taps, period_at, run_tracking
 
+import acquisition_trials as trials
 import programs
 import records
 import registers as reg
 from env import TestFailure, watchdog
 from expected import RunModel, config_from
-from track_env import (CYCLES_PER_PULL_IN, ERROR_LIMIT_DB, GAIN_TOLERANCE_DB, LOOP_SETTINGS,
-                       PEAK_LOSS_LIMIT_DB, Drift, Figures, TrackingTest, amplitude_for_peak, carrier_word,
-                       drift_figures, error_db, gain_figure, model_figures, noise_words, rate_word, record_taps,
-                       single_path_words, tracking_registers)
+from track_env import (ACQ_EVENTS, CYCLES_PER_PULL_IN, Drift, ERROR_LIMIT_DB, Figures, GAIN_TOLERANCE_DB, LOOP_SETTINGS,
+                       PEAK_LOSS_LIMIT_DB, TRACK_ERRORS, TrackingTest, amplitude_for_peak, carrier_word, drift_figures,
+                       error_db, gain_figure, model_figures, noise_words, rate_word, record_taps,
+                       signal_and_noise_words, single_path_words, tracking_registers)
 
 LENGTH = 255
 FREQ_TOLERANCE = 0.01
@@ -521,3 +524,177 @@ class StalledReadout(TrackingTest):
             problems.append(f"state {state} after the stall, expected RUN")
         if problems:
             raise TestFailure("; ".join(problems))
+
+
+@pyuvm.test(**watchdog(300_000))
+class LockShortCodeMinus5Db(TrackingTest):
+    """N = 15 at -5 dB per chip with the lock study's bit threshold and loss count: the run locks,
+    pulls in and captures without losing lock. With the reset values the model loses lock."""
+
+    seed = 1
+    periods = 64
+    captures = 2
+
+    async def scenario(self):
+        env = self.env
+        length = 15
+        slot = programs.mseq(4)
+        code = np.asarray(slot.chips(length))
+        trial = trials.draw_trial(self.seed, True, length=length)
+        loops = trials.loop_settings(length)
+        acquisition = trials.lock_settings(length)
+        beats = 6000 + (trials.PULL_IN_LIMIT + self.periods * self.captures) * length // 2
+        words = trials.trial_words(trial, code, beats)
+
+        await self.setup_ring(length, 1)
+        await env.program(tracking_registers(length, [slot], self.periods, loops=loops, acquisition=acquisition))
+        await env.regs.write("IRQ_ENABLE", reg.IRQ_RECORD | reg.IRQ_LOCK_LOST)
+        origin = self.play(words)
+        start = await self.start(reg.RUN_COUNTED, self.captures)
+        try:
+            received = await self.wait_records(self.captures, beats + 20_000, poll=256)
+        except TestFailure:
+            self.logger.error(f"loops: {await self.loop_status()}, TRACK_ERRORS {await env.regs.read(TRACK_ERRORS):#x}")
+            raise
+        irq = await env.regs.read("IRQ_STATUS")
+        events = await env.regs.read(ACQ_EVENTS)
+
+        # The model on the same words, with the study's settings and with the reset values
+        model = run_tracking(words[start - origin:], code, track=loops, acq_settings=acquisition,
+                             periods=self.periods, captures=self.captures, max_pull_in=trials.PULL_IN_LIMIT)
+        reset = run_tracking(words[start - origin:], code, track=loops, acq_settings=trials.SETTINGS,
+                             periods=self.periods, captures=self.captures, max_pull_in=trials.PULL_IN_LIMIT)
+        misses = sum(entry.get("missed", False) for entry in model.periods)
+        self.logger.info(f"trial {self.seed}: {trial.channel.clock_ppm:+.1f} ppm, {trial.channel.carrier_offset_hz:+.0f} Hz; "
+                         f"model locks at period {model.run_period} with {misses} missed periods and no loss; "
+                         f"with ACQ_BIT 2.0 and LOSS_COUNT 3 it loses lock at period {reset.loss_period}")
+        self.logger.info(f"block: ACQ_EVENTS {events:#x} ({events >> 16} missed periods), IRQ_STATUS {irq:#x}")
+
+        problems = []
+        if model.loss_period is not None or len(model.captures) != self.captures:
+            problems.append(f"the model loses lock at period {model.loss_period} with the study's settings")
+        if irq & reg.IRQ_LOCK_LOST:
+            problems.append(f"IRQ_STATUS {irq:#x} with LOCK_LOST")
+        for record in received:
+            header = records.parse_header(record.data)
+            try:
+                self.check_header(header, self.periods, missed=None)
+            except TestFailure as error:
+                problems.append(str(error))
+        if problems:
+            raise TestFailure("; ".join(problems))
+        await env.settle()
+
+
+@pyuvm.test(**watchdog(500_000))
+class MissedPeriods(TrackingTest):
+    """The transmitter goes off for whole periods of a continuous run, with a loss count of 4:
+    two periods inside capture 3, two across the boundary of captures 5 and 6, and for good from
+    two periods before the end of capture 8. Captures 3, 5, 6 and 8 close normally with their
+    missed periods counted, flag 8 only on 5 and 8, and the loss ends capture 9 with the lock-lost
+    flag. The model confirms on the same words which periods miss."""
+
+    length = 255
+    periods = 8
+    loss_count = 4
+    margin = 4
+    # (capture after the first record, first period off, periods off or None for good)
+    gaps = ((3, 3, 2), (5, 7, 2), (8, 6, None))
+    expected = {3: (2, False), 5: (1, True), 6: (1, False), 8: (2, True)}
+
+    async def scenario(self):
+        env = self.env
+        length, periods = self.length, self.periods
+        slot = programs.mseq(8)
+        code = np.asarray(slot.chips(length))
+        channel = Channel(paths=[Path(3.0, 30.0)], carrier_offset_hz=20e3)
+        beats = 6000 + (400 + 12 * periods) * length // 2
+        played, quiet = signal_and_noise_words(code, channel, beats, noise_rms=3.0, seed=17)
+        acquisition = replace(AcqSettings(), loss_count=self.loss_count)
+        await self.setup_ring(length, 1)
+        await env.program(tracking_registers(length, [slot], periods, acquisition=acquisition))
+        await env.regs.write("IRQ_ENABLE", reg.IRQ_RECORD | reg.IRQ_LOCK_LOST)
+        origin = self.play(played)
+        start = await self.start(reg.RUN_CONTINUOUS)
+        [first] = await self.wait_records(1, beats + 40_000, poll=64)
+        first_header = records.parse_header(first.data)
+
+        # Capture boundaries at the converter port, from the first record's timestamp (0 ppm)
+        low, high = env.scoreboard.time_zero_window
+        first_cycle = (low + high) / 2 + first_header.timestamp / 128
+
+        def period_cycle(capture, period):
+            return first_cycle + (capture * periods + period) * length / 2
+
+        off = []
+        for capture, period, count in self.gaps:
+            begin = int(period_cycle(capture, period)) - self.margin
+            end = origin + played.size if count is None else int(period_cycle(capture, period + count)) + self.margin
+            if begin <= env.ticker.cycle + 16:
+                raise TestFailure(f"cycle {env.ticker.cycle}: too late to switch the transmitter off at {begin}")
+            played[begin - origin:end - origin] = quiet[begin - origin:end - origin]
+            off.append((begin, end))
+        self.logger.info(f"first record {first_header.sequence} from cycle {first_cycle:.1f}; transmitter off over "
+                         f"cycles {off}")
+
+        # Misses counted before the loss
+        await self.wait_records(8, 12 * periods * length, poll=64)
+        events = await env.regs.read(ACQ_EVENTS)
+        received = await self.wait_records(10, 8 * periods * length, poll=128)
+        irq = await env.regs.read("IRQ_STATUS")
+        state = reg.status_state(await env.regs.status())
+        await env.regs.control(reg.ABORT)
+
+        problems = self.check_model(played[start - origin:], code, acquisition, start, off)
+        if events >> 16 != 4:
+            problems.append(f"ACQ_EVENTS {events:#x} before the loss, expected 4 missed periods")
+        for index, record in enumerate(received):
+            header = records.parse_header(record.data)
+            missed, flagged = self.expected.get(index, (0, False))
+            lost = bool(header.flags & records.FLAG_LOCK_LOST)
+            text = (f"record {header.sequence} (capture {index}): {header.missed} missed, flags "
+                    f"{header.flag_names()}, {header.periods} periods")
+            self.logger.info(text)
+            if index < 9:
+                if (header.missed, bool(header.flags & records.FLAG_MISS_RUN), lost) != (missed, flagged, False):
+                    problems.append(f"{text}; expected {missed} missed, flag 8 {'set' if flagged else 'clear'}, "
+                                    f"lock kept")
+                if header.periods != periods:
+                    problems.append(text)
+            else:
+                if not lost or not 2 <= header.periods <= 4 or not 2 <= header.missed <= header.periods:
+                    problems.append(f"{text}; expected the lock-lost flag after 2 to 4 periods, all but the first "
+                                    f"one or two missed")
+        if not irq & reg.IRQ_LOCK_LOST:
+            problems.append(f"IRQ_STATUS {irq:#x} without LOCK_LOST")
+        if state not in (reg.STATE_PENDING, reg.STATE_ACQUIRE):
+            problems.append(f"state {state} after the loss, expected PENDING or ACQUIRE")
+        if problems:
+            raise TestFailure("; ".join(problems))
+        await env.settle()
+
+    def check_model(self, words, code, acquisition, start, off):
+        """Every period wholly inside a gap misses in the model and every period clear of them hits,
+        and the model loses lock on the fourth period of the last gap."""
+        model = run_tracking(words, code, track=LOOP_SETTINGS, acq_settings=acquisition, periods=self.periods,
+                             captures=20)
+        problems = []
+        inside = []
+        for index, entry in enumerate(model.periods):
+            if model.run_period is None or index < model.run_period or "missed" not in entry:
+                continue
+            first, last = start + entry["first_beat"], start + entry["last_beat"]
+            overlap = sum(max(0, min(last, end) - max(first, begin) + 1) for begin, end in off)
+            if overlap == last - first + 1:
+                inside.append(index)
+                if not entry["missed"]:
+                    problems.append(f"model period {index} (cycles {first}..{last}) is off but hits")
+            elif overlap < 2 * self.margin and entry["missed"]:
+                problems.append(f"model period {index} (cycles {first}..{last}) misses with the transmitter on")
+        last_gap = [index for index in inside if start + model.periods[index]["first_beat"] >= off[-1][0]]
+        if len(last_gap) < self.loss_count or model.loss_period != last_gap[self.loss_count - 1]:
+            problems.append(f"model loses lock at period {model.loss_period}, expected the fourth period of the "
+                            f"last gap ({last_gap[:self.loss_count]})")
+        self.logger.info(f"model: lock at period {model.run_period}, {len(inside)} periods wholly off, loss at "
+                         f"period {model.loss_period}")
+        return problems

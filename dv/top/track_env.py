@@ -203,7 +203,9 @@ class TrackingTest(TopTest):
         }
 
     def check_header(self, header, periods, flags_clear=records.FLAG_LOCK_LOST | records.FLAG_SAMPLE_GAP
-                     | records.FLAG_DROPPED | records.FLAG_DISCARDED | records.FLAG_BUS_ERROR):
+                     | records.FLAG_DROPPED | records.FLAG_DISCARDED | records.FLAG_BUS_ERROR, missed=0):
+        """Mode, periods done and flags of a record; missed is its expected count of missed periods,
+        None where the test judges them itself."""
         problems = []
         if header.mode != 1:
             problems.append(f"mode {header.mode}")
@@ -211,6 +213,8 @@ class TrackingTest(TopTest):
             problems.append(f"{header.periods} periods done, expected {periods}")
         if header.flags & flags_clear:
             problems.append(f"flags {header.flag_names()}")
+        if missed is not None and (header.missed != missed or (header.flags & records.FLAG_MISS_RUN) and not missed):
+            problems.append(f"{header.missed} missed periods and flags {header.flag_names()}, expected {missed} missed")
         if problems:
             raise TestFailure(f"record {header.sequence}: " + ", ".join(problems))
 
@@ -266,3 +270,19 @@ def amplitude_for_peak(code, peak, carrier_phase=0.0, delay=3.0):
     times = np.arange(SAMPLES_PER_CHIP * code.size) / SAMPLES_PER_CHIP
     signal = baseband(code, Channel(paths=[Path(delay, 1.0)]), times) * np.exp(1j * carrier_phase)
     return (peak + 0.2) / max(np.abs(signal.real).max(), np.abs(signal.imag).max())
+
+
+def signal_and_noise_words(code, channel, beats, noise_rms, seed):
+    """Converter words of the channel with noise, and of the same noise alone, so that whole
+    stretches of the transmitter can be switched off by taking words from the second."""
+    index = np.arange(SAMPLES_PER_BEAT * beats)
+    times = index / (SAMPLES_PER_CHIP * (1.0 + channel.clock_ppm * 1e-6))
+    signal = baseband(code, channel, times)
+    signal = signal * np.exp(1j * (2 * np.pi * channel.carrier_offset_hz * index / SAMPLE_RATE + channel.carrier_phase))
+    rng = np.random.default_rng(seed)
+    noise = noise_rms * (rng.standard_normal(index.size) + 1j * rng.standard_normal(index.size))
+
+    def words(samples):
+        rails = np.clip(np.stack([np.round(samples.real), np.round(samples.imag)]), -128, 127)
+        return pack_words(rails[0] + 1j * rails[1])
+    return words(signal + noise), words(noise)
