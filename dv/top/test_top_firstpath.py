@@ -4,7 +4,6 @@ import numpy as np
 import pyuvm
 
 import programs
-import records
 import registers as reg
 from axi_memory import ReadyPattern
 from env import TestFailure, watchdog
@@ -131,7 +130,8 @@ class PeriodChange(LimitTest):
         # Long to short: commit in the middle of the last long capture
         long_cycles = self.long_periods * self.length // 2
         last_long = self.long_before - 1
-        commit_at = self.capture_cycle(run, last_long * self.long_periods * self.length) + CHAIN_CYCLES + long_cycles // 4
+        last_start = self.capture_cycle(run, last_long * self.long_periods * self.length)
+        commit_at = last_start + CHAIN_CYCLES + long_cycles // 4
         await env.ticker.until(commit_at)
         await env.regs.write("PERIODS", self.short_periods)
         await env.regs.commit()

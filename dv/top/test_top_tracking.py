@@ -565,7 +565,8 @@ class LockShortCodeMinus5Db(TrackingTest):
         reset = run_tracking(words[start - origin:], code, track=loops, acq_settings=trials.SETTINGS,
                              periods=self.periods, captures=self.captures, max_pull_in=trials.PULL_IN_LIMIT)
         misses = sum(entry.get("missed", False) for entry in model.periods)
-        self.logger.info(f"trial {self.seed}: {trial.channel.clock_ppm:+.1f} ppm, {trial.channel.carrier_offset_hz:+.0f} Hz; "
+        channel = trial.channel
+        self.logger.info(f"trial {self.seed}: {channel.clock_ppm:+.1f} ppm, {channel.carrier_offset_hz:+.0f} Hz; "
                          f"model locks at period {model.run_period} with {misses} missed periods and no loss; "
                          f"with ACQ_BIT 2.0 and LOSS_COUNT 3 it loses lock at period {reset.loss_period}")
         self.logger.info(f"block: ACQ_EVENTS {events:#x} ({events >> 16} missed periods), IRQ_STATUS {irq:#x}")
