@@ -5,6 +5,7 @@ import pyuvm
 
 import programs
 import registers as reg
+import top_coverage
 from axi_memory import ReadyPattern
 from env import TestFailure, watchdog
 from expected import config_from, with_changes
@@ -138,6 +139,7 @@ class PeriodChange(LimitTest):
         if env.ticker.cycle >= commit_at + long_cycles // 2:
             raise TestFailure("the commit to short captures was too slow to land inside the last long capture")
         self.logger.info(f"P = {self.short_periods} committed at cycle {env.ticker.cycle}, inside capture {last_long}")
+        top_coverage.sample_config_change("PERIODS")
 
         # Short to long: commit after some short captures, then find the first long capture from the
         # capture count, which stands still for a long capture but moves on every short one
