@@ -390,6 +390,7 @@ class Run:
     sequence_start: int
     count: int
     kinds: list = field(default_factory=list)
+    back_to_back: bool = True
     captures: list = None
     # For a run whose start beat the block chooses (a restart), the window it must fall in
     earliest: int = None
@@ -439,6 +440,7 @@ class Scoreboard(uvm_subscriber):
     def _index(self, run):
         for capture in run.build(self.time_zero):
             capture.kinds = run.kinds
+            capture.back_to_back = run.back_to_back
             self.expected[capture.header.sequence] = capture
 
     def _resolve_time_zero(self, header):
@@ -494,16 +496,20 @@ class Scoreboard(uvm_subscriber):
         if len(self.errors) >= self.max_errors:
             raise TestFailure(f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}")
 
-    def may_refuse(self, header):
-        """Whether the estimator may answer a code of this record as not computed.
+    def may_refuse(self, capture, header, code):
+        """Whether the estimator may answer code `code` of this record as not computed.
 
-        toa_refusal is "never" for captures spaced apart, where every code finds room, "limit"
-        for runs at the gap-free limit, where only codes below N = 129 arrive faster than the
-        estimator works, and "short" for codes below N = 200, which also covers captures of
-        fewer than 200 chips.
+        toa_refusal is "never" for captures spaced apart, as the work item asks. "spec" follows the
+        room rule of the specification: a code finds no room only when it arrives less than a
+        two-path estimate after the code two before it, which below N = 129 happens to every code
+        of a run of captures and to codes 2 and 3 of a single capture. "limit" allows it for every
+        code below N = 129, and "short" for every code below N = 200, which also covers the
+        refusal of captures under 200 chips.
         """
         if self.toa_refusal == "never":
             return False
+        if self.toa_refusal == "spec":
+            return header.length < LIMIT_ANSWERED_LENGTH and (getattr(capture, "back_to_back", True) or code >= 2)
         if self.toa_refusal == "limit":
             return header.length < LIMIT_ANSWERED_LENGTH
         return header.length < KEEP_UP_LENGTH
@@ -524,10 +530,10 @@ class Scoreboard(uvm_subscriber):
         if received is None:
             return header, codes
         tally = self.toa_by_length.setdefault((header.length, header.codes), [0, 0])
-        for code, word in zip(codes, received.code_words):
+        for index, (code, word) in enumerate(zip(codes, received.code_words)):
             if not code.toa_computed:
                 continue
-            if word.toa == 0 and self.may_refuse(header):
+            if word.toa == 0 and self.may_refuse(capture, header, index):
                 code.toa = 0
                 code.toa_computed = False
                 header.flags |= records.FLAG_NO_TOA
@@ -827,6 +833,7 @@ class TopEnv(uvm_env):
         run = Run(stream, origin, config.run, configs or config, self.sequence,
                   captures if captures is not None else (1 if kind == reg.RUN_SINGLE else count),
                   self.slot_kinds(config))
+        run.back_to_back = kind != reg.RUN_SINGLE
         self.scoreboard.add_run(run)
         self.sequence += run.count
         top_coverage.sample_run({reg.RUN_SINGLE: "single", reg.RUN_COUNTED: "counted",
