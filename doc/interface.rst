@@ -269,10 +269,10 @@ discriminator is mostly noise.
      - ``ACQ_BIT``
      - ``LOSS_COUNT``
    * - 15 to 30
-     - 0x0040 (0.25)
-     - 5
+     - 0x0030 (0.1875)
+     - 4
    * - 31 to 126
-     - 0x0060 (0.375)
+     - 0x0050 (0.3125)
      - 3
    * - 127 to 1024
      - 0x0200 (2.0, the reset value)

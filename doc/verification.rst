@@ -154,7 +154,7 @@ Every other tracking test expects no missed period in its records.
 
 ``top_lock_short_code`` runs a 15-chip code at -5 dB SNR per chip (a random single path with
 its clock and carrier offsets, as in the cold-acquisition trials) with the lock study's
-settings: ``ACQ_BIT`` = 0.25 and a loss count of 5 (see the Acquisition section of the
+settings: ``ACQ_BIT`` = 0.1875 and a loss count of 4 (see the Acquisition section of the
 specification), the FLL off and eight periods an update. It must reach RUN and give two records
 of 64 periods with no lock-lost flag and no ``IRQ_STATUS.LOCK_LOST``. The model on the same
 words locks without a loss, and with the reset values it loses lock within a few periods of
@@ -186,16 +186,16 @@ both, with the bit factor of the fewest false losses. The last run gave:
      - lock held 4,096 chips on
    * - 15 to 30
      - 15
-     - 0.25
-     - 5
-     - 6.9e-5
-     - 2.0e-5
+     - 0.1875
+     - 4
+     - 4.1e-4
+     - 3.6e-5
    * - 31 to 126
      - 31, 63
-     - 0.375
+     - 0.3125
      - 3
-     - 2.5e-6
-     - 2.2e-6
+     - 6.0e-7
+     - 6.0e-5
    * - 127 to 1024
      - 127, 255
      - 2.0

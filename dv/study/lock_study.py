@@ -34,7 +34,7 @@ LOST_CHIPS = 4096
 FALSE_LOSS_LIMIT = 1e-3
 KEEP_LIMIT = 1e-3
 
-BITS = tuple(range(0x40, 0x201, 0x20))
+BITS = tuple(range(0x10, 0x201, 0x10))
 LOSS_COUNTS = tuple(range(1, 25))
 RESET_LOSS_COUNT = 3
 LOCKED_PERIODS = 1024
@@ -162,7 +162,8 @@ def main():
 
     trials_by_length = {}
     failed = False
-    print(f"SNR {SNR_DB} dB per chip, noise {NOISE_RMS} LSB rms per rail, M = {SEGMENTS}, {args.trials} trials a length")
+    print(f"SNR {SNR_DB} dB per chip, noise {NOISE_RMS} LSB rms per rail, M = {SEGMENTS}, "
+          f"{args.trials} trials a length")
     print(f"{'N':>5} {'locked':>7} {'pull-in periods':>22} {'signal periods':>15} {'noise periods':>14}")
     for length in args.lengths:
         trials = [trial for trial in results if trial.length == length]
@@ -171,7 +172,8 @@ def main():
             if trial not in good:
                 print(f"  N = {length} trial {trial.seed}: {trial.error or 'no lock before the transmitter stopped'}")
         pull_in = [trial.run_period for trial in good]
-        print(f"{length:5d} {len(good):3d}/{len(trials):<3d} {'-' if not pull_in else f'{min(pull_in)}..{max(pull_in)}':>22} "
+        span = f"{min(pull_in)}..{max(pull_in)}" if pull_in else "-"
+        print(f"{length:5d} {len(good):3d}/{len(trials):<3d} {span:>22} "
               f"{sum(t.signal.size for t in good):15d} {sum(t.noise.size for t in good):14d}")
         if not good:
             failed = True

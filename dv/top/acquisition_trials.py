@@ -19,8 +19,8 @@ SETTINGS = AcqSettings(segments=4, detect=0x400, bit=0x200, lock_count=3, loss_c
 
 # Bit threshold and loss count that hold lock at -5 dB per chip, by code length (the lock study)
 LOCK_BANDS = (
-    (15, 30, 0x40, 5),
-    (31, 126, 0x60, 3),
+    (15, 30, 0x30, 4),
+    (31, 126, 0x50, 3),
     (127, 1024, 0x200, 3),
 )
 
