@@ -148,9 +148,11 @@ all but 16 of their chips. The model runs on the same words and must miss exactl
 wholly inside a gap and lose lock on the fourth period of the last one, which confirms the
 stimulus. The block's records must then read 2 missed periods with flag 8 clear for capture 3,
 1 with flag 8 set for capture 5, 1 with it clear for capture 6, 2 with it set and no lock-lost
-flag for capture 8, and 0 elsewhere, while capture 9 ends with the lock-lost flag after 2 to 4
-periods, most of them missed. ``ACQ_EVENTS`` must count 4 missed periods before the last gap.
-Every other tracking test expects no missed period in its records.
+flag for capture 8, and 0 elsewhere, while capture 9 ends with the lock-lost flag and flag 8
+after 2 to 4 periods with 2 missed, because the periods it completes after the loss are not
+decided. ``ACQ_EVENTS`` must count 4 missed periods before the last gap. Every other tracking
+test expects no missed period in its records, except ``top_lock_short_code``, whose records may
+count no more missed periods than ``ACQ_EVENTS`` and may set flag 8 only with a count.
 
 ``top_lock_short_code`` runs a 15-chip code at -5 dB SNR per chip (a random single path with
 its clock and carrier offsets, as in the cold-acquisition trials) with the lock study's

@@ -574,10 +574,16 @@ class LockShortCodeMinus5Db(TrackingTest):
         problems = []
         if model.loss_period is not None or len(model.captures) != self.captures:
             problems.append(f"the model loses lock at period {model.loss_period} with the study's settings")
+        headers = [records.parse_header(record.data) for record in received]
+        counted = sum(header.missed for header in headers)
+        if counted > events >> 16:
+            problems.append(f"records count {counted} missed periods, more than the {events >> 16} of ACQ_EVENTS")
+        for header in headers:
+            if bool(header.flags & records.FLAG_MISS_RUN) and not header.missed:
+                problems.append(f"record {header.sequence}: flag 8 with no missed period")
         if irq & reg.IRQ_LOCK_LOST:
             problems.append(f"IRQ_STATUS {irq:#x} with LOCK_LOST")
-        for record in received:
-            header = records.parse_header(record.data)
+        for header in headers:
             try:
                 self.check_header(header, self.periods, missed=None)
             except TestFailure as error:
@@ -593,7 +599,7 @@ class MissedPeriods(TrackingTest):
     two periods inside capture 3, two across the boundary of captures 5 and 6, and for good from
     two periods before the end of capture 8. Captures 3, 5, 6 and 8 close normally with their
     missed periods counted, flag 8 only on 5 and 8, and the loss ends capture 9 with the lock-lost
-    flag. The model confirms on the same words which periods miss."""
+    flag, flag 8 and 2 missed periods. The model confirms on the same words which periods miss."""
 
     length = 255
     periods = 8
@@ -662,10 +668,11 @@ class MissedPeriods(TrackingTest):
                                     f"lock kept")
                 if header.periods != periods:
                     problems.append(text)
-            else:
-                if not lost or not 2 <= header.periods <= 4 or not 2 <= header.missed <= header.periods:
-                    problems.append(f"{text}; expected the lock-lost flag after 2 to 4 periods, all but the first "
-                                    f"one or two missed")
+            elif not lost or not 2 <= header.periods <= 4 or header.missed != 2 \
+                    or not header.flags & records.FLAG_MISS_RUN:
+                # The loss is declared by period 1, and the periods the capture completes after it
+                # are not decided
+                problems.append(f"{text}; expected the lock-lost flag after 2 to 4 periods, 2 missed and flag 8")
         if not irq & reg.IRQ_LOCK_LOST:
             problems.append(f"IRQ_STATUS {irq:#x} without LOCK_LOST")
         if state not in (reg.STATE_PENDING, reg.STATE_ACQUIRE):
