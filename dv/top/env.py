@@ -496,20 +496,20 @@ class Scoreboard(uvm_subscriber):
         if len(self.errors) >= self.max_errors:
             raise TestFailure(f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}")
 
-    def may_refuse(self, capture, header):
-        """Whether the estimator may answer a code of this record as not computed.
+    def may_refuse(self, capture, header, code):
+        """Whether the estimator may answer code `code` of this record as not computed.
 
-        toa_refusal is "never" for captures spaced apart, where the estimator is idle when each
-        arrives. "spec" follows the specification: a code finds no room only when it arrives less
-        than a two-path estimate after the code two before it, which happens below N = 129 in a run
-        of captures and never to captures that come one at a time. "limit" allows it for every code
-        below N = 129, and "short" for every code below N = 200, which also covers the refusal of
-        captures under 200 chips.
+        toa_refusal is "never" for captures spaced apart, as the work item asks. "spec" follows the
+        specification's room rule: a code finds no room only when it arrives less than a two-path
+        estimate after the code two before it. Below N = 129 that can happen to every code of a run
+        of captures, and to codes 2 and 3 of a single capture, whose codes leave the correlator
+        back to back. "limit" allows it for every code below N = 129, and "short" for every code
+        below N = 200, which also covers the refusal of captures under 200 chips.
         """
         if self.toa_refusal == "never":
             return False
         if self.toa_refusal == "spec":
-            return header.length < LIMIT_ANSWERED_LENGTH and getattr(capture, "back_to_back", True)
+            return header.length < LIMIT_ANSWERED_LENGTH and (getattr(capture, "back_to_back", True) or code >= 2)
         if self.toa_refusal == "limit":
             return header.length < LIMIT_ANSWERED_LENGTH
         return header.length < KEEP_UP_LENGTH
@@ -530,10 +530,10 @@ class Scoreboard(uvm_subscriber):
         if received is None:
             return header, codes
         tally = self.toa_by_length.setdefault((header.length, header.codes), [0, 0])
-        for code, word in zip(codes, received.code_words):
+        for index, (code, word) in enumerate(zip(codes, received.code_words)):
             if not code.toa_computed:
                 continue
-            if word.toa == 0 and self.may_refuse(capture, header):
+            if word.toa == 0 and self.may_refuse(capture, header, index):
                 code.toa = 0
                 code.toa_computed = False
                 header.flags |= records.FLAG_NO_TOA
