@@ -27,6 +27,7 @@ module tbs_control_commit
 );
 
   localparam int unsigned RECORD_BEATS_W = 14;
+  localparam logic [34:0] TIMING_STEP_NOMINAL = {3'd2, 32'd0};
 
   logic [10:0] beats_per_code_q;
   logic [RECORD_BEATS_W-1:0] record_beats_q;
@@ -34,6 +35,7 @@ module tbs_control_commit
   logic [RECORD_BEATS_W-1:0] code_beats;
   logic run_differs_q;
   logic slots_ok;
+  logic tracking_ok;
 
   // Record size of the shadow set, in 16-byte beats
   always_comb begin
@@ -80,6 +82,11 @@ module tbs_control_commit
 
   assign commit_regs_record_fits = 20'(committed_beats_q) <= regs_commit_ring_stride;
 
+  // Tracking runs need a step of exactly 2.0 samples and the tracked bin inside the code
+  assign tracking_ok = regs_commit_run_shadow.mode != MODE_TRACKING ||
+      (regs_commit_run_shadow.timing_step == TIMING_STEP_NOMINAL &&
+       CODE_LEN_W'(regs_commit_run_shadow.bin_offset) < regs_commit_run_shadow.code_length);
+
   // Checks of the shadow set
   always_comb begin
     slots_ok = 1'b1;
@@ -105,7 +112,7 @@ module tbs_control_commit
         endcase
       end
     end
-    commit_regs_shadow_valid = slots_ok &&
+    commit_regs_shadow_valid = slots_ok && tracking_ok &&
         regs_commit_run_shadow.code_length >= CODE_LEN_W'(CODE_LEN_MIN) &&
         regs_commit_run_shadow.code_length <= CODE_LEN_W'(CODE_LEN_MAX) &&
         regs_commit_code_count >= CODE_COUNT_W'(1) &&

@@ -136,6 +136,7 @@ IRQ = {name: 1 << bit for bit, name in enumerate(IRQ_NAMES)}
 SINGLE, COUNTED, CONTINUOUS = 0, 1, 2
 MSEQ, GOLD, MEMORY, UNUSED = 0, 1, 2, 3
 RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
+SHARED_REF, TRACKING = 0, 1
 
 # Header flags and layout (32-bit words within the header)
 FLAGS = ["LOCK_LOST", "SAMPLE_GAP", "SLIPS", "CAPTURES_DROPPED", "RECORDS_DISCARDED", "BUS_ERROR",
@@ -176,6 +177,10 @@ def shadow_fields_ok(config):
         if kind in (MSEQ, GOLD) and not 4 <= degree_a <= 10:
             return False
         if kind == GOLD and not 4 <= degree_b <= 10:
+            return False
+    if config["MODE"] & 1 == TRACKING:
+        step = (config["TIMING_STEP_HI"] & 0x7) << 32 | config["TIMING_STEP_LO"]
+        if step != 2 << 32 or config["BIN_OFFSET"] & 0x3FF >= n:
             return False
     return True
 
@@ -249,6 +254,7 @@ RUN_CFG = Struct([("mode", 1), ("code_length", 11), ("carrier_freq", 32), ("carr
 CAPTURE_START = Struct([("valid", 1), ("tag", 3), ("timestamp", 64)])
 CAPTURE_END = Struct([("valid", 1), ("tag", 3), ("periods_done", 17)])
 CAPTURE_MARK = Struct([("valid", 1), ("tag", 3)])
+PERIOD_DECISION = Struct([("valid", 1), ("tag", 3), ("miss", 1)])
 CAPTURE_SLIP = Struct([("valid", 1), ("tag", 3), ("period", 17), ("bin", 10)])
 CAPTURE_CLIP = Struct([("valid", 1), ("tag", 3), ("count", 5)])
 INGRESS_STATS = Struct([("power", 40), ("peak", 8), ("clip_total", 32), ("dc_i", 12), ("dc_q", 12)])

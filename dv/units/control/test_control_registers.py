@@ -196,6 +196,14 @@ def boundary_cases():
     cases.append({"SLOT1_KIND": spec.MEMORY, "SLOT1_LFSR_A": 0, "SLOT1_LFSR_B": 0})
     cases.append({"SLOT0_KIND": spec.MSEQ, "SLOT0_LFSR_B": 0})
     cases.append({"SLOT1_KIND": spec.MSEQ, "SLOT1_LFSR_B": 0})
+    # Tracking mode: step exactly 2.0 and D below N. Shared-reference mode checks neither.
+    for mode in (spec.SHARED_REF, spec.TRACKING):
+        for step_hi, step_lo in ((2, 0), (2, 1), (1, 0xFFFFFFFF), (3, 0), (0, 0), (7, 0x80000000)):
+            cases.append({"MODE": mode, "TIMING_STEP_HI": step_hi, "TIMING_STEP_LO": step_lo})
+        for n, offset in ((63, 0), (63, 62), (63, 63), (63, 64), (63, 1023), (15, 14), (15, 15),
+                          (1024, 1023), (255, 300)):
+            cases.append({"MODE": mode, "CODE_LENGTH": n, "BIN_OFFSET": offset, "RING_STRIDE": 0x00FFFFF0})
+        cases.append({"MODE": mode, "BIN_OFFSET": 63, "TIMING_STEP_LO": 1})
     for n in (15, 16, 17, 127, 1024):
         for k in (1, 4):
             for fmt in (spec.RAW, spec.TAP_FLOAT, spec.BLOCK_FLOAT):
@@ -246,6 +254,9 @@ async def commit_checks(dut):
         change["CODE_LENGTH"] = rng.choice([14, 15, 31, 255, 1024, 1025])
         change["CODE_COUNT"] = rng.choice([0, 1, 2, 3, 4, 5])
         change["PERIODS"] = rng.choice([0, 1, 7, 65536, 65537])
+        change["MODE"] = rng.choice([spec.SHARED_REF, spec.TRACKING])
+        change["BIN_OFFSET"] = rng.choice([0, 14, 30, 254, 1023])
+        change["TIMING_STEP_LO"] = rng.choice([0, 0, 1])
         cases.append(change)
 
     accepted = refused = ring_refused = 0
@@ -292,6 +303,9 @@ async def commit_checks(dut):
         assert out.run_cfg["code_length"] == committed["CODE_LENGTH"], f"{case}: run N {out.run_cfg}"
         assert out.capture_cfg["code_length"] == committed["CODE_LENGTH"]
         assert out.run_cfg["carrier_freq"] == committed["CARRIER_FREQ"]
+        assert out.run_cfg["mode"] == committed["MODE"], f"{case}: run mode {out.run_cfg}"
+        assert out.run_cfg["timing_step"] == (committed["TIMING_STEP_HI"] << 32 | committed["TIMING_STEP_LO"])
+        assert out.capture_cfg["bin_offset"] == committed["BIN_OFFSET"], f"{case}: D {out.capture_cfg}"
         kinds = [slot["kind"] for slot in spec.run_slots(out.run_cfg)]
         assert kinds == [committed[f"SLOT{s}_KIND"] for s in range(4)], f"{case}: slot kinds {kinds}"
     assert accepted > 20 and refused > 20, f"only {accepted} accepted and {refused} refused cases"
