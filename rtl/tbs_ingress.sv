@@ -177,11 +177,26 @@ module tbs_ingress
   assign ingress_derotator_beat.sample     = beat_sample_q;
 
   // DC loop input
-  logic                       dc_update_q;
-  logic signed [DC_SUM_W-1:0] dc_sum_i_q;
-  logic signed [DC_SUM_W-1:0] dc_sum_q_q;
-  logic signed [DC_SUM_W-1:0] dc_sum_i;
-  logic signed [DC_SUM_W-1:0] dc_sum_q;
+  // The loop's target T is the sum of the four values 4*s of a rail, scaled to 12 fraction bits.
+  // Its shifted part and its low bits depend only on the sums and the shift, so they are formed
+  // here, a cycle ahead of the update, with the shift of the same cycle. The update then shifts
+  // only E. Each rail keeps its own copy of the shift and the mask to halve their fanout.
+  typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
+
+  logic                         dc_update_q;
+  logic signed [  DC_SUM_W-1:0] dc_sum_i;
+  logic signed [  DC_SUM_W-1:0] dc_sum_q;
+  dc_acc_t                      dc_target_i;
+  dc_acc_t                      dc_target_q;
+  logic        [  DC_ACC_W-1:0] dc_mask;
+  logic        [DC_SHIFT_W-1:0] dc_shift_i_q;
+  logic        [DC_SHIFT_W-1:0] dc_shift_q_q;
+  logic        [  DC_ACC_W-1:0] dc_mask_i_q;
+  logic        [  DC_ACC_W-1:0] dc_mask_q_q;
+  dc_acc_t                      dc_target_high_i_q;
+  dc_acc_t                      dc_target_high_q_q;
+  logic        [  DC_ACC_W-1:0] dc_target_low_i_q;
+  logic        [  DC_ACC_W-1:0] dc_target_low_q_q;
 
   always_comb begin
     dc_sum_i = '0;
@@ -191,6 +206,10 @@ module tbs_ingress
       dc_sum_q = dc_sum_q + (DC_SUM_W'(sample_s0[lane].q) <<< CHIP_FRACTION);
     end
   end
+
+  assign dc_target_i = DC_ACC_W'(dc_sum_i) <<< DC_SUM_SHIFT;
+  assign dc_target_q = DC_ACC_W'(dc_sum_q) <<< DC_SUM_SHIFT;
+  assign dc_mask = ~({DC_ACC_W{1'b1}} << control_run_cfg.dc_shift);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,46 +221,104 @@ module tbs_ingress
 
   always_ff @(posedge clk) begin
     if (valid_s0 && measure_s0) begin
-      dc_sum_i_q <= dc_sum_i;
-      dc_sum_q_q <= dc_sum_q;
+      dc_shift_i_q       <= control_run_cfg.dc_shift;
+      dc_shift_q_q       <= control_run_cfg.dc_shift;
+      dc_mask_i_q        <= dc_mask;
+      dc_mask_q_q        <= dc_mask;
+      dc_target_high_i_q <= dc_target_i >>> control_run_cfg.dc_shift;
+      dc_target_high_q_q <= dc_target_q >>> control_run_cfg.dc_shift;
+      dc_target_low_i_q  <= dc_target_i & dc_mask;
+      dc_target_low_q_q  <= dc_target_q & dc_mask;
     end
   end
 
   // DC loop
   // The update is defined per valid cycle, so the recurrence closes in one cycle. We never
   // shift a difference there: (T - E) >>> s is (T >>> s) - (E >>> s), less one where the low s
-  // bits of T are below those of E, so the shifters work beside each other and a single
-  // three-input add with the borrow as carry follows them.
-  typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
+  // bits of T are below those of E, so the shifter works beside the compare and a single
+  // three-input add with the borrow as carry follows them. The compare is a prefix tree rather
+  // than a subtraction, because synthesis would chain it into the add's carry.
+  localparam int unsigned COMPARE_LEVELS = $clog2(DC_ACC_W);
+  localparam int unsigned COMPARE_W = 1 << COMPARE_LEVELS;
 
-  function automatic dc_acc_t dc_next(input dc_acc_t acc, input dc_acc_t target,
-                                      input logic [DC_SHIFT_W-1:0] shift);
-    logic    [DC_ACC_W-1:0] mask;
-    dc_acc_t                acc_high;
-    dc_acc_t                target_high;
-    dc_acc_t                borrow;
-    mask        = ~({DC_ACC_W{1'b1}} << shift);
-    acc_high    = acc >>> shift;
-    target_high = target >>> shift;
-    borrow      = dc_acc_t'((target & mask) < (acc & mask));
-    return acc - acc_high + target_high - borrow;
+  function automatic logic less_than(input logic [DC_ACC_W-1:0] left,
+                                     input logic [DC_ACC_W-1:0] right);
+    logic [COMPARE_W-1:0] less;
+    logic [COMPARE_W-1:0] equal;
+    less  = '0;
+    equal = '1;
+    for (int bit_index = 0; bit_index < DC_ACC_W; bit_index++) begin
+      less[bit_index]  = !left[bit_index] && right[bit_index];
+      equal[bit_index] = left[bit_index] == right[bit_index];
+    end
+    for (int level = 0; level < COMPARE_LEVELS; level++) begin
+      for (int group = 0; group < (COMPARE_W >> (level + 1)); group++) begin
+        less[group]  = less[2*group+1] || (equal[2*group+1] && less[2*group]);
+        equal[group] = equal[2*group+1] && equal[2*group];
+      end
+    end
+    return less[0];
+  endfunction
+
+  // Sum of two words and a carry in, as a parallel-prefix (Kogge-Stone) adder. It is written out
+  // because synthesis maps the loop's add onto a ripple chain, which is too slow here.
+  function automatic logic [DC_ACC_W-1:0] prefix_add(
+      input logic [DC_ACC_W-1:0] left, input logic [DC_ACC_W-1:0] right, input logic carry_in);
+    logic [DC_ACC_W-1:0] propagate;
+    logic [DC_ACC_W-1:0] group_generate;
+    logic [DC_ACC_W-1:0] group_propagate;
+    logic [DC_ACC_W-1:0] sum;
+    propagate = left ^ right;
+    group_generate = left & right;
+    group_generate[0] = group_generate[0] | (propagate[0] & carry_in);
+    group_propagate = propagate;
+    for (int distance = 1; distance < DC_ACC_W; distance = distance * 2) begin
+      for (int bit_index = DC_ACC_W - 1; bit_index >= distance; bit_index--) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-distance]);
+        group_propagate[bit_index] = group_propagate[bit_index] &
+            group_propagate[bit_index-distance];
+      end
+    end
+    sum = propagate ^ {group_generate[DC_ACC_W-2:0], carry_in};
+    return sum;
+  endfunction
+
+  // acc - (acc >>> s) + target_high - borrow is acc + ~(acc >>> s) + target_high + !borrow, one
+  // carry-save stage and one add with the borrow's complement as carry in
+  function automatic dc_acc_t dc_next(
+      input dc_acc_t acc, input dc_acc_t target_high, input logic [DC_ACC_W-1:0] target_low,
+      input logic [DC_ACC_W-1:0] mask, input logic [DC_SHIFT_W-1:0] shift);
+    logic [DC_ACC_W-1:0] acc_high_inverse;
+    logic [DC_ACC_W-1:0] sum_word;
+    logic [DC_ACC_W-1:0] carry_word;
+    logic                borrow;
+    acc_high_inverse = ~(acc >>> shift);
+    sum_word = acc ^ acc_high_inverse ^ target_high;
+    carry_word = {
+      (acc[DC_ACC_W-2:0] & acc_high_inverse[DC_ACC_W-2:0]) |
+                  (acc[DC_ACC_W-2:0] & target_high[DC_ACC_W-2:0]) |
+                  (acc_high_inverse[DC_ACC_W-2:0] & target_high[DC_ACC_W-2:0]),
+      1'b0
+    };
+    borrow = less_than(target_low, acc & mask);
+    return prefix_add(sum_word, carry_word, !borrow);
   endfunction
 
   dc_acc_t dc_acc_i_q;
   dc_acc_t dc_acc_q_q;
-  dc_acc_t dc_target_i;
-  dc_acc_t dc_target_q;
-
-  assign dc_target_i = DC_ACC_W'(dc_sum_i_q) <<< DC_SUM_SHIFT;
-  assign dc_target_q = DC_ACC_W'(dc_sum_q_q) <<< DC_SUM_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_acc_i_q <= '0;
       dc_acc_q_q <= '0;
     end else if (dc_update_q) begin
-      dc_acc_i_q <= dc_next(dc_acc_i_q, dc_target_i, control_run_cfg.dc_shift);
-      dc_acc_q_q <= dc_next(dc_acc_q_q, dc_target_q, control_run_cfg.dc_shift);
+      dc_acc_i_q <= dc_next(
+          dc_acc_i_q, dc_target_high_i_q, dc_target_low_i_q, dc_mask_i_q, dc_shift_i_q
+      );
+      dc_acc_q_q <= dc_next(
+          dc_acc_q_q, dc_target_high_q_q, dc_target_low_q_q, dc_mask_q_q, dc_shift_q_q
+      );
     end
   end
 
@@ -320,6 +397,9 @@ module tbs_ingress
   // The power sum adds in its low 20 bits only. The high part's increment and its all-ones test
   // are taken from the sum into flops every cycle. They are a cycle old, which is safe because a
   // cycle adds less than 2^18, so no carry follows a clear or another carry in the next cycle.
+  // The window setting is registered before it is compared, because a restart reaches every
+  // statistics flop, so a change takes effect a cycle after it reaches the port.
+  logic [WINDOW_LOG2_W-1:0] window_setting_q;
   logic [WINDOW_LOG2_W-1:0] window_log2_q;
   logic [     WINDOW_W-1:0] window_count_q;
   logic [     WINDOW_W-1:0] window_last_q;
@@ -337,7 +417,7 @@ module tbs_ingress
   logic [        ADC_W-1:0] peak_next;
   logic [        ADC_W-1:0] peak_snap_q;
 
-  assign window_restart = window_log2_q != control_run_cfg.stat_log2_window;
+  assign window_restart = window_log2_q != window_setting_q;
   assign window_end = stat_valid_s2 && (window_count_q == window_last_q);
   assign power_low_sum = {1'b0, power_acc_q[POWER_LOW_W-1:0]} + (POWER_LOW_W + 1)'(cycle_power_s2);
   assign power_carry = power_low_sum[POWER_LOW_W];
@@ -363,8 +443,8 @@ module tbs_ingress
       power_snap_q   <= '0;
       peak_snap_q    <= '0;
     end else if (window_restart) begin
-      window_log2_q  <= control_run_cfg.stat_log2_window;
-      window_last_q  <= ~({WINDOW_W{1'b1}} << control_run_cfg.stat_log2_window);
+      window_log2_q  <= window_setting_q;
+      window_last_q  <= ~({WINDOW_W{1'b1}} << window_setting_q);
       window_count_q <= '0;
       power_acc_q    <= '0;
       peak_acc_q     <= '0;
@@ -385,9 +465,11 @@ module tbs_ingress
     if (!rst_n) begin
       power_high_next_q <= POWER_HIGH_W'(1);
       power_high_full_q <= 1'b0;
+      window_setting_q  <= '0;
     end else begin
       power_high_next_q <= power_acc_q[POWER_W-1:POWER_LOW_W] + 1'b1;
       power_high_full_q <= &power_acc_q[POWER_W-1:POWER_LOW_W];
+      window_setting_q  <= control_run_cfg.stat_log2_window;
     end
   end
 

@@ -51,10 +51,10 @@ class IngressModel:
     computed from them when it is checked:
     * the samples of cycle c leave in cycle c + 2 and use the configuration of cycle c + 1;
     * the loop estimate they use holds the updates of cycles up to c - 3, and the update of
-      cycle c uses the shift of cycle c + 2;
+      cycle c uses the shift of cycle c + 1;
     * statistics see the samples of cycle c in cycle c + 3 and show a finished window a cycle
-      later; a change of the window length in cycle u restarts the window and drops the
-      samples of cycle u - 3;
+      later; a change of the window length in cycle u restarts the window a cycle later and
+      drops the samples of cycle u - 2;
     * the clip total holds the beats up to cycle t - 1 and the reported DC value is the one in
       use a cycle earlier.
     """
@@ -85,7 +85,8 @@ class IngressModel:
         self.pending.append(run_start or (self.pending[cycle] and not valid))
 
     def _accumulator(self, cycle):
-        """Loop accumulators after the update of a cycle (needs the configuration of cycle + 2)."""
+        """Loop accumulators after the update of a cycle. The shift is taken with the cycle's sums,
+        a cycle after its samples, so the update uses the configuration of cycle + 1."""
         if cycle < 0:
             return [0, 0]
         while len(self.acc_after) <= cycle:
@@ -94,7 +95,7 @@ class IngressModel:
             valid, data, _, measure = self.inputs[index]
             if valid and measure:
                 samples = rail_values(data)
-                shift = self.configs[index + 2]["dc_shift"]
+                shift = self.configs[index + 1]["dc_shift"]
                 for rail in range(2):
                     total = sum(4 * rails[rail] for rails in samples)
                     acc[rail] += ((total << 10) - acc[rail]) >> shift
@@ -132,7 +133,7 @@ class IngressModel:
         window = self.window
         while self.window_cycle < until:
             cycle = self.window_cycle
-            log2 = self.configs[cycle]["stat_log2_window"]
+            log2 = self.configs[cycle - 1]["stat_log2_window"] if cycle else 0
             if log2 != window["log2"]:
                 window.update(power=0, peak=0, count=0, log2=log2)
             elif cycle >= 3 and self.inputs[cycle - 3][0]:
