@@ -67,6 +67,8 @@ module tbs_control_sequencer
   logic restarting_q;
   logic [31:0] remaining_base_q;
   logic [31:0] remaining_base_next;
+  logic [31:0] remaining_base_less;
+  logic [31:0] remaining_base_more;
   logic remaining_down_q;
   logic remaining_up_q;
   logic remaining_zero;
@@ -268,6 +270,19 @@ module tbs_control_sequencer
     end
   end
 
+  // Step of the base by one, up or down, with its carries from a prefix tree. It is written out
+  // because synthesis otherwise folds the late take and give into a ripple chain.
+  function automatic logic [31:0] step_by_one(input logic [31:0] value, input logic down);
+    logic [31:0] ones;
+    ones = down ? ~value : value;
+    for (int distance = 1; distance < 32; distance = distance * 2) begin
+      for (int bit_index = 31; bit_index >= distance; bit_index--) begin
+        ones[bit_index] = ones[bit_index] & ones[bit_index-distance];
+      end
+    end
+    return value ^ {ones[30:0], 1'b1};
+  endfunction
+
   always_comb begin
     remaining_base_next = remaining_base_q;
     if (run_load) begin
@@ -276,11 +291,14 @@ module tbs_control_sequencer
         default: remaining_base_next = 32'd1;
       endcase
     end else if (remaining_down_q) begin
-      remaining_base_next = remaining_base_q - 1'b1;
+      remaining_base_next = remaining_base_less;
     end else if (remaining_up_q) begin
-      remaining_base_next = remaining_base_q + 1'b1;
+      remaining_base_next = remaining_base_more;
     end
   end
+
+  assign remaining_base_less = step_by_one(remaining_base_q, 1'b1);
+  assign remaining_base_more = step_by_one(remaining_base_q, 1'b0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
