@@ -5,31 +5,32 @@
 // are compared with the detect threshold, derived from a smoothed noise estimate, and a detection
 // is verified on the same phase until the run count reaches the lock count. In lock we hand the
 // phase to the resampler once and count missed code periods from the tracking loops' prompt
-// powers against the bit threshold.
+// powers against the bit threshold, reporting each decision to control with its capture.
 module tbs_acquisition
   import tbs_pkg::*;
 #(
     localparam int unsigned TAKE_W = $clog2(CHIP_LANES + 1),
     localparam int unsigned LANE_W = $clog2(ACQ_LANES)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // Only the mode, the code length and slot 0 are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  run_cfg_t                       control_run_cfg,
-    input  loop_cfg_t                      control_loop_cfg,
-    input  logic                           control_acquisition_enable,
-    input  sample_beat_t                   ingress_derotator_beat,
+    input  run_cfg_t                          control_run_cfg,
+    input  loop_cfg_t                         control_loop_cfg,
+    input  logic                              control_acquisition_enable,
+    input  sample_beat_t                      ingress_derotator_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  prompt_power_t                  tracking_acquisition_prompt,
-    output logic                           acquisition_codegen_restart,
-    output logic          [SLOT_IDX_W-1:0] acquisition_codegen_slot,
-    output logic          [    TAKE_W-1:0] acquisition_codegen_take,
-    input  code_chip_e    [CHIP_LANES-1:0] codegen_acquisition_chip,
-    input  logic                           codegen_acquisition_valid,
-    output acq_align_t                     acquisition_resampler_align,
-    output logic                           acquisition_control_lock,
-    output acq_status_t                    acquisition_control_status
+    input  prompt_power_t                     tracking_acquisition_prompt,
+    output logic                              acquisition_codegen_restart,
+    output logic             [SLOT_IDX_W-1:0] acquisition_codegen_slot,
+    output logic             [    TAKE_W-1:0] acquisition_codegen_take,
+    input  code_chip_e       [CHIP_LANES-1:0] codegen_acquisition_chip,
+    input  logic                              codegen_acquisition_valid,
+    output acq_align_t                        acquisition_resampler_align,
+    output logic                              acquisition_control_lock,
+    output acq_status_t                       acquisition_control_status,
+    output period_decision_t                  acquisition_control_period
 );
 
   localparam int unsigned SUM_W = 16;
@@ -204,7 +205,6 @@ module tbs_acquisition
   /* verilator lint_off UNUSEDSIGNAL */
   logic product_busy;
   logic prompt_busy;
-  logic prompt_result_tag;
   logic detect_ready_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ACQ_NOISE_W-1:0] detect_threshold_q;
@@ -235,6 +235,9 @@ module tbs_acquisition
   logic compare_s2_q;
   logic miss_s2_q;
   logic loss;
+  capture_mark_t prompt_result_capture;
+  capture_mark_t capture_s1_q;
+  capture_mark_t capture_s2_q;
 
   function automatic position_t advance(input position_t position,
                                         input logic [SEGMENTS_W-1:0] segment_count);
@@ -259,7 +262,7 @@ module tbs_acquisition
   endfunction
 
   function automatic logic [ACQ_PHASE_W:0] reduce_phase(input logic [ACQ_PHASE_W:0] phase,
-                                                         input logic [ACQ_PHASE_W:0] period);
+                                                        input logic [ACQ_PHASE_W:0] period);
     return (phase >= period) ? phase - period : phase;
   endfunction
 
@@ -565,11 +568,11 @@ module tbs_acquisition
 
   always_ff @(posedge clk) begin
     if (decide) begin
-      level_s1_q          <= dwell_level;
+      level_s1_q <= dwell_level;
       difference_low_s1_q <= {1'b0, dwell_level[NOISE_LOW_W-1:0]}
           - {1'b0, noise_q[NOISE_LOW_W-1:0]};
-      level_high_s1_q     <= dwell_level[ACQ_NOISE_W-1:NOISE_LOW_W];
-      noise_high_s1_q     <= noise_q[ACQ_NOISE_W-1:NOISE_LOW_W];
+      level_high_s1_q <= dwell_level[ACQ_NOISE_W-1:NOISE_LOW_W];
+      noise_high_s1_q <= noise_q[ACQ_NOISE_W-1:NOISE_LOW_W];
     end
     if (update_s1_q) begin
       difference_s2_q <= {
@@ -588,8 +591,11 @@ module tbs_acquisition
   end
 
   assign noise_next = {
-    NOISE_HIGH_W'($signed({1'b0, noise_q[ACQ_NOISE_W-1:NOISE_LOW_W]}) + step_high_s4_q
-        + $signed({1'b0, sum_low_s4_q[NOISE_LOW_W]})),
+    NOISE_HIGH_W'($signed(
+        {1'b0, noise_q[ACQ_NOISE_W-1:NOISE_LOW_W]}
+    ) + step_high_s4_q + $signed(
+        {1'b0, sum_low_s4_q[NOISE_LOW_W]}
+    )),
     sum_low_s4_q[NOISE_LOW_W-1:0]
   };
 
@@ -729,9 +735,11 @@ module tbs_acquisition
   // Loss count
   assign prompt_issue = tracking_acquisition_prompt.valid && lock_q;
 
+  // The capture of the period's last chip rides along as the product's tag
   tbs_acquisition_multiply #(
-      .X_W(PROMPT_POWER_W),
-      .Y_W(WEIGHT_W)
+      .X_W  (PROMPT_POWER_W),
+      .Y_W  (WEIGHT_W),
+      .TAG_W($bits(capture_mark_t))
   ) u_prompt_product (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -739,9 +747,9 @@ module tbs_acquisition
       .issue_valid   (prompt_issue),
       .issue_x       (tracking_acquisition_prompt.power),
       .issue_y       (segment_weight_q),
-      .issue_tag     (1'b0),
+      .issue_tag     (tracking_acquisition_prompt.capture),
       .result_valid  (prompt_result_valid),
-      .result_tag    (prompt_result_tag),
+      .result_tag    (prompt_result_capture),
       .result_product(prompt_product),
       .busy          (prompt_busy)
   );
@@ -779,6 +787,34 @@ module tbs_acquisition
     end
     if (compare_s1_q) begin
       miss_s2_q <= high_less_s1_q || (high_equal_s1_q && low_not_greater_s1_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prompt_result_valid) begin
+      capture_s1_q <= prompt_result_capture;
+    end
+    if (compare_s1_q) begin
+      capture_s2_q <= capture_s1_q;
+    end
+  end
+
+  // Decisions for control
+  // Every decided period goes out with the capture of its last chip, the loss itself included,
+  // and periods outside a capture are not reported.
+  logic period_decided;
+
+  assign period_decided = lock_q && compare_s2_q && !lock_clear && capture_s2_q.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acquisition_control_period <= '0;
+    end else begin
+      acquisition_control_period.valid <= period_decided;
+      if (period_decided) begin
+        acquisition_control_period.tag  <= capture_s2_q.tag;
+        acquisition_control_period.miss <= miss_s2_q;
+      end
     end
   end
 

@@ -4,83 +4,85 @@
 // the shadow, committed and in-force configuration sets. The sequencer turns START, STOP, ABORT,
 // trigger edges, run-level commits and the lock flags of acquisition and tracking into run starts,
 // loop enables, capture enable and end requests for the chip numberer, and the context table
-// follows every capture from its start to the release of its record. The accumulator's drop marks
-// and the resampler's clip counts are registered here, because each feeds a wide add.
+// follows every capture from its start to the release of its record. The accumulator's drop marks,
+// the resampler's clip counts and the acquisition's period decisions are registered here, because
+// each feeds a wide add.
 module tbs_control
   import tbs_pkg::*;
   import tbs_control_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  trigger_in,
-    input  logic            [    AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  logic            [                2:0] s_axil_awprot,
-    input  logic                                  s_axil_awvalid,
-    output logic                                  s_axil_awready,
-    input  logic            [    AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic            [  AXIL_DATA_W/8-1:0] s_axil_wstrb,
-    input  logic                                  s_axil_wvalid,
-    output logic                                  s_axil_wready,
-    output logic            [                1:0] s_axil_bresp,
-    output logic                                  s_axil_bvalid,
-    input  logic                                  s_axil_bready,
-    input  logic            [    AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  logic            [                2:0] s_axil_arprot,
-    input  logic                                  s_axil_arvalid,
-    output logic                                  s_axil_arready,
-    output logic            [    AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic            [                1:0] s_axil_rresp,
-    output logic                                  s_axil_rvalid,
-    input  logic                                  s_axil_rready,
-    output logic                                  irq,
-    output run_cfg_t                              control_run_cfg,
-    output capture_cfg_t                          control_capture_cfg,
-    output capture_cfg_t    [       CONTEXTS-1:0] control_ctx_cfg,
-    output capture_status_t [       CONTEXTS-1:0] control_ctx_status,
-    output logic            [         TIME_W-1:0] control_time,
-    output logic                                  control_ingress_run_start,
-    output logic                                  control_ingress_dc_measure,
-    output logic                                  control_resampler_capture_enable,
-    output logic                                  control_resampler_end_request,
-    output logic                                  control_resampler_abort,
-    output logic            [          TAG_W-1:0] control_resampler_tag,
-    output logic                                  control_resampler_tag_valid,
-    output capture_mark_t                         control_accumulator_abort,
-    output loop_cfg_t                             control_loop_cfg,
-    output logic                                  control_acquisition_enable,
-    output logic                                  control_tracking_enable,
-    input  logic                                  acquisition_control_lock,
-    input  acq_status_t                           acquisition_control_status,
-    input  logic                                  tracking_control_carrier_lock,
-    input  logic                                  tracking_control_code_lock,
-    input  track_status_t                         tracking_control_status,
-    input  ingress_stats_t                        ingress_control_stats,
-    input  capture_start_t                        resampler_control_start,
-    input  capture_end_t                          resampler_control_end,
-    input  capture_mark_t                         resampler_control_dropped,
-    input  capture_mark_t                         resampler_control_aborted,
-    input  capture_slip_t                         resampler_control_slip,
-    input  capture_mark_t                         resampler_control_gap,
-    input  capture_clip_t                         resampler_control_clip,
-    output logic                                  control_codegen_mem_write,
-    output logic                                  control_codegen_mem_read,
-    output logic            [CODE_MEM_ADDR_W-1:0] control_codegen_mem_addr,
-    output logic            [               31:0] control_codegen_mem_wdata,
-    input  logic                                  codegen_control_mem_rvalid,
-    input  logic            [               31:0] codegen_control_mem_rdata,
-    input  logic                                  accumulator_control_ready,
-    input  logic                                  accumulator_control_clean,
-    input  logic                                  accumulator_control_correlating,
-    input  capture_mark_t                         accumulator_control_dropped,
-    output ring_cfg_t                             control_readout_ring,
-    output logic                                  control_readout_ring_init,
-    input  capture_mark_t                         readout_control_release,
-    input  logic            [               15:0] readout_control_producer,
-    input  logic                                  readout_control_published,
-    input  logic                                  readout_control_discarded,
-    input  logic                                  readout_control_bus_error,
-    input  logic                                  readout_control_fatal,
-    input  logic                                  readout_control_busy
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   trigger_in,
+    input  logic             [    AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic             [                2:0] s_axil_awprot,
+    input  logic                                   s_axil_awvalid,
+    output logic                                   s_axil_awready,
+    input  logic             [    AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic             [  AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                                   s_axil_wvalid,
+    output logic                                   s_axil_wready,
+    output logic             [                1:0] s_axil_bresp,
+    output logic                                   s_axil_bvalid,
+    input  logic                                   s_axil_bready,
+    input  logic             [    AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic             [                2:0] s_axil_arprot,
+    input  logic                                   s_axil_arvalid,
+    output logic                                   s_axil_arready,
+    output logic             [    AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic             [                1:0] s_axil_rresp,
+    output logic                                   s_axil_rvalid,
+    input  logic                                   s_axil_rready,
+    output logic                                   irq,
+    output run_cfg_t                               control_run_cfg,
+    output capture_cfg_t                           control_capture_cfg,
+    output capture_cfg_t     [       CONTEXTS-1:0] control_ctx_cfg,
+    output capture_status_t  [       CONTEXTS-1:0] control_ctx_status,
+    output logic             [         TIME_W-1:0] control_time,
+    output logic                                   control_ingress_run_start,
+    output logic                                   control_ingress_dc_measure,
+    output logic                                   control_resampler_capture_enable,
+    output logic                                   control_resampler_end_request,
+    output logic                                   control_resampler_abort,
+    output logic             [          TAG_W-1:0] control_resampler_tag,
+    output logic                                   control_resampler_tag_valid,
+    output capture_mark_t                          control_accumulator_abort,
+    output loop_cfg_t                              control_loop_cfg,
+    output logic                                   control_acquisition_enable,
+    output logic                                   control_tracking_enable,
+    input  logic                                   acquisition_control_lock,
+    input  acq_status_t                            acquisition_control_status,
+    input  period_decision_t                       acquisition_control_period,
+    input  logic                                   tracking_control_carrier_lock,
+    input  logic                                   tracking_control_code_lock,
+    input  track_status_t                          tracking_control_status,
+    input  ingress_stats_t                         ingress_control_stats,
+    input  capture_start_t                         resampler_control_start,
+    input  capture_end_t                           resampler_control_end,
+    input  capture_mark_t                          resampler_control_dropped,
+    input  capture_mark_t                          resampler_control_aborted,
+    input  capture_slip_t                          resampler_control_slip,
+    input  capture_mark_t                          resampler_control_gap,
+    input  capture_clip_t                          resampler_control_clip,
+    output logic                                   control_codegen_mem_write,
+    output logic                                   control_codegen_mem_read,
+    output logic             [CODE_MEM_ADDR_W-1:0] control_codegen_mem_addr,
+    output logic             [               31:0] control_codegen_mem_wdata,
+    input  logic                                   codegen_control_mem_rvalid,
+    input  logic             [               31:0] codegen_control_mem_rdata,
+    input  logic                                   accumulator_control_ready,
+    input  logic                                   accumulator_control_clean,
+    input  logic                                   accumulator_control_correlating,
+    input  capture_mark_t                          accumulator_control_dropped,
+    output ring_cfg_t                              control_readout_ring,
+    output logic                                   control_readout_ring_init,
+    input  capture_mark_t                          readout_control_release,
+    input  logic             [               15:0] readout_control_producer,
+    input  logic                                   readout_control_published,
+    input  logic                                   readout_control_discarded,
+    input  logic                                   readout_control_bus_error,
+    input  logic                                   readout_control_fatal,
+    input  logic                                   readout_control_busy
 );
 
   // Bus front end and register file
@@ -132,9 +134,11 @@ module tbs_control
   logic [TIME_W-1:0] time_trigger_time;
 
   // Registered event inputs
-  capture_mark_t accumulator_control_dropped_q;
+  logic [TAG_W-1:0] accumulator_control_dropped_tag_q;
+  logic [CONTEXTS-1:0] accumulator_control_dropped_hot_q;
   capture_clip_t resampler_control_clip_q;
   logic resampler_control_dropped_valid_q;
+  period_decision_t acquisition_control_period_q;
 
   // Every register is open to every initiator, so the protection bits are not used. A capture
   // dropped at the chip numberer has no context, so its tag field carries nothing.
@@ -145,18 +149,25 @@ module tbs_control
     assign regs_contexts_slot_kind[s] = control_run_cfg.slot[s].kind;
   end
 
-  // Drop marks and clip counts, one cycle late
+  // Drop marks, clip counts and period decisions, one cycle late
   // A context outlives the last event of its capture by more than a cycle, and a freed tag is
   // not started again within a cycle, so a late mark still lands in the context it names.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accumulator_control_dropped_q <= '0;
+      accumulator_control_dropped_tag_q <= '0;
+      accumulator_control_dropped_hot_q <= '0;
       resampler_control_clip_q <= '0;
       resampler_control_dropped_valid_q <= 1'b0;
+      acquisition_control_period_q <= '0;
     end else begin
-      accumulator_control_dropped_q <= accumulator_control_dropped;
+      accumulator_control_dropped_tag_q <= accumulator_control_dropped.tag;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        accumulator_control_dropped_hot_q[c] <= accumulator_control_dropped.valid &&
+            accumulator_control_dropped.tag == TAG_W'(c);
+      end
       resampler_control_clip_q <= resampler_control_clip;
       resampler_control_dropped_valid_q <= resampler_control_dropped.valid;
+      acquisition_control_period_q <= acquisition_control_period;
     end
   end
 
@@ -318,7 +329,9 @@ module tbs_control
       .resampler_control_slip           (resampler_control_slip),
       .resampler_control_gap            (resampler_control_gap),
       .resampler_control_clip_q         (resampler_control_clip_q),
-      .accumulator_control_dropped_q    (accumulator_control_dropped_q),
+      .acquisition_control_period_q     (acquisition_control_period_q),
+      .accumulator_control_dropped_tag_q(accumulator_control_dropped_tag_q),
+      .accumulator_control_dropped_hot_q(accumulator_control_dropped_hot_q),
       .readout_control_release          (readout_control_release),
       .sequencer_contexts_counted       (sequencer_contexts_counted),
       .sequencer_contexts_lock_lost     (sequencer_contexts_lock_lost),

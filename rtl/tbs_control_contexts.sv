@@ -5,51 +5,62 @@
 // header fields. We offer the lowest free tag to the resampler, load the capture set in force at
 // a start, fold slip, gap, clip, lock-loss and end events into the status, and free a context on
 // release or when the resampler reports that an abort closed its capture. A capture the
-// accumulator drops keeps its context, deaf to events, until the numberer ends or aborts it, so
-// its tag is never offered while the numberer still numbers chips under it. The capture counters
-// live here too.
+// accumulator drops keeps its context, deaf to events, until the numberer ends or aborts it and a
+// short cooling time has passed, so its tag is never offered while the numberer still numbers
+// chips under it or a period decision for it may still arrive. The capture counters live here too.
 module tbs_control_contexts
   import tbs_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  capture_cfg_t                   control_capture_cfg,
-    input  slot_kind_e      [   SLOTS-1:0] regs_contexts_slot_kind,
-    input  capture_start_t                 resampler_control_start,
-    input  capture_end_t                   resampler_control_end,
-    input  logic                           resampler_control_dropped_valid,
-    input  logic                           resampler_control_dropped_valid_q,
-    input  capture_mark_t                  resampler_control_aborted,
-    input  capture_slip_t                  resampler_control_slip,
-    input  capture_mark_t                  resampler_control_gap,
-    input  capture_clip_t                  resampler_control_clip_q,
-    input  capture_mark_t                  accumulator_control_dropped_q,
-    input  capture_mark_t                  readout_control_release,
-    input  logic                           sequencer_contexts_counted,
-    input  logic                           sequencer_contexts_lock_lost,
-    output capture_cfg_t    [CONTEXTS-1:0] control_ctx_cfg,
-    output capture_status_t [CONTEXTS-1:0] control_ctx_status,
-    output logic            [   TAG_W-1:0] control_resampler_tag,
-    output logic                           control_resampler_tag_valid,
-    output capture_mark_t                  control_accumulator_abort,
-    output logic                           contexts_sequencer_running,
-    output logic                           contexts_sequencer_counted_drop,
-    output logic                           contexts_regs_busy,
-    output logic                           contexts_regs_memory_live,
-    output logic                           contexts_regs_drop_event,
-    output logic            [        31:0] contexts_regs_captures_started,
-    output logic            [        31:0] contexts_regs_captures_dropped,
-    output logic            [        31:0] contexts_regs_slip_total,
-    output logic            [        31:0] contexts_regs_slip_last
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  capture_cfg_t                    control_capture_cfg,
+    input  slot_kind_e       [   SLOTS-1:0] regs_contexts_slot_kind,
+    input  capture_start_t                  resampler_control_start,
+    input  capture_end_t                    resampler_control_end,
+    input  logic                            resampler_control_dropped_valid,
+    input  logic                            resampler_control_dropped_valid_q,
+    input  capture_mark_t                   resampler_control_aborted,
+    input  capture_slip_t                   resampler_control_slip,
+    input  capture_mark_t                   resampler_control_gap,
+    input  capture_clip_t                   resampler_control_clip_q,
+    input  period_decision_t                acquisition_control_period_q,
+    input  logic             [   TAG_W-1:0] accumulator_control_dropped_tag_q,
+    input  logic             [CONTEXTS-1:0] accumulator_control_dropped_hot_q,
+    input  capture_mark_t                   readout_control_release,
+    input  logic                            sequencer_contexts_counted,
+    input  logic                            sequencer_contexts_lock_lost,
+    output capture_cfg_t     [CONTEXTS-1:0] control_ctx_cfg,
+    output capture_status_t  [CONTEXTS-1:0] control_ctx_status,
+    output logic             [   TAG_W-1:0] control_resampler_tag,
+    output logic                            control_resampler_tag_valid,
+    output capture_mark_t                   control_accumulator_abort,
+    output logic                            contexts_sequencer_running,
+    output logic                            contexts_sequencer_counted_drop,
+    output logic                            contexts_regs_busy,
+    output logic                            contexts_regs_memory_live,
+    output logic                            contexts_regs_drop_event,
+    output logic             [        31:0] contexts_regs_captures_started,
+    output logic             [        31:0] contexts_regs_captures_dropped,
+    output logic             [        31:0] contexts_regs_slip_total,
+    output logic             [        31:0] contexts_regs_slip_last
 );
 
   localparam logic [15:0] COUNT16_MAX = '1;
   localparam logic [31:0] COUNT32_MAX = '1;
+  localparam logic [MISSED_COUNT_W-1:0] MISSED_MAX = '1;
+  // A period decision reaches us at most 24 cycles after the numberer reported the end of the
+  // capture that holds the period's last chip, so a dropped capture's tag waits this long before
+  // it is offered again and no late decision can land in the next capture to take it
+  localparam int unsigned COOL_CYCLES = 32;
+  localparam int unsigned COOL_W = $clog2(COOL_CYCLES + 1);
   localparam int unsigned CLIP_LOW_W = 8;
   localparam int unsigned CLIP_HIGH_W = 32 - CLIP_LOW_W;
 
   logic [CONTEXTS-1:0] allocated_q;
   logic [CONTEXTS-1:0] dropped_q;
+  logic [CONTEXTS-1:0] cooling_q;
+  logic [CONTEXTS-1:0] cool_start;
+  logic [COOL_W-1:0] cool_count_q[CONTEXTS];
   logic [CONTEXTS-1:0] counted_q;
   logic [CONTEXTS-1:0] uses_memory_q;
   capture_cfg_t [CONTEXTS-1:0] cfg_q;
@@ -69,6 +80,7 @@ module tbs_control_contexts
   logic [PERIOD_W-1:0] count_slip_period_q;
   logic [BIN_IDX_W-1:0] count_slip_bin_q;
   logic [31:0] captures_started_q;
+  logic [31:0] captures_started_next;
   logic [31:0] captures_dropped_q;
   logic [15:0] slip_total_low_q;
   logic [15:0] slip_total_high_q;
@@ -82,13 +94,15 @@ module tbs_control_contexts
   logic [TAG_W-1:0] offer_tag;
   logic offer_valid;
 
+  logic [CONTEXTS-1:0] drop_select;
   logic accumulator_drop_hit;
   logic accumulator_drop_ended;
   logic abort_hit;
   logic abort_hands_on;
   logic abort_of_start;
-  logic [17:0] dropped_base;
-  logic [17:0] dropped_with[CONTEXTS];
+  logic [15:0] dropped_drop_amount;
+  logic [15:0] abort_amount_q;
+  logic [15:0] drop_amount_q;
   logic [17:0] dropped_sum;
   logic [15:0] dropped_pending;
   logic [1:0] drops_now;
@@ -99,12 +113,12 @@ module tbs_control_contexts
   // Drops and aborts
   // A drop only counts for a context that still takes events. When the numberer has already
   // ended the capture, the context goes at once, otherwise it waits for the end mark.
-  assign accumulator_drop_hit = accumulator_control_dropped_q.valid &&
-      allocated_q[accumulator_control_dropped_q.tag] &&
-      !dropped_q[accumulator_control_dropped_q.tag];
-  assign accumulator_drop_ended = status_q[accumulator_control_dropped_q.tag].ended ||
+  // The mark also comes decoded, so the count it hands on is picked without a decoder
+  assign drop_select = accumulator_control_dropped_hot_q & allocated_q & ~dropped_q;
+  assign accumulator_drop_hit = |drop_select;
+  assign accumulator_drop_ended = status_q[accumulator_control_dropped_tag_q].ended ||
       (resampler_control_end.valid &&
-       resampler_control_end.tag == accumulator_control_dropped_q.tag);
+       resampler_control_end.tag == accumulator_control_dropped_tag_q);
   assign abort_of_start = resampler_control_start.valid && resampler_control_aborted.valid &&
       resampler_control_start.tag == resampler_control_aborted.tag;
   assign abort_hit = resampler_control_aborted.valid &&
@@ -112,15 +126,17 @@ module tbs_control_contexts
   assign abort_hands_on = resampler_control_aborted.valid &&
       allocated_q[resampler_control_aborted.tag] && !dropped_q[resampler_control_aborted.tag] &&
       !(accumulator_drop_hit &&
-        accumulator_control_dropped_q.tag == resampler_control_aborted.tag);
+        accumulator_control_dropped_tag_q == resampler_control_aborted.tag);
 
   // Allocation and release
   // A free request for a context that is not allocated is ignored, so a late mark can never
-  // take away the context of a capture that started in the same cycle.
+  // take away the context of a capture that started in the same cycle. A dropped capture that
+  // has ended cools for COOL_CYCLES before its context is freed.
   always_comb begin
     allocate_mask = '0;
     free_mask = '0;
     dropped_set = '0;
+    cool_start = '0;
     if (resampler_control_start.valid) begin
       allocate_mask[resampler_control_start.tag] = 1'b1;
     end
@@ -128,19 +144,43 @@ module tbs_control_contexts
       free_mask[readout_control_release.tag] = 1'b1;
     end
     if (accumulator_drop_hit) begin
+      dropped_set[accumulator_control_dropped_tag_q] = 1'b1;
       if (accumulator_drop_ended) begin
-        free_mask[accumulator_control_dropped_q.tag] = 1'b1;
-      end else begin
-        dropped_set[accumulator_control_dropped_q.tag] = 1'b1;
+        cool_start[accumulator_control_dropped_tag_q] = 1'b1;
       end
     end
-    if (resampler_control_end.valid && dropped_q[resampler_control_end.tag]) begin
-      free_mask[resampler_control_end.tag] = 1'b1;
+    if (resampler_control_end.valid && dropped_q[resampler_control_end.tag] &&
+        !cooling_q[resampler_control_end.tag]) begin
+      cool_start[resampler_control_end.tag] = 1'b1;
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (cooling_q[c] && cool_count_q[c] == COOL_W'(1)) begin
+        free_mask[c] = 1'b1;
+      end
     end
     if (abort_hit) begin
       free_mask[resampler_control_aborted.tag] = 1'b1;
     end
     allocated_next = (allocated_q | allocate_mask) & ~free_mask;
+  end
+
+  // Cooling of dropped captures
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cooling_q <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        cool_count_q[c] <= '0;
+      end
+    end else begin
+      cooling_q <= (cooling_q | cool_start) & allocated_next;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (cool_start[c]) begin
+          cool_count_q[c] <= COOL_W'(COOL_CYCLES);
+        end else if (cooling_q[c]) begin
+          cool_count_q[c] <= cool_count_q[c] - 1'b1;
+        end
+      end
+    end
   end
 
   // Lowest free tag, offered from the cycle after a start
@@ -176,19 +216,30 @@ module tbs_control_contexts
   // numberer's drop mark is taken a cycle late, like the accumulator's, to keep the port out of
   // this sum. The numberer never drops a capture and starts the next one within two cycles, so
   // the late mark still counts toward the capture after it.
-  // The abort mark arrives late in the cycle, so the sum is formed with every context's own
-  // count beforehand and the aborted tag only picks one of them.
+  // The counts that an aborted or dropped capture hands on are picked into registers and added a
+  // cycle later, which keeps the abort port and the drop mark's context lookup out of the sum. The
+  // drop itself still counts at once. A start never follows an abort within 32 cycles or the
+  // accumulator's drop of the capture before it within a cycle, so the counts reach the next
+  // capture.
   always_comb begin
     drops_now = 2'(resampler_control_dropped_valid_q) + 2'(accumulator_drop_hit);
-    dropped_base = 18'(dropped_since_q) + 18'(drops_now);
-    if (accumulator_drop_hit) begin
-      dropped_base = dropped_base + 18'(status_q[accumulator_control_dropped_q.tag].dropped_before);
-    end
+    dropped_drop_amount = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      dropped_with[c] = dropped_base + 18'(status_q[c].dropped_before);
+      dropped_drop_amount |= drop_select[c] ? status_q[c].dropped_before : '0;
     end
-    dropped_sum = abort_hands_on ? dropped_with[resampler_control_aborted.tag] : dropped_base;
+    dropped_sum = 18'(dropped_since_q) + 18'(drops_now) + 18'(drop_amount_q) + 18'(abort_amount_q);
     dropped_pending = (dropped_sum > 18'(COUNT16_MAX)) ? COUNT16_MAX : dropped_sum[15:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_amount_q <= '0;
+      drop_amount_q  <= '0;
+    end else begin
+      abort_amount_q <= abort_hands_on ? status_q[resampler_control_aborted.tag].dropped_before :
+          '0;
+      drop_amount_q <= dropped_drop_amount;
+    end
   end
 
   always_comb begin
@@ -234,6 +285,7 @@ module tbs_control_contexts
     logic gap_hit;
     logic clip_hit;
     logic lock_hit;
+    logic period_hit;
     logic update;
     logic [CLIP_LOW_W:0] clip_low_sum;
     logic clip_carry;
@@ -259,7 +311,12 @@ module tbs_control_contexts
     // whose start is still on its way carry the flag
     assign lock_hit = live && sequencer_contexts_lock_lost &&
         (start_hit || (running_valid_q && running_tag_q == TAG_W'(i)));
-    assign update = start_hit || end_hit || slip_hit || gap_hit || clip_hit || lock_hit;
+    // A decision counts in a context that still takes events, ended or not, and never in the
+    // start cycle of its next capture
+    assign period_hit = live && !start_hit && acquisition_control_period_q.valid &&
+        acquisition_control_period_q.tag == TAG_W'(i);
+    assign update = start_hit || end_hit || slip_hit || gap_hit || clip_hit || lock_hit ||
+        period_hit;
 
     always_comb begin
       status_next = start_hit ? start_status : status_q[i];
@@ -277,6 +334,12 @@ module tbs_control_contexts
       end
       if (lock_hit) begin
         status_next.lock_lost = 1'b1;
+      end
+      if (period_hit) begin
+        status_next.miss_run = acquisition_control_period_q.miss;
+        if (acquisition_control_period_q.miss && status_q[i].missed_periods != MISSED_MAX) begin
+          status_next.missed_periods = status_q[i].missed_periods + 1'b1;
+        end
       end
       if (start_hit) begin
         status_next.clip_count = clip_hit ? 32'(resampler_control_clip_q.count) : '0;
@@ -333,6 +396,21 @@ module tbs_control_contexts
   end
 
   // Counters
+  // The capture count's carries come from a prefix tree, because a ripple increment of 32 bits
+  // takes the whole cycle.
+  function automatic logic [31:0] increment(input logic [31:0] value);
+    logic [31:0] ones;
+    ones = value;
+    for (int distance = 1; distance < 32; distance = distance * 2) begin
+      for (int bit_index = 31; bit_index >= distance; bit_index--) begin
+        ones[bit_index] = ones[bit_index] & ones[bit_index-distance];
+      end
+    end
+    return value ^ {ones[30:0], 1'b1};
+  endfunction
+
+  assign captures_started_next = increment(captures_started_q);
+
   // The 32-bit counters take their events a cycle late, which keeps the event ports out of the
   // adders. Two captures start at least seven cycles apart, so a start still reads a sequence
   // number that includes every capture before it.
@@ -352,7 +430,7 @@ module tbs_control_contexts
       slip_total_high_next_q <= 16'd1;
       slip_last_q <= '0;
     end else begin
-      counted_drop_q <= accumulator_drop_hit && counted_q[accumulator_control_dropped_q.tag];
+      counted_drop_q <= accumulator_drop_hit && counted_q[accumulator_control_dropped_tag_q];
       if (resampler_control_start.valid && !abort_of_start) begin
         dropped_since_q <= '0;
       end else begin
@@ -366,7 +444,7 @@ module tbs_control_contexts
         count_slip_bin_q <= resampler_control_slip.bin;
       end
       if (count_start_q) begin
-        captures_started_q <= captures_started_q + 1'b1;
+        captures_started_q <= captures_started_next;
       end
       if (count_drops_q != 2'd0) begin
         captures_dropped_q <= captures_dropped_q + 32'(count_drops_q);
@@ -389,8 +467,8 @@ module tbs_control_contexts
   assign control_accumulator_abort = abort_q;
   assign contexts_sequencer_running = running_valid_q;
   assign contexts_sequencer_counted_drop = counted_drop_q;
-  assign contexts_regs_busy = |allocated_q;
-  assign contexts_regs_memory_live = |(allocated_q & uses_memory_q);
+  assign contexts_regs_busy = |(allocated_q & ~cooling_q);
+  assign contexts_regs_memory_live = |(allocated_q & ~cooling_q & uses_memory_q);
   assign contexts_regs_drop_event = (drops_now != 2'd0);
   assign contexts_regs_captures_started = captures_started_q;
   assign contexts_regs_captures_dropped = captures_dropped_q;

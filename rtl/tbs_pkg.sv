@@ -337,20 +337,30 @@ package tbs_pkg;
 
   // One chip of the resampler's stream as tracking sees it, ahead of the elastic buffer.
   // code_phase is (bin - D) mod N, the chip's index in the code, and aligned is set on chips
-  // numbered after the run's acquired alignment took effect
+  // numbered after the run's acquired alignment took effect. capture names the capture that
+  // holds the chip, valid only inside a capture that took a context
   typedef struct packed {
     logic valid;
     logic aligned;
     chip_sample_t ontime;
     chip_sample_t midchip;
     logic [BIN_IDX_W-1:0] code_phase;
+    capture_mark_t capture;
   } track_chip_t;
 
-  // Prompt power of one code period, for the loss count
+  // Prompt power of one code period, for the loss count, with the capture of its last chip
   typedef struct packed {
     logic valid;
     logic [PROMPT_POWER_W-1:0] power;
+    capture_mark_t capture;
   } prompt_power_t;
+
+  // Bit-threshold decision of one period in lock, for the capture that holds its last chip
+  typedef struct packed {
+    logic valid;
+    logic [TAG_W-1:0] tag;
+    logic miss;
+  } period_decision_t;
 
   typedef struct packed {
     acq_state_e state;

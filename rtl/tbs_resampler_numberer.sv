@@ -4,7 +4,7 @@
 // on a bin-0 chip while control enables them, and end on the bin N-1 chip of their last period,
 // which is the P-th or the one in which control asked to end. We also mark each chip's slip
 // unit and bank for the elastic buffer, raise the capture events for control, and copy every
-// chip of the run to tracking with its code phase.
+// chip of the run to tracking with its code phase and capture.
 module tbs_resampler_numberer
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -107,6 +107,7 @@ module tbs_resampler_numberer
   chip_sample_t track_ontime_q[CHIP_LANES];
   chip_sample_t track_midchip_q[CHIP_LANES];
   logic [BIN_IDX_W-1:0] track_phase_q[CHIP_LANES];
+  capture_mark_t track_capture_q[CHIP_LANES];
 
   // Event stage
   logic start_n0_q;
@@ -415,6 +416,8 @@ module tbs_resampler_numberer
         track_ontime_q[index] <= lane_data_q[index].chip.ontime;
         track_midchip_q[index] <= lane_data_q[index].chip.midchip;
         track_phase_q[index] <= track_phase[index];
+        track_capture_q[index].valid <= lane_keep_q[index];
+        track_capture_q[index].tag <= lane_data_q[index].chip.tag;
       end
     end
   end
@@ -426,6 +429,7 @@ module tbs_resampler_numberer
       resampler_tracking_chip[index].ontime = track_ontime_q[index];
       resampler_tracking_chip[index].midchip = track_midchip_q[index];
       resampler_tracking_chip[index].code_phase = track_phase_q[index];
+      resampler_tracking_chip[index].capture = track_capture_q[index];
     end
   end
 

@@ -131,6 +131,7 @@ module tbs_top
   acq_align_t                       acquisition_resampler_align;
   logic                             acquisition_control_lock;
   acq_status_t                      acquisition_control_status;
+  period_decision_t                 acquisition_control_period;
   track_chip_t [CHIP_LANES-1:0]     resampler_tracking_chip;
   prompt_power_t                    tracking_acquisition_prompt;
   logic signed [31:0]               tracking_derotator_freq;
@@ -227,6 +228,7 @@ module tbs_top
     .control_tracking_enable          (control_tracking_enable),
     .acquisition_control_lock         (acquisition_control_lock),
     .acquisition_control_status       (acquisition_control_status),
+    .acquisition_control_period       (acquisition_control_period),
     .tracking_control_carrier_lock    (tracking_control_carrier_lock),
     .tracking_control_code_lock       (tracking_control_code_lock),
     .tracking_control_status          (tracking_control_status),
@@ -295,7 +297,8 @@ module tbs_top
     .codegen_acquisition_valid    (codegen_acquisition_valid),
     .acquisition_resampler_align  (acquisition_resampler_align),
     .acquisition_control_lock     (acquisition_control_lock),
-    .acquisition_control_status   (acquisition_control_status)
+    .acquisition_control_status   (acquisition_control_status),
+    .acquisition_control_period   (acquisition_control_period)
   );
 
   tbs_derotator u_derotator (

@@ -51,6 +51,7 @@ module tbs_tracking
   // Fingers
   logic            fingers_loops_valid;
   period_fingers_t fingers_loops_period;
+  capture_mark_t   fingers_loops_capture;
 
   tbs_tracking_fingers u_fingers (
       .clk                     (clk),
@@ -64,7 +65,8 @@ module tbs_tracking
       .codegen_tracking_chip   (codegen_tracking_chip),
       .codegen_tracking_valid  (codegen_tracking_valid),
       .fingers_loops_valid     (fingers_loops_valid),
-      .fingers_loops_period    (fingers_loops_period)
+      .fingers_loops_period    (fingers_loops_period),
+      .fingers_loops_capture   (fingers_loops_capture)
   );
 
   // Vectors
@@ -86,6 +88,7 @@ module tbs_tracking
       .loops_vectors_fll_done     (loops_vectors_fll_done),
       .fingers_loops_valid        (fingers_loops_valid),
       .fingers_loops_period       (fingers_loops_period),
+      .fingers_loops_capture      (fingers_loops_capture),
       .tracking_acquisition_prompt(prompt),
       .cordic_in_valid            (cordic_in_valid),
       .cordic_in_tag              (cordic_in_tag),
@@ -153,6 +156,7 @@ module tbs_tracking
   // already registered when the enable falls are dropped at the port.
   assign tracking_acquisition_prompt.valid = enable && prompt.valid;
   assign tracking_acquisition_prompt.power = prompt.power;
+  assign tracking_acquisition_prompt.capture = prompt.capture;
 
   assign tracking_derotator_update = run_start || (enable && loop_derotator_update);
   assign tracking_derotator_freq = run_start ? '0 : loop_derotator_freq;

@@ -3,7 +3,8 @@
 // Chips of the resampler's stream enter a small FIFO from the first aligned chip of code phase 0
 // on, and leave it paired with replica chips of slot 0, up to three a cycle while the replica is
 // valid. Each pair adds its prompt, early and late terms to the period sums, and the sums of
-// every complete period of N chips leave on fingers_loops_period.
+// every complete period of N chips leave on fingers_loops_period, with the capture of the
+// period's last chip.
 module tbs_tracking_fingers
   import tbs_pkg::*;
   import tbs_tracking_pkg::*;
@@ -19,7 +20,8 @@ module tbs_tracking_fingers
     input  code_chip_e      [CHIP_LANES-1:0] codegen_tracking_chip,
     input  logic                             codegen_tracking_valid,
     output logic                             fingers_loops_valid,
-    output period_fingers_t                  fingers_loops_period
+    output period_fingers_t                  fingers_loops_period,
+    output capture_mark_t                    fingers_loops_capture
 );
 
   localparam int unsigned PTR_W = $clog2(CHIP_FIFO_DEPTH);
@@ -27,8 +29,9 @@ module tbs_tracking_fingers
   localparam int unsigned LANE_W = 2;
 
   typedef struct packed {
-    chip_sample_t ontime;
-    chip_sample_t midchip;
+    chip_sample_t  ontime;
+    chip_sample_t  midchip;
+    capture_mark_t capture;
   } chip_pair_t;
 
   function automatic logic signed [TERM_W-1:0] signed_term(input logic signed [CHIP_W-1:0] value,
@@ -176,7 +179,8 @@ module tbs_tracking_fingers
       if (lane_write[lane]) begin
         fifo_q[PTR_W'(write_ptr_q+PTR_W'(write_offset[lane]))] <= '{
             ontime: chip_in_q[lane].ontime,
-            midchip: chip_in_q[lane].midchip
+            midchip: chip_in_q[lane].midchip,
+            capture: chip_in_q[lane].capture
         };
       end
     end
@@ -201,14 +205,15 @@ module tbs_tracking_fingers
   // Pairing with the replica
   // A group of up to three chips may close one period and open the next, so each lane is
   // marked with the period it belongs to and the sums never wait at a boundary.
-  logic         [CODE_LEN_W-1:0] position_q;
-  logic         [CODE_LEN_W-1:0] chips_left;
-  logic                          period_last;
-  logic         [CHIP_LANES-1:0] lane_next;
-  chip_sample_t                  early_q;
-  chip_sample_t                  last_read_midchip;
-  chip_pair_t   [CHIP_LANES-1:0] read_pair;
-  chip_sample_t [CHIP_LANES-1:0] read_early;
+  logic          [CODE_LEN_W-1:0] position_q;
+  logic          [CODE_LEN_W-1:0] chips_left;
+  logic                           period_last;
+  logic          [CHIP_LANES-1:0] lane_next;
+  chip_sample_t                   early_q;
+  chip_sample_t                   last_read_midchip;
+  chip_pair_t    [CHIP_LANES-1:0] read_pair;
+  chip_sample_t  [CHIP_LANES-1:0] read_early;
+  capture_mark_t                  last_capture;
 
   assign chips_left = code_length - position_q;
 
@@ -240,6 +245,16 @@ module tbs_tracking_fingers
     end
   end
 
+  // Capture of the chip that closes the period
+  always_comb begin
+    last_capture = '0;
+    for (int lane = 0; lane < CHIP_LANES; lane++) begin
+      if (CODE_LEN_W'(lane + 1) == chips_left) begin
+        last_capture = read_pair[lane].capture;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
@@ -261,12 +276,13 @@ module tbs_tracking_fingers
   end
 
   // Stage 1: terms
-  logic  [CHIP_LANES-1:0] term_valid_s1;
-  logic  [CHIP_LANES-1:0] term_next_s1;
-  logic                   last_s1;
-  term_t [CHIP_LANES-1:0] prompt_s1;
-  term_t [CHIP_LANES-1:0] early_s1;
-  term_t [CHIP_LANES-1:0] late_s1;
+  logic          [CHIP_LANES-1:0] term_valid_s1;
+  logic          [CHIP_LANES-1:0] term_next_s1;
+  logic                           last_s1;
+  capture_mark_t                  last_capture_s1;
+  term_t         [CHIP_LANES-1:0] prompt_s1;
+  term_t         [CHIP_LANES-1:0] early_s1;
+  term_t         [CHIP_LANES-1:0] late_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,6 +300,12 @@ module tbs_tracking_fingers
   end
 
   always_ff @(posedge clk) begin
+    if (period_last) begin
+      last_capture_s1 <= last_capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     term_next_s1 <= lane_next;
     for (int lane = 0; lane < CHIP_LANES; lane++) begin
       prompt_s1[lane] <= chip_term(read_pair[lane].ontime, codegen_tracking_chip[lane]);
@@ -295,6 +317,7 @@ module tbs_tracking_fingers
   // Stage 2: group sums, split at the period boundary
   logic            valid_s2;
   logic            last_s2;
+  capture_mark_t   last_capture_s2;
   period_fingers_t closing_s2;
   period_fingers_t opening_s2;
 
@@ -326,6 +349,12 @@ module tbs_tracking_fingers
     end else begin
       valid_s2 <= term_valid_s1[0];
       last_s2  <= last_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_s1) begin
+      last_capture_s2 <= last_capture_s1;
     end
   end
 
@@ -372,7 +401,8 @@ module tbs_tracking_fingers
 
   always_ff @(posedge clk) begin
     if (valid_s2 && last_s2) begin
-      fingers_loops_period <= running_next;
+      fingers_loops_period  <= running_next;
+      fingers_loops_capture <= last_capture_s2;
     end
   end
 

@@ -18,6 +18,7 @@ module tbs_tracking_vectors
     input  logic                  loops_vectors_fll_done,
     input  logic                  fingers_loops_valid,
     input  period_fingers_t       fingers_loops_period,
+    input  capture_mark_t         fingers_loops_capture,
     output prompt_power_t         tracking_acquisition_prompt,
     output logic                  cordic_in_valid,
     output vector_kind_e          cordic_in_tag,
@@ -87,6 +88,9 @@ module tbs_tracking_vectors
   logic                         power_valid_s1;
   logic                         power_valid_s2;
   period_value_t                prompt_s0;
+  capture_mark_t                capture_s0;
+  capture_mark_t                capture_s1;
+  capture_mark_t                capture_s2;
   partial_t                     partial_i_s1;
   partial_t                     partial_q_s1;
   logic signed   [SQUARE_W-1:0] square_i_s2;
@@ -111,6 +115,7 @@ module tbs_tracking_vectors
       if (power_valid_s2) begin
         tracking_acquisition_prompt.power <= PROMPT_POWER_W'(square_i_s2)
             + PROMPT_POWER_W'(square_q_s2);
+        tracking_acquisition_prompt.capture <= capture_s2;
       end
     end
   end
@@ -119,15 +124,18 @@ module tbs_tracking_vectors
   // the FLL, and the half products need the whole cycle.
   always_ff @(posedge clk) begin
     if (fingers_loops_valid) begin
-      prompt_s0 <= fingers_loops_period.prompt;
+      prompt_s0  <= fingers_loops_period.prompt;
+      capture_s0 <= fingers_loops_capture;
     end
     if (power_valid_s0) begin
       partial_i_s1 <= partial_squares(prompt_s0.i);
       partial_q_s1 <= partial_squares(prompt_s0.q);
+      capture_s1   <= capture_s0;
     end
     if (power_valid_s1) begin
       square_i_s2 <= square(partial_i_s1);
       square_q_s2 <= square(partial_q_s1);
+      capture_s2  <= capture_s1;
     end
   end
 

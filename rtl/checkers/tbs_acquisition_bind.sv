@@ -25,5 +25,6 @@ bind tbs_acquisition tbs_acquisition_checker u_acquisition_checker (
     .product_tag                (product_result_tag),
     .product_busy               (product_busy),
     .lock_count                 (lock_count),
-    .period_half_chips          (period_half_chips_q)
+    .period_half_chips          (period_half_chips_q),
+    .acquisition_control_period (acquisition_control_period)
 );

@@ -8,32 +8,33 @@ module tbs_acquisition_checker
 ) (
     // Events and status come whole, and the checker reads only a few of their fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          control_acquisition_enable,
-    input prompt_power_t                 tracking_acquisition_prompt,
-    input logic                          acquisition_codegen_restart,
-    input logic          [   TAKE_W-1:0] acquisition_codegen_take,
-    input logic                          codegen_acquisition_valid,
-    input acq_align_t                    acquisition_resampler_align,
-    input logic                          acquisition_control_lock,
-    input acq_status_t                   acquisition_control_status,
-    input logic          [          1:0] replica_read,
-    input logic          [  COUNT_W-1:0] replica_count,
-    input logic                          replica_skip,
-    input logic          [   SKIP_W-1:0] replica_skip_chips,
-    input logic                          decision_pending,
-    input logic                          decide,
-    input logic                          first_dwell,
-    input logic                          detect_ready,
-    input logic                          thresholds_ready,
-    input logic                          noise_changed,
-    input logic                          bit_issue,
-    input logic                          product_valid,
-    input logic          [          1:0] product_tag,
-    input logic                          product_busy,
-    input logic          [          7:0] lock_count,
-    input logic          [ACQ_PHASE_W:0] period_half_chips
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             control_acquisition_enable,
+    input prompt_power_t                    tracking_acquisition_prompt,
+    input logic                             acquisition_codegen_restart,
+    input logic             [   TAKE_W-1:0] acquisition_codegen_take,
+    input logic                             codegen_acquisition_valid,
+    input acq_align_t                       acquisition_resampler_align,
+    input logic                             acquisition_control_lock,
+    input acq_status_t                      acquisition_control_status,
+    input logic             [          1:0] replica_read,
+    input logic             [  COUNT_W-1:0] replica_count,
+    input logic                             replica_skip,
+    input logic             [   SKIP_W-1:0] replica_skip_chips,
+    input logic                             decision_pending,
+    input logic                             decide,
+    input logic                             first_dwell,
+    input logic                             detect_ready,
+    input logic                             thresholds_ready,
+    input logic                             noise_changed,
+    input logic                             bit_issue,
+    input logic                             product_valid,
+    input logic             [          1:0] product_tag,
+    input logic                             product_busy,
+    input logic             [          7:0] lock_count,
+    input logic             [ACQ_PHASE_W:0] period_half_chips,
+    input period_decision_t                 acquisition_control_period
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -65,8 +66,7 @@ module tbs_acquisition_checker
   assert property (@(posedge clk) disable iff (!rst_n) decision_pending |-> (replica_read == '0))
   else $error("tbs_acquisition: next dwell started before the decision");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (decide && !first_dwell) |-> detect_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) (decide && !first_dwell) |-> detect_ready)
   else $error("tbs_acquisition: decision with a stale detect threshold");
 
   // Threshold multiplier
@@ -133,5 +133,47 @@ module tbs_acquisition_checker
       (acquisition_control_status.state inside {ACQ_IDLE, ACQ_SEARCH})
           |-> (acquisition_control_status.run_count == '0))
   else $error("tbs_acquisition: run count outside verification and lock");
+
+  // Period decisions
+  // Every prompt of a period in a capture, taken in lock, leaves as a decision with its tag a
+  // fixed 11 cycles later unless the lock falls or the unit is flushed in between. Control's
+  // proof that a decision beats the record copy counts on this latency.
+  localparam int unsigned DECISION_LATENCY = 11;
+
+  logic [DECISION_LATENCY-1:0] prompt_taken_q;
+  logic [TAG_W-1:0] prompt_tag_q[DECISION_LATENCY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_taken_q <= '0;
+      for (int stage = 0; stage < DECISION_LATENCY; stage++) begin
+        prompt_tag_q[stage] <= '0;
+      end
+    end else begin
+      prompt_taken_q <= {
+        prompt_taken_q[DECISION_LATENCY-2:0],
+        tracking_acquisition_prompt.valid &&
+                         tracking_acquisition_prompt.capture.valid && acquisition_control_lock
+      };
+      prompt_tag_q[0] <= tracking_acquisition_prompt.capture.tag;
+      for (int stage = 1; stage < DECISION_LATENCY; stage++) begin
+        prompt_tag_q[stage] <= prompt_tag_q[stage-1];
+      end
+    end
+  end
+
+  decision_from_prompt_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acquisition_control_period.valid |-> prompt_taken_q[DECISION_LATENCY-1] &&
+      prompt_tag_q[DECISION_LATENCY-1] == acquisition_control_period.tag)
+  else
+    $error("tbs_acquisition: period decision with no prompt %0d cycles before", DECISION_LATENCY);
+
+  decision_follows_prompt_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking_acquisition_prompt.valid && tracking_acquisition_prompt.capture.valid &&
+      acquisition_control_lock ##1 (acquisition_control_lock && control_acquisition_enable)
+          [* DECISION_LATENCY - 1] |=> acquisition_control_period.valid)
+  else $error("tbs_acquisition: prompt in lock with no period decision");
 
 endmodule

@@ -2,7 +2,11 @@
 module tbs_control_checker
   import tbs_pkg::*;
   import tbs_control_pkg::*;
-(
+#(
+    // Cycles from the end report of a capture within which the decision of the period that
+    // holds its last chip reaches control, and before which its record is never copied
+    parameter int unsigned DECISION_WINDOW = 24
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic                         s_axil_awready,
@@ -53,7 +57,12 @@ module tbs_control_checker
     input logic                         control_resampler_end_request,
     input logic                         acquisition_control_lock,
     input logic                         tracking_control_carrier_lock,
-    input logic                         tracking_control_code_lock
+    input logic                         tracking_control_code_lock,
+    // Missed periods
+    input logic                         period_valid,
+    input logic       [      TAG_W-1:0] period_tag,
+    input logic                         readout_control_release_valid,
+    input logic       [      TAG_W-1:0] readout_control_release_tag
 );
 
   // Nothing is accepted or offered during reset
@@ -290,8 +299,8 @@ module tbs_control_checker
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       acquisition_control_lock
   ) && control_acquisition_enable && (sequencer_state == SEQ_RUN || sequencer_state == SEQ_STOPPING
-      || (sequencer_state == SEQ_RESTART && contexts_running))
-      |=> control_resampler_end_request || sequencer_state == SEQ_IDLE)
+                                      || (sequencer_state == SEQ_RESTART && contexts_running)) |=>
+      control_resampler_end_request || sequencer_state == SEQ_IDLE)
   else $error("tbs_control: lock lost with captures enabled and no end request");
 
   lock_lost_irq_a :
@@ -310,5 +319,84 @@ module tbs_control_checker
       control_resampler_end_request && contexts_running |=>
       control_resampler_end_request || sequencer_state == SEQ_IDLE)
   else $error("tbs_control: end request dropped while the capture is still running");
+
+  // Missed periods
+  // A decision reaches its context after the end report of the capture only within the window,
+  // and the readout copies a context's status on the last payload beat, a cycle before its
+  // release arrives, no earlier than the window after the end report. A decision in the copy
+  // cycle or later would miss the record, so none may name a context in its release cycle or the
+  // cycle before. An aborted capture's decisions may still arrive after the abort freed it, and a
+  // dropped capture's tag is offered again only once its cooling is over.
+  localparam int unsigned SINCE_W = $clog2(DECISION_WINDOW + 2);
+
+  logic [ SINCE_W-1:0] since_end_q[CONTEXTS];
+  logic [CONTEXTS-1:0] ended_q;
+  logic [CONTEXTS-1:0] aborted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q   <= '0;
+      aborted_q <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        since_end_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (resampler_control_start_valid && resampler_control_start_tag == TAG_W'(c)) begin
+          ended_q[c] <= 1'b0;
+          aborted_q[c] <= 1'b0;
+          since_end_q[c] <= '0;
+        end else if (resampler_control_end_valid && resampler_control_end_tag == TAG_W'(c)) begin
+          ended_q[c] <= 1'b1;
+          since_end_q[c] <= SINCE_W'(1);
+        end else if (ended_q[c] && since_end_q[c] != '1) begin
+          since_end_q[c] <= since_end_q[c] + 1'b1;
+        end
+        if (resampler_control_aborted_valid && resampler_control_aborted_tag == TAG_W'(c)) begin
+          aborted_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  period_context_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      period_valid |-> allocated[period_tag] || aborted_q[period_tag])
+  else $error("tbs_control: period decision for context %0d, which is free", period_tag);
+
+  period_within_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      period_valid && ended_q[period_tag] |->
+      since_end_q[period_tag] <= SINCE_W'(DECISION_WINDOW))
+  else
+    $error(
+        "tbs_control: period decision for context %0d arrived %0d cycles after its end",
+        period_tag,
+        since_end_q[period_tag]
+    );
+
+  release_after_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      readout_control_release_valid && allocated[readout_control_release_tag] |->
+      since_end_q[readout_control_release_tag] > SINCE_W'(DECISION_WINDOW + 1))
+  else
+    $error(
+        "tbs_control: context %0d released %0d cycles after its end report",
+        readout_control_release_tag,
+        since_end_q[readout_control_release_tag]
+    );
+
+  period_before_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      readout_control_release_valid |->
+      !(period_valid && period_tag == readout_control_release_tag) &&
+      !$past(
+      period_valid && period_tag == readout_control_release_tag
+  ))
+  else
+    $error(
+        "tbs_control: period decision for context %0d in or after its copy",
+        readout_control_release_tag
+    );
 
 endmodule

@@ -143,6 +143,7 @@ class AcquisitionBench:
         self.lock_falls = []
         self.prompt_cycles = []
         self.pending_after = []
+        self.decisions = []  # (cycle, tag, miss) of every period decision sent to control
 
     async def start(self):
         Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
@@ -202,7 +203,7 @@ class AcquisitionBench:
             values[f"s{lane}"] = {"i": i, "q": q}
         return fields.pack(fields.SAMPLE_BEAT, values)
 
-    async def step(self, beat=True, prompt=None):
+    async def step(self, beat=True, prompt=None, capture=None):
         await FallingEdge(self.dut.clk)
         self.cycle += 1
         assert self.cycle < self.watchdog_cycles, "watchdog: cycle budget exceeded"
@@ -218,8 +219,9 @@ class AcquisitionBench:
         if prompt is None:
             dut.tracking_acquisition_prompt.value = 0
         else:
-            dut.tracking_acquisition_prompt.value = fields.pack(fields.PROMPT,
-                                                                {"valid": 1, "power": prompt})
+            mark = {"valid": 1, "tag": capture} if capture is not None else {}
+            dut.tracking_acquisition_prompt.value = fields.pack(
+                fields.PROMPT, {"valid": 1, "power": prompt, "capture": mark})
             self.prompt_cycles.append(self.cycle)
         if self.stream is not None:
             self.stream.drive(dut)
@@ -263,6 +265,9 @@ class AcquisitionBench:
         if self.last_lock and not lock:
             self.lock_falls.append(self.cycle)
         self.last_lock = lock
+        period = fields.unpack(fields.PERIOD_DECISION, int(dut.acquisition_control_period.value))
+        if period["valid"]:
+            self.decisions.append((self.cycle, period["tag"], period["miss"]))
 
     def status(self):
         return fields.unpack(fields.STATUS, int(self.dut.acquisition_control_status.value))
@@ -274,13 +279,15 @@ class AcquisitionBench:
         for _ in range(idle_after):
             await self.step(beat=False)
 
-    async def send_prompts(self, powers, spacing):
-        """One prompt every `spacing` cycles, with idle beats in between."""
-        for power in powers:
-            await self.step(beat=False, prompt=int(power))
+    async def send_prompts(self, powers, spacing, captures=None):
+        """One prompt every `spacing` cycles, with idle beats in between. captures gives each
+        prompt the tag of the capture that holds its period's last chip, or None for none."""
+        captures = captures or [None] * len(powers)
+        for power, capture in zip(powers, captures):
+            await self.step(beat=False, prompt=int(power), capture=capture)
             for _ in range(spacing - 1):
                 await self.step(beat=False)
-        for _ in range(12):
+        for _ in range(16):
             await self.step(beat=False)
 
 

@@ -324,6 +324,66 @@ async def test_loss_count(dut):
     assert lost == 8
 
 
+# A prompt taken in lock leaves as a period decision this many cycles later
+DECISION_LATENCY = 11
+
+
+def expected_decisions(powers, captures, noise, code_length, settings):
+    """Decisions the specification asks for: one for every period tested in lock whose last chip lies
+    in a capture, up to and including the period that declares the loss, in order."""
+    lost_at = model.loss_period(powers, noise, code_length, settings)
+    tested = len(powers) if lost_at is None else lost_at + 1
+    return [(captures[index], int(model.period_misses(powers[index], noise, code_length, settings)))
+            for index in range(tested) if captures[index] is not None]
+
+
+def capture_counts(decisions):
+    """Missed periods and flag 8 of each capture, as the records would carry them."""
+    counts = {}
+    for tag, miss in decisions:
+        count, _ = counts.get(tag, (0, 0))
+        counts[tag] = (count + miss, miss)
+    return counts
+
+
+@cocotb.test()
+async def test_period_decisions(dut):
+    """Each period tested in lock goes to control with the capture of its last chip and whether it
+    missed, periods outside a capture go nowhere, and the period that declares the loss is the last.
+    A run of misses straddles the boundary from capture 2 to capture 5, so capture 2 closes during a
+    run and capture 5 does not, and a later run reaches the loss count inside capture 6."""
+    bench = await new_bench(dut, seed=21)
+    length = 127
+    code = mseq_code(length)
+    settings = model.AcqSettings(loss_count=5)
+    phase = 77
+    real, imag = signal_run(code, settings, phase, amplitude=70, sigma=20, seed=phase)
+    expected = await search(bench, code, settings, real, imag)
+    check_locked_near(expected, phase, length)
+    threshold = settings.bit * expected.noise * length // (
+        model.SEGMENT_CHIPS * settings.segments_used << 16)
+    hit, miss = threshold + 1, max(0, threshold)
+    powers = [hit, miss, hit, hit, miss, miss, miss, miss, hit, hit, hit, hit] + [miss] * 7
+    captures = [None, None, 2, 2, 2, 2, 5, 5, 5, 5, 6, 6, 6, 6, 6, 6, 6, 6, 6]
+    bench.decisions = []
+    first = len(bench.prompt_cycles)
+    await bench.send_prompts(powers, spacing=9, captures=captures)
+    wanted = expected_decisions(powers, captures, expected.noise, length, settings)
+    seen = [(tag, missed) for _, tag, missed in bench.decisions]
+    assert seen == wanted, f"period decisions {seen}, expected {wanted}"
+    issued = [cycle for cycle, tag in zip(bench.prompt_cycles[first:], captures) if tag is not None]
+    for (cycle, _, _), prompt in zip(bench.decisions, issued):
+        assert cycle == prompt + DECISION_LATENCY, f"decision {cycle - prompt} cycles after its prompt"
+    counts = capture_counts(wanted)
+    assert counts == {2: (2, 1), 5: (2, 0), 6: (5, 1)}, counts
+    assert len(bench.lock_falls) == 1, "the run of misses in capture 6 did not lose lock"
+
+    # Prompts after the loss give no decision
+    bench.decisions = []
+    await bench.send_prompts([miss, hit], spacing=9, captures=[6, 6])
+    assert not bench.decisions, f"decisions after the loss: {bench.decisions}"
+
+
 @cocotb.test()
 async def test_invalid_beats(dut):
     """adc_valid low on about a third of the cycles, inside and between dwells."""

@@ -35,7 +35,11 @@ TRACK_CFG = [
 
 LOOP_CFG = [("acq", ACQ_CFG), ("track", TRACK_CFG)]
 
-PROMPT = [("valid", 1, False), ("power", 42, False)]
+CAPTURE_MARK = [("valid", 1, False), ("tag", 3, False)]
+
+PROMPT = [("valid", 1, False), ("power", 42, False), ("capture", CAPTURE_MARK)]
+
+PERIOD_DECISION = [("valid", 1, False), ("tag", 3, False), ("miss", 1, False)]
 
 ALIGN = [("valid", 1, False), ("half_sample", 1, False), ("bin_delta", 10, False)]
 

@@ -104,6 +104,7 @@ class Inputs:
         self.slip = None  # (tag, period, bin)
         self.gap = None  # tag
         self.clip = None  # (tag, count)
+        self.period = None  # (tag, miss)
         self.acc_dropped = None  # tag
         self.release = None  # tag
         self.published = 0
@@ -145,6 +146,7 @@ class Resampler:
         self.decisions = []  # (cycle, tag or None for a drop)
         self.starts = []  # (cycle of the report, tag)
         self.ends = []
+        self.end_reports = {}  # tag -> cycle of its last end report
         self.drops = []
         self.aborted = []
 
@@ -213,10 +215,58 @@ class Resampler:
             self.starts.append((cycle, inputs.start[0]))
         if inputs.end is not None:
             self.ends.append((cycle, inputs.end[0]))
+            self.end_reports[inputs.end[0]] = cycle
         if inputs.dropped:
             self.drops.append(cycle)
         if inputs.aborted is not None:
             self.aborted.append((cycle, inputs.aborted))
+
+
+class Periods:
+    """Stand-in for the tracking loops and the acquisition's bit-threshold decisions. Every capture
+    period of the numberer stand-in holds the last chip of one tracking period, `offset` cycles after
+    the period's first chip (offset 0 puts it on the capture period's last chip, as D = 0 does). While
+    `active` is set, each tracking period whose last chip lies in a capture that took a context gives
+    a decision, a miss when `miss(index)` says so, driven `latency` cycles after the chip's report
+    cycle. `log` keeps (index, tag, miss) of every decision, `index` counting tracking periods."""
+
+    def __init__(self, bench, latency=20, offset=0):
+        self.bench = bench
+        self.latency = latency
+        self.offset = offset
+        self.active = False
+        self.miss = lambda index: False
+        self.reset()
+
+    def reset(self):
+        self.pending = {}
+        self.log = []
+        self.index = 0
+        self.last_boundary = None
+
+    def step(self, cycle, owner_before, inputs):
+        resampler = self.bench.resampler
+        boundary = resampler.auto and resampler.next_boundary is not None and \
+            resampler.next_boundary - resampler.period == cycle
+        if boundary:
+            self.last_boundary = cycle
+        chip_end = False
+        owner = None
+        if self.offset == 0 and boundary:
+            chip_end, owner = True, owner_before
+        elif self.offset and self.last_boundary is not None and cycle == self.last_boundary + self.offset:
+            chip_end, owner = True, (resampler.capture["tag"] if resampler.capture else None)
+        if chip_end and self.active:
+            miss = int(bool(self.miss(self.index)))
+            if owner is not None:
+                report = cycle + resampler.report_delay + self.latency
+                assert report not in self.pending, f"two period decisions in cycle {report}"
+                self.pending[report] = (owner, miss)
+                self.log.append((self.index, owner, miss))
+            self.index += 1
+        decision = self.pending.pop(cycle, None)
+        if decision is not None:
+            inputs.period = decision
 
 
 class Accumulator:
@@ -311,7 +361,11 @@ class Accumulator:
 class Readout:
     """Releases a context `delay` cycles after its correlation ends, one a cycle, unless stalled, and
     publishes the record `publish_delay` cycles after the release unless publication is stalled.
-    Busy is high while it holds a record that is not yet published."""
+    Busy is high while it holds a record that is not yet published. Like the real readout, it never
+    releases a context sooner than AFTER_END cycles after the numberer reported the capture's end,
+    which is what lets the last period decision of a capture reach its context first."""
+
+    AFTER_END = 26
 
     def __init__(self, bench, delay=6, publish_delay=3):
         self.bench = bench
@@ -328,7 +382,8 @@ class Readout:
         self.published = []
 
     def queue_release(self, cycle, tag):
-        self.queue.append((cycle + self.delay, tag))
+        earliest = self.bench.resampler.end_reports.get(tag, 0) + self.AFTER_END
+        self.queue.append((max(cycle + self.delay, earliest), tag))
 
     def step(self, cycle, out, inputs):
         if not self.stalled and self.queue and self.queue[0][0] <= cycle:
@@ -373,8 +428,13 @@ class CodeMemory:
 
 class ContextModel:
     """Context table and capture counters as the specification describes them. The unit registers the
-    accumulator's drop marks and the resampler's clip counts at its boundary, so those two act one
-    cycle after they are driven."""
+    accumulator's drop marks, the resampler's clip counts and the acquisition's period decisions at
+    its boundary, so those act one cycle after they are driven, and an aborted or dropped capture
+    hands its own count of dropped captures on one cycle after its abort report or drop mark. A capture the accumulator dropped
+    keeps its context for COOL_CYCLES after the numberer ended it, so that a period decision still
+    on its way never reaches the next capture to take the tag."""
+
+    COOL_CYCLES = 32
 
     def __init__(self):
         self.reset()
@@ -392,6 +452,9 @@ class ContextModel:
         self.released = 0
         self.late_clip = None
         self.late_drop = None
+        self.late_period = None
+        self.late_hand = 0
+        self.cooling = {}  # tag -> cycle in which its context is freed
         self.expected_abort = None
         self.abort_marks = []  # (cycle, tag) of accumulator aborts seen
 
@@ -421,29 +484,33 @@ class ContextModel:
 
         clip, self.late_clip = self.late_clip, inputs.clip
         drop_tag, self.late_drop = self.late_drop, inputs.acc_dropped
+        decision, self.late_period = self.late_period, inputs.period
         start, end, aborted = inputs.start, inputs.end, inputs.aborted
         self.changed = any(item is not None for item in (
-            start, end, inputs.slip, inputs.gap, clip, drop_tag, inputs.release, aborted)) or inputs.dropped
+            start, end, inputs.slip, inputs.gap, clip, drop_tag, inputs.release, aborted, decision)) or \
+            inputs.dropped or bool(self.late_hand) or bool(self.cooling)
 
-        free = set()
-        handed_on = 0
+        free = {tag for tag, last in self.cooling.items() if last == cycle}
+        for tag in free:
+            del self.cooling[tag]
+        handed_on, self.late_hand = self.late_hand, 0
         deafen = None
         drop_hit = drop_tag is not None and drop_tag in self.allocated and drop_tag not in self.deaf
         if drop_hit:
-            handed_on += 1 + self.allocated[drop_tag]["dropped_before"]
+            handed_on += 1
+            self.late_hand += self.allocated[drop_tag]["dropped_before"]
+            deafen = drop_tag
             if self.allocated[drop_tag]["ended"] or (end is not None and end[0] == drop_tag):
-                free.add(drop_tag)
-            else:
-                deafen = drop_tag
-        if end is not None and end[0] in self.deaf:
-            free.add(end[0])
+                self.cooling[drop_tag] = cycle + self.COOL_CYCLES
+        if end is not None and end[0] in self.deaf and end[0] not in self.cooling:
+            self.cooling[end[0]] = cycle + self.COOL_CYCLES
         abort_of_start = aborted is not None and start is not None and start[0] == aborted
         self.expected_abort = None
         if aborted is not None and (aborted in self.allocated or abort_of_start):
             free.add(aborted)
             self.expected_abort = aborted
             if aborted in self.allocated and aborted not in self.deaf and not (drop_hit and drop_tag == aborted):
-                handed_on += self.allocated[aborted]["dropped_before"]
+                self.late_hand += self.allocated[aborted]["dropped_before"]
         if inputs.release is not None:
             self.released += 1
             if inputs.release in self.allocated:
@@ -488,6 +555,11 @@ class ContextModel:
         if clip is not None and clip[0] in live:
             status = self.allocated[clip[0]]
             status["clip_count"] = self._sat(status["clip_count"] + clip[1], 32)
+        # A decision counts in its context until the release, never in the start cycle of a capture
+        if decision is not None and decision[0] in live and (start is None or start[0] != decision[0]):
+            status = self.allocated[decision[0]]
+            status["missed_periods"] = self._sat(status["missed_periods"] + decision[1], 15)
+            status["miss_run"] = decision[1]
         for tag in free:
             self.allocated.pop(tag, None)
             self.deaf.discard(tag)
@@ -590,6 +662,7 @@ class ControlBench:
         self.use_master = use_master
         self.master_in_use = use_master
         self.resampler = Resampler(self, period=period)
+        self.periods = Periods(self)
         self.accumulator = Accumulator(self)
         self.readout = Readout(self)
         self.memory = CodeMemory(self)
@@ -661,6 +734,7 @@ class ControlBench:
     def clear_stand_ins(self):
         self.stride_in_force = 0
         self.resampler.reset()
+        self.periods.reset()
         self.accumulator.reset()
         self.readout.reset()
         self.memory.reset()
@@ -695,6 +769,9 @@ class ControlBench:
         clip = inputs.clip
         self._set("resampler_control_clip", spec.CAPTURE_CLIP.pack(
             valid=int(clip is not None), tag=clip[0] if clip else 0, count=clip[1] if clip else 0))
+        period = inputs.period
+        self._set("acquisition_control_period", spec.PERIOD_DECISION.pack(
+            valid=int(period is not None), tag=period[0] if period else 0, miss=period[1] if period else 0))
         self._set("accumulator_control_dropped", spec.CAPTURE_MARK.pack(
             valid=int(inputs.acc_dropped is not None), tag=inputs.acc_dropped or 0))
         self._set("readout_control_release", spec.CAPTURE_MARK.pack(
@@ -737,7 +814,9 @@ class ControlBench:
             if self.check_model and cycle >= 1 and (self.model.changed or cycle % 16 == 0):
                 self.model.check(cycle, out)
             inputs = Inputs()
+            owner_before = self.resampler.capture["tag"] if self.resampler.capture else None
             self.resampler.step(cycle, out, inputs)
+            self.periods.step(cycle, owner_before, inputs)
             self.accumulator.step(cycle, out, inputs)
             self.readout.step(cycle, out, inputs)
             self.memory.step(cycle, out, inputs)

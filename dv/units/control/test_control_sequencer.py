@@ -823,9 +823,10 @@ async def stop_meets_first_capture(dut):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def dropped_capture_keeps_context(dut):
-    """A capture the accumulator drops keeps its context, deaf to events, until the numberer ends it,
-    so its tag is not offered while the numberer still numbers under it. A drop that arrives after the
-    end frees the context at once."""
+    """A capture the accumulator drops keeps its context, deaf to events, until the numberer ends it and
+    a cooling time of 32 cycles has passed, so its tag is not offered while the numberer still numbers
+    under it or a period decision for it may still arrive. A drop that arrives after the end starts the
+    cooling at once."""
     bench = await start_bench(dut, seed=54)
     bench.accumulator.correlate = 10
     bench.resampler.event_rate = 0.3
@@ -840,8 +841,12 @@ async def dropped_capture_keeps_context(dut):
     end_cycle = next(c for c, t in bench.resampler.ends if t == tag and c > drop_cycle)
     offered = [m.cycle for m in bench.history if drop_cycle <= m.cycle <= end_cycle and m.tag_valid and m.tag == tag]
     assert not offered, f"tag {tag} offered in cycles {offered} while the numberer still ran its capture"
-    assert bench.model.deaf == set(), "context not freed by the end of its dropped capture"
-    await bench.cycles(10)
+    assert tag in bench.model.cooling, "dropped context not cooling after the end of its capture"
+    assert bench.model.cooling[tag] == end_cycle + bench.model.COOL_CYCLES
+    await bench.until(lambda: tag not in bench.model.allocated, bench.model.COOL_CYCLES + 2, "context freed")
+    offered = [m.cycle for m in bench.history if end_cycle <= m.cycle <= end_cycle + bench.model.COOL_CYCLES
+               and m.tag_valid and m.tag == tag]
+    assert not offered, f"tag {tag} offered in cycles {offered} while it cooled"
     assert await bench.read("CAPTURES_DROPPED") == 1
 
     # The next record carries the drop
@@ -860,10 +865,10 @@ async def dropped_capture_keeps_context(dut):
     started = [c for c, t in bench.resampler.starts if t == late_tag and c < late_cycle][-1]
     assert any(t == late_tag and started < c < late_cycle for c, t in bench.resampler.ends), (
         "stimulus problem: drop before end")
-    deaf = []
-    bench.hooks.append(lambda cycle, out, inputs: deaf.extend(bench.model.deaf))
     await bench.cycles(3)
-    assert not deaf, "a capture dropped after its end kept its context"
+    assert late_tag in bench.model.cooling, "a capture dropped after its end did not start cooling"
+    await bench.cycles(bench.model.COOL_CYCLES)
+    assert late_tag not in bench.model.deaf, "a capture dropped after its end kept its context"
     await bench.ctrl(spec.ABORT)
     await wait_idle(bench)
     await wait_released(bench)

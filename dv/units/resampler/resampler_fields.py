@@ -36,7 +36,7 @@ ALIGN = [("valid", 1, False), ("half_sample", 1, False), ("bin_delta", 10, False
 
 TRACK_CHIP = [
     ("valid", 1, False), ("aligned", 1, False), ("ontime", CHIP_SAMPLE), ("midchip", CHIP_SAMPLE),
-    ("code_phase", 10, False),
+    ("code_phase", 10, False), ("capture", [("valid", 1, False), ("tag", 3, False)]),
 ]
 
 START = [("valid", 1, False), ("tag", 3, False), ("timestamp", 64, False)]

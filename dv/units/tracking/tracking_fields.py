@@ -4,7 +4,7 @@ from port_layouts import CHIP_SAMPLE, LOOP_CFG, PROMPT, RUN_CFG, TRACK_CFG, pack
 
 TRACK_CHIP = [
     ("valid", 1, False), ("aligned", 1, False), ("ontime", CHIP_SAMPLE), ("midchip", CHIP_SAMPLE),
-    ("code_phase", 10, False),
+    ("code_phase", 10, False), ("capture", [("valid", 1, False), ("tag", 3, False)]),
 ]
 
 TRACK_STATUS = [
