@@ -248,16 +248,19 @@ hold against the design as specified, and the fix column says why.
        capture closes normally with two dead periods and no flag, and only the next one is
        flagged.
      - major
-     - Not fixed. The specification says that periods missed before the loss is declared can
-       sit in a capture without the flag. It is listed in the known issues.
-     - ``top_lock_lost`` (the flagged capture and the periods done)
+     - Every record now counts its periods that missed the bit threshold, and flag 8 marks a
+       capture that closed during a run of misses. A period belongs to the capture that holds
+       its last chip, and its decision reaches the context before the record is copied (see
+       the specification, Missed periods).
+     - ``top_lock_lost`` (the flagged capture and the periods done), ``control_missed_periods``,
+       ``acquisition_phases`` (``test_period_decisions``)
    * - 28
      - TIMING_STEP programmed for a known 40 ppm. The acquired phase assumes two samples a
        chip, so the alignment is off by 0.8 chip at N = 1023 when lock comes late.
      - major
-     - A tracking run must use TIMING_STEP = 2.0, stated in the specification. The commit
-       check does not enforce it (known issue).
-     - none (a rule for the settings)
+     - A tracking run must use TIMING_STEP = 2.0, stated in the specification, and a commit
+       of tracking mode with another step, or with BIN_OFFSET not below N, is refused.
+     - ``control_registers`` (``commit_checks``)
    * - 29
      - A code or N committed in the middle of a tracking capture reaches the fingers before
        the capture ends.

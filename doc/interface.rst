@@ -241,7 +241,8 @@ increased by the delta modulo N. In tracking mode with ``TIMING_PHASE`` = 0 this
 chip's bin ``(m + D) mod N``, where m is the code chip it sits on to within half a chip. The
 acquisition measures p and the resampler numbers chips from the same run-start beat, so the
 latency between the two does not enter. The alignment counts two samples a chip, so a tracking
-run must use ``TIMING_STEP`` = 2.0 and leave the rate to the DLL. With another step the chip
+run must use ``TIMING_STEP`` = 2.0 and leave the rate to the DLL, and a commit of tracking mode
+with another step is refused (see Configuration and commit). With another step the chip
 grid has moved away from the sample grid by the time lock is declared (0.8 chip at 40 ppm
 after 21,000 chips).
 
@@ -379,6 +380,48 @@ to end (lock lost), and the next capture, if the run continues, starts on the ve
 chip. The capture timestamp is the time of its first chip's on-time instant at the
 converter port: the time of the beat's sample 0 plus ``floor(32 * t)``, where t is the
 instant within the beat in samples.
+
+Missed periods
+~~~~~~~~~~~~~~
+
+In tracking mode every period that acquisition tests against the bit threshold in lock is a
+decided period (see Acquisition). The tests start with the first prompt after code lock and stop
+after the period that declares a loss, which is the last one decided. A decided period belongs
+to the capture that holds its last chip, the chip of code phase N-1, whose bin is
+``(D - 1) mod N``. Each period of a capture holds exactly one such chip, so a capture of P periods
+owns at most P decided periods. With D = 0 they are its own periods. With D > 0 the tracking
+period that straddles the capture's start belongs to it, and the one that straddles its end
+belongs to the capture after it. A period whose last chip lies in no capture that took a context
+belongs to no record. That covers PULL_IN, a dropped capture, and the chips between the end of a
+capture that a loss closed and the next run.
+
+The record of a capture carries two results of its own decided periods:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - field
+     - value
+   * - missed periods (beat 0, bits 95:81)
+     - the number of them that missed, saturating at 32,767
+   * - flag 8 (beat 0, bit 104)
+     - set when the last of them missed, so the capture closed during a run of misses that may
+       go on into the next capture
+
+A capture with no decided period has a count of 0 and flag 8 clear, and so has every capture
+in shared-reference mode. For example, with D = 0, P = 4 and ``LOSS_COUNT`` = 5, let periods 3
+and 4 of one capture and periods 1 and 2 of the next miss and all others hit. The first record
+has a count of 2 and flag 8 set, the second a count of 2 and flag 8 clear, and no loss is
+declared.
+
+The period that declares a loss counts as a miss of the capture that holds its last chip. The
+open capture then ends at its next period boundary with the lock-lost flag (see Capture
+sequencer). It normally owns the losing period and so carries flag 8 as well, but the periods it
+completes after the loss are not decided. A capture discarded by ABORT has no record. A run
+start, including the restart after a loss or a run-level commit, begins a new search, and no
+period is decided again before the new lock. Every decision of a capture reaches its record,
+whatever the readout's timing.
 
 Elastic buffer and slips
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -567,14 +610,14 @@ least that and a multiple of 16.
      - periods done (1..65,536)
    * - 0
      - 95:81
-     - missed periods of this capture (saturating at 32,767)
+     - missed periods of this capture (saturating at 32,767, see Missed periods)
    * - 0
      - 103:96
      - flags: 0 lock lost, 1 sample gap, 2 slips, 3 captures dropped, 4 records
        discarded, 5 bus error, 6 TOA not computed, 7 floor not applied
    * - 0
      - 104
-     - flag 8, the capture closed during a run of missed periods
+     - flag 8, the capture closed during a run of missed periods (see Missed periods)
    * - 0
      - 127:112
      - captures dropped since the previous record (saturating)
@@ -740,7 +783,8 @@ lock-lost flag, and the sequencer then goes on to IDLE or PENDING as it would ha
 ended by a loss counts toward a counted run. PULL_IN has no time-out: software that sees a run
 stay in PULL_IN can stop it. Note that the loss count needs ``LOSS_COUNT`` missed periods, so
 the periods that missed before the loss was declared may already sit in a capture that closed
-normally without the flag.
+normally without the flag. That capture's record counts them and carries flag 8 (see Missed
+periods).
 
 A capture that finds no clean buffer or no free context later in a run is dropped whole.
 Its chips are discarded at full rate for its P periods, the next capture starts on the
@@ -767,8 +811,9 @@ committed set is unchanged and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_E
 set. The checks are 15 <= N <= 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots
 0..K-1 defined with LFSR degrees 4..10, and a ring stride in force (the one loaded by the
 last RING_INIT) of at least the record size. In tracking mode the commit also requires
-``TIMING_STEP`` = 2.0 and ``BIN_OFFSET`` < N, because the acquired alignment counts two samples
-a chip and the tracked path must sit on a bin of the code. A RING_INIT whose new stride is below the
+``TIMING_STEP`` = 2.0 exactly (``TIMING_STEP_HI`` = 2 and ``TIMING_STEP_LO`` = 0) and
+``BIN_OFFSET`` < N, because the acquired alignment counts two samples a chip and the tracked
+path must sit on a bin of the code. Shared-reference mode checks neither. A RING_INIT whose new stride is below the
 committed record size is refused with SLVERR. Before the first accepted commit the committed
 record size counts as zero. A write with both COMMIT and RING_INIT checks the commit against
 the new stride and the RING_INIT against the newly committed record, so both can change in

@@ -54,10 +54,21 @@ bins, which is harmless because no capture is open before RUN.
 
 ``resampler_tracking_chip[0..2]`` are the chips of one Farrow output beat, lane 0 the oldest,
 taken after the numberer and ahead of the elastic buffer, valid on lanes 0 .. n-1 only. Every
-chip of the run appears there, inside captures or not. There is no backpressure.
+chip of the run appears there, inside captures or not. There is no backpressure. Each chip's
+``capture`` field names the capture that holds it, with ``valid`` set only inside a capture that
+took a context. A chip reaches this port in the same cycle as the numberer's start or end report
+of a capture it opens or closes reaches control.
 
 ``tracking_acquisition_prompt`` is valid for one cycle per code period with the period's prompt
-power. ``tracking_control_carrier_lock`` and ``tracking_control_code_lock`` are the lock
+power and the ``capture`` field of the period's last chip. It leaves 9 cycles after that chip
+reaches the tracking unit while the replica stream is valid, later by the cycles the fingers'
+chip FIFO waits for it.
+
+``acquisition_control_period`` carries one decision per period tested in lock whose last chip
+lies in a capture: the capture's tag and whether the period missed. It is valid for one cycle,
+exactly 11 cycles after the prompt, and the period that declares a loss is the last one before
+``acquisition_control_lock`` falls. Control registers it and counts it into the context of that
+tag (see the specification, Missed periods). ``tracking_control_carrier_lock`` and ``tracking_control_code_lock`` are the lock
 monitor's flags, and the sequencer moves from PULL_IN to RUN in the first cycle both are high.
 ``acquisition_control_status`` and ``tracking_control_status`` feed the status registers.
 
@@ -116,6 +127,23 @@ published or discarded, including records whose context it has already released.
 ``resampler_control_slip``, ``_gap`` and ``_clip`` report events against the capture that
 owns them. Control adds them into the context's status. Slip and gap events may occur in
 the same cycle as a start or an end of another capture.
+
+A period decision is counted into its context one cycle after it arrives, so it is in the status
+22 cycles after the last chip of its period reached the tracking unit, which for a capture's last
+period with D = 0 is 22 cycles after the end report. The readout copies the status on the
+capture's last payload beat, which needs the capture's chips to pass the elastic buffer and the
+accumulator and the correlator to finish its last pass. In the limit test at N = 15, K = 1 that
+came 42 cycles after the end report at the earliest, and at N = 15, K = 4 69 cycles. The control
+checker asserts both sides in every test: a decision for an ended capture arrives within 24 cycles
+of its end report, a context is released no sooner than 26 cycles after it, and no decision names
+a context in its release cycle or the cycle before, which is the copy cycle. The 2 cycles
+between 22 and 24 allow for the fingers' FIFO waiting on the replica.
+
+A context is freed when the readout releases it, when an abort report names it, or, for a capture
+the accumulator dropped, 32 cycles after the numberer ended it. The wait keeps the tag from being
+offered to a new capture while a decision of the dropped one may still be on its way. An abort is
+followed by IDLE and the 32 quiet cycles of PENDING, so an aborted capture's late decisions find
+its context free and are ignored.
 
 Elastic buffer to accumulator
 -----------------------------

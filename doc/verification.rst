@@ -176,6 +176,24 @@ checker asserts the take handshake, that the replica buffer never runs dry, that
 arrives before the next dwell reads its first chip, the one-cycle alignment at the rise of lock,
 lock only while enabled, and no overflow of the prompt queue.
 
+Each prompt carries the capture of its period's last chip. ``test_period_decisions`` sends prompts
+outside any capture, then into captures 2, 5 and 6, with a run of misses that straddles captures 2
+and 5 and a later run that reaches the loss count. Every decision must leave for control with its
+tag and its miss as ``period_misses`` of the model gives it, 11 cycles after its prompt, none for a
+period outside a capture and none after the loss. The counts and flags the three records would
+carry are checked as well. The checker asserts the 11-cycle latency.
+
+The control testbench (``dv/units/control``, suite ``control.yaml``) plays the numberer, the
+accumulator, the readout and the acquisition's decisions around ``tbs_control``. Its context model
+is written from the specification and checks every context every cycle. ``control_missed_periods``
+runs tracking-mode captures with decisions that arrive 20 cycles after the last chip of their
+period, with the tracking period ending on a capture period's last chip (D = 0) or a few cycles
+into it (D > 0). Each record's count and flag, as the readout stand-in takes them, must equal the
+ones derived from the miss pattern and the rule that a period belongs to the capture holding its
+last chip. The cases are a run of misses across a capture boundary, long runs over two-period
+captures, saturation at 32,767 (from a preset count), dropped and aborted captures, and
+shared-reference mode.
+
 The tracking unit has a testbench of its own in ``dv/units/tracking`` (suite ``tracking.yaml``),
 which drives ``tbs_tracking`` alone. Its chip streams are either random values or a received code
 with a slow carrier rotation, a timing error and noise, and they arrive one to three chips a beat
@@ -388,7 +406,8 @@ the proofs and ``make study`` the first-path and Farrow studies.
      - ``top_ring_full``, ``top_payload_bus_errors``, ``top_header_*``,
        ``top_readout_stall_drops``
      - make test, make formal
-   * - shadowed registers taking effect at capture boundaries
+   * - shadowed registers taking effect at capture boundaries, commit checks (tracking mode
+       included)
      - ``control_registers``
      - ``top_back_end_change``, ``top_run_level_change``, ``top_commit_checks``,
        ``top_ctrl_bit_priorities``
@@ -471,7 +490,8 @@ Corner cases and invariants
      - make test
    * - lock lost halfway through an average
      - ``control_sequencer`` (``lock_lost_in_run``, ``lock_lost_meets_boundary``),
-       ``acquisition_phases`` (``test_loss_count``)
+       ``acquisition_phases`` (``test_loss_count``, ``test_period_decisions``),
+       ``control_missed_periods``
      - ``top_lock_lost``
      - make test
    * - mode written during a capture
