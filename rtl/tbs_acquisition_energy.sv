@@ -166,11 +166,30 @@ module tbs_acquisition_energy
   end
 
   // Square
+  // With the magnitude cut in halves a and b, (a 2^h + b)^2 is a^2 and b^2 side by side plus
+  // a b shifted by h + 1, so three half-width products and one add replace the full multiply,
+  // which synthesis could not fit in the cycle.
+  localparam int unsigned HALF_W = MAGNITUDE_W / 2;
+
+  function automatic logic [SQUARE_W-1:0] square(input logic [MAGNITUDE_W-1:0] value);
+    logic [  HALF_W-1:0] high;
+    logic [  HALF_W-1:0] low;
+    logic [2*HALF_W-1:0] high_square;
+    logic [2*HALF_W-1:0] low_square;
+    logic [2*HALF_W-1:0] middle;
+    high = value[MAGNITUDE_W-1:HALF_W];
+    low = value[HALF_W-1:0];
+    high_square = (2 * HALF_W)'(high) * (2 * HALF_W)'(high);
+    low_square = (2 * HALF_W)'(low) * (2 * HALF_W)'(low);
+    middle = (2 * HALF_W)'(high) * (2 * HALF_W)'(low);
+    return {high_square, low_square} + (SQUARE_W'(middle) << (HALF_W + 1));
+  endfunction
+
   always_ff @(posedge clk) begin
     if (select_s1_q.valid) begin
       for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        square_i_s2_q[lane] <= SQUARE_W'(select_i_s1_q[lane]) * SQUARE_W'(select_i_s1_q[lane]);
-        square_q_s2_q[lane] <= SQUARE_W'(select_q_s1_q[lane]) * SQUARE_W'(select_q_s1_q[lane]);
+        square_i_s2_q[lane] <= square(select_i_s1_q[lane]);
+        square_q_s2_q[lane] <= square(select_q_s1_q[lane]);
       end
     end
   end
