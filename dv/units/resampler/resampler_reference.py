@@ -297,6 +297,36 @@ def check_tracking(reference, tracking, cut_short=False):
     return errors
 
 
+def check_tracking_captures(reference, tracking, scoreboard):
+    """Every tracking chip inside a capture that ended must carry that capture's tag as valid.
+
+    The captures come from the scoreboard's reading of the start and end events.
+    """
+    scoreboard.build_captures()
+    owner = {}
+    for capture in scoreboard.captures:
+        if capture.periods_done is None:
+            continue
+        first, last = scoreboard.capture_range(capture)
+        for k in range(first, last):
+            owner[(capture.run, k)] = capture.tag
+    errors = []
+    checked = 0
+    for (cycle, got), beat in zip(tracking, reference.complete_beats()):
+        for lane, (chip_got, chip) in enumerate(zip(got, beat.chips)):
+            tag = owner.get((chip.run, chip.k))
+            if tag is None:
+                continue
+            checked += 1
+            if chip_got["capture"] != {"valid": 1, "tag": tag}:
+                errors.append(f"cycle {cycle} lane {lane}: run {chip.run} chip {chip.k} carries "
+                              f"capture {chip_got['capture']}, expected tag {tag}")
+                break
+        if errors:
+            break
+    return errors, checked
+
+
 def unit_of(bin_index, code_length):
     """First bin and size of the slip unit that holds a bin."""
     if code_length % 2 and bin_index == code_length - 1:

@@ -5,7 +5,7 @@ import random
 import cocotb
 
 from resampler_bench import STEP_TWO, BeatSource, ResamplerBench
-from resampler_reference import ONE, check_tracking, step_from_ppm, unit_of
+from resampler_reference import ONE, check_tracking, check_tracking_captures, step_from_ppm, unit_of
 
 
 def report(errors):
@@ -13,9 +13,14 @@ def report(errors):
 
 
 def check_stream(bench, segment=None, cut_short=False):
-    """The tracking copy of a segment against the reference."""
+    """The tracking copy of a segment against the reference, and the capture marks of its chips
+    inside ended captures, whose number it returns."""
     segment = segment or bench.segments[-1]
     report(check_tracking(bench.reference(segment), segment.tracking, cut_short))
+    errors, checked = check_tracking_captures(bench.reference(segment), segment.tracking,
+                                              bench.scoreboard(segment))
+    report(errors)
+    return checked
 
 
 async def run_beats(bench, source, cycles, run_start=True, gap_rate=0.0, rng=None, hook=None):
@@ -103,7 +108,7 @@ async def test_random_steps(dut):
         await drain(bench, source, drain_cycles(bench.config))
     scoreboard = bench.scoreboard()
     report(scoreboard.check())
-    check_stream(bench)
+    assert check_stream(bench) > 0, "no tracking chip inside an ended capture was checked"
     gaps, clips, _ = scoreboard.expected_beat_events()
     segment = bench.segments[-1]
     assert [(event["tag"], event["count"]) for _, event in segment.events["clip"]] == clips

@@ -74,6 +74,7 @@ class Segment:
         self.cut_cycle = None
         self.updates = []
         self.prompts = []
+        self.prompt_captures = []
         self.status = []
         self.errors = []
 
@@ -156,12 +157,15 @@ class TrackingBench:
         word = 0
         eligible = self.mode == 1 and self.enable == 1 and run_start == 0
         for lane, chip in enumerate(chips):
+            # Capture marks change every few chips, so the one a period takes is its last chip's
+            mark = self.capture_mark(len(self.chips))
             packed = fields.pack(fields.TRACK_CHIP, {
                 "valid": 1, "aligned": chip["aligned"], "ontime": chip["ontime"],
-                "midchip": chip["midchip"], "code_phase": chip["phase"]})
+                "midchip": chip["midchip"], "code_phase": chip["phase"], "capture": mark})
             word |= packed << (lane * fields.width(fields.TRACK_CHIP))
             segment = len(self.segments) - 1 + int(bool(run_start) and self.mode == 1)
-            self.chips.append(dict(chip, eligible=eligible, cycle=self.cycle, segment=segment))
+            self.chips.append(dict(chip, eligible=eligible, cycle=self.cycle, segment=segment,
+                                   capture=mark))
         self.dut.resampler_tracking_chip.value = word
         self.dut.control_ingress_run_start.value = run_start
         self.dut.control_tracking_enable.value = self.enable
@@ -209,6 +213,14 @@ class TrackingBench:
         prompt = fields.unpack(fields.PROMPT, int(dut.tracking_acquisition_prompt.value))
         if prompt["valid"]:
             self.segment.prompts.append((self.cycle, prompt["power"]))
+            self.segment.prompt_captures.append(prompt["capture"])
+
+    @staticmethod
+    def capture_mark(index):
+        """Capture mark of the index-th chip driven: runs of one to five chips, some outside any
+        capture, with tags that change from run to run."""
+        run = index // 5 + index // 11
+        return {"valid": int(run % 5 != 0), "tag": (3 * run) % 8}
 
     # Sequences of cycles
     async def run_start(self):
@@ -239,6 +251,7 @@ class TrackingBench:
         loops = TrackingLoops(self.settings, self.code_length)
         events = [(-1, event) for event in loops.start()]
         ends = []
+        self.period_marks = []
         if first is None:
             return events, ends
         assert first > 0, "the stream must hold a chip before the first period"
@@ -253,6 +266,7 @@ class TrackingBench:
                 sums = period_fingers(period, previous, self.code)
                 events += [(len(ends), event) for event in loops.period(*sums)]
                 ends.append(chip["cycle"])
+                self.period_marks.append(chip["capture"])
                 period = []
         return events, ends
 
@@ -303,6 +317,8 @@ class TrackingBench:
         seen_updates = [(der, res) for _, der, res in segment.updates]
         limit = None if exact else owed
         compare("prompt power", seen_prompts, expected_prompts, limit)
+        compare("prompt capture", segment.prompt_captures, self.period_marks[:len(expected_prompts)],
+                limit)
         compare("update", seen_updates, expected_updates,
                 None if exact else owed_count("derotator"))
         compare("dp and dd", segment.errors, expected_errors, None if exact else owed_count("dp"))
