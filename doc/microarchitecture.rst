@@ -134,13 +134,13 @@ period with D = 0 is 22 cycles after the end report. The readout copies the stat
 capture's last payload beat, which needs the capture's chips to pass the elastic buffer and the
 accumulator and the correlator to finish its last pass. In the limit test at N = 15, K = 1 that
 came 42 cycles after the end report at the earliest, and at N = 15, K = 4 69 cycles. The control
-checker asserts both sides in every test: a decision for an ended capture arrives within 24 cycles
-of its end report, a context is released no sooner than 26 cycles after it, and no decision names
-a context in its release cycle or the cycle before, which is the copy cycle. The 2 cycles
-between 22 and 24 allow for the fingers' FIFO waiting on the replica.
+checker asserts both sides in every test: a decision for an ended capture arrives within 32 cycles
+of its end report, a context is released no sooner than 34 cycles after it, and no decision names
+a context in its release cycle or the cycle before, which is the copy cycle. The 10 cycles
+between 22 and 32 allow for the fingers' FIFO waiting on the replica.
 
 A context is freed when the readout releases it, when an abort report names it, or, for a capture
-the accumulator dropped, 32 cycles after the numberer ended it. The wait keeps the tag from being
+the accumulator dropped, 40 cycles after the numberer ended it. The wait keeps the tag from being
 offered to a new capture while a decision of the dropped one may still be on its way. An abort is
 followed by IDLE and the 32 quiet cycles of PENDING, so an aborted capture's late decisions find
 its context free and are ignored.

@@ -48,10 +48,11 @@ module tbs_control_contexts
   localparam logic [15:0] COUNT16_MAX = '1;
   localparam logic [31:0] COUNT32_MAX = '1;
   localparam logic [MISSED_COUNT_W-1:0] MISSED_MAX = '1;
-  // A period decision reaches us at most 24 cycles after the numberer reported the end of the
-  // capture that holds the period's last chip, so a dropped capture's tag waits this long before
-  // it is offered again and no late decision can land in the next capture to take it
-  localparam int unsigned COOL_CYCLES = 32;
+  // A period decision reaches us at most 32 cycles after the numberer reported the end of the
+  // capture that holds the period's last chip (the checker asserts it), so a dropped capture's
+  // tag waits 40 cycles before it is offered again and no late decision can land in the next
+  // capture to take it
+  localparam int unsigned COOL_CYCLES = 40;
   localparam int unsigned COOL_W = $clog2(COOL_CYCLES + 1);
   localparam int unsigned CLIP_LOW_W = 8;
   localparam int unsigned CLIP_HIGH_W = 32 - CLIP_LOW_W;

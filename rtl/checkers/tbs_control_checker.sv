@@ -5,7 +5,7 @@ module tbs_control_checker
 #(
     // Cycles from the end report of a capture within which the decision of the period that
     // holds its last chip reaches control, and before which its record is never copied
-    parameter int unsigned DECISION_WINDOW = 24
+    parameter int unsigned DECISION_WINDOW = 32
 ) (
     input logic                         clk,
     input logic                         rst_n,

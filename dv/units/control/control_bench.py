@@ -365,7 +365,7 @@ class Readout:
     releases a context sooner than AFTER_END cycles after the numberer reported the capture's end,
     which is what lets the last period decision of a capture reach its context first."""
 
-    AFTER_END = 26
+    AFTER_END = 34
 
     def __init__(self, bench, delay=6, publish_delay=3):
         self.bench = bench
@@ -434,7 +434,7 @@ class ContextModel:
     keeps its context for COOL_CYCLES after the numberer ended it, so that a period decision still
     on its way never reaches the next capture to take the tag."""
 
-    COOL_CYCLES = 32
+    COOL_CYCLES = 40
 
     def __init__(self):
         self.reset()

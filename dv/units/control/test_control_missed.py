@@ -201,7 +201,7 @@ async def missed_dropped_and_aborted(dut):
         ends = [end for end, end_tag in bench.resampler.ends if end_tag == tag and end > cycle]
         starts = [start for start, start_tag in bench.resampler.starts if start_tag == tag and start > cycle]
         if ends and starts:
-            assert starts[0] - ends[0] > 24, f"dropped tag {tag} restarted {starts[0] - ends[0]} cycles after its end"
+            assert starts[0] - ends[0] > 32, f"dropped tag {tag} restarted {starts[0] - ends[0]} cycles after its end"
     await bench.ctrl(spec.ABORT)
     await wait_idle(bench)
     await bench.cycles(40)

@@ -824,7 +824,7 @@ async def stop_meets_first_capture(dut):
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def dropped_capture_keeps_context(dut):
     """A capture the accumulator drops keeps its context, deaf to events, until the numberer ends it and
-    a cooling time of 32 cycles has passed, so its tag is not offered while the numberer still numbers
+    a cooling time of 40 cycles has passed, so its tag is not offered while the numberer still numbers
     under it or a period decision for it may still arrive. A drop that arrives after the end starts the
     cooling at once."""
     bench = await start_bench(dut, seed=54)
