@@ -82,6 +82,8 @@ module tbs_control_contexts
   logic [BIN_IDX_W-1:0] count_slip_bin_q;
   logic [31:0] captures_started_q;
   logic [31:0] captures_started_next;
+  logic [31:0] captures_dropped_one;
+  logic [31:0] captures_dropped_two;
   logic [31:0] captures_dropped_q;
   logic [15:0] slip_total_low_q;
   logic [15:0] slip_total_high_q;
@@ -397,8 +399,8 @@ module tbs_control_contexts
   end
 
   // Counters
-  // The capture count's carries come from a prefix tree, because a ripple increment of 32 bits
-  // takes the whole cycle.
+  // The capture counts' carries come from a prefix tree, because a ripple increment of 32 bits
+  // takes the whole cycle. Two drops in a cycle step the count's upper 31 bits by one.
   function automatic logic [31:0] increment(input logic [31:0] value);
     logic [31:0] ones;
     ones = value;
@@ -411,6 +413,19 @@ module tbs_control_contexts
   endfunction
 
   assign captures_started_next = increment(captures_started_q);
+  function automatic logic [31:0] add_two(input logic [31:0] value);
+    logic [30:0] ones;
+    ones = {value[30:1], 1'b1};
+    for (int distance = 1; distance < 31; distance = distance * 2) begin
+      for (int bit_index = 30; bit_index >= distance; bit_index--) begin
+        ones[bit_index] = ones[bit_index] & ones[bit_index-distance];
+      end
+    end
+    return value ^ {ones, 1'b0};
+  endfunction
+
+  assign captures_dropped_one = increment(captures_dropped_q);
+  assign captures_dropped_two = add_two(captures_dropped_q);
 
   // The 32-bit counters take their events a cycle late, which keeps the event ports out of the
   // adders. Two captures start at least seven cycles apart, so a start still reads a sequence
@@ -447,8 +462,10 @@ module tbs_control_contexts
       if (count_start_q) begin
         captures_started_q <= captures_started_next;
       end
-      if (count_drops_q != 2'd0) begin
-        captures_dropped_q <= captures_dropped_q + 32'(count_drops_q);
+      if (count_drops_q == 2'd1) begin
+        captures_dropped_q <= captures_dropped_one;
+      end else if (count_drops_q == 2'd2) begin
+        captures_dropped_q <= captures_dropped_two;
       end
       // The slip total's upper half takes an increment kept ready in flops, since it moves only
       // once in 65,536 slips

@@ -69,6 +69,7 @@ module tbs_control_sequencer
   logic [31:0] remaining_base_next;
   logic [31:0] remaining_base_less;
   logic [31:0] remaining_base_more;
+  logic [31:0] remaining_base_load;
   logic remaining_down_q;
   logic remaining_up_q;
   logic remaining_zero;
@@ -283,13 +284,16 @@ module tbs_control_sequencer
     return value ^ {ones[30:0], 1'b1};
   endfunction
 
+  // A START comes from the bus write path late in the cycle, so the base is not loaded by it.
+  // Nothing steps the base in IDLE, so it follows the run settings there every cycle and holds
+  // the values of the START cycle when the run begins. In CLEAR it follows them until a START is
+  // held, which also keeps the values of the START cycle.
   always_comb begin
+    remaining_base_load = (regs_sequencer_run_kind == RUN_COUNTED) ?
+        regs_sequencer_capture_count : 32'd1;
     remaining_base_next = remaining_base_q;
-    if (run_load) begin
-      unique case (regs_sequencer_run_kind)
-        RUN_COUNTED: remaining_base_next = regs_sequencer_capture_count;
-        default: remaining_base_next = 32'd1;
-      endcase
+    if (state_q == SEQ_IDLE || (state_q == SEQ_CLEAR && !held_start_q)) begin
+      remaining_base_next = remaining_base_load;
     end else if (remaining_down_q) begin
       remaining_base_next = remaining_base_less;
     end else if (remaining_up_q) begin
