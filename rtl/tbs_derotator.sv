@@ -87,35 +87,33 @@ module tbs_derotator
   // mode, so the programmed words stay exact there. Three steps are kept in a register of their
   // own, so that every lane phase below is a three-input add.
   logic [PHASE_W-1:0] freq_correction_q;
-  logic [PHASE_W-1:0] correction_triple_q;
   logic [PHASE_W-1:0] freq_q;
   logic [PHASE_W-1:0] freq_triple_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq_correction_q   <= '0;
-      correction_triple_q <= '0;
-      freq_q              <= '0;
-      freq_triple_q       <= '0;
+      freq_correction_q <= '0;
+      freq_q            <= '0;
+      freq_triple_q     <= '0;
     end else begin
       if (!tracking_mode) begin
-        freq_correction_q   <= '0;
-        correction_triple_q <= '0;
+        freq_correction_q <= '0;
       end else if (tracking_derotator_update) begin
-        freq_correction_q   <= tracking_derotator_freq;
-        correction_triple_q <= tracking_derotator_freq + (tracking_derotator_freq << 1);
+        freq_correction_q <= tracking_derotator_freq;
       end
       freq_q <= control_run_cfg.carrier_freq + freq_correction_q;
       freq_triple_q <= control_run_cfg.carrier_freq + (control_run_cfg.carrier_freq << 1) +
-          correction_triple_q;
+          freq_correction_q + (freq_correction_q << 1);
     end
   end
 
   // Phase correction
-  // The sum is formed from registers alone, and the beat's valid only picks the result.
+  // The sum is formed from registers alone, and the beat's valid only picks the result. It is
+  // kept as a net, or synthesis gates the adder's inputs with the late valid.
   logic               phase_update_q;
   logic [PHASE_W-1:0] phase_step_q;
   logic [PHASE_W-1:0] phase_pending_q;
+  (* keep *)
   logic [PHASE_W-1:0] phase_pending_sum;
 
   assign phase_pending_sum = phase_pending_q + phase_step_q;
@@ -141,17 +139,55 @@ module tbs_derotator
   end
 
   // Lane phases
-  logic [     PHASE_W-1:0]              phase_q;
-  logic [     PHASE_W-1:0]              phase_base;
-  logic [     PHASE_W-1:0]              phase_next;
+  // Both bases are summed, and the beat's run start only picks one of the two results, because
+  // it arrives late from the ingress. The sums are kept apart, or synthesis moves the choice back
+  // in front of the adders.
+  logic [PHASE_W-1:0] phase_q;
+  logic [PHASE_W-1:0] start_phase_q;
+  logic [PHASE_W-1:0] phase_next;
+  logic [SAMPLE_LANES-1:0][PHASE_W-1:0] lane_step;
   logic [SAMPLE_LANES-1:0][PHASE_W-1:0] lane_phase;
+  logic [PHASE_W-1:0] beat_step;
+  (* keep *)
+  logic [SAMPLE_LANES:0][PHASE_W-1:0] running_phase;
+  (* keep *)
+  logic [SAMPLE_LANES:0][PHASE_W-1:0] restarted_phase;
 
-  assign phase_base = ingress_derotator_beat.run_start ? control_run_cfg.carrier_phase : phase_q;
-  assign lane_phase[0] = phase_base + phase_pending_q;
-  assign lane_phase[1] = phase_base + phase_pending_q + freq_q;
-  assign lane_phase[2] = phase_base + phase_pending_q + (freq_q << 1);
-  assign lane_phase[3] = phase_base + phase_pending_q + freq_triple_q;
-  assign phase_next = phase_base + phase_pending_q + (freq_q << 2);
+  assign lane_step[0] = phase_pending_q;
+  assign lane_step[1] = phase_pending_q + freq_q;
+  assign lane_step[2] = phase_pending_q + (freq_q << 1);
+  assign lane_step[3] = phase_pending_q + freq_triple_q;
+  assign beat_step = phase_pending_q + (freq_q << 2);
+
+  for (genvar lane = 0; lane <= SAMPLE_LANES; lane++) begin : g_phase
+    logic [PHASE_W-1:0] step;
+
+    if (lane < SAMPLE_LANES) begin : g_lane
+      assign step = lane_step[lane];
+    end else begin : g_beat
+      assign step = beat_step;
+    end
+
+    assign running_phase[lane]   = phase_q + step;
+    assign restarted_phase[lane] = start_phase_q + step;
+  end
+
+  // The run's start phase is copied every cycle, and it has no reset, so that it holds the
+  // programmed phase from the first cycle after a reset (which lasts at least two clocks).
+  // Control loads the run configuration at least three cycles before the run's first beat
+  // reaches the derotator.
+  always_ff @(posedge clk) begin
+    start_phase_q <= control_run_cfg.carrier_phase;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
+      lane_phase[lane] = ingress_derotator_beat.run_start ? restarted_phase[lane]
+          : running_phase[lane];
+    end
+    phase_next = ingress_derotator_beat.run_start ? restarted_phase[SAMPLE_LANES]
+        : running_phase[SAMPLE_LANES];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,13 +198,17 @@ module tbs_derotator
   end
 
   // Stage 1: table index
-  logic                                         valid_s1;
-  logic                                         run_start_s1;
-  logic                                         scale_s1;
-  logic         [      TIME_W-1:0]              time_s1;
-  logic         [CLIP_COUNT_W-1:0]              clip_s1;
-  chip_sample_t [SAMPLE_LANES-1:0]              sample_s1;
-  logic         [SAMPLE_LANES-1:0][INDEX_W-1:0] index_s1;
+  logic                                            valid_s1;
+  logic                                            run_start_s1;
+  logic                                            scale_s1;
+  logic         [      TIME_W-1:0]                 time_s1;
+  logic         [CLIP_COUNT_W-1:0]                 clip_s1;
+  chip_sample_t [SAMPLE_LANES-1:0]                 sample_s1;
+  logic         [SAMPLE_LANES-1:0][QUADRANT_W-1:0] quadrant_s1;
+  (* keep *)
+  logic         [SAMPLE_LANES-1:0][   ANGLE_W-1:0] rising_angle_s1;
+  (* keep *)
+  logic         [SAMPLE_LANES-1:0][   ANGLE_W-1:0] falling_angle_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,28 +230,44 @@ module tbs_derotator
       clip_s1   <= ingress_derotator_beat.clip_count;
       sample_s1 <= ingress_derotator_beat.sample;
       for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
-        index_s1[lane] <= lane_phase[lane][INDEX_LSB+:INDEX_W];
+        quadrant_s1[lane] <= lane_phase[lane][PHASE_W-1-:QUADRANT_W];
+      end
+    end
+  end
+
+  // Each table read gets its own copy of the angle, so that no flop drives two table decoders
+  always_ff @(posedge clk) begin
+    if (ingress_derotator_beat.valid) begin
+      for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
+        rising_angle_s1[lane]  <= lane_phase[lane][INDEX_LSB+:ANGLE_W];
+        falling_angle_s1[lane] <= lane_phase[lane][INDEX_LSB+:ANGLE_W];
       end
     end
   end
 
   // Stage 2: table lookup
   // The mirrored reads T[1024 - a] come from a table of their own, indexed by a like the
-  // rising reads, so no subtraction sits in front of the lookup.
-  logic                            valid_s2;
-  logic                            run_start_s2;
-  logic                            scale_s2;
-  logic         [      TIME_W-1:0] time_s2;
-  logic         [CLIP_COUNT_W-1:0] clip_s2;
-  chip_sample_t [SAMPLE_LANES-1:0] sample_s2;
-  magnitude_t   [SAMPLE_LANES-1:0] rising_s2;
-  magnitude_t   [SAMPLE_LANES-1:0] falling_s2;
-  logic         [SAMPLE_LANES-1:0] swap_s2;
-  logic         [SAMPLE_LANES-1:0] sin_negative_s2;
-  logic         [SAMPLE_LANES-1:0] cos_negative_s2;
-  magnitude_t                      falling_table   [ANGLES];
+  // rising reads, so no subtraction sits in front of the lookup. Each read looks up both halves
+  // of its table here, and stage 3 picks one by the angle's top bit, because a whole table in
+  // one stage misses the clock.
+  logic                                 valid_s2;
+  logic                                 run_start_s2;
+  logic                                 scale_s2;
+  logic         [      TIME_W-1:0]      time_s2;
+  logic         [CLIP_COUNT_W-1:0]      clip_s2;
+  chip_sample_t [SAMPLE_LANES-1:0]      sample_s2;
+  magnitude_t   [SAMPLE_LANES-1:0][1:0] rising_half_s2;
+  magnitude_t   [SAMPLE_LANES-1:0][1:0] falling_half_s2;
+  logic         [SAMPLE_LANES-1:0]      rising_upper_s2;
+  logic         [SAMPLE_LANES-1:0]      falling_upper_s2;
+  logic         [SAMPLE_LANES-1:0]      swap_s2;
+  logic         [SAMPLE_LANES-1:0]      sin_negative_s2;
+  logic         [SAMPLE_LANES-1:0]      cos_negative_s2;
+  magnitude_t                           rising_table     [ANGLES];
+  magnitude_t                           falling_table    [ANGLES];
 
-  for (genvar angle = 0; angle < ANGLES; angle++) begin : g_falling
+  for (genvar angle = 0; angle < ANGLES; angle++) begin : g_tables
+    assign rising_table[angle]  = SINE_TABLE[angle];
     assign falling_table[angle] = SINE_TABLE[ANGLES-angle];
   end
 
@@ -235,15 +291,17 @@ module tbs_derotator
       clip_s2   <= clip_s1;
       sample_s2 <= sample_s1;
       for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
-        logic [QUADRANT_W-1:0] quadrant;
-        logic [ANGLE_W-1:0] angle;
-        quadrant = index_s1[lane][INDEX_W-1-:QUADRANT_W];
-        angle = index_s1[lane][ANGLE_W-1:0];
-        rising_s2[lane] <= SINE_TABLE[{1'b0, angle}];
-        falling_s2[lane] <= falling_table[angle];
-        swap_s2[lane] <= quadrant[0];
-        sin_negative_s2[lane] <= quadrant[1];
-        cos_negative_s2[lane] <= quadrant[1] ^ quadrant[0];
+        for (int half = 0; half < 2; half++) begin
+          rising_half_s2[lane][half] <= rising_table[{half[0], rising_angle_s1[lane][ANGLE_W-2:0]}];
+          falling_half_s2[lane][half] <= falling_table[{
+            half[0], falling_angle_s1[lane][ANGLE_W-2:0]
+          }];
+        end
+        rising_upper_s2[lane] <= rising_angle_s1[lane][ANGLE_W-1];
+        falling_upper_s2[lane] <= falling_angle_s1[lane][ANGLE_W-1];
+        swap_s2[lane] <= quadrant_s1[lane][0];
+        sin_negative_s2[lane] <= quadrant_s1[lane][1];
+        cos_negative_s2[lane] <= quadrant_s1[lane][1] ^ quadrant_s1[lane][0];
       end
     end
   end
@@ -286,8 +344,12 @@ module tbs_derotator
       sin_negative_s3 <= sin_negative_s2;
       cos_negative_s3 <= cos_negative_s2;
       for (int lane = 0; lane < SAMPLE_LANES; lane++) begin
-        rising_s3[lane]  <= scale_s2 ? scale_magnitude(rising_s2[lane]) : rising_s2[lane];
-        falling_s3[lane] <= scale_s2 ? scale_magnitude(falling_s2[lane]) : falling_s2[lane];
+        magnitude_t rising;
+        magnitude_t falling;
+        rising  = rising_half_s2[lane][rising_upper_s2[lane]];
+        falling = falling_half_s2[lane][falling_upper_s2[lane]];
+        rising_s3[lane]  <= scale_s2 ? scale_magnitude(rising) : rising;
+        falling_s3[lane] <= scale_s2 ? scale_magnitude(falling) : falling;
       end
     end
   end
