@@ -31,7 +31,15 @@ set_output_delay -clock clk -min $output_min_delay [all_outputs]
 # 15% outside. Each entry below names its port and the register that drives it. The names
 # exist only on a unit's own top, so in the whole-block synthesis the list matches nothing and
 # every path between units is timed through both units' logic.
+#   control_run_cfg: the run registers in force (force_*_q and stat_window_q of tbs_control_regs)
+#   control_loop_cfg: the loop registers in force (force_loop_q of tbs_control_regs)
+#   control_tracking_enable, control_ingress_run_start: registers of the same names in
+#   tbs_control_sequencer
 set registered_input_ports {
+  control_run_cfg
+  control_loop_cfg
+  control_tracking_enable
+  control_ingress_run_start
 }
 set registered_input_max_delay [expr {0.15 * $clock_period}]
 foreach port_pattern $registered_input_ports {
