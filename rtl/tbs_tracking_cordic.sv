@@ -34,6 +34,11 @@ module tbs_tracking_cordic
     logic [VECTOR_TAG_W-1:0] tag;
   } work_t;
 
+  localparam int unsigned TURN_X = 0;
+  localparam int unsigned TURN_Y = 1;
+  localparam int unsigned TURN_Z = 2;
+  localparam int unsigned TURN_COPIES = 3;
+
   logic  [STAGES-1:0] valid_q;
   work_t              work_q  [STAGES];
 
@@ -53,6 +58,11 @@ module tbs_tracking_cordic
     end
   end
 
+  // Turn direction of each stage, one copy per rail. The sign of y would otherwise steer all
+  // three adders of the next iteration from one flop, and that fan-out alone misses the clock.
+  (* keep *)
+  logic [TURN_COPIES-1:0] turn_negative_q[CORDIC_ITERATIONS];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -66,6 +76,7 @@ module tbs_tracking_cordic
   always_ff @(posedge clk) begin
     if (cordic_in_valid) begin
       work_q[0] <= entry;
+      turn_negative_q[0] <= {TURN_COPIES{entry.y < 0}};
     end
   end
 
@@ -78,13 +89,19 @@ module tbs_tracking_cordic
 
     always_comb begin
       next.tag = current.tag;
-      if (current.y >= 0) begin
+      if (!turn_negative_q[iteration][TURN_X]) begin
         next.x = current.x + (current.y >>> iteration);
-        next.y = current.y - (current.x >>> iteration);
-        next.z = current.z + CORDIC_ANGLES[iteration];
       end else begin
         next.x = current.x - (current.y >>> iteration);
+      end
+      if (!turn_negative_q[iteration][TURN_Y]) begin
+        next.y = current.y - (current.x >>> iteration);
+      end else begin
         next.y = current.y + (current.x >>> iteration);
+      end
+      if (!turn_negative_q[iteration][TURN_Z]) begin
+        next.z = current.z + CORDIC_ANGLES[iteration];
+      end else begin
         next.z = current.z - CORDIC_ANGLES[iteration];
       end
     end
@@ -92,6 +109,14 @@ module tbs_tracking_cordic
     always_ff @(posedge clk) begin
       if (valid_q[iteration]) begin
         work_q[iteration+1] <= next;
+      end
+    end
+
+    if (iteration + 1 < CORDIC_ITERATIONS) begin : g_turn
+      always_ff @(posedge clk) begin
+        if (valid_q[iteration]) begin
+          turn_negative_q[iteration+1] <= {TURN_COPIES{next.y < 0}};
+        end
       end
     end
   end

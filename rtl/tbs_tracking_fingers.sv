@@ -48,10 +48,16 @@ module tbs_tracking_fingers
   endfunction
 
   // Flush while disabled, and on a run start
-  logic clear;
-  logic enable_q;
+  // The clear comes late from control, so each register group gets a copy with gates of its own.
+  localparam int unsigned CLEAR_COPIES = 9;
+
+  logic                    clear;
+  (* dont_touch *)
+  logic [CLEAR_COPIES-1:0] clear_copy;
+  logic                    enable_q;
 
   assign clear = run_start || !enable;
+  assign clear_copy = {CLEAR_COPIES{clear}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,11 +97,11 @@ module tbs_tracking_fingers
       open_in_q <= 1'b0;
     end else begin
       chip_in_q <= resampler_tracking_chip;
-      open_in_q <= !clear;
+      open_in_q <= !clear_copy[0];
     end
   end
 
-  assign accept = open_in_q && !clear;
+  assign accept = open_in_q && !clear_copy[1];
 
   // Previous mid-chip value of the stream
   chip_sample_t last_midchip_q;
@@ -157,7 +163,7 @@ module tbs_tracking_fingers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_copy[2]) begin
       started_q <= 1'b0;
     end else if (start_found) begin
       started_q <= 1'b1;
@@ -187,7 +193,7 @@ module tbs_tracking_fingers
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
-    end else if (clear) begin
+    end else if (clear_copy[3]) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
@@ -214,7 +220,7 @@ module tbs_tracking_fingers
 
   always_comb begin
     read_count = '0;
-    if (!clear && codegen_tracking_valid) begin
+    if (!clear_copy[4] && codegen_tracking_valid) begin
       read_count = count_q;
       if (read_count > COUNT_W'(CHIP_LANES)) begin
         read_count = COUNT_W'(CHIP_LANES);
@@ -244,7 +250,7 @@ module tbs_tracking_fingers
     if (!rst_n) begin
       position_q <= '0;
       early_q    <= '0;
-    end else if (clear) begin
+    end else if (clear_copy[5]) begin
       position_q <= '0;
     end else begin
       if (start_found) begin
@@ -272,7 +278,7 @@ module tbs_tracking_fingers
     if (!rst_n) begin
       term_valid_s1 <= '0;
       last_s1       <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_copy[6]) begin
       term_valid_s1 <= '0;
       last_s1       <= 1'b0;
     end else begin
@@ -320,7 +326,7 @@ module tbs_tracking_fingers
     if (!rst_n) begin
       valid_s2 <= 1'b0;
       last_s2  <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_copy[7]) begin
       valid_s2 <= 1'b0;
       last_s2  <= 1'b0;
     end else begin
@@ -359,7 +365,7 @@ module tbs_tracking_fingers
     if (!rst_n) begin
       running_q           <= '0;
       fingers_loops_valid <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_copy[8]) begin
       running_q           <= '0;
       fingers_loops_valid <= 1'b0;
     end else begin

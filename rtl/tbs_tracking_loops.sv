@@ -92,6 +92,15 @@ module tbs_tracking_loops
     end
   end
 
+  // Copies of the flush, one per register group. The flush comes late from control through the
+  // mode and the enable, and a single net would steer every loop register.
+  localparam int unsigned FLUSH_COPIES = 12;
+
+  (* dont_touch *)
+  logic [FLUSH_COPIES-1:0] flush_copy;
+
+  assign flush_copy = {FLUSH_COPIES{flush}};
+
   // Stage machine
   track_stage_e stage_q;
   logic         carrier_lock_q;
@@ -109,7 +118,7 @@ module tbs_tracking_loops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
-    end else if (flush) begin
+    end else if (flush_copy[0]) begin
       result_valid_q <= 1'b0;
     end else begin
       result_valid_q <= cordic_out_valid;
@@ -149,7 +158,7 @@ module tbs_tracking_loops
       have_angle_q <= 1'b0;
       last_angle_q <= '0;
       fll_apply_f2 <= 1'b0;
-    end else if (flush) begin
+    end else if (flush_copy[1]) begin
       fll_valid_f1 <= 1'b0;
       have_angle_q <= 1'b0;
       fll_apply_f2 <= 1'b0;
@@ -220,7 +229,7 @@ module tbs_tracking_loops
       update_valid_s2 <= 1'b0;
       update_valid_s3 <= 1'b0;
       update_valid_s4 <= 1'b0;
-    end else if (flush) begin
+    end else if (flush_copy[2]) begin
       update_valid_s1 <= 1'b0;
       update_valid_s2 <= 1'b0;
       update_valid_s3 <= 1'b0;
@@ -300,16 +309,22 @@ module tbs_tracking_loops
       loop_derotator_update <= 1'b0;
       loop_resampler_update <= 1'b0;
     end else begin
-      loop_derotator_update <= !flush && (fll_apply_f2 || update_valid_s4);
-      loop_resampler_update <= !flush && update_valid_s4;
-      if (!flush && (fll_apply_f2 || update_valid_s4)) begin
-        freq_q               <= freq_next;
-        loop_derotator_freq  <= freq_next;
+      loop_derotator_update <= !flush_copy[3] && (fll_apply_f2 || update_valid_s4);
+      loop_resampler_update <= !flush_copy[4] && update_valid_s4;
+      if (!flush_copy[5] && (fll_apply_f2 || update_valid_s4)) begin
+        freq_q <= freq_next;
+      end
+      if (!flush_copy[6] && (fll_apply_f2 || update_valid_s4)) begin
+        loop_derotator_freq <= freq_next;
+      end
+      if (!flush_copy[9] && (fll_apply_f2 || update_valid_s4)) begin
         loop_derotator_phase <= fll_apply_f2 ? '0 : pll_phase_s4;
       end
-      if (!flush && update_valid_s4) begin
-        rate_q               <= rate_next;
-        loop_resampler_rate  <= rate_next;
+      if (!flush_copy[10] && update_valid_s4) begin
+        rate_q              <= rate_next;
+        loop_resampler_rate <= rate_next;
+      end
+      if (!flush_copy[11] && update_valid_s4) begin
         loop_resampler_phase <= dll_phase_s4;
         phase_error_q        <= dp_s4;
         code_error_q         <= dd_s4;
@@ -333,7 +348,7 @@ module tbs_tracking_loops
   end
 
   assign fll_count_next = fll_inside_f2 ? fll_count_q + LOCK_COUNT_W'(1) : '0;
-  assign lock_update    = !flush && update_valid_s4;
+  assign lock_update    = !flush_copy[7] && update_valid_s4;
   assign fll_leaves     = fll_apply_f2 && fll_count_next == LOCK_COUNT_W'(TRACK_LOCK_UPDATES);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,7 +366,7 @@ module tbs_tracking_loops
       code_lock_q     <= 1'b0;
       carrier_count_q <= '0;
       code_count_q    <= '0;
-    end else if (!flush) begin
+    end else if (!flush_copy[8]) begin
       if (fll_leaves) begin
         stage_q <= TRACK_PULL;
       end

@@ -55,6 +55,15 @@ module tbs_tracking_vectors
     return vector;
   endfunction
 
+  // Copies of the flush, one per register group, because it comes late from control and a
+  // single net would steer every vector register
+  localparam int unsigned FLUSH_COPIES = 6;
+
+  (* dont_touch *)
+  logic [FLUSH_COPIES-1:0] flush_copy;
+
+  assign flush_copy = {FLUSH_COPIES{flush}};
+
   // Prompt power
   // Each square is built from 10-bit halves, x^2 = h^2 2^20 + h l 2^11 + l^2, because a full
   // 20 x 20 product does not fit one cycle. Periods are at least five cycles apart.
@@ -98,7 +107,7 @@ module tbs_tracking_vectors
       power_valid_s1              <= 1'b0;
       power_valid_s2              <= 1'b0;
       tracking_acquisition_prompt <= '0;
-    end else if (flush) begin
+    end else if (flush_copy[0]) begin
       power_valid_s0              <= 1'b0;
       power_valid_s1              <= 1'b0;
       power_valid_s2              <= 1'b0;
@@ -147,7 +156,7 @@ module tbs_tracking_vectors
       fll_valid_s1  <= 1'b0;
       fll_valid_s2  <= 1'b0;
       fll_pending_q <= 1'b0;
-    end else if (flush) begin
+    end else if (flush_copy[1]) begin
       fll_valid_s1  <= 1'b0;
       fll_valid_s2  <= 1'b0;
       fll_pending_q <= 1'b0;
@@ -207,7 +216,7 @@ module tbs_tracking_vectors
       queue_write_q <= '0;
       queue_read_q  <= '0;
       queue_count_q <= '0;
-    end else if (flush) begin
+    end else if (flush_copy[2]) begin
       queue_write_q <= '0;
       queue_read_q  <= '0;
       queue_count_q <= '0;
@@ -252,7 +261,7 @@ module tbs_tracking_vectors
     if (!rst_n) begin
       block_index_q <= '0;
       block_hold_q  <= '0;
-    end else if (flush) begin
+    end else if (flush_copy[3]) begin
       block_index_q <= '0;
       block_hold_q  <= '0;
     end else begin
@@ -292,7 +301,7 @@ module tbs_tracking_vectors
       update_valid_s2  <= 1'b0;
       update_valid_s3  <= 1'b0;
       update_pending_q <= '0;
-    end else if (flush) begin
+    end else if (flush_copy[4]) begin
       update_valid_s1  <= 1'b0;
       update_valid_s2  <= 1'b0;
       update_valid_s3  <= 1'b0;
@@ -354,7 +363,7 @@ module tbs_tracking_vectors
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_in_valid <= 1'b0;
-    end else if (flush) begin
+    end else if (flush_copy[5]) begin
       cordic_in_valid <= 1'b0;
     end else begin
       cordic_in_valid <= fll_issue || update_issue != '0;
