@@ -33,13 +33,21 @@ set_output_delay -clock clk -min $output_min_delay [all_outputs]
 # every path between units is timed through both units' logic.
 #   control_run_cfg: the run registers in force (force_*_q and stat_window_q of tbs_control_regs)
 #   control_loop_cfg: the loop registers in force (force_loop_q of tbs_control_regs)
-#   control_tracking_enable, control_ingress_run_start: registers of the same names in
-#   tbs_control_sequencer
+#   control_tracking_enable, control_ingress_run_start, control_resampler_capture_enable,
+#   control_resampler_abort: registers of the same names in tbs_control_sequencer
+#   control_resampler_end_request: lock_lost_q of tbs_control_sequencer
+#   control_resampler_tag, control_resampler_tag_valid: registers of the same names in
+#   tbs_control_contexts
 set registered_input_ports {
   control_run_cfg
   control_loop_cfg
   control_tracking_enable
   control_ingress_run_start
+  control_resampler_capture_enable
+  control_resampler_abort
+  control_resampler_end_request
+  control_resampler_tag
+  control_resampler_tag_valid
 }
 set registered_input_max_delay [expr {0.15 * $clock_period}]
 foreach port_pattern $registered_input_ports {
