@@ -26,6 +26,10 @@ module tbs_resampler_elastic
   localparam int unsigned LOG_PTR_W = $clog2(LOG_DEPTH);
   localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
   localparam int unsigned WRITES_W = $clog2(CHIP_LANES + 1);
+  // Three lanes use at most six entries and need three at the last lane, so admission sees at
+  // most seven free entries and works on narrow counts
+  localparam int unsigned FREE_SEEN = 7;
+  localparam int unsigned ADMIT_W = 4;
 
   typedef enum logic [1:0] {
     PARTNER_NONE  = 2'd0,
@@ -44,6 +48,17 @@ module tbs_resampler_elastic
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
   logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] free_q;
+  storage_e tail_storage_q;
+  logic tail_split_q;
+  (* keep *)
+  logic [PTR_W-1:0] write_ptr_step[CHIP_LANES+1];
+
+  // Admitted chips, one cycle before they land in the buffer
+  elastic_entry_t stage_data_q[CHIP_LANES];
+  logic [WRITES_W-1:0] stage_writes_q;
+  logic [PTR_W-1:0] stage_ptr_q[CHIP_LANES];
+  logic [1:0] landed_q;
 
   // Unit and mark state
   partner_e partner_q;
@@ -65,7 +80,6 @@ module tbs_resampler_elastic
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Admission
-  logic [COUNT_W-1:0] free_start;
   elastic_entry_t write_data[CHIP_LANES];
   logic [WRITES_W-1:0] writes;
   logic mark_youngest;
@@ -110,24 +124,40 @@ module tbs_resampler_elastic
   // are, and the check only splits a pair across an aborted capture or a spare end chip.
   assign read_next_ptr = ring_add(read_ptr_q, WRITES_W'(1));
 
-  // The ring is not a power of two, so a pointer past its end reads nothing
-  assign head_first = (read_ptr_q < PTR_W'(ENTRIES)) ? entry_q[read_ptr_q] : '0;
-  assign head_second = (read_next_ptr < PTR_W'(ENTRIES)) ? entry_q[read_next_ptr] : '0;
+  // The ring is not a power of two, so a pointer past its end reads nothing. Chips admitted in
+  // the previous cycle are still in the stage, behind the landed_q oldest chips.
+  always_comb begin
+    head_first  = (read_ptr_q < PTR_W'(ENTRIES)) ? entry_q[read_ptr_q] : '0;
+    head_second = (read_next_ptr < PTR_W'(ENTRIES)) ? entry_q[read_next_ptr] : '0;
+    if (landed_q == 2'd0) begin
+      head_first  = stage_data_q[0];
+      head_second = stage_data_q[1];
+    end else if (landed_q == 2'd1) begin
+      head_second = stage_data_q[0];
+    end
+  end
 
   assign pop_first = (count_q != '0);
   assign pop_second = (count_q >= COUNT_W'(2)) && (head_first.storage != head_second.storage);
   assign pops = {1'b0, pop_first} + {1'b0, pop_second};
   assign youngest_ptr = (write_ptr_q == '0) ? PTR_W'(ENTRIES - 1) : write_ptr_q - 1'b1;
-  assign youngest_stays = count_q > COUNT_W'(pops);
-  assign free_start = COUNT_W'(ENTRIES) - count_q - COUNT_W'(partner_q == PARTNER_ADMIT);
+
+  // Whether the youngest chip outlasts this cycle's departures, from registers alone. The head
+  // read is too slow to sit in front of admission. With two chips held, the pair leaves together
+  // exactly when the last two chips written lie in different storage.
+  assign youngest_stays = (count_q > COUNT_W'(2)) || ((count_q == COUNT_W'(2)) && !tail_split_q);
+
+  for (genvar step = 0; step <= CHIP_LANES; step++) begin : g_write_step
+    assign write_ptr_step[step] = ring_add(write_ptr_q, WRITES_W'(step));
+  end
 
   // Admission, lane by lane in chip order
   always_comb begin
-    logic [COUNT_W-1:0] free;
-    logic [COUNT_W-1:0] need;
+    logic [ADMIT_W-1:0] free;
+    logic [ADMIT_W-1:0] need;
     numbered_chip_t lane;
     logic end_slipped;
-    free = free_start;
+    free = (free_q >= COUNT_W'(FREE_SEEN)) ? ADMIT_W'(FREE_SEEN) : ADMIT_W'(free_q);
     writes = '0;
     mark_youngest = 1'b0;
     slip_valid = '0;
@@ -144,7 +174,7 @@ module tbs_resampler_elastic
     for (int index = 0; index < CHIP_LANES; index++) begin
       lane = numberer_elastic_chip[index];
       end_slipped = 1'b0;
-      need = lane.unit_pair ? COUNT_W'(3) : COUNT_W'(2);
+      need = lane.unit_pair ? ADMIT_W'(3) : ADMIT_W'(2);
       if (lane.valid) begin
         if (lane.unit_first || partner_next == PARTNER_NONE) begin
           // A new unit gives up any reservation its predecessor left unused
@@ -226,10 +256,22 @@ module tbs_resampler_elastic
   end
 
   // Buffer entries
+  // Admitted chips wait a cycle in the stage, because the admission count arrives too late to
+  // steer their data into any of the 33 entries. The departure reads them from there. An end
+  // mark on the youngest chip is set as that chip lands, if it is still in the stage.
+  always_ff @(posedge clk) begin
+    if (writes != '0) begin
+      stage_data_q <= write_data;
+      for (int index = 0; index < CHIP_LANES; index++) begin
+        stage_ptr_q[index] <= write_ptr_step[index];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int index = 0; index < CHIP_LANES; index++) begin
-      if (WRITES_W'(index) < writes) begin
-        entry_q[ring_add(write_ptr_q, WRITES_W'(index))] <= write_data[index];
+      if (WRITES_W'(index) < stage_writes_q) begin
+        entry_q[stage_ptr_q[index]] <= stage_data_q[index];
       end
     end
     if (mark_youngest) begin
@@ -237,15 +279,47 @@ module tbs_resampler_elastic
     end
   end
 
+  // The free count leaves out the entry that an admitted pair holds for its second chip
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       count_q <= '0;
+      free_q <= COUNT_W'(ENTRIES);
     end else begin
-      write_ptr_q <= ring_add(write_ptr_q, writes);
+      write_ptr_q <= write_ptr_step[writes];
       read_ptr_q <= ring_add(read_ptr_q, WRITES_W'(pops));
       count_q <= count_q + COUNT_W'(writes) - COUNT_W'(pops);
+      free_q <= free_q + COUNT_W'(pops) + COUNT_W'(partner_q == PARTNER_ADMIT) - COUNT_W'(writes)
+          - COUNT_W'(partner_next == PARTNER_ADMIT);
+    end
+  end
+
+  // Chips already in the buffer at the next cycle, counted up to two
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_writes_q <= '0;
+      landed_q <= '0;
+    end else begin
+      logic [COUNT_W-1:0] landed;
+      landed = count_q - COUNT_W'(pops);
+      stage_writes_q <= writes;
+      landed_q <= (landed >= COUNT_W'(2)) ? 2'd2 : landed[1:0];
+    end
+  end
+
+  // Storage of the last two chips written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_storage_q <= STORE_EVEN;
+      tail_split_q   <= 1'b0;
+    end else if (writes != '0) begin
+      tail_storage_q <= write_data[writes-1].storage;
+      if (writes == WRITES_W'(1)) begin
+        tail_split_q <= write_data[0].storage != tail_storage_q;
+      end else begin
+        tail_split_q <= write_data[writes-1].storage != write_data[writes-2].storage;
+      end
     end
   end
 

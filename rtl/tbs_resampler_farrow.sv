@@ -54,7 +54,9 @@ module tbs_resampler_farrow
   logic [CHIP_LANES-1:0] select_lane_q;
   logic signed [TIME_OFFSET_W-1:0] select_offset_q[CHIP_LANES];
   logic [CHIP_LANES-1:0] lane_run_q;
-  logic [MU_W-1:0] select_mu_q[CHIP_LANES][KINDS];
+  // One copy of mu per rail, since each feeds a multiplier in the first Horner step
+  (* keep *)
+  logic [MU_W-1:0] select_mu_q[CHIP_LANES][KINDS][RAILS];
   branches_t select_branch_q[CHIP_LANES][KINDS][RAILS];
 
   // Horner outputs and the matching delay line
@@ -198,9 +200,9 @@ module tbs_resampler_farrow
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < CHIP_LANES; lane++) begin
       if (job_valid_q[3] && job_f3_q.instant[lane].valid) begin
-        select_mu_q[lane][ONTIME]  <= job_f3_q.instant[lane].ontime_mu;
-        select_mu_q[lane][MIDCHIP] <= job_f3_q.instant[lane].midchip_mu;
         for (int rail = 0; rail < RAILS; rail++) begin
+          select_mu_q[lane][ONTIME][rail] <= job_f3_q.instant[lane].ontime_mu;
+          select_mu_q[lane][MIDCHIP][rail] <= job_f3_q.instant[lane].midchip_mu;
           select_branch_q[lane][ONTIME][rail] <= branch_window[{
             1'b0, job_f3_q.instant[lane].ontime_pos
           }][rail];
@@ -219,7 +221,7 @@ module tbs_resampler_farrow
             .clk                 (clk),
             .rst_n               (rst_n),
             .farrow_horner_valid (lane_run_q[lane]),
-            .farrow_horner_mu    (select_mu_q[lane][kind]),
+            .farrow_horner_mu    (select_mu_q[lane][kind][rail]),
             .farrow_horner_branch(select_branch_q[lane][kind][rail]),
             .horner_farrow_value (horner_value[lane][kind][rail]),
             .horner_farrow_clamp (horner_clamp[lane][kind][rail])

@@ -51,11 +51,13 @@ module tbs_resampler_numberer
 
   // Numbering and capture state
   logic [CODE_LEN_W-1:0] code_length_q;
+  logic [BIN_IDX_W-1:0] last_bin_q;
   logic [BIN_IDX_W-1:0] bin_q;
   capture_state_e state_q;
   logic [TAG_W-1:0] tag_q;
   logic [PERIOD_W-1:0] periods_done_q;
-  logic [PERIOD_W-1:0] periods_total_q;
+  logic [PERIOD_W-1:0] periods_last_q;
+  logic [PERIOD_W-1:0] periods_after;
   logic end_pending_q;
 
   // This cycle
@@ -152,10 +154,14 @@ module tbs_resampler_numberer
   assign beat = farrow_numberer_valid;
   assign code_length = farrow_numberer_info.run_start ? farrow_numberer_info.code_length :
       code_length_q;
-  assign last_bin = BIN_IDX_W'(code_length - CODE_LEN_W'(1));
+  assign last_bin = farrow_numberer_info.run_start ?
+      BIN_IDX_W'(farrow_numberer_info.code_length - CODE_LEN_W'(1)) : last_bin_q;
   assign code_odd = code_length[0];
 
+  // Bins of the lanes, all from the first one. A beat wraps at most once, because N is at
+  // least 15, and lane k wraps when the first bin lies fewer than k bins before N-1.
   always_comb begin
+    logic [BIN_IDX_W-1:0] distance;
     if (farrow_numberer_info.run_start) begin
       bin[0] = farrow_numberer_info.bin_start;
     end else if (farrow_numberer_info.align) begin
@@ -163,15 +169,20 @@ module tbs_resampler_numberer
     end else begin
       bin[0] = bin_q;
     end
+    distance = last_bin - bin[0];
     for (int index = 1; index <= CHIP_LANES; index++) begin
-      bin[index] = (bin[index-1] == last_bin) ? '0 : bin[index-1] + 1'b1;
+      bin[index] = (distance < BIN_IDX_W'(index)) ? BIN_IDX_W'(index) - 1'b1 - distance
+          : bin[0] + BIN_IDX_W'(index);
     end
   end
 
   // The P of a capture arrives two cycles after its start (see below), which is before its
-  // first bin N-1 chip, because N is at least 15 and a beat has at most three chips.
-  assign final_period = (periods_done_q + 1'b1) == periods_total_q;
-  assign end_wanted   = end_pending_q || control_resampler_end_request;
+  // first bin N-1 chip, because N is at least 15 and a beat has at most three chips. For the
+  // same reason a beat ends at most one period, and no capture starts ahead of it in the beat,
+  // so the count after a period end is always the registered count plus one.
+  assign final_period = periods_done_q == periods_last_q;
+  assign periods_after = periods_done_q + 1'b1;
+  assign end_wanted = end_pending_q || control_resampler_end_request;
 
   // Captures along the chips of the beat
   // A run start or an abort closes the open capture with no end mark, and an abort also
@@ -249,12 +260,12 @@ module tbs_resampler_numberer
             if (state_next == CAPTURE_RUN) begin
               lane[index].chip.capture_end = 1'b1;
               end_event = 1'b1;
-              end_periods = periods_next + 1'b1;
+              end_periods = periods_after;
               end_tag = tag_next;
             end
             state_next = CAPTURE_IDLE;
           end else begin
-            periods_next = periods_next + 1'b1;
+            periods_next = periods_after;
           end
         end
       end
@@ -281,6 +292,7 @@ module tbs_resampler_numberer
       periods_done_q <= '0;
       bin_q <= '0;
       code_length_q <= '0;
+      last_bin_q <= '1;
     end else begin
       state_q <= state_next;
       tag_q <= tag_next;
@@ -288,6 +300,7 @@ module tbs_resampler_numberer
       if (beat) begin
         bin_q <= bin_next;
         code_length_q <= code_length;
+        last_bin_q <= last_bin;
       end
     end
   end
@@ -331,12 +344,13 @@ module tbs_resampler_numberer
     end
   end
 
-  // P of the capture, taken in the cycle control sees the start, as control does
+  // P - 1 of the capture, taken in the cycle control sees the start, as control does. The
+  // final period is then found by an equality and not behind an adder.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      periods_total_q <= '0;
+      periods_last_q <= '1;
     end else if (resampler_control_start.valid || resampler_control_dropped.valid) begin
-      periods_total_q <= control_capture_cfg.periods;
+      periods_last_q <= control_capture_cfg.periods - 1'b1;
     end
   end
 

@@ -32,6 +32,9 @@ module tbs_resampler_checker
     input logic           [CHIP_LANES-1:0] slip_valid,
     input logic           [           7:0] count,
     input logic                            reserved,
+    input logic           [           7:0] free,
+    input logic           [           1:0] pops,
+    input logic                            youngest_stays,
     input logic                            log_overflow,
     input logic                            spare_short,
     input logic           [           1:0] out_mark_only,
@@ -373,6 +376,14 @@ module tbs_resampler_checker
   count_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) count + 8'(reserved) < 8'(ENTRIES))
   else $error("tbs_resampler: elastic buffer holds %0d entries, no spare left", count);
+
+  free_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) free == 8'(ENTRIES) - count - 8'(reserved))
+  else $error("tbs_resampler: elastic buffer free count %0d, %0d entries held", free, count);
+
+  youngest_stays_a :
+  assert property (@(posedge clk) disable iff (!rst_n) youngest_stays == (count > 8'(pops)))
+  else $error("tbs_resampler: youngest chip outlasts the departures wrongly");
 
   spare_available_a :
   assert property (@(posedge clk) disable iff (!rst_n) !spare_short)
