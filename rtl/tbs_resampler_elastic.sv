@@ -313,13 +313,22 @@ module tbs_resampler_elastic
     if (!rst_n) begin
       tail_storage_q <= STORE_EVEN;
       tail_split_q   <= 1'b0;
-    end else if (writes != '0) begin
-      tail_storage_q <= write_data[writes-1].storage;
-      if (writes == WRITES_W'(1)) begin
-        tail_split_q <= write_data[0].storage != tail_storage_q;
-      end else begin
-        tail_split_q <= write_data[writes-1].storage != write_data[writes-2].storage;
-      end
+    end else begin
+      case (writes)
+        WRITES_W'(1): begin
+          tail_storage_q <= write_data[0].storage;
+          tail_split_q   <= write_data[0].storage != tail_storage_q;
+        end
+        WRITES_W'(2): begin
+          tail_storage_q <= write_data[1].storage;
+          tail_split_q   <= write_data[1].storage != write_data[0].storage;
+        end
+        WRITES_W'(3): begin
+          tail_storage_q <= write_data[2].storage;
+          tail_split_q   <= write_data[2].storage != write_data[1].storage;
+        end
+        default: ;
+      endcase
     end
   end
 
