@@ -52,7 +52,10 @@ module tbs_postcorr_codeload
   logic                                          accept;
   logic       [    FILL_W-1:0]                   fill_left;
   logic                                          filling;
+  logic       [           1:0]                   fill_amount;
   logic       [           1:0]                   fill_take;
+  (* keep *)
+  logic       [    FILL_W-1:0]                   fill_left_after;
   logic                                          fill_done;
   code_chip_e [CHIP_LANES-1:0]                   fill_chip;
   logic       [   ENGINES-1:0][             1:0] feed_take;
@@ -96,7 +99,7 @@ module tbs_postcorr_codeload
         length_q[engine] <= sequencer_loader_length;
         pass_last_q[engine] <= sequencer_loader_pass_last;
       end else if (filling && (fill_engine_q == engine[0])) begin
-        fill_left_q[engine] <= fill_left - FILL_W'(fill_take);
+        fill_left_q[engine] <= fill_left_after;
       end
     end
 
@@ -143,11 +146,15 @@ module tbs_postcorr_codeload
   // Fills run in load order. The engine's chips count only from the cycle after its restart has
   // been seen, and they shift in while the shadow window is free, up to three a cycle. The swap
   // copies the window into the handover register at the same clock edge as the first shift of
-  // the next fill, so that fill may start in the swap cycle.
+  // the next fill, so that fill may start in the swap cycle. The engine's valid comes late
+  // through the code generator, so the shift and the count after it are formed without it and
+  // valid only enables them.
   assign fill_left = fill_left_q[fill_engine_q];
   assign filling = loaded_q[fill_engine_q] && !restart_q[fill_engine_q]
       && (!shadow_full_q || sequencer_loader_swap) && codegen_loader_valid[fill_engine_q];
-  assign fill_take = !filling ? 2'd0 : (fill_left >= FILL_W'(3)) ? 2'd3 : fill_left[1:0];
+  assign fill_amount = (fill_left >= FILL_W'(3)) ? 2'd3 : fill_left[1:0];
+  assign fill_take = filling ? fill_amount : 2'd0;
+  assign fill_left_after = fill_left - FILL_W'(fill_amount);
   assign fill_done = filling && (fill_left <= FILL_W'(3));
   assign fill_chip = codegen_loader_chip[fill_engine_q];
 
@@ -186,7 +193,7 @@ module tbs_postcorr_codeload
     end
 
     always_comb begin
-      case (fill_take)
+      case (fill_amount)
         2'd1: shadow_next[entry] = shift_one;
         2'd2: shadow_next[entry] = shift_two;
         default: shadow_next[entry] = shift_three;
@@ -224,22 +231,25 @@ module tbs_postcorr_codeload
   // The feed counts the chips left in the current pass and the passes left. A take of up to
   // three chips may run over a pass end, where the engine simply goes on at the code's next
   // turn, so only the last pass limits the offer.
+  // The take that the engine's valid would allow, and the chip count after it, are formed from
+  // registers alone, and valid only enables them.
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_feed
     logic [FEED_COUNT_W-1:0] room;
     logic [             1:0] offer;
+    logic [             1:0] offer_take;
     logic                    pass_end;
+    (* keep *)
+    logic [  CODE_LEN_W-1:0] chips_after;
 
     assign room = FEED_COUNT_W'(FEED_DEPTH) - queue_count[engine];
     assign offer = ((feed_passes_q[engine] == PASS_COUNT_W'(1))
         && (feed_chips_q[engine] < CODE_LEN_W'(3))) ? feed_chips_q[engine][1:0] : 2'd3;
-    assign pass_end = CODE_LEN_W'(feed_take[engine]) >= feed_chips_q[engine];
-
-    always_comb begin
-      feed_take[engine] = 2'd0;
-      if ((feed_passes_q[engine] != '0) && codegen_loader_valid[engine]) begin
-        feed_take[engine] = (room < FEED_COUNT_W'(offer)) ? room[1:0] : offer;
-      end
-    end
+    assign offer_take = (feed_passes_q[engine] == '0) ? 2'd0
+        : (room < FEED_COUNT_W'(offer)) ? room[1:0] : offer;
+    assign feed_take[engine] = codegen_loader_valid[engine] ? offer_take : 2'd0;
+    assign pass_end = CODE_LEN_W'(offer_take) >= feed_chips_q[engine];
+    assign chips_after = pass_end ? feed_chips_q[engine] + length_q[engine]
+        - CODE_LEN_W'(offer_take) : feed_chips_q[engine] - CODE_LEN_W'(offer_take);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -251,12 +261,9 @@ module tbs_postcorr_codeload
         feed_chips_q[engine]  <= length_q[engine];
         feed_passes_q[engine] <= PASS_COUNT_W'(pass_last_q[engine]) + 1'b1;
       end else if (feed_take[engine] != 2'd0) begin
+        feed_chips_q[engine] <= chips_after;
         if (pass_end) begin
-          feed_chips_q[engine]  <= feed_chips_q[engine] + length_q[engine]
-              - CODE_LEN_W'(feed_take[engine]);
           feed_passes_q[engine] <= feed_passes_q[engine] - 1'b1;
-        end else begin
-          feed_chips_q[engine] <= feed_chips_q[engine] - CODE_LEN_W'(feed_take[engine]);
         end
       end
     end

@@ -50,8 +50,13 @@ module tbs_postcorr_sequencer
 );
 
   localparam int unsigned JOB_SLOTS = 2;
+  localparam int unsigned JOB_BITS = JOB_SLOTS * $bits(job_t);
+  localparam int unsigned POP_COPIES = 4;
+  localparam int unsigned POP_SPAN = (JOB_BITS + POP_COPIES - 1) / POP_COPIES;
   localparam int unsigned LOAD_SLOT_W = 2;
   localparam logic [PAIR_IDX_W-1:0] CLEAR_LAST = PAIR_IDX_W'(CLEAR_PAIRS - 1);
+
+  typedef job_t [JOB_SLOTS-1:0] job_queue_t;
 
   // Run settings that the first code of a job depends on
   typedef struct packed {
@@ -62,7 +67,6 @@ module tbs_postcorr_sequencer
   logic                            active_q;
   job_t         [   JOB_SLOTS-1:0] job_q;
   logic         [   JOB_SLOTS-1:0] job_valid_q;
-  job_t         [   JOB_SLOTS-1:0] job_next;
   logic         [   JOB_SLOTS-1:0] job_valid_next;
   // A job needs only the code fields of its capture's configuration
   /* verilator lint_off UNUSEDSIGNAL */
@@ -220,20 +224,36 @@ module tbs_postcorr_sequencer
 
   assign job_push = arrival_valid_q;
 
+  function automatic job_queue_t queue_next(input job_queue_t queue,
+                                            input logic [JOB_SLOTS-1:0] queue_valid,
+                                            input logic pop, input logic push, input job_t arrival);
+    job_queue_t next;
+    logic       head_free;
+    next = queue;
+    head_free = pop ? !queue_valid[1] : !queue_valid[0];
+    if (pop) begin
+      next[0] = queue[1];
+    end
+    if (push) begin
+      if (head_free) begin
+        next[0] = arrival;
+      end else begin
+        next[1] = arrival;
+      end
+    end
+    return next;
+  endfunction
+
   always_comb begin
-    job_next = job_q;
     job_valid_next = job_valid_q;
     if (job_pop) begin
-      job_next[0] = job_q[1];
       job_valid_next[0] = job_valid_q[1];
       job_valid_next[1] = 1'b0;
     end
     if (job_push) begin
       if (!job_valid_next[0]) begin
-        job_next[0] = arrival_q;
         job_valid_next[0] = 1'b1;
       end else begin
-        job_next[1] = arrival_q;
         job_valid_next[1] = 1'b1;
       end
     end
@@ -241,13 +261,39 @@ module tbs_postcorr_sequencer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_q <= '0;
       job_valid_q <= '0;
     end else if (job_push || job_pop) begin
-      job_q <= job_next;
       job_valid_q <= job_valid_next;
     end
   end
+
+  // The pop comes late and would steer every bit of the queue, so each slice of the queue gets
+  // a copy of it with gates of its own.
+  (* dont_touch *)
+  logic [POP_COPIES-1:0] job_pop_copy;
+  logic [  JOB_BITS-1:0] job_bits_q;
+
+  for (genvar copy = 0; copy < POP_COPIES; copy++) begin : g_pop_copy
+    localparam int unsigned LOW = copy * POP_SPAN;
+    localparam int unsigned HIGH = (LOW + POP_SPAN < JOB_BITS) ? LOW + POP_SPAN : JOB_BITS;
+    // Each copy keeps only its own slice
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [JOB_BITS-1:0] next;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign job_pop_copy[copy] = issue && job_last;
+    assign next = queue_next(job_q, job_valid_q, job_pop_copy[copy], job_push, arrival_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_bits_q[HIGH-1:LOW] <= '0;
+      end else if (job_push || job_pop_copy[copy]) begin
+        job_bits_q[HIGH-1:LOW] <= next[HIGH-1:LOW];
+      end
+    end
+  end
+
+  assign job_q = job_bits_q;
 
   // Run watch
   // The run settings and the code memory write strobe are registered as they come in, and a
