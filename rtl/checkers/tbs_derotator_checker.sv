@@ -8,6 +8,7 @@ module tbs_derotator_checker
     input logic                            in_run_start,
     input logic         [      TIME_W-1:0] in_time_stamp,
     input logic         [CLIP_COUNT_W-1:0] in_clip_count,
+    input logic         [            31:0] carrier_phase,
     input sample_beat_t                    derotator_resampler_beat
 );
 
@@ -49,6 +50,13 @@ module tbs_derotator_checker
       in_run_start, LATENCY
   ))
   else $error("tbs_derotator: time stamp or run start changed on the way through");
+
+  // The derotator takes the run's start phase from a register
+  start_phase_settled_a :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_run_start |-> $stable(
+      carrier_phase
+  ))
+  else $error("tbs_derotator: carrier phase changed in the cycle before a run-start beat");
 
   clip_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
