@@ -18,6 +18,7 @@ module tbs_tracking_vectors
     input  logic                  loops_vectors_fll_done,
     input  logic                  fingers_loops_valid,
     input  period_fingers_t       fingers_loops_period,
+    input  capture_mark_t         fingers_loops_capture,
     output prompt_power_t         tracking_acquisition_prompt,
     output logic                  cordic_in_valid,
     output vector_kind_e          cordic_in_tag,
@@ -55,6 +56,15 @@ module tbs_tracking_vectors
     return vector;
   endfunction
 
+  // Copies of the flush, one per register group, because it comes late from control and a
+  // single net would steer every vector register
+  localparam int unsigned FLUSH_COPIES = 6;
+
+  (* dont_touch *)
+  logic [FLUSH_COPIES-1:0] flush_copy;
+
+  assign flush_copy = {FLUSH_COPIES{flush}};
+
   // Prompt power
   // Each square is built from 10-bit halves, x^2 = h^2 2^20 + h l 2^11 + l^2, because a full
   // 20 x 20 product does not fit one cycle. Periods are at least five cycles apart.
@@ -87,6 +97,9 @@ module tbs_tracking_vectors
   logic                         power_valid_s1;
   logic                         power_valid_s2;
   period_value_t                prompt_s0;
+  capture_mark_t                capture_s0;
+  capture_mark_t                capture_s1;
+  capture_mark_t                capture_s2;
   partial_t                     partial_i_s1;
   partial_t                     partial_q_s1;
   logic signed   [SQUARE_W-1:0] square_i_s2;
@@ -98,7 +111,7 @@ module tbs_tracking_vectors
       power_valid_s1              <= 1'b0;
       power_valid_s2              <= 1'b0;
       tracking_acquisition_prompt <= '0;
-    end else if (flush) begin
+    end else if (flush_copy[0]) begin
       power_valid_s0              <= 1'b0;
       power_valid_s1              <= 1'b0;
       power_valid_s2              <= 1'b0;
@@ -111,6 +124,7 @@ module tbs_tracking_vectors
       if (power_valid_s2) begin
         tracking_acquisition_prompt.power <= PROMPT_POWER_W'(square_i_s2)
             + PROMPT_POWER_W'(square_q_s2);
+        tracking_acquisition_prompt.capture <= capture_s2;
       end
     end
   end
@@ -119,15 +133,18 @@ module tbs_tracking_vectors
   // the FLL, and the half products need the whole cycle.
   always_ff @(posedge clk) begin
     if (fingers_loops_valid) begin
-      prompt_s0 <= fingers_loops_period.prompt;
+      prompt_s0  <= fingers_loops_period.prompt;
+      capture_s0 <= fingers_loops_capture;
     end
     if (power_valid_s0) begin
       partial_i_s1 <= partial_squares(prompt_s0.i);
       partial_q_s1 <= partial_squares(prompt_s0.q);
+      capture_s1   <= capture_s0;
     end
     if (power_valid_s1) begin
       square_i_s2 <= square(partial_i_s1);
       square_q_s2 <= square(partial_q_s1);
+      capture_s2  <= capture_s1;
     end
   end
 
@@ -147,7 +164,7 @@ module tbs_tracking_vectors
       fll_valid_s1  <= 1'b0;
       fll_valid_s2  <= 1'b0;
       fll_pending_q <= 1'b0;
-    end else if (flush) begin
+    end else if (flush_copy[1]) begin
       fll_valid_s1  <= 1'b0;
       fll_valid_s2  <= 1'b0;
       fll_pending_q <= 1'b0;
@@ -207,7 +224,7 @@ module tbs_tracking_vectors
       queue_write_q <= '0;
       queue_read_q  <= '0;
       queue_count_q <= '0;
-    end else if (flush) begin
+    end else if (flush_copy[2]) begin
       queue_write_q <= '0;
       queue_read_q  <= '0;
       queue_count_q <= '0;
@@ -252,7 +269,7 @@ module tbs_tracking_vectors
     if (!rst_n) begin
       block_index_q <= '0;
       block_hold_q  <= '0;
-    end else if (flush) begin
+    end else if (flush_copy[3]) begin
       block_index_q <= '0;
       block_hold_q  <= '0;
     end else begin
@@ -292,7 +309,7 @@ module tbs_tracking_vectors
       update_valid_s2  <= 1'b0;
       update_valid_s3  <= 1'b0;
       update_pending_q <= '0;
-    end else if (flush) begin
+    end else if (flush_copy[4]) begin
       update_valid_s1  <= 1'b0;
       update_valid_s2  <= 1'b0;
       update_valid_s3  <= 1'b0;
@@ -354,7 +371,7 @@ module tbs_tracking_vectors
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_in_valid <= 1'b0;
-    end else if (flush) begin
+    end else if (flush_copy[5]) begin
       cordic_in_valid <= 1'b0;
     end else begin
       cordic_in_valid <= fll_issue || update_issue != '0;
