@@ -418,8 +418,7 @@ described above.
        ``IRQ_STATUS.COMMIT_ERROR``, and the shared-reference capture after them runs the set
        committed before. The same step and a ``BIN_OFFSET`` of 100 at N = 63 are accepted in
        shared-reference mode, whose capture must be exact (a step of 2 + 2^-24 leaves mu at zero
-       for every chip of it), and a tracking commit with ``BIN_OFFSET`` = N - 1 is accepted. A
-       known issue until the control unit refuses such commits.
+       for every chip of it), and a tracking commit with ``BIN_OFFSET`` = N - 1 is accepted.
    * - ``top_ctrl_bit_priorities``
      - COMMIT with START starts with the new set, ABORT or STOP cancel a START in the same
        write, DISARM wins over ARM.

@@ -188,6 +188,10 @@ class LockLostMidCapture(TrackingTest):
             problems.append(f"{header.periods} periods done in the lock-lost record")
         if abs(block_after - model_after) > 2:
             problems.append(f"lock lost {block_after:.1f} periods after the switch, model {model_after:.1f}")
+        # The losing period and the two misses before it are this capture's only missed periods
+        if header.missed != 3 or not header.flags & records.FLAG_MISS_RUN:
+            problems.append(f"{header.missed} missed periods and flags {header.flag_names()} in the lock-lost "
+                            f"record, expected 3 and flag 8")
         if not irq & reg.IRQ_LOCK_LOST:
             problems.append(f"IRQ_STATUS {irq:#x} without LOCK_LOST")
         if state not in (reg.STATE_PENDING, reg.STATE_ACQUIRE):
