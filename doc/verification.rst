@@ -150,9 +150,10 @@ stimulus. The block's records must then read 2 missed periods with flag 8 clear 
 1 with flag 8 set for capture 5, 1 with it clear for capture 6, 2 with it set and no lock-lost
 flag for capture 8, and 0 elsewhere, while capture 9 ends with the lock-lost flag and flag 8
 after 2 to 4 periods with 2 missed, because the periods it completes after the loss are not
-decided. ``ACQ_EVENTS`` must count 4 missed periods before the last gap. Every other tracking
-test expects no missed period in its records, except ``top_lock_short_code``, whose records may
-count no more missed periods than ``ACQ_EVENTS`` and may set flag 8 only with a count.
+decided. ``ACQ_EVENTS`` must count 4 missed periods before the last gap. In ``top_lock_lost``
+the lock-lost record must count 3 missed periods (the loss count) with flag 8. The records of
+``top_lock_short_code`` may count no more missed periods than ``ACQ_EVENTS`` and may set flag 8
+only with a count, and every other tracking record must count none.
 
 ``top_lock_short_code`` runs a 15-chip code at -5 dB SNR per chip (a random single path with
 its clock and carrier offsets, as in the cold-acquisition trials) with the lock study's
