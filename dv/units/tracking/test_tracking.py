@@ -10,6 +10,17 @@ from tracking_bench import (TrackingBench, beat_pattern, fixed_pattern, label, c
 
 DRAIN_CYCLES = 200
 
+# PLL and DLL update latency with a replica that never stalls. The short-code gains are chosen
+# for it, so we check the bounds rather than only log them.
+UPDATE_LATENCY = (36, 42)
+
+
+def check_update_latency(bench):
+    low, high = UPDATE_LATENCY
+    assert bench.latencies, "no update to time"
+    assert low <= min(bench.latencies) and max(bench.latencies) <= high, \
+        f"update latency {min(bench.latencies)} to {max(bench.latencies)} cycles, expected {low} to {high}"
+
 
 def events_with(events, key, value=None):
     return [e for _, e in events if key in e and (value is None or e[key] == value)]
@@ -76,6 +87,7 @@ async def test_signal_lock_loss(dut):
                            early=0.8, noise=5.0)
     await tracking_run(bench, first + second, 3, offset, beat_pattern(rng, gaps=0.0), rng)
     events, _ = bench.check(1, exact=True)
+    check_update_latency(bench)
     assert events_with(events, "carrier_lock", True) and events_with(events, "carrier_lock", False)
     assert events_with(events, "code_lock", True) and events_with(events, "code_lock", False)
 
@@ -129,6 +141,7 @@ async def test_fll_off(dut):
     values = signal_values(30 * 127, code, offset, rng, phase=0.01, early=0.6)
     await tracking_run(bench, values, 40, offset, beat_pattern(rng), rng)
     events, _ = bench.check(1, exact=True)
+    check_update_latency(bench)
     assert not events_with(events, "df"), "the FLL ran although disabled"
     assert len(events_with(events, "resampler")) == 1 + 30 // 4
 
