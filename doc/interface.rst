@@ -348,6 +348,14 @@ only when ``k2 < 2 * k1``. For the PLL ``k1 = 2^-PROPORTIONAL`` and
 ``k2 = 2N * 2^U * 2^-INTEGRAL``, so INTEGRAL must exceed ``PROPORTIONAL + L2 + U - 1`` with
 margin. For example, at N = 255 and U = 0 the settings PROPORTIONAL = 2 and INTEGRAL = 12
 give k1 = 1/4 and k2 = 1/8. The DLL follows the same rule with its discriminator's slope.
+
+The rule assumes that a correction lands soon after its block ends. In the block a PLL or DLL
+correction lands 62 to 68 converter beats after the beat that holds the block's last chip (26
+through the sample chain and 36 to 42 in the loops, while the replica does not stall). That is
+small against a block of N = 255 chips (128 beats) but not against short codes, where INTEGRAL
+must be larger than the rule gives. At N = 15 and U = 3 (a block of 60 beats) the largest k2
+that settles well falls from 0.44 with no delay to 0.12 at 68 beats, so INTEGRAL = 12 is needed
+where the rule gives 10.
 The reset values (U = 1 with the FLL on and an FLL shift of 1, PLL shifts 1 and 14, DLL shifts
 1 and 13) were chosen for N = 255 with the model's six-path channel at +/-40 ppm and
 +/-250 kHz, where they lock in about 50 periods. The
