@@ -261,7 +261,8 @@ code misses about two periods in three and loses lock within a few periods of pu
 settings below hold lock at -5 dB. With each of them the lock study found both a false loss
 within 65,536 periods and a lock still held 4,096 chips after the transmitter stops less likely
 than 0.1%. Codes under 127 chips were pulled in with the FLL off, because at those lengths its
-discriminator is mostly noise.
+discriminator is mostly noise, and with the integral shifts that the loops' update latency asks
+for (see Tracking loops).
 
 .. list-table::
    :header-rows: 1
@@ -273,8 +274,8 @@ discriminator is mostly noise.
      - 0x0030 (0.1875)
      - 4
    * - 31 to 126
-     - 0x0050 (0.3125)
-     - 3
+     - 0x0030 (0.1875)
+     - 2
    * - 127 to 1024
      - 0x0200 (2.0, the reset value)
      - 3

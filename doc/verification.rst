@@ -158,10 +158,10 @@ only with a count, and every other tracking record must count none.
 ``top_lock_short_code`` runs a 15-chip code at -5 dB SNR per chip (a random single path with
 its clock and carrier offsets, as in the cold-acquisition trials) with the lock study's
 settings: ``ACQ_BIT`` = 0.1875 and a loss count of 4 (see the Acquisition section of the
-specification), the FLL off and eight periods an update. It must reach RUN and give two records
-of 64 periods with no lock-lost flag and no ``IRQ_STATUS.LOCK_LOST``. The model on the same
-words locks without a loss, and with the reset values it loses lock within a few periods of
-pull-in.
+specification), the FLL off, eight periods an update and integral shifts of 12. It must reach
+RUN and give two records of 64 periods with no lock-lost flag and no ``IRQ_STATUS.LOCK_LOST``.
+The model on the same words locks without a loss, and with the reset values it loses lock
+within a few periods of pull-in.
 
 Lock at short codes
 ~~~~~~~~~~~~~~~~~~~
@@ -191,27 +191,27 @@ both, with the bit factor of the fewest false losses. The last run gave:
      - 15
      - 0.1875
      - 4
-     - 4.1e-4
-     - 3.6e-5
+     - 5.0e-4
+     - 5.6e-5
    * - 31 to 126
      - 31, 63
-     - 0.3125
-     - 3
-     - 6.0e-7
-     - 6.0e-5
+     - 0.1875
+     - 2
+     - 4.6e-4
+     - 3.9e-5
    * - 127 to 1024
      - 127, 255
      - 2.0
      - 3
      - 5.1e-8
-     - 3e-15
+     - 6e-13
 
-With the reset values a 15-chip period misses 67.5% of the time and every locked trial loses
-lock. Codes under 127 chips ran with the FLL off, eight periods an update and PLL and DLL shifts
-of 2 and ``L2 + 5``, and every length with lock thresholds of 0x1000 (carrier) and 0x2000
-(code). Even so, two of the eight trials at N = 15 and one at N = 63 did not reach RUN within
-1,600 periods, and in ``top_lock_short_code`` the block stayed in PULL_IN at trial seed 3,
-which the model pulls in at period 56, so the test uses seed 1.
+With the reset values a 15-chip period misses 66.8% of the time and every trial loses lock.
+Codes under 127 chips ran with the FLL off, eight periods an update and PLL and DLL shifts of 2
+and ``L2 + 7``, which allows for the loops' update latency (the model lands each correction 65
+beats after the block's last beat, within the specification's 62 to 68). Every length ran with
+lock thresholds of 0x1000 (carrier) and 0x2000 (code). Every trial reached RUN, within 64 to 272
+periods for the codes under 127 chips.
 
 The ideal CIR is the noise-free channel sampled on the chip grid the loops settle on,
 ``h[t] = sum over paths of a_p g(t - tau_p - tau_0)`` wrapped modulo N, where g is the model's
@@ -328,8 +328,8 @@ described above.
    * - ``top_sample_gaps``
      - ``adc_valid`` gaps: exact CIRs, the sample-gap flag inside a capture, and no flag for a
        gap between two captures.
-   * - ``top_limit_15``, ``top_limit_15_seed5``, ``top_limit_31``, ``top_limit_63``, ``top_limit_127``,
-       ``top_limit_255``, ``top_limit_1023``
+   * - ``top_limit_15``, ``top_limit_15_seed5``, ``top_limit_31``, ``top_limit_63``,
+       ``top_limit_127``, ``top_limit_255``, ``top_limit_1023``
      - Continuous runs at P = 2 K ceil(N/128), raw, with W ready for ceil(256 f) cycles in a
        row out of every 256 and refused for the rest, the burstiest pattern the specification
        allows, AW ready half the time and B within 40 or 64 cycles, out of order. No capture

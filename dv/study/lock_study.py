@@ -15,7 +15,8 @@ REPO = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 sys.path.insert(0, str(REPO / "dv" / "top"))
 
-from acquisition_trials import PULL_IN_LIMIT, draw_trial, loop_settings, trial_words  # noqa: E402
+from acquisition_trials import (LOOP_LATENCY_BEATS, PULL_IN_LIMIT, draw_trial, loop_settings,  # noqa: E402
+                                trial_words)
 from tbs_model import AcqSettings, mseq  # noqa: E402
 from tbs_model.acquisition import ACQ_BIT_RESET, miss_factor, run_probability  # noqa: E402
 from tbs_model.channel import SAMPLES_PER_BEAT, pack_words  # noqa: E402
@@ -78,7 +79,7 @@ def one_trial(job):
     settings = AcqSettings(segments=SEGMENTS, bit=0, loss_count=255)
     try:
         run = run_tracking(words, code, track=loop_settings(length), acq_settings=settings, periods=1 << 30,
-                           captures=1, max_pull_in=1 << 30)
+                           captures=1, max_pull_in=1 << 30, latency=LOOP_LATENCY_BEATS)
     except RuntimeError as error:
         return TrialPowers(length, seed, None, np.zeros(0), np.zeros(0), str(error))
     noise = run.acquisition.noise

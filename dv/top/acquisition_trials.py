@@ -20,7 +20,7 @@ SETTINGS = AcqSettings(segments=4, detect=0x400, bit=0x200, lock_count=3, loss_c
 # Bit threshold and loss count that hold lock at -5 dB per chip, by code length (the lock study)
 LOCK_BANDS = (
     (15, 30, 0x30, 4),
-    (31, 126, 0x50, 3),
+    (31, 126, 0x30, 2),
     (127, 1024, 0x200, 3),
 )
 
@@ -35,12 +35,16 @@ LONG_CODE_LOOPS = TrackSettings(log2_periods=1, fll_enable=1, fll_shift=1, pll_p
 SHORT_CODE_UPDATE = 3
 PULL_IN_LIMIT = 1600
 
+# A correction lands 62 to 68 beats after the beat of its block's last chip, and the integral
+# shift of short codes must allow for it (Tracking loops in the specification)
+LOOP_LATENCY_BEATS = 65
+
 
 def loop_settings(length):
     """Loop settings for a run at -5 dB per chip."""
     if length >= 127:
         return LONG_CODE_LOOPS
-    integral = int(np.ceil(np.log2(2 * length))) + SHORT_CODE_UPDATE + 2
+    integral = int(np.ceil(np.log2(2 * length))) + SHORT_CODE_UPDATE + 4
     return TrackSettings(log2_periods=SHORT_CODE_UPDATE, fll_enable=0, fll_shift=1, pll_proportional=2,
                          pll_integral=integral, dll_proportional=2, dll_integral=integral, **LOCK_THRESHOLDS)
 

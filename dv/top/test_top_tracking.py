@@ -535,7 +535,7 @@ class LockShortCodeMinus5Db(TrackingTest):
     """N = 15 at -5 dB per chip with the lock study's bit threshold and loss count: the run locks,
     pulls in and captures without losing lock. With the reset values the model loses lock."""
 
-    seed = 1
+    seed = 3
     periods = 64
     captures = 2
 
@@ -565,9 +565,11 @@ class LockShortCodeMinus5Db(TrackingTest):
 
         # The model on the same words, with the study's settings and with the reset values
         model = run_tracking(words[start - origin:], code, track=loops, acq_settings=acquisition,
-                             periods=self.periods, captures=self.captures, max_pull_in=trials.PULL_IN_LIMIT)
+                             periods=self.periods, captures=self.captures, max_pull_in=trials.PULL_IN_LIMIT,
+                             latency=trials.LOOP_LATENCY_BEATS)
         reset = run_tracking(words[start - origin:], code, track=loops, acq_settings=trials.SETTINGS,
-                             periods=self.periods, captures=self.captures, max_pull_in=trials.PULL_IN_LIMIT)
+                             periods=self.periods, captures=self.captures, max_pull_in=trials.PULL_IN_LIMIT,
+                             latency=trials.LOOP_LATENCY_BEATS)
         misses = sum(entry.get("missed", False) for entry in model.periods)
         channel = trial.channel
         self.logger.info(f"trial {self.seed}: {channel.clock_ppm:+.1f} ppm, {channel.carrier_offset_hz:+.0f} Hz; "
