@@ -1,18 +1,29 @@
 """Verilator hook for dv/run_tests.py (--sim verilator), with line and branch coverage.
 
-The build runs in two steps (verilate, then compile the model with cocotb's main), and the
-model then runs in the entry's folder. With coverage on, the run writes coverage.dat there.
+Entries with the same toplevel, sources and parameters share one model, built once under a
+lock in builds/ beside the entries' folders. Each entry then runs the model in its own folder,
+where a coverage run writes coverage.dat.
 """
 
+import hashlib
+import json
 import os
 import re
 import shutil
 import subprocess
+import sys
+from pathlib import Path
 
 NAME = "verilator"
 
-# C++ compilation of a large model takes far longer than the simulation itself
-BUILD_ALLOWANCE_S = 900
+# C++ compilation of a large model takes far longer than the simulation itself, and an entry
+# may wait for another entry's build of its model
+BUILD_ALLOWANCE_S = 1800
+
+# Compiler processes of one model build
+BUILD_JOBS = os.environ.get("TBS_BUILD_JOBS", "2")
+
+BUILD_SCRIPT = Path(__file__).resolve().parent / "verilator_build.py"
 
 # Lines with which Verilator reports $error, $fatal and failed assertions
 CHECKER_FAILURE = re.compile(r"^(\[\d+\] )?%(Error|Fatal): ")
@@ -32,12 +43,10 @@ def available():
 
 
 def steps(job):
-    object_dir = job.workdir / "obj"
     library_dir = _cocotb_config("--lib-dir")
     main = os.path.join(_cocotb_config("--share"), "lib", "verilator", "verilator.cpp")
     verilate = [
         "verilator", "-cc", "--exe",
-        "-Mdir", str(object_dir),
         "--top-module", job.toplevel,
         "--prefix", "Vtop", "-o", "Vtop",
         "--vpi", "--public-flat-rw",
@@ -55,7 +64,15 @@ def steps(job):
         verilate += ["-F", str(filelist)]
     verilate.append(main)
 
-    compile_model = ["make", "-C", str(object_dir), "-f", "Vtop.mk", "OPT_FAST=-O1", "OPT_SLOW=-O1"]
+    # One folder per distinct model
+    key = hashlib.sha1("\0".join(verilate).encode()).hexdigest()[:12]
+    object_dir = job.workdir.parent / "builds" / f"{job.toplevel}_{key}"
+    verilate[3:3] = ["-Mdir", str(object_dir)]
+    compile_model = ["make", "-C", str(object_dir), "-f", "Vtop.mk", f"-j{BUILD_JOBS}",
+                     "OPT_FAST=-O1", "OPT_SLOW=-O1"]
+    spec = job.workdir / "build.json"
+    spec.write_text(json.dumps({"object_dir": str(object_dir), "verilate": verilate,
+                                "compile": compile_model}, indent=1))
 
     run = [
         str(object_dir / "Vtop"),
@@ -66,4 +83,4 @@ def steps(job):
     if job.coverage:
         run.append(f"+verilator+coverage+file+{job.workdir / 'coverage.dat'}")
     run += [f"+{plusarg}" for plusarg in job.plusargs]
-    return [("verilate", verilate, {}), ("compile", compile_model, {}), ("simulate", run, {})]
+    return [("build", [sys.executable, str(BUILD_SCRIPT), str(spec)], {}), ("simulate", run, {})]
