@@ -109,9 +109,13 @@ formal:
 	$(PYTHON) dv/formal/run_formal.py
 
 # Coverage (Verilator)
+# Entry folders are cleared so that no coverage file of an earlier run is merged. Models in
+# build/verilator/builds are kept, and Verilator and make rebuild only what changed.
+COVERAGE_DIR := build/verilator
 coverage:
-	@$(PYTHON) dv/run_tests.py --sim verilator --coverage -j $(JOBS); status=$$?; \
-	  $(PYTHON) dv/sim/coverage_report.py build/verilator build/coverage && exit $$status
+	@mkdir -p $(COVERAGE_DIR)
+	@find $(COVERAGE_DIR) -mindepth 1 -maxdepth 1 ! -name builds -exec rm -rf {} +
+	$(PYTHON) dv/sim/run_coverage.py -j $(JOBS) $(COVERAGE_DIR) build/coverage
 
 # Implementation
 # The whole design is far over 40,000 cells, so the layout runs unit by unit (syn/config.mk)

@@ -6,6 +6,7 @@ usage: verilator_build.py SPEC.json
 
 import fcntl
 import json
+import shutil
 import subprocess
 import sys
 import time
@@ -31,6 +32,16 @@ def main():
         if waited > 1:
             print(f"verilator_build: waited {waited:.0f} s for the shared build", flush=True)
         start = time.monotonic()
+
+        # Objects and precompiled headers of other compiler options do not mix, so start afresh
+        stamp = object_dir / "compile_command.json"
+        command = json.dumps(spec["compile"])
+        if stamp.is_file() and stamp.read_text() != command:
+            print(f"verilator_build: compiler options changed, rebuilding {object_dir.name}", flush=True)
+            shutil.rmtree(object_dir)
+            object_dir.mkdir(parents=True)
+        stamp.write_text(command)
+
         status = run(spec["verilate"])
         if status == 0:
             status = run(spec["compile"])

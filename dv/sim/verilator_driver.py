@@ -66,10 +66,12 @@ def steps(job):
 
     # One folder per distinct model
     key = hashlib.sha1("\0".join(verilate).encode()).hexdigest()[:12]
-    object_dir = job.workdir.parent / "builds" / f"{job.toplevel}_{key}"
+    object_dir = job.workdir.parent.resolve() / "builds" / f"{job.toplevel}_{key}"
     verilate[3:3] = ["-Mdir", str(object_dir)]
+    # The slow files hold run-once code, one function of several megabytes for tbs_top, which
+    # takes gcc minutes to optimize and gains nothing from it
     compile_model = ["make", "-C", str(object_dir), "-f", "Vtop.mk", f"-j{BUILD_JOBS}",
-                     "OPT_FAST=-O1", "OPT_SLOW=-O1"]
+                     "OPT_FAST=-O1", "OPT_SLOW=-O0"]
     spec = job.workdir / "build.json"
     spec.write_text(json.dumps({"object_dir": str(object_dir), "verilate": verilate,
                                 "compile": compile_model}, indent=1))
