@@ -9,6 +9,9 @@ BEAT_BYTES = 16
 PAGE_BYTES = 4096
 MAX_OUTSTANDING = 16
 
+# A B response this many cycles after WLAST counts as backpressure on B
+LATE_B_CYCLES = 16
+
 
 class AxiProtocolError(AssertionError):
     pass
@@ -90,6 +93,7 @@ class AxiWriteMemory:
         self.hold = lambda burst: False
         self.allowed = []  # (start, end) address ranges the master may write
         self.memory = {}
+        self.backpressure = {"AW stalled": 0, "W stalled": 0, "B late": 0, "B out of order": 0}
         self.reset()
 
     # State
@@ -152,6 +156,10 @@ class AxiWriteMemory:
     # Cycle behaviour
     def sample(self, dut, cycle):
         """Transfers completed at this edge, from the values seen at it."""
+        if not self.aw_ready_q and int(dut.m_axi_awvalid.value):
+            self.backpressure["AW stalled"] += 1
+        if not self.w_ready_q and int(dut.m_axi_wvalid.value):
+            self.backpressure["W stalled"] += 1
         if self.aw_ready_q and int(dut.m_axi_awvalid.value):
             burst = Burst(self.issued, int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value),
                           int(dut.m_axi_awlen.value) + 1, cycle)
@@ -196,6 +204,10 @@ class AxiWriteMemory:
 
     def _complete(self, burst, cycle):
         burst.b_cycle = cycle
+        if cycle - burst.last_w_cycle >= LATE_B_CYCLES:
+            self.backpressure["B late"] += 1
+        if any(other.number < burst.number for other in self.outstanding.values()):
+            self.backpressure["B out of order"] += 1
         del self.outstanding[burst.id]
         if burst.resp == OKAY:
             for index, data in enumerate(burst.data):

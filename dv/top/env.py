@@ -23,7 +23,6 @@ from expected import RunModel, config_from
 
 CLOCK_PS = 2780
 RESET_HOLD_CYCLES = 2
-KIND_NAMES = {0: "m-sequence", 1: "Gold", 2: "memory"}
 KEEP_UP_LENGTH = 200
 
 # cocotbext-axi still calls cocotb 1.x names
@@ -562,7 +561,10 @@ class Scoreboard(uvm_subscriber):
             self.fail(f"record {sequence} in slot {record.slot} was not expected ({header})"
                       + self._same_time(record, header))
             return
-        top_coverage.sample_record(header, [KIND_NAMES.get(kind, "unused") for kind in capture.kinds])
+        config = capture.config
+        top_coverage.sample_record(header, [top_coverage.code_source(config.slots[code], config.code_length,
+                                                                     config.code_memory)
+                                            for code in range(config.code_count)])
         if header.dropped:
             top_coverage.sample_drops(header.dropped)
 
@@ -848,6 +850,7 @@ class TopEnv(uvm_env):
         await self.ring.drain()
 
     def export_coverage(self):
+        top_coverage.sample_memory(self.memory.model)
         top_coverage.export()
 
 

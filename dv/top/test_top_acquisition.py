@@ -12,6 +12,7 @@ import acquisition_trials as trials
 import programs
 import records
 import registers as reg
+import top_coverage
 from env import TestFailure, TopTest, stride_for, watchdog
 from stimulus import Stream
 
@@ -120,6 +121,7 @@ class AcquisitionTest(TopTest):
         await env.regs.write("IRQ_STATUS", 0x3FF)
         await env.regs.control(reg.START)
         await env.regs.wait_state(reg.STATE_ACQUIRE, limit=2000)
+        top_coverage.sample_mode("acquisition")
 
     async def play_until_lock(self, words):
         """Play words from a known beat, and stop the converter as soon as STATUS leaves ACQUIRE."""
@@ -183,6 +185,7 @@ class ColdAcquisition(AcquisitionTest):
             await self.start_acquire()
             await self.play_until_lock(words)
             seen = await self.read_seen()
+            top_coverage.sample_search(seen.locked)
             problems = compare(seen, expected) + await self.end_run()
             kind = "signal" if trial.signal else "noise"
             outcome = trials.judge(trial, seen.locked, seen.phase, seen.dwells - 1, CODE_LENGTH, self.settings)
@@ -277,11 +280,13 @@ class TrackingSequencer(AcquisitionTest):
         await self.partial_search(words, 5, self.settings)
         for problem in await self.end_run(reg.STOP):
             self.expect(False, f"STOP from ACQUIRE: {problem}")
+        top_coverage.sample_acquisition_end("STOP in ACQUIRE")
 
         await self.start_acquire()
         await self.partial_search(words, 3, self.settings)
         for problem in await self.end_run(reg.ABORT):
             self.expect(False, f"ABORT from ACQUIRE: {problem}")
+        top_coverage.sample_acquisition_end("ABORT in ACQUIRE")
 
         # A run-level commit in ACQUIRE restarts the search with the new settings
         await self.start_acquire()
@@ -308,6 +313,7 @@ class TrackingSequencer(AcquisitionTest):
         irq = await env.regs.read("IRQ_STATUS")
         self.expect(not irq & reg.IRQ_RUN_DONE, f"IRQ_STATUS {irq:#x}: RUN_DONE after a restart")
         await self.partial_search(words, 6, changed)
+        top_coverage.sample_acquisition_end("restart in ACQUIRE")
         for problem in await self.end_run(reg.ABORT):
             self.expect(False, f"ABORT after the restart: {problem}")
         await env.program(self.settings.registers())
@@ -327,6 +333,7 @@ class TrackingSequencer(AcquisitionTest):
             self.expect(False, f"lock: {problem}")
         for problem in await self.end_run(reg.ABORT):
             self.expect(False, f"ABORT from PULL_IN: {problem}")
+        top_coverage.sample_acquisition_end("ABORT in PULL_IN")
 
         if self.problems:
             raise TestFailure(f"{len(self.problems)} sequencer errors, first: {self.problems[0]}")

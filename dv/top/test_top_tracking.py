@@ -1,6 +1,7 @@
 """Tracking-mode runs at the top level, judged by the acceptance metrics and the closed-loop model."""
 
 import cocotb
+from cocotb.triggers import Edge
 import numpy as np
 import pyuvm
 from tbs_model import Path, RunSettings
@@ -11,6 +12,7 @@ from tbs_model.tracking import floor_removed_taps, period_at, run_tracking
 import programs
 import records
 import registers as reg
+import top_coverage
 from env import TestFailure, watchdog
 from expected import RunModel, config_from
 from track_env import (CYCLES_PER_PULL_IN, ERROR_LIMIT_DB, GAIN_TOLERANCE_DB, LOOP_SETTINGS,
@@ -92,6 +94,7 @@ class DriftTest(TrackingTest):
                 problems.append(f"TRACK_RATE {status['rate']}, expected {rate}")
         if problems:
             raise TestFailure("; ".join(problems))
+        top_coverage.sample_drift(self.clock_ppm, self.carrier_hz)
         await env.settle()
 
 
@@ -317,6 +320,21 @@ class SlipsInLongCapture(TrackingTest):
     and the CIR must stay within the use-case-1 limit.
     """
 
+    async def watch_slips(self):
+        """Cover where each slip unit sits, from the slip report the resampler sends to control."""
+        # A simulator that hides the net leaves the bins unhit, which the coverage target reports
+        try:
+            report = self.env.dut.resampler_control_slip
+        except AttributeError:
+            self.logger.warning("resampler_control_slip is not visible, slip positions are not covered")
+            return
+        valid_bit, bin_bits = 3 + 17 + 10, 10
+        while True:
+            await Edge(report)
+            value = int(report.value)
+            if value >> valid_bit & 1:
+                top_coverage.sample_slip_position(value & ((1 << bin_bits) - 1), LENGTH)
+
     async def scenario(self):
         env = self.env
         periods = plusarg("periods", 4096)
@@ -327,6 +345,7 @@ class SlipsInLongCapture(TrackingTest):
         await env.program(tracking_registers(LENGTH, [drift.slot], periods, floor=0b01))
         words, _ = drift.words()
         origin = self.play(words)
+        cocotb.start_soon(self.watch_slips())
         start = await self.start(reg.RUN_COUNTED, 2)
         received = await self.wait_records(2, drift.beats + 60_000, poll=4096)
         slip_total = await env.regs.read("SLIP_TOTAL")
@@ -348,6 +367,8 @@ class SlipsInLongCapture(TrackingTest):
             self.logger.info(f"record {header.sequence}: {header.slips} slips (model {expected}), "
                              f"error {error:.1f} dB")
             total += header.slips
+            if header.slips:
+                top_coverage.sample_slip(drift.clock_ppm < 0)
 
             # The model's elastic buffer is an occupancy count, so a slip may fall either side of a boundary
             if bool(header.flags & records.FLAG_SLIPS) != (header.slips > 0):
@@ -444,6 +465,7 @@ class ModeChangeDuringCapture(TrackingTest):
 
         await env.regs.write("MODE", 0)
         await env.regs.commit()
+        top_coverage.sample_config_change("MODE")
         config = config_from(env.regs.committed)
         received = await self.wait_records(3, 2 * periods * LENGTH + 40_000)
         await env.regs.control(reg.STOP)

@@ -4,6 +4,7 @@
 usage: top_coverage.py BUILD_DIR   (merges BUILD_DIR/*/top_coverage.xml and prints the bins)
 """
 
+import math
 import sys
 from pathlib import Path
 
@@ -12,8 +13,27 @@ from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 COVERAGE_FILE = "top_coverage.xml"
 LENGTH_BINS = ["15", "16..127 even", "17..127 odd", "128..255", "256..1022", "1023", "1024"]
 PERIOD_BINS = ["1", "2..15", "16..255", "256..65535", "65536"]
+LOAD_BINS = ["under the gap-free limit", "at the gap-free limit", "over the gap-free limit"]
 FORMATS = ["raw", "tap float", "block float"]
-KINDS = ["m-sequence", "Gold", "memory"]
+MODES = ["shared reference", "acquisition", "tracking"]
+CODE_SOURCES = ["m-sequence", "Gold", "memory binary", "memory ternary"]
+SLOT_KIND_NAMES = {0: "m-sequence", 1: "Gold"}
+SLOT_MEMORY = 2
+
+# Every point and cross that the coverage target checks, bin by bin
+COVER_POINTS = [
+    "top.mode",
+    "top.record.mode", "top.record.format", "top.record.codes", "top.record.format_by_codes",
+    "top.record.length", "top.record.format_by_length", "top.record.periods", "top.record.load",
+    "top.record.code_source",
+    "top.record.lock_lost", "top.record.sample_gap", "top.record.slips", "top.record.captures_dropped",
+    "top.record.records_discarded", "top.record.bus_error", "top.record.floor_not_applied",
+    "top.event.abort", "top.event.reset", "top.event.bus_error", "top.event.config_change", "top.event.run",
+    "top.event.ring", "top.event.drop", "top.event.code_memory_write", "top.event.backpressure",
+    "top.event.slip", "top.event.slip_position",
+    "top.acquisition.search", "top.acquisition.end",
+    "top.tracking.drift",
+]
 
 
 def length_bin(length):
@@ -40,31 +60,66 @@ def period_bin(periods):
     return "65536"
 
 
+def gap_free_limit(length, codes):
+    return 2 * codes * math.ceil(length / 128)
+
+
+def load_bin(header):
+    limit = gap_free_limit(header.length, max(header.codes, 1))
+    if header.periods < limit:
+        return LOAD_BINS[0]
+    return LOAD_BINS[1] if header.periods == limit else LOAD_BINS[2]
+
+
 def flag(bit):
-    return lambda header, kinds: bool(header.flags >> bit & 1)
+    return lambda header: bool(header.flags >> bit & 1)
+
+
+def code_source(slot, length, code_memory):
+    """Cover name of one slot of a capture: memory codes are ternary when any chip is 0."""
+    if slot.kind != SLOT_MEMORY:
+        return SLOT_KIND_NAMES.get(slot.kind, "unused")
+    chips = slot.chips(length, code_memory)
+    return "memory ternary" if any(chip == 0 for chip in chips) else "memory binary"
+
+
+# Mode of a run: shared-reference records, a tracking-mode search, tracking-mode records
+@CoverPoint("top.mode", xf=lambda mode: mode, bins=MODES)
+def sample_mode(mode):
+    pass
 
 
 # Records
-@CoverPoint("top.record.format", xf=lambda header, kinds: FORMATS[header.fmt] if header.fmt < 3 else "undefined",
+@CoverPoint("top.record.mode", xf=lambda header: MODES[2] if header.mode else MODES[0], bins=[MODES[0], MODES[2]])
+@CoverPoint("top.record.format", xf=lambda header: FORMATS[header.fmt] if header.fmt < 3 else "undefined",
             bins=FORMATS)
-@CoverPoint("top.record.length", xf=lambda header, kinds: length_bin(header.length), bins=LENGTH_BINS)
-@CoverPoint("top.record.codes", xf=lambda header, kinds: header.codes, bins=[1, 2, 3, 4])
-@CoverPoint("top.record.periods", xf=lambda header, kinds: period_bin(header.periods), bins=PERIOD_BINS)
-@CoverPoint("top.record.mode", xf=lambda header, kinds: header.mode, bins=[0])
+@CoverPoint("top.record.length", xf=lambda header: length_bin(header.length), bins=LENGTH_BINS)
+@CoverPoint("top.record.codes", xf=lambda header: header.codes, bins=[1, 2, 3, 4])
+@CoverPoint("top.record.periods", xf=lambda header: period_bin(header.periods), bins=PERIOD_BINS)
+@CoverPoint("top.record.load", xf=load_bin, bins=LOAD_BINS)
+@CoverPoint("top.record.lock_lost", xf=flag(0), bins=[True, False])
 @CoverPoint("top.record.sample_gap", xf=flag(1), bins=[True, False])
+@CoverPoint("top.record.slips", xf=flag(2), bins=[True, False])
 @CoverPoint("top.record.captures_dropped", xf=flag(3), bins=[True, False])
 @CoverPoint("top.record.records_discarded", xf=flag(4), bins=[True, False])
 @CoverPoint("top.record.bus_error", xf=flag(5), bins=[True, False])
 @CoverPoint("top.record.floor_not_applied", xf=flag(7), bins=[True, False])
 @CoverCross("top.record.format_by_codes", items=["top.record.format", "top.record.codes"])
 @CoverCross("top.record.format_by_length", items=["top.record.format", "top.record.length"])
-def sample_record(header, kinds):
-    for kind in kinds:
-        sample_code_kind(kind)
+def _sample_header(header):
+    pass
 
 
-@CoverPoint("top.record.code_kind", xf=lambda kind: kind, bins=KINDS)
-def sample_code_kind(kind):
+def sample_record(header, sources=()):
+    """One published record, with the code source of each code when the test knows it."""
+    _sample_header(header)
+    sample_mode(MODES[2] if header.mode else MODES[0])
+    for source in sources:
+        sample_code_source(source)
+
+
+@CoverPoint("top.record.code_source", xf=lambda source: source, bins=CODE_SOURCES)
+def sample_code_source(source):
     pass
 
 
@@ -86,12 +141,13 @@ def sample_bus_error(response, place):
 
 
 @CoverPoint("top.event.config_change", xf=lambda kind: kind,
-            bins=["FORMAT", "PERIODS", "CODE_COUNT", "FLOOR_REMOVAL", "CODE_LENGTH"])
+            bins=["FORMAT", "PERIODS", "CODE_COUNT", "FLOOR_REMOVAL", "CODE_LENGTH", "MODE"])
 def sample_config_change(kind):
     pass
 
 
-@CoverPoint("top.event.run", xf=lambda kind: kind, bins=["single", "counted", "continuous", "stop", "restart"])
+@CoverPoint("top.event.run", xf=lambda kind: kind,
+            bins=["single", "counted", "continuous", "stop", "restart", "trigger"])
 def sample_run(kind):
     pass
 
@@ -109,6 +165,57 @@ def sample_drops(count):
 
 @CoverPoint("top.event.code_memory_write", xf=lambda outcome: outcome, bins=["refused", "accepted"])
 def sample_code_memory_write(outcome):
+    pass
+
+
+# AW or W ready low while the block offers, and B answered late or out of order
+@CoverPoint("top.event.backpressure", xf=lambda channel: channel,
+            bins=["AW stalled", "W stalled", "B late", "B out of order"])
+def sample_backpressure(channel):
+    pass
+
+
+def sample_memory(memory):
+    """Backpressure the memory applied during a test, once per kind."""
+    for channel, count in memory.backpressure.items():
+        if count:
+            sample_backpressure(channel)
+
+
+# Slips of tracking-mode runs, by the direction of the clock offset and by where the unit sits
+@CoverPoint("top.event.slip", xf=lambda chips_fast: "chips faster" if chips_fast else "chips slower",
+            bins=["chips faster", "chips slower"])
+def sample_slip(chips_fast):
+    pass
+
+
+@CoverPoint("top.event.slip_position", xf=lambda bin_, length: slip_position(bin_, length),
+            bins=["inside a period", "at a period boundary"])
+def sample_slip_position(bin_, length):
+    pass
+
+
+def slip_position(bin_, length):
+    last_unit = length - 1 if length % 2 else length - 2
+    return "at a period boundary" if bin_ in (0, last_unit) else "inside a period"
+
+
+# Acquisition
+@CoverPoint("top.acquisition.search", xf=lambda locked: "lock" if locked else "no lock", bins=["lock", "no lock"])
+def sample_search(locked):
+    pass
+
+
+@CoverPoint("top.acquisition.end", xf=lambda event: event,
+            bins=["STOP in ACQUIRE", "ABORT in ACQUIRE", "restart in ACQUIRE", "ABORT in PULL_IN"])
+def sample_acquisition_end(event):
+    pass
+
+
+# Tracking: the direction of the drift the loops followed through a capture
+@CoverPoint("top.tracking.drift", xf=lambda clock_ppm, carrier_hz: (clock_ppm > 0, carrier_hz > 0),
+            bins=[(True, True), (False, False)], bins_labels=["+clock +carrier", "-clock -carrier"])
+def sample_drift(clock_ppm, carrier_hz):
     pass
 
 

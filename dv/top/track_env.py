@@ -14,6 +14,7 @@ from tbs_model.tracking import (SIX_PATHS, chip_amplitude, converter_stream, fit
 import programs
 import records
 import registers as reg
+import top_coverage
 from env import TestFailure, TopEnv, TopTest, stride_for
 from stimulus import Stream
 
@@ -138,6 +139,7 @@ class RecordCollector(uvm_subscriber):
             self.errors.append(f"record {header.sequence} published after record {self.order[-1]}")
         self.received[header.sequence] = record
         self.order.append(header.sequence)
+        top_coverage.sample_record(header)
 
     def check_phase(self):
         if self.errors:
