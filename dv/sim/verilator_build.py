@@ -33,10 +33,11 @@ def main():
             print(f"verilator_build: waited {waited:.0f} s for the shared build", flush=True)
         start = time.monotonic()
 
-        # Objects and precompiled headers of other compiler options do not mix, so start afresh
+        # Objects and precompiled headers of other compiler options do not mix, so a model built
+        # with other options, or with unknown ones, is built afresh
         stamp = object_dir / "compile_command.json"
         command = json.dumps(spec["compile"])
-        if stamp.is_file() and stamp.read_text() != command:
+        if any(object_dir.iterdir()) and (not stamp.is_file() or stamp.read_text() != command):
             print(f"verilator_build: compiler options changed, rebuilding {object_dir.name}", flush=True)
             shutil.rmtree(object_dir)
             object_dir.mkdir(parents=True)
