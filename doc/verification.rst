@@ -322,6 +322,14 @@ described above.
        the test prints how many fall within 1/16 chip of truth, with the misses. The
        requirement's 200-channel figure is measured by the first-path study and the unit
        bench, because 200 captures would take too long here.
+   * - ``top_float_sweep``
+     - Per-tap float at N = 300, 1023 and 1024 (a ternary memory code), block float at N = 300
+       and 1023 and with K = 3, bit for bit and every tap within half an ulp.
+   * - ``top_trigger``
+     - An armed trigger edge starts a single capture, which must match the model, clears
+       ``STATUS.ARMED`` and sets ``IRQ_STATUS.TRIGGER``. ``TRIGGER_TIME`` must be the time of
+       the cycle in which the pin rose, on the time base the first record fixes. A second edge
+       while not armed starts nothing and is only timestamped.
 
 Requirements
 ------------
@@ -399,7 +407,7 @@ the proofs and ``make study`` the first-path and Farrow studies.
      - make test
    * - trigger input
      - ``control_sequencer`` (``trigger``)
-     - not yet written
+     - ``top_trigger``
      - make test
    * - DC loop, power and clip statistics
      - ``ingress``
@@ -593,8 +601,12 @@ Design-review findings
 Cover points
 ------------
 
-Each test writes its cover points to ``top_coverage.xml`` in its build folder, and
-``python3 dv/top/top_coverage.py build/tests`` merges them and prints every bin.
+Every top-level test writes its cover points to ``top_coverage.xml`` in its build folder.
+``make coverage`` merges them and checks every bin, and
+``python3 dv/top/top_coverage.py build/tests`` merges and prints them after a ``make test``.
+Records are sampled as software reads them, by the shared-reference scoreboard and by the
+tracking tests' record collector. The memory counts the backpressure it applied and samples
+it once at the end of each test.
 
 .. list-table::
    :header-rows: 1
@@ -602,43 +614,116 @@ Each test writes its cover points to ``top_coverage.xml`` in its build folder, a
 
    * - cover point
      - bins
-   * - ``top.record.format``
-     - raw, tap float, block float
-   * - ``top.record.length``
-     - 15, 16..127 even, 17..127 odd, 128..255, 256..1022, 1023, 1024
-   * - ``top.record.codes``
-     - 1, 2, 3, 4
-   * - ``top.record.periods``
-     - 1, 2..15, 16..255, 256..65535, 65536
+   * - ``top.mode``
+     - shared reference, acquisition (a tracking-mode run reached ACQUIRE), tracking (a
+       tracking-mode record)
    * - ``top.record.mode``
-     - shared reference (tracking-mode records are checked by the tracking tests, which do
-       not write cover points)
-   * - ``top.record.code_kind``
-     - m-sequence, Gold, memory
-   * - ``top.record.sample_gap``, ``captures_dropped``, ``records_discarded``,
-       ``bus_error``, ``floor_not_applied``
+     - shared reference, tracking
+   * - ``top.record.format``, ``top.record.codes``
+     - raw, tap float, block float, and K from 1 to 4
+   * - ``top.record.format_by_codes``
+     - every format with every K
+   * - ``top.record.length``
+     - N of 15, 16..127 even, 17..127 odd, 128..255, 256..1022, 1023, 1024
+   * - ``top.record.format_by_length``
+     - every format with every band of N
+   * - ``top.record.periods``
+     - P of 1, 2..15, 16..255, 256..65535, 65536
+   * - ``top.record.load``
+     - P under, at and over the gap-free limit 2 K ceil(N/128)
+   * - ``top.record.code_source``
+     - m-sequence, Gold, binary memory code, ternary memory code (a memory code is ternary
+       when any of its N chips is 0)
+   * - ``top.record.lock_lost``, ``sample_gap``, ``slips``, ``captures_dropped``,
+       ``records_discarded``, ``bus_error``, ``floor_not_applied``
      - flag set, flag clear
-   * - ``top.record.format_by_codes``, ``top.record.format_by_length``
-     - crosses of the above
+   * - ``top.event.run``
+     - single, counted, continuous, STOP, restart after a run-level commit, started by the
+       trigger pin
+   * - ``top.event.config_change``
+     - FORMAT, PERIODS, CODE_COUNT, FLOOR_REMOVAL, CODE_LENGTH and MODE committed during a
+       capture
    * - ``top.event.abort``
      - during accumulation, during correlation
    * - ``top.event.reset``
      - during accumulation, during correlation, with bursts in flight
    * - ``top.event.bus_error``
-     - SLVERR and DECERR, each on payload and on header
-   * - ``top.event.config_change``
-     - FORMAT, PERIODS, CODE_COUNT, FLOOR_REMOVAL, CODE_LENGTH
-   * - ``top.event.run``
-     - single, counted, continuous, stop, restart
+     - SLVERR and DECERR, each on a payload and on a header burst
    * - ``top.event.ring``
      - full, wrap, halt, RING_INIT refused
    * - ``top.event.drop``
-     - 1, 2, 3 or more captures dropped
+     - 1, 2, 3 or more captures dropped before a record
    * - ``top.event.code_memory_write``
      - refused, accepted
+   * - ``top.event.backpressure``
+     - AW stalled, W stalled, B answered 16 or more cycles after WLAST, B out of issue order
+   * - ``top.event.slip``
+     - slips with chips arriving faster than the converter, and slower
+   * - ``top.event.slip_position``
+     - a slip unit inside a period, and the unit that holds bin 0 or bin N-1 (a period
+       boundary), taken from the resampler's slip report to control
+   * - ``top.acquisition.search``
+     - a cold-acquisition trial that locks, and one that does not
+   * - ``top.acquisition.end``
+     - STOP and ABORT in ACQUIRE, a run-level commit in ACQUIRE, ABORT in PULL_IN
+   * - ``top.tracking.drift``
+     - a use-case-1 capture passed at +40 ppm and +250 kHz, and at -40 ppm and -250 kHz
 
-Slips, lock loss and the tracking mode have no top-level cover point. The tracking tests
-reach them and check them, but their testbench does not write cover points yet.
+Bins that no test can reach, or that only a long entry reaches, are listed with their reason
+in ``dv/sim/coverage_exclusions.txt`` (see Line and branch coverage).
+
+Line and branch coverage
+------------------------
+
+``make coverage`` runs every entry of ``make test`` under Verilator with line and branch
+coverage on, and then checks the figures and the cover points. Long entries are left out as
+they are in ``make test``. The testbenches, the file lists and the bound
+checkers are those of ``make test``, so every assertion fires under Verilator as it does on
+the simulator (none of the checkers uses ``or`` between sequences, ``within`` or ``[->N]``,
+which Verilator does not check). Verilator starts every register from a random value drawn
+from the entry's seed. Entries that share a toplevel, sources and parameters share one model,
+which is built once in ``build/verilator/builds``. Its run-once code is compiled without
+optimization, because one such file of ``tbs_top`` took gcc over nine minutes at ``-O1``
+and under half a minute at ``-O0``.
+
+The report (``dv/sim/coverage_report.py``) merges the coverage of every entry by source
+position, over tests and over instances, for every file under ``rtl/`` except the checkers and
+the macro's simulation model. A line counts as covered when a statement block or branch that
+holds it was executed, and a branch when its arm was taken. The target is 90% of lines and
+90% of branches, for the block and for every unit (the files of its list in
+``rtl/units/``). It fails when any of these is missed, when a test fails under Verilator,
+when an entry wrote no coverage file or no cover-point file, or when a cover bin is unhit,
+unless the shortfall is listed in ``dv/sim/coverage_exclusions.txt`` with its reason.
+
+An exclusion names a line by its file and its text, so it survives edits elsewhere in the
+file, and it takes out every coverage point on that line. We exclude only code that no input
+can reach, such as the default arm of a state machine whose register never holds an unnamed
+state, a function that only sets a parameter, or one that nothing calls, and never reachable
+logic that the tests miss. The same file can leave an entry out of the run with its reason,
+and today none is left out. An exclusion that matches no line fails the
+target, so the file cannot go stale. The report writes ``build/coverage/report.txt`` (per file
+and per unit), ``unhit.txt`` (every unhit point with its source line), ``cover_points.txt``
+(every bin and its hits) and ``units.rst`` (the per-unit table of the README).
+
+The last run of ``make coverage JOBS=3`` took 44 minutes for the 118 entries of ``make test``,
+with every model built from scratch, on a machine that other jobs kept at a load of 25 to 35
+on 8 cores. It used about 60 minutes of processor time, so on 8 free cores it should take
+well under the half hour, but that was not measured. Most of the time goes into building.
+``tbs_top`` took 239 s and the control and compressor benches about 230 s each, while a
+top-level test then runs in seconds to a few minutes. The block reached 99.6% of lines (6,266
+of 6,291) and 99.4% of branches (2,188 of 2,201), and no unit fell below 95.8% of lines and
+96.7% of branches (the per-unit table is in the README's measured results). 117 of the 124
+cover bins were hit. The seven listed in the exclusion file are P = 65,536 and the slips,
+which only the long entries reach, a slip with chips slower than two a cycle, which cannot
+happen, and a drop of exactly two captures before a record. Two entries failed, so the run
+failed, although the figures met their targets (see the README's known issues).
+
+The unhit points that remain are reachable, and no exclusion covers them. They include the
+saturation of the statistics and slip counters, which takes more traffic than a test carries,
+the clamps of the ingress and the derotator, a ring of one slot, a full slip log, a zero
+prompt in the DLL, and arms taken only when two requests meet in one cycle. Verilator also
+counts no pass through the case items of the tracking fingers' ``signed_term()``, although
+the tracking bench's bit-exact prompt powers need its +1 and -1 arms.
 
 Run time and results
 --------------------
@@ -659,5 +744,5 @@ limit are not all given a TOA. ``top_ranging_two_paths`` found 19 of its 20 TOAs
 chip of truth, every one equal to the model's. Each long entry passed in its own run on the
 final RTL (``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
 to the model, and ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21), but
-``make test-long`` was not run as a whole. The Verilator build of the suite, used for line and branch coverage,
-was run for the acquisition, tracking and front-end entries only.
+``make test-long`` was not run as a whole. ``make coverage`` runs every entry of ``make test``
+under Verilator (see Line and branch coverage).
