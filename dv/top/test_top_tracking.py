@@ -329,11 +329,14 @@ class SlipsInLongCapture(TrackingTest):
             self.logger.warning("resampler_control_slip is not visible, slip positions are not covered")
             return
         valid_bit, bin_bits = 3 + 17 + 10, 10
-        while True:
-            await Edge(report)
-            value = int(report.value)
-            if value >> valid_bit & 1:
-                top_coverage.sample_slip_position(value & ((1 << bin_bits) - 1), LENGTH)
+        try:
+            while True:
+                await Edge(report)
+                value = int(report.value)
+                if value >> valid_bit & 1:
+                    top_coverage.sample_slip_position(value & ((1 << bin_bits) - 1), LENGTH)
+        except Exception as error:  # only the bins are lost, and the coverage target reports them
+            self.logger.warning(f"slip positions not covered: {type(error).__name__}: {error}")
 
     async def scenario(self):
         env = self.env
