@@ -4,7 +4,9 @@
 // and the W side plays the descriptors in that order. Payload beats come from the payload FIFO
 // and header beats from the header store, whose read takes a cycle, so every beat passes one
 // fetch register into a small output queue. A stub header is the stored header with the bus
-// error and TOA flags set and the per-code words cleared.
+// error and TOA flags set and the per-code words cleared. AW has an output and a skid register,
+// the W queue is flops with a registered count, and B is registered, so awready and wready only
+// enable registers and bvalid only loads one.
 module tbs_readout_writer
   import tbs_pkg::*;
   import tbs_readout_pkg::*;
@@ -67,40 +69,58 @@ module tbs_readout_writer
     end
   end
 
-  // AW register and burst descriptors
+  // AW output and skid registers, and burst descriptors
+  // A command is taken while the skid register is empty. It goes straight to the output register
+  // when that is free, and to the skid register when awready holds the output, so one AW a cycle
+  // still goes out and awready only selects the registers' next values.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [BURST_LEN_W-1:0] len;
+  } aw_t;
+
   logic aw_valid_q;
-  logic [AXI_ID_W-1:0] aw_id_q;
-  logic [AXI_ADDR_W-1:0] aw_addr_q;
-  logic [BURST_LEN_W-1:0] aw_len_q;
+  aw_t aw_q;
+  logic aw_skid_valid_q;
+  aw_t aw_skid_q;
+  aw_t aw_cmd;
   logic aw_free;
   logic burst_push_ready;
   logic cmd_fire;
   burst_data_t cmd_burst;
 
   assign aw_free = !aw_valid_q || m_axi_awready;
-  assign writer_tracker_cmd_ready = aw_free && burst_push_ready;
+  assign writer_tracker_cmd_ready = !aw_skid_valid_q && burst_push_ready;
   assign cmd_fire = tracker_writer_cmd_valid && writer_tracker_cmd_ready;
+  assign aw_cmd.id = tracker_writer_cmd.id;
+  assign aw_cmd.addr = tracker_writer_cmd.addr;
+  assign aw_cmd.len = tracker_writer_cmd.len;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
+      aw_skid_valid_q <= 1'b0;
     end else if (aw_free) begin
-      aw_valid_q <= cmd_fire;
+      aw_valid_q <= aw_skid_valid_q || cmd_fire;
+      aw_skid_valid_q <= 1'b0;
+    end else if (cmd_fire) begin
+      aw_skid_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_fire) begin
-      aw_id_q   <= tracker_writer_cmd.id;
-      aw_addr_q <= tracker_writer_cmd.addr;
-      aw_len_q  <= tracker_writer_cmd.len;
+    if (aw_free) begin
+      aw_q <= aw_skid_valid_q ? aw_skid_q : aw_cmd;
+    end
+    if (!aw_free && cmd_fire) begin
+      aw_skid_q <= aw_cmd;
     end
   end
 
   assign m_axi_awvalid = aw_valid_q;
-  assign m_axi_awid = aw_id_q;
-  assign m_axi_awaddr = aw_addr_q;
-  assign m_axi_awlen = 8'(aw_len_q - 1'b1);
+  assign m_axi_awid = aw_q.id;
+  assign m_axi_awaddr = aw_q.addr;
+  assign m_axi_awlen = 8'(aw_q.len - 1'b1);
   assign m_axi_awsize = AXI_SIZE_BEAT;
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awlock = 1'b0;
@@ -210,31 +230,81 @@ module tbs_readout_writer
   end
 
   // Output queue
+  // Flops with a registered count and read pointer. wready pops the head, and the next count and
+  // pointer are chosen between values formed from registers alone.
+  localparam int unsigned QUEUE_PTR_W = $clog2(W_QUEUE);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(W_QUEUE + 1);
+
+  logic [W_QUEUE-1:0][W_ENTRY_W-1:0] queue_q;
+  logic [QUEUE_PTR_W-1:0] queue_read_q;
+  logic [QUEUE_PTR_W-1:0] queue_write_q;
+  logic [$clog2(W_QUEUE+1)-1:0] queue_count_q;
+  logic queue_valid_q;
+  logic queue_push;
+  logic queue_pop;
   logic [W_ENTRY_W-1:0] queue_head;
 
-  tbs_fifo #(
-      .WIDTH(W_ENTRY_W),
-      .DEPTH(W_QUEUE)
-  ) u_w_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(fetch_valid_q),
-      .push_ready(queue_push_ready),
-      .push_data ({fetch_last_q, fetched}),
-      .pop_valid (m_axi_wvalid),
-      .pop_ready (m_axi_wready),
-      .pop_data  (queue_head),
-      .count     (queue_count)
-  );
+  assign queue_count = queue_count_q;
+  assign queue_push_ready = (queue_count_q < QUEUE_COUNT_W'(W_QUEUE));
+  assign queue_push = fetch_valid_q;
+  assign queue_pop = queue_valid_q && m_axi_wready;
 
-  assign m_axi_wdata = queue_head[AXI_DATA_W-1:0];
-  assign m_axi_wlast = queue_head[AXI_DATA_W];
-  assign m_axi_wstrb = '1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
+      queue_valid_q <= 1'b0;
+    end else begin
+      if (queue_push) begin
+        queue_write_q <= queue_write_q + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_read_q <= queue_read_q + 1'b1;
+      end
+      if (queue_push != queue_pop) begin
+        queue_count_q <= queue_push ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
+        queue_valid_q <= queue_push || (queue_count_q != QUEUE_COUNT_W'(1));
+      end
+    end
+  end
 
-  // B responses
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue_q[queue_write_q] <= {fetch_last_q, fetched};
+    end
+  end
+
+  assign queue_head   = queue_q[queue_read_q];
+  assign m_axi_wvalid = queue_valid_q;
+  assign m_axi_wdata  = queue_head[AXI_DATA_W-1:0];
+  assign m_axi_wlast  = queue_head[AXI_DATA_W];
+  assign m_axi_wstrb  = '1;
+
+  // B responses, registered on the way in
+  logic b_valid_q;
+  logic [AXI_ID_W-1:0] b_id_q;
+  logic b_error_q;
+
   assign m_axi_bready = active_q;
-  assign writer_tracker_b_valid = m_axi_bvalid && m_axi_bready;
-  assign writer_tracker_b_id = m_axi_bid;
-  assign writer_tracker_b_error = m_axi_bresp[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= m_axi_bvalid && m_axi_bready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_bvalid) begin
+      b_id_q <= m_axi_bid;
+      b_error_q <= m_axi_bresp[1];
+    end
+  end
+
+  assign writer_tracker_b_valid = b_valid_q;
+  assign writer_tracker_b_id = b_id_q;
+  assign writer_tracker_b_error = b_error_q;
 
 endmodule
