@@ -1,15 +1,18 @@
 // Readout: capture records into the ring over a 128-bit AXI4 write master
 //
-// The intake takes the compressor's beats into a 64-beat payload FIFO and, once a capture's
-// first-path results are all in, its header into a header store of one 8-beat slot per record in
-// flight. The tracker allocates ring slots, cuts payloads and headers into bursts, and publishes
-// records in order once all their B responses are back. The writer runs the AW, W and B channels.
+// The intake takes the compressor's beats into a 64-beat payload FIFO and keeps each capture's
+// header fields in a wait entry until its first-path results are in, so a late answer holds
+// only headers. The tracker allocates ring slots, cuts payloads into bursts as they arrive,
+// writes each header once it is built and its payload answered, and publishes records in order
+// once all their B responses are back. The writer runs the AW, W and B channels behind
+// registers, so no AXI input reaches more than a register enable.
 module tbs_readout
   import tbs_pkg::*;
   import tbs_readout_pkg::*;
 #(
     parameter int unsigned FIFO_DEPTH = 64,
     parameter int unsigned RECORDS = 16,
+    parameter int unsigned WAITING = 128,
     parameter int unsigned OUTSTANDING = 16,
     parameter int unsigned MAX_BURST = 16
 ) (
@@ -54,11 +57,15 @@ module tbs_readout
 );
 
   localparam int unsigned HEADER_DEPTH = RECORDS << HEADER_BEAT_W;
+  // Eight wait entries stay spare above the give-up limit for records that wait for a header
+  // buffer. A store too small for that (the formal harness) keeps a quarter spare.
+  localparam int unsigned GIVE_UP_AT = WAITING - ((WAITING >= 64) ? 8 : WAITING / 4);
   localparam int unsigned HEADER_ADDR_W = $clog2(HEADER_DEPTH);
 
   if (MAX_BURST > FIFO_DEPTH || MAX_BURST > 16 || RECORDS > (1 << RECORD_W)
-      || (RECORDS & (RECORDS - 1)) != 0 || OUTSTANDING > AXI_IDS) begin : g_bad_parameters
-    $error("tbs_readout: unsupported FIFO_DEPTH, RECORDS, OUTSTANDING or MAX_BURST");
+      || (RECORDS & (RECORDS - 1)) != 0 || (WAITING & (WAITING - 1)) != 0 || WAITING < 4
+      || OUTSTANDING > AXI_IDS) begin : g_bad_parameters
+    $error("tbs_readout: unsupported FIFO_DEPTH, RECORDS, WAITING, OUTSTANDING or MAX_BURST");
   end
 
   // Intake
@@ -70,11 +77,14 @@ module tbs_readout
   logic size_valid;
   logic [RECORD_W-1:0] size_record;
   logic [RECORD_BEATS_W-1:0] payload_beats;
+  logic header_room;
+  logic [RECORD_W-1:0] header_entry;
   logic header_done;
   logic [RECORD_W-1:0] header_done_record;
   logic lost_valid;
   logic [RECORD_W-1:0] lost_record;
   logic lost_counted;
+  logic halted;
   logic intake_discarded;
   logic payload_push_valid;
   logic payload_push_ready;
@@ -84,7 +94,9 @@ module tbs_readout
   logic [AXI_DATA_W-1:0] header_write_data;
 
   tbs_readout_intake #(
-      .RECORDS(RECORDS)
+      .RECORDS   (RECORDS),
+      .WAITING   (WAITING),
+      .GIVE_UP_AT(GIVE_UP_AT)
   ) u_intake (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -105,11 +117,14 @@ module tbs_readout
       .intake_tracker_size_valid   (size_valid),
       .intake_tracker_size_record  (size_record),
       .intake_tracker_payload_beats(payload_beats),
+      .tracker_intake_header_room  (header_room),
+      .tracker_intake_header_entry (header_entry),
       .intake_tracker_header_done  (header_done),
       .intake_tracker_header_record(header_done_record),
       .tracker_intake_lost_valid   (lost_valid),
       .tracker_intake_lost_record  (lost_record),
       .tracker_intake_lost_counted (lost_counted),
+      .tracker_intake_halted       (halted),
       .intake_discarded            (intake_discarded),
       .payload_push_valid          (payload_push_valid),
       .payload_push_ready          (payload_push_ready),
@@ -170,6 +185,7 @@ module tbs_readout
 
   tbs_readout_tracker #(
       .RECORDS    (RECORDS),
+      .WAITING    (WAITING),
       .OUTSTANDING(OUTSTANDING),
       .MAX_BURST  (MAX_BURST),
       .FIFO_DEPTH (FIFO_DEPTH)
@@ -186,11 +202,14 @@ module tbs_readout
       .intake_tracker_size_valid   (size_valid),
       .intake_tracker_size_record  (size_record),
       .intake_tracker_payload_beats(payload_beats),
+      .tracker_intake_header_room  (header_room),
+      .tracker_intake_header_entry (header_entry),
       .intake_tracker_header_done  (header_done),
       .intake_tracker_header_record(header_done_record),
       .tracker_intake_lost_valid   (lost_valid),
       .tracker_intake_lost_record  (lost_record),
       .tracker_intake_lost_counted (lost_counted),
+      .tracker_intake_halted       (halted),
       .payload_pushed              (payload_push_valid && payload_push_ready),
       .tracker_writer_cmd_valid    (cmd_valid),
       .writer_tracker_cmd_ready    (cmd_ready),

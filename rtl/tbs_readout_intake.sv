@@ -1,17 +1,19 @@
-// Readout intake: payload beats into the FIFO, header fields into the header store
+// Readout intake: payload beats into the FIFO, header fields into the wait store
 //
-// The first beat of a capture asks the tracker for a slot. An accepted capture streams its beats
-// into the payload FIFO and leaves each code's statistics in a store indexed by record and code.
-// On the last beat we copy the context's header fields into a store indexed by record, release
-// the context and queue the capture for its header. First-path results are matched by order:
-// each goes to the oldest capture still missing results, whose first beat has queued it. The
-// header writer takes the header queue in order once the head record has all K results. A
-// capture the tracker refused is read and dropped whole, counted, and its results are dropped.
+// Every capture takes a wait entry on its first beat, and an accepted one also asks the tracker
+// for a slot and streams its beats into the payload FIFO. The wait entry keeps the context's
+// header fields, each code's statistics and TOA until the header is built into one of the
+// tracker's header buffers, so only the header waits for first-path answers. Answers are matched
+// by order, never by tag. When the store runs nearly full, the oldest record still missing
+// answers is given up, its missing codes go out as not computed, and their late answers are
+// dropped by count.
 module tbs_readout_intake
   import tbs_pkg::*;
   import tbs_readout_pkg::*;
 #(
-    parameter int unsigned RECORDS = 16
+    parameter int unsigned RECORDS = 16,
+    parameter int unsigned WAITING = 128,
+    parameter int unsigned GIVE_UP_AT = WAITING - 8
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -33,12 +35,15 @@ module tbs_readout_intake
     output logic                                         intake_tracker_size_valid,
     output logic            [              RECORD_W-1:0] intake_tracker_size_record,
     output logic            [        RECORD_BEATS_W-1:0] intake_tracker_payload_beats,
-    // Headers and records that were never published
+    // Header buffers and records that were never published
+    input  logic                                         tracker_intake_header_room,
+    input  logic            [              RECORD_W-1:0] tracker_intake_header_entry,
     output logic                                         intake_tracker_header_done,
     output logic            [              RECORD_W-1:0] intake_tracker_header_record,
     input  logic                                         tracker_intake_lost_valid,
     input  logic            [              RECORD_W-1:0] tracker_intake_lost_record,
     input  logic                                         tracker_intake_lost_counted,
+    input  logic                                         tracker_intake_halted,
     output logic                                         intake_discarded,
     // Payload FIFO and header store
     output logic                                         payload_push_valid,
@@ -49,12 +54,10 @@ module tbs_readout_intake
     output logic            [            AXI_DATA_W-1:0] header_write_data
 );
 
-  localparam int unsigned CODE_ADDR_W = RECORD_W + SLOT_IDX_W;
-  localparam int unsigned CODE_ENTRIES = (1 << RECORD_W) * SLOTS;
-  localparam int unsigned PENDING = 2 * RECORDS;
-  localparam int unsigned RESULTS = 8;
-  localparam int unsigned AWAITING = 2 * RECORDS;
-  localparam int unsigned PENDING_COUNT_W = $clog2(PENDING + 1);
+  localparam int unsigned WAIT_W = $clog2(WAITING);
+  localparam int unsigned HELD_W = $clog2(WAITING + 1);
+  localparam int unsigned CODE_ADDR_W = WAIT_W + SLOT_IDX_W;
+  localparam int unsigned CODE_ENTRIES = WAITING * SLOTS;
   localparam int unsigned SUM_W = COUNT_W + 2;
   localparam int unsigned RECORD_ADDR_W = (RECORDS > 1) ? $clog2(RECORDS) : 1;
 
@@ -69,7 +72,7 @@ module tbs_readout_intake
   // A capture after its last beat, and as it waits in the header queue with its counts
   typedef struct packed {
     logic accepted;
-    logic [RECORD_W-1:0] record;
+    logic [WAIT_W-1:0] entry;
     logic [TAG_W-1:0] tag;
     logic [CODE_COUNT_W-1:0] codes;
     logic floor_missing;
@@ -107,12 +110,20 @@ module tbs_readout_intake
   // Capture state
   logic in_capture_q;
   logic accepted_q;
-  logic [RECORD_W-1:0] record_q;
+  logic [WAIT_W-1:0] entry_q;
   logic floor_missing_q;
 
+  // Wait entries
+  // Taken by every first beat, refused captures too, and given back once the header is built.
+  logic [WAIT_W:0] wait_ptr_q;
+  logic [WAIT_W-1:0] wait_alloc_q;
+  logic [HELD_W-1:0] held_q;
+  logic wait_room;
+  logic entry_release;
+
   // Acceptance
-  // A first beat waits for a free record entry and never meets RING_INIT, and a last beat for
-  // room in the header queue.
+  // A first beat waits for a free payload entry and wait entry and never meets RING_INIT. The
+  // header queue holds only captures that own a wait entry, so a last beat always finds room.
   payload_beat_t beat;
   // A record reads only some fields of its context
   /* verilator lint_off UNUSEDSIGNAL */
@@ -124,14 +135,11 @@ module tbs_readout_intake
   logic floor_missing_now;
   logic last_accepted;
   logic last_discarded;
-  logic pending_room;
-  logic awaiting_room;
 
   assign beat = compressor_readout_beat;
   assign beat_cfg = control_ctx_cfg[beat.tag];
   assign readout_compressor_ready = payload_push_ready
-      && (in_capture_q || (tracker_intake_room && awaiting_room && !control_readout_ring_init))
-      && (!beat.capture_last || pending_room);
+      && (in_capture_q || (tracker_intake_room && wait_room && !control_readout_ring_init));
   assign beat_fire = compressor_readout_valid && readout_compressor_ready;
   assign first_beat = !in_capture_q;
   assign accepted_now = first_beat ? tracker_intake_accept : accepted_q;
@@ -151,15 +159,35 @@ module tbs_readout_intake
     if (!rst_n) begin
       in_capture_q <= 1'b0;
       accepted_q <= 1'b0;
-      record_q <= '0;
+      entry_q <= '0;
       floor_missing_q <= 1'b0;
     end else if (beat_fire) begin
       in_capture_q <= !beat.capture_last;
       if (first_beat) begin
         accepted_q <= tracker_intake_accept;
-        record_q   <= tracker_intake_record;
+        entry_q    <= wait_alloc_q;
       end
       floor_missing_q <= floor_missing_now;
+    end
+  end
+
+  assign wait_room = (held_q < HELD_W'(WAITING));
+
+  assign wait_alloc_q = wait_ptr_q[WAIT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_ptr_q <= '0;
+    end else if (intake_tracker_start) begin
+      wait_ptr_q <= wait_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (intake_tracker_start != entry_release) begin
+      held_q <= intake_tracker_start ? held_q + 1'b1 : held_q - 1'b1;
     end
   end
 
@@ -249,15 +277,15 @@ module tbs_readout_intake
   assign intake_tracker_size_record = size_out_record_q;
   assign intake_tracker_payload_beats = size_total_q;
 
-  // Code statistics, by record and code
+  // Code statistics, by wait entry and code
   // Bits 127:64 of a code's header beat, written on the code's last beat.
-  logic [RECORD_W-1:0] beat_record;
+  logic [WAIT_W-1:0] beat_entry;
   logic stats_read;
   logic [CODE_ADDR_W-1:0] code_read_addr;
   header_stats_t stats_read_data;
   header_stats_t beat_stats;
 
-  assign beat_record = first_beat ? tracker_intake_record : record_q;
+  assign beat_entry = first_beat ? wait_alloc_q : entry_q;
   assign beat_stats.peak_power = beat.peak_power;
   assign beat_stats.noise_mean = beat.noise_mean;
 
@@ -267,135 +295,48 @@ module tbs_readout_intake
   ) u_stats_store (
       .clk         (clk),
       .write_enable(beat_fire && beat.code_last && accepted_now),
-      .write_addr  ({beat_record, beat.code}),
+      .write_addr  ({beat_entry, beat.code}),
       .write_data  (beat_stats),
       .read_enable (stats_read),
       .read_addr   (code_read_addr),
       .read_data   (stats_read_data)
   );
 
-  // Captures awaiting first-path results, queued on their first beat
-  typedef struct packed {
-    logic accepted;
-    logic [RECORD_W-1:0] record;
-    logic [TAG_W-1:0] tag;
-    logic [CODE_COUNT_W-1:0] codes;
-  } awaiting_t;
-
-  awaiting_t awaiting_entry;
-  // The head's tag is only read by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  awaiting_t awaiting_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic awaiting_valid;
-  logic awaiting_pop;
-  logic awaiting_push_ready;
-  logic match;
-
-  assign awaiting_room = awaiting_push_ready;
-  assign awaiting_entry.accepted = tracker_intake_accept;
-  assign awaiting_entry.record = tracker_intake_record;
-  assign awaiting_entry.tag = beat.tag;
-  assign awaiting_entry.codes = beat_cfg.code_count;
-
-  tbs_fifo #(
-      .WIDTH($bits(awaiting_t)),
-      .DEPTH(AWAITING)
-  ) u_awaiting (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(intake_tracker_start),
-      .push_ready(awaiting_push_ready),
-      .push_data (awaiting_entry),
-      .pop_valid (awaiting_valid),
-      .pop_ready (awaiting_pop),
-      .pop_data  (awaiting_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // First-path results, in arrival order
-  // The estimator answers every code of every capture once, in capture and code order, and may
-  // run ahead of a capture's first beat, so results wait here for their capture. The queue cannot
-  // hold the estimator, and the checker flags a push into a full queue.
-  logic result_valid;
-  // Tags and codes, and the queue's room, are only read by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  toa_result_t result_head;
-  logic result_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  tbs_fifo #(
-      .WIDTH($bits(toa_result_t)),
-      .DEPTH(RESULTS)
-  ) u_results (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(firstpath_readout_valid),
-      .push_ready(result_push_ready),
-      .push_data (firstpath_readout_toa),
-      .pop_valid (result_valid),
-      .pop_ready (match),
-      .pop_data  (result_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Matching
-  // A result goes to the oldest awaiting capture, code by code. A refused capture's results are
-  // dropped, and an accepted one's TOA is stored by record and code.
-  logic match_code_step;
-  logic [SLOT_IDX_W-1:0] match_code_q;
-  logic [(1<<RECORD_W)-1:0] results_done_q;
-  logic [(1<<RECORD_W)-1:0] not_computed_q;
+  // First-path answers
+  // Once the ring has halted no header will be written, so every waiting record is given up and
+  // the readout soon falls idle for RING_INIT.
   logic [TIME_W-1:0] toa_read_data;
+  logic [SLOTS-1:0] writer_computed;
+  logic head_answered;
+  logic pending_valid;
+  logic pending_pop;
+  logic writer_busy_q;
+  pending_t writer_q;
+  logic crowded;
 
-  assign match = result_valid && awaiting_valid;
-  assign awaiting_pop = match && (CODE_COUNT_W'(match_code_q) + 1'b1 == awaiting_head.codes);
-  assign match_code_step = match && !awaiting_pop;
+  assign crowded = (held_q >= HELD_W'(GIVE_UP_AT)) || tracker_intake_halted;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      match_code_q <= '0;
-    end else if (awaiting_pop) begin
-      match_code_q <= '0;
-    end else if (match_code_step) begin
-      match_code_q <= match_code_q + 1'b1;
-    end
-  end
-
-  for (genvar record = 0; record < (1 << RECORD_W); record++) begin : g_results
-    logic matched;
-    assign matched = match && awaiting_head.accepted && (awaiting_head.record == RECORD_W'(record));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        results_done_q[record] <= 1'b0;
-        not_computed_q[record] <= 1'b0;
-      end else if (intake_tracker_start && tracker_intake_accept
-          && (tracker_intake_record == RECORD_W'(record))) begin
-        results_done_q[record] <= 1'b0;
-      end else if (matched) begin
-        results_done_q[record] <= awaiting_pop;
-        not_computed_q[record] <= ((match_code_q != '0) && not_computed_q[record])
-            || !result_head.computed;
-      end
-    end
-  end
-
-  tbs_ram_1r1w #(
-      .WIDTH(TIME_W),
-      .DEPTH(CODE_ENTRIES)
-  ) u_toa_store (
-      .clk         (clk),
-      .write_enable(match && awaiting_head.accepted),
-      .write_addr  ({awaiting_head.record, match_code_q}),
-      .write_data  (result_head.computed ? result_head.toa : TIME_W'(0)),
-      .read_enable (stats_read),
-      .read_addr   (code_read_addr),
-      .read_data   (toa_read_data)
+  tbs_readout_answers #(
+      .WAITING(WAITING)
+  ) u_answers (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .firstpath_readout_valid      (firstpath_readout_valid),
+      .firstpath_readout_toa        (firstpath_readout_toa),
+      .intake_answers_start         (intake_tracker_start),
+      .intake_answers_wait_ptr      (wait_ptr_q),
+      .intake_answers_codes         (beat_cfg.code_count),
+      .intake_answers_tag           (beat.tag),
+      .intake_answers_crowded       (crowded),
+      .intake_answers_head_closed   (pending_valid),
+      .intake_answers_builder_busy  (writer_busy_q),
+      .intake_answers_taken         (pending_pop),
+      .answers_intake_head_answered (head_answered),
+      .intake_answers_toa_read      (stats_read),
+      .intake_answers_toa_addr      (code_read_addr),
+      .answers_intake_toa           (toa_read_data),
+      .intake_answers_computed_entry(writer_q.capture.entry),
+      .answers_intake_computed      (writer_computed)
   );
 
   // Counts carried to the next record
@@ -413,17 +354,20 @@ module tbs_readout_intake
   logic [COUNT_W-1:0] discarded_count_q;
   logic [COUNT_W-1:0] dropped_carry_q;
   logic take_counts;
+  logic take_counts_q;
   logic [SUM_W-1:0] discarded_sum;
   logic [SUM_W-1:0] dropped_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intake_discarded <= 1'b0;
+      take_counts_q <= 1'b0;
       discard_drop_valid_q <= 1'b0;
       giveback_valid_q <= 1'b0;
       giveback_counted_q <= 1'b0;
     end else begin
       intake_discarded <= intake_tracker_start && !tracker_intake_accept;
+      take_counts_q <= last_accepted;
       discard_drop_valid_q <= last_discarded;
       giveback_valid_q <= tracker_intake_lost_valid;
       giveback_counted_q <= tracker_intake_lost_valid && tracker_intake_lost_counted;
@@ -436,7 +380,7 @@ module tbs_readout_intake
     end
   end
 
-  assign take_counts = close_valid_q && close_q.accepted;
+  assign take_counts = take_counts_q;
   assign discarded_sum = SUM_W'(take_counts ? '0 : discarded_count_q)
       + SUM_W'(giveback_valid_q ? giveback.discarded : '0)
       + SUM_W'(intake_discarded) + SUM_W'(giveback_counted_q);
@@ -457,15 +401,11 @@ module tbs_readout_intake
   // Header queue
   pending_t pending_entry;
   pending_t pending_head;
-  logic pending_valid;
-  logic pending_pop;
-  logic [PENDING_COUNT_W-1:0] pending_count;
-  // The queue has room for every capture by construction; the checker watches push_ready
+  // The queue holds only captures with a wait entry, so it always has room; the checker watches
+  // push_ready
   /* verilator lint_off UNUSEDSIGNAL */
   logic pending_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign pending_room = (32'(pending_count) + 32'(close_valid_q)) < PENDING;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,7 +427,7 @@ module tbs_readout_intake
   always_ff @(posedge clk) begin
     if (last_accepted || last_discarded) begin
       close_q.accepted <= accepted_now;
-      close_q.record <= beat_record;
+      close_q.entry <= beat_entry;
       close_q.tag <= beat.tag;
       close_q.codes <= beat_cfg.code_count;
       close_q.floor_missing <= floor_missing_now;
@@ -509,19 +449,19 @@ module tbs_readout_intake
     end
   end
 
-  // Header fields, by record
+  // Header fields, by wait entry
   header_fields_t writer_fields;
 
   tbs_ram_1r1w #(
       .WIDTH($bits(header_fields_t)),
-      .DEPTH(1 << RECORD_W)
+      .DEPTH(WAITING)
   ) u_fields_store (
       .clk         (clk),
       .write_enable(close_valid_q && close_q.accepted),
-      .write_addr  (close_q.record),
+      .write_addr  (close_q.entry),
       .write_data  (close_fields_q),
       .read_enable (pending_pop),
-      .read_addr   (pending_head.capture.record),
+      .read_addr   (pending_head.capture.entry),
       .read_data   (writer_fields)
   );
 
@@ -531,7 +471,7 @@ module tbs_readout_intake
 
   tbs_fifo #(
       .WIDTH($bits(pending_t)),
-      .DEPTH(PENDING)
+      .DEPTH(WAITING)
   ) u_pending (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -541,19 +481,23 @@ module tbs_readout_intake
       .pop_valid (pending_valid),
       .pop_ready (pending_pop),
       .pop_data  (pending_head),
-      .count     (pending_count)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Header writer
-  // Step s writes header beat s, and step c + 1 reads the stored words of code c for step c + 2.
-  logic writer_busy_q;
+  // The oldest closed capture is taken once its results are all in (or given up) and, when it
+  // was accepted, a header buffer is free. Step s writes header beat s, and step c + 1 reads the
+  // stored words of code c for step c + 2. The wait entry is given back after the last step.
   logic [HEADER_BEAT_W-1:0] writer_step_q;
-  pending_t writer_q;
-  logic results_in;
+  logic [RECORD_W-1:0] writer_header_q;
+  logic toa_computed_q;
   logic writer_last;
+  logic header_done_q;
 
-  assign results_in = !pending_head.capture.accepted || results_done_q[pending_head.capture.record];
-  assign pending_pop = pending_valid && !writer_busy_q && results_in;
+  assign pending_pop = pending_valid && !writer_busy_q && !header_done_q && head_answered
+      && (!pending_head.capture.accepted || tracker_intake_header_room);
   assign writer_last = writer_busy_q
       && (writer_step_q == HEADER_BEAT_W'(HEADER_FIXED_BEATS - 1) + HEADER_BEAT_W'(writer_q.capture.codes));
 
@@ -573,12 +517,18 @@ module tbs_readout_intake
   always_ff @(posedge clk) begin
     if (pending_pop) begin
       writer_q <= pending_head;
+      writer_header_q <= tracker_intake_header_entry;
+    end
+    if (stats_read) begin
+      toa_computed_q <= writer_computed[code_read_addr[SLOT_IDX_W-1:0]];
     end
   end
 
+  assign entry_release = (pending_pop && !pending_head.capture.accepted) || writer_last;
+
   assign stats_read = writer_busy_q && (writer_step_q != '0)
       && (writer_step_q <= HEADER_BEAT_W'(writer_q.capture.codes));
-  assign code_read_addr = {writer_q.capture.record, SLOT_IDX_W'(writer_step_q - 1'b1)};
+  assign code_read_addr = {writer_q.capture.entry, SLOT_IDX_W'(writer_step_q - 1'b1)};
 
   // Header beats
   logic [COUNT_W-1:0] header_dropped;
@@ -605,7 +555,8 @@ module tbs_readout_intake
     beat_zero.flags[FLAG_SLIPS] = (writer_fields.slip_count != '0);
     beat_zero.flags[FLAG_CAPTURES_DROPPED] = (header_dropped != '0);
     beat_zero.flags[FLAG_RECORDS_DISCARDED] = (writer_q.discarded != '0);
-    beat_zero.flags[FLAG_TOA_NOT_COMPUTED] = not_computed_q[writer_q.capture.record];
+    beat_zero.flags[FLAG_TOA_NOT_COMPUTED] =
+        |(code_mask(writer_q.capture.codes) & ~writer_computed);
     beat_zero.flags[FLAG_FLOOR_NOT_APPLIED] = writer_q.capture.floor_missing;
     beat_zero.dropped = header_dropped;
 
@@ -615,13 +566,40 @@ module tbs_readout_intake
     beat_one.clip_count = writer_fields.clip_count;
 
     beat_code.stats = stats_read_data;
-    beat_code.toa = toa_read_data;
+    beat_code.toa = toa_computed_q ? toa_read_data : '0;
   end
 
-  assign header_write_enable = writer_busy_q;
-  assign header_write_addr = {writer_q.capture.record, writer_step_q};
-  assign header_write_data = (writer_step_q == '0) ? AXI_DATA_W'(beat_zero)
-      : (writer_step_q == HEADER_BEAT_W'(1)) ? AXI_DATA_W'(beat_one) : AXI_DATA_W'(beat_code);
+  // Header beats reach the header store a cycle after they are formed, and the tracker hears
+  // of the finished header a cycle late as well, so it never reads a beat still on its way.
+  logic header_write_q;
+  logic [RECORD_W+HEADER_BEAT_W-1:0] header_addr_q;
+  logic [AXI_DATA_W-1:0] header_data_q;
+  logic [RECORD_W-1:0] header_record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_write_q <= 1'b0;
+      header_done_q  <= 1'b0;
+    end else begin
+      header_write_q <= writer_busy_q;
+      header_done_q  <= writer_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writer_busy_q) begin
+      header_addr_q <= {writer_header_q, writer_step_q};
+      header_data_q <= (writer_step_q == '0) ? AXI_DATA_W'(beat_zero)
+          : (writer_step_q == HEADER_BEAT_W'(1)) ? AXI_DATA_W'(beat_one) : AXI_DATA_W'(beat_code);
+    end
+    if (writer_last) begin
+      header_record_q <= writer_header_q;
+    end
+  end
+
+  assign header_write_enable = header_write_q;
+  assign header_write_addr   = header_addr_q;
+  assign header_write_data   = header_data_q;
 
   // Counts each record carries, for a give-back if it is never published
   carried_t carried;
@@ -634,8 +612,8 @@ module tbs_readout_intake
       .DEPTH(RECORDS)
   ) u_carried_store (
       .clk         (clk),
-      .write_enable(header_write_enable && (writer_step_q == '0)),
-      .write_addr  (RECORD_ADDR_W'(writer_q.capture.record)),
+      .write_enable(writer_busy_q && (writer_step_q == '0)),
+      .write_addr  (RECORD_ADDR_W'(writer_header_q)),
       .write_data  (carried),
       .read_enable (tracker_intake_lost_valid),
       .read_addr   (RECORD_ADDR_W'(tracker_intake_lost_record)),
@@ -663,7 +641,7 @@ module tbs_readout_intake
     end
   end
 
-  assign intake_tracker_header_done   = writer_last;
-  assign intake_tracker_header_record = writer_q.capture.record;
+  assign intake_tracker_header_done   = header_done_q;
+  assign intake_tracker_header_record = header_record_q;
 
 endmodule

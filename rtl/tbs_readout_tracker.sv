@@ -1,17 +1,18 @@
 // Readout ring and publication tracker
 //
-// Every accepted capture holds a record entry from its first beat until it is retired. The
-// payload scheduler cuts each record's payload into bursts as its beats reach the FIFO, and the
-// header scheduler writes a record's header only once every payload burst of it has its B
-// response, as a stub when one of them failed. Records are retired strictly in order, and the
-// producer index moves past a record only when its header's B responses are back too. The first
-// failed header halts the ring until RING_INIT, and every record retired while it is halted is
-// discarded, whatever became of its own header.
+// A payload entry is held from a capture's first beat until every payload burst of it has its B
+// response, and then the record's slot address and payload error move on, in order, through the
+// done queue. The intake builds headers into header buffers, in the same order, once their
+// first-path answers are in. The header scheduler pairs each built header with its done-queue
+// entry and writes it, as a stub when a payload burst failed, and header entries retire strictly
+// in order once their B responses are back. The first failed header halts the ring until
+// RING_INIT, and every record retired while it is halted is discarded.
 module tbs_readout_tracker
   import tbs_pkg::*;
   import tbs_readout_pkg::*;
 #(
     parameter int unsigned RECORDS = 16,
+    parameter int unsigned WAITING = 128,
     parameter int unsigned OUTSTANDING = 16,
     parameter int unsigned MAX_BURST = 16,
     parameter int unsigned FIFO_DEPTH = 64
@@ -29,11 +30,14 @@ module tbs_readout_tracker
     input  logic                            intake_tracker_size_valid,
     input  logic       [      RECORD_W-1:0] intake_tracker_size_record,
     input  logic       [RECORD_BEATS_W-1:0] intake_tracker_payload_beats,
+    output logic                            tracker_intake_header_room,
+    output logic       [      RECORD_W-1:0] tracker_intake_header_entry,
     input  logic                            intake_tracker_header_done,
     input  logic       [      RECORD_W-1:0] intake_tracker_header_record,
     output logic                            tracker_intake_lost_valid,
     output logic       [      RECORD_W-1:0] tracker_intake_lost_record,
     output logic                            tracker_intake_lost_counted,
+    output logic                            tracker_intake_halted,
     input  logic                            payload_pushed,
     // Writer
     output logic                            tracker_writer_cmd_valid,
@@ -79,21 +83,26 @@ module tbs_readout_tracker
   logic [SLOT_W-1:0] producer_q;
   logic halted_q;
 
-  // Record table
+  // Payload entries
   logic [RECORDS-1:0] entry_valid_q;
   logic [RECORDS-1:0] sized_q;
-  logic [RECORDS-1:0] header_written_q;
   logic [RECORDS-1:0] payload_issued_q;
-  logic [RECORDS-1:0] header_issued_q;
   logic [RECORDS-1:0] payload_error_q;
-  logic [RECORDS-1:0] header_error_q;
   logic [RECORDS-1:0][AXI_ADDR_W-1:0] slot_addr_q;
   logic [RECORDS-1:0][CODE_COUNT_W-1:0] codes_q;
   logic [RECORDS-1:0][RECORD_BEATS_W-1:0] payload_beats_q;
   logic [RECORDS-1:0][OUTSTANDING_W-1:0] payload_outstanding_q;
-  logic [RECORDS-1:0][OUTSTANDING_W-1:0] header_outstanding_q;
   logic [POINTER_W-1:0] alloc_ptr_q;
   logic [POINTER_W-1:0] aw_ptr_q;
+  logic [POINTER_W-1:0] done_ptr_q;
+
+  // Header entries, one per header buffer
+  logic [RECORDS-1:0] header_valid_q;
+  logic [RECORDS-1:0] header_issued_q;
+  logic [RECORDS-1:0] header_stub_q;
+  logic [RECORDS-1:0] header_error_q;
+  logic [RECORDS-1:0][OUTSTANDING_W-1:0] header_outstanding_q;
+  logic [POINTER_W-1:0] build_ptr_q;
   logic [POINTER_W-1:0] hdr_ptr_q;
   logic [POINTER_W-1:0] pub_ptr_q;
 
@@ -279,12 +288,77 @@ module tbs_readout_tracker
     end
   end
 
+  // Payload done
+  // The oldest payload entry leaves once all its bursts are issued and answered. A record in the
+  // done queue either still holds a wait entry of the intake or a built header entry, so the
+  // queue never fills.
+  localparam int unsigned DONE_DEPTH = WAITING + RECORDS;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] slot_addr;
+    logic [CODE_COUNT_W-1:0] codes;
+    logic payload_error;
+  } done_t;
+
+  done_t done_entry;
+  done_t done_head;
+  logic  done_ready;
+  logic  done_valid;
+  logic  done_pop;
+  // The queue has room by construction; the checker watches push_ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  done_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign done_ready = entry_valid_q[done_ptr_q] && payload_issued_q[done_ptr_q]
+      && (payload_outstanding_q[done_ptr_q] == '0);
+  assign done_entry.slot_addr = slot_addr_q[done_ptr_q];
+  assign done_entry.codes = codes_q[done_ptr_q];
+  assign done_entry.payload_error = payload_error_q[done_ptr_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_ptr_q <= '0;
+    end else if (done_ready) begin
+      done_ptr_q <= done_ptr_q + 1'b1;
+    end
+  end
+
+  tbs_fifo #(
+      .WIDTH($bits(done_t)),
+      .DEPTH(DONE_DEPTH)
+  ) u_done (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(done_ready),
+      .push_ready(done_push_ready),
+      .push_data (done_entry),
+      .pop_valid (done_valid),
+      .pop_ready (done_pop),
+      .pop_data  (done_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Header buffers, taken by the intake in order
+  assign tracker_intake_header_room  = !header_valid_q[build_ptr_q];
+  assign tracker_intake_header_entry = RECORD_W'(build_ptr_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_ptr_q <= '0;
+    end else if (intake_tracker_header_done) begin
+      build_ptr_q <= build_ptr_q + 1'b1;
+    end
+  end
+
   // Header scheduler
-  // A header goes out only when every payload burst of its record has its B response. The
-  // original header and the stub are therefore never both on the bus, and nothing of the record
-  // can land after its header. Lengths are formed a cycle ahead, and the address is split at the
-  // page as for the payload. A header of at most six beats crosses a page once at most, and
-  // never in the cycle after its sizing.
+  // A built header goes out with the done-queue entry of its record, so only once every payload
+  // burst of the record has its B response. The original header and the stub are therefore
+  // never both on the bus, and nothing of the record can land after its header. Lengths are
+  // formed a cycle ahead, and the address is split at the page as for the payload. A header of
+  // at most six beats crosses a page once at most, and never in the cycle after its sizing.
   logic hdr_active_q;
   logic hdr_sized_q;
   logic [AXI_ADDR_W-1:0] hdr_addr_q;
@@ -304,11 +378,11 @@ module tbs_readout_tracker
   logic [PAGE_ROOM_W-1:0] hdr_room_next;
   logic [PAGE_ROOM_W-1:0] hdr_room_first;
 
-  assign hdr_eligible = !hdr_active_q && entry_valid_q[hdr_ptr_q] && header_written_q[hdr_ptr_q]
-      && payload_issued_q[hdr_ptr_q] && (payload_outstanding_q[hdr_ptr_q] == '0)
-      && !header_issued_q[hdr_ptr_q];
+  assign hdr_eligible = !hdr_active_q && header_valid_q[hdr_ptr_q] && !header_issued_q[hdr_ptr_q]
+      && done_valid;
   assign hdr_load = hdr_eligible && !halted_q;
   assign hdr_skip = hdr_eligible && halted_q;
+  assign done_pop = hdr_eligible;
   assign header_last = (hdr_left_q == HEADER_BEAT_W'(hdr_len_q));
   assign hdr_room_first = PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
       - PAGE_ROOM_W'(hdr_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2]);
@@ -331,10 +405,10 @@ module tbs_readout_tracker
       hdr_ptr_q <= '0;
     end else if (hdr_load) begin
       hdr_active_q <= 1'b1;
-      hdr_addr_q   <= slot_addr_q[hdr_ptr_q];
-      hdr_left_q   <= HEADER_BEAT_W'(HEADER_FIXED_BEATS) + HEADER_BEAT_W'(codes_q[hdr_ptr_q]);
+      hdr_addr_q   <= done_head.slot_addr;
+      hdr_left_q   <= HEADER_BEAT_W'(HEADER_FIXED_BEATS) + HEADER_BEAT_W'(done_head.codes);
       hdr_offset_q <= '0;
-      hdr_stub_q   <= payload_error_q[hdr_ptr_q];
+      hdr_stub_q   <= done_head.payload_error;
     end else if (hdr_skip) begin
       hdr_ptr_q <= hdr_ptr_q + 1'b1;
     end else if (hdr_active_q && !hdr_sized_q) begin
@@ -449,7 +523,7 @@ module tbs_readout_tracker
   logic publish;
   logic fatal;
 
-  assign retire_ready = entry_valid_q[pub_ptr_q] && header_issued_q[pub_ptr_q]
+  assign retire_ready = header_valid_q[pub_ptr_q] && header_issued_q[pub_ptr_q]
       && (header_outstanding_q[pub_ptr_q] == '0);
   assign retire_failed = header_error_q[pub_ptr_q];
   assign retire_discard = retire_ready && halted_q;
@@ -490,7 +564,7 @@ module tbs_readout_tracker
       tracker_intake_lost_counted <= 1'b0;
     end else begin
       readout_control_published <= publish;
-      readout_control_bus_error <= publish && payload_error_q[pub_ptr_q];
+      readout_control_bus_error <= publish && header_stub_q[pub_ptr_q];
       readout_control_fatal <= fatal;
       tracker_intake_lost_valid <= retire && !publish;
       tracker_intake_lost_counted <= retire && retire_discard;
@@ -504,80 +578,53 @@ module tbs_readout_tracker
   end
 
   assign readout_control_producer = producer_q;
-  assign tracker_busy = |entry_valid_q;
+  assign tracker_intake_halted = halted_q;
+  assign tracker_busy = |entry_valid_q || done_valid || |header_valid_q;
 
-  // Record entries
+  // Payload entries
   for (genvar entry = 0; entry < int'(RECORDS); entry++) begin : g_entry
     logic here_alloc;
     logic here_sized;
-    logic here_header_done;
     logic here_payload_issue;
-    logic here_header_issue;
     logic here_b;
-    logic here_retire;
+    logic here_done;
 
     assign here_alloc = allocate && (alloc_ptr_q == POINTER_W'(entry));
     assign here_sized = intake_tracker_size_valid
         && (intake_tracker_size_record == RECORD_W'(entry));
-    assign here_header_done = intake_tracker_header_done
-        && (intake_tracker_header_record == RECORD_W'(entry));
     assign here_payload_issue = payload_issue && (aw_ptr_q == POINTER_W'(entry));
-    assign here_header_issue = header_issue && (hdr_ptr_q == POINTER_W'(entry));
-    assign here_b = writer_tracker_b_valid && (b_record == POINTER_W'(entry));
-    assign here_retire = retire && (pub_ptr_q == POINTER_W'(entry));
+    assign here_b = writer_tracker_b_valid && !b_header && (b_record == POINTER_W'(entry));
+    assign here_done = done_ready && (done_ptr_q == POINTER_W'(entry));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_valid_q[entry] <= 1'b0;
         sized_q[entry] <= 1'b0;
-        header_written_q[entry] <= 1'b0;
         payload_issued_q[entry] <= 1'b0;
-        header_issued_q[entry] <= 1'b0;
         payload_error_q[entry] <= 1'b0;
-        header_error_q[entry] <= 1'b0;
         payload_outstanding_q[entry] <= '0;
-        header_outstanding_q[entry] <= '0;
       end else if (here_alloc) begin
         entry_valid_q[entry] <= 1'b1;
         sized_q[entry] <= 1'b0;
-        header_written_q[entry] <= 1'b0;
         payload_issued_q[entry] <= 1'b0;
-        header_issued_q[entry] <= 1'b0;
         payload_error_q[entry] <= 1'b0;
-        header_error_q[entry] <= 1'b0;
         payload_outstanding_q[entry] <= '0;
-        header_outstanding_q[entry] <= '0;
       end else begin
-        if (here_retire) begin
+        if (here_done) begin
           entry_valid_q[entry] <= 1'b0;
         end
         if (here_sized) begin
           sized_q[entry] <= 1'b1;
         end
-        if (here_header_done) begin
-          header_written_q[entry] <= 1'b1;
-        end
         if (here_payload_issue && payload_last) begin
           payload_issued_q[entry] <= 1'b1;
         end
-        if ((here_header_issue && header_last) || (hdr_skip && (hdr_ptr_q == POINTER_W'(entry))))
-        begin
-          header_issued_q[entry] <= 1'b1;
-        end
         if (here_b && writer_tracker_b_error) begin
-          if (b_header) begin
-            header_error_q[entry] <= 1'b1;
-          end else begin
-            payload_error_q[entry] <= 1'b1;
-          end
+          payload_error_q[entry] <= 1'b1;
         end
-        if (here_payload_issue != (here_b && !b_header)) begin
+        if (here_payload_issue != here_b) begin
           payload_outstanding_q[entry] <= here_payload_issue
               ? payload_outstanding_q[entry] + 1'b1 : payload_outstanding_q[entry] - 1'b1;
-        end
-        if (here_header_issue != (here_b && b_header)) begin
-          header_outstanding_q[entry] <= here_header_issue
-              ? header_outstanding_q[entry] + 1'b1 : header_outstanding_q[entry] - 1'b1;
         end
       end
     end
@@ -589,6 +636,56 @@ module tbs_readout_tracker
       end
       if (here_sized) begin
         payload_beats_q[entry] <= intake_tracker_payload_beats;
+      end
+    end
+  end
+
+  // Header entries
+  for (genvar entry = 0; entry < int'(RECORDS); entry++) begin : g_header
+    logic here_built;
+    logic here_load;
+    logic here_header_issue;
+    logic here_b;
+    logic here_retire;
+
+    assign here_built = intake_tracker_header_done
+        && (intake_tracker_header_record == RECORD_W'(entry));
+    assign here_load = hdr_eligible && (hdr_ptr_q == POINTER_W'(entry));
+    assign here_header_issue = header_issue && (hdr_ptr_q == POINTER_W'(entry));
+    assign here_b = writer_tracker_b_valid && b_header && (b_record == POINTER_W'(entry));
+    assign here_retire = retire && (pub_ptr_q == POINTER_W'(entry));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        header_valid_q[entry] <= 1'b0;
+        header_issued_q[entry] <= 1'b0;
+        header_stub_q[entry] <= 1'b0;
+        header_error_q[entry] <= 1'b0;
+        header_outstanding_q[entry] <= '0;
+      end else if (here_built) begin
+        header_valid_q[entry] <= 1'b1;
+        header_issued_q[entry] <= 1'b0;
+        header_stub_q[entry] <= 1'b0;
+        header_error_q[entry] <= 1'b0;
+        header_outstanding_q[entry] <= '0;
+      end else begin
+        if (here_retire) begin
+          header_valid_q[entry] <= 1'b0;
+        end
+        if (here_load) begin
+          header_stub_q[entry] <= done_head.payload_error;
+        end
+        if ((here_header_issue && header_last) || (hdr_skip && (hdr_ptr_q == POINTER_W'(entry))))
+        begin
+          header_issued_q[entry] <= 1'b1;
+        end
+        if (here_b && writer_tracker_b_error) begin
+          header_error_q[entry] <= 1'b1;
+        end
+        if (here_header_issue != here_b) begin
+          header_outstanding_q[entry] <= here_header_issue
+              ? header_outstanding_q[entry] + 1'b1 : header_outstanding_q[entry] - 1'b1;
+        end
       end
     end
   end

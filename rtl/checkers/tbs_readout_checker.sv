@@ -49,7 +49,17 @@ module tbs_readout_checker
     input logic          [       TAG_W-1:0] result_tag,
     input logic          [  SLOT_IDX_W-1:0] result_code,
     input logic          [       TAG_W-1:0] awaiting_tag,
-    input logic          [  SLOT_IDX_W-1:0] awaiting_code
+    input logic          [  SLOT_IDX_W-1:0] awaiting_code,
+    input logic                             awaiting_push,
+    input logic                             wait_room,
+    input logic                             result_skip,
+    input logic                             give_up,
+    input logic          [CODE_COUNT_W-1:0] given_up_codes,
+    input logic          [            15:0] skip_count,
+    input logic                             done_push,
+    input logic                             done_push_ready,
+    input logic                             header_built,
+    input logic                             header_room
 );
 
   localparam int unsigned SLOTS_MAX = 1 << 16;
@@ -359,6 +369,68 @@ module tbs_readout_checker
         awaiting_tag,
         awaiting_code
     );
+
+  // Given-up codes and their late results
+  // A given-up code's result is dropped by count. We keep the tags and codes that were given up
+  // and check that every dropped result is the next of them, whatever became of the tag since.
+  logic [TAG_W+SLOT_IDX_W-1:0] given_up[$];
+  bit skip_mismatch;
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    skip_mismatch = 1'b0;
+    if (!rst_n) begin
+      given_up.delete();
+    end else begin
+      if (result_skip) begin
+        if (given_up.size() == 0 || given_up[0] != {result_tag, result_code}) begin
+          skip_mismatch = 1'b1;
+        end
+        if (given_up.size() != 0) begin
+          void'(given_up.pop_front());
+        end
+      end
+      if (give_up) begin
+        for (int code = 0; code < int'(given_up_codes); code++) begin
+          given_up.push_back({awaiting_tag, SLOT_IDX_W'(int'(awaiting_code) + code)});
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  skip_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 !skip_mismatch)
+  else $error("tbs_readout: dropped a result that was not of a given-up code");
+
+  skip_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      give_up |-> given_up_codes != '0 && skip_count <= 16'h0FFF - 16'(SLOTS))
+  else $error("tbs_readout: give-up with no code left or a skip count about to wrap");
+
+  skip_shadow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 skip_count == 16'(given_up.size()))
+  else
+    $error(
+        "tbs_readout: skip count %0d, %0d given-up codes unanswered", skip_count, given_up.size()
+    );
+
+  // The wait entries bound every queue behind them
+  wait_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) awaiting_push |-> wait_room)
+  else $error("tbs_readout: first beat took a wait entry with none free");
+
+  first_beat_not_on_ring_init_a :
+  assert property (@(posedge clk) disable iff (!rst_n) awaiting_push |-> !control_readout_ring_init)
+  else $error("tbs_readout: slot decided in a RING_INIT cycle");
+
+  done_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_push_ready)
+  else $error("tbs_readout: done queue refused a record");
+
+  header_buffer_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) header_built |-> header_room)
+  else $error("tbs_readout: header built into a buffer that was not free");
 
   release_on_last_beat_a :
   assert property (@(posedge clk) disable iff (!rst_n) readout_control_release.valid == $past(
