@@ -48,6 +48,7 @@ class Capture:
         extra = random.Random(sequence)
         self.missed = extra.choice([0, extra.getrandbits(15)])
         self.miss_run = extra.randint(0, 1)
+        self.given_up_from = None  # first code still unanswered when the record was given up
         self.fate = None      # allocated, discarded, lost
         self.slot = None
         self.stub = False
@@ -56,6 +57,12 @@ class Capture:
         self.retired = False
         self.published = False
         self.released = 0
+
+    def answers(self):
+        """(computed, TOA) per code as the header reports them: codes given up while waiting
+        are not computed, whatever their late answer says."""
+        cut = self.codes if self.given_up_from is None else self.given_up_from
+        return [result if code < cut else (0, 0) for code, result in enumerate(self.results)]
 
     @property
     def payload_beats(self):
@@ -98,7 +105,8 @@ class Capture:
         """Header beats; discarded and dropped_carry are the counts carried from earlier captures."""
         dropped = min(MASK16, self.dropped_before + dropped_carry)
         discarded = min(MASK16, discarded)
-        toa_missing = any(not computed for computed, _ in self.results)
+        answers = self.answers()
+        toa_missing = any(not computed for computed, _ in answers)
         floor_missing = any((self.floor_removal >> code) & 1 and not self.floor_applied[code]
                             for code in range(self.codes))
         flags = (self.lock_lost << FLAG_LOCK_LOST) | (self.sample_gap << FLAG_SAMPLE_GAP)
@@ -118,7 +126,7 @@ class Capture:
             if self.stub:
                 beats.append(0)
             else:
-                computed, toa = self.results[code]
+                computed, toa = answers[code]
                 beats.append((toa if computed else 0) | (self.noise[code] << 64)
                              | (self.peak[code] << 96))
         return beats
@@ -130,6 +138,10 @@ class Capture:
             for code in range(self.codes):
                 beats += self.data[code]
         return beats
+
+
+# Records the readout keeps waiting for first-path answers before it gives the oldest up
+GIVE_UP_AT = 120
 
 
 class Ring:

@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from axi_write_slave import DECERR, OKAY, SLVERR, AxiWriteSlave
-from record_model import ADDRESS_SPACE, BLOCK_FLOAT, RAW, TAP_FLOAT, Capture, Ring
+from record_model import ADDRESS_SPACE, BLOCK_FLOAT, GIVE_UP_AT, RAW, TAP_FLOAT, Capture, Ring
 from tbs_structs import (CAPTURE_CFG_FIELDS, CAPTURE_STATUS_FIELDS, CONTEXTS, PAYLOAD_BEAT_FIELDS,
                          RING_CFG_FIELDS, TOA_RESULT_FIELDS, pack, pack_array)
 
@@ -61,6 +61,10 @@ class Bench:
         self.result_start_delay = (0, 3)
         self.result_from_start = 0.0
         self.result_hold = {}       # sequence -> extra delay of its results
+        self.result_early = set()   # captures whose results are sent from their start
+        self.waiting = []           # captures past their first beat still missing results
+        self.given_up = []
+        self.max_waiting = 0
         self.errors = []
         self.max_in_flight_slots = 0
         self.not_before = 0
@@ -217,6 +221,7 @@ class Bench:
         """Queue the capture's K results. Some may be sent from the capture's start, before its
         payload reaches the readout; the others after their code's last beat."""
         from_start = self.rng.random() < self.result_from_start
+        from_start = from_start or capture.sequence in self.result_early
         for code in range(capture.codes):
             delay = self.rng.randint(*(self.result_start_delay if from_start else self.result_delay))
             delay += self.result_hold.get(capture.sequence, 0)
@@ -236,6 +241,8 @@ class Bench:
                 "tag": capture.tag, "code": entry["code"], "computed": computed, "toa": toa})
             capture.results_sent = getattr(capture, "results_sent", 0) + 1
             capture.last_result_at = self.cycle
+            if capture.results_sent == capture.codes and capture in self.waiting:
+                self.waiting.remove(capture)
             if getattr(capture, "tag_reused", False):
                 self.results_after_reuse += 1
 
@@ -249,6 +256,7 @@ class Bench:
             beat = self.beats[self.beat_index]
             if self.beat_index == 0:
                 self.ring.first_beat(capture, self.consumer)
+                self._first_beat_waits(capture)
             if beat["code_last"]:
                 for entry in self.results:
                     if entry["capture"] is capture and entry["code"] == beat["code"] and entry["due"] is None:
@@ -258,6 +266,17 @@ class Bench:
             if self.beat_index == len(self.beats):
                 self.current = None
                 capture.last_beat_at = self.cycle
+
+    def _first_beat_waits(self, capture):
+        """Every capture waits for its results from its first beat. Once GIVE_UP_AT captures
+        wait, the oldest is given up: its unanswered codes are reported as not computed and
+        their results, when they come, must change nothing."""
+        self.waiting.append(capture)
+        self.max_waiting = max(self.max_waiting, len(self.waiting))
+        while len(self.waiting) >= GIVE_UP_AT:
+            oldest = self.waiting.pop(0)
+            oldest.given_up_from = getattr(oldest, "results_sent", 0)
+            self.given_up.append(oldest)
 
     def _sample_events(self):
         dut = self.dut
@@ -669,8 +688,8 @@ async def ring_full_discards(dut):
 @cocotb.test()
 async def first_path_results(dut):
     """Results that come before a capture's payload has ended and results that come thousands of
-    cycles after its last beat, some not computed. While the oldest header waits, later records'
-    payloads keep flowing up to the record table, and publication stays in order."""
+    cycles after its last beat, some not computed. While one header waits, later records'
+    payloads keep flowing, more than 16 records wait at once, and publication stays in order."""
     bench = Bench(dut, 707)
     await bench.start()
     bench.ring_init(0x04_0000_0000, 0x1000, 32)
@@ -680,8 +699,9 @@ async def first_path_results(dut):
     bench.consume_delay = (0, 20)
     bench.result_from_start = 0.3
     bench.result_delay = (0, 30)
-    # Capture 0's results come 3,000 cycles after its codes end, and capture 20's 1,500
-    bench.result_hold = {0: 3000, 20: 1500}
+    # Capture 8's results come 3,000 cycles after its codes end, and capture 20's 1,500
+    bench.result_hold = {8: 3000, 20: 1500}
+    bench.result_early = {0, 4}
     for number in range(28):
         bench.add(Capture(bench.rng, number, number % CONTEXTS, codes=bench.rng.randint(1, 4),
                           length=bench.rng.randint(15, 40), computed=0.7))
@@ -693,7 +713,8 @@ async def first_path_results(dut):
         waiting = [c for c in bench.captures if hasattr(c, "last_beat_at") and c.fate == "allocated"
                    and not c.published]
         records_waiting = max(records_waiting, len(waiting))
-    assert not bench.published, "a record published before the first capture's results came"
+    assert all(c.sequence < 8 for c in bench.published), \
+        "a record published before capture 8's results came"
     payload_before_header = sum(1 for c in bench.captures if c.sequence > 0 and c.fate == "allocated"
                                 and any(addr >= bench.ring.slot_address(c.slot)
                                         + 16 * c.header_beats for addr in bench.slave.memory
@@ -709,7 +730,7 @@ async def first_path_results(dut):
                   f"waiting, {len(late)} captures with results over 1,000 cycles late, {early} with "
                   f"every result before the last beat, {not_computed} TOAs not computed")
     assert len(bench.published) == 28
-    assert payload_before_header >= 6 and records_waiting >= 7
+    assert payload_before_header >= 6 and records_waiting > 16
     assert len(late) >= 2 and early >= 1 and not_computed > 0
 
 
@@ -745,6 +766,7 @@ async def reset_mid_burst(dut):
     bench.presenting = False
     bench.tag_busy = [None] * CONTEXTS
     bench.results = []
+    bench.waiting = []
     bench.slave.reset()
     bench.ring.reset()
     bench.published = []
@@ -897,3 +919,286 @@ async def late_results_reused_tags(dut):
     assert bench.tag_waits == 0, f"captures waited {bench.tag_waits} cycles for a context"
     assert not late and bench.held == 0, f"readout fell behind: late {late}, held {bench.held_cycles}"
     assert waiting >= 8 and bench.results_after_reuse >= 40
+
+
+async def stream_at_pace(bench, limit=40000):
+    """Run until every capture has been offered, with a cycle watchdog, and return the most
+    captures that waited for results at once."""
+    start = bench.cycle
+    while bench.queue or bench.current is not None:
+        await bench.step()
+        assert bench.cycle - start < limit, "watchdog: captures not taken"
+    return bench.max_waiting
+
+
+def late_starts(bench, numbers):
+    starts = [bench.started_at[number] for number in numbers]
+    return [numbers[i] for i in range(1, len(numbers))
+            if starts[i] - starts[i - 1] != bench.captures[numbers[i - 1]].pace]
+
+
+@cocotb.test()
+async def answers_late_beyond_sixteen(dut):
+    """Raw N = 15, K = 1 at the gap-free limit (a capture every 15 cycles) with every first-path
+    result 1,100 to 1,200 cycles after its code's last beat, W ready 90% of cycles and B within
+    64 cycles. About 80 records wait for results at once, far more than the 16 the bus side
+    holds, and the stream is never held."""
+    bench = Bench(dut, 1212)
+    await bench.start()
+    bench.ring_init(0x0C_0000_0000, 0x100, 200)
+    bench.slave.w_ready_prob = 0.9
+    bench.slave.b_delay = (40, 64)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    bench.result_delay = (1100, 1200)
+    for number in range(160):
+        capture = Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=1, length=15)
+        capture.pace = 15
+        bench.add(capture)
+    bench.not_before = 3
+    waiting = await stream_at_pace(bench)
+    await bench.run_until_idle(20000)
+    bench.final_checks()
+    late = late_starts(bench, list(range(160)))
+    dut._log.info(f"{len(bench.published)} records, up to {waiting} captures waiting for results, "
+                  f"stream held {bench.held} cycles, {len(late)} captures late")
+    assert len(bench.published) == 160 and not bench.given_up
+    assert waiting >= 70
+    assert not late and bench.held == 0, f"readout fell behind: late {late}, held {bench.held_cycles}"
+
+
+@cocotb.test()
+async def wait_store_overflow(dut):
+    """The first capture's results are held back until 160 captures of N = 15 have passed, so
+    every result waits behind them. From the 120th waiting capture on, the oldest is given up
+    for each new one: 41 records go out with flag 6 and TOA words of zero, the rest with their
+    results. Tags are reused throughout, and the late results of the given-up codes, which come
+    with tags now owned by other captures, are dropped by count. Nothing is torn or dropped, and
+    the stream is never held."""
+    bench = Bench(dut, 1313)
+    await bench.start()
+    bench.ring_init(0x0D_0000_0000, 0x100, 200)
+    bench.slave.b_delay = (10, 64)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    bench.assign_tags = True
+    bench.scribble = random.Random(1314)
+    bench.result_delay = (0, 5)
+    bench.result_hold = {0: 160 * 15 + 400}
+    captures = 160
+    for number in range(captures):
+        capture = Capture(bench.rng, number, 0, fmt=RAW, codes=1, length=15, computed=0.9)
+        capture.pace = 15
+        bench.add(capture)
+    bench.not_before = 3
+    await stream_at_pace(bench)
+    await bench.run_until_idle(20000)
+    bench.final_checks()
+    given_up = [c.sequence for c in bench.given_up]
+    dut._log.info(f"{len(bench.published)} records, {len(given_up)} given up "
+                  f"({given_up[0]} to {given_up[-1]}), up to {bench.max_waiting} waiting, "
+                  f"{bench.results_after_reuse} results after their tag was reused, stream held "
+                  f"{bench.held} cycles")
+    assert given_up == list(range(captures - GIVE_UP_AT + 1))
+    assert len(bench.published) == captures
+    assert all(((c.header_seen[0] >> 102) & 1) for c in bench.given_up)
+    assert bench.results_after_reuse >= captures - 16
+    assert bench.held == 0 and not late_starts(bench, list(range(captures)))
+
+
+@cocotb.test()
+async def wait_store_overflow_four_codes(dut):
+    """The same overflow with K = 3 and 4 and some codes answered before the give-up: a record
+    given up part way keeps the TOAs of its answered codes, and only the rest are dropped."""
+    bench = Bench(dut, 1414)
+    await bench.start()
+    bench.ring_init(0x0E_0000_0000, 0x400, 200)
+    bench.slave.b_delay = (0, 40)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    bench.result_from_start = 1.0
+    bench.result_start_delay = (0, 2)
+    captures = 150
+    for number in range(captures):
+        codes = 3 if number % 2 else 4
+        capture = Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=codes,
+                          length=15, computed=1.0)
+        capture.pace = 8 * codes
+        bench.add(capture)
+    # Capture 0 answers its first code at once and the rest only after the stream
+    bench.not_before = 3
+    while not bench.results:
+        await bench.step()
+    for entry in bench.results:
+        if entry["capture"].sequence == 0 and entry["code"] >= 1:
+            entry["due"] = bench.cycle + captures * 32 + 300
+    await stream_at_pace(bench)
+    await bench.run_until_idle(30000)
+    bench.final_checks()
+    first = bench.captures[0]
+    dut._log.info(f"{len(bench.published)} records, {len(bench.given_up)} given up, capture 0 "
+                  f"given up from code {first.given_up_from}")
+    assert first.given_up_from == 1 and len(bench.given_up) == captures - GIVE_UP_AT + 1
+    assert (first.header_seen[2] & ((1 << 64) - 1)) == first.results[0][1]
+    assert len(bench.published) == captures
+
+
+@cocotb.test()
+async def period_change_in_run(dut):
+    """A change of P in a run at N = 15: 20 captures of 14 periods whose results come 1,100 to
+    1,200 cycles late, then 80 of 2 periods at the gap-free limit, then 20 of 14 periods again.
+    The short captures' records wait behind the long ones' results, and no capture is held,
+    dropped or given up in either direction."""
+    bench = Bench(dut, 1515)
+    await bench.start()
+    bench.ring_init(0x0F_0000_0000, 0x100, 200)
+    bench.slave.w_ready_prob = 0.9
+    bench.slave.b_delay = (30, 64)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    number = 0
+    for periods, count in ((14, 20), (2, 80), (14, 20)):
+        for _ in range(count):
+            capture = Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=1, length=15)
+            capture.pace = periods * 15 // 2
+            bench.add(capture)
+            if periods == 14:
+                bench.result_hold[number] = 1100 + bench.rng.randint(0, 100)
+            number += 1
+    bench.result_delay = (0, 30)
+    bench.not_before = 3
+    waiting = await stream_at_pace(bench)
+    await bench.run_until_idle(20000)
+    bench.final_checks()
+    late = late_starts(bench, list(range(number)))
+    dut._log.info(f"{len(bench.published)} records, up to {waiting} waiting, stream held "
+                  f"{bench.held} cycles, {len(late)} captures late")
+    assert len(bench.published) == number and not bench.given_up
+    assert not late and bench.held == 0, f"late {late}, held {bench.held_cycles}"
+
+
+@cocotb.test()
+async def bus_errors_while_waiting(dut):
+    """Payload SLVERR and DECERR on records that wait behind a late result, and a header DECERR
+    on a later one. The stubs wait their turn and are published in order, the failed header
+    halts the ring, and every record behind it, waiting or not, is discarded and counted."""
+    bench = Bench(dut, 1616)
+    await bench.start()
+    bench.ring_init(0x10_0000_0000, 0x800, 64)
+    bench.slave.b_delay = (5, 60)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    bench.result_delay = (0, 20)
+    bench.result_hold = {2: 2500}
+    for number in range(30):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=2, length=31))
+    bench.inject = {(5, "payload", 0): SLVERR, (9, "payload", 1): DECERR, (12, "header", 0): DECERR}
+    start = bench.cycle
+    while bench.cycle - start < 2000:
+        await bench.step()
+    assert [c.sequence for c in bench.published] == [0, 1]
+    assert bench.captures[5].stub and bench.captures[9].stub, "payload errors not yet seen"
+    await bench.run_until_idle(30000)
+    bench.final_checks()
+    assert [c.sequence for c in bench.published] == list(range(12))
+    assert [c.sequence for c in bench.published if c.stub] == [5, 9]
+    assert bench.captures[12].fatal and bench.events["discarded"] == 17
+
+
+@cocotb.test()
+async def reset_with_records_waiting(dut):
+    """A reset while 40 records wait for a late result, some of them with bursts in flight, then
+    RING_INIT and a first beat in the first cycle after it. Nothing of the old records is
+    published, the late results never arrive, and the new records start at slot 0."""
+    bench = Bench(dut, 1717)
+    await bench.start()
+    bench.ring_init(0x11_0000_0000, 0x400, 64)
+    bench.slave.w_ready_prob = 0.6
+    bench.slave.b_delay = (10, 40)
+    bench.result_hold = {1: 5000}
+    for number in range(40):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=2, length=31))
+    while bench.queue or bench.current is not None:
+        await bench.step()
+    for _ in range(10):
+        await bench.step()
+    assert len(bench.waiting) >= 35 and bench.slave.outstanding, "no records waiting with bursts out"
+    assert [c.sequence for c in bench.published] == [0]
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await Timer(SETTLE_NS, unit="ns")
+    for name in ("m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "readout_compressor_ready",
+                 "readout_control_busy"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    for capture in bench.captures:
+        if not capture.published:
+            capture.fate = "lost"
+    bench.queue.clear()
+    bench.current = None
+    bench.presenting = False
+    bench.tag_busy = [None] * CONTEXTS
+    bench.results = []
+    bench.waiting = []
+    bench.slave.reset()
+    bench.ring.reset()
+    bench.published = []
+    bench.events = {"discarded": 0, "bus_error": 0, "fatal": 0, "published": 0}
+    bench.captures = []
+    dut.compressor_readout_valid.value = 0
+    dut.firstpath_readout_valid.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.ring_init(0x12_0000_0000, 0x800, 4)
+    bench.slave.w_ready_prob = 1.0
+    bench.add(Capture(bench.rng, 200, 5, fmt=RAW, codes=1, length=15))
+    bench.add(Capture(bench.rng, 201, 6, fmt=TAP_FLOAT, codes=3, length=20))
+    await bench.cycle_work()
+    assert int(dut.compressor_readout_valid.value) == 1, "first beat not offered after reset"
+    await bench.run_until_idle(10000)
+    bench.final_checks()
+    assert [c.sequence for c in bench.published] == [200, 201]
+    assert bench.published[0].slot == 0
+
+
+@cocotb.test()
+async def halt_gives_up_waiting(dut):
+    """A header DECERR on record 0 while the records behind it wait for a result held back
+    3,000 cycles. The halt gives every waiting record up, so the readout falls idle long before
+    that result comes and RING_INIT is taken. The late results of the given-up codes then arrive
+    behind the new ring's captures' own results in the estimator's order, and are dropped without
+    touching the new records."""
+    bench = Bench(dut, 1818)
+    await bench.start()
+    bench.ring_init(0x13_0000_0000, 0x400, 64)
+    bench.slave.b_delay = (5, 40)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    bench.result_delay = (0, 10)
+    bench.result_hold = {1: 3000}
+    for number in range(40):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=BLOCK_FLOAT,
+                          codes=bench.rng.randint(1, 3), length=bench.rng.randint(15, 31)))
+    bench.inject = {(0, "header", 0): DECERR}
+    start = bench.cycle
+    fatal_at = None
+    idle_at = None
+    while bench.cycle - start < 2500:
+        await bench.step()
+        if fatal_at is None and bench.events["fatal"]:
+            fatal_at = bench.cycle
+        if (fatal_at is not None and idle_at is None and not bench.queue and bench.current is None
+                and not int(dut.readout_control_busy.value)):
+            idle_at = bench.cycle
+    assert fatal_at is not None and idle_at is not None, "readout still busy after the halt"
+    unsent = sum(1 for entry in bench.results if entry["capture"].sequence < 40)
+    assert unsent > 0, "the held results came before the ring was re-initialized"
+    bench.ring_init(0x14_0000_0000, 0x400, 16)
+    for number in range(40, 50):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=2, length=20))
+    await bench.run_until_idle(20000)
+    bench.final_checks()
+    dut._log.info(f"fatal in cycle {fatal_at}, idle in cycle {idle_at}, {unsent} results of the "
+                  f"old ring still to come at RING_INIT")
+    assert [c.sequence for c in bench.published] == list(range(40, 50))
+    assert bench.captures[0].fatal and bench.events["discarded"] == 39
