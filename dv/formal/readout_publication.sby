@@ -30,7 +30,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top tbs_readout_publication_formal tbs_pkg.sv tbs_ram_1r1w.sv tbs_fifo.sv tbs_readout_pkg.sv tbs_readout_intake.sv tbs_readout_tracker.sv tbs_readout_writer.sv tbs_readout.sv tbs_readout_publication_formal.sv
+read_slang --top tbs_readout_publication_formal tbs_pkg.sv tbs_ram_1r1w.sv tbs_fifo.sv tbs_readout_pkg.sv tbs_readout_answers.sv tbs_readout_intake.sv tbs_readout_tracker.sv tbs_readout_writer.sv tbs_readout.sv tbs_readout_publication_formal.sv
 prep -top tbs_readout_publication_formal
 
 [files]
@@ -38,6 +38,7 @@ prep -top tbs_readout_publication_formal
 ../../rtl/tbs_ram_1r1w.sv
 ../../rtl/tbs_fifo.sv
 ../../rtl/tbs_readout_pkg.sv
+../../rtl/tbs_readout_answers.sv
 ../../rtl/tbs_readout_intake.sv
 ../../rtl/tbs_readout_tracker.sv
 ../../rtl/tbs_readout_writer.sv

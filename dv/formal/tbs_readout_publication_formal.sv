@@ -243,6 +243,7 @@ module tbs_readout_publication_formal
   tbs_readout #(
       .FIFO_DEPTH (4),
       .RECORDS    (2),
+      .WAITING    (4),
       .OUTSTANDING(4),
       .MAX_BURST  (4)
   ) u_readout (
