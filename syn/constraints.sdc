@@ -31,7 +31,19 @@ set_output_delay -clock clk -min $output_min_delay [all_outputs]
 # 15% outside. Each entry below names its port and the register that drives it. The names
 # exist only on a unit's own top, so in the whole-block synthesis the list matches nothing and
 # every path between units is timed through both units' logic.
+# tbs_readout: control_ctx_cfg and control_ctx_status come from the context table's cfg_q and
+# status_q, control_readout_ring and control_readout_ring_init from the ring registers
+# (ring_force_*_q, ring_consumer_q, ring_init_q), compressor_readout_valid and
+# compressor_readout_beat from the packer's out_valid_q and out_beat_q, and
+# firstpath_readout_valid and firstpath_readout_toa from the estimator's output registers.
 set registered_input_ports {
+  control_ctx_cfg*
+  control_ctx_status*
+  control_readout_ring*
+  compressor_readout_valid
+  compressor_readout_beat*
+  firstpath_readout_valid
+  firstpath_readout_toa*
 }
 set registered_input_max_delay [expr {0.15 * $clock_period}]
 foreach port_pattern $registered_input_ports {
