@@ -470,9 +470,8 @@ still wins. For example, with N = 31 and W = 32 the window starts 64 half-chips 
 strongest tap, which on the 62 half-chip taps is the tap two half-chips before it, and runs
 once round the whole CIR to end there again.
 
-A code is answered as not computed (TOA word 0, flag 6 set in the header) in four cases:
+A code is answered as not computed (TOA word 0, flag 6 set in the header) in three cases:
 
-* its capture is shorter than 200 chips (``P * N < 200``),
 * its noise mean has not arrived 255 cycles after its last tap,
 * a path amplitude, after normalization, falls outside the 18-bit signed range,
 * it finds no room in the estimator.
@@ -485,25 +484,16 @@ micro-ops on the estimator's one multiplier array, which issues one a cycle. Eve
 answered at the gap-free limit for N of 129 and more, and back to back at the correlator's
 rate for N of 200 and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer
 than a two-path code needs, so some codes are refused there. A refused code is never given a
-wrong TOA.
+wrong TOA. When captures come one trigger at a time, the estimator is idle when each arrives,
+so every code of every capture is answered whatever P and N are.
 
-The rule on short captures keeps the estimator from holding up the readout. A computed code
-is answered at most 1,200 cycles after its last tap, which happens when it arrives while the
-other snapshot holds a two-path code. Because answers leave in code order, every later record
-waits as well, and the readout holds only 16 records (see Gap-free capture). A capture of
-``P * N`` chips lasts ``P * N / 2`` cycles, so 16 captures of 200 chips last 1,600 cycles. That
-covers one capture of correlation, the 1,200 cycles and the record's own bus round trips with
-about 160 cycles to spare, whereas 16 captures at N = 15, P = 2 last only 240 cycles. The
-estimator takes P and N from the capture's context at the code's first tap and answers a code
-of a shorter capture as soon as the codes before it have been answered. For example, N = 15
-needs P >= 14 for a TOA and N = 31 needs P >= 7. From N = 100 every P of 2 or more
-qualifies, and from N = 200 every P. At the gap-free limit with N of 128 or less, P = 2K, so
-the codes of captures with ``K * N < 100`` are refused there.
-
-P is a capture-level setting. A committed change of P that takes a run of captures of 200
-chips or more to shorter ones can still drop captures, because the first short records wait
-up to 1,200 cycles for the last computed answers. To avoid it, software makes such a change
-between runs and starts the new run once the last record of the old one is in the ring.
+A computed code is answered at most 1,200 cycles after its last tap, which happens when it
+arrives while the other snapshot holds a two-path code. Because answers leave in code order,
+the answers of later codes wait as well. The readout keeps the headers of records that wait
+for answers apart from their payload (see Records and the ring), so a late answer delays only
+the publication of records and never holds the correlator. The readout also gives a code up
+when too many records wait (see Waiting for first-path answers), and it then carries flag 6
+and TOA word 0 like a refused code.
 
 A code with no path over the threshold before its strongest one gets the strongest path's
 TOA. A header-only stub carries flag 6, since it holds no TOA.
@@ -614,7 +604,11 @@ frees a slot is seen by the next record's decision. A slot is held from that bea
 record is published, which includes the wait for its first-path answers (up to about 1,200
 cycles), so a ring of a few slots can discard records even when software keeps up with the
 captures. For example, at N = 31, P = 8 a ring of 4 slots keeps about half the records. A ring
-should hold at least as many slots as captures finish in 1,500 cycles.
+should hold at least as many slots as captures finish in 1,500 cycles at the shortest captures
+of the run, which at N = 15, P = 2 is 100 slots. A ring sized for long captures discards
+records after a change of P to shorter ones. For example, a ring of 16 slots that suits P = 200
+at N = 15 keeps only about 16 of every 89 records once P = 2, because each record holds its
+slot for about 1,230 cycles while it waits for its answers.
 
 If a payload burst returns SLVERR or DECERR, the record becomes a header-only stub: its
 header, with flag 5 set, no payload promised and the TOA and statistics words zero, is
@@ -629,7 +623,42 @@ and a discarded record counts itself there too.
 
 ``CTRL.RING_INIT`` loads ``RING_BASE``, ``RING_STRIDE`` and ``RING_COUNT``, sets producer and
 consumer to 0 and clears the halt. It is refused with SLVERR while a record is in flight
-(``STATUS.READOUT_BUSY``).
+(``STATUS.READOUT_BUSY``). A record that waits for its first-path answers is in flight, and a
+capture discarded at the ring is not, even while its answers are still to come.
+
+Waiting for first-path answers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The payload of a record is written as its beats arrive, and only the header waits for the
+first-path answers of the record's codes. From its first payload beat until its header has been
+built, every capture holds one of 128 wait entries of the readout, and so does a capture that
+was discarded at the ring, because its answers still come and must be matched. The first beat
+of a capture waits while all 128 are held. Answers are matched to captures by order, one per
+code in capture and code order, and never by tag.
+
+When 120 or more captures are held and the oldest of them has had its last payload beat but
+still misses answers, that capture is given up. Its codes that have no answer yet are reported as not computed
+(TOA word 0, flag 6 set), its codes answered before keep their TOA, and its record goes on to
+its header and publication in turn. The answers of the given-up codes, which still come later,
+are dropped, and they change nothing whatever tag they carry by then. For example, if the
+estimator holds the answer of capture 0 while captures 1 to 159 arrive one every 15 cycles,
+the first beat of capture 119 makes 120 held and capture 0 is given up, capture 120 gives up
+capture 1, and so on. Captures 0 to 40 are published with flag 6, and captures 41 to 159 with
+their answers once the held answer comes.
+
+A capture is held for at most about 1,220 cycles when the estimator keeps up with its own
+limits (8 cycles of correlation at N = 15, the 1,200 cycles of the latest answer, and the
+header). At N = 15, K = 1, P = 2, the shortest captures at the gap-free limit, that is 83
+captures, so no code is given up at or below the gap-free limit. Give-up is there for answers
+that come later than that, and it keeps a late answer from ever holding the tap stream. Note
+that captures faster than the gap-free limit are dropped at the accumulator whatever the
+readout does.
+
+Once the ring has halted after a failed header write, no header will be written, so every
+record that waits is given up as soon as its last beat is in. The readout is then idle once
+the payload B responses of those records are back, and software can write ``CTRL.RING_INIT``
+without waiting for their answers. The late answers are dropped as above and never reach the
+records of the new ring.
 
 Gap-free capture
 ~~~~~~~~~~~~~~~~
@@ -653,13 +682,13 @@ never more than 64, reach the readout, whose payload FIFO holds 64 beats. The sa
 a window of 1,024 cycles would allow a refusal of 205 cycles at N = 15, in which 164 beats
 arrive, and captures are then dropped.
 
-The readout holds at most 16 records between a capture's first payload beat and the record's
-publication, and a record's header waits for the first-path answers of its codes. Gap-free
-capture therefore also needs the answers of every capture within 16 captures of its first
-payload beat, less the B round trips of its payload and its header. At N = 15, K = 1 that
-leaves about 100 cycles. When a run-level change shortens the captures, the sequencer starts
-the new run only after every record of the old run has been published or discarded, so the
-old run's answers never hold up the new one.
+The first-path answers set no further condition. A record waits for them in a wait entry
+that holds no bus resource, and 83 of the 120 entries cover the latest answers at N = 15,
+K = 1, P = 2 (see Waiting for first-path answers). A committed change of P takes effect at the
+next capture start in either direction and drops no capture at the limit, because the records
+of the shorter captures simply wait behind the last answers of the longer ones. Note that every
+waiting record holds its ring slot, so the ring must be sized as given under Records and the
+ring for software to keep a slot free.
 
 Capture sequencer
 -----------------

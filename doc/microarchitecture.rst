@@ -111,7 +111,9 @@ lands on a capture boundary can never close one capture in control and another i
 chain.
 
 ``readout_control_busy`` is high while the readout holds any record it has not yet
-published or discarded, including records whose context it has already released.
+published or discarded, including records whose context it has already released and records
+that wait for first-path answers. A capture the readout discarded at the ring does not make it
+busy, even while its answers are still to come.
 
 ``resampler_control_slip``, ``_gap`` and ``_clip`` report events against the capture that
 owns them. Control adds them into the context's status. Slip and gap events may occur in
@@ -264,12 +266,40 @@ First-path results
 The compressor sends each code's integer noise mean (``noise_result_t``, the sum of the tap
 powers in the noise window shifted right by ``NOISE_LOG2``) to the first-path estimator no
 later than 64 cycles after the code's last tap transfer. The estimator answers every code
-of every capture with one ``toa_result_t``, in code order, with ``computed`` low when the
-capture is shorter than 200 chips, it had no room for the code, the noise mean did not come or
-an amplitude was out of range. The estimator reads the capture's period count and code length
-from the context at the code's first tap. It
+of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it had no
+room for the code, the noise mean did not come or an amplitude was out of range. The estimator
+reads the capture's period count and code length from the context at the code's first tap. It
 answers captures the readout discards as well, so the readout matches results to captures by
-order and not by tag: each
-result goes to the oldest capture still missing results. The readout releases the context on
-the capture's last payload beat and holds the header until all K results have arrived. The
-estimator must therefore take every context setting it needs before that beat.
+order and not by tag: each result goes to the oldest capture still missing results, and the
+results of codes the readout gave up are dropped by count. The readout releases the context on
+the capture's last payload beat and holds the header until all K results have arrived or the
+capture is given up. The estimator must therefore take every context setting it needs before
+that beat, and it must answer every code exactly once, because one missing or extra result
+would shift every later match.
+
+Inside the readout
+------------------
+
+A record passes through three kinds of entry, always in capture order. A payload entry (16 of
+them) is taken on the first beat together with the ring slot and is held until every payload
+burst has its B response. The record's slot address, K and payload error then move into the
+done queue. A wait entry (128 of them, in the intake) is taken on the first beat too and keeps
+the context's header fields, each code's statistics and TOA, and a computed bit per code. Once
+the capture's last beat is in and its answers are in (or it was given up), the intake builds
+the header into one of 16 header buffers, one beat a cycle, and gives the wait entry back. The
+header scheduler pairs the oldest built header with the head of the done queue, so a header
+always follows every B response of its own payload, and header entries retire strictly in
+order after their own B responses. A record in the done queue still holds either a wait entry
+or a header buffer, so the queue (144 entries) never fills.
+
+We count held wait entries, and when 120 or more are held, the builder is idle and the oldest
+held capture is closed and still misses results, that capture is given up. Its unanswered codes
+are added to a skip count, and that many results are dropped from the head of the result queue
+before the next one is matched. The store of header fields, statistics and TOAs sits behind
+the RAM wrapper (12 register-file macros in all), and the done queue and the closed-capture
+queue take three more.
+
+The AXI inputs each meet a register first. AW has an output and a skid register, and the tracker
+sees only whether the skid register is empty. The W queue is four flops with a registered count
+and read pointer, so ``wready`` only steps the pointer. B responses are registered before the
+tracker counts them, which adds one cycle to publication.
