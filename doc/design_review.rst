@@ -2,8 +2,9 @@ Design review
 =============
 
 The plan was reviewed twice by engineers who had no part in it and who were given only the
-requirements and the plan, and a third time when acquisition and tracking were specified. They
-worked concrete cases through it and reported the faults they could show. Every fault of the
+requirements and the plan, a third time when acquisition and tracking were specified, and a
+fourth time when the readout's record storage was changed. They worked concrete cases through
+it and reported the faults they could show. Every fault of the
 first two reviews was fixed in the plan before the RTL was written. The last column names the
 test or run that covers a fault. Unit tests are named by their runner entry and, like the
 top-level tests, run with ``make test`` unless the row says otherwise.
@@ -302,3 +303,70 @@ hold against the design as specified, and the fix column says why.
      - Not changed, and stated in the specification. A whole period of zero samples does not
        occur with a converter and noise.
      - ``tracking_cordic`` (zero vector)
+
+Fourth review
+-------------
+
+The readout was changed so that records waiting for first-path answers no longer hold its 16
+bus-side record entries, and the estimator no longer refuses codes of captures under 200
+chips. The changed plan (wait entries, done queue, header buffers, give-up of the oldest
+waiting record) was reviewed in the same way while its RTL was being written. Finding 37 did
+not hold against the design, and the fix column says why.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 28 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 35
+     - N = 15, K = 1, raw, a 16-slot ring sized for P = 200, and software commits P = 2 in
+       the run. Each waiting record keeps its ring slot for about 1,230 cycles, so 16 slots
+       fill in 240 cycles and about 73 of every 89 records are discarded at the ring.
+     - major
+     - Not changed in the RTL. The specification now gives the ring size that keeps every
+       record at the run's shortest captures (as many slots as captures finish in 1,500
+       cycles, 100 at N = 15, P = 2) and says that a smaller ring discards records. A give-up
+       driven by ring occupancy would hang on the cycle in which software moves the consumer,
+       so no model could tell which records lose their TOA.
+     - ``readout`` (``period_change_in_run``, 200-slot ring)
+   * - 36
+     - A header write fails at N = 15 while about 80 younger records wait for answers. They
+       keep the readout busy until the last of them is answered, about 1,230 cycles, so
+       RING_INIT is refused all that time and every capture is discarded.
+     - minor
+     - Once the ring has halted, every waiting record is given up. The readout is idle as
+       soon as their payload B responses are back, and their late answers are dropped by
+       count, so they cannot reach the new ring's records.
+     - ``readout`` (``halt_gives_up_waiting``: idle 512 cycles after the halt with 82 old
+       answers still to come)
+   * - 37
+     - RING_INIT is accepted in the cycle in which a first beat takes a slot from the old
+       producer index, because busy counts only entries already held.
+     - major
+     - No fault in the block. Control also refuses RING_INIT while any capture context is
+       allocated, and a capture holds its context across its first beat. The readout never
+       decides a slot in a RING_INIT cycle, and the checker now asserts it.
+     - ``readout`` (``reset_mid_burst``, with the checker), ``top_ring_init_refused``
+   * - 38
+     - A refused capture frees its wait entry as soon as its answers are in, ahead of an
+       older accepted record that waits for a header buffer. The next first beat takes that
+       entry, and the awaiting queue, which holds no entry number, writes answers to the
+       wrong place.
+     - minor
+     - The plan was worded wrongly. Entries are freed strictly in capture order, a refused
+       capture leaving through the head of the closed queue with no build, so they form a
+       ring. The awaiting side is a pointer with K and the tag per entry.
+     - ``readout`` (``random_backpressure``, ``ring_full_discards``, with the checker's
+       matching assertions)
+   * - 39
+     - Give-up is never reached at or below the gap-free limit, where at most 83 entries are
+       held, and captures faster than the limit are dropped at the accumulator whatever the
+       readout does. No test would reach it.
+     - minor
+     - The specification says give-up keeps the wait entries from holding the tap stream when
+       answers come later than the estimator's bound. Tests hold answers back.
+     - ``readout`` (``wait_store_overflow``, ``wait_store_overflow_four_codes``)

@@ -589,6 +589,26 @@ Design-review findings
      - ``resampler_elastic`` (``test_elastic_whole_capture_slipped``)
      -
      - make test
+   * - 35
+     - ``readout`` (``period_change_in_run``, ``answers_late_beyond_sixteen``)
+     -
+     - make test
+   * - 36
+     - ``readout`` (``halt_gives_up_waiting``)
+     -
+     - make test
+   * - 37
+     - ``readout`` (``reset_mid_burst``, with the checker)
+     - ``top_ring_init_refused``
+     - make test
+   * - 38
+     - ``readout`` (``random_backpressure``, ``ring_full_discards``, with the checker)
+     -
+     - make test
+   * - 39
+     - ``readout`` (``wait_store_overflow``, ``wait_store_overflow_four_codes``)
+     -
+     - make test
 
 Cover points
 ------------
