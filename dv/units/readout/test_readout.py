@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, SimTimeoutError, Timer
 
 from axi_write_slave import DECERR, OKAY, SLVERR, AxiWriteSlave
 from record_model import ADDRESS_SPACE, BLOCK_FLOAT, GIVE_UP_AT, RAW, TAP_FLOAT, Capture, Ring
@@ -15,7 +15,7 @@ CLOCK_NS = 2.778
 SETTLE_NS = 0.2
 
 
-class TestFailure(AssertionError):
+class RecordAssertionError(AssertionError):
     pass
 
 
@@ -366,7 +366,7 @@ class Bench:
         if self.errors or self.slave.errors:
             self.error_cycles += 1
             if self.error_cycles > 5:
-                raise TestFailure("; ".join((self.errors + self.slave.errors)[:4]))
+                raise RecordAssertionError("; ".join((self.errors + self.slave.errors)[:4]))
 
     def idle(self):
         return (self.current is None and not self.queue and not self.results
@@ -382,7 +382,7 @@ class Bench:
             await self.step()
             quiet = quiet + 1 if self.idle() else 0
             if self.cycle - start > limit:
-                raise TestFailure(f"watchdog: not idle after {limit} cycles, "
+                raise SimTimeoutError(f"watchdog: not idle after {limit} cycles, "
                                   f"{len(self.queue)} captures queued, {len(self.results)} results "
                                   f"unsent, busy {int(self.dut.readout_control_busy.value)}")
 
