@@ -267,6 +267,13 @@ module tbs_readout_answers
   );
 
   assign answers_intake_head_answered = (answered_q != '0);
-  assign answers_intake_computed = computed_q[intake_answers_computed_entry];
+  // The bits of the capture the builder takes next, with a write still on its way forwarded
+  always_comb begin
+    answers_intake_computed = computed_q[intake_answers_computed_entry];
+    if (computed_write_q
+        && (computed_addr_q[CODE_ADDR_W-1:SLOT_IDX_W] == intake_answers_computed_entry)) begin
+      answers_intake_computed[computed_addr_q[SLOT_IDX_W-1:0]] = computed_value_q;
+    end
+  end
 
 endmodule

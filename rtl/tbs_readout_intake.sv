@@ -306,7 +306,9 @@ module tbs_readout_intake
   // Once the ring has halted no header will be written, so every waiting record is given up and
   // the readout soon falls idle for RING_INIT.
   logic [TIME_W-1:0] toa_read_data;
-  logic [SLOTS-1:0] writer_computed;
+  pending_t pending_head;
+  logic [SLOTS-1:0] pending_computed;
+  logic [SLOTS-1:0] writer_computed_q;
   logic head_answered;
   logic pending_valid;
   logic pending_pop;
@@ -335,8 +337,8 @@ module tbs_readout_intake
       .intake_answers_toa_read      (stats_read),
       .intake_answers_toa_addr      (code_read_addr),
       .answers_intake_toa           (toa_read_data),
-      .intake_answers_computed_entry(writer_q.capture.entry),
-      .answers_intake_computed      (writer_computed)
+      .intake_answers_computed_entry(pending_head.capture.entry),
+      .answers_intake_computed      (pending_computed)
   );
 
   // Counts carried to the next record
@@ -400,7 +402,6 @@ module tbs_readout_intake
 
   // Header queue
   pending_t pending_entry;
-  pending_t pending_head;
   // The queue holds only captures with a wait entry, so it always has room; the checker watches
   // push_ready
   /* verilator lint_off UNUSEDSIGNAL */
@@ -517,10 +518,11 @@ module tbs_readout_intake
   always_ff @(posedge clk) begin
     if (pending_pop) begin
       writer_q <= pending_head;
+      writer_computed_q <= pending_computed;
       writer_header_q <= tracker_intake_header_entry;
     end
     if (stats_read) begin
-      toa_computed_q <= writer_computed[code_read_addr[SLOT_IDX_W-1:0]];
+      toa_computed_q <= writer_computed_q[code_read_addr[SLOT_IDX_W-1:0]];
     end
   end
 
@@ -556,7 +558,7 @@ module tbs_readout_intake
     beat_zero.flags[FLAG_CAPTURES_DROPPED] = (header_dropped != '0);
     beat_zero.flags[FLAG_RECORDS_DISCARDED] = (writer_q.discarded != '0);
     beat_zero.flags[FLAG_TOA_NOT_COMPUTED] =
-        |(code_mask(writer_q.capture.codes) & ~writer_computed);
+        |(code_mask(writer_q.capture.codes) & ~writer_computed_q);
     beat_zero.flags[FLAG_FLOOR_NOT_APPLIED] = writer_q.capture.floor_missing;
     beat_zero.dropped = header_dropped;
 

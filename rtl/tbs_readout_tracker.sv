@@ -302,6 +302,9 @@ module tbs_readout_tracker
 
   done_t done_entry;
   done_t done_head;
+  done_t done_queue_head;
+  logic  done_queue_valid;
+  logic  done_hold_q;
   logic  done_ready;
   logic  done_valid;
   logic  done_pop;
@@ -333,16 +336,37 @@ module tbs_readout_tracker
       .push_valid(done_ready),
       .push_ready(done_push_ready),
       .push_data (done_entry),
-      .pop_valid (done_valid),
-      .pop_ready (done_pop),
-      .pop_data  (done_head),
+      .pop_valid (done_queue_valid),
+      .pop_ready (!done_hold_q),
+      .pop_data  (done_queue_head),
       /* verilator lint_off PINCONNECTEMPTY */
       .count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // The queue's head moves into a hold register whenever that is empty, so the header
+  // scheduler's pop never reaches into the queue. A header takes at least three cycles, so the
+  // refill cycle costs nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_hold_q <= 1'b0;
+    end else if (!done_hold_q) begin
+      done_hold_q <= done_queue_valid;
+    end else if (done_pop) begin
+      done_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!done_hold_q) begin
+      done_head <= done_queue_head;
+    end
+  end
+
+  assign done_valid = done_hold_q;
+
   // Header buffers, taken by the intake in order
-  assign tracker_intake_header_room  = !header_valid_q[build_ptr_q];
+  assign tracker_intake_header_room = !header_valid_q[build_ptr_q];
   assign tracker_intake_header_entry = RECORD_W'(build_ptr_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -457,7 +481,29 @@ module tbs_readout_tracker
   logic [POINTER_W-1:0] b_record;
   logic b_header;
 
-  assign id_free = !id_busy_q[next_id_q] && (outstanding_q < OUTSTANDING_W'(OUTSTANDING));
+  // Whether the next ID is free is kept in a register, formed from the next state of the ID
+  // table, so that a command's valid waits for no table lookup
+  logic id_free_q;
+  logic [AXI_IDS-1:0] id_busy_next;
+  logic [AXI_ID_W-1:0] next_id_next;
+  logic [OUTSTANDING_W-1:0] outstanding_next;
+
+  assign id_free = id_free_q;
+
+  always_comb begin
+    for (int id = 0; id < int'(AXI_IDS); id++) begin
+      if (cmd_fire && (next_id_q == AXI_ID_W'(id))) begin
+        id_busy_next[id] = 1'b1;
+      end else if (writer_tracker_b_valid && (writer_tracker_b_id == AXI_ID_W'(id))) begin
+        id_busy_next[id] = 1'b0;
+      end else begin
+        id_busy_next[id] = id_busy_q[id];
+      end
+    end
+    next_id_next = cmd_fire ? next_id_q + 1'b1 : next_id_q;
+    outstanding_next = outstanding_q + OUTSTANDING_W'(cmd_fire)
+        - OUTSTANDING_W'(writer_tracker_b_valid);
+  end
   assign tracker_writer_cmd_valid = id_free && (hdr_sized_q || payload_ready);
   assign cmd_fire = tracker_writer_cmd_valid && writer_tracker_cmd_ready;
   assign header_issue = cmd_fire && hdr_sized_q;
@@ -489,20 +535,12 @@ module tbs_readout_tracker
       id_busy_q <= '0;
       next_id_q <= '0;
       outstanding_q <= '0;
+      id_free_q <= 1'b0;
     end else begin
-      for (int id = 0; id < int'(AXI_IDS); id++) begin
-        if (cmd_fire && (next_id_q == AXI_ID_W'(id))) begin
-          id_busy_q[id] <= 1'b1;
-        end else if (writer_tracker_b_valid && (writer_tracker_b_id == AXI_ID_W'(id))) begin
-          id_busy_q[id] <= 1'b0;
-        end
-      end
-      if (cmd_fire) begin
-        next_id_q <= next_id_q + 1'b1;
-      end
-      if (cmd_fire != writer_tracker_b_valid) begin
-        outstanding_q <= cmd_fire ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
-      end
+      id_busy_q <= id_busy_next;
+      next_id_q <= next_id_next;
+      outstanding_q <= outstanding_next;
+      id_free_q <= !id_busy_next[next_id_next] && (outstanding_next < OUTSTANDING_W'(OUTSTANDING));
     end
   end
 
@@ -579,7 +617,7 @@ module tbs_readout_tracker
 
   assign readout_control_producer = producer_q;
   assign tracker_intake_halted = halted_q;
-  assign tracker_busy = |entry_valid_q || done_valid || |header_valid_q;
+  assign tracker_busy = |entry_valid_q || done_queue_valid || done_hold_q || |header_valid_q;
 
   // Payload entries
   for (genvar entry = 0; entry < int'(RECORDS); entry++) begin : g_entry
