@@ -1,20 +1,21 @@
-# Bounded to 34 cycles, which hold two whole records: the second is published at cycle 31 at the earliest
+# Bounded to 34 cycles, which no longer hold two whole records: see the last paragraph
 #
 # bmc: every assertion of the harness holds in every run of 34 cycles from reset, with free
 # captures and first-path results, free AW and W backpressure, and free B order, latency and
 # response codes.
-# cover: a second publication, a stub published as the second record after a good first one, a
-# ring halt, and a B response of the second record while the first still has a burst open are
-# each reached within the bound (the last at cycle 19, the halt at 28, both publications at 31).
+# cover: a ring halt and a B response of the second record while the first still has a burst
+# open are reached within the bound (the halt at cycle 31, the B response at 19).
 #
-# The record table has two entries, so at most two records are ever in flight. With three cycles
-# to spare after the earliest second publication, the bound checks every order in which the two
-# records' bursts and B responses can finish, with either record failing its payload or its
-# header, in every run that completes them. Later records meet in the same ways with the table
-# pointers, burst IDs and ring slots shifted. Left to simulation: the burst ID coming round past
-# 16 with bursts outstanding and the ring wrapping past its last slot (readout tests
+# The harness has two payload entries, two header buffers and four wait entries, so at most two
+# records are ever in flight on the bus. Left to simulation: the burst ID coming round past 16
+# with bursts outstanding and the ring wrapping past its last slot (readout tests
 # slow_responses_wrap_ids, ring_full_discards and ring_wraps_address_space).
 # abc pdr did not converge on this harness in 45 minutes, so the proof stays bounded.
+#
+# Since the readout keeps waiting records apart from the bus side and registers its B inputs,
+# the first publication comes later and the second is not reached within 34 cycles, so the two
+# cover points of a second publication fail and the bound covers one whole record only. A
+# deeper bound is needed, and the bmc took 7.5 minutes for step 31 alone and over 20 for step 32.
 [tasks]
 bmc
 cover
