@@ -14,8 +14,9 @@
 #
 # Since the readout keeps waiting records apart from the bus side and registers its B inputs,
 # the first publication comes later and the second is not reached within 34 cycles, so the two
-# cover points of a second publication fail and the bound covers one whole record only. A
-# deeper bound is needed, and the bmc took 7.5 minutes for step 31 alone and over 20 for step 32.
+# cover points of a second publication fail and the bound covers one whole record only. The bmc
+# task still passes at 34 cycles (six minutes of solver time); a cover run to 42 cycles had not
+# reached step 32 after 17 minutes, so a deeper bound needs a smaller harness.
 [tasks]
 bmc
 cover
