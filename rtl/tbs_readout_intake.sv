@@ -604,19 +604,38 @@ module tbs_readout_intake
   assign header_write_data   = header_data_q;
 
   // Counts each record carries, for a give-back if it is never published
+  // Written a cycle after step 0, long before the record can retire.
   carried_t carried;
+  carried_t carried_q;
+  logic carried_write_q;
+  logic [RECORD_W-1:0] carried_record_q;
 
   assign carried.dropped   = header_dropped;
   assign carried.discarded = writer_q.discarded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carried_write_q <= 1'b0;
+    end else begin
+      carried_write_q <= writer_busy_q && (writer_step_q == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writer_busy_q && (writer_step_q == '0)) begin
+      carried_q <= carried;
+      carried_record_q <= writer_header_q;
+    end
+  end
 
   tbs_ram_1r1w #(
       .WIDTH($bits(carried_t)),
       .DEPTH(RECORDS)
   ) u_carried_store (
       .clk         (clk),
-      .write_enable(writer_busy_q && (writer_step_q == '0)),
-      .write_addr  (RECORD_ADDR_W'(writer_header_q)),
-      .write_data  (carried),
+      .write_enable(carried_write_q),
+      .write_addr  (RECORD_ADDR_W'(carried_record_q)),
+      .write_data  (carried_q),
       .read_enable (tracker_intake_lost_valid),
       .read_addr   (RECORD_ADDR_W'(tracker_intake_lost_record)),
       .read_data   (giveback)
