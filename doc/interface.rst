@@ -485,7 +485,7 @@ answered at the gap-free limit for N of 129 and more, and back to back at the co
 rate for N of 200 and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer
 than a two-path code needs, so some codes are refused there. A refused code is never given a
 wrong TOA. When captures come one trigger at a time, the estimator is idle when each arrives,
-so both codes of a capture of one or two codes are answered whatever P and N are. The codes of
+so every code of a capture with one or two codes is answered whatever P and N are. The codes of
 one capture still leave the correlator ``ceil(N/2) * ceil(N/128)`` cycles apart, so below
 N = 129 the third and fourth codes of a capture can be refused even then. For example, at
 N = 15, K = 4 codes 0 and 1 get their TOA and codes 2 and 3 are refused when the paths are
