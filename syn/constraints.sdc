@@ -38,6 +38,11 @@ set_output_delay -clock clk -min $output_min_delay [all_outputs]
 #   control_resampler_end_request: lock_lost_q of tbs_control_sequencer
 #   control_resampler_tag, control_resampler_tag_valid: registers of the same names in
 #   tbs_control_contexts
+# tbs_readout: control_ctx_cfg and control_ctx_status come from the context table's cfg_q and
+# status_q, control_readout_ring and control_readout_ring_init from the ring registers
+# (ring_force_*_q, ring_consumer_q, ring_init_q), compressor_readout_valid and
+# compressor_readout_beat from the packer's out_valid_q and out_beat_q, and
+# firstpath_readout_valid and firstpath_readout_toa from the estimator's output registers.
 set registered_input_ports {
   control_run_cfg
   control_loop_cfg
@@ -48,6 +53,13 @@ set registered_input_ports {
   control_resampler_end_request
   control_resampler_tag
   control_resampler_tag_valid
+  control_ctx_cfg*
+  control_ctx_status*
+  control_readout_ring*
+  compressor_readout_valid
+  compressor_readout_beat*
+  firstpath_readout_valid
+  firstpath_readout_toa*
 }
 set registered_input_max_delay [expr {0.15 * $clock_period}]
 foreach port_pattern $registered_input_ports {
