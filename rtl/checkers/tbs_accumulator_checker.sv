@@ -72,6 +72,20 @@ module tbs_accumulator_checker
     input logic              read_wrap_hit_s1
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // Buffers the post-correlator holds, for how many cycles (up to three), and the cycle after a
   // release
   logic [BUFFERS-1:0]      held_q;
@@ -161,12 +175,12 @@ module tbs_accumulator_checker
 
   // Chip stream
   chip_pair_ordered_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_accumulator_valid_1 |-> resampler_accumulator_valid_0)
   else $error("tbs_accumulator: chip 1 valid without chip 0");
 
   accepted_chips_apart_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (&chip_accept_s0) && (chip_s0[0].ontime != '0 || chip_s0[0].midchip != '0)
       && (chip_s0[1].ontime != '0 || chip_s0[1].midchip != '0)
       |-> (chip_wrap_s0[0] != chip_wrap_s0[1])
@@ -182,7 +196,7 @@ module tbs_accumulator_checker
   // The first read of a job comes at least two cycles after the job was taken, and no read of a
   // buffer comes in the cycle of its release.
   read_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_accumulator_read_valid
       |-> held_q[postcorr_accumulator_read_buffer]
           && (held_age_q[postcorr_accumulator_read_buffer] >= 2'd2))
@@ -193,7 +207,7 @@ module tbs_accumulator_checker
     );
 
   no_read_at_release_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_accumulator_release_valid && postcorr_accumulator_read_valid
       |-> (postcorr_accumulator_read_buffer != postcorr_accumulator_release_buffer))
   else
@@ -203,7 +217,7 @@ module tbs_accumulator_checker
     );
 
   release_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_accumulator_release_valid |-> held_q[postcorr_accumulator_release_buffer])
   else
     $error(
@@ -215,20 +229,20 @@ module tbs_accumulator_checker
 
     // Exactly one owner: CORRELATE means queued for or held by the post-correlator
     one_owner_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         buffer_correlate[b] == (buffer_job_pending[b] || held_q[b])
         && !(buffer_job_pending[b] && held_q[b]))
     else $error("tbs_accumulator: buffer %0d state disagrees with the job handshakes", b);
 
     // Clean means idle and owned by the accumulator, or being released in this cycle
     clean_idle_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         buffer_clean[b]
         |-> (!buffer_correlate[b] || released[b]) && !(accepted && (accepted_buffer == 1'(b))))
     else $error("tbs_accumulator: buffer %0d reported clean while busy", b);
 
     released_means_release_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         released[b] |-> postcorr_accumulator_release_valid && held_q[b]
                         && (postcorr_accumulator_release_buffer == 1'(b)))
     else $error("tbs_accumulator: buffer %0d released without a release", b);
@@ -236,7 +250,7 @@ module tbs_accumulator_checker
     // Only the last operations of a capture are still in flight when the post-correlator takes
     // its buffer, and they have all landed two cycles later
     accumulator_stays_out_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         buffer_busy[b] |-> !held_q[b] || (held_age_q[b] < 2'd3))
     else
       $error("tbs_accumulator: accumulation on buffer %0d while the post-correlator holds it", b);
@@ -244,28 +258,28 @@ module tbs_accumulator_checker
     // Bank ports never shared
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
       bank_read_single_a :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b))
           |-> !(read_valid_s1 && (read_buffer_s1 == 1'(b))))
       else
         $error("tbs_accumulator: accumulation read meets a post-correlator read on buffer %0d", b);
 
       bank_write_single_a :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           rmw_bank_write_valid[lane] && (rmw_bank_write_buffer[lane] == 1'(b))
           |-> clear_done_q && !(read_valid_s1 && read_clear_s1 && (read_buffer_s1 == 1'(b))))
       else $error("tbs_accumulator: accumulation write meets a clear on buffer %0d", b);
     end
 
     wrap_single_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         rmw_wrap_valid && (rmw_wrap_buffer == 1'(b))
         |-> !(read_valid_s1 && read_clear_s1 && (read_buffer_s1 == 1'(b)) && read_wrap_hit_s1))
     else $error("tbs_accumulator: wrap register of buffer %0d accumulated while cleared", b);
 
     // Words reached since the last take belong to the next capture
     touched_after_release_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         ((|touched_q[b]) || wrap_touched_q[b] |-> !held_q[b])
         and (released_q[b] |-> !(|touched_q[b]) && !wrap_touched_q[b]))
     else $error("tbs_accumulator: buffer %0d reached by accumulation while held", b);
@@ -274,7 +288,7 @@ module tbs_accumulator_checker
   // The capture being accumulated owns its buffer, which may be released in the cycle its
   // first chip arrives
   accumulating_owns_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (accepted |-> !buffer_correlate[accepted_buffer])
       and (chip_accept_s0[0] |-> !buffer_correlate[chip_buffer_s0[0]] || released[chip_buffer_s0[0]])
       and (chip_accept_s0[1] |-> !buffer_correlate[chip_buffer_s0[1]] || released[chip_buffer_s0[1]]))
@@ -282,12 +296,12 @@ module tbs_accumulator_checker
 
   // Jobs: offered from the cycle after the hand-over, held until taken, in hand-over order
   job_offered_when_queued_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       accumulator_postcorr_job_valid == buffer_job_pending[job_head])
   else $error("tbs_accumulator: job offer disagrees with the job queue");
 
   job_held_until_taken_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       accumulator_postcorr_job_valid && !postcorr_accumulator_job_ready
       |=> accumulator_postcorr_job_valid
           && $stable(
@@ -297,14 +311,14 @@ module tbs_accumulator_checker
   else $error("tbs_accumulator: job withdrawn or changed before it was taken");
 
   job_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (|buffer_job_pending) |-> buffer_job_pending[job_head])
   else $error("tbs_accumulator: job queue head on a buffer with no job");
 
   // Per-bin order: the post-correlator reads after the last accumulation write has landed.
   // Every write of the buffer has landed by then, which is stronger than the per-bin order.
   read_after_last_write_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       read_valid_s1
       |-> held_q[read_buffer_s1] && !(|read_word_busy) && !buffer_busy[read_buffer_s1]
           && !(read_wrap_hit_s1 && wrap_busy[read_buffer_s1]))
@@ -317,7 +331,7 @@ module tbs_accumulator_checker
 
   // Per-bin order: the next capture reaches a bin only after its clear
   first_write_after_clear_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       read_valid_s1 && read_clear_s1
       |-> !touched_q[read_buffer_s1][read_pair_s1]
           && !(rmw_bank_read_valid[0] && (rmw_bank_read_buffer[0] == read_buffer_s1)
@@ -344,13 +358,13 @@ module tbs_accumulator_checker
   end
 
   read_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       accumulator_postcorr_read_valid == request_q[ACC_READ_LATENCY-1])
   else
     $error("tbs_accumulator: read data not exactly %0d cycles after the request", ACC_READ_LATENCY);
 
   read_data_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       accumulator_postcorr_read_valid && accumulator_control_ready
       |-> !$isunknown(
       {accumulator_postcorr_read_ontime, accumulator_postcorr_read_midchip}
@@ -359,12 +373,12 @@ module tbs_accumulator_checker
 
   // Every drop is reported, the second of a cycle one cycle late
   drop_report_kept_a :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_held |-> !(&drop_event))
+  assert property (@(posedge clk) disable iff (!armed) drop_held |-> !(&drop_event))
   else $error("tbs_accumulator: drop report lost, three drops in two cycles");
 
   // Status outputs
   outputs_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {
         accumulator_control_ready,
         accumulator_control_clean,
@@ -377,21 +391,21 @@ module tbs_accumulator_checker
   else $error("tbs_accumulator: unknown status or handshake output");
 
   ready_holds_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       accumulator_control_ready |=> accumulator_control_ready)
   else $error("tbs_accumulator: ready fell without a reset");
 
   clean_matches_a :
-  assert property (@(posedge clk) disable iff (!rst_n) accumulator_control_clean == (|buffer_clean))
+  assert property (@(posedge clk) disable iff (!armed) accumulator_control_clean == (|buffer_clean))
   else $error("tbs_accumulator: clean output disagrees with the buffers");
 
   clean_needs_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       accumulator_control_clean |-> accumulator_control_ready)
   else $error("tbs_accumulator: clean buffer reported during the reset clear");
 
   correlating_matches_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       accumulator_control_correlating == (|buffer_correlate))
   else $error("tbs_accumulator: correlating output disagrees with the buffers");
 

@@ -37,6 +37,20 @@ module tbs_acquisition_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // Tag of B * Z in the threshold multiplier
   localparam logic [1:0] PRODUCT_BIT = 2'd1;
 
@@ -45,91 +59,91 @@ module tbs_acquisition_checker
   assign locked_phase = (ACQ_PHASE_W + 1)'(acquisition_control_status.phase);
 
   // Code stream handshake
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (acquisition_codegen_take != '0) |-> codegen_acquisition_valid)
   else $error("tbs_acquisition: chips taken while the code stream is not valid");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_codegen_restart |-> (acquisition_codegen_take == '0))
   else $error("tbs_acquisition: chips taken in a restart cycle");
 
   // Replica buffer
-  assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(replica_read) <= replica_count)
+  assert property (@(posedge clk) disable iff (!armed) COUNT_W'(replica_read) <= replica_count)
   else $error("tbs_acquisition: replica buffer ran dry");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       replica_skip |-> (COUNT_W'(replica_skip_chips) + COUNT_W'(replica_read) <= replica_count))
   else $error("tbs_acquisition: replica buffer holds too few chips for the gap");
 
   // A dwell's chips must not be read before the previous dwell's gap advance is known
-  assert property (@(posedge clk) disable iff (!rst_n) decision_pending |-> (replica_read == '0))
+  assert property (@(posedge clk) disable iff (!armed) decision_pending |-> (replica_read == '0))
   else $error("tbs_acquisition: next dwell started before the decision");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (decide && !first_dwell) |-> detect_ready)
   else $error("tbs_acquisition: decision with a stale detect threshold");
 
   // Threshold multiplier
   // Z moves at most once a dwell, so its three products never meet in the multiplier
-  assert property (@(posedge clk) disable iff (!rst_n) noise_changed |-> !product_busy)
+  assert property (@(posedge clk) disable iff (!armed) noise_changed |-> !product_busy)
   else $error("tbs_acquisition: Z moved while its threshold products were in flight");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       bit_issue |-> !(product_valid && (product_tag == PRODUCT_BIT)))
   else $error("tbs_acquisition: two threshold products issued in one cycle");
 
   // Lock, alignment and state
-  assert property (@(posedge clk) disable iff (!rst_n) acquisition_control_lock |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) acquisition_control_lock |-> $past(
       control_acquisition_enable
   ))
   else $error("tbs_acquisition: lock while disabled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_resampler_align.valid |-> (acquisition_control_lock
           && !$past(
       acquisition_control_lock
   )))
   else $error("tbs_acquisition: alignment away from the rise of lock");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!armed) $rose(
       acquisition_control_lock
   ) |-> acquisition_resampler_align.valid)
   else $error("tbs_acquisition: lock rose without an alignment");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_resampler_align.valid |=> !acquisition_resampler_align.valid)
   else $error("tbs_acquisition: alignment longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_control_lock |-> (acquisition_control_status.state == ACQ_LOCKED))
   else $error("tbs_acquisition: lock outside the locked state");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (acquisition_control_status.state != ACQ_IDLE) |-> $past(
       control_acquisition_enable
   ))
   else $error("tbs_acquisition: searching while disabled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (acquisition_control_status.state == ACQ_VERIFY)
           |-> (acquisition_control_status.run_count < lock_count))
   else $error("tbs_acquisition: verification past the lock count");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_control_lock |-> (locked_phase < period_half_chips))
   else $error("tbs_acquisition: acquired phase beyond one code period");
 
   // Prompts
   // Lock waits for the bit threshold and Z stands still in lock, so a prompt never waits
-  assert property (@(posedge clk) disable iff (!rst_n) acquisition_control_lock |-> thresholds_ready)
+  assert property (@(posedge clk) disable iff (!armed) acquisition_control_lock |-> thresholds_ready)
   else $error("tbs_acquisition: lock without a bit threshold");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_control_lock |-> !(noise_changed || product_busy))
   else $error("tbs_acquisition: Z moved in lock");
 
   // Status
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (acquisition_control_status.state inside {ACQ_IDLE, ACQ_SEARCH})
           |-> (acquisition_control_status.run_count == '0))
   else $error("tbs_acquisition: run count outside verification and lock");

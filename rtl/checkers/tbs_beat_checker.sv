@@ -11,6 +11,20 @@ module tbs_beat_checker
     input sample_beat_t beat
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   logic       range_ok;
   logic [3:0] up_cycles_q;
   logic       settled;
@@ -36,28 +50,28 @@ module tbs_beat_checker
 
   // Known outputs
   valid_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(beat.valid))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(beat.valid))
   else $error("%s: unknown beat valid", UNIT);
 
   payload_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) beat.valid |-> !$isunknown(beat))
+  assert property (@(posedge clk) disable iff (!armed) beat.valid |-> !$isunknown(beat))
   else $error("%s: unknown payload on a valid beat", UNIT);
 
   // Run start is reset, so it is known on every beat, valid or not
   run_start_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(beat.run_start))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(beat.run_start))
   else $error("%s: unknown run start", UNIT);
 
   // Fixed latency
   latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> beat.valid == $past(
+  assert property (@(posedge clk) disable iff (!armed) settled |-> beat.valid == $past(
       in_valid, LATENCY
   ))
   else $error("%s: beat valid does not follow its input by %0d cycles", UNIT, LATENCY);
 
   // Chip range
   chip_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) beat.valid |-> range_ok)
+  assert property (@(posedge clk) disable iff (!armed) beat.valid |-> range_ok)
   else $error("%s: chip sample at -512", UNIT);
 
   // Reset

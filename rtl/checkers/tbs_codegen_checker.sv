@@ -24,6 +24,20 @@ module tbs_codegen_checker
     input logic                                     codegen_control_mem_rvalid
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // A restarted engine shows chips within this many cycles, even when every engine restarts
   // at once on a memory slot and all their first reads queue at the port
   localparam int unsigned RESTART_LIMIT = 12;
@@ -58,11 +72,11 @@ module tbs_codegen_checker
 
     // Known stream outputs, never the reserved chip
     valid_known_a :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(engine_valid[engine]))
+    assert property (@(posedge clk) disable iff (!armed) !$isunknown(engine_valid[engine]))
     else $error("tbs_codegen: engine %0d valid unknown", engine);
 
     chips_legal_a :
-    assert property (@(posedge clk) disable iff (!rst_n) engine_valid[engine] |-> !$isunknown(
+    assert property (@(posedge clk) disable iff (!armed) engine_valid[engine] |-> !$isunknown(
         engine_chip[engine]
     ) && engine_chip[engine][0] != CHIP_RESERVED && engine_chip[engine][1] != CHIP_RESERVED &&
         engine_chip[engine][2] != CHIP_RESERVED)
@@ -70,13 +84,13 @@ module tbs_codegen_checker
 
     // Consumer rule: take only what is shown
     take_when_valid_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         engine_take[engine] != '0 && !engine_restart[engine] |-> engine_valid[engine])
     else $error("tbs_codegen: engine %0d take while not valid", engine);
 
     // Shown chips hold until taken
     hold_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         engine_valid[engine] && engine_take[engine] == '0 && !engine_restart[engine]
         |=> engine_valid[engine] && $stable(
         engine_chip[engine]
@@ -85,7 +99,7 @@ module tbs_codegen_checker
 
     // Chips after a restart within a bound
     restart_progress_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         restart_wait_q[engine] < COUNT_W'(RESTART_LIMIT))
     else
       $error(
@@ -96,7 +110,7 @@ module tbs_codegen_checker
 
     // Ring accounting
     ring_bounds_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         (FILL_W + 1)'(engine_filled[engine]) + (FILL_W + 1)'(engine_room[engine])
         <= (FILL_W + 1)'(BUFFER_CHIPS))
     else
@@ -108,7 +122,7 @@ module tbs_codegen_checker
       );
 
     grant_to_requester_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         engine_grant[engine] |-> engine_request[engine])
     else $error("tbs_codegen: engine %0d granted without a request", engine);
 
@@ -116,32 +130,32 @@ module tbs_codegen_checker
 
   // Read port
   one_grant_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({engine_grant, control_grant}))
+  assert property (@(posedge clk) disable iff (!armed) $onehot0({engine_grant, control_grant}))
   else $error("tbs_codegen: more than one read grant");
 
   work_conserving_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (|engine_request || control_pending_q) |-> read_enable)
   else $error("tbs_codegen: read port idle with a request waiting");
 
   // Control reads
   one_read_outstanding_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_codegen_mem_read |-> !control_pending_q)
   else $error("tbs_codegen: control read while another is outstanding");
 
   control_grant_pending_a :
-  assert property (@(posedge clk) disable iff (!rst_n) control_grant |-> control_pending_q)
+  assert property (@(posedge clk) disable iff (!armed) control_grant |-> control_pending_q)
   else $error("tbs_codegen: control granted with no read pending");
 
   read_data_a :
-  assert property (@(posedge clk) disable iff (!rst_n) codegen_control_mem_rvalid == $past(
+  assert property (@(posedge clk) disable iff (!armed) codegen_control_mem_rvalid == $past(
       control_grant
   ))
   else $error("tbs_codegen: read data not one cycle after the control grant");
 
   control_wait_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_wait_q < COUNT_W'(CONTROL_WAIT_LIMIT))
   else $error("tbs_codegen: control read waited %0d cycles", control_wait_q);
 

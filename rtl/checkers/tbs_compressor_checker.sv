@@ -25,11 +25,25 @@ module tbs_compressor_checker
     input logic                         stats_valid
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam longint unsigned NOISE_LATENCY_MAX = 64;
 
   // Known handshakes
   handshake_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {
         postcorr_compressor_valid,
         compressor_postcorr_ready,
@@ -41,7 +55,7 @@ module tbs_compressor_checker
   else $error("tbs_compressor: unknown handshake");
 
   beat_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) compressor_readout_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) compressor_readout_valid |-> !$isunknown(
       compressor_readout_beat
   ))
   else $error("tbs_compressor: unknown beat while valid");
@@ -56,7 +70,7 @@ module tbs_compressor_checker
 
   // Both streams hold an offer until it is taken
   taps_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_compressor_valid && !compressor_postcorr_ready
       |=> postcorr_compressor_valid && $stable(
       postcorr_compressor_taps
@@ -64,7 +78,7 @@ module tbs_compressor_checker
   else $error("tbs_compressor: tap pair withdrawn or changed before it was taken");
 
   beat_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       compressor_readout_valid && !readout_compressor_ready
       |=> compressor_readout_valid && $stable(
       compressor_readout_beat
@@ -73,41 +87,41 @@ module tbs_compressor_checker
 
   // Statistics only on a code's last beat, capture_last only with code_last
   stats_on_last_beat_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       compressor_readout_valid && !compressor_readout_beat.code_last
       |-> compressor_readout_beat.noise_mean == '0 && compressor_readout_beat.peak_power == '0)
   else $error("tbs_compressor: statistics on a beat that does not end a code");
 
   capture_last_ends_code_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       compressor_readout_valid && compressor_readout_beat.capture_last
       |-> compressor_readout_beat.code_last)
   else $error("tbs_compressor: capture_last without code_last");
 
   // Packer state in range
   raw_fill_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n) raw_fill <= 4'(RAW_GROUP_BEATS - 1))
+  assert property (@(posedge clk) disable iff (!armed) raw_fill <= 4'(RAW_GROUP_BEATS - 1))
   else $error("tbs_compressor: raw hold past a full beat");
 
   emit_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n) emit_left <= 3'(BLOCK_GROUP_BEATS))
+  assert property (@(posedge clk) disable iff (!armed) emit_left <= 3'(BLOCK_GROUP_BEATS))
   else $error("tbs_compressor: more than a block queued for emission");
 
   // A block-float pair leaves the delay line only with its exponent
   block_has_exponent_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pair_pop && pair_block |-> exp_valid && back_advance)
   else $error("tbs_compressor: block pair released without its exponent");
 
   // Statistics queue
   stats_queue_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) stats_push |-> stats_push_ready)
+  assert property (@(posedge clk) disable iff (!armed) stats_push |-> stats_push_ready)
   else $error("tbs_compressor: statistics queue refused a result");
 
   // The queue result is ready by the time its code's last pair reaches the packer, so the
   // wait at the packer never costs a cycle
   stats_in_time_a :
-  assert property (@(posedge clk) disable iff (!rst_n) packer_code_last |-> stats_valid)
+  assert property (@(posedge clk) disable iff (!armed) packer_code_last |-> stats_valid)
   else $error("tbs_compressor: code's last pair reached the packer before its statistics");
 
   // Noise means for the first-path estimator
@@ -157,22 +171,22 @@ module tbs_compressor_checker
   /* verilator lint_on BLKSEQ */
 
   noise_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       compressor_firstpath_noise_valid |-> !$isunknown(
       compressor_firstpath_noise
   ))
   else $error("tbs_compressor: unknown noise mean while valid");
 
   noise_expected_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !noise_unexpected)
+  assert property (@(posedge clk) disable iff (!armed) !noise_unexpected)
   else $error("tbs_compressor: noise mean with no code ended");
 
   noise_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !noise_mismatch)
+  assert property (@(posedge clk) disable iff (!armed) !noise_mismatch)
   else $error("tbs_compressor: noise mean of another code than the oldest ended one");
 
   noise_in_time_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !noise_late)
+  assert property (@(posedge clk) disable iff (!armed) !noise_late)
   else $error("tbs_compressor: noise mean more than 64 cycles after the code's last tap pair");
 
   // Beats per code
@@ -210,7 +224,7 @@ module tbs_compressor_checker
   end
 
   beats_per_code_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       beat_fire && compressor_readout_beat.code_last |-> beats_seen + 1 == expected_beats)
   else
     $error(
@@ -218,12 +232,12 @@ module tbs_compressor_checker
     );
 
   code_overrun_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       beat_fire && !compressor_readout_beat.code_last |-> beats_seen + 1 < expected_beats)
   else $error("tbs_compressor: code runs past %0d beats", expected_beats);
 
   code_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       beat_fire |-> compressor_readout_beat.code == next_code)
   else
     $error(

@@ -56,6 +56,20 @@ module tbs_control_checker
     input logic                         tracking_control_code_lock
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // Nothing is accepted or offered during reset
   // The simulation's first clock edge is left out. A reset that is already low when the
   // simulation starts has had no falling edge, so the flops only take it at that edge.
@@ -67,14 +81,14 @@ module tbs_control_checker
 
   // Responses hold until taken
   bresp_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("tbs_control: write response dropped or changed before bready");
 
   rdata_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -83,65 +97,65 @@ module tbs_control_checker
   else $error("tbs_control: read data dropped or changed before rready");
 
   handshake_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, irq}
   ))
   else $error("tbs_control: unknown bus handshake or irq");
 
   // The commit checks read a record size two flops behind the shadow set
   write_spacing_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       axil_regs_write_valid |=> !axil_regs_write_valid ##1 !axil_regs_write_valid)
   else $error("tbs_control: register writes closer than three cycles");
 
   // Code memory
   mem_write_allowed_a :
-  assert property (@(posedge clk) disable iff (!rst_n) control_codegen_mem_write |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) control_codegen_mem_write |-> $past(
       regs_axil_mem_write_allowed
   ))
   else $error("tbs_control: code-memory write issued while refused");
 
   mem_one_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (control_codegen_mem_write || control_codegen_mem_read) |-> !$past(
       mem_busy
   ) && !(control_codegen_mem_write && control_codegen_mem_read))
   else $error("tbs_control: code-memory access issued while a read is outstanding");
 
   mem_rvalid_expected_a :
-  assert property (@(posedge clk) disable iff (!rst_n) codegen_control_mem_rvalid |-> mem_busy)
+  assert property (@(posedge clk) disable iff (!armed) codegen_control_mem_rvalid |-> mem_busy)
   else $error("tbs_control: code-memory read data with no read outstanding");
 
   // Interrupt level
   irq_level_a :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
+  assert property (@(posedge clk) disable iff (!armed) irq == |(irq_status & irq_enable))
   else $error("tbs_control: irq differs from IRQ_STATUS & IRQ_ENABLE");
 
   // Sequencer outputs
   enable_in_run_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_resampler_capture_enable |-> sequencer_state == SEQ_RUN)
   else $error("tbs_control: capture enable outside RUN");
 
   run_start_pulse_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_ingress_run_start |=> !control_ingress_run_start)
   else $error("tbs_control: run start held for more than a cycle");
 
   run_start_with_enable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_ingress_run_start && run_mode == MODE_SHARED_REF |->
       control_resampler_capture_enable)
   else $error("tbs_control: shared-reference run start without capture enable");
 
   enable_off_at_run_commit_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       run_commit |=> !control_resampler_capture_enable)
   else $error("tbs_control: capture enable still high after a run-level commit");
 
   // Aborts: the resampler names the capture it closed, and control passes exactly that on
   aborted_after_abort_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_control_aborted_valid |-> control_resampler_abort || $past(
       control_resampler_abort, 1
   ) || $past(
@@ -154,7 +168,7 @@ module tbs_control_checker
   else $error("tbs_control: abort reported more than four cycles after the abort request");
 
   accumulator_abort_reported_a :
-  assert property (@(posedge clk) disable iff (!rst_n) control_accumulator_abort_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) control_accumulator_abort_valid |-> $past(
       resampler_control_aborted_valid
   ) && $past(
       resampler_control_aborted_tag
@@ -167,26 +181,26 @@ module tbs_control_checker
 
   // Contexts
   offer_is_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_resampler_tag_valid |-> !allocated[control_resampler_tag])
   else $error("tbs_control: offered tag %0d is allocated", control_resampler_tag);
 
   offer_when_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!armed) $past(
       rst_n
   ) && !control_resampler_tag_valid |-> &allocated)
   else $error("tbs_control: no tag offered with a context free");
 
   // Captures are taken at least seven cycles apart, which the counters rely on
   captures_apart_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_control_start_valid || resampler_control_dropped_valid |=>
       !(resampler_control_start_valid || resampler_control_dropped_valid) [* 6])
   else $error("tbs_control: two captures reported less than seven cycles apart");
 
   // A start is reported up to two cycles after the numberer took the offered tag and enable
   start_takes_offer_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_control_start_valid |->
       (control_resampler_tag_valid && control_resampler_tag == resampler_control_start_tag) ||
       ($past(
@@ -205,7 +219,7 @@ module tbs_control_checker
     );
 
   start_while_enabled_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_control_start_valid |-> control_resampler_capture_enable || $past(
       control_resampler_capture_enable, 1
   ) || $past(
@@ -216,7 +230,7 @@ module tbs_control_checker
   // The numberer reports a capture's end with the same delay as the next start, so the running
   // capture has ended or been aborted by the time the next start is reported
   one_capture_running_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_control_start_valid |-> !contexts_running ||
       (resampler_control_end_valid && resampler_control_end_tag == running_tag) ||
       (resampler_control_aborted_valid && resampler_control_aborted_tag == running_tag))
@@ -224,12 +238,12 @@ module tbs_control_checker
 
   // Commit
   commit_pending_set_a :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_accept |=> commit_pending)
+  assert property (@(posedge clk) disable iff (!armed) commit_accept |=> commit_pending)
   else $error("tbs_control: accepted commit not shown as pending");
 
   // Timestamp
   time_step_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!armed) $past(
       rst_n
   ) |-> control_time == $past(
       control_time
@@ -247,47 +261,47 @@ module tbs_control_checker
   assign tracking_run = run_mode == MODE_TRACKING;
 
   acquisition_enable_states_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_acquisition_enable == (tracking_run && acquisition_states))
   else $error("tbs_control: acquisition enable differs from a tracking run in ACQUIRE..RESTART");
 
   tracking_enable_states_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_tracking_enable == (tracking_run && tracking_states))
   else $error("tbs_control: tracking enable differs from a tracking run in PULL_IN..RESTART");
 
   tracking_run_start_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_ingress_run_start && tracking_run |->
       control_acquisition_enable && !control_resampler_capture_enable)
   else $error("tbs_control: tracking run start without acquisition or with capture enable");
 
   tracking_capture_enable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_resampler_capture_enable && tracking_run |-> control_tracking_enable)
   else $error("tbs_control: capture enable in a tracking run with the loops off");
 
   pull_in_needs_lock_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       sequencer_state == SEQ_ACQUIRE && !acquisition_control_lock |=>
       sequencer_state != SEQ_PULL_IN)
   else $error("tbs_control: PULL_IN entered without code lock");
 
   run_needs_loop_locks_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       sequencer_state == SEQ_PULL_IN &&
       !(tracking_control_carrier_lock && tracking_control_code_lock) |=>
       sequencer_state != SEQ_RUN)
   else $error("tbs_control: RUN entered without carrier and code lock");
 
   pull_in_loss_pending_a :
-  assert property (@(posedge clk) disable iff (!rst_n) sequencer_state == SEQ_PULL_IN && $fell(
+  assert property (@(posedge clk) disable iff (!armed) sequencer_state == SEQ_PULL_IN && $fell(
       acquisition_control_lock
   ) && control_acquisition_enable |=> sequencer_state == SEQ_PENDING || sequencer_state == SEQ_IDLE)
   else $error("tbs_control: lock lost in PULL_IN without a return to PENDING");
 
   end_request_on_loss_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!armed) $fell(
       acquisition_control_lock
   ) && control_acquisition_enable && (sequencer_state == SEQ_RUN || sequencer_state == SEQ_STOPPING
       || (sequencer_state == SEQ_RESTART && contexts_running))
@@ -295,18 +309,18 @@ module tbs_control_checker
   else $error("tbs_control: lock lost with captures enabled and no end request");
 
   lock_lost_irq_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!armed) $fell(
       acquisition_control_lock
   ) && control_acquisition_enable |=> irq_status[IRQ_LOCK_LOST])
   else $error("tbs_control: lock lost without IRQ_STATUS.LOCK_LOST");
 
   end_request_tracking_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_resampler_end_request |-> tracking_run && !control_resampler_capture_enable)
   else $error("tbs_control: end request outside a tracking run or with capture enable");
 
   end_request_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_resampler_end_request && contexts_running |=>
       control_resampler_end_request || sequencer_state == SEQ_IDLE)
   else $error("tbs_control: end request dropped while the capture is still running");

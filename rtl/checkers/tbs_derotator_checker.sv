@@ -11,6 +11,20 @@ module tbs_derotator_checker
     input sample_beat_t                    derotator_resampler_beat
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned LATENCY = 6;
   localparam int unsigned RAILS = 2 * SAMPLES_PER_CYCLE;
 
@@ -41,7 +55,7 @@ module tbs_derotator_checker
 
   // Fields that pass through
   pass_through_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       settled && derotator_resampler_beat.valid
       |-> derotator_resampler_beat.time_stamp == $past(
       in_time_stamp, LATENCY
@@ -51,7 +65,7 @@ module tbs_derotator_checker
   else $error("tbs_derotator: time stamp or run start changed on the way through");
 
   clip_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       settled && derotator_resampler_beat.valid
       |-> derotator_resampler_beat.clip_count >= $past(
       in_clip_count, LATENCY

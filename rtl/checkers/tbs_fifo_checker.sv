@@ -14,6 +14,20 @@ module tbs_fifo_checker #(
     input logic [COUNT_W-1:0] count
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
 
   logic push_fire;
@@ -45,15 +59,15 @@ module tbs_fifo_checker #(
 
   // Known handshakes
   inputs_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_valid, pop_ready}))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({push_valid, pop_ready}))
   else $error("tbs_fifo: unknown push_valid or pop_ready");
 
   outputs_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_ready, pop_valid, count}))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({push_ready, pop_valid, count}))
   else $error("tbs_fifo: unknown push_ready, pop_valid or count");
 
   pop_data_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> !$isunknown(pop_data))
+  assert property (@(posedge clk) disable iff (!armed) pop_valid |-> !$isunknown(pop_data))
   else $error("tbs_fifo: unknown pop_data while pop_valid");
 
   // Nothing moves in reset
@@ -65,33 +79,33 @@ module tbs_fifo_checker #(
 
   // Occupancy
   count_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL)
+  assert property (@(posedge clk) disable iff (!armed) count <= FULL)
   else $error("tbs_fifo: count %0d past depth %0d", count, DEPTH);
 
   count_follows_handshakes_a :
-  assert property (@(posedge clk) disable iff (!rst_n) count == count_expected_q)
+  assert property (@(posedge clk) disable iff (!armed) count == count_expected_q)
   else $error("tbs_fifo: count %0d, handshakes give %0d", count, count_expected_q);
 
   push_ready_means_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) push_ready |-> count < FULL)
+  assert property (@(posedge clk) disable iff (!armed) push_ready |-> count < FULL)
   else $error("tbs_fifo: push_ready with count %0d", count);
 
   ready_when_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && count < FULL |-> push_ready)
+  assert property (@(posedge clk) disable iff (!armed) out_of_reset_q && count < FULL |-> push_ready)
   else $error("tbs_fifo: push_ready low with room for a word");
 
   empty_not_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == '0) |-> !pop_valid)
+  assert property (@(posedge clk) disable iff (!armed) (count == '0) |-> !pop_valid)
   else $error("tbs_fifo: pop_valid with count zero");
 
   // Offered word held until taken
   pop_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_stall_q |-> pop_valid && pop_data == pop_data_q)
+  assert property (@(posedge clk) disable iff (!armed) pop_stall_q |-> pop_valid && pop_data == pop_data_q)
   else $error("tbs_fifo: pop word dropped or changed before it was taken");
 
   // Every word held is offered at once, with no bubble after a word came back from the RAM
   pop_progress_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (count != '0) |-> pop_valid)
+  assert property (@(posedge clk) disable iff (!armed) (count != '0) |-> pop_valid)
   else $error("tbs_fifo: a word is held and none is offered");
 
 endmodule

@@ -42,9 +42,23 @@ module tbs_firstpath_checker
     input logic order_push_ready
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // Known controls
   control_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {
         postcorr_firstpath_valid,
         firstpath_readout_valid,
@@ -59,7 +73,7 @@ module tbs_firstpath_checker
   else $error("tbs_firstpath: unknown control");
 
   result_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) firstpath_readout_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) firstpath_readout_valid |-> !$isunknown(
       firstpath_readout_toa
   ))
   else $error("tbs_firstpath: unknown TOA while valid");
@@ -72,29 +86,29 @@ module tbs_firstpath_checker
 
   // Tap pairs start at an even tap
   pair_aligned_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_firstpath_valid |-> !postcorr_firstpath_index[0])
   else $error("tbs_firstpath: tap pair at an odd index");
 
   // Snapshot ownership: the intake starts only a free snapshot and writes only its own
   start_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       intake_snapshot_start |-> snapshot_free[intake_snapshot_target])
   else $error("tbs_firstpath: intake started a snapshot in use");
 
   write_owned_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       intake_snapshot_write && !intake_snapshot_start |-> !snapshot_free[intake_snapshot_target]
       && !snapshot_ready[intake_snapshot_target])
   else $error("tbs_firstpath: intake wrote a snapshot it does not own");
 
   take_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (engine_snapshot_take & ~snapshot_ready) == '0)
   else $error("tbs_firstpath: engine took a snapshot that is not complete");
 
   take_one_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
       engine_snapshot_take
   ) && $onehot0(
       engine_context_take
@@ -106,40 +120,40 @@ module tbs_firstpath_checker
   else $error("tbs_firstpath: snapshot and context taken out of step");
 
   take_idle_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (engine_context_take & ~context_idle) == '0)
+  assert property (@(posedge clk) disable iff (!armed) (engine_context_take & ~context_idle) == '0)
   else $error("tbs_firstpath: busy context given a snapshot");
 
   release_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (engine_snapshot_release & (snapshot_free | snapshot_ready)) == '0)
   else $error("tbs_firstpath: release of a snapshot no context holds");
 
   shift_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (scan_snapshot_shift & (snapshot_free | snapshot_ready)) == '0)
   else $error("tbs_firstpath: scan shifted a snapshot no context holds");
 
   exclusive_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       context_holds[0] && context_holds[1] |-> context_snapshot[0] != context_snapshot[1])
   else $error("tbs_firstpath: two contexts hold one snapshot");
 
   // Shared array, scan and output: one grant at a time, only to a requester
   array_grant_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
       array_context_grant
   ) && ((array_context_grant & ~context_array_valid) == '0) &&
       ((|context_array_valid) == (|array_context_grant)))
   else $error("tbs_firstpath: array grant");
 
   scan_grant_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
       scan_context_grant
   ) && ((scan_context_grant & ~context_scan_valid) == '0))
   else $error("tbs_firstpath: scan grant");
 
   result_grant_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
       engine_result_taken
   ) && ((engine_result_taken & ~context_result_valid) == '0))
   else $error("tbs_firstpath: result grant");
@@ -147,18 +161,18 @@ module tbs_firstpath_checker
   // Every request is served: the older context issues at most four micro-ops in a row
   for (genvar c = 0; c < int'(FP_CONTEXTS); c++) begin : g_served
     array_served_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         not ((context_array_valid[c] && !array_context_grant[c]) [* 8]))
     else $error("tbs_firstpath: array request starved");
   end
 
   // Coverage of the shared resources
   both_busy_c :
-  cover property (@(posedge clk) disable iff (!rst_n) context_idle == '0);
+  cover property (@(posedge clk) disable iff (!armed) context_idle == '0);
   array_clash_c :
-  cover property (@(posedge clk) disable iff (!rst_n) &context_array_valid);
+  cover property (@(posedge clk) disable iff (!armed) &context_array_valid);
   snapshots_full_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       snapshot_free == '0 && intake_snapshot_start == 1'b0 && postcorr_firstpath_valid
       && postcorr_firstpath_index == '0);
 
@@ -170,44 +184,44 @@ module tbs_firstpath_checker
   assign intake_chips = intake_periods * intake_length;
 
   short_refused_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       intake_first && intake_chips < CHIPS_W'(CAPTURE_CHIPS_MIN) |-> !intake_snapshot_start)
   else $error("tbs_firstpath: snapshot for a capture under 200 chips");
 
   long_kept_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       intake_first && intake_chips >= CHIPS_W'(CAPTURE_CHIPS_MIN)
       && intake_length >= CODE_LEN_W'(CODE_MIN) && snapshot_intake_free |-> intake_snapshot_start)
   else $error("tbs_firstpath: capture of 200 chips or more refused with a snapshot free");
 
   short_refused_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       intake_first && intake_chips < CHIPS_W'(CAPTURE_CHIPS_MIN) && snapshot_intake_free);
 
   // The order queue holds every code of the eight live captures, so it never refuses one
   order_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) intake_order_valid |-> order_push_ready)
+  assert property (@(posedge clk) disable iff (!armed) intake_order_valid |-> order_push_ready)
   else $error("tbs_firstpath: result order full, more than 32 codes outstanding");
 
   // Rare paths: a late peak's replay, a code cut off, a context giving up, a scan with no candidate
   replay_c :
-  cover property (@(posedge clk) disable iff (!rst_n) |snapshot_replaying);
+  cover property (@(posedge clk) disable iff (!armed) |snapshot_replaying);
 
   // Short codes: a snapshot folded into the working slots, a removal reaching a window through
   // two or three images
   fold_c :
-  cover property (@(posedge clk) disable iff (!rst_n) |snapshot_folding);
+  cover property (@(posedge clk) disable iff (!armed) |snapshot_folding);
   for (genvar c = 0; c < int'(FP_CONTEXTS); c++) begin : g_images
     images_c :
-    cover property (@(posedge clk) disable iff (!rst_n) $countones(context_images[c]) >= 2);
+    cover property (@(posedge clk) disable iff (!armed) $countones(context_images[c]) >= 2);
     images_three_c :
-    cover property (@(posedge clk) disable iff (!rst_n) $countones(context_images[c]) == 3);
+    cover property (@(posedge clk) disable iff (!armed) $countones(context_images[c]) == 3);
   end
   abandon_c :
-  cover property (@(posedge clk) disable iff (!rst_n) intake_snapshot_abandon);
+  cover property (@(posedge clk) disable iff (!armed) intake_snapshot_abandon);
   context_fail_c :
-  cover property (@(posedge clk) disable iff (!rst_n) |context_fail);
+  cover property (@(posedge clk) disable iff (!armed) |context_fail);
   scan_empty_c :
-  cover property (@(posedge clk) disable iff (!rst_n) scan_context_done && !scan_context_found);
+  cover property (@(posedge clk) disable iff (!armed) scan_context_done && !scan_context_found);
 
 endmodule

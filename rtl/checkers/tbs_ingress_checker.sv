@@ -10,6 +10,20 @@ module tbs_ingress_checker
     input logic           [TIME_W-1:0] control_time
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned LATENCY = 2;
   localparam int unsigned RAILS = 2 * SAMPLES_PER_CYCLE;
 
@@ -39,12 +53,12 @@ module tbs_ingress_checker
   );
 
   stats_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ingress_control_stats))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(ingress_control_stats))
   else $error("tbs_ingress: unknown statistics");
 
   // Timestamps
   time_stamp_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       settled && ingress_derotator_beat.valid
       |-> ingress_derotator_beat.time_stamp == $past(
       control_time, LATENCY
@@ -54,18 +68,18 @@ module tbs_ingress_checker
 
   // Clip count
   clip_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ingress_derotator_beat.valid |-> ingress_derotator_beat.clip_count <= CLIP_COUNT_W'(RAILS))
   else $error("tbs_ingress: clip count %0d above %0d", ingress_derotator_beat.clip_count, RAILS);
 
   // Statistics
   peak_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ingress_control_stats.peak <= ADC_W'(1 << (ADC_W - 1)))
   else $error("tbs_ingress: peak %0d above 128", ingress_control_stats.peak);
 
   clip_total_monotonic_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       up_cycles_q != 0 |-> ingress_control_stats.clip_total >= $past(
       ingress_control_stats.clip_total
   ))

@@ -50,9 +50,23 @@ module tbs_postcorr_checker
     input logic                                    load_accept
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // Tap stream
   tap_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_compressor_valid && !compressor_postcorr_ready
       |=> postcorr_compressor_valid && $stable(
       postcorr_compressor_taps
@@ -60,25 +74,25 @@ module tbs_postcorr_checker
   else $error("tbs_postcorr: tap pair dropped or changed before it was taken");
 
   tap_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) postcorr_compressor_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) postcorr_compressor_valid |-> !$isunknown(
       postcorr_compressor_taps
   ))
   else $error("tbs_postcorr: unknown tap pair while valid");
 
   tap_index_even_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_compressor_valid |-> !postcorr_compressor_taps.index[0])
   else $error("tbs_postcorr: odd tap index %0d", postcorr_compressor_taps.index);
 
   tap_capture_last_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_compressor_valid && postcorr_compressor_taps.capture_last
       |-> postcorr_compressor_taps.code_last)
   else $error("tbs_postcorr: capture_last without code_last");
 
   // Job offers, which the accumulator must hold until taken
   job_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       accumulator_postcorr_job_valid && !postcorr_accumulator_job_ready
       |=> accumulator_postcorr_job_valid && $stable(
       {accumulator_postcorr_job_buffer,
@@ -98,7 +112,7 @@ module tbs_postcorr_checker
   else $error("tbs_postcorr: a port is active during reset");
 
   control_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {
         postcorr_accumulator_job_ready,
         postcorr_accumulator_read_valid,
@@ -114,7 +128,7 @@ module tbs_postcorr_checker
 
   // Read port
   read_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_accumulator_read_valid |-> !$isunknown(
       {
         postcorr_accumulator_read_buffer,
@@ -136,7 +150,7 @@ module tbs_postcorr_checker
   end
 
   read_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (settled_q == 2'(ACC_READ_LATENCY)) |->
       accumulator_postcorr_read_valid == $past(
       postcorr_accumulator_read_valid, ACC_READ_LATENCY
@@ -145,7 +159,7 @@ module tbs_postcorr_checker
     $error("tbs_postcorr: read data not returned %0d cycles after its request", ACC_READ_LATENCY);
 
   release_after_clear_a :
-  assert property (@(posedge clk) disable iff (!rst_n) postcorr_accumulator_release_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) postcorr_accumulator_release_valid |-> $past(
       postcorr_accumulator_read_valid && postcorr_accumulator_read_clear
   ) && (postcorr_accumulator_release_buffer == $past(
       postcorr_accumulator_read_buffer
@@ -172,7 +186,7 @@ module tbs_postcorr_checker
   end
 
   read_after_take_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_accumulator_read_valid
       |-> !taking[postcorr_accumulator_read_buffer] && !took_q[postcorr_accumulator_read_buffer])
   else
@@ -182,7 +196,7 @@ module tbs_postcorr_checker
     );
 
   no_read_at_release_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_accumulator_release_valid && postcorr_accumulator_read_valid
       |-> (postcorr_accumulator_read_buffer != postcorr_accumulator_release_buffer))
   else
@@ -191,60 +205,60 @@ module tbs_postcorr_checker
     );
 
   release_pulse_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_accumulator_release_valid |=> !postcorr_accumulator_release_valid)
   else $error("tbs_postcorr: release held for more than one cycle");
 
   // Code stream engines
   main_take_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (postcorr_codegen_main_take != '0) |-> codegen_postcorr_main_valid)
   else $error("tbs_postcorr: main engine take while its chips are not valid");
 
   shadow_take_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (postcorr_codegen_shadow_take != '0) |-> codegen_postcorr_shadow_valid)
   else $error("tbs_postcorr: shadow engine take while its chips are not valid");
 
   main_no_take_at_restart_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_codegen_main_restart |-> (postcorr_codegen_main_take == '0))
   else $error("tbs_postcorr: main engine take in its restart cycle");
 
   shadow_no_take_at_restart_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       postcorr_codegen_shadow_restart |-> (postcorr_codegen_shadow_take == '0))
   else $error("tbs_postcorr: shadow engine take in its restart cycle");
 
   // Code windows and chip queues
   swap_needs_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |-> shadow_full)
+  assert property (@(posedge clk) disable iff (!armed) swap |-> shadow_full)
   else $error("tbs_postcorr: code started before its shadow window was filled");
 
   // The lanes read the handover copy a few cycles after the swap, so codes must not start closer
   handover_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |=> !swap [* ACC_READ_LATENCY + 2])
+  assert property (@(posedge clk) disable iff (!armed) swap |=> !swap [* ACC_READ_LATENCY + 2])
   else $error("tbs_postcorr: handover window replaced before the lanes took it");
 
   fill_needs_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) filling |-> !shadow_full || swap)
+  assert property (@(posedge clk) disable iff (!armed) filling |-> !shadow_full || swap)
   else $error("tbs_postcorr: shadow window refilled before it was handed over");
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     feed_pop_bounded_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         FEED_COUNT_W'(feed_pop[engine]) <= feed_count[engine])
     else $error("tbs_postcorr: chip queue %0d popped past its count", engine);
 
     feed_push_bounded_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         (feed_count[engine] + FEED_COUNT_W'(feed_push[engine])) <= FEED_COUNT_W'(FEED_DEPTH))
     else $error("tbs_postcorr: chip queue %0d pushed past its depth", engine);
   end
 
   // Speculative fill of a job's first code
   flush_needs_spec_a :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> spec)
+  assert property (@(posedge clk) disable iff (!armed) flush |-> spec)
   else $error("tbs_postcorr: flush with no speculative fill standing");
 
   // Every load the loader accepts is swapped in once or flushed, and two engines hold at most
@@ -260,47 +274,47 @@ module tbs_postcorr_checker
   end
 
   loads_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ((swap || flush) |-> (loads_q != '0)) and (load_accept |-> (loads_q != 2'd2))
       and !(swap && flush))
   else $error("tbs_postcorr: %0d code loads outstanding", loads_q);
 
   flush_keeps_swap_a :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !swap)
+  assert property (@(posedge clk) disable iff (!armed) flush |-> !swap)
   else $error("tbs_postcorr: speculative fill flushed in a code start");
 
   load_pointer_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       job_pop |-> (load_slot != '0) || load_advance)
   else $error("tbs_postcorr: a job finished before all its codes were loaded");
 
   // Holding bank and output queue
   hold_drained_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       hold_capture |-> (hold_remaining == '0) || ((hold_remaining == TRANSFER_W'(1)) && hold_pop))
   else $error("tbs_postcorr: holding bank overwritten with %0d pairs left", hold_remaining);
 
   queue_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push_valid |-> queue_push_ready)
+  assert property (@(posedge clk) disable iff (!armed) queue_push_valid |-> queue_push_ready)
   else $error("tbs_postcorr: holding bank popped into a full output queue");
 
   owed_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n) owed <= OWED_W'(OUT_DEPTH + LANES / 2))
+  assert property (@(posedge clk) disable iff (!armed) owed <= OWED_W'(OUT_DEPTH + LANES / 2))
   else $error("tbs_postcorr: %0d tap pairs owed", owed);
 
   // Corners worth seeing
   capture_while_popping_c :
-  cover property (@(posedge clk) disable iff (!rst_n) hold_capture && hold_pop);
+  cover property (@(posedge clk) disable iff (!armed) hold_capture && hold_pop);
 
   drain_stall_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       postcorr_compressor_valid && !compressor_postcorr_ready && (owed > OWED_W'(OUT_DEPTH)));
 
   spec_flush_c :
-  cover property (@(posedge clk) disable iff (!rst_n) flush);
+  cover property (@(posedge clk) disable iff (!armed) flush);
 
   back_to_back_jobs_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       postcorr_accumulator_release_valid && postcorr_accumulator_read_valid);
 
 endmodule

@@ -52,6 +52,20 @@ module tbs_readout_checker
     input logic          [  SLOT_IDX_W-1:0] awaiting_code
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned SLOTS_MAX = 1 << 16;
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam longint unsigned ADDR_MASK = (longint'(1) << AXI_ADDR_W) - 1;
@@ -73,7 +87,7 @@ module tbs_readout_checker
   else $error("tbs_readout: handshake or event during reset");
 
   handshake_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {
         m_axi_awvalid,
         m_axi_wvalid,
@@ -91,7 +105,7 @@ module tbs_readout_checker
 
   // AXI master rules
   aw_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid
       && $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen}
@@ -99,14 +113,14 @@ module tbs_readout_checker
   else $error("tbs_readout: AW withdrawn or changed before it was taken");
 
   w_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wlast}
   ))
   else $error("tbs_readout: W withdrawn or changed before it was taken");
 
   aw_fields_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_awvalid |-> m_axi_awsize == 3'd4 && m_axi_awburst == 2'd1 && !m_axi_awlock
       && m_axi_awcache == 4'b0011 && m_axi_awprot == '0 && m_axi_awqos == '0
       && m_axi_awlen <= 8'd15 && m_axi_awaddr[3:0] == '0 && !$isunknown(
@@ -115,12 +129,12 @@ module tbs_readout_checker
   else $error("tbs_readout: AW attributes %0h len %0d", m_axi_awaddr, m_axi_awlen);
 
   aw_within_page_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_awvalid |-> 13'(m_axi_awaddr[11:0]) + (13'(m_axi_awlen) + 13'd1) * 13'd16 <= 13'h1000)
   else $error("tbs_readout: burst at %0h of %0d beats crosses 4 KB", m_axi_awaddr, m_axi_awlen + 1);
 
   w_strobes_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_wvalid |-> m_axi_wstrb == '1 && !$isunknown(
       {m_axi_wdata, m_axi_wlast}
   ))
@@ -128,37 +142,37 @@ module tbs_readout_checker
 
   // Internal bookkeeping
   w_queue_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> queue_push_ready)
+  assert property (@(posedge clk) disable iff (!armed) fetch_valid |-> queue_push_ready)
   else $error("tbs_readout: W queue refused a fetched beat");
 
   unclaimed_in_fifo_a :
-  assert property (@(posedge clk) disable iff (!rst_n) unclaimed <= payload_count)
+  assert property (@(posedge clk) disable iff (!armed) unclaimed <= payload_count)
   else $error("tbs_readout: %0d beats unclaimed, %0d in the FIFO", unclaimed, payload_count);
 
   // Inputs known when they count
   beat_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) compressor_readout_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) compressor_readout_valid |-> !$isunknown(
       compressor_readout_beat
   ))
   else $error("tbs_readout: unknown payload beat while valid (stimulus)");
 
   result_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) firstpath_readout_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) firstpath_readout_valid |-> !$isunknown(
       firstpath_readout_toa
   ))
   else $error("tbs_readout: unknown first-path result while valid (stimulus)");
 
   // A write that was not exclusive never gets EXOKAY
   b_not_exclusive_a :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bresp != 2'b01)
+  assert property (@(posedge clk) disable iff (!armed) m_axi_bvalid |-> m_axi_bresp != 2'b01)
   else $error("tbs_readout: EXOKAY for a normal write (stimulus)");
 
   header_queue_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_push |-> pending_push_ready)
+  assert property (@(posedge clk) disable iff (!armed) pending_push |-> pending_push_ready)
   else $error("tbs_readout: header queue refused a capture");
 
   ring_init_idle_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       control_readout_ring_init |-> !readout_control_busy)
   else $error("tbs_readout: RING_INIT while a record is in flight");
 
@@ -309,47 +323,47 @@ module tbs_readout_checker
   /* verilator lint_on BLKSEQ */
 
   burst_length_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !length_mismatch)
+  assert property (@(posedge clk) disable iff (!armed) !length_mismatch)
   else $error("tbs_readout: W burst length differs from its AW");
 
   id_unique_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !id_in_use)
+  assert property (@(posedge clk) disable iff (!armed) !id_in_use)
   else $error("tbs_readout: AW reuses an ID that is still outstanding");
 
   id_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !id_out_of_order)
+  assert property (@(posedge clk) disable iff (!armed) !id_out_of_order)
   else $error("tbs_readout: AW ID is not the issue position modulo 16");
 
   b_outstanding_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !b_unknown)
+  assert property (@(posedge clk) disable iff (!armed) !b_unknown)
   else $error("tbs_readout: B response for an ID with no burst outstanding");
 
   // Publication rule, the same as the formal proof
   publish_after_responses_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !publish_early)
+  assert property (@(posedge clk) disable iff (!armed) !publish_early)
   else $error("tbs_readout: slot published with a burst outstanding or no OKAY header");
 
   header_after_payload_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !header_early)
+  assert property (@(posedge clk) disable iff (!armed) !header_early)
   else $error("tbs_readout: header issued while a burst of its slot is outstanding");
 
   no_write_to_owned_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !owned_write)
+  assert property (@(posedge clk) disable iff (!armed) !owned_write)
   else $error("tbs_readout: burst written into a slot that software owns");
 
   producer_steps_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !producer_jump)
+  assert property (@(posedge clk) disable iff (!armed) !producer_jump)
   else $error("tbs_readout: producer index moved by other than one published record");
 
   // First-path results and context release
   // Results are matched to captures by order, so the result given to the oldest awaiting capture
   // must carry the tag and code it expects. The context goes back on the capture's last beat.
   result_queue_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) firstpath_readout_valid |-> result_push_ready)
+  assert property (@(posedge clk) disable iff (!armed) firstpath_readout_valid |-> result_push_ready)
   else $error("tbs_readout: first-path result arrived with the result queue full");
 
   result_match_a :
-  assert property (@(posedge clk) disable iff (!rst_n) result_match |->
+  assert property (@(posedge clk) disable iff (!armed) result_match |->
       result_tag == awaiting_tag && result_code == awaiting_code)
   else
     $error(
@@ -361,13 +375,13 @@ module tbs_readout_checker
     );
 
   release_on_last_beat_a :
-  assert property (@(posedge clk) disable iff (!rst_n) readout_control_release.valid == $past(
+  assert property (@(posedge clk) disable iff (!armed) readout_control_release.valid == $past(
       compressor_readout_valid && readout_compressor_ready && compressor_readout_beat.capture_last
   ))
   else $error("tbs_readout: context release not one cycle after a capture's last beat");
 
   release_tag_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       readout_control_release.valid |-> readout_control_release.tag == $past(
       compressor_readout_beat.tag
   ))

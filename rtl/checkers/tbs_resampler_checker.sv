@@ -39,6 +39,20 @@ module tbs_resampler_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned ENTRIES = DEPTH + 1;
   localparam int unsigned EXPECT_DEPTH = 64;
   localparam int unsigned EXPECT_W = $clog2(EXPECT_DEPTH);
@@ -211,39 +225,39 @@ module tbs_resampler_checker
 
   // Known outputs
   chip_valid_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(resampler_accumulator_valid))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(resampler_accumulator_valid))
   else $error("tbs_resampler: unknown chip valid");
 
   chip_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_accumulator_valid[0] |-> !$isunknown(
       resampler_accumulator_chip[0]
   ))
   else $error("tbs_resampler: unknown chip 0 while valid");
 
   chip_second_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_accumulator_valid[1] |-> !$isunknown(
       resampler_accumulator_chip[1]
   ))
   else $error("tbs_resampler: unknown chip 1 while valid");
 
   events_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(event_valid))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(event_valid))
   else $error("tbs_resampler: unknown event valid");
 
   event_payload_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) payload_known)
+  assert property (@(posedge clk) disable iff (!armed) payload_known)
   else $error("tbs_resampler: unknown payload of a valid event");
 
   // Chip pairs
   second_needs_first_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_accumulator_valid[1] |-> resampler_accumulator_valid[0])
   else $error("tbs_resampler: chip 1 valid without chip 0");
 
   pair_banks_differ_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_accumulator_valid == 2'b11 |-> out_storage[0] != out_storage[1])
   else
     $error(
@@ -253,7 +267,7 @@ module tbs_resampler_checker
     );
 
   chip_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) resampler_accumulator_valid[0] |-> $signed(
+  assert property (@(posedge clk) disable iff (!armed) resampler_accumulator_valid[0] |-> $signed(
       resampler_accumulator_chip[0].ontime.i
   ) >= CHIP_W'(CHIP_MIN) && $signed(
       resampler_accumulator_chip[0].ontime.q
@@ -267,7 +281,7 @@ module tbs_resampler_checker
   // Numbered chips: bin in range, bank as the bin and N say
   for (genvar index = 0; index < CHIP_LANES; index++) begin : g_lane
     lane_bank_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         lanes[index].valid |-> CODE_LEN_W'(lanes[index].chip.bin) < code_length &&
         lanes[index].storage == storage_e'(bank(
         lanes[index].chip.bin, code_length
@@ -284,7 +298,7 @@ module tbs_resampler_checker
 
   // Conservation: nothing lost, duplicated or reordered outside logged slip units
   first_chip_expected_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_accumulator_valid[0] && !out_mark_only[0] |->
       expect_count_q != '0 && identity(
       resampler_accumulator_chip[0], out_storage[0]
@@ -297,7 +311,7 @@ module tbs_resampler_checker
     );
 
   second_chip_expected_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_accumulator_valid[1] && !out_mark_only[1] |->
       expect_count_q > (EXPECT_W + 1)'(resampler_accumulator_valid[0] && !out_mark_only[0]) &&
       identity(
@@ -311,17 +325,17 @@ module tbs_resampler_checker
     );
 
   expected_chips_leave_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       expect_count_q != '0 |-> ##[0:ENTRIES+3] resampler_accumulator_valid[0])
   else $error("tbs_resampler: an admitted chip never left the elastic buffer");
 
   expected_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       expect_count_q <= (EXPECT_W + 1)'(ENTRIES + 2 * CHIP_LANES))
   else $error("tbs_resampler: %0d chips expected, more than the buffer holds", expect_count_q);
 
   mark_entry_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (resampler_accumulator_valid[0] && out_mark_only[0] |->
        resampler_accumulator_chip[0].capture_end &&
        resampler_accumulator_chip[0].ontime == '0 && resampler_accumulator_chip[0].midchip == '0)
@@ -333,24 +347,24 @@ module tbs_resampler_checker
 
   // Every capture end that entered reaches the accumulator once, slipped or not
   ends_not_invented_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ends_out_q + 16'(out_ends) <= ends_in_q)
+  assert property (@(posedge clk) disable iff (!armed) ends_out_q + 16'(out_ends) <= ends_in_q)
   else $error("tbs_resampler: capture end delivered that never entered");
 
   ends_delivered_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ends_in_q != ends_out_q |-> ##[0:ENTRIES+5] out_ends != '0)
   else $error("tbs_resampler: a capture end never reached the accumulator");
 
   // Slip log
   slip_on_unit_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (slip_valid[0] |-> lanes[0].valid && lanes[0].keep && lanes[0].unit_first) and
       (slip_valid[1] |-> lanes[1].valid && lanes[1].keep && lanes[1].unit_first) and
       (slip_valid[2] |-> lanes[2].valid && lanes[2].keep && lanes[2].unit_first))
   else $error("tbs_resampler: slip logged on a chip that starts no kept unit");
 
   slip_logged_in_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_control_slip.valid |-> log_count_q != '0 &&
       {resampler_control_slip.tag, resampler_control_slip.period, resampler_control_slip.bin} ==
       log_expect_q[log_head_q])
@@ -361,21 +375,21 @@ module tbs_resampler_checker
     );
 
   slip_log_no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !log_overflow)
+  assert property (@(posedge clk) disable iff (!armed) !log_overflow)
   else $error("tbs_resampler: slip log overflow, a slip went unlogged");
 
   slip_log_drains_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       log_count_q != '0 |-> ##[0:2] resampler_control_slip.valid)
   else $error("tbs_resampler: slip record held in the log");
 
   // Buffer occupancy
   count_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n) count + 8'(reserved) < 8'(ENTRIES))
+  assert property (@(posedge clk) disable iff (!armed) count + 8'(reserved) < 8'(ENTRIES))
   else $error("tbs_resampler: elastic buffer holds %0d entries, no spare left", count);
 
   spare_available_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !spare_short)
+  assert property (@(posedge clk) disable iff (!armed) !spare_short)
   else $error("tbs_resampler: spare end entry needed with no room");
 
   // In shared-reference mode at step 2.0 chips come exactly two a cycle, so once the
@@ -399,38 +413,38 @@ module tbs_resampler_checker
   end
 
   shared_reference_share_a :
-  assert property (@(posedge clk) disable iff (!rst_n) exact_armed_q |-> count <= 8'd2)
+  assert property (@(posedge clk) disable iff (!armed) exact_armed_q |-> count <= 8'd2)
   else $error("tbs_resampler: %0d chips held at step 2.0 in shared-reference mode", count);
 
   // Timing NCO and numbering
   three_instants_a :
-  assert property (@(posedge clk) disable iff (!rst_n) instant_search |-> !fourth_instant)
+  assert property (@(posedge clk) disable iff (!armed) instant_search |-> !fourth_instant)
   else $error("tbs_resampler: a fourth chip instant in one beat, timing step below 4/3");
 
   bin_offset_in_code_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       run_start_s0 && control_run_cfg.mode == MODE_TRACKING |->
       CODE_LEN_W'(control_capture_cfg.bin_offset) < control_run_cfg.code_length)
   else $error("tbs_resampler: bin offset %0d not below N", control_capture_cfg.bin_offset);
 
   one_start_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(resampler_control_start.valid && resampler_control_dropped.valid))
   else $error("tbs_resampler: a capture both started and dropped");
 
   clip_count_nonzero_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_control_clip.valid |-> resampler_control_clip.count != '0)
   else $error("tbs_resampler: clip event with a zero count");
 
   end_periods_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       resampler_control_end.valid |-> resampler_control_end.periods_done != '0)
   else $error("tbs_resampler: capture end with no period done");
 
   // Alignment and the tracking copy
   align_delta_in_code_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_resampler_align.valid |->
       CODE_LEN_W'(acquisition_resampler_align.bin_delta) < code_length)
   else $error("tbs_resampler: bin delta %0d not below N", acquisition_resampler_align.bin_delta);
@@ -455,18 +469,18 @@ module tbs_resampler_checker
   end
 
   tracking_valid_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tracking_valid))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(tracking_valid))
   else $error("tbs_resampler: unknown tracking chip valid");
 
   for (genvar lane = 0; lane < CHIP_LANES; lane++) begin : g_tracking_lane
     tracking_phase_in_code_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         tracking_valid[lane] |-> tracking_phase_ok[lane])
     else $error("tbs_resampler: tracking lane %0d unknown or its code phase not below N", lane);
 
     if (lane > 0) begin : g_later
       tracking_lanes_packed_a :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           tracking_valid[lane] |-> tracking_valid[lane-1] &&
           tracking_aligned[lane] == tracking_aligned[lane-1])
       else $error("tbs_resampler: tracking lanes %0d and %0d disagree", lane - 1, lane);

@@ -41,6 +41,20 @@ module tbs_tracking_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned PERIOD_SPACING = 5;
 
   logic tracking_mode;
@@ -49,14 +63,14 @@ module tbs_tracking_checker
 
   // Chip stream
   lanes_in_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (!resampler_tracking_chip[1].valid || resampler_tracking_chip[0].valid)
       && (!resampler_tracking_chip[2].valid || resampler_tracking_chip[1].valid))
   else $error("tbs_tracking: chip lanes are not filled from lane 0");
 
   for (genvar lane = 0; lane < CHIP_LANES; lane++) begin : g_lane
     chip_range_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         resampler_tracking_chip[lane].valid |->
         resampler_tracking_chip[lane].ontime.i >= CHIP_W'(CHIP_MIN)
         && resampler_tracking_chip[lane].ontime.q >= CHIP_W'(CHIP_MIN)
@@ -95,44 +109,44 @@ module tbs_tracking_checker
   end
 
   code_phase_a :
-  assert property (@(posedge clk) disable iff (!rst_n) &phase_ok)
+  assert property (@(posedge clk) disable iff (!armed) &phase_ok)
   else $error("tbs_tracking: a chip taken in does not continue the code phase");
 
   // Replica stream and chip FIFO
   take_needs_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !codegen_tracking_valid |-> tracking_codegen_take == '0)
   else $error("tbs_tracking: replica chips taken while the engine is not valid");
 
   chip_fifo_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       clear || chip_count + 6'(write_count) - 6'(read_count) <= 6'(CHIP_FIFO_DEPTH))
   else $error("tbs_tracking: chip FIFO overflow");
 
   // The vector schedule rests on periods being at least five cycles apart
   period_spacing_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       period_valid |=> !period_valid [* (PERIOD_SPACING - 1)])
   else $error("tbs_tracking: two periods closer than %0d cycles", PERIOD_SPACING);
 
   // Period queue
   queue_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       flush || !queue_push || queue_pop || queue_count < 4'(PERIOD_QUEUE_DEPTH))
   else $error("tbs_tracking: period queue overflow");
 
   queue_pop_a :
-  assert property (@(posedge clk) disable iff (!rst_n) flush || !queue_pop || queue_count != '0)
+  assert property (@(posedge clk) disable iff (!armed) flush || !queue_pop || queue_count != '0)
   else $error("tbs_tracking: period queue popped while empty");
 
   // Discriminator inputs are used before they are replaced
   fll_vector_kept_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !flush && fll_new_vector |-> (!fll_pending || fll_issue))
   else $error("tbs_tracking: FLL vector replaced before it reached the CORDIC");
 
   update_vectors_kept_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !flush && update_new_vectors |-> (update_pending & ~update_issue) == '0)
   else $error("tbs_tracking: update vectors replaced before they reached the CORDIC");
 
@@ -150,31 +164,31 @@ module tbs_tracking_checker
   end
 
   update_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !flush && result_valid && result_tag != VECTOR_FLL
       |-> 2'(result_tag) == update_order_q + 2'd1)
   else $error("tbs_tracking: update results out of order");
 
   frequency_single_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fll_apply && update_apply))
+  assert property (@(posedge clk) disable iff (!armed) !(fll_apply && update_apply))
   else $error("tbs_tracking: FLL and PLL moved F in the same cycle");
 
   // Outputs
   shared_reference_quiet_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !tracking_mode |-> !tracking_derotator_update && !tracking_resampler_update
       && !tracking_acquisition_prompt.valid && tracking_codegen_take == '0)
   else $error("tbs_tracking: activity in shared-reference mode");
 
   disabled_quiet_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !control_tracking_enable && !control_ingress_run_start
       |-> !tracking_derotator_update && !tracking_resampler_update
       && !tracking_acquisition_prompt.valid)
   else $error("tbs_tracking: update or prompt power while disabled");
 
   resampler_with_derotator_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       tracking_resampler_update |-> tracking_derotator_update)
   else $error("tbs_tracking: a DLL update without its PLL update");
 

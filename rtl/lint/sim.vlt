@@ -7,3 +7,7 @@ lint_off -rule SYNCASYNCNET
 // tbs_pkg defines each shared format whole, so some of its constants are read by no module of
 // this build. Constants in the units' own packages are not waived.
 lint_off -rule UNUSEDPARAM -file "*/tbs_pkg.sv"
+
+// A checker starts its reset_seen_q flag at zero by declaration, because the flag must hold
+// before any reset has reached the checker. It is written afterwards only by its reset.
+lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*reset_seen_q*"
