@@ -16,7 +16,7 @@ A suite file holds a list of entries with these keys:
   testcase    optional cocotb test filter (a regular expression)
   parameters  optional toplevel parameters; the test sees them as JSON in TBS_PARAMETERS
   plusargs    optional plusargs, without the leading +
-  seed        optional COCOTB_RANDOM_SEED (1 if absent)
+  seed        optional COCOTB_RANDOM_SEED (1 if absent, --seed overrides it)
   long        optional one-line reason why the entry runs only with --long (or by name); without
               --long it is reported as skipped with that reason
 Paths are relative to the repository root.
@@ -158,7 +158,7 @@ def make_job(suite, entry, args, build_root, testcase_override):
         parameters={str(key): value for key, value in (entry.get("parameters") or {}).items()},
         plusargs=[str(item) for item in entry.get("plusargs") or []],
         testcase=testcase,
-        seed=int(entry.get("seed", DEFAULT_SEED)),
+        seed=args.seed if args.seed is not None else int(entry.get("seed", DEFAULT_SEED)),
         timeout_s=float(entry["timeout_s"]),
         known_issue=str(entry.get("known_issue") or ""),
         coverage=args.coverage,
@@ -352,6 +352,7 @@ def main():
     parser.add_argument("--json", help="also write the outcomes to this file")
     parser.add_argument("--list", action="store_true", help="list the entries and stop")
     parser.add_argument("--long", action="store_true", help="also run the entries marked long")
+    parser.add_argument("--seed", type=int, help="seed of every entry, in place of its own")
     args = parser.parse_args()
     if args.coverage and args.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
