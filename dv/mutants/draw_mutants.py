@@ -22,7 +22,7 @@ UNIT_TESTS = ROOT / "dv" / "mutants" / "unit_tests.txt"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 UNITS = [
     "ingress", "derotator", "resampler", "codegen", "accumulator",
-    "postcorr", "compressor", "readout", "control", "firstpath",
+    "postcorr", "compressor", "readout", "control", "firstpath", "acquisition", "tracking",
 ]
 
 CONTROL_NAME = re.compile(
