@@ -82,13 +82,41 @@ def apply(row, folder):
     if not target.is_file():
         return None, f"{row['file']} is gone"
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return None, f"line {row['line']} of {row['file']} no longer reads as drawn"
+    index = locate(lines, row)
+    if index is None:
+        return None, f"{row['file']} no longer holds the line as drawn"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     return copy, None
+
+
+def locate(lines, row):
+    """Index of the row's line: the drawn line number if it still reads as drawn, or else the
+    line with the same text nearest to it, since edits elsewhere in a file move lines."""
+    drawn = int(row["line"]) - 1
+    if drawn < len(lines) and lines[drawn].strip() == row["old"]:
+        return drawn
+    same = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not same:
+        return None
+    return min(same, key=lambda index: abs(index - drawn))
+
+
+def moved_rows(rows):
+    """Rows whose line has moved, as (row, new line number), and rows whose line is gone."""
+    moved, gone = [], []
+    for row in rows:
+        path = ROOT / row["file"]
+        if not path.is_file():
+            gone.append(row)
+            continue
+        index = locate(path.read_text().splitlines(), row)
+        if index is None:
+            gone.append(row)
+        elif index + 1 != int(row["line"]):
+            moved.append((row, index + 1))
+    return moved, gone
 
 
 def judge(outcomes):
@@ -117,6 +145,24 @@ def run_row(row):
     return row, verdict, detail
 
 
+def follow(rows, path):
+    """Bring the table's line numbers up to date with the RTL and name the lines that are gone."""
+    moved, gone = moved_rows([row for row in rows if not row["status"].startswith("dropped")])
+    numbers = {row["id"]: line for row, line in moved}
+    with open(path, "w") as table:
+        table.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            if row["id"] in numbers:
+                row["line"] = str(numbers[row["id"]])
+            table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    for row, line in moved:
+        print(f"{row['id']}: {row['file']} line {line}")
+    for row in gone:
+        print(f"{row['id']}: gone from {row['file']}")
+    print(f"{len(moved)} moved, {len(gone)} gone")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--ci", action="store_true", help="the units in ci_units.txt only")
@@ -124,9 +170,13 @@ def main():
     parser.add_argument("--id", action="append", default=[], help="this mutant")
     parser.add_argument("-j", "--jobs", type=int, default=1)
     parser.add_argument("--table", default=str(TABLE), help="mutant table to read")
+    parser.add_argument("--follow", action="store_true",
+                        help="write moved line numbers into the table, list gone lines and stop")
     args = parser.parse_args()
 
     rows = read_table(Path(args.table))
+    if args.follow:
+        return follow(rows, Path(args.table))
     units = set(args.unit)
     if args.ci:
         units |= set(ci_units())
