@@ -49,3 +49,26 @@ bind tbs_readout tbs_readout_checker u_readout_checker (
     .awaiting_tag             (u_intake.awaiting_head.tag),
     .awaiting_code            (u_intake.match_code_q)
 );
+
+bind tbs_readout_tracker tbs_readout_page_checker #(
+    .MAX_BURST(MAX_BURST)
+) u_page_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .aw_load          (aw_load),
+    .aw_sizing        (aw_loaded_q && !aw_sized_q),
+    .aw_load_carry    (aw_load_carry_q),
+    .payload_issue    (payload_issue),
+    .payload_last     (payload_last),
+    .payload_cross    (aw_step_low[PAGE_LOW_W]),
+    .payload_page     (aw_page),
+    .payload_page_next(aw_page_next_q),
+    .slot_page        (aw_slot_addr[AXI_ADDR_W-1:PAGE_LOW_W]),
+    .slot_page_next   (aw_slot_next_q),
+    .hdr_load         (hdr_load),
+    .header_issue     (header_issue),
+    .header_last      (header_last),
+    .header_cross     (hdr_step_low[PAGE_LOW_W]),
+    .header_page      (hdr_addr_q[AXI_ADDR_W-1:PAGE_LOW_W]),
+    .header_page_next (hdr_page_next_q)
+);
