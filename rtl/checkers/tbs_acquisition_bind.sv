@@ -27,3 +27,16 @@ bind tbs_acquisition tbs_acquisition_checker u_acquisition_checker (
     .lock_count                 (lock_count),
     .period_half_chips          (period_half_chips_q)
 );
+
+bind tbs_acquisition_energy tbs_acquisition_energy_checker #(
+    .SUM_W      (SUM_W),
+    .GROUP_LANES(GROUP_LANES),
+    .MAGNITUDE_W(MAGNITUDE_W)
+) u_energy_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .select_valid      (select_valid),
+    .select_group      (select_group),
+    .lanes_energy_sum_i(lanes_energy_sum_i),
+    .lanes_energy_sum_q(lanes_energy_sum_q)
+);
