@@ -20,6 +20,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 UNIT_TESTS = ROOT / "dv" / "mutants" / "unit_tests.txt"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
+NOTE = "# Deliberate one-line test bugs (mutants), each applied to a copy of the RTL only\n"
 UNITS = [
     "ingress", "derotator", "resampler", "codegen", "accumulator",
     "postcorr", "compressor", "readout", "control", "firstpath", "acquisition", "tracking",
@@ -163,7 +164,8 @@ def read_table():
     if not TABLE.exists():
         return []
     rows = []
-    for raw in TABLE.read_text().splitlines()[1:]:
+    lines = [raw for raw in TABLE.read_text().splitlines() if not raw.startswith("#")]
+    for raw in lines[1:]:
         if raw.strip():
             rows.append(dict(zip(COLUMNS, raw.split("\t"))))
     return rows
@@ -248,7 +250,7 @@ def main():
         sys.stdout.write(text)
         return 0
     if not TABLE.exists():
-        TABLE.write_text("\t".join(COLUMNS) + "\n")
+        TABLE.write_text(NOTE + "\t".join(COLUMNS) + "\n")
     with open(TABLE, "a") as table:
         table.write(text)
     return 0

@@ -30,7 +30,7 @@ KNOWN_ISSUE = "known issue"
 def read_table(path):
     if not path.exists():
         return []
-    lines = path.read_text().splitlines()
+    lines = [raw for raw in path.read_text().splitlines() if not raw.startswith("#")]
     if not lines or lines[0].split("\t") != COLUMNS:
         raise SystemExit(f"mutants: {path} must start with the header {COLUMNS}")
     rows = []
@@ -149,7 +149,9 @@ def follow(rows, path):
     """Bring the table's line numbers up to date with the RTL and name the lines that are gone."""
     moved, gone = moved_rows([row for row in rows if not row["status"].startswith("dropped")])
     numbers = {row["id"]: line for row, line in moved}
+    notes = [raw for raw in path.read_text().splitlines() if raw.startswith("#")]
     with open(path, "w") as table:
+        table.write("".join(note + "\n" for note in notes))
         table.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             if row["id"] in numbers:
