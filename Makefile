@@ -1,4 +1,4 @@
-# Tabernas-UWB build and verification targets. CI runs: make lint test elab mutants
+# Tabernas-UWB build and verification targets. CI runs: make lint test elab formal mutants
 
 TOP := tbs_top
 RTL_LIST := rtl/tbs_rtl.f
@@ -40,7 +40,7 @@ help:
 	@echo "make synth-U   synthesis of unit U alone, such as synth-tbs_derotator"
 	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
 	@echo "make study     first-path, Farrow, acquisition and tracking studies"
-	@echo "CI runs: make lint test elab mutants"
+	@echo "CI runs: make lint test elab formal mutants"
 
 check-tools:
 	@for tool in $(CI_TOOLS); do \
@@ -104,9 +104,11 @@ elab-top:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --ci -j $(JOBS)
 
-# Formal proofs
+# Formal proofs, three at a time
+FORMAL_JOBS ?= 3
+
 formal:
-	$(PYTHON) dv/formal/run_formal.py
+	$(PYTHON) dv/formal/run_formal.py -j $(FORMAL_JOBS)
 
 # Coverage (Verilator)
 coverage:

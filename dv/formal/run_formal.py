@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
 """Run every dv/formal/*.sby and fail on any proof that fails, errs or is left undecided."""
 
+import argparse
+import concurrent.futures
 import os
 import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -14,51 +17,78 @@ BUILD = ROOT / "build" / "formal"
 TIME_LIMIT_S = 1800
 
 
+def run_proof(job):
+    """Run one .sby file; returns its status line and whether it passed."""
+    start = time.monotonic()
+    folder = BUILD / job.stem
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    prefix = folder / "run"
+    log = BUILD / f"{job.stem}.log"
+    with open(log, "w") as stream:
+        process = subprocess.Popen(["sby", "-f", "--prefix", str(prefix), job.name], cwd=FORMAL,
+                                   stdout=stream, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            returncode = process.wait(timeout=TIME_LIMIT_S)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            returncode = None
+
+    # One work folder per task, or one for a file without tasks
+    statuses = {}
+    for task in sorted(folder.glob("run*")):
+        status_file = task / "status"
+        if task.is_dir() and status_file.exists():
+            words = status_file.read_text().split()
+            statuses[task.name] = words[0] if words else "EMPTY"
+    if returncode is None:
+        status = f"TIMEOUT after {TIME_LIMIT_S} s"
+    elif not statuses:
+        status = f"ERROR (exit {returncode}, no status)"
+    elif any(value != "PASS" for value in statuses.values()):
+        status = ", ".join(f"{name} {value}" for name, value in statuses.items() if value != "PASS")
+    elif returncode != 0:
+        status = f"ERROR (exit {returncode})"
+    else:
+        status = "PASS"
+    tasks = f" ({len(statuses)} tasks)" if len(statuses) > 1 else ""
+    minutes = (time.monotonic() - start) / 60
+    line = f"{status:<8}{job.name}{tasks}  {minutes:.1f} min  ({log.relative_to(ROOT)})"
+    return line, status == "PASS"
+
+
 def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("-j", "--jobs", type=int, default=3, help="proofs run at once")
+    parser.add_argument("proofs", nargs="*", help="these .sby files only (by name, such as tbs_fifo)")
+    args = parser.parse_args()
+
+    missing = [tool for tool in ("sby", "yosys") if shutil.which(tool) is None]
+    if missing:
+        print(f"formal: {' and '.join(missing)} not found, so no proof can run")
+        return 1
     jobs = sorted(FORMAL.glob("*.sby"))
+    if args.proofs:
+        unknown = sorted(set(args.proofs) - {job.stem for job in jobs})
+        if unknown:
+            print(f"formal: no proof named {', '.join(unknown)}")
+            return 1
+        jobs = [job for job in jobs if job.stem in args.proofs]
     if not jobs:
         print("formal: no proof in dv/formal")
         return 1
     BUILD.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
     failed = 0
-    for job in jobs:
-        folder = BUILD / job.stem
-        if folder.exists():
-            shutil.rmtree(folder)
-        folder.mkdir(parents=True)
-        prefix = folder / "run"
-        log = BUILD / f"{job.stem}.log"
-        with open(log, "w") as stream:
-            process = subprocess.Popen(["sby", "-f", "--prefix", str(prefix), job.name], cwd=FORMAL,
-                                       stdout=stream, stderr=subprocess.STDOUT,
-                                       start_new_session=True)
-            try:
-                returncode = process.wait(timeout=TIME_LIMIT_S)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                returncode = None
-
-        # One work folder per task, or one for a file without tasks
-        statuses = {}
-        for task in sorted(folder.glob("run*")):
-            status_file = task / "status"
-            if task.is_dir() and status_file.exists():
-                statuses[task.name] = status_file.read_text().split()[0]
-        if returncode is None:
-            status = f"TIMEOUT after {TIME_LIMIT_S} s"
-        elif not statuses:
-            status = f"ERROR (exit {returncode}, no status)"
-        elif any(value != "PASS" for value in statuses.values()):
-            status = ", ".join(f"{name} {value}" for name, value in statuses.items() if value != "PASS")
-        elif returncode != 0:
-            status = f"ERROR (exit {returncode})"
-        else:
-            status = "PASS"
-        tasks = f" ({len(statuses)} tasks)" if len(statuses) > 1 else ""
-        print(f"{status:<8}{job.name}{tasks}  ({log.relative_to(ROOT)})")
-        failed += status != "PASS"
-    print(f"{len(jobs) - failed} proved, {failed} failed or undecided")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for line, passed in pool.map(run_proof, jobs):
+            print(line, flush=True)
+            failed += not passed
+    minutes = (time.monotonic() - start) / 60
+    print(f"{len(jobs) - failed} proved, {failed} failed or undecided, {minutes:.1f} min")
     return 1 if failed else 0
 
 
