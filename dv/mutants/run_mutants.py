@@ -12,6 +12,7 @@ import json
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -195,12 +196,17 @@ def main():
         return 1
 
     # The tests must pass on the unchanged RTL first
+    def run_baseline(test):
+        return test, judge(run_test(test, None, BUILD / "baseline" / test.replace(":", "_")))
+
+    start = time.monotonic()
     baseline = {}
-    for test in sorted({row["test"] for row in selected}):
-        outcomes = run_test(test, None, BUILD / "baseline" / test.replace(":", "_"))
-        verdict, detail = judge(outcomes)
-        baseline[test] = verdict == "survived"
-        print(f"baseline {test}: {'passes' if baseline[test] else 'FAILS (' + detail + ')'}")
+    tests = sorted({row["test"] for row in selected})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, (verdict, detail) in pool.map(run_baseline, tests):
+            baseline[test] = verdict == "survived"
+            print(f"baseline {test}: {'passes' if baseline[test] else 'FAILS (' + detail + ')'}",
+                  flush=True)
 
     results = []
     runnable = [row for row in selected if baseline[row["test"]]]
@@ -229,7 +235,8 @@ def main():
              if verdict != "killed" and row["status"].startswith(KNOWN_ISSUE)]
     if known:
         print(f"known issues: {', '.join(known)} not killed")
-    print(f"{killed} killed, {survived} survived, {other} not killed")
+    minutes = (time.monotonic() - start) / 60
+    print(f"{killed} killed, {survived} survived, {other} not killed, {minutes:.1f} min")
     return 0 if killed + len(known) == len(results) else 1
 
 
