@@ -280,8 +280,8 @@ module tbs_accumulator_checker
     // Words reached since the last take belong to the next capture
     touched_after_release_a :
     assert property (@(posedge clk) disable iff (!armed)
-        ((|touched_q[b]) || wrap_touched_q[b] |-> !held_q[b])
-        and (released_q[b] |-> !(|touched_q[b]) && !wrap_touched_q[b]))
+        (!((|touched_q[b]) || wrap_touched_q[b]) || !held_q[b])
+        && (!released_q[b] || (!(|touched_q[b]) && !wrap_touched_q[b])))
     else $error("tbs_accumulator: buffer %0d reached by accumulation while held", b);
   end
 
@@ -289,9 +289,9 @@ module tbs_accumulator_checker
   // first chip arrives
   accumulating_owns_a :
   assert property (@(posedge clk) disable iff (!armed)
-      (accepted |-> !buffer_correlate[accepted_buffer])
-      and (chip_accept_s0[0] |-> !buffer_correlate[chip_buffer_s0[0]] || released[chip_buffer_s0[0]])
-      and (chip_accept_s0[1] |-> !buffer_correlate[chip_buffer_s0[1]] || released[chip_buffer_s0[1]]))
+      (!accepted || !buffer_correlate[accepted_buffer])
+      && (!chip_accept_s0[0] || !buffer_correlate[chip_buffer_s0[0]] || released[chip_buffer_s0[0]])
+      && (!chip_accept_s0[1] || !buffer_correlate[chip_buffer_s0[1]] || released[chip_buffer_s0[1]]))
   else $error("tbs_accumulator: chip accumulated into a buffer in CORRELATE");
 
   // Jobs: offered from the cycle after the hand-over, held until taken, in hand-over order

@@ -275,8 +275,8 @@ module tbs_postcorr_checker
 
   loads_bounded_a :
   assert property (@(posedge clk) disable iff (!armed)
-      ((swap || flush) |-> (loads_q != '0)) and (load_accept |-> (loads_q != 2'd2))
-      and !(swap && flush))
+      (!(swap || flush) || (loads_q != '0)) && (!load_accept || (loads_q != 2'd2))
+      && !(swap && flush))
   else $error("tbs_postcorr: %0d code loads outstanding", loads_q);
 
   flush_keeps_swap_a :

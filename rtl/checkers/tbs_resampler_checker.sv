@@ -336,13 +336,13 @@ module tbs_resampler_checker
 
   mark_entry_a :
   assert property (@(posedge clk) disable iff (!armed)
-      (resampler_accumulator_valid[0] && out_mark_only[0] |->
-       resampler_accumulator_chip[0].capture_end &&
-       resampler_accumulator_chip[0].ontime == '0 && resampler_accumulator_chip[0].midchip == '0)
-      and
-      (resampler_accumulator_valid[1] && out_mark_only[1] |->
-       resampler_accumulator_chip[1].capture_end &&
-       resampler_accumulator_chip[1].ontime == '0 && resampler_accumulator_chip[1].midchip == '0))
+      (!(resampler_accumulator_valid[0] && out_mark_only[0]) ||
+       (resampler_accumulator_chip[0].capture_end &&
+        resampler_accumulator_chip[0].ontime == '0 && resampler_accumulator_chip[0].midchip == '0))
+      &&
+      (!(resampler_accumulator_valid[1] && out_mark_only[1]) ||
+       (resampler_accumulator_chip[1].capture_end &&
+        resampler_accumulator_chip[1].ontime == '0 && resampler_accumulator_chip[1].midchip == '0)))
   else $error("tbs_resampler: spare end entry carries data or no end mark");
 
   // Every capture end that entered reaches the accumulator once, slipped or not
@@ -358,9 +358,9 @@ module tbs_resampler_checker
   // Slip log
   slip_on_unit_a :
   assert property (@(posedge clk) disable iff (!armed)
-      (slip_valid[0] |-> lanes[0].valid && lanes[0].keep && lanes[0].unit_first) and
-      (slip_valid[1] |-> lanes[1].valid && lanes[1].keep && lanes[1].unit_first) and
-      (slip_valid[2] |-> lanes[2].valid && lanes[2].keep && lanes[2].unit_first))
+      (!slip_valid[0] || (lanes[0].valid && lanes[0].keep && lanes[0].unit_first)) &&
+      (!slip_valid[1] || (lanes[1].valid && lanes[1].keep && lanes[1].unit_first)) &&
+      (!slip_valid[2] || (lanes[2].valid && lanes[2].keep && lanes[2].unit_first)))
   else $error("tbs_resampler: slip logged on a chip that starts no kept unit");
 
   slip_logged_in_order_a :
