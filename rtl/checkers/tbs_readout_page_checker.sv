@@ -81,7 +81,10 @@ module tbs_readout_page_checker
   payload_crossings_apart_a :
   assert property (@(posedge clk) disable iff (!armed) payload_issue && payload_cross
       && payload_crossed_q |-> 32'(payload_bursts_q) + 1 >= SPACING)
-  else $error("readout: payload page crossed %0d bursts after the last", payload_bursts_q + 1);
+  else
+    $error(
+        "readout: payload page crossed %0d bursts after the last", $sampled(payload_bursts_q) + 1
+    );
 
   // The next page registered a cycle ahead is the right one wherever it is taken
   payload_next_page_a :
