@@ -36,7 +36,8 @@ CAPTURE_CFG_FIELDS = [
 ]
 CAPTURE_STATUS_FIELDS = [
     ("sequence_number", 32), ("timestamp", 64), ("periods_done", 17), ("slip_count", 16),
-    ("clip_count", 32), ("dropped_before", 16), ("lock_lost", 1), ("sample_gap", 1), ("ended", 1),
+    ("clip_count", 32), ("dropped_before", 16), ("missed_periods", 15), ("miss_run", 1),
+    ("lock_lost", 1), ("sample_gap", 1), ("ended", 1),
 ]
 NOISE_FIELDS = [("tag", 3), ("code", 2), ("mean", 72)]
 TOA_FIELDS = [("tag", 3), ("code", 2), ("computed", 1), ("toa", 64)]
