@@ -29,6 +29,18 @@ module tbs_ram_1r1w_checker #(
     end
   end
 
+  // Checks begin once the RAM has been idle
+  // The RAM has no reset, and a reset that is already low when the simulation starts makes no
+  // falling edge, so the logic that drives the RAM may only take it at a clock edge, with random
+  // enables before. Nothing is checked until an edge has seen both enables low.
+  bit idle_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (write_enable === 1'b0 && read_enable === 1'b0) begin
+      idle_seen <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (write_enable === 1'b1 && 32'(write_addr) < DEPTH) begin
       shadow[write_addr]  <= write_data;
@@ -46,31 +58,31 @@ module tbs_ram_1r1w_checker #(
 
   // Known controls
   enables_known_a :
-  assert property (@(posedge clk) !$isunknown({write_enable, read_enable}))
+  assert property (@(posedge clk) disable iff (!idle_seen) !$isunknown({write_enable, read_enable}))
   else $error("tbs_ram_1r1w: unknown write_enable or read_enable");
 
   write_addr_known_a :
-  assert property (@(posedge clk) write_enable |-> !$isunknown(write_addr))
+  assert property (@(posedge clk) disable iff (!idle_seen) write_enable |-> !$isunknown(write_addr))
   else $error("tbs_ram_1r1w: write with an unknown address");
 
   read_addr_known_a :
-  assert property (@(posedge clk) read_enable |-> !$isunknown(read_addr))
+  assert property (@(posedge clk) disable iff (!idle_seen) read_enable |-> !$isunknown(read_addr))
   else $error("tbs_ram_1r1w: read with an unknown address");
 
   // Addresses below DEPTH
   // A depth that is not a power of two leaves address codes past the last word, where the flop
   // array would drop a write and return nothing defined on a read.
   write_addr_in_range_a :
-  assert property (@(posedge clk) write_enable |-> 32'(write_addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!idle_seen) write_enable |-> 32'(write_addr) < DEPTH)
   else $error("tbs_ram_1r1w: write address %0d past depth %0d", write_addr, DEPTH);
 
   read_addr_in_range_a :
-  assert property (@(posedge clk) read_enable |-> 32'(read_addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!idle_seen) read_enable |-> 32'(read_addr) < DEPTH)
   else $error("tbs_ram_1r1w: read address %0d past depth %0d", read_addr, DEPTH);
 
   // Read data, old word on a collision, held between reads
   read_data_matches_a :
-  assert property (@(posedge clk) expect_valid |-> read_data === expect_data)
+  assert property (@(posedge clk) disable iff (!idle_seen) expect_valid |-> read_data === expect_data)
   else $error("tbs_ram_1r1w: read data %h, expected %h", read_data, expect_data);
 
 endmodule
