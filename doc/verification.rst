@@ -590,6 +590,179 @@ Design-review findings
      -
      - make test
 
+Formal proofs
+-------------
+
+SymbiYosys proves the properties that simulation misses most easily, at the smallest sizes
+where requests collide. Each proof drives the unit from a harness in ``dv/formal`` whose free
+inputs make every legal input sequence, and every property it proves is also written as a
+concurrent assertion in the unit's bound checker, so that it runs in every simulation as well.
+``make formal`` runs the four proofs three at a time, and a proof that fails, errs, times out
+(30 minutes) or is left undecided fails the target. The harnesses, engines and the reasoning
+behind each depth are described in ``dv/formal/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 20 24
+
+   * - proof
+     - property
+     - depth
+     - checker assertions
+   * - ``tbs_fifo``
+     - count, bound and order of a four-word FIFO
+     - unbounded (PDR)
+     - ``count_follows_handshakes_a``, ``count_bounded_a``, ``empty_not_valid_a``
+   * - ``accumulator_ownership``
+     - one owner per buffer, and both per-bin orders between the accumulator's writes and
+       the correlator's reads and clears, at four pairs a bank
+     - unbounded (k-induction at 12)
+     - ``one_owner_a``, ``read_after_last_write_a``, ``first_write_after_clear_a`` and the
+       ownership group of the accumulator checker
+   * - ``resampler_elastic``
+     - at four chips and N = 4: no two chips of one bank in a cycle, no chip duplicated,
+       reordered or invented, spare end entries empty, every capture end delivered once
+       within nine cycles
+     - unbounded (PDR)
+     - ``pair_banks_differ_a``, ``first_chip_expected_a``, ``second_chip_expected_a``,
+       ``mark_entry_a``, ``ends_not_invented_a``, ``ends_delivered_a``
+   * -
+     - every kept chip outside a logged slip unit leaves within nine cycles
+     - bounded, 16 cycles
+     - ``expected_chips_leave_a``
+   * - ``readout_publication``
+     - the producer index passes a record only after every B response of it and of all
+       earlier records, headers only after their payload responses, no write into a slot
+       that software owns, with two records
+     - bounded, 34 cycles
+     - ``publish_after_responses_a``, ``header_after_payload_a``,
+       ``no_write_to_owned_slot_a``, ``producer_steps_a``
+
+Two proofs are bounded, each after two attempts at an unbounded one. The elastic buffer's
+chip departure bound took PDR past 40 minutes without an answer, and k-induction at depth 24
+gave none in 20 minutes, so it is checked for 16 cycles from reset.
+In that depth the buffer fills in three cycles and every chip that enters in the first seven
+cycles is followed to its departure. The readout proof did not converge under PDR in 45
+minutes, and k-induction at depth 20 passed its base case but did not finish the induction
+step in 15 minutes. Its 34 cycles hold two whole records, every order in which their bursts and B
+responses can finish, and either record failing its payload or its header. Later records meet
+in the same ways with the pointers, IDs and slots shifted, and the ID and ring wrap-around are
+left to the readout tests.
+
+Two timing arguments are asserted in simulation only. The readout takes the next 4 KB page
+from a register formed a cycle earlier, which is safe because a payload's page crossings are
+at least 16 bursts apart and a header crosses at most once
+(``tbs_readout_page_checker``). The acquisition keeps 14 bits of each segment sum's
+magnitude, because the ingress clamp holds a 31-chip sum within 31 x 511
+(``tbs_acquisition_energy_checker``).
+
+Every checker holds its assertions until it has seen a reset, because a simulation may start
+with a clock edge before the testbench drives reset. Checkers join terms with boolean operators
+rather than a property-level ``and``, which Verilator checks without the ``disable iff``.
+
+Mutation testing
+----------------
+
+A mutant is a deliberate one-line bug in a copy of the RTL, and a test must notice it. The
+lines were drawn with ``shuf`` across the units, half from control logic and half from the
+datapath, and each got one fault from a fixed list of operators. The table
+(``dv/mutants/mutants.tsv``) keeps the old line, the new line and the test that must catch it,
+and it was committed before any run. ``make mutants`` runs every row of the units in CI, each
+on its own copy, after checking that each named test passes on the unchanged RTL. A mutant is
+killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
+a wall-clock time-out.
+
+Forty-seven rows have been drawn. Three left the table (two lines are gone and one mutant
+does not build), and of the 44 that remain, 22 are control lines by the drawing script's rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 12 10 52
+
+   * - unit
+     - rows
+     - control
+     - killed
+     - not killed
+   * - ingress
+     - 2
+     - 1
+     - 2
+     -
+   * - derotator
+     - 2
+     - 1
+     - 2
+     -
+   * - resampler
+     - 7
+     - 3
+     - 7
+     -
+   * - code generator
+     - 2
+     - 1
+     - 1
+     - M016 survives (known issue)
+   * - accumulator
+     - 2
+     - 1
+     - 2
+     -
+   * - post-correlator
+     - 4
+     - 3
+     - 4
+     -
+   * - compressor
+     - 2
+     - 1
+     - 2
+     -
+   * - readout
+     - 2
+     - 1
+     - 2
+     -
+   * - control
+     - 4
+     - 3
+     - 4
+     -
+   * - first-path estimator
+     - 9
+     - 3
+     - 7
+     - M008 and M015 waived
+   * - acquisition
+     - 4
+     - 2
+     - 3
+     - M032 survives (known issue)
+   * - tracking
+     - 4
+     - 2
+     - 4
+     -
+
+M016 lowers the code memory's urgent read priority, so an engine that is short of chips no
+longer goes ahead of one that merely holds less than a word. That only changes which engine
+is served first, and restart latencies move by a cycle or two either way. We drove 60 random
+restarts of one, several or all memory engines beside others streaming at their top rates
+(``codegen_contention``), and no specified bound tells the mutant from the design. The same
+test shows the design itself missing the specified restart latency in that case, so it is a
+known issue. M032 changes only the reset value of a load strobe in the acquisition, and every
+run start reloads the strobe's targets before a dwell reads them. eqy proves each partition
+from any matched state, so it never sees the reset that makes the mutant harmless, and mcy is
+not available here. M008 and M015 are waived with the reasons in the table.
+
+The mutants ran in two parts on a shared machine with about 35 processes competing for 8
+cores, two runs at a time: every unit but the first-path estimator in 13.1 minutes, and the
+first-path estimator's baseline and seven mutants in 9.1 minutes. The runs added up to about
+41 minutes and none took longer than 2.8 minutes, so ``make mutants``, which runs one per
+core, should take about six minutes on 8 free cores. That figure is an estimate and was not
+measured.
+
 Cover points
 ------------
 

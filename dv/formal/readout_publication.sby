@@ -14,7 +14,9 @@
 # pointers, burst IDs and ring slots shifted. Left to simulation: the burst ID coming round past
 # 16 with bursts outstanding and the ring wrapping past its last slot (readout tests
 # slow_responses_wrap_ids, ring_full_discards and ring_wraps_address_space).
-# abc pdr did not converge on this harness in 45 minutes, so the proof stays bounded.
+# abc pdr did not converge on this harness in 45 minutes, and k-induction (smtbmc, depth 20)
+# passed its base case but had not finished the induction step after 15 minutes, so the proof
+# stays bounded.
 [tasks]
 bmc
 cover
