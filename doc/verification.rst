@@ -657,7 +657,8 @@ magnitude, because the ingress clamp holds a 31-chip sum within 31 x 511
 (``tbs_acquisition_energy_checker``).
 
 Every checker holds its assertions until it has seen a reset, because a simulation may start
-with a clock edge before the testbench drives reset. Checkers join terms with boolean operators
+with a clock edge before the testbench drives reset. The RAM wrapper has no reset, so its
+checker waits instead for an edge with both enables low. Checkers join terms with boolean operators
 rather than a property-level ``and``, which Verilator checks without the ``disable iff``.
 
 Mutation testing
