@@ -409,11 +409,11 @@ module tbs_accumulator_checker
       accumulator_control_correlating == (|buffer_correlate))
   else $error("tbs_accumulator: correlating output disagrees with the buffers");
 
-  // The simulation's first clock edge is left out. A reset that is already low when the
-  // simulation starts has had no falling edge, so the flops only take it at that edge.
+  // Checked from the first reset the checker has seen. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
   assert property (@(posedge clk)
-      ##1 !rst_n |-> !accumulator_control_ready && !accumulator_postcorr_job_valid
+      reset_seen_q && !rst_n |-> !accumulator_control_ready && !accumulator_postcorr_job_valid
                  && !accumulator_postcorr_read_valid && !accumulator_control_dropped_valid
                  && !accumulator_control_correlating && !accumulator_control_clean)
   else $error("tbs_accumulator: outputs active during reset");

@@ -75,10 +75,10 @@ module tbs_beat_checker
   else $error("%s: chip sample at -512", UNIT);
 
   // Reset
-  // The simulation's first clock edge is left out. A reset that is already low when the
-  // simulation starts has had no falling edge, so the flops only take it at that edge.
+  // Checked from the first reset the checker has seen. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) ##1 !rst_n |-> !beat.valid && !beat.run_start)
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !beat.valid && !beat.run_start)
   else $error("%s: beat valid or run start during reset", UNIT);
 
 endmodule

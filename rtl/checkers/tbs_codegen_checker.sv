@@ -160,10 +160,10 @@ module tbs_codegen_checker
   else $error("tbs_codegen: control read waited %0d cycles", control_wait_q);
 
   // Reset
-  // The simulation's first clock edge is left out. A reset that is already low when the
-  // simulation starts has had no falling edge, so the flops only take it at that edge.
+  // Checked from the first reset the checker has seen. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) ##1 !rst_n |-> engine_valid == '0 && !codegen_control_mem_rvalid)
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> engine_valid == '0 && !codegen_control_mem_rvalid)
   else $error("tbs_codegen: valid output during reset");
 
 endmodule

@@ -61,10 +61,10 @@ module tbs_compressor_checker
   else $error("tbs_compressor: unknown beat while valid");
 
   // Nothing is offered or taken in reset
-  // The simulation's first clock edge is left out. A reset that is already low when the
-  // simulation starts has had no falling edge, so the flops only take it at that edge.
+  // Checked from the first reset the checker has seen. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) ##1 !rst_n |-> !compressor_readout_valid && !compressor_postcorr_ready
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !compressor_readout_valid && !compressor_postcorr_ready
       && !compressor_firstpath_noise_valid)
   else $error("tbs_compressor: handshake open during reset");
 

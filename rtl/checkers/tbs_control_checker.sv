@@ -71,10 +71,10 @@ module tbs_control_checker
   assign armed = rst_n && reset_seen_q;
 
   // Nothing is accepted or offered during reset
-  // The simulation's first clock edge is left out. A reset that is already low when the
-  // simulation starts has had no falling edge, so the flops only take it at that edge.
+  // Checked from the first reset the checker has seen. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   reset_quiet_a :
-  assert property (@(posedge clk) ##1 !rst_n |->
+  assert property (@(posedge clk) reset_seen_q && !rst_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready &&
       !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("tbs_control: bus port active or irq high during reset");

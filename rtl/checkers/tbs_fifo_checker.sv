@@ -71,10 +71,10 @@ module tbs_fifo_checker #(
   else $error("tbs_fifo: unknown pop_data while pop_valid");
 
   // Nothing moves in reset
-  // The simulation's first clock edge is left out. A reset that is already low when the
-  // simulation starts has had no falling edge, so the flops only take it at that edge.
+  // Checked from the first reset the checker has seen. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) ##1 !rst_n |-> !push_ready && !pop_valid && count == '0)
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !push_ready && !pop_valid && count == '0)
   else $error("tbs_fifo: handshake open during reset");
 
   // Occupancy

@@ -78,10 +78,10 @@ module tbs_firstpath_checker
   ))
   else $error("tbs_firstpath: unknown TOA while valid");
 
-  // The simulation's first clock edge is left out. A reset that is already low when the
-  // simulation starts has had no falling edge, so the flops only take it at that edge.
+  // Checked from the first reset the checker has seen. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) ##1 !rst_n |-> !firstpath_readout_valid)
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !firstpath_readout_valid)
   else $error("tbs_firstpath: result during reset");
 
   // Tap pairs start at an even tap

@@ -101,11 +101,11 @@ module tbs_postcorr_checker
   else $error("tbs_postcorr: job offer withdrawn or changed before it was taken");
 
   // Nothing moves in reset
-  // The simulation's first clock edge is left out. A reset that is already low when the
-  // simulation starts has had no falling edge, so the flops only take it at that edge.
+  // Checked from the first reset the checker has seen. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   quiet_in_reset_a :
   assert property (@(posedge clk)
-      ##1 !rst_n |-> !postcorr_accumulator_job_ready && !postcorr_accumulator_read_valid
+      reset_seen_q && !rst_n |-> !postcorr_accumulator_job_ready && !postcorr_accumulator_read_valid
       && !postcorr_accumulator_release_valid && !postcorr_compressor_valid
       && !postcorr_codegen_main_restart && !postcorr_codegen_shadow_restart
       && (postcorr_codegen_main_take == '0) && (postcorr_codegen_shadow_take == '0))

@@ -79,10 +79,10 @@ module tbs_readout_checker
   assign b_fire  = m_axi_bvalid && m_axi_bready;
 
   // Nothing moves in reset
-  // The simulation's first clock edge is left out. A reset that is already low when the
-  // simulation starts has had no falling edge, so the flops only take it at that edge.
+  // Checked from the first reset the checker has seen. A reset that is already low when the
+  // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) ##1 !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready
       && !readout_compressor_ready && !readout_control_published && !readout_control_release.valid)
   else $error("tbs_readout: handshake or event during reset");
 
