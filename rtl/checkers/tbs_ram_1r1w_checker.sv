@@ -32,11 +32,11 @@ module tbs_ram_1r1w_checker #(
   // Checks begin once the RAM has been idle
   // The RAM has no reset, and a reset that is already low when the simulation starts makes no
   // falling edge, so the logic that drives the RAM may only take it at a clock edge, with random
-  // enables before. Nothing is checked until an edge has seen both enables low.
+  // enables before. Nothing is checked until an edge after time zero has seen both enables low.
   bit idle_seen = 1'b0;
 
   always @(posedge clk) begin
-    if (write_enable === 1'b0 && read_enable === 1'b0) begin
+    if (write_enable === 1'b0 && read_enable === 1'b0 && $time > 0) begin
       idle_seen <= 1'b1;
     end
   end
