@@ -67,6 +67,9 @@ module tbs_control_sequencer
   logic restarting_q;
   logic [31:0] remaining_base_q;
   logic [31:0] remaining_base_next;
+  logic [31:0] remaining_base_less;
+  logic [31:0] remaining_base_more;
+  logic [31:0] remaining_base_load;
   logic remaining_down_q;
   logic remaining_up_q;
   logic remaining_zero;
@@ -268,19 +271,38 @@ module tbs_control_sequencer
     end
   end
 
+  // Step of the base by one, up or down, with its carries from a prefix tree. It is written out
+  // because synthesis otherwise folds the late take and give into a ripple chain.
+  function automatic logic [31:0] step_by_one(input logic [31:0] value, input logic down);
+    logic [31:0] ones;
+    ones = down ? ~value : value;
+    for (int distance = 1; distance < 32; distance = distance * 2) begin
+      for (int bit_index = 31; bit_index >= distance; bit_index--) begin
+        ones[bit_index] = ones[bit_index] & ones[bit_index-distance];
+      end
+    end
+    return value ^ {ones[30:0], 1'b1};
+  endfunction
+
+  // A START comes from the bus write path late in the cycle, so the base is not loaded by it.
+  // Nothing steps the base in IDLE, so it follows the run settings there every cycle and holds
+  // the values of the START cycle when the run begins. In CLEAR it follows them until a START is
+  // held, which also keeps the values of the START cycle.
   always_comb begin
+    remaining_base_load = (regs_sequencer_run_kind == RUN_COUNTED) ?
+        regs_sequencer_capture_count : 32'd1;
     remaining_base_next = remaining_base_q;
-    if (run_load) begin
-      unique case (regs_sequencer_run_kind)
-        RUN_COUNTED: remaining_base_next = regs_sequencer_capture_count;
-        default: remaining_base_next = 32'd1;
-      endcase
+    if (state_q == SEQ_IDLE || (state_q == SEQ_CLEAR && !held_start_q)) begin
+      remaining_base_next = remaining_base_load;
     end else if (remaining_down_q) begin
-      remaining_base_next = remaining_base_q - 1'b1;
+      remaining_base_next = remaining_base_less;
     end else if (remaining_up_q) begin
-      remaining_base_next = remaining_base_q + 1'b1;
+      remaining_base_next = remaining_base_more;
     end
   end
+
+  assign remaining_base_less = step_by_one(remaining_base_q, 1'b1);
+  assign remaining_base_more = step_by_one(remaining_base_q, 1'b0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,7 +3,8 @@
 // Chips of the resampler's stream enter a small FIFO from the first aligned chip of code phase 0
 // on, and leave it paired with replica chips of slot 0, up to three a cycle while the replica is
 // valid. Each pair adds its prompt, early and late terms to the period sums, and the sums of
-// every complete period of N chips leave on fingers_loops_period.
+// every complete period of N chips leave on fingers_loops_period, with the capture of the
+// period's last chip.
 module tbs_tracking_fingers
   import tbs_pkg::*;
   import tbs_tracking_pkg::*;
@@ -19,7 +20,8 @@ module tbs_tracking_fingers
     input  code_chip_e      [CHIP_LANES-1:0] codegen_tracking_chip,
     input  logic                             codegen_tracking_valid,
     output logic                             fingers_loops_valid,
-    output period_fingers_t                  fingers_loops_period
+    output period_fingers_t                  fingers_loops_period,
+    output capture_mark_t                    fingers_loops_capture
 );
 
   localparam int unsigned PTR_W = $clog2(CHIP_FIFO_DEPTH);
@@ -27,8 +29,9 @@ module tbs_tracking_fingers
   localparam int unsigned LANE_W = 2;
 
   typedef struct packed {
-    chip_sample_t ontime;
-    chip_sample_t midchip;
+    chip_sample_t  ontime;
+    chip_sample_t  midchip;
+    capture_mark_t capture;
   } chip_pair_t;
 
   function automatic logic signed [TERM_W-1:0] signed_term(input logic signed [CHIP_W-1:0] value,
@@ -48,10 +51,16 @@ module tbs_tracking_fingers
   endfunction
 
   // Flush while disabled, and on a run start
-  logic clear;
-  logic enable_q;
+  // The clear comes late from control, so each register group gets a copy with gates of its own.
+  localparam int unsigned CLEAR_COPIES = 9;
+
+  logic                    clear;
+  (* dont_touch *)
+  logic [CLEAR_COPIES-1:0] clear_copy;
+  logic                    enable_q;
 
   assign clear = run_start || !enable;
+  assign clear_copy = {CLEAR_COPIES{clear}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,11 +100,11 @@ module tbs_tracking_fingers
       open_in_q <= 1'b0;
     end else begin
       chip_in_q <= resampler_tracking_chip;
-      open_in_q <= !clear;
+      open_in_q <= !clear_copy[0];
     end
   end
 
-  assign accept = open_in_q && !clear;
+  assign accept = open_in_q && !clear_copy[1];
 
   // Previous mid-chip value of the stream
   chip_sample_t last_midchip_q;
@@ -157,7 +166,7 @@ module tbs_tracking_fingers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_copy[2]) begin
       started_q <= 1'b0;
     end else if (start_found) begin
       started_q <= 1'b1;
@@ -176,7 +185,8 @@ module tbs_tracking_fingers
       if (lane_write[lane]) begin
         fifo_q[PTR_W'(write_ptr_q+PTR_W'(write_offset[lane]))] <= '{
             ontime: chip_in_q[lane].ontime,
-            midchip: chip_in_q[lane].midchip
+            midchip: chip_in_q[lane].midchip,
+            capture: chip_in_q[lane].capture
         };
       end
     end
@@ -187,7 +197,7 @@ module tbs_tracking_fingers
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
-    end else if (clear) begin
+    end else if (clear_copy[3]) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
@@ -201,20 +211,21 @@ module tbs_tracking_fingers
   // Pairing with the replica
   // A group of up to three chips may close one period and open the next, so each lane is
   // marked with the period it belongs to and the sums never wait at a boundary.
-  logic         [CODE_LEN_W-1:0] position_q;
-  logic         [CODE_LEN_W-1:0] chips_left;
-  logic                          period_last;
-  logic         [CHIP_LANES-1:0] lane_next;
-  chip_sample_t                  early_q;
-  chip_sample_t                  last_read_midchip;
-  chip_pair_t   [CHIP_LANES-1:0] read_pair;
-  chip_sample_t [CHIP_LANES-1:0] read_early;
+  logic          [CODE_LEN_W-1:0] position_q;
+  logic          [CODE_LEN_W-1:0] chips_left;
+  logic                           period_last;
+  logic          [CHIP_LANES-1:0] lane_next;
+  chip_sample_t                   early_q;
+  chip_sample_t                   last_read_midchip;
+  chip_pair_t    [CHIP_LANES-1:0] read_pair;
+  chip_sample_t  [CHIP_LANES-1:0] read_early;
+  capture_mark_t                  last_capture;
 
   assign chips_left = code_length - position_q;
 
   always_comb begin
     read_count = '0;
-    if (!clear && codegen_tracking_valid) begin
+    if (!clear_copy[4] && codegen_tracking_valid) begin
       read_count = count_q;
       if (read_count > COUNT_W'(CHIP_LANES)) begin
         read_count = COUNT_W'(CHIP_LANES);
@@ -240,11 +251,21 @@ module tbs_tracking_fingers
     end
   end
 
+  // Capture of the chip that closes the period
+  always_comb begin
+    last_capture = '0;
+    for (int lane = 0; lane < CHIP_LANES; lane++) begin
+      if (CODE_LEN_W'(lane + 1) == chips_left) begin
+        last_capture = read_pair[lane].capture;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
       early_q    <= '0;
-    end else if (clear) begin
+    end else if (clear_copy[5]) begin
       position_q <= '0;
     end else begin
       if (start_found) begin
@@ -261,18 +282,19 @@ module tbs_tracking_fingers
   end
 
   // Stage 1: terms
-  logic  [CHIP_LANES-1:0] term_valid_s1;
-  logic  [CHIP_LANES-1:0] term_next_s1;
-  logic                   last_s1;
-  term_t [CHIP_LANES-1:0] prompt_s1;
-  term_t [CHIP_LANES-1:0] early_s1;
-  term_t [CHIP_LANES-1:0] late_s1;
+  logic          [CHIP_LANES-1:0] term_valid_s1;
+  logic          [CHIP_LANES-1:0] term_next_s1;
+  logic                           last_s1;
+  capture_mark_t                  last_capture_s1;
+  term_t         [CHIP_LANES-1:0] prompt_s1;
+  term_t         [CHIP_LANES-1:0] early_s1;
+  term_t         [CHIP_LANES-1:0] late_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       term_valid_s1 <= '0;
       last_s1       <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_copy[6]) begin
       term_valid_s1 <= '0;
       last_s1       <= 1'b0;
     end else begin
@@ -280,6 +302,12 @@ module tbs_tracking_fingers
         term_valid_s1[lane] <= COUNT_W'(lane) < read_count;
       end
       last_s1 <= period_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (period_last) begin
+      last_capture_s1 <= last_capture;
     end
   end
 
@@ -295,6 +323,7 @@ module tbs_tracking_fingers
   // Stage 2: group sums, split at the period boundary
   logic            valid_s2;
   logic            last_s2;
+  capture_mark_t   last_capture_s2;
   period_fingers_t closing_s2;
   period_fingers_t opening_s2;
 
@@ -320,12 +349,18 @@ module tbs_tracking_fingers
     if (!rst_n) begin
       valid_s2 <= 1'b0;
       last_s2  <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_copy[7]) begin
       valid_s2 <= 1'b0;
       last_s2  <= 1'b0;
     end else begin
       valid_s2 <= term_valid_s1[0];
       last_s2  <= last_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_s1) begin
+      last_capture_s2 <= last_capture_s1;
     end
   end
 
@@ -359,7 +394,7 @@ module tbs_tracking_fingers
     if (!rst_n) begin
       running_q           <= '0;
       fingers_loops_valid <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_copy[8]) begin
       running_q           <= '0;
       fingers_loops_valid <= 1'b0;
     end else begin
@@ -372,7 +407,8 @@ module tbs_tracking_fingers
 
   always_ff @(posedge clk) begin
     if (valid_s2 && last_s2) begin
-      fingers_loops_period <= running_next;
+      fingers_loops_period  <= running_next;
+      fingers_loops_capture <= last_capture_s2;
     end
   end
 
