@@ -701,7 +701,7 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-Forty-seven rows have been drawn. Three left the table (two lines are gone and one mutant
+Forty-eight rows have been drawn. Four left the table (three lines are gone and one mutant
 does not build), and of the 44 that remain, 22 are control lines by the drawing script's rule.
 
 .. list-table::
@@ -785,7 +785,9 @@ run start reloads the strobe's targets before a dwell reads them. eqy proves eac
 from any matched state, so it never sees the reset that makes the mutant harmless, and mcy is
 not available here. M008 and M015 are waived with the reasons in the table.
 
-The mutants ran in two parts on a shared machine with about 35 processes competing for 8
+After the timing rework of several units, the derotator's two rows (M048 replacing M045,
+whose line is gone) and the resampler's seven were run again on the new RTL, and all nine
+were killed. The mutants ran in two parts on a shared machine with about 35 processes competing for 8
 cores, two runs at a time: every unit but the first-path estimator in 13.1 minutes, and the
 first-path estimator's baseline and seven mutants in 9.1 minutes. The runs added up to about
 41 minutes and none took longer than 2.8 minutes, so ``make mutants``, which runs one per
