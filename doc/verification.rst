@@ -785,14 +785,14 @@ run start reloads the strobe's targets before a dwell reads them. eqy proves eac
 from any matched state, so it never sees the reset that makes the mutant harmless, and mcy is
 not available here. M008 and M015 are waived with the reasons in the table.
 
-After the timing rework of several units, the derotator's two rows (M048 replacing M045,
-whose line is gone) and the resampler's seven were run again on the new RTL, and all nine
-were killed. The mutants ran in two parts on a shared machine with about 35 processes competing for 8
-cores, two runs at a time: every unit but the first-path estimator in 13.1 minutes, and the
-first-path estimator's baseline and seven mutants in 9.1 minutes. The runs added up to about
-41 minutes and none took longer than 2.8 minutes, so ``make mutants``, which runs one per
-core, should take about six minutes on 8 free cores. That figure is an estimate and was not
-measured.
+After the timing rework of several units, the derotator's two rows (M048 replacing M045, whose
+line is gone) and the resampler's seven were run again on the new RTL, and all nine were killed.
+Before the rework, the mutants ran in two parts on a shared machine with about 35 processes
+competing for 8 cores, two runs at a time: every unit but the first-path estimator in 13.1
+minutes, and the first-path estimator's baseline and seven mutants in 9.1 minutes. The runs
+added up to about 41 minutes and none took longer than 2.8 minutes, so ``make mutants``, which
+runs one per core, should take about six minutes on 8 free cores. That figure is an estimate and
+was not measured.
 
 Cover points
 ------------
