@@ -8,7 +8,8 @@ lint_off -rule SYNCASYNCNET
 // this build. Constants in the units' own packages are not waived.
 lint_off -rule UNUSEDPARAM -file "*/tbs_pkg.sv"
 
-// A checker starts its reset_seen_q or idle_seen flag at zero by declaration, because the flag
-// must hold before any reset has reached the checker. It is only ever set afterwards.
+// A checker starts its reset_seen_q, idle_seen or edges_seen_q flag at zero by declaration, because
+// the flag must hold before any reset has reached the checker. It only ever counts up afterwards.
 lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*reset_seen_q*"
 lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*idle_seen*"
+lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*edges_seen_q*"
