@@ -666,6 +666,11 @@ behind each depth are described in ``dv/formal/README.rst``.
      - ``publish_after_responses_a``, ``header_after_payload_a``,
        ``no_write_to_owned_slot_a``, ``producer_steps_a``
 
+The PDR task of the elastic-buffer proof passed in 9.4 minutes on the buffer as it was before
+its admission stage was added for timing. On the buffer with that stage, its bounded and cover
+tasks pass, but the PDR task had proved only two of its eleven properties after 11 minutes, and
+it has not been run to its end.
+
 Two proofs are bounded, each after two attempts at an unbounded one. The elastic buffer's
 chip departure bound took PDR past 40 minutes without an answer, and k-induction at depth 24
 gave none in 20 minutes, so it is checked for 16 cycles from reset.
@@ -942,3 +947,12 @@ final RTL (``top_acquisition_full`` with no false lock and 200 of 200 locks, eve
 to the model, and ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21), but
 ``make test-long`` was not run as a whole. ``make coverage`` runs every entry of ``make test``
 under Verilator (see Line and branch coverage).
+
+Every suite was also run under Verilator from a random initial state with the checkers bound,
+on the RTL from before the timing rework. At seed 11 every entry passed but the known issues
+(the unit suites before the last changes to the checkers' reset detection, the top-level
+suites after). At seed 12 the 58 top-level entries and every unit entry whose testbench was
+not changed by the rework passed but the known issues. The control, ingress, resampler and
+tracking entries there ran a reworked testbench against the older RTL, so their failures say
+nothing about either, and ``reset_sync`` fired at time zero, which its checker no longer does
+(it passes at seeds 5, 12 and 13). Seed 13 was not run. ``fifo_small`` now passes at seed 5.
