@@ -12,6 +12,22 @@ module tbs_derotator_checker
     input sample_beat_t                    derotator_resampler_beat
 );
 
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen, and
+  // edges at time zero do not count, because they only settle the starting values and reach
+  // each module's copy of the clock differently.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time > 0) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned LATENCY = 6;
   localparam int unsigned RAILS = 2 * SAMPLES_PER_CYCLE;
 
@@ -42,7 +58,7 @@ module tbs_derotator_checker
 
   // Fields that pass through
   pass_through_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       settled && derotator_resampler_beat.valid
       |-> derotator_resampler_beat.time_stamp == $past(
       in_time_stamp, LATENCY
@@ -53,13 +69,13 @@ module tbs_derotator_checker
 
   // The derotator takes the run's start phase from a register
   start_phase_settled_a :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_run_start |-> $stable(
+  assert property (@(posedge clk) disable iff (!armed) in_valid && in_run_start |-> $stable(
       carrier_phase
   ))
   else $error("tbs_derotator: carrier phase changed in the cycle before a run-start beat");
 
   clip_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       settled && derotator_resampler_beat.valid
       |-> derotator_resampler_beat.clip_count >= $past(
       in_clip_count, LATENCY
