@@ -1,4 +1,4 @@
-# Tabernas-UWB build and verification targets. CI runs: make lint test elab formal mutants
+# Tabernas-UWB build and verification targets. CI runs: make lint test elab coverage formal mutants
 
 TOP := tbs_top
 RTL_LIST := rtl/tbs_rtl.f

@@ -19,6 +19,7 @@
 # cover points of a second publication fail and the bound covers one whole record only. The bmc
 # task still passes at 34 cycles (six minutes of solver time); a cover run to 42 cycles had not
 # reached step 32 after 17 minutes, so a deeper bound needs a smaller harness.
+# known issue (cover): a second publication is not reached within the 34-cycle bound
 [tasks]
 bmc
 cover

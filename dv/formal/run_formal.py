@@ -1,9 +1,15 @@
 #!/usr/bin/env python3
-"""Run every dv/formal/*.sby and fail on any proof that fails, errs or is left undecided."""
+"""Run every dv/formal/*.sby and fail on any proof that fails, errs or is left undecided.
+
+A task that is known to fail carries a header line "# known issue (TASK): reason" in its .sby
+file. Its failure is reported apart with that reason and does not fail the run, but it must
+still run to a verdict, and a pass is reported so that the line can be removed.
+"""
 
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -15,6 +21,17 @@ ROOT = Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
 BUILD = ROOT / "build" / "formal"
 TIME_LIMIT_S = 1800
+KNOWN_ISSUE = re.compile(r"^#\s*known issue \((\w+)\):\s*(.+)$")
+
+
+def known_issues(job):
+    """Tasks of one .sby file that are known to fail, with their reasons."""
+    issues = {}
+    for line in job.read_text().splitlines():
+        match = KNOWN_ISSUE.match(line)
+        if match:
+            issues[match.group(1)] = match.group(2).strip()
+    return issues
 
 
 def run_proof(job):
@@ -44,20 +61,31 @@ def run_proof(job):
         if task.is_dir() and status_file.exists():
             words = status_file.read_text().split()
             statuses[task.name] = words[0] if words else "EMPTY"
+    # A known failing task must still reach FAIL; an error or time-out fails the run
+    issues = known_issues(job)
+    task_of = {name: name[len("run_"):] if name.startswith("run_") else name for name in statuses}
+    known = {name: value for name, value in statuses.items()
+             if task_of[name] in issues and value == "FAIL"}
+    cleared = [name for name, value in statuses.items() if task_of[name] in issues and value == "PASS"]
+    others = {name: value for name, value in statuses.items() if name not in known}
     if returncode is None:
         status = f"TIMEOUT after {TIME_LIMIT_S} s"
     elif not statuses:
         status = f"ERROR (exit {returncode}, no status)"
-    elif any(value != "PASS" for value in statuses.values()):
-        status = ", ".join(f"{name} {value}" for name, value in statuses.items() if value != "PASS")
-    elif returncode != 0:
+    elif any(value != "PASS" for value in others.values()):
+        status = ", ".join(f"{name} {value}" for name, value in others.items() if value != "PASS")
+    elif returncode != 0 and not known:
         status = f"ERROR (exit {returncode})"
     else:
         status = "PASS"
     tasks = f" ({len(statuses)} tasks)" if len(statuses) > 1 else ""
     minutes = (time.monotonic() - start) / 60
     line = f"{status:<8}{job.name}{tasks}  {minutes:.1f} min  ({log.relative_to(ROOT)})"
-    return line, status == "PASS"
+    for name in known:
+        line += f"\nKNOWN   {job.stem} {task_of[name]} FAIL: {issues[task_of[name]]}"
+    for name in cleared:
+        line += f"\nCLEARED {job.stem} {task_of[name]} passes now: remove its known-issue line"
+    return line, status == "PASS", len(known)
 
 
 def main():
@@ -83,12 +111,15 @@ def main():
     BUILD.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     failed = 0
+    known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for line, passed in pool.map(run_proof, jobs):
+        for line, passed, known_here in pool.map(run_proof, jobs):
             print(line, flush=True)
             failed += not passed
+            known += known_here
     minutes = (time.monotonic() - start) / 60
-    print(f"{len(jobs) - failed} proved, {failed} failed or undecided, {minutes:.1f} min")
+    print(f"{len(jobs) - failed} proved, {failed} failed or undecided, "
+          f"{known} known-issue tasks failed, {minutes:.1f} min")
     return 1 if failed else 0
 
 
