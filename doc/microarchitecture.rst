@@ -264,10 +264,10 @@ First-path results
 The compressor sends each code's integer noise mean (``noise_result_t``, the sum of the tap
 powers in the noise window shifted right by ``NOISE_LOG2``) to the first-path estimator no
 later than 64 cycles after the code's last tap transfer. The estimator answers every code
-of every capture with one ``toa_result_t``, in code order, with ``computed`` low when the
-capture is shorter than 200 chips, it had no room for the code, the noise mean did not come or
-an amplitude was out of range. The estimator reads the capture's period count and code length
-from the context at the code's first tap. It
+of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it had
+no room for the code (both snapshots held when the code's first tap arrived), the noise mean
+did not come or an amplitude was out of range. The estimator reads the code length from the
+context at the code's first tap. It
 answers captures the readout discards as well, so the readout matches results to captures by
 order and not by tag: each
 result goes to the oldest capture still missing results. The readout releases the context on

@@ -49,27 +49,6 @@ module tbs_firstpath_intake
       0
   };
   localparam int unsigned SNAP_IDX_W = $clog2(FP_SNAPSHOTS);
-  localparam int unsigned SHORT_PERIODS_W = $clog2(PERIODS_ANY_CODE);
-  localparam int unsigned SHORT_PERIODS = 2 ** SHORT_PERIODS_W;
-
-  typedef logic [SHORT_PERIODS-1:0][CODE_LEN_W-1:0] length_table_t;
-
-  // Shortest code of a long enough capture for each small period count
-  function automatic length_table_t shortest_codes();
-    shortest_codes[0] = '1;
-    for (int p = 1; p < int'(SHORT_PERIODS); p++) begin
-      shortest_codes[p] = CODE_LEN_W'((CAPTURE_CHIPS_MIN + p - 1) / p);
-    end
-  endfunction
-
-  localparam length_table_t SHORTEST_CODE = shortest_codes();
-
-  function automatic logic long_enough(input logic [PERIOD_W-1:0] periods,
-                                       input logic [CODE_LEN_W-1:0] length);
-    long_enough = (periods >= PERIOD_W'(SHORT_PERIODS))
-        || (length >= SHORTEST_CODE[periods[SHORT_PERIODS_W-1:0]]);
-  endfunction
-
   typedef struct packed {
     logic [BIN_IDX_W-1:0] index;
     logic upper_valid;
@@ -339,7 +318,6 @@ module tbs_firstpath_intake
   logic [1:0] run_lane_s8;
   logic [TOP_BITS_W-1:0] run_top_bits_s8;
   logic [BIN_IDX_W-1:0] run_index_s8;
-  logic long_capture_s8;
   stored_tap_t [IN_LANES-1:0] stored_s8;
   logic [SHIFT_W-1:0] run_shift;
 
@@ -360,9 +338,6 @@ module tbs_firstpath_intake
       run_lane_s8 <= run_s7.lane;
       run_top_bits_s8 <= run_s7.top_bits;
       run_index_s8 <= run_index_s7;
-      long_capture_s8 <= long_enough(
-          control_ctx_cfg[transfer_s7.tag].periods, control_ctx_cfg[transfer_s7.tag].code_length
-      );
       for (int l = 0; l < int'(IN_LANES); l++) begin
         stored_s8[l] <= '{
             shift: run_shift,
@@ -405,7 +380,7 @@ module tbs_firstpath_intake
   assign length_s8 = control_ctx_cfg[transfer_s8.tag].code_length;
   assign window_cfg_s8 = control_ctx_cfg[transfer_s8.tag].fp_window;
   assign window_chips = (window_cfg_s8 > 7'(WINDOW_MAX)) ? 7'(WINDOW_MAX) : window_cfg_s8;
-  assign computable = (length_s8 >= CODE_LEN_W'(CODE_MIN)) && long_capture_s8;
+  assign computable = length_s8 >= CODE_LEN_W'(CODE_MIN);
   assign keep_new = first_s8 && computable && snapshot_intake_free;
 
   logic [TAG_W-1:0] code_tag_q;

@@ -39,13 +39,6 @@ package tbs_firstpath_pkg;
   localparam int unsigned WINDOW_W = 7;
   // Shortest code the estimator answers. Windows longer than the code wrap round the CIR.
   localparam int unsigned CODE_MIN = 15;
-  // Codes of captures under 200 chips (P x N) are answered as not computed at once. A computed
-  // answer can come 1,200 cycles after the code's last tap, and only captures of 100 cycles or
-  // more keep that, the correlation and the record's bus round trips within the readout's 16
-  // records.
-  localparam int unsigned CAPTURE_CHIPS_MIN = 200;
-  // From this many periods on every code is long enough
-  localparam int unsigned PERIODS_ANY_CODE = (CAPTURE_CHIPS_MIN + CODE_MIN - 1) / CODE_MIN;
 
   // Working windows: 45 half-chip taps around a path, the path's tap in lane 22
   localparam int unsigned WIN_TAPS = 45;

@@ -34,7 +34,6 @@ bind tbs_firstpath tbs_firstpath_checker u_firstpath_checker (
     .scan_context_done(scan_context_done),
     .scan_context_found(scan_context_found),
     .intake_first(u_intake.first_s8),
-    .intake_periods(control_ctx_cfg[u_intake.transfer_s8.tag].periods),
     .intake_length(u_intake.length_s8),
     .snapshot_intake_free(snapshot_intake_free),
     .intake_order_valid(intake_order_valid),

@@ -35,7 +35,6 @@ module tbs_firstpath_checker
     input logic scan_context_done,
     input logic scan_context_found,
     input logic intake_first,
-    input logic [PERIOD_W-1:0] intake_periods,
     input logic [CODE_LEN_W-1:0] intake_length,
     input logic snapshot_intake_free,
     input logic intake_order_valid,
@@ -162,27 +161,16 @@ module tbs_firstpath_checker
       snapshot_free == '0 && intake_snapshot_start == 1'b0 && postcorr_firstpath_valid
       && postcorr_firstpath_index == '0);
 
-  // Short captures: no snapshot under 200 chips, and one whenever a longer capture finds room
-  localparam int unsigned CHIPS_W = PERIOD_W + CODE_LEN_W;
-
-  logic [CHIPS_W-1:0] intake_chips;
-
-  assign intake_chips = intake_periods * intake_length;
-
-  short_refused_a :
+  // Room is the only reason to refuse a code of 15 chips or more
+  room_kept_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      intake_first && intake_chips < CHIPS_W'(CAPTURE_CHIPS_MIN) |-> !intake_snapshot_start)
-  else $error("tbs_firstpath: snapshot for a capture under 200 chips");
+      intake_first && intake_length >= CODE_LEN_W'(CODE_MIN) && snapshot_intake_free
+      |-> intake_snapshot_start)
+  else $error("tbs_firstpath: code refused with a snapshot free");
 
-  long_kept_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      intake_first && intake_chips >= CHIPS_W'(CAPTURE_CHIPS_MIN)
-      && intake_length >= CODE_LEN_W'(CODE_MIN) && snapshot_intake_free |-> intake_snapshot_start)
-  else $error("tbs_firstpath: capture of 200 chips or more refused with a snapshot free");
-
-  short_refused_c :
+  room_refused_c :
   cover property (@(posedge clk) disable iff (!rst_n)
-      intake_first && intake_chips < CHIPS_W'(CAPTURE_CHIPS_MIN) && snapshot_intake_free);
+      intake_first && intake_length >= CODE_LEN_W'(CODE_MIN) && !snapshot_intake_free);
 
   // The order queue holds every code of the eight live captures, so it never refuses one
   order_room_a :

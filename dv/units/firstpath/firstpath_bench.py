@@ -18,8 +18,6 @@ TAP_W = 36
 CONTEXTS = 8
 WINDOW_MAX = 64
 CODE_MIN = 15
-# Codes of captures of fewer chips (P x N) are answered as not computed
-CAPTURE_CHIPS_MIN = 200
 TIME_MASK = (1 << 64) - 1
 
 # Packed layouts of tbs_pkg, first member in the most significant bits
@@ -36,7 +34,8 @@ CAPTURE_CFG_FIELDS = [
 ]
 CAPTURE_STATUS_FIELDS = [
     ("sequence_number", 32), ("timestamp", 64), ("periods_done", 17), ("slip_count", 16),
-    ("clip_count", 32), ("dropped_before", 16), ("lock_lost", 1), ("sample_gap", 1), ("ended", 1),
+    ("clip_count", 32), ("dropped_before", 16), ("missed_periods", 15), ("miss_run", 1),
+    ("lock_lost", 1), ("sample_gap", 1), ("ended", 1),
 ]
 NOISE_FIELDS = [("tag", 3), ("code", 2), ("mean", 72)]
 TOA_FIELDS = [("tag", 3), ("code", 2), ("computed", 1), ("toa", 64)]
@@ -96,7 +95,6 @@ class Code:
     noise_start: int = STUDY_NOISE_START
     noise_log2: int = STUDY_NOISE_LOG2
     periods: int = 64
-    capture_rule: bool = True
     truth: float = None
     label: str = ""
     tag: int = 0
@@ -115,8 +113,7 @@ class Code:
         self.noise_mean, _ = statistics(tap_i, tap_q, self.noise_start, self.noise_log2)
         # Window values above 64 act as 64; the model's estimator takes its window as given
         window = min(self.window, WINDOW_MAX)
-        if self.length < CODE_MIN or (self.capture_rule
-                                      and self.periods * self.length < CAPTURE_CHIPS_MIN):
+        if self.length < CODE_MIN:
             self.expected = None
             return
         estimator = FirstPathEstimator(factor=self.factor / 256.0, window_chips=window,
@@ -388,8 +385,8 @@ def check(bench, codes, log, require_all=True, results=None):
 
     A code the model gives a TOA must come back computed with exactly that TOA, unless it was
     skipped to keep up (allowed only without require_all). A code with no TOA expected (shorter
-    than 15 chips, in a capture of fewer than 200 chips, or given up on purpose by the test) must
-    come back not computed with a zero TOA.
+    than 15 chips, or given up on purpose by the test) must come back not computed with a zero
+    TOA.
     """
     results = bench.results if results is None else results
     wrong = []

@@ -5,8 +5,8 @@ import random
 import cocotb
 import numpy as np
 
-from firstpath_bench import (CAPTURE_CHIPS_MIN, STUDY_LENGTH, TIME_MASK, Bench, Code, check,
-                             clear_earlier_path, label_captures, random_code, study_code)
+from firstpath_bench import (STUDY_LENGTH, TIME_MASK, Bench, Code, check, clear_earlier_path,
+                             label_captures, random_code, study_code)
 from tbs_model import Channel, Config, Path, capture_chips, mseq_slot
 from tbs_model.channel import baseband
 from tbs_model.compress import statistics
@@ -14,8 +14,6 @@ from tbs_model.firstpath import FirstPathEstimator
 from tbs_model.pulse import raised_cosine
 
 TOLERANCE_CHIPS = 1.0 / 16.0
-# A refused code with nothing ahead of it leaves through the intake and the result order
-REFUSAL_LATENCY = 16
 RANGING_TARGET = 0.95
 
 
@@ -249,8 +247,8 @@ async def test_reset_mid_traffic(dut):
 @cocotb.test()
 async def test_short_codes(dut):
     """Codes of 15 to 39 chips, where the working windows hold the CIR more than once and a
-    removal reaches them through up to three images, with windows from 0 to over 64 chips. The
-    captures are long enough to be computed, half of them only just."""
+    removal reaches them through up to three images, with windows from 0 to over 64 chips. Half
+    of the captures are a single period."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(606)
@@ -264,10 +262,10 @@ async def test_short_codes(dut):
                                      window=int(rng.choice([4, 8, 16, 32, 64, 100])),
                                      factor=int(rng.choice([1024, 4000, 6144]))))
         codes.append(clear_earlier_path(rng, length))
-    # Every other capture has just enough periods to be computed
+    # Every other capture is a single period
     for number, code in enumerate(codes):
         if number // 2 % 2 == 0:
-            code.periods = -(-CAPTURE_CHIPS_MIN // code.length)
+            code.periods = 1
     label_captures(codes, 2, rng=random.Random(11))
     await bench.play(codes, rng, gap=600)
     await bench.drain(800)
@@ -395,16 +393,16 @@ async def test_phase_reference(dut):
 
 @cocotb.test()
 async def test_short_captures(dut):
-    """Codes of captures under 200 chips (P x N) are answered as not computed, at once and in
-    order, and codes of captures of 200 chips or more are computed: the pairs on each side of the
-    line for N = 15, 31, 99/100 and 199/200, period counts whose low bits alias a short count,
-    and the largest count."""
+    """Codes of short captures, each alone in the estimator, are all computed: N = 15 to 200 at
+    P = 1 and 2, the old 200-chip line on both sides, and period counts up to the largest. The
+    estimator refuses a code only when it has no room, so a code that finds it idle is always
+    answered with the model's TOA."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(1111)
-    cases = [(15, 13), (15, 14), (31, 6), (31, 7), (99, 2), (100, 2), (199, 1), (200, 1),
-             (15, 16), (15, 17), (15, 30), (15, 31), (17, 65536), (16, 12), (16, 13), (22, 9),
-             (23, 9), (40, 4), (40, 5), (67, 3), (67, 2)]
+    cases = [(15, 1), (15, 2), (16, 1), (17, 2), (23, 1), (31, 1), (31, 6), (31, 7), (40, 1),
+             (63, 2), (99, 2), (100, 2), (127, 1), (199, 1), (200, 1), (15, 13), (15, 14),
+             (15, 16), (17, 65536), (22, 9), (67, 2)]
     codes = []
     for length, periods in cases:
         code = random_code(rng, length, paths=int(rng.integers(1, 3)), snr_db=30.0, window=16,
@@ -416,12 +414,7 @@ async def test_short_captures(dut):
     sent_last = await bench.play(codes, rng, gap=1300)
     await bench.drain(1500)
     matched, _ = check(bench, codes, dut._log)
-    for number, code in enumerate(codes):
-        expected = code.periods * code.length >= CAPTURE_CHIPS_MIN
-        assert (number in matched) == expected, f"{code.label}: computed is {number in matched}"
-        if not expected:
-            waited = bench.results[number][0] - sent_last[number]
-            assert waited <= REFUSAL_LATENCY, f"{code.label}: refused {waited} cycles late"
-    dut._log.info(f"{len(codes)} codes on both sides of the 200-chip line, {len(matched)} "
-                  f"computed, short captures answered within {REFUSAL_LATENCY} cycles")
-
+    assert sorted(matched) == list(range(len(codes))), "a lone code was not computed"
+    waits = latency_report(dut._log, codes, matched, sent_last)
+    dut._log.info(f"{len(codes)} codes of short captures, each alone, all computed, worst "
+                  f"latency {max(waits)} cycles")

@@ -14,8 +14,6 @@ LATENCY_LONE_GAP = 1500
 LATENCY_CODES = 120
 LATENCY_GAP_MAX = 500
 LATENCY_BOUND = 1200
-READOUT_RECORDS = 16
-RECORD_ROUND_TRIPS = 140
 NOISE_LATEST = 64
 WINDOW_LONGEST = 64
 
@@ -31,7 +29,7 @@ def limit_periods(length, count):
     return 2 * count * ((length + 127) // 128)
 
 
-def limit_codes(rng, pyrng, length, capture_rule=True):
+def limit_codes(rng, pyrng, length):
     """Captures of K = 1..4 codes, three of each, with random paths, windows and thresholds, at
     the period count of the gap-free limit. The windows include ones longer than the code."""
     codes = []
@@ -45,7 +43,6 @@ def limit_codes(rng, pyrng, length, capture_rule=True):
                        for _ in range(count)]
             for code in capture:
                 code.periods = limit_periods(length, count)
-                code.capture_rule = capture_rule
             label_captures(capture, count, first_tag=tag, rng=pyrng)
             tag += 1
             codes += capture
@@ -66,14 +63,6 @@ def refused_without_cause(bench, codes, results, skipped):
     return wrong
 
 
-def readout_budget(code):
-    """Cycles from a code's last tap pair by which its answer must leave so that the record
-    publishes within the readout's 16 records: 16 captures of P x N / 2 cycles, less one capture
-    for the correlation and the round trips of the record's bursts."""
-    capture = code.periods * code.length // 2
-    return (READOUT_RECORDS - 1) * capture - RECORD_ROUND_TRIPS
-
-
 async def run_limit(dut, lengths, seed, require_all=True):
     bench = Bench(dut)
     await bench.start()
@@ -81,7 +70,7 @@ async def run_limit(dut, lengths, seed, require_all=True):
     pyrng = random.Random(seed)
     summary = []
     for length in lengths:
-        codes = limit_codes(rng, pyrng, length, capture_rule=not require_all or length > 128)
+        codes = limit_codes(rng, pyrng, length)
         start = len(bench.results)
         sent_last = await bench.play(codes, rng, gap=limit_gap(length))
         await bench.drain(2000)
@@ -91,20 +80,18 @@ async def run_limit(dut, lengths, seed, require_all=True):
         for number in wrong:
             dut._log.error(f"N = {length}: {codes[number].label} refused with room to spare")
         assert not wrong, f"N = {length}: {len(wrong)} codes refused with room to spare"
-        late = [n for n in range(len(codes))
-                if results[n][0] - sent_last[n] > readout_budget(codes[n])]
+        late = [n for n in range(len(codes)) if results[n][0] - sent_last[n] > LATENCY_BOUND]
         for number in late[:10]:
             dut._log.error(f"N = {length}: {codes[number].label} answered "
                            f"{results[number][0] - sent_last[number]} cycles after its taps, "
-                           f"budget {readout_budget(codes[number])}")
-        assert not late, f"N = {length}: {len(late)} answers too late for the readout"
-        short = sum(1 for code in codes if code.expected is None)
+                           f"bound {LATENCY_BOUND}")
+        assert not late, f"N = {length}: {len(late)} answers later than {LATENCY_BOUND} cycles"
         worst = max(results[n][0] - sent_last[n] for n in range(len(codes)))
-        summary.append((length, len(codes), len(matched), short, len(skipped), worst))
-    for length, total, got, short, skipped, worst in summary:
+        summary.append((length, len(codes), len(matched), len(skipped), worst))
+    for length, total, got, skipped, worst in summary:
         dut._log.info(f"N = {length} at the gap-free limit, K = 1..4: {got} of {total} codes with "
-                      f"the model's TOA, {short} of short captures, {skipped} refused for room, "
-                      f"worst answer {worst} cycles after the code's taps")
+                      f"the model's TOA, {skipped} refused for room, worst answer {worst} cycles "
+                      f"after the code's taps")
     return summary
 
 
@@ -117,16 +104,15 @@ async def test_limit_long(dut):
 @cocotb.test()
 async def test_limit_short(dut):
     """N = 15, 31 and 127 at the gap-free limit with K = 1..4: every TOA that comes is the
-    model's, codes of captures under 200 chips are not computed, another code is refused only
-    for want of room while the code two ahead of it is still in the estimator, and every answer
-    leaves in time for the readout."""
+    model's, a code is refused only for want of room while the code two ahead of it is still in
+    the estimator, and every answer leaves within the latency bound."""
     await run_limit(dut, [15, 31, 127], seed=1015, require_all=False)
 
 
 @cocotb.test()
 async def test_limit_every_code(dut):
     """N = 15, 31 and 127 at the gap-free limit with K = 1..4, held to the requirement that every
-    code gets the model's TOA, short captures included."""
+    code gets the model's TOA."""
     await run_limit(dut, [15, 31, 127], seed=1015)
 
 
@@ -156,8 +142,7 @@ async def test_latency(dut):
     The older code has the array and the scan first, so a code that arrives behind another
     waits at most for the other's noise mean and work and then its own work, which
     NOISE_LATEST + twice the worst lone latency bounds. The test
-    checks the busy latencies against that and against LATENCY_BOUND, the figure the
-    not-computed rule for short captures is derived from."""
+    checks the busy latencies against that and against LATENCY_BOUND."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(1414)
