@@ -47,6 +47,8 @@ module tbs_compressor_packer
 
   logic out_valid_q;
   payload_beat_t out_beat_q;
+  logic skid_valid_q;
+  payload_beat_t skid_beat_q;
   logic out_free;
 
   logic [FILL_W-1:0] raw_fill_q;
@@ -71,7 +73,7 @@ module tbs_compressor_packer
   logic raw_idle;
   source_e source;
 
-  assign out_free = !out_valid_q || readout_compressor_ready;
+  assign out_free = !skid_valid_q;
 
   assign pair_mark.code = back_packer_pair.mark.code;
   assign pair_mark.capture_last = back_packer_pair.mark.capture_last;
@@ -169,18 +171,36 @@ module tbs_compressor_packer
     beat.peak_power = beat_code_last ? beat_mark.stats.peak_power : '0;
   end
 
-  // Output register
+  // Output register and skid
+  // A beat is made whenever the skid is empty, and one that meets a stalled output waits in the
+  // skid. The readout's ready then only moves these two registers, and not the packing state.
+  logic out_load;
+  logic out_from_skid;
+
+  assign out_from_skid = skid_valid_q && readout_compressor_ready;
+  assign out_load = out_from_skid
+      || (!skid_valid_q && beat_valid && (!out_valid_q || readout_compressor_ready));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= beat_valid;
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !readout_compressor_ready;
+    end else begin
+      if (!out_valid_q || readout_compressor_ready) begin
+        out_valid_q <= beat_valid;
+      end
+      skid_valid_q <= beat_valid && out_valid_q && !readout_compressor_ready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_free && beat_valid) begin
-      out_beat_q <= beat;
+    if (out_load) begin
+      out_beat_q <= out_from_skid ? skid_beat_q : beat;
+    end
+    if (!skid_valid_q) begin
+      skid_beat_q <= beat;
     end
   end
 

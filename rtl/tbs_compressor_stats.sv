@@ -2,8 +2,8 @@
 //
 // The statistics watch the compressor's input handshake and never stall, so a code's integer
 // noise mean reaches the first-path estimator a fixed six cycles after its last pair is taken.
-// Tap powers I^2 + Q^2 are exact, each square split into three 18-bit products so that no stage
-// holds more than one multiply. The float32 mean and peak of each code then wait in a small queue
+// Tap powers I^2 + Q^2 are exact, each square built from short products of 9-bit parts so that
+// no stage holds more than one small multiply. The float32 mean and peak of each code then wait in a small queue
 // until the back pipeline hands the code's last pair to the packer.
 module tbs_compressor_stats
   import tbs_pkg::*;
@@ -27,8 +27,12 @@ module tbs_compressor_stats
     output code_stats_t                  stats_back_stats
 );
 
-  localparam int unsigned HALF_W = TAP_W / 2;
   localparam int unsigned VALUES = 4;
+  localparam int unsigned PART_W = 9;
+  localparam int unsigned PARTS = 4;
+  localparam int unsigned CROSSES = PARTS * (PARTS - 1) / 2;
+  localparam int unsigned ONES_W = TAP_W - 1;
+  localparam int unsigned PART_PROD_W = 2 * PART_W;
   localparam int unsigned SUM_W = POWER_W + BIN_IDX_W;
   localparam int unsigned LEAD_W = $clog2(POWER_W);
   localparam int unsigned OPEN_W = $clog2(QUEUE_CODES + 1);
@@ -65,14 +69,21 @@ module tbs_compressor_stats
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Input register
+  // Each value is kept as its sign and its ones' complement magnitude, formed ahead of the
+  // register, so that the sign's fan-out stays off the products.
   logic in_valid_q;
-  tap_t [1:0] in_tap_q;
+  logic [VALUES-1:0] in_sign_q;
+  logic [VALUES-1:0][ONES_W-1:0] in_ones_q;
+  tap_t [1:0] in_tap;
   logic [BIN_IDX_W-1:0] in_index_q;
   logic in_upper_valid_q;
   logic in_code_last_q;
   logic [SLOT_IDX_W-1:0] in_code_q;
   logic [TAG_W-1:0] in_tag_q;
   noise_window_t in_window_q;
+
+  assign in_tap[0] = postcorr_stats_pair.tap[0];
+  assign in_tap[1] = postcorr_stats_pair.upper_valid ? postcorr_stats_pair.tap[1] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +95,12 @@ module tbs_compressor_stats
 
   always_ff @(posedge clk) begin
     if (postcorr_stats_valid) begin
-      in_tap_q <= postcorr_stats_pair.tap;
+      for (int index = 0; index < int'(VALUES); index++) begin
+        logic [TAP_W-1:0] value_in;
+        value_in = (index % 2 == 0) ? in_tap[index/2].i : in_tap[index/2].q;
+        in_sign_q[index] <= value_in[TAP_W-1];
+        in_ones_q[index] <= value_in[ONES_W-1:0] ^ {ONES_W{value_in[TAP_W-1]}};
+      end
       in_index_q <= postcorr_stats_pair.index;
       in_upper_valid_q <= postcorr_stats_pair.upper_valid;
       in_code_last_q <= postcorr_stats_pair.code_last;
@@ -117,7 +133,7 @@ module tbs_compressor_stats
   // Stage valids and marks
   logic [PAIR_STAGE:PRODUCT_STAGE] valid_q;
   stats_mark_t [PAIR_STAGE:PRODUCT_STAGE] mark_q;
-  logic [PAIR_STAGE-1:PRODUCT_STAGE][1:0] counted_q;
+  logic [PAIR_STAGE-2:PRODUCT_STAGE][1:0] counted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,7 +151,7 @@ module tbs_compressor_stats
     for (int stage = PRODUCT_STAGE + 1; stage <= int'(PAIR_STAGE); stage++) begin
       if (valid_q[stage-1]) begin
         mark_q[stage] <= mark_q[stage-1];
-        if (stage < int'(PAIR_STAGE)) begin
+        if (stage < int'(PAIR_STAGE) - 1) begin
           counted_q[stage] <= counted_q[stage-1];
         end
       end
@@ -143,67 +159,84 @@ module tbs_compressor_stats
   end
 
   // Partial products
-  logic signed [VALUES-1:0][TAP_W-1:0] value;
-  logic signed [VALUES-1:0][TAP_W-1:0] high_high_q;
-  logic signed [VALUES-1:0][TAP_W:0] high_low_q;
-  logic [VALUES-1:0][TAP_W-1:0] low_low_q;
-
-  assign value[0] = in_tap_q[0].i;
-  assign value[1] = in_tap_q[0].q;
-  assign value[2] = in_upper_valid_q ? in_tap_q[1].i : '0;
-  assign value[3] = in_upper_valid_q ? in_tap_q[1].q : '0;
+  // A value x is squared as (c + s)^2 = c^2 + 2c + s, where s is its sign and c = x ^ s is its
+  // ones' complement magnitude, which needs no carry. c is cut into four unsigned 9-bit parts,
+  // so that every product is a short unsigned one.
+  logic [VALUES-1:0][PARTS-1:0][PART_PROD_W-1:0] part_square_q;
+  logic [VALUES-1:0][CROSSES-1:0][PART_PROD_W-1:0] part_cross_q;
+  logic [VALUES-1:0][TAP_W-1:0] correction_q;
 
   for (genvar lane = 0; lane < int'(VALUES); lane++) begin : g_products
-    logic signed [HALF_W-1:0] high;
-    logic [HALF_W-1:0] low;
-    assign high = value[lane][TAP_W-1:HALF_W];
-    assign low  = value[lane][HALF_W-1:0];
+    logic sign;
+    logic [ONES_W-1:0] ones;
+    logic [PARTS-1:0][PART_W-1:0] part;
+
+    assign sign = in_sign_q[lane];
+    assign ones = in_ones_q[lane];
+    assign part = (PARTS * PART_W)'(ones);
 
     always_ff @(posedge clk) begin
       if (in_valid_q) begin
-        high_high_q[lane] <= high * high;
-        high_low_q[lane]  <= high * $signed({1'b0, low});
-        low_low_q[lane]   <= low * low;
+        for (int a = 0; a < int'(PARTS); a++) begin
+          part_square_q[lane][a] <= part[a] * part[a];
+        end
+        part_cross_q[lane][0] <= part[0] * part[1];
+        part_cross_q[lane][1] <= part[0] * part[2];
+        part_cross_q[lane][2] <= part[0] * part[3];
+        part_cross_q[lane][3] <= part[1] * part[2];
+        part_cross_q[lane][4] <= part[1] * part[3];
+        part_cross_q[lane][5] <= part[2] * part[3];
+        correction_q[lane] <= sign ? {ones, 1'b1} : '0;
       end
     end
   end
 
   // Squares
+  // The cross products of one term lie side by side, part a times part b at 9(a+b)+1.
   logic [VALUES-1:0][POWER_W-1:0] square_q;
 
   for (genvar lane = 0; lane < int'(VALUES); lane++) begin : g_squares
-    logic [POWER_W-1:0] cross_term;
-    assign cross_term = POWER_W'({{(POWER_W - TAP_W - 1) {high_low_q[lane][TAP_W]}}, high_low_q[lane]})
-        << (HALF_W + 1);
+    logic [POWER_W-1:0] term_outer;
+    logic [POWER_W-1:0] term_inner;
+    logic [POWER_W-1:0] term_middle;
+
+    assign term_outer = POWER_W'({part_cross_q[lane][5], part_cross_q[lane][2], part_cross_q[lane][0]})
+        << (PART_W + 1);
+    assign term_inner = POWER_W'({part_cross_q[lane][4], part_cross_q[lane][1]}) << (2 * PART_W + 1);
+    assign term_middle = POWER_W'(part_cross_q[lane][3]) << (3 * PART_W + 1);
 
     always_ff @(posedge clk) begin
       if (valid_q[PRODUCT_STAGE]) begin
-        square_q[lane] <= {high_high_q[lane], low_low_q[lane]} + cross_term;
+        square_q[lane] <= POWER_W'(part_square_q[lane]) + term_outer + term_inner + term_middle
+            + POWER_W'(correction_q[lane]);
       end
     end
   end
 
-  // Tap powers
+  // Tap powers, and the same powers where the tap is in the noise window
+  // The window flags gate the powers as they are registered, which keeps their fan-out off the
+  // pair sum.
   logic [1:0][POWER_W-1:0] power_q;
+  logic [1:0][POWER_W-1:0] counted_power_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[PRODUCT_STAGE+1]) begin
-      power_q[0] <= square_q[0] + square_q[1];
-      power_q[1] <= square_q[2] + square_q[3];
+      for (int tap = 0; tap < 2; tap++) begin
+        logic [POWER_W-1:0] power;
+        power = square_q[2*tap] + square_q[2*tap+1];
+        power_q[tap] <= power;
+        counted_power_q[tap] <= counted_q[PRODUCT_STAGE+1][tap] ? power : '0;
+      end
     end
   end
 
   // Pair sum and pair peak
   logic [POWER_W:0] pair_sum_q;
   logic [POWER_W-1:0] pair_peak_q;
-  logic [1:0][POWER_W-1:0] counted_power;
-
-  assign counted_power[0] = counted_q[PAIR_STAGE-1][0] ? power_q[0] : '0;
-  assign counted_power[1] = counted_q[PAIR_STAGE-1][1] ? power_q[1] : '0;
 
   always_ff @(posedge clk) begin
     if (valid_q[PAIR_STAGE-1]) begin
-      pair_sum_q  <= {1'b0, counted_power[0]} + {1'b0, counted_power[1]};
+      pair_sum_q  <= {1'b0, counted_power_q[0]} + {1'b0, counted_power_q[1]};
       pair_peak_q <= (power_q[1] > power_q[0]) ? power_q[1] : power_q[0];
     end
   end
@@ -221,7 +254,7 @@ module tbs_compressor_stats
       noise_sum_q <= '0;
       peak_q <= '0;
     end else if (valid_q[PAIR_STAGE]) begin
-      noise_sum_q <= (mark_q[PAIR_STAGE].first ? '0 : noise_sum_q) + SUM_W'(pair_sum_q);
+      noise_sum_q <= mark_q[PAIR_STAGE].first ? SUM_W'(pair_sum_q) : noise_sum_q + SUM_W'(pair_sum_q);
       peak_q <= (mark_q[PAIR_STAGE].first || (pair_peak_q > peak_q)) ? pair_peak_q : peak_q;
     end
   end
