@@ -270,8 +270,8 @@ codes. At N = 15 the limit leaves 15 cycles a code, so answering every code woul
 4,200 / 15 = 280 multipliers, four times the array's 70, or a far shorter refinement. We kept
 the array and the algorithm, and codes that find no room are answered as not computed.
 
-Answers leave in code order, so a slow answer also holds up the records behind it in the
-readout, which keeps 16. The unit bench measured the answer latency from a code's last tap
+Answers leave in code order, so a slow answer also holds up the answers behind it. The unit
+bench measured the answer latency from a code's last tap
 with the noise mean 64 cycles late, the longest search back (64 chips) and two-path codes whose
 earlier path is found, once with each code alone and once with codes arriving while the other
 snapshot is busy:
@@ -303,14 +303,11 @@ snapshot is busy:
 
 The older code has the array and the scan first, so a code behind another waits at most for
 the other code's noise mean and work and then its own work. Twice the worst lone latency plus
-the 64-cycle noise wait bounds that at 64 + 2 x 551 = 1,166 cycles, and we budget 1,200.
-Sixteen captures must cover that, one capture of correlation and about 140 cycles of bus round
-trips for the record, which needs captures of at least 90 cycles. We refuse the codes of
-captures under 200 chips (100 cycles, ``P * N < 200``) at once. That leaves about 160 cycles
-to spare against the budget and 300 against the worst latency measured, and no code of
-N = 200 or more is ever refused by it. Without the rule, an N = 15 code at P = 2 can be answered 1,000
-cycles late, more than four times the 240 cycles of 16 such captures, and the readout drops
-captures.
+the 64-cycle noise wait bounds that at 64 + 2 x 551 = 1,166 cycles, and we budget 1,200. The
+readout keeps the headers that wait for answers apart from the records on the bus, so a slow
+answer costs no capture, and the estimator refuses a code only when both snapshots are held as
+the code's first tap arrives. A code that finds the estimator idle is always answered, whatever
+P and N are.
 
 The unit tests measured the outcome at the limit with K = 1 to 4 (30 codes of each length,
 random one- and two-path channels), with P = 2K x ceil(N/128):
@@ -321,27 +318,27 @@ random one- and two-path channels), with P = 2K x ceil(N/128):
    * - N
      - cycles a code
      - codes with a TOA
-     - codes of captures under 200 chips
+     - worst answer after the code's taps (cycles)
    * - 15
      - 15
-     - 0 of 30
-     - 30
+     - 10 of 30
+     - 103
    * - 31
      - 31
-     - 8 of 30
-     - 18
+     - 13 of 30
+     - 421
    * - 127
      - 127
      - 24 of 30
-     - 0
+     - 615
    * - 129
      - 258
      - 30 of 30
-     - 0
+     - 444
    * - 255
      - 510
      - 30 of 30
-     - 0
+     - 423
 
 Short codes and long windows need no special case in the algorithm, because every index is
 taken modulo 2N. The hardware keeps the taps of the code's half-chip CIR in snapshot slots

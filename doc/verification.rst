@@ -81,10 +81,10 @@ delay, in 1/64 chip. A search-back window above 64 chips is taken as 64, and a w
 than the code wraps round the CIR, so every code of 15 chips and more has a TOA in the model.
 
 The specification lets the estimator refuse codes that arrive faster than it works, which
-happens below N = 200 back to back, and codes of captures under 200 chips (P x N), which all
-have N < 200. So we accept two answers for a code with N < 200: the model's TOA, or not
-computed (TOA 0 and flag 6). The estimator's own testbench checks the exact rules for a
-refusal and measures the answer latency that the 200-chip rule is derived from. From N = 200
+happens only below N = 200 back to back. So we accept two answers for a code with N < 200: the
+model's TOA, or not computed (TOA 0 and flag 6). The estimator's own testbench checks that a
+code is refused only when the estimator has no room, that a code arriving alone is computed at
+any P and N, and that every answer leaves within 1,200 cycles of the code's last tap. From N = 200
 every such code must carry exactly the model's TOA and flag 6 must be clear when all codes of
 the record have one. The scoreboard
 reports how many TOAs it checked and how many short codes were skipped. A header-only stub
