@@ -33,6 +33,19 @@ set_output_delay -clock clk -min $output_min_delay [all_outputs]
 # every path between units is timed through both units' logic.
 set registered_input_ports {
 }
+
+# Code generator. Its neighbours also have ports of these names, as outputs or where other
+# logic drives them, so the entries are taken only where the code generator's own take port
+# shows that it is the top.
+if {[llength [get_ports -quiet postcorr_codegen_main_take]] > 0} {
+  # restart_q and slot_q of the correlator's code loader
+  lappend registered_input_ports postcorr_codegen_main_restart postcorr_codegen_main_slot*
+  lappend registered_input_ports postcorr_codegen_shadow_restart postcorr_codegen_shadow_slot*
+  # restart_q of the acquisition unit
+  lappend registered_input_ports acquisition_codegen_restart
+  # the run in force, the force_*_q registers of the control registers
+  lappend registered_input_ports control_run_cfg*
+}
 set registered_input_max_delay [expr {0.15 * $clock_period}]
 foreach port_pattern $registered_input_ports {
   set matched_ports [get_ports -quiet $port_pattern]
