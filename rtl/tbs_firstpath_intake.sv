@@ -36,18 +36,14 @@ module tbs_firstpath_intake
 );
 
   localparam int unsigned WINDOW_SLOTS = SNAP_SLOTS - SNAP_AHEAD;
-  localparam int unsigned SPLIT = 12;
-  localparam int unsigned PARTS = 6;
-  localparam int unsigned PART_PROD_W = 2 * SPLIT + 1;
-  // Weights of top^2, top*middle, middle^2, top*bottom, middle*bottom and bottom^2
-  localparam int unsigned PART_SHIFT[PARTS] = '{
-      4 * SPLIT,
-      3 * SPLIT + 1,
-      2 * SPLIT,
-      2 * SPLIT + 1,
-      SPLIT + 1,
-      0
-  };
+  // Squares from four 9-bit parts of the ones' complement magnitude
+  localparam int unsigned PART_W = 9;
+  localparam int unsigned PARTS = 4;
+  localparam int unsigned CROSSES = PARTS * (PARTS - 1) / 2;
+  localparam int unsigned ONES_W = TAP_W - 1;
+  localparam int unsigned PART_PROD_W = 2 * PART_W;
+  localparam int unsigned SQUARE_W = POWER_IN_W - 1;
+  localparam int unsigned SQUARE_BITS_W = $clog2(SQUARE_W + 1);
   localparam int unsigned SNAP_IDX_W = $clog2(FP_SNAPSHOTS);
   typedef struct packed {
     logic [BIN_IDX_W-1:0] index;
@@ -63,12 +59,12 @@ module tbs_firstpath_intake
     logic [TOP_BITS_W-1:0] top_bits;
   } peak_t;
 
-  // Bit length of a rail magnitude
-  function automatic logic [TOP_BITS_W-1:0] bits_of(input logic [TAP_W-1:0] value);
-    bits_of = '0;
-    for (int b = 0; b < int'(TAP_W); b++) begin
+  // Bit length of a square. A magnitude of b bits has a square of 2b-1 or 2b bits.
+  function automatic logic [SQUARE_BITS_W-1:0] square_bits(input logic [SQUARE_W-1:0] value);
+    square_bits = '0;
+    for (int b = 0; b < int'(SQUARE_W); b++) begin
       if (value[b]) begin
-        bits_of = TOP_BITS_W'(b + 1);
+        square_bits = SQUARE_BITS_W'(b + 1);
       end
     end
   endfunction
@@ -92,9 +88,21 @@ module tbs_firstpath_intake
   endfunction
 
   // Input register, half-chip lanes in tap order
+  // Each rail is also kept as its sign and its ones' complement magnitude, formed ahead of the
+  // register, so that the sign's fan-out stays off the squares.
   logic valid_s1;
   tap_t [IN_LANES-1:0] lane_s1;
   transfer_t transfer_s1;
+  tap_t [IN_LANES-1:0] lane_in;
+  logic [IN_LANES-1:0][1:0] sign_s1;
+  logic [IN_LANES-1:0][1:0][ONES_W-1:0] ones_s1;
+
+  assign lane_in = {
+    postcorr_firstpath_taps.midchip[1],
+    postcorr_firstpath_taps.ontime[1],
+    postcorr_firstpath_taps.midchip[0],
+    postcorr_firstpath_taps.ontime[0]
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,12 +114,15 @@ module tbs_firstpath_intake
 
   always_ff @(posedge clk) begin
     if (postcorr_firstpath_valid) begin
-      lane_s1 <= {
-        postcorr_firstpath_taps.midchip[1],
-        postcorr_firstpath_taps.ontime[1],
-        postcorr_firstpath_taps.midchip[0],
-        postcorr_firstpath_taps.ontime[0]
-      };
+      lane_s1 <= lane_in;
+      for (int l = 0; l < int'(IN_LANES); l++) begin
+        for (int r = 0; r < 2; r++) begin
+          logic [TAP_W-1:0] rail;
+          rail = (r == 0) ? lane_in[l].i : lane_in[l].q;
+          sign_s1[l][r] <= rail[TAP_W-1];
+          ones_s1[l][r] <= rail[ONES_W-1:0] ^ {ONES_W{rail[TAP_W-1]}};
+        end
+      end
       transfer_s1 <= '{
           index: postcorr_firstpath_taps.index,
           upper_valid: postcorr_firstpath_taps.upper_valid,
@@ -122,12 +133,16 @@ module tbs_firstpath_intake
     end
   end
 
-  // Partial squares, rail = top * 2^24 + middle * 2^12 + bottom with a signed top part
+  // Partial squares
+  // A rail x is squared as (c + s)^2 = c^2 + 2c + s, where s is its sign and c = x ^ s is its
+  // ones' complement magnitude. c is cut into four unsigned 9-bit parts, so that every product
+  // is a short unsigned one.
   logic valid_s2;
   transfer_t transfer_s2;
   tap_t [IN_LANES-1:0] lane_s2;
-  logic [IN_LANES-1:0][1:0][TAP_W-1:0] magnitude_s2;
-  logic [IN_LANES-1:0][1:0][PARTS-1:0][PART_PROD_W-1:0] part_s2;
+  logic [IN_LANES-1:0][1:0][PARTS-1:0][PART_PROD_W-1:0] part_square_s2;
+  logic [IN_LANES-1:0][1:0][CROSSES-1:0][PART_PROD_W-1:0] part_cross_s2;
+  logic [IN_LANES-1:0][1:0][TAP_W-1:0] correction_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,32 +158,33 @@ module tbs_firstpath_intake
       lane_s2 <= lane_s1;
       for (int l = 0; l < int'(IN_LANES); l++) begin
         for (int r = 0; r < 2; r++) begin
-          logic signed [TAP_W-1:0] rail;
-          logic signed [PART_PROD_W-1:0] top;
-          logic signed [PART_PROD_W-1:0] middle;
-          logic signed [PART_PROD_W-1:0] bottom;
-          rail = (r == 0) ? lane_s1[l].i : lane_s1[l].q;
-          magnitude_s2[l][r] <= rail[TAP_W-1] ? TAP_W'(-rail) : TAP_W'(rail);
-          top = PART_PROD_W'($signed(rail[TAP_W-1:2*SPLIT]));
-          middle = PART_PROD_W'($signed({1'b0, rail[2*SPLIT-1:SPLIT]}));
-          bottom = PART_PROD_W'($signed({1'b0, rail[SPLIT-1:0]}));
-          part_s2[l][r][0] <= PART_PROD_W'(top * top);
-          part_s2[l][r][1] <= PART_PROD_W'(top * middle);
-          part_s2[l][r][2] <= PART_PROD_W'(middle * middle);
-          part_s2[l][r][3] <= PART_PROD_W'(top * bottom);
-          part_s2[l][r][4] <= PART_PROD_W'(middle * bottom);
-          part_s2[l][r][5] <= PART_PROD_W'(bottom * bottom);
+          logic sign;
+          logic [ONES_W-1:0] ones;
+          logic [PARTS-1:0][PART_W-1:0] part;
+          int pair;
+          sign = sign_s1[l][r];
+          ones = ones_s1[l][r];
+          part = (PARTS * PART_W)'(ones);
+          pair = 0;
+          for (int a = 0; a < int'(PARTS); a++) begin
+            part_square_s2[l][r][a] <= part[a] * part[a];
+            for (int b = a + 1; b < int'(PARTS); b++) begin
+              part_cross_s2[l][r][pair] <= part[a] * part[b];
+              pair++;
+            end
+          end
+          correction_s2[l][r] <= sign ? {ones, 1'b1} : '0;
         end
       end
     end
   end
 
-  // Rail squares and bit lengths
+  // Rail squares
+  // The cross products of one term lie side by side, part a times part b at 9(a+b)+1.
   logic valid_s3;
   transfer_t transfer_s3;
   tap_t [IN_LANES-1:0] lane_s3;
-  logic [IN_LANES-1:0][TOP_BITS_W-1:0] top_bits_s3;
-  logic [IN_LANES-1:0][1:0][POWER_IN_W-2:0] square_s3;
+  logic [IN_LANES-1:0][1:0][SQUARE_W-1:0] square_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,24 +199,31 @@ module tbs_firstpath_intake
       transfer_s3 <= transfer_s2;
       lane_s3 <= lane_s2;
       for (int l = 0; l < int'(IN_LANES); l++) begin
-        logic [TOP_BITS_W-1:0] bits_i;
-        logic [TOP_BITS_W-1:0] bits_q;
-        bits_i = bits_of(magnitude_s2[l][0]);
-        bits_q = bits_of(magnitude_s2[l][1]);
-        top_bits_s3[l] <= (bits_q > bits_i) ? bits_q : bits_i;
         for (int r = 0; r < 2; r++) begin
-          logic signed [POWER_IN_W-1:0] sum;
-          sum = '0;
-          for (int part = 0; part < int'(PARTS); part++) begin
-            sum = sum + (POWER_IN_W'($signed(part_s2[l][r][part])) <<< PART_SHIFT[part]);
-          end
-          square_s3[l][r] <= sum[POWER_IN_W-2:0];
+          // The top part has 8 bits, so its square leaves the last bit clear
+          /* verilator lint_off UNUSEDSIGNAL */
+          logic [PARTS-1:0][PART_PROD_W-1:0] squares;
+          /* verilator lint_on UNUSEDSIGNAL */
+          logic [CROSSES-1:0][PART_PROD_W-1:0] crosses;
+          logic [SQUARE_W-1:0] term_squares;
+          logic [SQUARE_W-1:0] term_outer;
+          logic [SQUARE_W-1:0] term_inner;
+          logic [SQUARE_W-1:0] term_middle;
+          squares = part_square_s2[l][r];
+          crosses = part_cross_s2[l][r];
+          // Crosses in order 01, 02, 03, 12, 13, 23
+          term_squares = SQUARE_W'(squares);
+          term_outer = SQUARE_W'({crosses[5], crosses[2], crosses[0]}) << (PART_W + 1);
+          term_inner = SQUARE_W'({crosses[4], crosses[1]}) << (2 * PART_W + 1);
+          term_middle = SQUARE_W'(crosses[3]) << (3 * PART_W + 1);
+          square_s3[l][r] <= term_squares + term_outer + term_inner + term_middle
+              + SQUARE_W'(correction_s2[l][r]);
         end
       end
     end
   end
 
-  // Tap powers; the upper lanes of an odd code's last pair never win
+  // Tap powers and bit lengths; the upper lanes of an odd code's last pair never win
   logic valid_s4;
   transfer_t transfer_s4;
   tap_t [IN_LANES-1:0] lane_s4;
@@ -219,8 +242,10 @@ module tbs_firstpath_intake
     if (valid_s3) begin
       transfer_s4 <= transfer_s3;
       lane_s4 <= lane_s3;
-      top_bits_s4 <= top_bits_s3;
       for (int l = 0; l < int'(IN_LANES); l++) begin
+        logic [SQUARE_BITS_W-1:0] bits;
+        bits = square_bits(square_s3[l][0] | square_s3[l][1]);
+        top_bits_s4[l] <= TOP_BITS_W'((SQUARE_BITS_W'(bits) + 1'b1) >> 1);
         power_s4[l] <= (l >= 2 && !transfer_s3.upper_valid) ? '0
             : POWER_IN_W'(square_s3[l][0]) + POWER_IN_W'(square_s3[l][1]);
       end
