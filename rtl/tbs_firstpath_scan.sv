@@ -283,9 +283,34 @@ module tbs_firstpath_scan
   end
 
   // Stage 5: candidates and how far each climbs
-  logic [SIZE_W-1:0] p5_circle_q;
+  localparam int unsigned CLIMBS = 4;
+
   logic [SCAN_LANES-1:0] p5_accept_q;
   logic [SCAN_LANES-1:0][1:0] p5_climb_q;
+
+  // Distance back from the peak of each lane's candidate for every climb, modulo 2N, which a
+  // window longer than the code needs. It is worked out beside the climbs, which saves stage 6
+  // the wrapping adds. The size and lead are those of the scan, which holds them from its grant.
+  logic [SCAN_LANES-1:0][CLIMBS-1:0][DIST_W-1:0] p5_dist_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < int'(SCAN_LANES); i++) begin
+      for (int climb = 0; climb < int'(CLIMBS); climb++) begin
+        int position;
+        position = int'(p4_circle_q) + i - climb;
+        if (position < 0) begin
+          position = position + int'(size_q);
+        end else if (position >= int'(size_q)) begin
+          position = position - int'(size_q);
+        end
+        position = position - int'(lead_rel_q);
+        if (position < 0) begin
+          position = position + int'(size_q);
+        end
+        p5_dist_q[i][climb] <= DIST_W'(position);
+      end
+    end
+  end
 
   function automatic logic [POWER_W-1:0] later_power(
       input logic [SCAN_LANES-1:0][POWER_W-1:0] current,
@@ -302,7 +327,6 @@ module tbs_firstpath_scan
   endfunction
 
   always_ff @(posedge clk) begin
-    p5_circle_q <= p4_circle_q;
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       logic signed [REL_W+1:0] rel;
       logic [POWER_W-1:0] power;
@@ -356,24 +380,11 @@ module tbs_firstpath_scan
 
   assign p5_live = busy_q && (age_q >= 8'(DEPTH)) && (age_q < 8'(chunks_q) + 8'(DEPTH));
 
-  // Distance back from the peak of each lane's candidate, modulo 2N, which a window longer than
-  // the code needs
   logic [SCAN_LANES-1:0][DIST_W-1:0] lane_dist;
 
   always_comb begin
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
-      int position;
-      position = int'(p5_circle_q) + i - int'(p5_climb_q[i]);
-      if (position < 0) begin
-        position = position + int'(size_q);
-      end else if (position >= int'(size_q)) begin
-        position = position - int'(size_q);
-      end
-      position = position - int'(lead_rel_q);
-      if (position < 0) begin
-        position = position + int'(size_q);
-      end
-      lane_dist[i] = DIST_W'(position);
+      lane_dist[i] = p5_dist_q[i][p5_climb_q[i]];
     end
   end
 
