@@ -324,8 +324,8 @@ module tbs_firstpath
   logic order_pop;
   logic [$bits(order_entry_t)-1:0] order_data;
   order_entry_t order_head;
-  // The order holds the codes of every live capture, so its room and fill level are for the
-  // checker alone
+  // The order holds every code from its last tap until its answer leaves, at most 1,200 cycles
+  // at one code in eight cycles, so its room and fill level are for the checker alone
   /* verilator lint_off UNUSEDSIGNAL */
   logic order_push_ready;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;

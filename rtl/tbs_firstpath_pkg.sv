@@ -103,7 +103,10 @@ package tbs_firstpath_pkg;
     logic kept;
   } order_entry_t;
 
-  localparam int unsigned ORDER_DEPTH = CONTEXTS * SLOTS;
+  // Codes in flight: answers leave within 1,200 cycles of a code's last tap, and the correlator
+  // gives at most one code in ceil(CODE_MIN/2) cycles
+  localparam int unsigned ANSWER_LATENCY_MAX = 1200;
+  localparam int unsigned ORDER_DEPTH = ANSWER_LATENCY_MAX / ((CODE_MIN + 1) / 2) + 10;
 
   // Tap-pair lanes on their way into a snapshot
   typedef struct packed {

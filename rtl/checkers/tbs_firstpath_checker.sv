@@ -172,10 +172,10 @@ module tbs_firstpath_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       intake_first && intake_length >= CODE_LEN_W'(CODE_MIN) && !snapshot_intake_free);
 
-  // The order queue holds every code of the eight live captures, so it never refuses one
+  // The order queue holds every code whose answer has not left, so it never refuses one
   order_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) intake_order_valid |-> order_push_ready)
-  else $error("tbs_firstpath: result order full, more than 32 codes outstanding");
+  else $error("tbs_firstpath: result order full, more than %0d codes outstanding", ORDER_DEPTH);
 
   // Rare paths: a late peak's replay, a code cut off, a context giving up, a scan with no candidate
   replay_c :

@@ -14,6 +14,8 @@ LATENCY_LONE_GAP = 1500
 LATENCY_CODES = 120
 LATENCY_GAP_MAX = 500
 LATENCY_BOUND = 1200
+BACKLOG_CODES = 160
+OLD_ORDER_DEPTH = 32
 NOISE_LATEST = 64
 WINDOW_LONGEST = 64
 
@@ -166,3 +168,37 @@ async def test_latency(dut):
     dut._log.info(f"worst answer latency {worst} cycles, bound {LATENCY_BOUND}")
     assert worst <= NOISE_LATEST + 2 * worst_lone, "a code waited longer than two codes' work"
     assert worst <= LATENCY_BOUND, f"answer latency {worst} over the bound of {LATENCY_BOUND}"
+
+
+@cocotb.test()
+async def test_backlog(dut):
+    """N = 15 at the gap-free limit with K = 1, every code a two-path code with its earlier path
+    found, the longest window and the noise mean as late as it may come. Answers then trail the
+    codes by hundreds of cycles, so more codes are waiting for their answers than eight captures
+    hold, and both contexts can hold codes of the same tag and slot. Every answer must still be
+    the model's or a refusal for room, in order, and within the latency bound."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(1616)
+    pyrng = random.Random(1616)
+    codes = [clear_earlier_path(rng, 15) for _ in range(BACKLOG_CODES)]
+    for code in codes:
+        code.window = WINDOW_LONGEST
+        code.periods = limit_periods(15, 1)
+    label_captures(codes, 1, rng=pyrng)
+    sent_last = await bench.play(codes, rng, gap=limit_gap(15),
+                                 noise_delay=(NOISE_LATEST, NOISE_LATEST))
+    await bench.drain(2000)
+    matched, skipped = check(bench, codes, dut._log, require_all=False)
+    wrong = refused_without_cause(bench, codes, bench.results, skipped)
+    assert not wrong, f"{len(wrong)} codes refused with room to spare"
+    answered = [bench.results[n][0] for n in range(len(codes))]
+    worst = max(answered[n] - sent_last[n] for n in range(len(codes)))
+    assert worst <= LATENCY_BOUND, f"answer latency {worst} over the bound of {LATENCY_BOUND}"
+    waiting = max(sum(1 for m in range(len(codes)) if sent_last[m] <= sent_last[n] < answered[m])
+                  for n in range(len(codes)))
+    dut._log.info(f"backlog at N = 15: {len(matched)} of {len(codes)} codes with the model's TOA, "
+                  f"{len(skipped)} refused for room, up to {waiting} codes waiting for their "
+                  f"answers, worst answer {worst} cycles after the code's taps")
+    assert waiting > OLD_ORDER_DEPTH, f"only {waiting} codes waited at once"
+
