@@ -351,10 +351,15 @@ module tbs_firstpath
   logic [FP_CONTEXTS-1:0] result_match;
   logic result_ctx;
 
+  // Control can give a tag to a new capture a few captures after the last one, while answers
+  // can take 1,200 cycles, so both contexts can hold codes of one tag and slot. Codes enter the
+  // contexts in order, so the head's code is the older context's one, and a result matches
+  // only there or where the other context is idle.
   always_comb begin
     for (int c = 0; c < int'(FP_CONTEXTS); c++) begin
       result_match[c] = context_result_valid[c] && (context_result[c].tag == order_head.tag)
-          && (context_result[c].code == order_head.code);
+          && (context_result[c].code == order_head.code)
+          && (context_idle[1-c] || (older_context_q == c[0]));
     end
     result_ctx = result_match[1];
     order_pop = order_valid && (!order_head.kept || (|result_match));
