@@ -324,8 +324,8 @@ module tbs_firstpath
   logic order_pop;
   logic [$bits(order_entry_t)-1:0] order_data;
   order_entry_t order_head;
-  // The order holds the codes of every live capture, so its room and fill level are for the
-  // checker alone
+  // The order holds every code from its last tap until its answer leaves, at most 1,200 cycles
+  // at one code in eight cycles, so its room and fill level are for the checker alone
   /* verilator lint_off UNUSEDSIGNAL */
   logic order_push_ready;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
@@ -351,10 +351,15 @@ module tbs_firstpath
   logic [FP_CONTEXTS-1:0] result_match;
   logic result_ctx;
 
+  // Control can give a tag to a new capture a few captures after the last one, while answers
+  // can take 1,200 cycles, so both contexts can hold codes of one tag and slot. Codes enter the
+  // contexts in order, so the head's code is the older context's one, and a result matches
+  // only there or where the other context is idle.
   always_comb begin
     for (int c = 0; c < int'(FP_CONTEXTS); c++) begin
       result_match[c] = context_result_valid[c] && (context_result[c].tag == order_head.tag)
-          && (context_result[c].code == order_head.code);
+          && (context_result[c].code == order_head.code)
+          && (context_idle[1-c] || (older_context_q == c[0]));
     end
     result_ctx = result_match[1];
     order_pop = order_valid && (!order_head.kept || (|result_match));
