@@ -295,9 +295,9 @@ The compressor sends each code's integer noise mean (``noise_result_t``, the sum
 powers in the noise window shifted right by ``NOISE_LOG2``) to the first-path estimator no
 later than 64 cycles after the code's last tap transfer. The estimator answers every code
 of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it had no
-room for the code (both snapshots held when the code's first tap arrived), the noise mean did not come or an amplitude was out of range. The estimator
-reads the code length from the context at the code's first tap. It
-answers captures the readout discards as well, so the readout matches results to captures by
+room for the code (both snapshots held when the code's first tap arrived), the noise mean did
+not come or an amplitude was out of range. The estimator reads the code length from the context
+at the code's first tap. It answers captures the readout discards as well, so the readout matches results to captures by
 order and not by tag: each result goes to the oldest capture still missing results, and the
 results of codes the readout gave up are dropped by count. The readout releases the context on
 the capture's last payload beat and holds the header until all K results have arrived or the
