@@ -28,6 +28,7 @@ module tbs_firstpath
   logic intake_snapshot_write;
   logic intake_snapshot_end;
   logic intake_snapshot_abandon;
+  logic intake_capture_end;
   logic [SNAP_IDX_W-1:0] intake_snapshot_target;
   logic [SNAP_IDX_W-1:0] intake_snapshot_abandon_target;
   code_record_t intake_snapshot_record;
@@ -115,6 +116,7 @@ module tbs_firstpath
       .intake_snapshot_write         (intake_snapshot_write),
       .intake_snapshot_end           (intake_snapshot_end),
       .intake_snapshot_abandon       (intake_snapshot_abandon),
+      .intake_capture_end            (intake_capture_end),
       .intake_snapshot_target        (intake_snapshot_target),
       .intake_snapshot_abandon_target(intake_snapshot_abandon_target),
       .intake_order_valid            (intake_order_valid),
@@ -125,8 +127,35 @@ module tbs_firstpath
   );
 
   // Snapshot allocation: the lowest free one
+  // Codes of other captures may hold only two snapshots when a code arrives. The rest are kept
+  // for the later codes of one capture, so that a capture alone in the estimator gets every code
+  // answered while a stream of captures waits no longer than with two snapshots.
+  logic [FP_SNAPSHOTS-1:0] snapshot_current_q;
+  logic [FP_SNAPSHOTS-1:0] snapshot_other;
+  logic [SNAP_IDX_W:0] snapshot_other_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_current_q <= '0;
+    end else begin
+      for (int s = 0; s < int'(FP_SNAPSHOTS); s++) begin
+        if (intake_snapshot_start && intake_snapshot_target == SNAP_IDX_W'(s)) begin
+          snapshot_current_q[s] <= 1'b1;
+        end else if (intake_capture_end) begin
+          snapshot_current_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
-    snapshot_intake_free  = |snapshot_free;
+    snapshot_other = ~snapshot_free & ~snapshot_current_q;
+    snapshot_other_count = '0;
+    for (int s = 0; s < int'(FP_SNAPSHOTS); s++) begin
+      snapshot_other_count = snapshot_other_count + (SNAP_IDX_W + 1)'(snapshot_other[s]);
+    end
+    snapshot_intake_free = (|snapshot_free)
+        && (snapshot_other_count < (SNAP_IDX_W + 1)'(FP_SHARED_SNAPSHOTS));
     snapshot_intake_index = '0;
     for (int s = int'(FP_SNAPSHOTS) - 1; s >= 0; s--) begin
       if (snapshot_free[s]) begin
@@ -169,16 +198,23 @@ module tbs_firstpath
   end
 
   // Age order: a snapshot started later and a context taken later are the younger
-  logic older_snapshot_q;
+  // snapshot_older_q[a][b] is set while snapshot a was started before snapshot b.
+  logic [FP_SNAPSHOTS-1:0][FP_SNAPSHOTS-1:0] snapshot_older_q;
   logic older_context_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      older_snapshot_q <= 1'b0;
+      snapshot_older_q <= '0;
       older_context_q  <= 1'b0;
     end else begin
       if (intake_snapshot_start) begin
-        older_snapshot_q <= !intake_snapshot_target[0];
+        for (int s = 0; s < int'(FP_SNAPSHOTS); s++) begin
+          if (intake_snapshot_target == SNAP_IDX_W'(s)) begin
+            snapshot_older_q[s] <= '0;
+          end else begin
+            snapshot_older_q[s][intake_snapshot_target] <= 1'b1;
+          end
+        end
       end
       if (|engine_context_take) begin
         older_context_q <= !engine_context_take[1];
@@ -186,13 +222,27 @@ module tbs_firstpath
     end
   end
 
-  // Complete snapshots go to an idle context, the older snapshot first
+  // Complete snapshots go to an idle context, the oldest snapshot first
   logic take_any;
   logic take_context;
+  logic [FP_SNAPSHOTS-1:0] snapshot_oldest_ready;
 
   always_comb begin
+    for (int s = 0; s < int'(FP_SNAPSHOTS); s++) begin
+      snapshot_oldest_ready[s] = snapshot_ready[s];
+      for (int a = 0; a < int'(FP_SNAPSHOTS); a++) begin
+        if (a != s && snapshot_ready[a] && snapshot_older_q[a][s]) begin
+          snapshot_oldest_ready[s] = 1'b0;
+        end
+      end
+    end
+    engine_take_snapshot = '0;
+    for (int s = int'(FP_SNAPSHOTS) - 1; s >= 0; s--) begin
+      if (snapshot_oldest_ready[s]) begin
+        engine_take_snapshot = SNAP_IDX_W'(s);
+      end
+    end
     take_any = (|snapshot_ready) && (|context_idle);
-    engine_take_snapshot = (&snapshot_ready) ? older_snapshot_q : snapshot_ready[1];
     take_context = context_idle[0] ? 1'b0 : 1'b1;
     engine_context_take = '0;
     engine_context_take[take_context] = take_any;

@@ -14,7 +14,7 @@ module tbs_firstpath_intake
     input  capture_cfg_t    [             CONTEXTS-1:0] control_ctx_cfg,
     input  capture_status_t [             CONTEXTS-1:0] control_ctx_status,
     input  logic                                        postcorr_firstpath_valid,
-    // Capture ends and floor-removal marks do not change a code's estimate
+    // Floor-removal marks do not change a code's estimate
     /* verilator lint_off UNUSEDSIGNAL */
     input  tap_pair_t                                   postcorr_firstpath_taps,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,6 +25,7 @@ module tbs_firstpath_intake
     output logic                                        intake_snapshot_write,
     output logic                                        intake_snapshot_end,
     output logic                                        intake_snapshot_abandon,
+    output logic                                        intake_capture_end,
     output logic            [ $clog2(FP_SNAPSHOTS)-1:0] intake_snapshot_target,
     output logic            [ $clog2(FP_SNAPSHOTS)-1:0] intake_snapshot_abandon_target,
     // Result order: one entry for every code, as it ends or is cut off
@@ -50,6 +51,7 @@ module tbs_firstpath_intake
     logic upper_valid;
     logic [SLOT_IDX_W-1:0] code;
     logic code_last;
+    logic capture_last;
     logic [TAG_W-1:0] tag;
   } transfer_t;
 
@@ -128,6 +130,7 @@ module tbs_firstpath_intake
           upper_valid: postcorr_firstpath_taps.upper_valid,
           code: postcorr_firstpath_taps.code,
           code_last: postcorr_firstpath_taps.code_last,
+          capture_last: postcorr_firstpath_taps.capture_last,
           tag: postcorr_firstpath_taps.tag
       };
     end
@@ -443,6 +446,7 @@ module tbs_firstpath_intake
       '{tag: code_tag_q, code: code_slot_q, kept: 1'b0}
       : '{tag: transfer_s8.tag, code: transfer_s8.code, kept: first_s8 ? keep_new : code_kept_q};
   assign intake_snapshot_start = keep_new;
+  assign intake_capture_end = valid_s8 && transfer_s8.capture_last;
   assign intake_snapshot_write = valid_s8 && (first_s8 ? keep_new : code_kept_q);
   assign intake_snapshot_end = intake_snapshot_write && transfer_s8.code_last;
   assign intake_snapshot_target = first_s8 ? snapshot_intake_index : code_snapshot_q;

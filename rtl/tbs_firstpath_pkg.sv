@@ -70,7 +70,9 @@ package tbs_firstpath_pkg;
 
   // Engine resources
   localparam int unsigned FP_CONTEXTS = 2;
-  localparam int unsigned FP_SNAPSHOTS = 2;
+  localparam int unsigned FP_SNAPSHOTS = 4;
+  // Snapshots that codes of other captures may hold when a code arrives
+  localparam int unsigned FP_SHARED_SNAPSHOTS = 2;
   localparam int unsigned NOISE_WAIT = 255;
 
   typedef struct packed {

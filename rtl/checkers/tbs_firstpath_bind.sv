@@ -25,8 +25,18 @@ bind tbs_firstpath tbs_firstpath_checker u_firstpath_checker (
     .context_result_valid(context_result_valid),
     .engine_result_taken(engine_result_taken),
     .intake_snapshot_abandon(intake_snapshot_abandon),
-    .snapshot_replaying({g_snapshot[1].u_snapshot.replaying, g_snapshot[0].u_snapshot.replaying}),
-    .snapshot_folding({g_snapshot[1].u_snapshot.folding, g_snapshot[0].u_snapshot.folding}),
+    .snapshot_replaying({
+      g_snapshot[3].u_snapshot.replaying,
+      g_snapshot[2].u_snapshot.replaying,
+      g_snapshot[1].u_snapshot.replaying,
+      g_snapshot[0].u_snapshot.replaying
+    }),
+    .snapshot_folding({
+      g_snapshot[3].u_snapshot.folding,
+      g_snapshot[2].u_snapshot.folding,
+      g_snapshot[1].u_snapshot.folding,
+      g_snapshot[0].u_snapshot.folding
+    }),
     .context_images({
       g_context[1].u_context.image_pending_q, g_context[0].u_context.image_pending_q
     }),

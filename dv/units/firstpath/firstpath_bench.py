@@ -106,6 +106,7 @@ class Code:
     delay: int = None
     cut: int = None
     send_noise: bool = True
+    capture_last: bool = True
 
     def prepare(self):
         tap_i = self.ontime.real.astype(np.int64)
@@ -132,6 +133,7 @@ class Code:
                 "midchip0_i": self.midchip[index].real, "midchip0_q": self.midchip[index].imag,
                 "index": index, "upper_valid": int(upper), "code": self.slot,
                 "code_last": int(index + 2 >= self.length), "tag": self.tag,
+                "capture_last": int(self.capture_last and index + 2 >= self.length),
             }
             if upper:
                 fields.update({
@@ -375,6 +377,7 @@ def label_captures(codes, per_capture, first_tag=0, rng=None):
             timestamp = rng.getrandbits(64) if rng else 1000 * capture
         code.tag = (first_tag + capture) % 8
         code.slot = slot
+        code.capture_last = slot == per_capture - 1 or number == len(codes) - 1
         code.timestamp = timestamp
         code.prepare()
     return codes

@@ -18,6 +18,7 @@ BACKLOG_CODES = 160
 OLD_ORDER_DEPTH = 32
 NOISE_LATEST = 64
 WINDOW_LONGEST = 64
+LONE_CAPTURE_GAP = 4000
 
 
 def limit_gap(length):
@@ -51,16 +52,27 @@ def limit_codes(rng, pyrng, length):
     return codes
 
 
+def capture_numbers(codes):
+    """Capture number of every code, counted from the capture_last marks."""
+    numbers = []
+    capture = 0
+    for code in codes:
+        numbers.append(capture)
+        capture += int(code.capture_last)
+    return numbers
+
+
 def refused_without_cause(bench, codes, results, skipped):
-    """A code may be refused for room only while the TOA of the code two ahead of it has not
-    left when its own first tap pair arrives. Returns the refusals that break this rule."""
+    """A code may be refused for room only while, at its first tap pair, the answers of two
+    codes of earlier captures, or of four codes, have not left. Returns the refusals that break
+    this rule."""
     wrong = []
+    captures = capture_numbers(codes)
     for number in skipped:
-        if number < 2:
-            wrong.append(number)
-            continue
-        ahead_left = results[number - 2][0]
-        if ahead_left <= bench.sent_first[number]:
+        first = bench.sent_first[number]
+        waiting = [m for m in range(number) if results[m][0] > first]
+        others = [m for m in waiting if captures[m] != captures[number]]
+        if len(others) < 2 and len(waiting) < 4:
             wrong.append(number)
     return wrong
 
@@ -106,8 +118,8 @@ async def test_limit_long(dut):
 @cocotb.test()
 async def test_limit_short(dut):
     """N = 15, 31 and 127 at the gap-free limit with K = 1..4: every TOA that comes is the
-    model's, a code is refused only for want of room while the code two ahead of it is still in
-    the estimator, and every answer leaves within the latency bound."""
+    model's, a code is refused only while two codes of earlier captures or four codes are still
+    in the estimator, and every answer leaves within the latency bound."""
     await run_limit(dut, [15, 31, 127], seed=1015, require_all=False)
 
 
@@ -202,3 +214,34 @@ async def test_backlog(dut):
                   f"answers, worst answer {worst} cycles after the code's taps")
     assert waiting > OLD_ORDER_DEPTH, f"only {waiting} codes waited at once"
 
+
+
+@cocotb.test()
+async def test_lone_captures(dut):
+    """Captures of four two-path codes, each capture alone in the estimator, at N = 15, 31, 63,
+    127 and 255 and P = 2 and 14: the codes of a capture leave the correlator back to back, and
+    every one of them gets the model's TOA."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(1404)
+    pyrng = random.Random(1404)
+    codes = []
+    gaps = []
+    for length in [15, 31, 63, 127, 255]:
+        for periods in [2, 14]:
+            capture = [random_code(rng, length, paths=2, snr_db=30.0,
+                                   window=int(rng.choice([16, 32, 64])), factor=6144)
+                       for _ in range(4)]
+            for code in capture:
+                code.periods = periods
+                code.label += f" P={periods}"
+            label_captures(capture, 4, first_tag=len(codes) // 4, rng=pyrng)
+            codes += capture
+            gaps += [0, 0, 0, LONE_CAPTURE_GAP]
+    sent_last = await bench.play(codes, rng, gap=gaps)
+    await bench.drain(3000)
+    matched, skipped = check(bench, codes, dut._log)
+    assert not skipped and len(matched) == len(codes), "a code of a lone capture was refused"
+    worst = max(bench.results[n][0] - sent_last[n] for n in range(len(codes)))
+    dut._log.info(f"{len(codes) // 4} lone captures of four codes, all {len(codes)} codes with the "
+                  f"model's TOA, worst answer {worst} cycles after the code's taps")
