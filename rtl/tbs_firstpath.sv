@@ -164,6 +164,32 @@ module tbs_firstpath
     end
   end
 
+  // Noise means, delayed as far as the taps
+  // A noise mean follows its own code's last tap, and a snapshot takes one only once that tap
+  // has passed the intake. An older code's late mean with the same tag and slot then never
+  // lands in a newer code's snapshot, because the newer code is still streaming when it comes.
+  logic [INTAKE_STAGES-1:0] noise_valid_q;
+  noise_result_t [INTAKE_STAGES-1:0] noise_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_valid_q <= '0;
+    end else begin
+      noise_valid_q <= {noise_valid_q[INTAKE_STAGES-2:0], compressor_firstpath_noise_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compressor_firstpath_noise_valid) begin
+      noise_q[0] <= compressor_firstpath_noise;
+    end
+    for (int d = 1; d < int'(INTAKE_STAGES); d++) begin
+      if (noise_valid_q[d-1]) begin
+        noise_q[d] <= noise_q[d-1];
+      end
+    end
+  end
+
   for (genvar s = 0; s < int'(FP_SNAPSHOTS); s++) begin : g_snapshot
     logic targeted;
 
@@ -180,8 +206,8 @@ module tbs_firstpath
         .intake_record(intake_snapshot_record),
         .intake_lanes(intake_snapshot_lanes),
         .intake_window(intake_snapshot_window),
-        .compressor_firstpath_noise_valid(compressor_firstpath_noise_valid),
-        .compressor_firstpath_noise(compressor_firstpath_noise),
+        .compressor_firstpath_noise_valid(noise_valid_q[INTAKE_STAGES-1]),
+        .compressor_firstpath_noise(noise_q[INTAKE_STAGES-1]),
         .engine_take(engine_snapshot_take[s]),
         .engine_release(engine_snapshot_release[s]),
         .engine_scan_shift(scan_snapshot_shift[s]),

@@ -74,6 +74,8 @@ package tbs_firstpath_pkg;
   // Snapshots that codes of other captures may hold when a code arrives
   localparam int unsigned FP_SHARED_SNAPSHOTS = 2;
   localparam int unsigned NOISE_WAIT = 255;
+  // Intake stages from the tap input to the snapshot write
+  localparam int unsigned INTAKE_STAGES = 8;
 
   typedef struct packed {
     logic signed [OTHER_W-1:0] q;

@@ -143,8 +143,12 @@ module tbs_firstpath_snapshot
   end
 
   // Noise mean, and how long after the code's end it has been missing
+  // The mean comes aligned to the intake, so it is taken only after the code's last tap write.
   logic noise_match;
+  logic noise_open;
 
+  assign noise_open = (state_q == SNAP_REPLAY || state_q == SNAP_FOLD || state_q == SNAP_READY
+      || state_q == SNAP_OWNED);
   assign noise_match = compressor_firstpath_noise_valid
       && (compressor_firstpath_noise.tag == record_q.tag)
       && (compressor_firstpath_noise.code == record_q.code);
@@ -157,19 +161,17 @@ module tbs_firstpath_snapshot
       noise_valid_q <= 1'b0;
       wait_q <= '0;
     end else begin
-      if (state_q != SNAP_FREE && noise_match) begin
+      if (noise_open && noise_match) begin
         noise_valid_q <= 1'b1;
       end
-      if ((state_q == SNAP_REPLAY || state_q == SNAP_FOLD || state_q == SNAP_READY
-          || state_q == SNAP_OWNED)
-          && !noise_valid_q && wait_q != WAIT_W'(NOISE_WAIT)) begin
+      if (noise_open && !noise_valid_q && wait_q != WAIT_W'(NOISE_WAIT)) begin
         wait_q <= wait_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q != SNAP_FREE && noise_match && !noise_valid_q) begin
+    if (noise_open && noise_match && !noise_valid_q) begin
       noise_q <= compressor_firstpath_noise.mean;
     end
   end

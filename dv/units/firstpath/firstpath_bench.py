@@ -107,6 +107,7 @@ class Code:
     cut: int = None
     send_noise: bool = True
     capture_last: bool = True
+    noise_delay: int = None
 
     def prepare(self):
         tap_i = self.ontime.real.astype(np.int64)
@@ -332,6 +333,8 @@ class Bench:
                 if last:
                     sent_last[number] = self.cycle
                     delay = int(rng.integers(noise_delay[0], noise_delay[1] + 1))
+                    if codes[number].noise_delay is not None:
+                        delay = codes[number].noise_delay
                     if codes[number].send_noise:
                         noise_at.setdefault(self.cycle + delay, []).append(number)
             if valid != driving:

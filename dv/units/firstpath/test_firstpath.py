@@ -15,6 +15,7 @@ from tbs_model.pulse import raised_cosine
 
 TOLERANCE_CHIPS = 1.0 / 16.0
 RANGING_TARGET = 0.95
+LATE_NOISE_PAIRS = 6
 
 
 def latency_report(log, codes, matched, sent_last):
@@ -320,6 +321,44 @@ async def test_lost_inputs(dut):
     dut._log.info("lost inputs: the code without noise and the cut code answered as not computed, "
                   "the others right")
 
+
+
+@cocotb.test()
+async def test_late_noise_mean(dut):
+    """A noise mean that comes late, while a newer code with the same tag and slot is already
+    streaming in, belongs to the older code. Each pair runs a noise-free code whose mean is zero
+    and then, back to back, a two-path code of the same tag and slot whose TOA would move with a
+    zero threshold. The older mean arrives 20 cycles after its code's last pair, during the
+    newer code's taps, and the newer code's own mean 40 cycles after its last pair."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(2020)
+    codes = []
+    while len(codes) < 2 * LATE_NOISE_PAIRS:
+        older = random_code(rng, 63, paths=1, snr_db=None, position=float(rng.uniform(2, 8)),
+                            window=16, factor=6144)
+        older.noise_start = 40
+        newer = clear_earlier_path(rng, 63)
+        newer.window = 64
+        newer.prepare()
+        moved = FirstPathEstimator(factor=newer.factor / 256.0, window_chips=newer.window,
+                                   fixed_point=True).estimate(newer.ontime, newer.midchip, 0)
+        if int(moved.delay) == newer.delay:
+            continue
+        older.noise_delay = 20
+        newer.noise_delay = 40
+        codes += [older, newer]
+    label_captures(codes, 1, rng=random.Random(20))
+    for number in range(0, len(codes), 2):
+        assert codes[number].noise_mean == 0, "the older code must have a zero noise mean"
+        codes[number + 1].tag = codes[number].tag
+        codes[number + 1].slot = codes[number].slot
+    gaps = [0, 1500] * LATE_NOISE_PAIRS
+    await bench.play(codes, rng, gap=gaps)
+    await bench.drain(1500)
+    matched, _ = check(bench, codes, dut._log)
+    assert sorted(matched) == list(range(len(codes))), "a code was not computed"
+    dut._log.info(f"{LATE_NOISE_PAIRS} late noise means, each taken by its own code")
 
 
 class TapReferenced(FirstPathEstimator):
