@@ -527,19 +527,25 @@ A code is answered as not computed (TOA word 0, flag 6 set in the header) in thr
 * a path amplitude, after normalization, falls outside the 18-bit signed range,
 * it finds no room in the estimator.
 
-The estimator holds the taps of two codes at a time and answers codes in code order. A code
-finds room whenever the estimator's result for the code two before it has left by the time
-the code's first tap reaches the estimator, so only codes that arrive faster than the
-estimator works can be refused. Locating both paths of a two-path code takes at least 130
+The estimator holds the taps of up to four codes and answers codes in code order. A code can be
+refused for want of room only when, as its first tap reaches the estimator, the answers of at
+least two codes of earlier captures, or of four codes in all, have not yet left. The later codes of a capture can
+therefore wait behind the earlier ones of the same capture, while codes of other captures keep
+the estimator to two codes as before. For example, a capture of K = 4 at N = 15 whose first tap
+finds no earlier answer outstanding has all four codes answered, although they leave the
+correlator only eight cycles apart. Locating both paths of a two-path code takes at least 130
 micro-ops on the estimator's one multiplier array, which issues one a cycle. Every code is
 answered at the gap-free limit for N of 129 and more, and back to back at the correlator's
 rate for N of 200 and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer
 than a two-path code needs, so some codes are refused there. A refused code is never given a
 wrong TOA. When captures come one trigger at a time, the estimator is idle when each arrives,
-so every code of every capture is answered whatever P and N are.
+so every code of every capture is answered whatever K, P and N are.
 
-A computed code is answered at most 1,200 cycles after its last tap, which happens when it
-arrives while the other snapshot holds a two-path code. Because answers leave in code order,
+A computed code of a one-code capture is answered at most 1,200 cycles after its last tap,
+which happens when it arrives while another code of an earlier capture is a two-path code still
+in the estimator. A later code of a capture can also wait for the earlier codes of its own
+capture. No bound is given for that case, but a capture of K codes at the gap-free limit lasts
+K times as long, so fewer records wait behind it. Because answers leave in code order,
 the answers of later codes wait as well. The readout keeps the headers of records that wait
 for answers apart from their payload (see Records and the ring), so a late answer delays only
 the publication of records and never holds the correlator. The readout also gives a code up

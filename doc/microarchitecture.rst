@@ -293,9 +293,13 @@ First-path results
 
 The compressor sends each code's integer noise mean (``noise_result_t``, the sum of the tap
 powers in the noise window shifted right by ``NOISE_LOG2``) to the first-path estimator no
-later than 64 cycles after the code's last tap transfer. The estimator answers every code
-of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it had no
-room for the code (both snapshots held when the code's first tap arrived), the noise mean did
+earlier than the cycle after the code's last tap transfer and no later than 64 cycles after it.
+The estimator matches a mean to the code with its tag and slot whose last tap transfer came
+before it, so the mean must also arrive before the last tap transfer of the next code with the
+same tag and slot. The compressor's mean follows the last tap by 7 cycles, and two codes with
+one tag are at least a whole capture apart, so this always holds. The estimator answers every
+code of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it had no
+room for the code (see First path in the specification), the noise mean did
 not come or an amplitude was out of range. The estimator reads the code length from the context
 at the code's first tap. It answers captures the readout discards as well, so the readout matches results to captures by
 order and not by tag: each result goes to the oldest capture still missing results, and the
