@@ -262,7 +262,9 @@ taps, two slope or correlation sums of the delay search, one rail of an amplitud
 of a removal. A location takes 11 micro-ops (one for the phase-referenced taps, eight for the
 bisection and two for the amplitude) and each removal two more. A code with an earlier path
 takes ten locations and ten removals, 130 micro-ops, and a code without one takes 13. Two
-engine contexts share the array, and two snapshots hold the taps around each code's peak.
+engine contexts share the array, and four snapshots hold the taps around each code's peak.
+Codes of other captures may hold only two of them when a code arrives, so the other two serve
+the later codes of a capture.
 
 The gap-free limit gives a code N x ceil(N/128) cycles. That covers 130 micro-ops from
 N = 129 up, and below it no schedule of this array can keep up with a stream of two-path
@@ -305,9 +307,13 @@ The older code has the array and the scan first, so a code behind another waits 
 the other code's noise mean and work and then its own work. Twice the worst lone latency plus
 the 64-cycle noise wait bounds that at 64 + 2 x 551 = 1,166 cycles, and we budget 1,200. The
 readout keeps the headers that wait for answers apart from the records on the bus, so a slow
-answer costs no capture, and the estimator refuses a code only when both snapshots are held as
-the code's first tap arrives. A code that finds the estimator idle is always answered, whatever
-P and N are.
+answer costs no capture, and the estimator refuses a code only when two codes of earlier
+captures, or four codes in all, are held as the code's first tap arrives. A capture that finds
+the estimator idle has every code answered, whatever K, P and N are. The bound above is for a
+code behind one code of another capture. A later code of a capture can also wait for the
+earlier codes of its own capture, and we give no bound for that. Captures of four two-path
+codes, each alone, were answered at most 767 cycles after a code's taps in the unit bench
+(N = 15 to 255).
 
 The unit tests measured the outcome at the limit with K = 1 to 4 (30 codes of each length,
 random one- and two-path channels), with P = 2K x ceil(N/128):
