@@ -84,34 +84,44 @@ module tbs_firstpath_array
 
   assign issue_info = context_array_info[issue_ctx];
 
+  // Coefficients are looked up for both contexts and chosen by the grant afterwards, so that
+  // the grant, which depends on the contexts' issue counts, stays off the table lookup.
+  logic [FP_CONTEXTS-1:0][AMP_TAPS-1:0][COEF_W-1:0] context_coef;
+
   always_comb begin
-    for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
-      logic half;
-      logic [4:0] tap;
-      half = (lane >= int'(EVAL_TAPS));
-      tap = 5'((lane >= int'(EVAL_TAPS)) ? lane - int'(EVAL_TAPS) : lane);
-      issue_coef[lane] = '0;
-      unique case (issue_info.kind)
-        OP_Y: begin
-          if (lane < 2 * int'(EVAL_TAPS)) begin
-            issue_coef[lane] = context_array_reference[issue_ctx][half];
-          end
-        end
-        OP_EVAL: begin
-          if (lane < 2 * int'(EVAL_TAPS)) begin
-            if (issue_info.eval_pulse[half]) begin
-              issue_coef[lane] = COEF_W'(PULSE_EVAL[tap][issue_info.eval_offset[half]]);
-            end else begin
-              issue_coef[lane] = COEF_W'(SLOPE_EVAL[tap][issue_info.eval_offset[half]]);
+    for (int c = 0; c < int'(FP_CONTEXTS); c++) begin
+      for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
+        logic half;
+        logic [4:0] tap;
+        half = (lane >= int'(EVAL_TAPS));
+        tap = 5'((lane >= int'(EVAL_TAPS)) ? lane - int'(EVAL_TAPS) : lane);
+        context_coef[c][lane] = '0;
+        unique case (context_array_info[c].kind)
+          OP_Y: begin
+            if (lane < 2 * int'(EVAL_TAPS)) begin
+              context_coef[c][lane] = context_array_reference[c][half];
             end
           end
-        end
-        default: begin
-          issue_coef[lane] = COEF_W'(PULSE_AMP[lane][issue_info.amp_offset]);
-        end
-      endcase
+          OP_EVAL: begin
+            if (lane < 2 * int'(EVAL_TAPS)) begin
+              if (context_array_info[c].eval_pulse[half]) begin
+                context_coef[c][lane] =
+                    COEF_W'(PULSE_EVAL[tap][context_array_info[c].eval_offset[half]]);
+              end else begin
+                context_coef[c][lane] =
+                    COEF_W'(SLOPE_EVAL[tap][context_array_info[c].eval_offset[half]]);
+              end
+            end
+          end
+          default: begin
+            context_coef[c][lane] = COEF_W'(PULSE_AMP[lane][context_array_info[c].amp_offset]);
+          end
+        endcase
+      end
     end
   end
+
+  assign issue_coef = context_coef[issue_ctx];
 
   logic x_valid_q;
   op_tag_t x_tag_q;
