@@ -84,8 +84,8 @@ The specification lets the estimator refuse a code that arrives faster than it w
 each test says which refusals its captures allow. Captures spaced apart allow none, so every
 code must carry the model's TOA. A run at the gap-free limit allows them below N = 129, where a
 code leaves the correlator in fewer cycles than a two-path code takes in the estimator. The
-other tests still accept a refusal of any code below N = 200, because the estimator on main
-refuses every code of a capture under 200 chips (see Known issues in the README). An accepted
+other tests accept a refusal below N = 129 only for a code whose capture follows another one
+back to back, which is where the room rule can refuse it. An accepted
 refusal must come back as not computed (TOA 0 and flag 6), never as a wrong TOA, and flag 6 must
 be clear when every code of the record has its TOA. The estimator's own testbench checks the
 exact rules for a refusal and measures the answer latency. The scoreboard reports how many TOAs

@@ -428,7 +428,7 @@ class Scoreboard(uvm_subscriber):
         self.toa_checks = 0
         self.toa_skips = 0
         self.toa_by_length = {}
-        self.toa_refusal = "short"
+        self.toa_refusal = "spec"
         self.max_errors = 5
 
     def add_run(self, run):
@@ -499,16 +499,15 @@ class Scoreboard(uvm_subscriber):
         """Whether the estimator may answer code `code` of this record as not computed.
 
         toa_refusal is "never" for captures spaced apart, as the work item asks. "spec" follows the
-        specification's room rule: a code finds no room only when it arrives less than a two-path
-        estimate after the code two before it. Below N = 129 that can happen to every code of a run
-        of captures, and to codes 2 and 3 of a single capture, whose codes leave the correlator
-        back to back. "limit" allows it for every code below N = 129, and "short" for every code
-        below N = 200, which also covers the refusal of captures under 200 chips.
+        specification's room rule: a code finds no room only while codes of earlier captures are
+        still in the estimator, which below N = 129 can happen to every code of a capture that
+        follows another back to back, and never to a capture that arrives alone. "limit" allows it
+        for every code below N = 129, and "short" for every code below N = 200.
         """
         if self.toa_refusal == "never":
             return False
         if self.toa_refusal == "spec":
-            return header.length < LIMIT_ANSWERED_LENGTH and (getattr(capture, "back_to_back", True) or code >= 2)
+            return header.length < LIMIT_ANSWERED_LENGTH and getattr(capture, "back_to_back", True)
         if self.toa_refusal == "limit":
             return header.length < LIMIT_ANSWERED_LENGTH
         return header.length < KEEP_UP_LENGTH

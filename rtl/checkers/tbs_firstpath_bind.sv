@@ -25,8 +25,18 @@ bind tbs_firstpath tbs_firstpath_checker u_firstpath_checker (
     .context_result_valid(context_result_valid),
     .engine_result_taken(engine_result_taken),
     .intake_snapshot_abandon(intake_snapshot_abandon),
-    .snapshot_replaying({g_snapshot[1].u_snapshot.replaying, g_snapshot[0].u_snapshot.replaying}),
-    .snapshot_folding({g_snapshot[1].u_snapshot.folding, g_snapshot[0].u_snapshot.folding}),
+    .snapshot_replaying({
+      g_snapshot[3].u_snapshot.replaying,
+      g_snapshot[2].u_snapshot.replaying,
+      g_snapshot[1].u_snapshot.replaying,
+      g_snapshot[0].u_snapshot.replaying
+    }),
+    .snapshot_folding({
+      g_snapshot[3].u_snapshot.folding,
+      g_snapshot[2].u_snapshot.folding,
+      g_snapshot[1].u_snapshot.folding,
+      g_snapshot[0].u_snapshot.folding
+    }),
     .context_images({
       g_context[1].u_context.image_pending_q, g_context[0].u_context.image_pending_q
     }),
@@ -34,7 +44,6 @@ bind tbs_firstpath tbs_firstpath_checker u_firstpath_checker (
     .scan_context_done(scan_context_done),
     .scan_context_found(scan_context_found),
     .intake_first(u_intake.first_s8),
-    .intake_periods(control_ctx_cfg[u_intake.transfer_s8.tag].periods),
     .intake_length(u_intake.length_s8),
     .snapshot_intake_free(snapshot_intake_free),
     .intake_order_valid(intake_order_valid),

@@ -14,10 +14,11 @@ LATENCY_LONE_GAP = 1500
 LATENCY_CODES = 120
 LATENCY_GAP_MAX = 500
 LATENCY_BOUND = 1200
-READOUT_RECORDS = 16
-RECORD_ROUND_TRIPS = 140
+BACKLOG_CODES = 160
+OLD_ORDER_DEPTH = 32
 NOISE_LATEST = 64
 WINDOW_LONGEST = 64
+LONE_CAPTURE_GAP = 4000
 
 
 def limit_gap(length):
@@ -31,7 +32,7 @@ def limit_periods(length, count):
     return 2 * count * ((length + 127) // 128)
 
 
-def limit_codes(rng, pyrng, length, capture_rule=True):
+def limit_codes(rng, pyrng, length):
     """Captures of K = 1..4 codes, three of each, with random paths, windows and thresholds, at
     the period count of the gap-free limit. The windows include ones longer than the code."""
     codes = []
@@ -45,33 +46,35 @@ def limit_codes(rng, pyrng, length, capture_rule=True):
                        for _ in range(count)]
             for code in capture:
                 code.periods = limit_periods(length, count)
-                code.capture_rule = capture_rule
             label_captures(capture, count, first_tag=tag, rng=pyrng)
             tag += 1
             codes += capture
     return codes
 
 
+def capture_numbers(codes):
+    """Capture number of every code, counted from the capture_last marks."""
+    numbers = []
+    capture = 0
+    for code in codes:
+        numbers.append(capture)
+        capture += int(code.capture_last)
+    return numbers
+
+
 def refused_without_cause(bench, codes, results, skipped):
-    """A code may be refused for room only while the TOA of the code two ahead of it has not
-    left when its own first tap pair arrives. Returns the refusals that break this rule."""
+    """A code may be refused for room only while, at its first tap pair, the answers of two
+    codes of earlier captures, or of four codes, have not left. Returns the refusals that break
+    this rule."""
     wrong = []
+    captures = capture_numbers(codes)
     for number in skipped:
-        if number < 2:
-            wrong.append(number)
-            continue
-        ahead_left = results[number - 2][0]
-        if ahead_left <= bench.sent_first[number]:
+        first = bench.sent_first[number]
+        waiting = [m for m in range(number) if results[m][0] > first]
+        others = [m for m in waiting if captures[m] != captures[number]]
+        if len(others) < 2 and len(waiting) < 4:
             wrong.append(number)
     return wrong
-
-
-def readout_budget(code):
-    """Cycles from a code's last tap pair by which its answer must leave so that the record
-    publishes within the readout's 16 records: 16 captures of P x N / 2 cycles, less one capture
-    for the correlation and the round trips of the record's bursts."""
-    capture = code.periods * code.length // 2
-    return (READOUT_RECORDS - 1) * capture - RECORD_ROUND_TRIPS
 
 
 async def run_limit(dut, lengths, seed, require_all=True):
@@ -81,7 +84,7 @@ async def run_limit(dut, lengths, seed, require_all=True):
     pyrng = random.Random(seed)
     summary = []
     for length in lengths:
-        codes = limit_codes(rng, pyrng, length, capture_rule=not require_all or length > 128)
+        codes = limit_codes(rng, pyrng, length)
         start = len(bench.results)
         sent_last = await bench.play(codes, rng, gap=limit_gap(length))
         await bench.drain(2000)
@@ -91,20 +94,18 @@ async def run_limit(dut, lengths, seed, require_all=True):
         for number in wrong:
             dut._log.error(f"N = {length}: {codes[number].label} refused with room to spare")
         assert not wrong, f"N = {length}: {len(wrong)} codes refused with room to spare"
-        late = [n for n in range(len(codes))
-                if results[n][0] - sent_last[n] > readout_budget(codes[n])]
+        late = [n for n in range(len(codes)) if results[n][0] - sent_last[n] > LATENCY_BOUND]
         for number in late[:10]:
             dut._log.error(f"N = {length}: {codes[number].label} answered "
                            f"{results[number][0] - sent_last[number]} cycles after its taps, "
-                           f"budget {readout_budget(codes[number])}")
-        assert not late, f"N = {length}: {len(late)} answers too late for the readout"
-        short = sum(1 for code in codes if code.expected is None)
+                           f"bound {LATENCY_BOUND}")
+        assert not late, f"N = {length}: {len(late)} answers later than {LATENCY_BOUND} cycles"
         worst = max(results[n][0] - sent_last[n] for n in range(len(codes)))
-        summary.append((length, len(codes), len(matched), short, len(skipped), worst))
-    for length, total, got, short, skipped, worst in summary:
+        summary.append((length, len(codes), len(matched), len(skipped), worst))
+    for length, total, got, skipped, worst in summary:
         dut._log.info(f"N = {length} at the gap-free limit, K = 1..4: {got} of {total} codes with "
-                      f"the model's TOA, {short} of short captures, {skipped} refused for room, "
-                      f"worst answer {worst} cycles after the code's taps")
+                      f"the model's TOA, {skipped} refused for room, worst answer {worst} cycles "
+                      f"after the code's taps")
     return summary
 
 
@@ -117,16 +118,15 @@ async def test_limit_long(dut):
 @cocotb.test()
 async def test_limit_short(dut):
     """N = 15, 31 and 127 at the gap-free limit with K = 1..4: every TOA that comes is the
-    model's, codes of captures under 200 chips are not computed, another code is refused only
-    for want of room while the code two ahead of it is still in the estimator, and every answer
-    leaves in time for the readout."""
+    model's, a code is refused only while two codes of earlier captures or four codes are still
+    in the estimator, and every answer leaves within the latency bound."""
     await run_limit(dut, [15, 31, 127], seed=1015, require_all=False)
 
 
 @cocotb.test()
 async def test_limit_every_code(dut):
     """N = 15, 31 and 127 at the gap-free limit with K = 1..4, held to the requirement that every
-    code gets the model's TOA, short captures included."""
+    code gets the model's TOA."""
     await run_limit(dut, [15, 31, 127], seed=1015)
 
 
@@ -156,8 +156,7 @@ async def test_latency(dut):
     The older code has the array and the scan first, so a code that arrives behind another
     waits at most for the other's noise mean and work and then its own work, which
     NOISE_LATEST + twice the worst lone latency bounds. The test
-    checks the busy latencies against that and against LATENCY_BOUND, the figure the
-    not-computed rule for short captures is derived from."""
+    checks the busy latencies against that and against LATENCY_BOUND."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(1414)
@@ -181,3 +180,68 @@ async def test_latency(dut):
     dut._log.info(f"worst answer latency {worst} cycles, bound {LATENCY_BOUND}")
     assert worst <= NOISE_LATEST + 2 * worst_lone, "a code waited longer than two codes' work"
     assert worst <= LATENCY_BOUND, f"answer latency {worst} over the bound of {LATENCY_BOUND}"
+
+
+@cocotb.test()
+async def test_backlog(dut):
+    """N = 15 at the gap-free limit with K = 1, every code a two-path code with its earlier path
+    found, the longest window and the noise mean as late as it may come. Answers then trail the
+    codes by hundreds of cycles, so more codes are waiting for their answers than eight captures
+    hold, and both contexts can hold codes of the same tag and slot. Every answer must still be
+    the model's or a refusal for room, in order, and within the latency bound."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(1616)
+    pyrng = random.Random(1616)
+    codes = [clear_earlier_path(rng, 15) for _ in range(BACKLOG_CODES)]
+    for code in codes:
+        code.window = WINDOW_LONGEST
+        code.periods = limit_periods(15, 1)
+    label_captures(codes, 1, rng=pyrng)
+    sent_last = await bench.play(codes, rng, gap=limit_gap(15),
+                                 noise_delay=(NOISE_LATEST, NOISE_LATEST))
+    await bench.drain(2000)
+    matched, skipped = check(bench, codes, dut._log, require_all=False)
+    wrong = refused_without_cause(bench, codes, bench.results, skipped)
+    assert not wrong, f"{len(wrong)} codes refused with room to spare"
+    answered = [bench.results[n][0] for n in range(len(codes))]
+    worst = max(answered[n] - sent_last[n] for n in range(len(codes)))
+    assert worst <= LATENCY_BOUND, f"answer latency {worst} over the bound of {LATENCY_BOUND}"
+    waiting = max(sum(1 for m in range(len(codes)) if sent_last[m] <= sent_last[n] < answered[m])
+                  for n in range(len(codes)))
+    dut._log.info(f"backlog at N = 15: {len(matched)} of {len(codes)} codes with the model's TOA, "
+                  f"{len(skipped)} refused for room, up to {waiting} codes waiting for their "
+                  f"answers, worst answer {worst} cycles after the code's taps")
+    assert waiting > OLD_ORDER_DEPTH, f"only {waiting} codes waited at once"
+
+
+
+@cocotb.test()
+async def test_lone_captures(dut):
+    """Captures of four two-path codes, each capture alone in the estimator, at N = 15, 31, 63,
+    127 and 255 and P = 2 and 14: the codes of a capture leave the correlator back to back, and
+    every one of them gets the model's TOA."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(1404)
+    pyrng = random.Random(1404)
+    codes = []
+    gaps = []
+    for length in [15, 31, 63, 127, 255]:
+        for periods in [2, 14]:
+            capture = [random_code(rng, length, paths=2, snr_db=30.0,
+                                   window=int(rng.choice([16, 32, 64])), factor=6144)
+                       for _ in range(4)]
+            for code in capture:
+                code.periods = periods
+                code.label += f" P={periods}"
+            label_captures(capture, 4, first_tag=len(codes) // 4, rng=pyrng)
+            codes += capture
+            gaps += [0, 0, 0, LONE_CAPTURE_GAP]
+    sent_last = await bench.play(codes, rng, gap=gaps)
+    await bench.drain(3000)
+    matched, skipped = check(bench, codes, dut._log)
+    assert not skipped and len(matched) == len(codes), "a code of a lone capture was refused"
+    worst = max(bench.results[n][0] - sent_last[n] for n in range(len(codes)))
+    dut._log.info(f"{len(codes) // 4} lone captures of four codes, all {len(codes)} codes with the "
+                  f"model's TOA, worst answer {worst} cycles after the code's taps")
