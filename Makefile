@@ -1,4 +1,4 @@
-# Tabernas-UWB build and verification targets. CI runs: make lint test elab mutants
+# Tabernas-UWB build and verification targets. CI runs: make lint test elab coverage formal mutants
 
 TOP := tbs_top
 RTL_LIST := rtl/tbs_rtl.f
@@ -41,8 +41,8 @@ help:
 	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
 	@echo "make layout-U  layout and checks of unit U alone; make equiv-U its equivalence"
 	@echo "make gate      gate-level tests of the synthesized block (run make synth first)"
-	@echo "make study     first-path, Farrow, acquisition and tracking studies"
-	@echo "CI runs: make lint test elab mutants"
+	@echo "make study     first-path, Farrow, acquisition, tracking and lock studies"
+	@echo "CI runs: make lint test elab coverage formal mutants"
 
 check-tools:
 	@for tool in $(CI_TOOLS); do \
@@ -106,14 +106,20 @@ elab-top:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --ci -j $(JOBS)
 
-# Formal proofs
+# Formal proofs, three at a time
+FORMAL_JOBS ?= 3
+
 formal:
-	$(PYTHON) dv/formal/run_formal.py
+	$(PYTHON) dv/formal/run_formal.py -j $(FORMAL_JOBS)
 
 # Coverage (Verilator)
+# Entry folders are cleared so that no coverage file of an earlier run is merged. Models in
+# build/verilator/builds are kept, and Verilator and make rebuild only what changed.
+COVERAGE_DIR := build/verilator
 coverage:
-	@$(PYTHON) dv/run_tests.py --sim verilator --coverage -j $(JOBS); status=$$?; \
-	  $(PYTHON) dv/sim/coverage_report.py build/verilator build/coverage && exit $$status
+	@mkdir -p $(COVERAGE_DIR)
+	@find $(COVERAGE_DIR) -mindepth 1 -maxdepth 1 ! -name builds -exec rm -rf {} +
+	$(PYTHON) dv/sim/run_coverage.py -j $(JOBS) $(COVERAGE_DIR) build/coverage
 
 # Implementation
 # The whole design is far over 40,000 cells, so the layout runs unit by unit (syn/config.mk)
@@ -149,3 +155,4 @@ study:
 	$(PYTHON) dv/study/farrow_error.py
 	$(PYTHON) dv/study/acquisition_study.py
 	$(PYTHON) dv/study/tracking_study.py
+	$(PYTHON) dv/study/lock_study.py

@@ -241,7 +241,8 @@ increased by the delta modulo N. In tracking mode with ``TIMING_PHASE`` = 0 this
 chip's bin ``(m + D) mod N``, where m is the code chip it sits on to within half a chip. The
 acquisition measures p and the resampler numbers chips from the same run-start beat, so the
 latency between the two does not enter. The alignment counts two samples a chip, so a tracking
-run must use ``TIMING_STEP`` = 2.0 and leave the rate to the DLL. With another step the chip
+run must use ``TIMING_STEP`` = 2.0 and leave the rate to the DLL, and a commit of tracking mode
+with another step is refused (see Configuration and commit). With another step the chip
 grid has moved away from the sample grid by the time lock is declared (0.8 chip at 40 ppm
 after 21,000 chips).
 
@@ -253,6 +254,31 @@ derotator, whose tracking-mode scaling by about 1/sqrt(2) halves the prompt powe
 acquisition's energies, and ``ACQ_BIT`` must allow for that. A hit clears the miss count. When
 ``ACQ_COUNTS.LOSS_COUNT`` (0 acts as 1) consecutive periods miss, lock is lost. The acquisition
 then waits for the next run start, and Z keeps its last value until then.
+
+The bit threshold and the loss count must suit the code length, because the prompt power of a
+period grows with N while Z does not. At -5 dB SNR per chip with the reset values, a 15-chip
+code misses about two periods in three and loses lock within a few periods of pull-in. The
+settings below hold lock at -5 dB. With each of them the lock study found both a false loss
+within 65,536 periods and a lock still held 4,096 chips after the transmitter stops less likely
+than 0.1%. Codes under 127 chips were pulled in with the FLL off, because at those lengths its
+discriminator is mostly noise, and with the integral shifts that the loops' update latency asks
+for (see Tracking loops).
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - ``ACQ_BIT``
+     - ``LOSS_COUNT``
+   * - 15 to 30
+     - 0x0030 (0.1875)
+     - 4
+   * - 31 to 126
+     - 0x0030 (0.1875)
+     - 2
+   * - 127 to 1024
+     - 0x0200 (2.0, the reset value)
+     - 3
 
 A run start, an abort and reset return acquisition to its idle state, and a run start in
 tracking mode begins a new search with dwell 0. In shared-reference mode acquisition stays
@@ -347,6 +373,14 @@ only when ``k2 < 2 * k1``. For the PLL ``k1 = 2^-PROPORTIONAL`` and
 ``k2 = 2N * 2^U * 2^-INTEGRAL``, so INTEGRAL must exceed ``PROPORTIONAL + L2 + U - 1`` with
 margin. For example, at N = 255 and U = 0 the settings PROPORTIONAL = 2 and INTEGRAL = 12
 give k1 = 1/4 and k2 = 1/8. The DLL follows the same rule with its discriminator's slope.
+
+The rule assumes that a correction lands soon after its block ends. In the block a PLL or DLL
+correction lands 62 to 68 converter beats after the beat that holds the block's last chip (26
+through the sample chain and 36 to 42 in the loops, while the replica does not stall). That is
+small against a block of N = 255 chips (128 beats) but not against short codes, where INTEGRAL
+must be larger than the rule gives. At N = 15 and U = 3 (a block of 60 beats) the largest k2
+that settles well falls from 0.44 with no delay to 0.12 at 68 beats, so INTEGRAL = 12 is needed
+where the rule gives 10.
 The reset values (U = 1 with the FLL on and an FLL shift of 1, PLL shifts 1 and 14, DLL shifts
 1 and 13) were chosen for N = 255 with the model's six-path channel at +/-40 ppm and
 +/-250 kHz, where they lock in about 50 periods. The
@@ -379,6 +413,48 @@ to end (lock lost), and the next capture, if the run continues, starts on the ve
 chip. The capture timestamp is the time of its first chip's on-time instant at the
 converter port: the time of the beat's sample 0 plus ``floor(32 * t)``, where t is the
 instant within the beat in samples.
+
+Missed periods
+~~~~~~~~~~~~~~
+
+In tracking mode every period that acquisition tests against the bit threshold in lock is a
+decided period (see Acquisition). The tests start with the first prompt after code lock and stop
+after the period that declares a loss, which is the last one decided. A decided period belongs
+to the capture that holds its last chip, the chip of code phase N-1, whose bin is
+``(D - 1) mod N``. Each period of a capture holds exactly one such chip, so a capture of P periods
+owns at most P decided periods. With D = 0 they are its own periods. With D > 0 the tracking
+period that straddles the capture's start belongs to it, and the one that straddles its end
+belongs to the capture after it. A period whose last chip lies in no capture that took a context
+belongs to no record. That covers PULL_IN, a dropped capture, and the chips between the end of a
+capture that a loss closed and the next run.
+
+The record of a capture carries two results of its own decided periods:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - field
+     - value
+   * - missed periods (beat 0, bits 95:81)
+     - the number of them that missed, saturating at 32,767
+   * - flag 8 (beat 0, bit 104)
+     - set when the last of them missed, so the capture closed during a run of misses that may
+       go on into the next capture
+
+A capture with no decided period has a count of 0 and flag 8 clear, and so has every capture
+in shared-reference mode. For example, with D = 0, P = 4 and ``LOSS_COUNT`` = 5, let periods 3
+and 4 of one capture and periods 1 and 2 of the next miss and all others hit. The first record
+has a count of 2 and flag 8 set, the second a count of 2 and flag 8 clear, and no loss is
+declared.
+
+The period that declares a loss counts as a miss of the capture that holds its last chip. The
+open capture then ends at its next period boundary with the lock-lost flag (see Capture
+sequencer). It normally owns the losing period and so carries flag 8 as well, but the periods it
+completes after the loss are not decided. A capture discarded by ABORT has no record. A run
+start, including the restart after a loss or a run-level commit, begins a new search, and no
+period is decided again before the new lock. Every decision of a capture reaches its record,
+whatever the readout's timing.
 
 Elastic buffer and slips
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -470,40 +546,36 @@ still wins. For example, with N = 31 and W = 32 the window starts 64 half-chips 
 strongest tap, which on the 62 half-chip taps is the tap two half-chips before it, and runs
 once round the whole CIR to end there again.
 
-A code is answered as not computed (TOA word 0, flag 6 set in the header) in four cases:
+A code is answered as not computed (TOA word 0, flag 6 set in the header) in three cases:
 
-* its capture is shorter than 200 chips (``P * N < 200``),
 * its noise mean has not arrived 255 cycles after its last tap,
 * a path amplitude, after normalization, falls outside the 18-bit signed range,
 * it finds no room in the estimator.
 
-The estimator holds the taps of two codes at a time and answers codes in code order. A code
-finds room whenever the estimator's result for the code two before it has left by the time
-the code's first tap reaches the estimator, so only codes that arrive faster than the
-estimator works can be refused. Locating both paths of a two-path code takes at least 130
+The estimator holds the taps of up to four codes and answers codes in code order. A code can be
+refused for want of room only when, as its first tap reaches the estimator, the answers of at
+least two codes of earlier captures, or of four codes in all, have not yet left. The later codes of a capture can
+therefore wait behind the earlier ones of the same capture, while codes of other captures keep
+the estimator to two codes as before. For example, a capture of K = 4 at N = 15 whose first tap
+finds no earlier answer outstanding has all four codes answered, although they leave the
+correlator only eight cycles apart. Locating both paths of a two-path code takes at least 130
 micro-ops on the estimator's one multiplier array, which issues one a cycle. Every code is
 answered at the gap-free limit for N of 129 and more, and back to back at the correlator's
 rate for N of 200 and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer
 than a two-path code needs, so some codes are refused there. A refused code is never given a
-wrong TOA.
+wrong TOA. When captures come one trigger at a time, the estimator is idle when each arrives,
+so every code of every capture is answered whatever K, P and N are.
 
-The rule on short captures keeps the estimator from holding up the readout. A computed code
-is answered at most 1,200 cycles after its last tap, which happens when it arrives while the
-other snapshot holds a two-path code. Because answers leave in code order, every later record
-waits as well, and the readout holds only 16 records (see Gap-free capture). A capture of
-``P * N`` chips lasts ``P * N / 2`` cycles, so 16 captures of 200 chips last 1,600 cycles. That
-covers one capture of correlation, the 1,200 cycles and the record's own bus round trips with
-about 160 cycles to spare, whereas 16 captures at N = 15, P = 2 last only 240 cycles. The
-estimator takes P and N from the capture's context at the code's first tap and answers a code
-of a shorter capture as soon as the codes before it have been answered. For example, N = 15
-needs P >= 14 for a TOA and N = 31 needs P >= 7. From N = 100 every P of 2 or more
-qualifies, and from N = 200 every P. At the gap-free limit with N of 128 or less, P = 2K, so
-the codes of captures with ``K * N < 100`` are refused there.
-
-P is a capture-level setting. A committed change of P that takes a run of captures of 200
-chips or more to shorter ones can still drop captures, because the first short records wait
-up to 1,200 cycles for the last computed answers. To avoid it, software makes such a change
-between runs and starts the new run once the last record of the old one is in the ring.
+A computed code of a one-code capture is answered at most 1,200 cycles after its last tap,
+which happens when it arrives while another code of an earlier capture is a two-path code still
+in the estimator. A later code of a capture can also wait for the earlier codes of its own
+capture. No bound is given for that case, but a capture of K codes at the gap-free limit lasts
+K times as long, so fewer records wait behind it. Because answers leave in code order,
+the answers of later codes wait as well. The readout keeps the headers of records that wait
+for answers apart from their payload (see Records and the ring), so a late answer delays only
+the publication of records and never holds the correlator. The readout also gives a code up
+when too many records wait (see Waiting for first-path answers), and it then carries flag 6
+and TOA word 0 like a refused code.
 
 A code with no path over the threshold before its strongest one gets the strongest path's
 TOA. A header-only stub carries flag 6, since it holds no TOA.
@@ -567,14 +639,14 @@ least that and a multiple of 16.
      - periods done (1..65,536)
    * - 0
      - 95:81
-     - missed periods of this capture (saturating at 32,767)
+     - missed periods of this capture (saturating at 32,767, see Missed periods)
    * - 0
      - 103:96
      - flags: 0 lock lost, 1 sample gap, 2 slips, 3 captures dropped, 4 records
        discarded, 5 bus error, 6 TOA not computed, 7 floor not applied
    * - 0
      - 104
-     - flag 8, the capture closed during a run of missed periods
+     - flag 8, the capture closed during a run of missed periods (see Missed periods)
    * - 0
      - 127:112
      - captures dropped since the previous record (saturating)
@@ -614,7 +686,11 @@ frees a slot is seen by the next record's decision. A slot is held from that bea
 record is published, which includes the wait for its first-path answers (up to about 1,200
 cycles), so a ring of a few slots can discard records even when software keeps up with the
 captures. For example, at N = 31, P = 8 a ring of 4 slots keeps about half the records. A ring
-should hold at least as many slots as captures finish in 1,500 cycles.
+should hold at least as many slots as captures finish in 1,500 cycles at the shortest captures
+of the run, which at N = 15, P = 2 is 100 slots. A ring sized for long captures discards
+records after a change of P to shorter ones. For example, a ring of 16 slots that suits P = 200
+at N = 15 keeps only about 16 of every 89 records once P = 2, because each record holds its
+slot for about 1,230 cycles while it waits for its answers.
 
 If a payload burst returns SLVERR or DECERR, the record becomes a header-only stub: its
 header, with flag 5 set, no payload promised and the TOA and statistics words zero, is
@@ -629,7 +705,42 @@ and a discarded record counts itself there too.
 
 ``CTRL.RING_INIT`` loads ``RING_BASE``, ``RING_STRIDE`` and ``RING_COUNT``, sets producer and
 consumer to 0 and clears the halt. It is refused with SLVERR while a record is in flight
-(``STATUS.READOUT_BUSY``).
+(``STATUS.READOUT_BUSY``). A record that waits for its first-path answers is in flight, and a
+capture discarded at the ring is not, even while its answers are still to come.
+
+Waiting for first-path answers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The payload of a record is written as its beats arrive, and only the header waits for the
+first-path answers of the record's codes. From its first payload beat until its header has been
+built, every capture holds one of 128 wait entries of the readout, and so does a capture that
+was discarded at the ring, because its answers still come and must be matched. The first beat
+of a capture waits while all 128 are held. Answers are matched to captures by order, one per
+code in capture and code order, and never by tag.
+
+When 120 or more captures are held and the oldest of them has had its last payload beat but
+still misses answers, that capture is given up. Its codes that have no answer yet are reported as not computed
+(TOA word 0, flag 6 set), its codes answered before keep their TOA, and its record goes on to
+its header and publication in turn. The answers of the given-up codes, which still come later,
+are dropped, and they change nothing whatever tag they carry by then. For example, if the
+estimator holds the answer of capture 0 while captures 1 to 159 arrive one every 15 cycles,
+the first beat of capture 119 makes 120 held and capture 0 is given up, capture 120 gives up
+capture 1, and so on. Captures 0 to 40 are published with flag 6, and captures 41 to 159 with
+their answers once the held answer comes.
+
+A capture is held for at most about 1,220 cycles when the estimator keeps up with its own
+limits (8 cycles of correlation at N = 15, the 1,200 cycles of the latest answer, and the
+header). At N = 15, K = 1, P = 2, the shortest captures at the gap-free limit, that is 83
+captures, so no code is given up at or below the gap-free limit. Give-up is there for answers
+that come later than that, and it keeps a late answer from ever holding the tap stream. Note
+that captures faster than the gap-free limit are dropped at the accumulator whatever the
+readout does.
+
+Once the ring has halted after a failed header write, no header will be written, so every
+record that waits is given up as soon as its last beat is in. The readout is then idle once
+the payload B responses of those records are back, and software can write ``CTRL.RING_INIT``
+without waiting for their answers. The late answers are dropped as above and never reach the
+records of the new ring.
 
 Gap-free capture
 ~~~~~~~~~~~~~~~~
@@ -653,13 +764,13 @@ never more than 64, reach the readout, whose payload FIFO holds 64 beats. The sa
 a window of 1,024 cycles would allow a refusal of 205 cycles at N = 15, in which 164 beats
 arrive, and captures are then dropped.
 
-The readout holds at most 16 records between a capture's first payload beat and the record's
-publication, and a record's header waits for the first-path answers of its codes. Gap-free
-capture therefore also needs the answers of every capture within 16 captures of its first
-payload beat, less the B round trips of its payload and its header. At N = 15, K = 1 that
-leaves about 100 cycles. When a run-level change shortens the captures, the sequencer starts
-the new run only after every record of the old run has been published or discarded, so the
-old run's answers never hold up the new one.
+The first-path answers set no further condition. A record waits for them in a wait entry
+that holds no bus resource, and 83 of the 120 entries cover the latest answers at N = 15,
+K = 1, P = 2 (see Waiting for first-path answers). A committed change of P takes effect at the
+next capture start in either direction and drops no capture at the limit, because the records
+of the shorter captures simply wait behind the last answers of the longer ones. Note that every
+waiting record holds its ring slot, so the ring must be sized as given under Records and the
+ring for software to keep a slot free.
 
 Capture sequencer
 -----------------
@@ -740,7 +851,8 @@ lock-lost flag, and the sequencer then goes on to IDLE or PENDING as it would ha
 ended by a loss counts toward a counted run. PULL_IN has no time-out: software that sees a run
 stay in PULL_IN can stop it. Note that the loss count needs ``LOSS_COUNT`` missed periods, so
 the periods that missed before the loss was declared may already sit in a capture that closed
-normally without the flag.
+normally without the flag. That capture's record counts them and carries flag 8 (see Missed
+periods).
 
 A capture that finds no clean buffer or no free context later in a run is dropped whole.
 Its chips are discarded at full rate for its P periods, the next capture starts on the
@@ -767,8 +879,9 @@ committed set is unchanged and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_E
 set. The checks are 15 <= N <= 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots
 0..K-1 defined with LFSR degrees 4..10, and a ring stride in force (the one loaded by the
 last RING_INIT) of at least the record size. In tracking mode the commit also requires
-``TIMING_STEP`` = 2.0 and ``BIN_OFFSET`` < N, because the acquired alignment counts two samples
-a chip and the tracked path must sit on a bin of the code. A RING_INIT whose new stride is below the
+``TIMING_STEP`` = 2.0 exactly (``TIMING_STEP_HI`` = 2 and ``TIMING_STEP_LO`` = 0) and
+``BIN_OFFSET`` < N, because the acquired alignment counts two samples a chip and the tracked
+path must sit on a bin of the code. Shared-reference mode checks neither. A RING_INIT whose new stride is below the
 committed record size is refused with SLVERR. Before the first accepted commit the committed
 record size counts as zero. A write with both COMMIT and RING_INIT checks the commit against
 the new stride and the RING_INIT against the newly committed record, so both can change in

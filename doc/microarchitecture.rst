@@ -54,10 +54,21 @@ bins, which is harmless because no capture is open before RUN.
 
 ``resampler_tracking_chip[0..2]`` are the chips of one Farrow output beat, lane 0 the oldest,
 taken after the numberer and ahead of the elastic buffer, valid on lanes 0 .. n-1 only. Every
-chip of the run appears there, inside captures or not. There is no backpressure.
+chip of the run appears there, inside captures or not. There is no backpressure. Each chip's
+``capture`` field names the capture that holds it, with ``valid`` set only inside a capture that
+took a context. A chip reaches this port in the same cycle as the numberer's start or end report
+of a capture it opens or closes reaches control.
 
 ``tracking_acquisition_prompt`` is valid for one cycle per code period with the period's prompt
-power. ``tracking_control_carrier_lock`` and ``tracking_control_code_lock`` are the lock
+power and the ``capture`` field of the period's last chip. It leaves 9 cycles after that chip
+reaches the tracking unit while the replica stream is valid, later by the cycles the fingers'
+chip FIFO waits for it.
+
+``acquisition_control_period`` carries one decision per period tested in lock whose last chip
+lies in a capture: the capture's tag and whether the period missed. It is valid for one cycle,
+exactly 11 cycles after the prompt, and the period that declares a loss is the last one before
+``acquisition_control_lock`` falls. Control registers it and counts it into the context of that
+tag (see the specification, Missed periods). ``tracking_control_carrier_lock`` and ``tracking_control_code_lock`` are the lock
 monitor's flags, and the sequencer moves from PULL_IN to RUN in the first cycle both are high.
 ``acquisition_control_status`` and ``tracking_control_status`` feed the status registers.
 
@@ -111,11 +122,30 @@ lands on a capture boundary can never close one capture in control and another i
 chain.
 
 ``readout_control_busy`` is high while the readout holds any record it has not yet
-published or discarded, including records whose context it has already released.
+published or discarded, including records whose context it has already released and records
+that wait for first-path answers. A capture the readout discarded at the ring does not make it
+busy, even while its answers are still to come.
 
 ``resampler_control_slip``, ``_gap`` and ``_clip`` report events against the capture that
 owns them. Control adds them into the context's status. Slip and gap events may occur in
 the same cycle as a start or an end of another capture.
+
+A period decision is counted into its context one cycle after it arrives, so it is in the status
+22 cycles after the last chip of its period reached the tracking unit, which for a capture's last
+period with D = 0 is 22 cycles after the end report. The readout copies the status on the
+capture's last payload beat, which needs the capture's chips to pass the elastic buffer and the
+accumulator and the correlator to finish its last pass. In the limit test at N = 15, K = 1 that
+came 42 cycles after the end report at the earliest, and at N = 15, K = 4 69 cycles. The control
+checker asserts both sides in every test: a decision for an ended capture arrives within 32 cycles
+of its end report, a context is released no sooner than 34 cycles after it, and no decision names
+a context in its release cycle or the cycle before, which is the copy cycle. The 10 cycles
+between 22 and 32 allow for the fingers' FIFO waiting on the replica.
+
+A context is freed when the readout releases it, when an abort report names it, or, for a capture
+the accumulator dropped, 40 cycles after the numberer ended it. The wait keeps the tag from being
+offered to a new capture while a decision of the dropped one may still be on its way. An abort is
+followed by IDLE and the 32 quiet cycles of PENDING, so an aborted capture's late decisions find
+its context free and are ignored.
 
 Elastic buffer to accumulator
 -----------------------------
@@ -263,13 +293,45 @@ First-path results
 
 The compressor sends each code's integer noise mean (``noise_result_t``, the sum of the tap
 powers in the noise window shifted right by ``NOISE_LOG2``) to the first-path estimator no
-later than 64 cycles after the code's last tap transfer. The estimator answers every code
-of every capture with one ``toa_result_t``, in code order, with ``computed`` low when the
-capture is shorter than 200 chips, it had no room for the code, the noise mean did not come or
-an amplitude was out of range. The estimator reads the capture's period count and code length
-from the context at the code's first tap. It
-answers captures the readout discards as well, so the readout matches results to captures by
-order and not by tag: each
-result goes to the oldest capture still missing results. The readout releases the context on
-the capture's last payload beat and holds the header until all K results have arrived. The
-estimator must therefore take every context setting it needs before that beat.
+earlier than the cycle after the code's last tap transfer and no later than 64 cycles after it.
+The estimator matches a mean to the code with its tag and slot whose last tap transfer came
+before it, so the mean must also arrive before the last tap transfer of the next code with the
+same tag and slot. The compressor's mean follows the last tap by 7 cycles, and two codes with
+one tag are at least a whole capture apart, so this always holds. The estimator answers every
+code of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it had no
+room for the code (see First path in the specification), the noise mean did
+not come or an amplitude was out of range. The estimator reads the code length from the context
+at the code's first tap. It answers captures the readout discards as well, so the readout matches results to captures by
+order and not by tag: each result goes to the oldest capture still missing results, and the
+results of codes the readout gave up are dropped by count. The readout releases the context on
+the capture's last payload beat and holds the header until all K results have arrived or the
+capture is given up. The estimator must therefore take every context setting it needs before
+that beat, and it must answer every code exactly once, because one missing or extra result
+would shift every later match.
+
+Inside the readout
+------------------
+
+A record passes through three kinds of entry, always in capture order. A payload entry (16 of
+them) is taken on the first beat together with the ring slot and is held until every payload
+burst has its B response. The record's slot address, K and payload error then move into the
+done queue. A wait entry (128 of them, in the intake) is taken on the first beat too and keeps
+the context's header fields, each code's statistics and TOA, and a computed bit per code. Once
+the capture's last beat is in and its answers are in (or it was given up), the intake builds
+the header into one of 16 header buffers, one beat a cycle, and gives the wait entry back. The
+header scheduler pairs the oldest built header with the head of the done queue, so a header
+always follows every B response of its own payload, and header entries retire strictly in
+order after their own B responses. A record in the done queue still holds either a wait entry
+or a header buffer, so the queue (144 entries) never fills.
+
+We count held wait entries, and when 120 or more are held, the builder is idle and the oldest
+held capture is closed and still misses results, that capture is given up. Its unanswered codes
+are added to a skip count, and that many results are dropped from the head of the result queue
+before the next one is matched. The store of header fields, statistics and TOAs sits behind
+the RAM wrapper (12 register-file macros in all), and the done queue and the closed-capture
+queue take three more.
+
+The AXI inputs each meet a register first. AW has an output and a skid register, and the tracker
+sees only whether the skid register is empty. The W queue is four flops with a registered count
+and read pointer, so ``wready`` only steps the pointer. B responses are registered before the
+tracker counts them, which adds one cycle to publication.

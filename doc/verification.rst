@@ -80,14 +80,16 @@ code's integer noise mean. The expected TOA is the capture timestamp plus the es
 delay, in 1/64 chip. A search-back window above 64 chips is taken as 64, and a window longer
 than the code wraps round the CIR, so every code of 15 chips and more has a TOA in the model.
 
-The specification lets the estimator refuse codes that arrive faster than it works, which
-happens below N = 200 back to back, and codes of captures under 200 chips (P x N), which all
-have N < 200. So we accept two answers for a code with N < 200: the model's TOA, or not
-computed (TOA 0 and flag 6). The estimator's own testbench checks the exact rules for a
-refusal and measures the answer latency that the 200-chip rule is derived from. From N = 200
-every such code must carry exactly the model's TOA and flag 6 must be clear when all codes of
-the record have one. The scoreboard
-reports how many TOAs it checked and how many short codes were skipped. A header-only stub
+The specification lets the estimator refuse a code that arrives faster than it works, and
+each test says which refusals its captures allow. Captures spaced apart allow none, so every
+code must carry the model's TOA. A run at the gap-free limit allows them below N = 129, where a
+code leaves the correlator in fewer cycles than a two-path code takes in the estimator. The
+other tests accept a refusal below N = 129 only for a code whose capture follows another one
+back to back, which is where the room rule can refuse it. An accepted
+refusal must come back as not computed (TOA 0 and flag 6), never as a wrong TOA, and flag 6 must
+be clear when every code of the record has its TOA. The estimator's own testbench checks the
+exact rules for a refusal and measures the answer latency. The scoreboard reports how many TOAs
+it checked and how many codes were answered as not computed, for each N and K. A header-only stub
 carries TOA 0 in every code, as the specification requires. The remaining fields of every
 record stay bit-exact.
 
@@ -136,6 +138,81 @@ change during a capture (the next shared-reference record must be bit-exact), a 
 readout, and slips in a long capture. Slip counts are compared with the model within one and
 lock-loss timing within two periods.
 
+The missed-period count and flag 8 of the header are tested by ``top_missed_periods``. We run
+N = 255, P = 8 with a strong single path, 0 ppm and a loss count of 4, and once the first record
+gives the capture boundaries at the converter port, we switch the transmitter off for whole
+periods by taking those words from a noise-only twin of the stream: two periods inside capture
+3, the last period of capture 5 and the first of capture 6, and for good from two periods before
+the end of capture 8. Each gap reaches 4 cycles past its periods, so the periods beside it keep
+all but 16 of their chips. The model runs on the same words and must miss exactly the periods
+wholly inside a gap and lose lock on the fourth period of the last one, which confirms the
+stimulus. The block's records must then read 2 missed periods with flag 8 clear for capture 3,
+1 with flag 8 set for capture 5, 1 with it clear for capture 6, 2 with it set and no lock-lost
+flag for capture 8, and 0 elsewhere, while capture 9 ends with the lock-lost flag and flag 8
+after 2 to 4 periods with 2 missed, because the periods it completes after the loss are not
+decided. ``ACQ_EVENTS`` must count 4 missed periods before the last gap. In ``top_lock_lost``
+the lock-lost record must count 3 missed periods (the loss count) with flag 8. The records of
+``top_lock_short_code`` may count no more missed periods than ``ACQ_EVENTS`` and may set flag 8
+only with a count, and every other tracking record must count none.
+
+``top_lock_short_code`` runs a 15-chip code at -5 dB SNR per chip (a random single path with
+its clock and carrier offsets, as in the cold-acquisition trials) with the lock study's
+settings: ``ACQ_BIT`` = 0.1875 and a loss count of 4 (see the Acquisition section of the
+specification), the FLL off, eight periods an update and integral shifts of 12. It must reach
+RUN and give two records of 64 periods with no lock-lost flag and no ``IRQ_STATUS.LOCK_LOST``.
+The model on the same words locks without a loss, and with the reset values it loses lock
+within a few periods of pull-in.
+
+Lock at short codes
+~~~~~~~~~~~~~~~~~~~
+
+The prompt power of one period grows with N, so a bit threshold and a loss count that hold lock
+at N = 255 drop it at N = 15. The lock study (``dv/study/lock_study.py``, run by ``make
+study``) runs the closed-loop model on eight random single-path channels per length (N = 15,
+31, 63, 127 and 255) at -5 dB per chip, through acquisition, pull-in and 1,024 locked periods,
+and then with the transmitter off for 600 periods. For each period it records the bit factor at
+which the period would miss. From these shares it computes, taking periods as independent, the
+probability of a false loss within 65,536 periods and the probability that lock is still held
+4,096 chips after the transmitter stops. A share that no period reached is counted as one
+period in all, so small figures are upper bounds. A band keeps the reset values where they meet
+both limits of 0.1%, and otherwise takes the smallest loss count at which some bit factor meets
+both, with the bit factor of the fewest false losses. The last run gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - lengths run
+     - ``ACQ_BIT``
+     - ``LOSS_COUNT``
+     - false loss in 65,536 periods
+     - lock held 4,096 chips on
+   * - 15 to 30
+     - 15
+     - 0.1875
+     - 4
+     - 5.0e-4
+     - 5.6e-5
+   * - 31 to 126
+     - 31, 63
+     - 0.1875
+     - 2
+     - 4.6e-4
+     - 3.9e-5
+   * - 127 to 1024
+     - 127, 255
+     - 2.0
+     - 3
+     - 5.1e-8
+     - 6e-13
+
+With the reset values a 15-chip period misses 66.8% of the time and every trial loses lock.
+Codes under 127 chips ran with the FLL off, eight periods an update and PLL and DLL shifts of 2
+and ``L2 + 7``, which allows for the loops' update latency (the model lands each correction 65
+beats after the block's last beat, within the specification's 62 to 68). Every length ran with
+lock thresholds of 0x1000 (carrier) and 0x2000 (code). Every trial reached RUN, within 64 to 272
+periods for the codes under 127 chips.
+
 The ideal CIR is the noise-free channel sampled on the chip grid the loops settle on,
 ``h[t] = sum over paths of a_p g(t - tau_p - tau_0)`` wrapped modulo N, where g is the model's
 transmit pulse. One common delay ``tau_0`` and one complex gain G are fitted by least squares
@@ -175,6 +252,24 @@ kinds, lengths, settings, SNR from -5 to 15 dB, carrier offset and invalid beats
 checker asserts the take handshake, that the replica buffer never runs dry, that the decision
 arrives before the next dwell reads its first chip, the one-cycle alignment at the rise of lock,
 lock only while enabled, and no overflow of the prompt queue.
+
+Each prompt carries the capture of its period's last chip. ``test_period_decisions`` sends prompts
+outside any capture, then into captures 2, 5 and 6, with a run of misses that straddles captures 2
+and 5 and a later run that reaches the loss count. Every decision must leave for control with its
+tag and its miss as ``period_misses`` of the model gives it, 11 cycles after its prompt, none for a
+period outside a capture and none after the loss. The counts and flags the three records would
+carry are checked as well. The checker asserts the 11-cycle latency.
+
+The control testbench (``dv/units/control``, suite ``control.yaml``) plays the numberer, the
+accumulator, the readout and the acquisition's decisions around ``tbs_control``. Its context model
+is written from the specification and checks every context every cycle. ``control_missed_periods``
+runs tracking-mode captures with decisions that arrive 20 cycles after the last chip of their
+period, with the tracking period ending on a capture period's last chip (D = 0) or a few cycles
+into it (D > 0). Each record's count and flag, as the readout stand-in takes them, must equal the
+ones derived from the miss pattern and the rule that a period belongs to the capture holding its
+last chip. The cases are a run of misses across a capture boundary, long runs over two-period
+captures, saturation at 32,767 (from a preset count), dropped and aborted captures, and
+shared-reference mode.
 
 The tracking unit has a testbench of its own in ``dv/units/tracking`` (suite ``tracking.yaml``),
 which drives ``tbs_tracking`` alone. Its chip streams are either random values or a received code
@@ -233,14 +328,14 @@ described above.
    * - ``top_sample_gaps``
      - ``adc_valid`` gaps: exact CIRs, the sample-gap flag inside a capture, and no flag for a
        gap between two captures.
-   * - ``top_limit_15``, ``top_limit_15_seed5``, ``top_limit_63``, ``top_limit_127``,
-       ``top_limit_255``, ``top_limit_1023``
+   * - ``top_limit_15``, ``top_limit_15_seed5``, ``top_limit_31``, ``top_limit_63``,
+       ``top_limit_127``, ``top_limit_255``, ``top_limit_1023``
      - Continuous runs at P = 2 K ceil(N/128), raw, with W ready for ceil(256 f) cycles in a
        row out of every 256 and refused for the rest, the burstiest pattern the specification
        allows, AW ready half the time and B within 40 or 64 cycles, out of order. No capture
        may be dropped, sequence numbers must be consecutive, every record must match the
        model, and ``CAPTURES_DROPPED``, ``RECORDS_DISCARDED`` and the counts of started and
-       published captures must agree.
+       published captures must agree. Each prints the share of codes answered with a TOA.
    * - ``top_limit_15_long``, ``top_limit_15_long_seed2``, ``top_limit_15_long_seed3``
      - The same at N = 15 for 600 captures with B anywhere up to 64 cycles, at three seeds.
    * - ``top_limit_31_two_codes``
@@ -252,6 +347,19 @@ described above.
      - Code-memory codes at the limit: two binary and two ternary codes at N = 31 and 127,
        K = 4, one at the worst word alignment and one wrapping past chip 1023, and one ternary
        code filling the memory at N = 1024.
+   * - ``top_firstpath_spaced``, ``top_firstpath_spaced_four_codes``
+     - Single captures, each started once the previous record is in the ring, at N = 15, 31,
+       63, 127 and 255 with P = 2, 3 and 8, K = 1 and K = 4 (m-sequences and Gold codes), on
+       channels of a weak first path and a path 4 dB stronger 1 to 6 chips later. Every code must
+       carry the model's TOA. Both are known issues (see the README).
+   * - ``top_period_change_31``, ``top_period_change_15``
+     - A continuous run under the limit's W, AW and B backpressure goes from long captures
+       (N = 31, P = 16 and N = 15, P = 32, about 500 chips) to the limit P = 2 and back, each by
+       a committed change of P. The first short capture follows the commit in the last long one.
+       The first long capture after the second commit is found from ``CAPTURES_STARTED``, which
+       stands still for a long capture, and the model's captures are rebuilt from there. No capture
+       may be dropped or discarded and every record must match the model. The N = 15 entry is a
+       known issue.
    * - ``top_back_end_change``
      - FORMAT, PERIODS and FLOOR_REMOVAL, then CODE_COUNT, committed in the middle of a
        capture. The next capture takes the new set with no gap, and ``COMMIT_PENDING`` is set
@@ -305,6 +413,13 @@ described above.
      - Every commit check refuses the whole set (N, K, P, format, undefined slot, LFSR
        degree, record above the stride in force). ``RING_INIT`` below the committed record
        gets SLVERR, and the next capture runs the set committed before.
+   * - ``top_tracking_commit_checks``
+     - In tracking mode, commits with ``TIMING_STEP`` of 2 + 2^-24, 3.0 and 1.999, and with
+       ``BIN_OFFSET`` equal to N and 1023, are refused whole with ``STATUS.COMMIT_ERROR`` and
+       ``IRQ_STATUS.COMMIT_ERROR``, and the shared-reference capture after them runs the set
+       committed before. The same step and a ``BIN_OFFSET`` of 100 at N = 63 are accepted in
+       shared-reference mode, whose capture must be exact (a step of 2 + 2^-24 leaves mu at zero
+       for every chip of it), and a tracking commit with ``BIN_OFFSET`` = N - 1 is accepted.
    * - ``top_ctrl_bit_priorities``
      - COMMIT with START starts with the new set, ABORT or STOP cancel a START in the same
        write, DISARM wins over ARM.
@@ -322,13 +437,21 @@ described above.
        the test prints how many fall within 1/16 chip of truth, with the misses. The
        requirement's 200-channel figure is measured by the first-path study and the unit
        bench, because 200 captures would take too long here.
+   * - ``top_float_sweep``
+     - Per-tap float at N = 300, 1023 and 1024 (a ternary memory code), block float at N = 300
+       and 1023 and with K = 3, bit for bit and every tap within half an ulp.
+   * - ``top_trigger``
+     - An armed trigger edge starts a single capture, which must match the model, clears
+       ``STATUS.ARMED`` and sets ``IRQ_STATUS.TRIGGER``. ``TRIGGER_TIME`` must be the time of
+       the cycle in which the pin rose, on the time base the first record fixes. A second edge
+       while not armed starts nothing and is only timestamped.
 
 Requirements
 ------------
 
 The run column names the make target. ``make test`` runs the model's own tests and every
 entry of every suite but the long ones, which ``make test-long`` adds. ``make formal`` runs
-the proofs and ``make study`` the first-path and Farrow studies.
+the proofs and ``make study`` the first-path, Farrow, acquisition, tracking and lock studies.
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +484,9 @@ the proofs and ``make study`` the first-path and Farrow studies.
    * - first-path time of arrival
      - ``firstpath``, ``firstpath_array``, ``firstpath_limit``, ``firstpath_limit_short``,
        ``firstpath_latency``, the first-path study
-     - every capture test, TOA against the model's estimator (see Time of arrival)
+     - every capture test, TOA against the model's estimator (see Time of arrival),
+       ``top_firstpath_spaced``, ``top_firstpath_spaced_four_codes``, the answer shares of
+       ``top_limit_*``
      - make test, make study
    * - integer path never rounds before compression
      - ``postcorr_*``, ``accumulator_*``
@@ -388,10 +513,11 @@ the proofs and ``make study`` the first-path and Farrow studies.
      - ``top_ring_full``, ``top_payload_bus_errors``, ``top_header_*``,
        ``top_readout_stall_drops``
      - make test, make formal
-   * - shadowed registers taking effect at capture boundaries
+   * - shadowed registers taking effect at capture boundaries, commit checks (tracking mode
+       included)
      - ``control_registers``
      - ``top_back_end_change``, ``top_run_level_change``, ``top_commit_checks``,
-       ``top_ctrl_bit_priorities``
+       ``top_tracking_commit_checks``, ``top_ctrl_bit_priorities``
      - make test
    * - sequencer runs: single, counted, continuous, stop, abort
      - ``control_sequencer``
@@ -399,7 +525,7 @@ the proofs and ``make study`` the first-path and Farrow studies.
      - make test
    * - trigger input
      - ``control_sequencer`` (``trigger``)
-     - not yet written
+     - ``top_trigger``
      - make test
    * - DC loop, power and clip statistics
      - ``ingress``
@@ -445,9 +571,10 @@ Use cases
      - ``top_two_transmitters``
      - make test
    * - 5, cold acquisition
-     - the acquisition study, ``acquisition_*``
+     - the acquisition and lock studies, ``acquisition_*``
      - ``top_acquisition_cold`` (20 trials), ``top_acquisition_full`` (400 trials),
-       ``top_acquisition_sequencer``
+       ``top_acquisition_sequencer``, ``top_lock_short_code`` (N = 15 at -5 dB, the lock study's
+       settings)
      - make study, make test, make test-long
 
 Corner cases and invariants
@@ -471,12 +598,14 @@ Corner cases and invariants
      - make test
    * - lock lost halfway through an average
      - ``control_sequencer`` (``lock_lost_in_run``, ``lock_lost_meets_boundary``),
-       ``acquisition_phases`` (``test_loss_count``)
-     - ``top_lock_lost``
+       ``acquisition_phases`` (``test_loss_count``, ``test_period_decisions``),
+       ``control_missed_periods``
+     - ``top_lock_lost``, ``top_missed_periods``
      - make test
    * - mode written during a capture
      - ``control_sequencer`` (``restart_on_commit``)
-     - ``top_back_end_change``, ``top_run_level_change``, ``top_tracking_mode_change``
+     - ``top_back_end_change``, ``top_run_level_change``, ``top_tracking_mode_change``,
+       ``top_period_change_31``, ``top_period_change_15``
      - make test
    * - readout stalled while the next buffer completes
      -
@@ -589,12 +718,217 @@ Design-review findings
      - ``resampler_elastic`` (``test_elastic_whole_capture_slipped``)
      -
      - make test
+   * - 35
+     - ``readout`` (``period_change_in_run``, ``answers_late_beyond_sixteen``)
+     -
+     - make test
+   * - 36
+     - ``readout`` (``halt_gives_up_waiting``)
+     -
+     - make test
+   * - 37
+     - ``readout`` (``reset_mid_burst``, with the checker)
+     - ``top_ring_init_refused``
+     - make test
+   * - 38
+     - ``readout`` (``random_backpressure``, ``ring_full_discards``, with the checker)
+     -
+     - make test
+   * - 39
+     - ``readout`` (``wait_store_overflow``, ``wait_store_overflow_four_codes``)
+     -
+     - make test
+
+Formal proofs
+-------------
+
+SymbiYosys proves the properties that simulation misses most easily, at the smallest sizes
+where requests collide. Each proof drives the unit from a harness in ``dv/formal`` whose free
+inputs make every legal input sequence, and every property it proves is also written as a
+concurrent assertion in the unit's bound checker, so that it runs in every simulation as well.
+``make formal`` runs the four proofs three at a time, and a proof that fails, errs, times out
+(30 minutes) or is left undecided fails the target. The harnesses, engines and the reasoning
+behind each depth are described in ``dv/formal/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 20 24
+
+   * - proof
+     - property
+     - depth
+     - checker assertions
+   * - ``tbs_fifo``
+     - count, bound and order of a four-word FIFO
+     - unbounded (PDR)
+     - ``count_follows_handshakes_a``, ``count_bounded_a``, ``empty_not_valid_a``
+   * - ``accumulator_ownership``
+     - one owner per buffer, and both per-bin orders between the accumulator's writes and
+       the correlator's reads and clears, at four pairs a bank
+     - unbounded (k-induction at 12)
+     - ``one_owner_a``, ``read_after_last_write_a``, ``first_write_after_clear_a`` and the
+       ownership group of the accumulator checker
+   * - ``resampler_elastic``
+     - at four chips and N = 4: no two chips of one bank in a cycle, no chip duplicated,
+       reordered or invented, spare end entries empty, every capture end delivered once
+       within nine cycles
+     - unbounded (PDR)
+     - ``pair_banks_differ_a``, ``first_chip_expected_a``, ``second_chip_expected_a``,
+       ``mark_entry_a``, ``ends_not_invented_a``, ``ends_delivered_a``
+   * -
+     - every kept chip outside a logged slip unit leaves within nine cycles
+     - bounded, 16 cycles
+     - ``expected_chips_leave_a``
+   * - ``readout_publication``
+     - the producer index passes a record only after every B response of it and of all
+       earlier records, headers only after their payload responses, no write into a slot
+       that software owns, with two records
+     - bounded, 34 cycles
+     - ``publish_after_responses_a``, ``header_after_payload_a``,
+       ``no_write_to_owned_slot_a``, ``producer_steps_a``
+
+The PDR task of the elastic-buffer proof passed in 9.4 minutes on the buffer as it was before
+its admission stage was added for timing. On the buffer with that stage, its bounded and cover
+tasks pass, but the PDR task had proved only two of its eleven properties after 11 minutes, and
+it has not been run to its end.
+
+Two proofs are bounded, each after two attempts at an unbounded one. The elastic buffer's
+chip departure bound took PDR past 40 minutes without an answer, and k-induction at depth 24
+gave none in 20 minutes, so it is checked for 16 cycles from reset.
+In that depth the buffer fills in three cycles and every chip that enters in the first seven
+cycles is followed to its departure. The readout proof did not converge under PDR in 45
+minutes, and k-induction at depth 20 passed its base case but did not finish the induction
+step in 15 minutes. Its 34 cycles hold two whole records, every order in which their bursts and B
+responses can finish, and either record failing its payload or its header. Later records meet
+in the same ways with the pointers, IDs and slots shifted, and the ID and ring wrap-around are
+left to the readout tests.
+
+Two timing arguments are asserted in simulation only. The readout takes the next 4 KB page
+from a register formed a cycle earlier, which is safe because a payload's page crossings are
+at least 16 bursts apart and a header crosses at most once
+(``tbs_readout_page_checker``). The acquisition keeps 14 bits of each segment sum's
+magnitude, because the ingress clamp holds a 31-chip sum within 31 x 511
+(``tbs_acquisition_energy_checker``).
+
+Every checker holds its assertions until it has seen a reset, because a simulation may start
+with a clock edge before the testbench drives reset. The RAM wrapper has no reset, so its
+checker waits instead for an edge with both enables low. Checkers join terms with boolean operators
+rather than a property-level ``and``, which Verilator checks without the ``disable iff``.
+
+Mutation testing
+----------------
+
+A mutant is a deliberate one-line bug in a copy of the RTL, and a test must notice it. The
+lines were drawn with ``shuf`` across the units, half from control logic and half from the
+datapath, and each got one fault from a fixed list of operators. The table
+(``dv/mutants/mutants.tsv``) keeps the old line, the new line and the test that must catch it,
+and it was committed before any run. ``make mutants`` runs every row of the units in CI, each
+on its own copy, after checking that each named test passes on the unchanged RTL. A mutant is
+killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
+a wall-clock time-out.
+
+Forty-eight rows have been drawn. Four left the table (three lines are gone and one mutant
+does not build), and of the 44 that remain, 22 are control lines by the drawing script's rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 12 10 52
+
+   * - unit
+     - rows
+     - control
+     - killed
+     - not killed
+   * - ingress
+     - 2
+     - 1
+     - 2
+     -
+   * - derotator
+     - 2
+     - 1
+     - 2
+     -
+   * - resampler
+     - 7
+     - 3
+     - 7
+     -
+   * - code generator
+     - 2
+     - 1
+     - 1
+     - M016 survives (known issue)
+   * - accumulator
+     - 2
+     - 1
+     - 2
+     -
+   * - post-correlator
+     - 4
+     - 3
+     - 4
+     -
+   * - compressor
+     - 2
+     - 1
+     - 2
+     -
+   * - readout
+     - 2
+     - 1
+     - 2
+     -
+   * - control
+     - 4
+     - 3
+     - 4
+     -
+   * - first-path estimator
+     - 9
+     - 3
+     - 7
+     - M008 and M015 waived
+   * - acquisition
+     - 4
+     - 2
+     - 3
+     - M032 survives (known issue)
+   * - tracking
+     - 4
+     - 2
+     - 4
+     -
+
+M016 lowers the code memory's urgent read priority, so an engine that is short of chips no
+longer goes ahead of one that merely holds less than a word. That only changes which engine
+is served first, and restart latencies move by a cycle or two either way. We drove 60 random
+restarts of one, several or all memory engines beside others streaming at their top rates
+(``codegen_contention``), and no specified bound tells the mutant from the design. The same
+test shows the design itself missing the specified restart latency in that case, so it is a
+known issue. M032 changes only the reset value of a load strobe in the acquisition, and every
+run start reloads the strobe's targets before a dwell reads them. eqy proves each partition
+from any matched state, so it never sees the reset that makes the mutant harmless, and mcy is
+not available here. M008 and M015 are waived with the reasons in the table.
+
+After the timing rework of several units, the derotator's two rows (M048 replacing M045, whose
+line is gone) and the resampler's seven were run again on the new RTL, and all nine were killed.
+Before the rework, the mutants ran in two parts on a shared machine with about 35 processes
+competing for 8 cores, two runs at a time: every unit but the first-path estimator in 13.1
+minutes, and the first-path estimator's baseline and seven mutants in 9.1 minutes. The runs
+added up to about 41 minutes and none took longer than 2.8 minutes, so ``make mutants``, which
+runs one per core, should take about six minutes on 8 free cores. That figure is an estimate and
+was not measured.
 
 Cover points
 ------------
 
-Each test writes its cover points to ``top_coverage.xml`` in its build folder, and
-``python3 dv/top/top_coverage.py build/tests`` merges them and prints every bin.
+Every top-level test writes its cover points to ``top_coverage.xml`` in its build folder.
+``make coverage`` merges them and checks every bin, and
+``python3 dv/top/top_coverage.py build/tests`` merges and prints them after a ``make test``.
+Records are sampled as software reads them, by the shared-reference scoreboard and by the
+tracking tests' record collector. The memory counts the backpressure it applied and samples
+it once at the end of each test.
 
 .. list-table::
    :header-rows: 1
@@ -602,43 +936,116 @@ Each test writes its cover points to ``top_coverage.xml`` in its build folder, a
 
    * - cover point
      - bins
-   * - ``top.record.format``
-     - raw, tap float, block float
-   * - ``top.record.length``
-     - 15, 16..127 even, 17..127 odd, 128..255, 256..1022, 1023, 1024
-   * - ``top.record.codes``
-     - 1, 2, 3, 4
-   * - ``top.record.periods``
-     - 1, 2..15, 16..255, 256..65535, 65536
+   * - ``top.mode``
+     - shared reference, acquisition (a tracking-mode run reached ACQUIRE), tracking (a
+       tracking-mode record)
    * - ``top.record.mode``
-     - shared reference (tracking-mode records are checked by the tracking tests, which do
-       not write cover points)
-   * - ``top.record.code_kind``
-     - m-sequence, Gold, memory
-   * - ``top.record.sample_gap``, ``captures_dropped``, ``records_discarded``,
-       ``bus_error``, ``floor_not_applied``
+     - shared reference, tracking
+   * - ``top.record.format``, ``top.record.codes``
+     - raw, tap float, block float, and K from 1 to 4
+   * - ``top.record.format_by_codes``
+     - every format with every K
+   * - ``top.record.length``
+     - N of 15, 16..127 even, 17..127 odd, 128..255, 256..1022, 1023, 1024
+   * - ``top.record.format_by_length``
+     - every format with every band of N
+   * - ``top.record.periods``
+     - P of 1, 2..15, 16..255, 256..65535, 65536
+   * - ``top.record.load``
+     - P under, at and over the gap-free limit 2 K ceil(N/128)
+   * - ``top.record.code_source``
+     - m-sequence, Gold, binary memory code, ternary memory code (a memory code is ternary
+       when any of its N chips is 0)
+   * - ``top.record.lock_lost``, ``sample_gap``, ``slips``, ``captures_dropped``,
+       ``records_discarded``, ``bus_error``, ``floor_not_applied``
      - flag set, flag clear
-   * - ``top.record.format_by_codes``, ``top.record.format_by_length``
-     - crosses of the above
+   * - ``top.event.run``
+     - single, counted, continuous, STOP, restart after a run-level commit, started by the
+       trigger pin
+   * - ``top.event.config_change``
+     - FORMAT, PERIODS, CODE_COUNT, FLOOR_REMOVAL, CODE_LENGTH and MODE committed during a
+       capture
    * - ``top.event.abort``
      - during accumulation, during correlation
    * - ``top.event.reset``
      - during accumulation, during correlation, with bursts in flight
    * - ``top.event.bus_error``
-     - SLVERR and DECERR, each on payload and on header
-   * - ``top.event.config_change``
-     - FORMAT, PERIODS, CODE_COUNT, FLOOR_REMOVAL, CODE_LENGTH
-   * - ``top.event.run``
-     - single, counted, continuous, stop, restart
+     - SLVERR and DECERR, each on a payload and on a header burst
    * - ``top.event.ring``
      - full, wrap, halt, RING_INIT refused
    * - ``top.event.drop``
-     - 1, 2, 3 or more captures dropped
+     - 1, 2, 3 or more captures dropped before a record
    * - ``top.event.code_memory_write``
      - refused, accepted
+   * - ``top.event.backpressure``
+     - AW stalled, W stalled, B answered 16 or more cycles after WLAST, B out of issue order
+   * - ``top.event.slip``
+     - slips with chips arriving faster than the converter, and slower
+   * - ``top.event.slip_position``
+     - a slip unit inside a period, and the unit that holds bin 0 or bin N-1 (a period
+       boundary), taken from the resampler's slip report to control
+   * - ``top.acquisition.search``
+     - a cold-acquisition trial that locks, and one that does not
+   * - ``top.acquisition.end``
+     - STOP and ABORT in ACQUIRE, a run-level commit in ACQUIRE, ABORT in PULL_IN
+   * - ``top.tracking.drift``
+     - a use-case-1 capture passed at +40 ppm and +250 kHz, and at -40 ppm and -250 kHz
 
-Slips, lock loss and the tracking mode have no top-level cover point. The tracking tests
-reach them and check them, but their testbench does not write cover points yet.
+Bins that no test can reach, or that only a long entry reaches, are listed with their reason
+in ``dv/sim/coverage_exclusions.txt`` (see Line and branch coverage).
+
+Line and branch coverage
+------------------------
+
+``make coverage`` runs every entry of ``make test`` under Verilator with line and branch
+coverage on, and then checks the figures and the cover points. Long entries are left out as
+they are in ``make test``. The testbenches, the file lists and the bound
+checkers are those of ``make test``, so every assertion fires under Verilator as it does on
+the simulator (none of the checkers uses ``or`` between sequences, ``within`` or ``[->N]``,
+which Verilator does not check). Verilator starts every register from a random value drawn
+from the entry's seed. Entries that share a toplevel, sources and parameters share one model,
+which is built once in ``build/verilator/builds``. Its run-once code is compiled without
+optimization, because one such file of ``tbs_top`` took gcc over nine minutes at ``-O1``
+and under half a minute at ``-O0``.
+
+The report (``dv/sim/coverage_report.py``) merges the coverage of every entry by source
+position, over tests and over instances, for every file under ``rtl/`` except the checkers and
+the macro's simulation model. A line counts as covered when a statement block or branch that
+holds it was executed, and a branch when its arm was taken. The target is 90% of lines and
+90% of branches, for the block and for every unit (the files of its list in
+``rtl/units/``). It fails when any of these is missed, when a test fails under Verilator,
+when an entry wrote no coverage file or no cover-point file, or when a cover bin is unhit,
+unless the shortfall is listed in ``dv/sim/coverage_exclusions.txt`` with its reason.
+
+An exclusion names a line by its file and its text, so it survives edits elsewhere in the
+file, and it takes out every coverage point on that line. We exclude only code that no input
+can reach, such as the default arm of a state machine whose register never holds an unnamed
+state, a function that only sets a parameter, or one that nothing calls, and never reachable
+logic that the tests miss. The same file can leave an entry out of the run with its reason,
+and today none is left out. An exclusion that matches no line fails the
+target, so the file cannot go stale. The report writes ``build/coverage/report.txt`` (per file
+and per unit), ``unhit.txt`` (every unhit point with its source line), ``cover_points.txt``
+(every bin and its hits) and ``units.rst`` (the per-unit table of the README).
+
+The last run of ``make coverage JOBS=3`` took 44 minutes for the 118 entries of ``make test``,
+with every model built from scratch, on a machine that other jobs kept at a load of 25 to 35
+on 8 cores. It used about 60 minutes of processor time, so on 8 free cores it should take
+well under the half hour, but that was not measured. Most of the time goes into building.
+``tbs_top`` took 239 s and the control and compressor benches about 230 s each, while a
+top-level test then runs in seconds to a few minutes. The block reached 99.6% of lines (6,266
+of 6,291) and 99.4% of branches (2,188 of 2,201), and no unit fell below 95.8% of lines and
+96.7% of branches (the per-unit table is in the README's measured results). 117 of the 124
+cover bins were hit. The seven listed in the exclusion file are P = 65,536 and the slips,
+which only the long entries reach, a slip with chips slower than two a cycle, which cannot
+happen, and a drop of exactly two captures before a record. Two entries failed, so the run
+failed, although the figures met their targets (see the README's known issues).
+
+The unhit points that remain are reachable, and no exclusion covers them. They include the
+saturation of the statistics and slip counters, which takes more traffic than a test carries,
+the clamps of the ingress and the derotator, a ring of one slot, a full slip log, a zero
+prompt in the DLL, and arms taken only when two requests meet in one cycle. Verilator also
+counts no pass through the case items of the tracking fingers' ``signed_term()``, although
+the tracking bench's bit-exact prompt powers need its +1 and -1 arms.
 
 Run time and results
 --------------------
@@ -659,5 +1066,14 @@ limit are not all given a TOA. ``top_ranging_two_paths`` found 19 of its 20 TOAs
 chip of truth, every one equal to the model's. Each long entry passed in its own run on the
 final RTL (``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
 to the model, and ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21), but
-``make test-long`` was not run as a whole. The Verilator build of the suite, used for line and branch coverage,
-was run for the acquisition, tracking and front-end entries only.
+``make test-long`` was not run as a whole. ``make coverage`` runs every entry of ``make test``
+under Verilator (see Line and branch coverage).
+
+Every suite was also run under Verilator from a random initial state with the checkers bound,
+on the RTL from before the timing rework. At seed 11 every entry passed but the known issues
+(the unit suites before the last changes to the checkers' reset detection, the top-level
+suites after). At seed 12 the 58 top-level entries and every unit entry whose testbench was
+not changed by the rework passed but the known issues. The control, ingress, resampler and
+tracking entries there ran a reworked testbench against the older RTL, so their failures say
+nothing about either, and ``reset_sync`` fired at time zero, which its checker no longer does
+(it passes at seeds 5, 12 and 13). Seed 13 was not run. ``fifo_small`` now passes at seed 5.

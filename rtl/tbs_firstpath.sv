@@ -28,6 +28,7 @@ module tbs_firstpath
   logic intake_snapshot_write;
   logic intake_snapshot_end;
   logic intake_snapshot_abandon;
+  logic intake_capture_end;
   logic [SNAP_IDX_W-1:0] intake_snapshot_target;
   logic [SNAP_IDX_W-1:0] intake_snapshot_abandon_target;
   code_record_t intake_snapshot_record;
@@ -115,6 +116,7 @@ module tbs_firstpath
       .intake_snapshot_write         (intake_snapshot_write),
       .intake_snapshot_end           (intake_snapshot_end),
       .intake_snapshot_abandon       (intake_snapshot_abandon),
+      .intake_capture_end            (intake_capture_end),
       .intake_snapshot_target        (intake_snapshot_target),
       .intake_snapshot_abandon_target(intake_snapshot_abandon_target),
       .intake_order_valid            (intake_order_valid),
@@ -125,12 +127,65 @@ module tbs_firstpath
   );
 
   // Snapshot allocation: the lowest free one
+  // Codes of other captures may hold only two snapshots when a code arrives. The rest are kept
+  // for the later codes of one capture, so that a capture alone in the estimator gets every code
+  // answered while a stream of captures waits no longer than with two snapshots.
+  logic [FP_SNAPSHOTS-1:0] snapshot_current_q;
+  logic [FP_SNAPSHOTS-1:0] snapshot_other;
+  logic [SNAP_IDX_W:0] snapshot_other_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_current_q <= '0;
+    end else begin
+      for (int s = 0; s < int'(FP_SNAPSHOTS); s++) begin
+        if (intake_snapshot_start && intake_snapshot_target == SNAP_IDX_W'(s)) begin
+          snapshot_current_q[s] <= 1'b1;
+        end else if (intake_capture_end) begin
+          snapshot_current_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
-    snapshot_intake_free  = |snapshot_free;
+    snapshot_other = ~snapshot_free & ~snapshot_current_q;
+    snapshot_other_count = '0;
+    for (int s = 0; s < int'(FP_SNAPSHOTS); s++) begin
+      snapshot_other_count = snapshot_other_count + (SNAP_IDX_W + 1)'(snapshot_other[s]);
+    end
+    snapshot_intake_free = (|snapshot_free)
+        && (snapshot_other_count < (SNAP_IDX_W + 1)'(FP_SHARED_SNAPSHOTS));
     snapshot_intake_index = '0;
     for (int s = int'(FP_SNAPSHOTS) - 1; s >= 0; s--) begin
       if (snapshot_free[s]) begin
         snapshot_intake_index = SNAP_IDX_W'(s);
+      end
+    end
+  end
+
+  // Noise means, delayed as far as the taps
+  // A noise mean follows its own code's last tap, and a snapshot takes one only once that tap
+  // has passed the intake. An older code's late mean with the same tag and slot then never
+  // lands in a newer code's snapshot, because the newer code is still streaming when it comes.
+  logic [INTAKE_STAGES-1:0] noise_valid_q;
+  noise_result_t [INTAKE_STAGES-1:0] noise_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_valid_q <= '0;
+    end else begin
+      noise_valid_q <= {noise_valid_q[INTAKE_STAGES-2:0], compressor_firstpath_noise_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compressor_firstpath_noise_valid) begin
+      noise_q[0] <= compressor_firstpath_noise;
+    end
+    for (int d = 1; d < int'(INTAKE_STAGES); d++) begin
+      if (noise_valid_q[d-1]) begin
+        noise_q[d] <= noise_q[d-1];
       end
     end
   end
@@ -151,8 +206,8 @@ module tbs_firstpath
         .intake_record(intake_snapshot_record),
         .intake_lanes(intake_snapshot_lanes),
         .intake_window(intake_snapshot_window),
-        .compressor_firstpath_noise_valid(compressor_firstpath_noise_valid),
-        .compressor_firstpath_noise(compressor_firstpath_noise),
+        .compressor_firstpath_noise_valid(noise_valid_q[INTAKE_STAGES-1]),
+        .compressor_firstpath_noise(noise_q[INTAKE_STAGES-1]),
         .engine_take(engine_snapshot_take[s]),
         .engine_release(engine_snapshot_release[s]),
         .engine_scan_shift(scan_snapshot_shift[s]),
@@ -169,16 +224,23 @@ module tbs_firstpath
   end
 
   // Age order: a snapshot started later and a context taken later are the younger
-  logic older_snapshot_q;
+  // snapshot_older_q[a][b] is set while snapshot a was started before snapshot b.
+  logic [FP_SNAPSHOTS-1:0][FP_SNAPSHOTS-1:0] snapshot_older_q;
   logic older_context_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      older_snapshot_q <= 1'b0;
+      snapshot_older_q <= '0;
       older_context_q  <= 1'b0;
     end else begin
       if (intake_snapshot_start) begin
-        older_snapshot_q <= !intake_snapshot_target[0];
+        for (int s = 0; s < int'(FP_SNAPSHOTS); s++) begin
+          if (intake_snapshot_target == SNAP_IDX_W'(s)) begin
+            snapshot_older_q[s] <= '0;
+          end else begin
+            snapshot_older_q[s][intake_snapshot_target] <= 1'b1;
+          end
+        end
       end
       if (|engine_context_take) begin
         older_context_q <= !engine_context_take[1];
@@ -186,13 +248,27 @@ module tbs_firstpath
     end
   end
 
-  // Complete snapshots go to an idle context, the older snapshot first
+  // Complete snapshots go to an idle context, the oldest snapshot first
   logic take_any;
   logic take_context;
+  logic [FP_SNAPSHOTS-1:0] snapshot_oldest_ready;
 
   always_comb begin
+    for (int s = 0; s < int'(FP_SNAPSHOTS); s++) begin
+      snapshot_oldest_ready[s] = snapshot_ready[s];
+      for (int a = 0; a < int'(FP_SNAPSHOTS); a++) begin
+        if (a != s && snapshot_ready[a] && snapshot_older_q[a][s]) begin
+          snapshot_oldest_ready[s] = 1'b0;
+        end
+      end
+    end
+    engine_take_snapshot = '0;
+    for (int s = int'(FP_SNAPSHOTS) - 1; s >= 0; s--) begin
+      if (snapshot_oldest_ready[s]) begin
+        engine_take_snapshot = SNAP_IDX_W'(s);
+      end
+    end
     take_any = (|snapshot_ready) && (|context_idle);
-    engine_take_snapshot = (&snapshot_ready) ? older_snapshot_q : snapshot_ready[1];
     take_context = context_idle[0] ? 1'b0 : 1'b1;
     engine_context_take = '0;
     engine_context_take[take_context] = take_any;
@@ -324,8 +400,8 @@ module tbs_firstpath
   logic order_pop;
   logic [$bits(order_entry_t)-1:0] order_data;
   order_entry_t order_head;
-  // The order holds the codes of every live capture, so its room and fill level are for the
-  // checker alone
+  // The order holds every code from its last tap until its answer leaves, at most 1,200 cycles
+  // at one code in eight cycles, so its room and fill level are for the checker alone
   /* verilator lint_off UNUSEDSIGNAL */
   logic order_push_ready;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
@@ -351,10 +427,15 @@ module tbs_firstpath
   logic [FP_CONTEXTS-1:0] result_match;
   logic result_ctx;
 
+  // Control can give a tag to a new capture a few captures after the last one, while answers
+  // can take 1,200 cycles, so both contexts can hold codes of one tag and slot. Codes enter the
+  // contexts in order, so the head's code is the older context's one, and a result matches
+  // only there or where the other context is idle.
   always_comb begin
     for (int c = 0; c < int'(FP_CONTEXTS); c++) begin
       result_match[c] = context_result_valid[c] && (context_result[c].tag == order_head.tag)
-          && (context_result[c].code == order_head.code);
+          && (context_result[c].code == order_head.code)
+          && (context_idle[1-c] || (older_context_q == c[0]));
     end
     result_ctx = result_match[1];
     order_pop = order_valid && (!order_head.kept || (|result_match));

@@ -39,13 +39,6 @@ package tbs_firstpath_pkg;
   localparam int unsigned WINDOW_W = 7;
   // Shortest code the estimator answers. Windows longer than the code wrap round the CIR.
   localparam int unsigned CODE_MIN = 15;
-  // Codes of captures under 200 chips (P x N) are answered as not computed at once. A computed
-  // answer can come 1,200 cycles after the code's last tap, and only captures of 100 cycles or
-  // more keep that, the correlation and the record's bus round trips within the readout's 16
-  // records.
-  localparam int unsigned CAPTURE_CHIPS_MIN = 200;
-  // From this many periods on every code is long enough
-  localparam int unsigned PERIODS_ANY_CODE = (CAPTURE_CHIPS_MIN + CODE_MIN - 1) / CODE_MIN;
 
   // Working windows: 45 half-chip taps around a path, the path's tap in lane 22
   localparam int unsigned WIN_TAPS = 45;
@@ -77,8 +70,12 @@ package tbs_firstpath_pkg;
 
   // Engine resources
   localparam int unsigned FP_CONTEXTS = 2;
-  localparam int unsigned FP_SNAPSHOTS = 2;
+  localparam int unsigned FP_SNAPSHOTS = 4;
+  // Snapshots that codes of other captures may hold when a code arrives
+  localparam int unsigned FP_SHARED_SNAPSHOTS = 2;
   localparam int unsigned NOISE_WAIT = 255;
+  // Intake stages from the tap input to the snapshot write
+  localparam int unsigned INTAKE_STAGES = 8;
 
   typedef struct packed {
     logic signed [OTHER_W-1:0] q;
@@ -110,7 +107,10 @@ package tbs_firstpath_pkg;
     logic kept;
   } order_entry_t;
 
-  localparam int unsigned ORDER_DEPTH = CONTEXTS * SLOTS;
+  // Codes in flight: answers leave within 1,200 cycles of a code's last tap, and the correlator
+  // gives at most one code in ceil(CODE_MIN/2) cycles
+  localparam int unsigned ANSWER_LATENCY_MAX = 1200;
+  localparam int unsigned ORDER_DEPTH = ANSWER_LATENCY_MAX / ((CODE_MIN + 1) / 2) + 10;
 
   // Tap-pair lanes on their way into a snapshot
   typedef struct packed {

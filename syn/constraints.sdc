@@ -31,7 +31,48 @@ set_output_delay -clock clk -min $output_min_delay [all_outputs]
 # 15% outside. Each entry below names its port and the register that drives it. The names
 # exist only on a unit's own top, so in the whole-block synthesis the list matches nothing and
 # every path between units is timed through both units' logic.
+#   control_run_cfg: the run registers in force (force_*_q and stat_window_q of tbs_control_regs)
+#   control_loop_cfg: the loop registers in force (force_loop_q of tbs_control_regs)
+#   control_tracking_enable, control_ingress_run_start, control_resampler_capture_enable,
+#   control_resampler_abort: registers of the same names in tbs_control_sequencer
+#   control_resampler_end_request: lock_lost_q of tbs_control_sequencer
+#   control_resampler_tag, control_resampler_tag_valid: registers of the same names in
+#   tbs_control_contexts
+# tbs_readout: control_ctx_cfg and control_ctx_status come from the context table's cfg_q and
+# status_q, control_readout_ring and control_readout_ring_init from the ring registers
+# (ring_force_*_q, ring_consumer_q, ring_init_q), compressor_readout_valid and
+# compressor_readout_beat from the packer's out_valid_q and out_beat_q, and
+# firstpath_readout_valid and firstpath_readout_toa from the estimator's output registers.
 set registered_input_ports {
+  control_run_cfg
+  control_loop_cfg
+  control_tracking_enable
+  control_ingress_run_start
+  control_resampler_capture_enable
+  control_resampler_abort
+  control_resampler_end_request
+  control_resampler_tag
+  control_resampler_tag_valid
+  control_ctx_cfg*
+  control_ctx_status*
+  control_readout_ring*
+  compressor_readout_valid
+  compressor_readout_beat*
+  firstpath_readout_valid
+  firstpath_readout_toa*
+}
+
+# Code generator. Its neighbours also have ports of these names, as outputs or where other
+# logic drives them, so the entries are taken only where the code generator's own take port
+# shows that it is the top.
+if {[llength [get_ports -quiet postcorr_codegen_main_take]] > 0} {
+  # restart_q and slot_q of the correlator's code loader
+  lappend registered_input_ports postcorr_codegen_main_restart postcorr_codegen_main_slot*
+  lappend registered_input_ports postcorr_codegen_shadow_restart postcorr_codegen_shadow_slot*
+  # restart_q of the acquisition unit
+  lappend registered_input_ports acquisition_codegen_restart
+  # the run in force, the force_*_q registers of the control registers
+  lappend registered_input_ports control_run_cfg*
 }
 set registered_input_max_delay [expr {0.15 * $clock_period}]
 foreach port_pattern $registered_input_ports {

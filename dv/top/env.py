@@ -23,8 +23,8 @@ from expected import RunModel, config_from
 
 CLOCK_PS = 2780
 RESET_HOLD_CYCLES = 2
-KIND_NAMES = {0: "m-sequence", 1: "Gold", 2: "memory"}
 KEEP_UP_LENGTH = 200
+LIMIT_ANSWERED_LENGTH = 129
 
 # cocotbext-axi still calls cocotb 1.x names
 warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\..*")
@@ -389,6 +389,7 @@ class Run:
     sequence_start: int
     count: int
     kinds: list = field(default_factory=list)
+    back_to_back: bool = True
     captures: list = None
     # For a run whose start beat the block chooses (a restart), the window it must fall in
     earliest: int = None
@@ -426,6 +427,8 @@ class Scoreboard(uvm_subscriber):
         self.float_checks = 0
         self.toa_checks = 0
         self.toa_skips = 0
+        self.toa_by_length = {}
+        self.toa_refusal = "spec"
         self.max_errors = 5
 
     def add_run(self, run):
@@ -436,6 +439,7 @@ class Scoreboard(uvm_subscriber):
     def _index(self, run):
         for capture in run.build(self.time_zero):
             capture.kinds = run.kinds
+            capture.back_to_back = run.back_to_back
             self.expected[capture.header.sequence] = capture
 
     def _resolve_time_zero(self, header):
@@ -491,11 +495,28 @@ class Scoreboard(uvm_subscriber):
         if len(self.errors) >= self.max_errors:
             raise TestFailure(f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}")
 
+    def may_refuse(self, capture, header, code):
+        """Whether the estimator may answer code `code` of this record as not computed.
+
+        toa_refusal is "never" for captures spaced apart, as the work item asks. "spec" follows the
+        specification's room rule: a code finds no room only while codes of earlier captures are
+        still in the estimator, which below N = 129 can happen to every code of a capture that
+        follows another back to back, and never to a capture that arrives alone. "limit" allows it
+        for every code below N = 129, and "short" for every code below N = 200.
+        """
+        if self.toa_refusal == "never":
+            return False
+        if self.toa_refusal == "spec":
+            return header.length < LIMIT_ANSWERED_LENGTH and getattr(capture, "back_to_back", True)
+        if self.toa_refusal == "limit":
+            return header.length < LIMIT_ANSWERED_LENGTH
+        return header.length < KEEP_UP_LENGTH
+
     def with_skips(self, capture, received, stub=False):
         """The model's header and codes, with the TOAs the block may have skipped taken as not computed.
 
-        Below N = 200 the estimator may skip a code to keep up, so a code that comes back with TOA 0
-        is expected as not computed (TOA 0, flag 6). From N = 200 every TOA must be the model's.
+        A code that comes back with TOA 0 where may_refuse() allows it is expected as not computed
+        (TOA 0, flag 6). Every other TOA must be the model's.
         """
         header = copy.deepcopy(capture.header)
         codes = copy.deepcopy(capture.codes)
@@ -506,17 +527,30 @@ class Scoreboard(uvm_subscriber):
             return header, codes
         if received is None:
             return header, codes
-        for code, word in zip(codes, received.code_words):
+        tally = self.toa_by_length.setdefault((header.length, header.codes), [0, 0])
+        for index, (code, word) in enumerate(zip(codes, received.code_words)):
             if not code.toa_computed:
                 continue
-            if word.toa == 0 and header.length < KEEP_UP_LENGTH:
+            if word.toa == 0 and self.may_refuse(capture, header, index):
                 code.toa = 0
                 code.toa_computed = False
                 header.flags |= records.FLAG_NO_TOA
                 self.toa_skips += 1
+                tally[1] += 1
             else:
                 self.toa_checks += 1
+                tally[0] += 1
         return header, codes
+
+    def toa_summary(self):
+        """One line per (N, K): codes answered with the model's TOA out of the codes checked."""
+        lines = []
+        for (length, codes), (answered, refused) in sorted(self.toa_by_length.items()):
+            total = answered + refused
+            if total:
+                lines.append(f"N = {length}, K = {codes}: {answered} of {total} codes answered "
+                             f"({100.0 * answered / total:.1f}%)")
+        return lines
 
     def expected_bytes(self, capture, missing, stub, received=None):
         header, codes = self.with_skips(capture, received, stub)
@@ -562,7 +596,10 @@ class Scoreboard(uvm_subscriber):
             self.fail(f"record {sequence} in slot {record.slot} was not expected ({header})"
                       + self._same_time(record, header))
             return
-        top_coverage.sample_record(header, [KIND_NAMES.get(kind, "unused") for kind in capture.kinds])
+        config = capture.config
+        top_coverage.sample_record(header, [top_coverage.code_source(config.slots[code], config.code_length,
+                                                                     config.code_memory)
+                                            for code in range(config.code_count)])
         if header.dropped:
             top_coverage.sample_drops(header.dropped)
 
@@ -661,7 +698,10 @@ class Scoreboard(uvm_subscriber):
     def report_phase(self):
         self.logger.info(f"{len(self.received)} records checked against the model, "
                          f"{self.float_checks} float taps checked to half an ulp, {self.toa_checks} TOAs "
-                         f"checked, {self.toa_skips} codes below N = {KEEP_UP_LENGTH} skipped by the estimator")
+                         f"checked, {self.toa_skips} codes answered as not computed, as the {self.toa_refusal!r} "
+                         f"rule allows")
+        for line in self.toa_summary():
+            self.logger.info(f"first-path answers: {line}")
 
     def check_phase(self):
         if self.errors:
@@ -794,6 +834,7 @@ class TopEnv(uvm_env):
         run = Run(stream, origin, config.run, configs or config, self.sequence,
                   captures if captures is not None else (1 if kind == reg.RUN_SINGLE else count),
                   self.slot_kinds(config))
+        run.back_to_back = kind != reg.RUN_SINGLE
         self.scoreboard.add_run(run)
         self.sequence += run.count
         top_coverage.sample_run({reg.RUN_SINGLE: "single", reg.RUN_COUNTED: "counted",
@@ -848,6 +889,7 @@ class TopEnv(uvm_env):
         await self.ring.drain()
 
     def export_coverage(self):
+        top_coverage.sample_memory(self.memory.model)
         top_coverage.export()
 
 

@@ -8,34 +8,51 @@ module tbs_acquisition_checker
 ) (
     // Events and status come whole, and the checker reads only a few of their fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          control_acquisition_enable,
-    input prompt_power_t                 tracking_acquisition_prompt,
-    input logic                          acquisition_codegen_restart,
-    input logic          [   TAKE_W-1:0] acquisition_codegen_take,
-    input logic                          codegen_acquisition_valid,
-    input acq_align_t                    acquisition_resampler_align,
-    input logic                          acquisition_control_lock,
-    input acq_status_t                   acquisition_control_status,
-    input logic          [          1:0] replica_read,
-    input logic          [  COUNT_W-1:0] replica_count,
-    input logic                          replica_skip,
-    input logic          [   SKIP_W-1:0] replica_skip_chips,
-    input logic                          decision_pending,
-    input logic                          decide,
-    input logic                          first_dwell,
-    input logic                          detect_ready,
-    input logic                          thresholds_ready,
-    input logic                          noise_changed,
-    input logic                          bit_issue,
-    input logic                          product_valid,
-    input logic          [          1:0] product_tag,
-    input logic                          product_busy,
-    input logic          [          7:0] lock_count,
-    input logic          [ACQ_PHASE_W:0] period_half_chips
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             control_acquisition_enable,
+    input prompt_power_t                    tracking_acquisition_prompt,
+    input logic                             acquisition_codegen_restart,
+    input logic             [   TAKE_W-1:0] acquisition_codegen_take,
+    input logic                             codegen_acquisition_valid,
+    input acq_align_t                       acquisition_resampler_align,
+    input logic                             acquisition_control_lock,
+    input acq_status_t                      acquisition_control_status,
+    input logic             [          1:0] replica_read,
+    input logic             [  COUNT_W-1:0] replica_count,
+    input logic                             replica_skip,
+    input logic             [   SKIP_W-1:0] replica_skip_chips,
+    input logic                             decision_pending,
+    input logic                             decide,
+    input logic                             first_dwell,
+    input logic                             detect_ready,
+    input logic                             thresholds_ready,
+    input logic                             noise_changed,
+    input logic                             bit_issue,
+    input logic                             product_valid,
+    input logic             [          1:0] product_tag,
+    input logic                             product_busy,
+    input logic             [          7:0] lock_count,
+    input logic             [ACQ_PHASE_W:0] period_half_chips,
+    input period_decision_t                 acquisition_control_period
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // Checks begin at the first reset
+  // A simulation can start with the clock and reset at random values, so a clock edge can come
+  // before the testbench drives reset. Nothing is checked until a reset has been seen, and
+  // edges at time zero do not count, because they only settle the starting values and reach
+  // each module's copy of the clock differently.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time > 0) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen_q;
 
   // Tag of B * Z in the threshold multiplier
   localparam logic [1:0] PRODUCT_BIT = 2'd1;
@@ -45,93 +62,134 @@ module tbs_acquisition_checker
   assign locked_phase = (ACQ_PHASE_W + 1)'(acquisition_control_status.phase);
 
   // Code stream handshake
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (acquisition_codegen_take != '0) |-> codegen_acquisition_valid)
   else $error("tbs_acquisition: chips taken while the code stream is not valid");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_codegen_restart |-> (acquisition_codegen_take == '0))
   else $error("tbs_acquisition: chips taken in a restart cycle");
 
   // Replica buffer
-  assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(replica_read) <= replica_count)
+  assert property (@(posedge clk) disable iff (!armed) COUNT_W'(replica_read) <= replica_count)
   else $error("tbs_acquisition: replica buffer ran dry");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       replica_skip |-> (COUNT_W'(replica_skip_chips) + COUNT_W'(replica_read) <= replica_count))
   else $error("tbs_acquisition: replica buffer holds too few chips for the gap");
 
   // A dwell's chips must not be read before the previous dwell's gap advance is known
-  assert property (@(posedge clk) disable iff (!rst_n) decision_pending |-> (replica_read == '0))
+  assert property (@(posedge clk) disable iff (!armed) decision_pending |-> (replica_read == '0))
   else $error("tbs_acquisition: next dwell started before the decision");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (decide && !first_dwell) |-> detect_ready)
+  assert property (@(posedge clk) disable iff (!armed) (decide && !first_dwell) |-> detect_ready)
   else $error("tbs_acquisition: decision with a stale detect threshold");
 
   // Threshold multiplier
   // Z moves at most once a dwell, so its three products never meet in the multiplier
-  assert property (@(posedge clk) disable iff (!rst_n) noise_changed |-> !product_busy)
+  assert property (@(posedge clk) disable iff (!armed) noise_changed |-> !product_busy)
   else $error("tbs_acquisition: Z moved while its threshold products were in flight");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       bit_issue |-> !(product_valid && (product_tag == PRODUCT_BIT)))
   else $error("tbs_acquisition: two threshold products issued in one cycle");
 
   // Lock, alignment and state
-  assert property (@(posedge clk) disable iff (!rst_n) acquisition_control_lock |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) acquisition_control_lock |-> $past(
       control_acquisition_enable
   ))
   else $error("tbs_acquisition: lock while disabled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_resampler_align.valid |-> (acquisition_control_lock
           && !$past(
       acquisition_control_lock
   )))
   else $error("tbs_acquisition: alignment away from the rise of lock");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!armed) $rose(
       acquisition_control_lock
   ) |-> acquisition_resampler_align.valid)
   else $error("tbs_acquisition: lock rose without an alignment");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_resampler_align.valid |=> !acquisition_resampler_align.valid)
   else $error("tbs_acquisition: alignment longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_control_lock |-> (acquisition_control_status.state == ACQ_LOCKED))
   else $error("tbs_acquisition: lock outside the locked state");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (acquisition_control_status.state != ACQ_IDLE) |-> $past(
       control_acquisition_enable
   ))
   else $error("tbs_acquisition: searching while disabled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (acquisition_control_status.state == ACQ_VERIFY)
           |-> (acquisition_control_status.run_count < lock_count))
   else $error("tbs_acquisition: verification past the lock count");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_control_lock |-> (locked_phase < period_half_chips))
   else $error("tbs_acquisition: acquired phase beyond one code period");
 
   // Prompts
   // Lock waits for the bit threshold and Z stands still in lock, so a prompt never waits
-  assert property (@(posedge clk) disable iff (!rst_n) acquisition_control_lock |-> thresholds_ready)
+  assert property (@(posedge clk) disable iff (!armed) acquisition_control_lock |-> thresholds_ready)
   else $error("tbs_acquisition: lock without a bit threshold");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       acquisition_control_lock |-> !(noise_changed || product_busy))
   else $error("tbs_acquisition: Z moved in lock");
 
   // Status
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (acquisition_control_status.state inside {ACQ_IDLE, ACQ_SEARCH})
           |-> (acquisition_control_status.run_count == '0))
   else $error("tbs_acquisition: run count outside verification and lock");
+
+  // Period decisions
+  // Every prompt of a period in a capture, taken in lock, leaves as a decision with its tag a
+  // fixed 11 cycles later unless the lock falls or the unit is flushed in between. Control's
+  // proof that a decision beats the record copy counts on this latency.
+  localparam int unsigned DECISION_LATENCY = 11;
+
+  logic [DECISION_LATENCY-1:0] prompt_taken_q;
+  logic [TAG_W-1:0] prompt_tag_q[DECISION_LATENCY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_taken_q <= '0;
+      for (int stage = 0; stage < DECISION_LATENCY; stage++) begin
+        prompt_tag_q[stage] <= '0;
+      end
+    end else begin
+      prompt_taken_q <= {
+        prompt_taken_q[DECISION_LATENCY-2:0],
+        tracking_acquisition_prompt.valid &&
+                         tracking_acquisition_prompt.capture.valid && acquisition_control_lock
+      };
+      prompt_tag_q[0] <= tracking_acquisition_prompt.capture.tag;
+      for (int stage = 1; stage < DECISION_LATENCY; stage++) begin
+        prompt_tag_q[stage] <= prompt_tag_q[stage-1];
+      end
+    end
+  end
+
+  decision_from_prompt_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      acquisition_control_period.valid |-> prompt_taken_q[DECISION_LATENCY-1] &&
+      prompt_tag_q[DECISION_LATENCY-1] == acquisition_control_period.tag)
+  else
+    $error("tbs_acquisition: period decision with no prompt %0d cycles before", DECISION_LATENCY);
+
+  decision_follows_prompt_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      tracking_acquisition_prompt.valid && tracking_acquisition_prompt.capture.valid &&
+      acquisition_control_lock ##1 (acquisition_control_lock && control_acquisition_enable)
+          [* DECISION_LATENCY - 1] |=> acquisition_control_period.valid)
+  else $error("tbs_acquisition: prompt in lock with no period decision");
 
 endmodule

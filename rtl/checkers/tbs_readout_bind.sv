@@ -42,10 +42,43 @@ bind tbs_readout tbs_readout_checker u_readout_checker (
     .payload_count            (7'(payload_count)),
     .pending_push             (u_intake.close_valid_q),
     .pending_push_ready       (u_intake.pending_push_ready),
-    .result_push_ready        (u_intake.result_push_ready),
-    .result_match             (u_intake.match),
-    .result_tag               (u_intake.result_head.tag),
-    .result_code              (u_intake.result_head.code),
-    .awaiting_tag             (u_intake.awaiting_head.tag),
-    .awaiting_code            (u_intake.match_code_q)
+    .result_push_ready        (u_intake.u_answers.result_push_ready),
+    .result_match             (u_intake.u_answers.match),
+    .result_tag               (u_intake.u_answers.result_head.tag),
+    .result_code              (u_intake.u_answers.result_head.code),
+    .awaiting_tag             (u_intake.u_answers.awaiting_tag),
+    .awaiting_code            (u_intake.u_answers.match_code_q),
+    .awaiting_push            (u_intake.intake_tracker_start),
+    .wait_room                (u_intake.wait_room),
+    .result_skip              (u_intake.u_answers.skip),
+    .give_up                  (u_intake.u_answers.give_up),
+    .given_up_codes           (u_intake.u_answers.given_up_codes),
+    .skip_count               (16'(u_intake.u_answers.skip_q)),
+    .done_push                (u_tracker.done_ready),
+    .done_push_ready          (u_tracker.done_push_ready),
+    .header_built             (u_intake.intake_tracker_header_done),
+    .header_room              (u_tracker.tracker_intake_header_room)
+);
+
+bind tbs_readout_tracker tbs_readout_page_checker #(
+    .MAX_BURST(MAX_BURST)
+) u_page_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .aw_load          (aw_load),
+    .aw_sizing        (aw_loaded_q && !aw_sized_q),
+    .aw_load_carry    (aw_load_carry_q),
+    .payload_issue    (payload_issue),
+    .payload_last     (payload_last),
+    .payload_cross    (aw_step_low[PAGE_LOW_W]),
+    .payload_page     (aw_page),
+    .payload_page_next(aw_page_next_q),
+    .slot_page        (aw_slot_addr[AXI_ADDR_W-1:PAGE_LOW_W]),
+    .slot_page_next   (aw_slot_next_q),
+    .hdr_load         (hdr_load),
+    .header_issue     (header_issue),
+    .header_last      (header_last),
+    .header_cross     (hdr_step_low[PAGE_LOW_W]),
+    .header_page      (hdr_addr_q[AXI_ADDR_W-1:PAGE_LOW_W]),
+    .header_page_next (hdr_page_next_q)
 );
