@@ -25,8 +25,8 @@ COMMON_CONFIGS := \
 VERILATOR_LINT := verilator --lint-only -Wall --quiet
 SLANG_LINT := slang -Werror --quiet
 
-.PHONY: check-tools help pnr-% lint lint-common lint-rtl lint-sim test test-long elab elab-common elab-top mutants formal \
-  coverage synth synth-% pnr study
+.PHONY: check-tools help pnr-% layout-% equiv-% lint lint-common lint-rtl lint-sim test test-long elab elab-common elab-top mutants formal \
+  coverage synth synth-% pnr gate study
 
 help:
 	@echo "make lint      Verilator -Wall and slang on the synthesizable and simulation builds"
@@ -39,6 +39,8 @@ help:
 	@echo "make synth     full-size synthesis of tbs_top at the slow corner (build/synth)"
 	@echo "make synth-U   synthesis of unit U alone, such as synth-tbs_derotator"
 	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
+	@echo "make layout-U  layout and checks of unit U alone; make equiv-U its equivalence"
+	@echo "make gate      gate-level tests of the synthesized block (run make synth first)"
 	@echo "make study     first-path, Farrow, acquisition, tracking and lock studies"
 	@echo "CI runs: make lint test elab coverage formal mutants"
 
@@ -121,8 +123,8 @@ coverage:
 
 # Implementation
 # The whole design is far over 40,000 cells, so the layout runs unit by unit (syn/config.mk)
-PNR_DESIGNS ?= tbs_ingress tbs_derotator tbs_resampler tbs_codegen tbs_accumulator \
-  tbs_postcorr tbs_compressor tbs_readout tbs_control
+PNR_DESIGNS ?= tbs_ingress tbs_control tbs_codegen tbs_compressor tbs_derotator tbs_tracking \
+  tbs_accumulator tbs_readout tbs_acquisition tbs_resampler tbs_postcorr tbs_firstpath
 
 synth:
 	$(call synth_run,$(TOP))
@@ -133,8 +135,20 @@ synth-%:
 
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
 
+# Gate-level tests of the netlist that make synth wrote
+gate:
+	$(call gate_run,$(TOP))
+
+# One unit: layout and checks, then equivalence. Each half also runs alone.
 pnr-%:
-	$(call pnr_run,$*)
+	$(call layout_run,$*)
+	$(call equiv_run,$*)
+
+layout-%:
+	$(call layout_run,$*)
+
+equiv-%:
+	$(call equiv_run,$*)
 
 study:
 	$(PYTHON) dv/study/firstpath_study.py

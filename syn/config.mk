@@ -25,6 +25,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# A wider macro halo (8 um beside the pin edges) and, for the accumulator, a core at 12% were
+# tried against the router faults at the register files' pins and did not clear them (see the
+# implementation document, section Macros), so every unit keeps the same floorplan settings.
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# Sign-off figures per corner for the layout check
+export POST_FINAL_REPORT_TCL = $(TBS_SYN_DIR)signoff.tcl
