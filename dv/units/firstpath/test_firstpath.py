@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 
 from firstpath_bench import (STUDY_LENGTH, TIME_MASK, Bench, Code, check, clear_earlier_path,
-                             label_captures, random_code, study_code)
+                             correlator_schedule, label_captures, random_code, study_code)
 from tbs_model import Channel, Config, Path, capture_chips, mseq_slot
 from tbs_model.channel import baseband
 from tbs_model.compress import statistics
@@ -359,6 +359,59 @@ async def test_late_noise_mean(dut):
     matched, _ = check(bench, codes, dut._log)
     assert sorted(matched) == list(range(len(codes))), "a code was not computed"
     dut._log.info(f"{LATE_NOISE_PAIRS} late noise means, each taken by its own code")
+
+
+@cocotb.test()
+async def test_refused_noise_mean(dut):
+    """A refused code's noise mean never lands on an admitted code of the same tag and slot.
+    Ten one-code captures at N = 15 leave the correlator back to back, so capture 9 reuses
+    tag 1 and slot 0 eight codes after capture 1. Captures 0 and 1 are two-path codes with the
+    longest window whose means come 64 cycles after their last taps, so both still hold their
+    snapshots when captures 2 to 9 arrive and those are refused. Every mean comes in code order
+    within the 64 cycles, and capture 9's mean, 2^16 times capture 1's, arrives 8 cycles after
+    capture 1's, while capture 1 still waits for its search back. Taken by capture 1, it would
+    move capture 1's TOA."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(3030)
+    for _ in range(50):
+        codes = [clear_earlier_path(rng, 15) for _ in range(10)]
+        for code in codes[:2]:
+            code.window = 64
+        codes[9].ontime = codes[9].ontime * 256
+        codes[9].midchip = codes[9].midchip * 256
+        label_captures(codes, 1, rng=random.Random(30))
+        moved = FirstPathEstimator(factor=codes[1].factor / 256.0, window_chips=codes[1].window,
+                                   fixed_point=True).estimate(codes[1].ontime, codes[1].midchip,
+                                                              codes[9].noise_mean)
+        if int(moved.delay) != codes[1].delay:
+            break
+    else:
+        assert False, "no channel on which the other mean moves capture 1's TOA"
+    assert (codes[9].tag, codes[9].slot) == (codes[1].tag, codes[1].slot)
+
+    # Means in code order, the first two 64 cycles late
+    last = {}
+    for cycle, (number, _, _, final) in correlator_schedule(codes).items():
+        if final:
+            last[number] = cycle
+    arrival = {0: last[0] + 64, 1: last[1] + 64}
+    for number in range(2, 10):
+        arrival[number] = arrival[1] + number - 1
+    for number, code in enumerate(codes):
+        code.noise_delay = arrival[number] - last[number]
+        assert 1 <= code.noise_delay <= 64
+
+    sent_last = await bench.play(codes, rng, gap=0)
+    await bench.drain(1500)
+    matched, skipped = check(bench, codes, dut._log, require_all=False)
+    dut._log.info(f"last pairs {sent_last}, answers {[(r[0], r[3]) for r in bench.results]}")
+    assert 1 in matched, "capture 1 was not computed"
+    assert skipped == list(range(2, 10)), f"refused {skipped}, expected captures 2 to 9"
+    mean_9 = sent_last[9] + codes[9].noise_delay
+    assert mean_9 < bench.results[1][0], "capture 1 was answered before capture 9's mean"
+    dut._log.info(f"capture 9's mean came {bench.results[1][0] - mean_9} cycles before capture "
+                  f"1's answer, which kept its own mean")
 
 
 class TapReferenced(FirstPathEstimator):
