@@ -552,14 +552,22 @@ A code is answered as not computed (TOA word 0, flag 6 set in the header) in thr
 * a path amplitude, after normalization, falls outside the 18-bit signed range,
 * it finds no room in the estimator.
 
-The estimator holds the taps of up to four codes and answers codes in code order. A code can be
-refused for want of room only when, as its first tap reaches the estimator, the answers of at
-least two codes of earlier captures, or of four codes in all, have not yet left. The later codes of a capture can
-therefore wait behind the earlier ones of the same capture, while codes of other captures keep
+The estimator holds the taps of up to four codes in snapshots and answers codes in code order.
+A code is refused for want of room exactly when, as its first tap pair leaves the estimator's
+8-stage intake (8 cycles after the port), no snapshot is free or at least two snapshots are held
+by codes of earlier captures. A snapshot is held from its code's first tap until the search back
+has read it, which comes before the code's answer leaves, and a refused code holds none. The
+codes of the current capture are those that arrived since the last tap pair with
+``capture_last``. Seen at the ports, a refused code therefore always found, at its first tap,
+the answers of at least two codes of earlier captures, or of four codes in all, not yet left,
+while a code that finds fewer answers outstanding is always given room. The later codes of a
+capture can wait behind the earlier ones of the same capture, while codes of other captures keep
 the estimator to two codes as before. For example, a capture of K = 4 at N = 15 whose first tap
 finds no earlier answer outstanding has all four codes answered, although they leave the
 correlator only eight cycles apart. Locating both paths of a two-path code takes at least 130
-micro-ops on the estimator's one multiplier array, which issues one a cycle. Every code is
+micro-ops on the estimator's one multiplier array, which issues one a cycle, and a lone
+two-path code with a 64-chip window and its noise mean 64 cycles late is answered at most 551
+cycles after its last tap at N = 15 (439 cycles for N of 31 and more). Every code is
 answered at the gap-free limit for N of 129 and more, and back to back at the correlator's
 rate for N of 200 and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer
 than a two-path code needs, so some codes are refused there. A refused code is never given a
@@ -568,7 +576,8 @@ so every code of every capture is answered whatever K, P and N are.
 
 A computed code of a one-code capture is answered at most 1,200 cycles after its last tap,
 which happens when it arrives while another code of an earlier capture is a two-path code still
-in the estimator. A later code of a capture can also wait for the earlier codes of its own
+in the estimator. The older code has the array and the search back first, so the bound is the
+64-cycle noise wait plus two lone latencies (64 + 2 x 551 = 1,166 cycles). A later code of a capture can also wait for the earlier codes of its own
 capture. No bound is given for that case, but a capture of K codes at the gap-free limit lasts
 K times as long, so fewer records wait behind it. Because answers leave in code order,
 the answers of later codes wait as well. The readout keeps the headers of records that wait

@@ -296,7 +296,9 @@ powers in the noise window shifted right by ``NOISE_LOG2``) to the first-path es
 earlier than the cycle after the code's last tap transfer and no later than 64 cycles after it.
 The estimator matches a mean to the code with its tag and slot whose last tap transfer came
 before it, so the mean must also arrive before the last tap transfer of the next code with the
-same tag and slot. The compressor's mean follows the last tap by 7 cycles, and two codes with
+same tag and slot. A snapshot keeps the first such mean and ignores later ones, so the mean of a
+refused code with the tag and slot of a held code, which always comes after the held code's
+own, is dropped. The compressor's mean follows the last tap by 7 cycles, and two codes with
 one tag are at least a whole capture apart, so this always holds. The estimator answers every
 code of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it had no
 room for the code (see First path in the specification), the noise mean did
