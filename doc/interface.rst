@@ -569,17 +569,18 @@ micro-ops on the estimator's one multiplier array, which issues one a cycle, and
 two-path code with a 64-chip window and its noise mean 64 cycles late is answered at most 551
 cycles after its last tap at N = 15 (439 cycles for N of 31 and more). Every code is
 answered at the gap-free limit for N of 129 and more, and back to back at the correlator's
-rate for N of 200 and more. Below N = 129 the gap-free limit leaves N cycles a code, fewer
-than a two-path code needs, so some codes are refused there. A refused code is never given a
-wrong TOA. When captures come one trigger at a time, the estimator is idle when each arrives,
-so every code of every capture is answered whatever K, P and N are.
+rate for N of 200 and more, both with an unstalled tap stream. A holding-bank stall that
+brings the codes of two captures closer together can leave a code without room under the rule
+above. Below N = 129 the gap-free limit leaves N cycles a code, fewer than a two-path code
+needs, so some codes are refused there. A refused code is never given a wrong TOA. When
+captures come one trigger at a time, the estimator is idle when each arrives, so every code of every capture is answered whatever K, P and N are.
 
 A computed code of a one-code capture is answered at most 1,200 cycles after its last tap,
 which happens when it arrives while another code of an earlier capture is a two-path code still
 in the estimator. The older code has the array and the search back first, so the bound is the
-64-cycle noise wait plus two lone latencies (64 + 2 x 551 = 1,166 cycles). A later code of a capture can also wait for the earlier codes of its own
-capture. No bound is given for that case, but a capture of K codes at the gap-free limit lasts
-K times as long, so fewer records wait behind it. Because answers leave in code order,
+64-cycle noise wait plus two lone latencies (64 + 2 x 551 = 1,166 cycles). A later code of
+a capture can also wait for the earlier codes of its own capture. No bound is given for that
+case, but a capture of K codes at the gap-free limit lasts K times as long, so fewer records wait behind it. Because answers leave in code order,
 the answers of later codes wait as well. The readout keeps the headers of records that wait
 for answers apart from their payload (see Records and the ring), so a late answer delays only
 the publication of records and never holds the correlator. The readout also gives a code up
