@@ -566,8 +566,8 @@ the estimator to two codes as before. For example, a capture of K = 4 at N = 15 
 finds no earlier answer outstanding has all four codes answered, although they leave the
 correlator only eight cycles apart. Locating both paths of a two-path code takes at least 130
 micro-ops on the estimator's one multiplier array, which issues one a cycle, and a lone
-two-path code with a 64-chip window and its noise mean 64 cycles late is answered at most 551
-cycles after its last tap at N = 15 (439 cycles for N of 31 and more). Every code is
+two-path code with a 64-chip window and its noise mean 64 cycles late is answered at most 555
+cycles after its last tap for N up to 17, 501 cycles up to N = 23 and 447 cycles from N = 24. Every code is
 answered at the gap-free limit for N of 129 and more, and back to back at the correlator's
 rate for N of 200 and more, both with an unstalled tap stream. A holding-bank stall that
 brings the codes of two captures closer together can leave a code without room under the rule
@@ -578,7 +578,7 @@ captures come one trigger at a time, the estimator is idle when each arrives, so
 A computed code of a one-code capture is answered at most 1,200 cycles after its last tap,
 which happens when it arrives while another code of an earlier capture is a two-path code still
 in the estimator. The older code has the array and the search back first, so the bound is the
-64-cycle noise wait plus two lone latencies (64 + 2 x 551 = 1,166 cycles). A later code of
+64-cycle noise wait plus two lone latencies (64 + 2 x 555 = 1,174 cycles). A later code of
 a capture can also wait for the earlier codes of its own capture. No bound is given for that
 case, but a capture of K codes at the gap-free limit lasts K times as long, so fewer records wait behind it. Because answers leave in code order,
 the answers of later codes wait as well. The readout keeps the headers of records that wait
