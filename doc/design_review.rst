@@ -373,3 +373,92 @@ not hold against the design, and the fix column says why.
      - The specification says give-up keeps the wait entries from holding the tap stream when
        answers come later than the estimator's bound. Tests hold answers back.
      - ``readout`` (``wait_store_overflow``, ``wait_store_overflow_four_codes``)
+
+Fifth review
+------------
+
+To answer every code of a capture that arrives alone, the estimator was given four snapshots,
+of which codes of earlier captures may hold two, and it refuses a code only for want of room.
+That changed plan (the specification's first-path section and the internal contract of the
+first-path results) was reviewed in the same way after its RTL was written. Findings 40 and 44
+did not hold against the design, and the fix column says why.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 28 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 40
+     - A record that leaves its wait entry early (give-up, bus-error stub, ring-full discard,
+       fatal halt, RING_INIT) without consuming its own answers shifts every later match by
+       one capture, so computed TOAs land in the wrong records.
+     - critical
+     - No fault in the block. A wait entry is freed only when all its answers have been
+       matched or its capture was given up, and a give-up adds the missing answers to the
+       skip count. Ring-full discards keep a wait entry and leave the same way, and RING_INIT
+       leaves the wait entries, the skip count and the result queue alone.
+     - ``readout`` (``bus_errors_while_waiting``, ``halt_gives_up_waiting``,
+       ``wait_store_overflow``)
+   * - 41
+     - N = 15, K = 1, P = 2. A refused code with the tag and slot of a code that still holds
+       a snapshot sends its noise mean, which replaces the held code's mean, so the held code
+       can leave with a wrong TOA marked as computed.
+     - major
+     - No fault in the block. A snapshot listens for a mean only after its own last tap and
+       keeps the first one with its tag and slot. Means come in code order, so the held
+       code's own mean always arrives first. If a held code's own mean never came, a later one
+       could still be taken, which the compressor's contract rules out (listed in the README).
+     - ``firstpath`` (``test_refused_noise_mean``, ten back-to-back captures at N = 15 with the
+       tag reused)
+   * - 42
+     - The room rule was stated as a necessary condition ("can be refused only when answers
+       have not left"), so a verifier could not model which codes are refused, and it counted
+       answers where the design counts held snapshots.
+     - major
+     - The specification now gives the exact rule: a code is refused exactly when, as its first
+       tap pair leaves the intake, no snapshot is free or two snapshots are held by codes of
+       earlier captures, with a snapshot held from its first tap until the search back has
+       read it.
+     - ``firstpath`` (every entry, with the bench's refusal check), ``top_firstpath_spaced*``
+   * - 43
+     - The plan gave the estimator's time per code only as "at least 130 cycles", so neither
+       the N thresholds nor the 1,200-cycle answer bound could be recomputed, and a stall of
+       the tap stream at N = 129 could get the next capture's code refused.
+     - major
+     - The specification gives the measured latency of a lone two-path code (555 cycles at
+       N = 15, 447 from N = 24) and the bound that follows from it, and states the N thresholds
+       for an unstalled tap stream.
+     - ``firstpath`` (``firstpath_latency``, ``firstpath_limit_short``, ``firstpath_backlog``)
+   * - 44
+     - Refused codes' answers wait in code order behind a held code. With four codes of one
+       capture ahead of a run at the limit, 50 to 150 refused answers can wait, and storage that
+       overflows must either stall the tap stream or lose an answer.
+     - major
+     - No fault in the block. The answer order queue holds 160 codes, refused ones included,
+       and the checker asserts that it never fills.
+     - ``firstpath`` (``firstpath_backlog``: 73 codes waiting, worst answer 1,088 cycles)
+   * - 45
+     - Waiting records keep their ring slots, so at N = 15, P = 2 a 16- or 32-slot ring
+       discards records even when software keeps up.
+     - major
+     - As for finding 35. The specification gives the ring size that keeps every record.
+     - ``readout`` (``period_change_in_run``), ``top_period_change_15`` (128-slot ring)
+   * - 46
+     - Four snapshots double the estimator's tap storage, and the plan did not cost it.
+     - minor
+     - A snapshot holds about 7.4 kbit, so four hold about 30 kbit. The extra two cost about
+       97,000 cells and 38 ps of unplaced slack, given in the README.
+     - ``make synth-tbs_firstpath``
+   * - 47
+     - The search-back window wraps modulo 2N, so at N = 31 a window of 31 chips starts on the
+       strongest tap and searches nothing, and at N = 15 a window of 64 chips searches back
+       only 4 chips.
+     - minor
+     - Not changed. The design, the model and the first-path study all wrap the window this
+       way, and software should keep W below N. Changing it means changing the algorithm and
+       the study, listed in the README.
+     - none
