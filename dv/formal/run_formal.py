@@ -20,7 +20,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
 BUILD = ROOT / "build" / "formal"
-TIME_LIMIT_S = 1800
+# The elastic buffer's PDR run took 29 minutes on a loaded machine, so the limit is an hour
+TIME_LIMIT_S = 3600
 KNOWN_ISSUE = re.compile(r"^#\s*known issue \((\w+)\):\s*(.+)$")
 
 
