@@ -63,7 +63,8 @@ The write master issues INCR bursts of 16-byte beats (``awsize`` = 4, ``awburst`
 1 to 16 beats that never cross a 4 KB boundary, with every strobe set, ``awlock`` = 0,
 ``awcache`` = 4'b0011, ``awprot`` = 3'b000 and ``awqos`` = 0. At most 16 bursts are
 outstanding. Burst IDs are the burst's position modulo 16 in issue order, so no two
-outstanding bursts share an ID. W beats follow AW order.
+outstanding bursts share an ID. W bursts follow AW order, and a burst's W beats can be sent
+before its AW transfer, as AXI4 allows. W leads AW by at most six bursts.
 
 Reset
 -----

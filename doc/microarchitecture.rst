@@ -331,7 +331,16 @@ before the next one is matched. The store of header fields, statistics and TOAs 
 the RAM wrapper (12 register-file macros in all), and the done queue and the closed-capture
 queue take three more.
 
-The AXI inputs each meet a register first. AW has an output and a skid register, and the tracker
-sees only whether the skid register is empty. The W queue is four flops with a registered count
+Each burst is planned once and handed out twice. When the tracker plans a burst it pushes the
+burst's descriptor to the writer's W side and its address into a four-entry AW queue in the same
+cycle, without waiting for an ID. Only the AW queue's head waits for the next ID to be free and
+for fewer than 16 bursts to be outstanding. W can therefore play planned bursts while an older
+burst still holds the next ID, and the fetch pipeline is already full when a run of short header
+bursts comes in. We added this because at the specified W share (f = 0.8 at N = 15) the margin is
+0.2 beats per 256 cycles, so each cycle of W left idle with beats waiting stays in the payload
+FIFO for good. W leads AW by at most six bursts (the AW queue, the skid and the output register).
+
+The AXI inputs each meet a register first. AW has an output and a skid register, and the AW
+queue sees only whether the skid register is empty. The W queue is four flops with a registered count
 and read pointer, so ``wready`` only steps the pointer. B responses are registered before the
 tracker counts them, which adds one cycle to publication.

@@ -178,7 +178,10 @@ module tbs_readout
   // Tracker
   logic cmd_valid;
   logic cmd_ready;
-  burst_cmd_t cmd;
+  aw_cmd_t cmd;
+  logic burst_valid;
+  logic burst_ready;
+  burst_data_t burst;
   logic b_valid;
   logic [AXI_ID_W-1:0] b_id;
   logic b_error;
@@ -214,6 +217,9 @@ module tbs_readout
       .tracker_writer_cmd_valid    (cmd_valid),
       .writer_tracker_cmd_ready    (cmd_ready),
       .tracker_writer_cmd          (cmd),
+      .tracker_writer_burst_valid  (burst_valid),
+      .writer_tracker_burst_ready  (burst_ready),
+      .tracker_writer_burst        (burst),
       .writer_tracker_b_valid      (b_valid),
       .writer_tracker_b_id         (b_id),
       .writer_tracker_b_error      (b_error),
@@ -236,6 +242,9 @@ module tbs_readout
       .tracker_writer_cmd_valid(cmd_valid),
       .writer_tracker_cmd_ready(cmd_ready),
       .tracker_writer_cmd      (cmd),
+      .tracker_writer_burst_valid(burst_valid),
+      .writer_tracker_burst_ready(burst_ready),
+      .tracker_writer_burst    (burst),
       .writer_tracker_b_valid  (b_valid),
       .writer_tracker_b_id     (b_id),
       .writer_tracker_b_error  (b_error),

@@ -57,16 +57,12 @@ package tbs_readout_pkg;
     logic [TIME_W-1:0] toa;
   } header_code_t;
 
-  // One burst from the tracker to the bus
+  // One AW command from the tracker
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     logic [AXI_ADDR_W-1:0] addr;
     logic [BURST_LEN_W-1:0] len;
-    logic header;
-    logic [RECORD_W-1:0] record;
-    logic [HEADER_BEAT_W-1:0] offset;
-    logic stub;
-  } burst_cmd_t;
+  } aw_cmd_t;
 
   // What the W channel needs of an issued burst
   typedef struct packed {

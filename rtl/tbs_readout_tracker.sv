@@ -42,7 +42,10 @@ module tbs_readout_tracker
     // Writer
     output logic                            tracker_writer_cmd_valid,
     input  logic                            writer_tracker_cmd_ready,
-    output burst_cmd_t                      tracker_writer_cmd,
+    output aw_cmd_t                         tracker_writer_cmd,
+    output logic                            tracker_writer_burst_valid,
+    input  logic                            writer_tracker_burst_ready,
+    output burst_data_t                     tracker_writer_burst,
     input  logic                            writer_tracker_b_valid,
     input  logic       [      AXI_ID_W-1:0] writer_tracker_b_id,
     input  logic                            writer_tracker_b_error,
@@ -468,16 +471,81 @@ module tbs_readout_tracker
     end
   end
 
+  // Burst plan
+  // A burst is issued to the W side and to the AW queue in one cycle, without waiting for its
+  // ID. The AW queue's head then waits for the ID, so W can keep playing planned bursts while
+  // an older burst holds the next ID.
+  localparam int unsigned AW_QUEUE = 4;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [BURST_LEN_W-1:0] len;
+    logic header;
+    logic [POINTER_W-1:0] record;
+  } aw_entry_t;
+
+  aw_entry_t plan_entry;
+  aw_entry_t aw_head;
+  logic aw_queue_push_ready;
+  logic aw_queue_valid;
+  logic plan_valid;
+  logic plan_fire;
+  logic cmd_fire;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(AW_QUEUE+1)-1:0] aw_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign plan_valid = (hdr_sized_q || payload_ready) && aw_queue_push_ready;
+  assign plan_fire = plan_valid && writer_tracker_burst_ready;
+  assign header_issue = plan_fire && hdr_sized_q;
+  assign payload_issue = plan_fire && !hdr_sized_q;
+  assign tracker_writer_burst_valid = plan_valid;
+
+  always_comb begin
+    if (hdr_sized_q) begin
+      plan_entry.addr = hdr_addr_q;
+      plan_entry.len = hdr_len_q;
+      plan_entry.header = 1'b1;
+      plan_entry.record = hdr_ptr_q;
+      tracker_writer_burst.offset = hdr_offset_q;
+      tracker_writer_burst.stub = hdr_stub_q;
+    end else begin
+      plan_entry.addr = aw_addr_q;
+      plan_entry.len = aw_len_q;
+      plan_entry.header = 1'b0;
+      plan_entry.record = aw_ptr_q;
+      tracker_writer_burst.offset = '0;
+      tracker_writer_burst.stub = 1'b0;
+    end
+    tracker_writer_burst.len = plan_entry.len;
+    tracker_writer_burst.header = plan_entry.header;
+    tracker_writer_burst.record = RECORD_W'(plan_entry.record);
+  end
+
+  tbs_fifo #(
+      .WIDTH($bits(aw_entry_t)),
+      .DEPTH(AW_QUEUE)
+  ) u_aw_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(plan_fire),
+      .push_ready(aw_queue_push_ready),
+      .push_data (plan_entry),
+      .pop_valid (aw_queue_valid),
+      .pop_ready (cmd_fire),
+      .pop_data  (aw_head),
+      .count     (aw_queue_count)
+  );
+
   // Burst IDs
-  // IDs follow issue order modulo 16, and an ID is reused only after its B response, so no
-  // two outstanding bursts share one.
+  // IDs follow AW order modulo 16, and an ID is reused only after its B response, so no two
+  // outstanding bursts share one.
   logic [AXI_IDS-1:0] id_busy_q;
   logic [AXI_IDS-1:0][POINTER_W-1:0] id_record_q;
   logic [AXI_IDS-1:0] id_header_q;
   logic [AXI_ID_W-1:0] next_id_q;
   logic [OUTSTANDING_W-1:0] outstanding_q;
   logic id_free;
-  logic cmd_fire;
   logic [POINTER_W-1:0] b_record;
   logic b_header;
 
@@ -504,31 +572,14 @@ module tbs_readout_tracker
     outstanding_next = outstanding_q + OUTSTANDING_W'(cmd_fire)
         - OUTSTANDING_W'(writer_tracker_b_valid);
   end
-  assign tracker_writer_cmd_valid = id_free && (hdr_sized_q || payload_ready);
+
+  assign tracker_writer_cmd_valid = id_free && aw_queue_valid;
   assign cmd_fire = tracker_writer_cmd_valid && writer_tracker_cmd_ready;
-  assign header_issue = cmd_fire && hdr_sized_q;
-  assign payload_issue = cmd_fire && !hdr_sized_q;
+  assign tracker_writer_cmd.id = next_id_q;
+  assign tracker_writer_cmd.addr = aw_head.addr;
+  assign tracker_writer_cmd.len = aw_head.len;
   assign b_record = id_record_q[writer_tracker_b_id];
   assign b_header = id_header_q[writer_tracker_b_id];
-
-  always_comb begin
-    tracker_writer_cmd.id = next_id_q;
-    if (hdr_sized_q) begin
-      tracker_writer_cmd.addr = hdr_addr_q;
-      tracker_writer_cmd.len = hdr_len_q;
-      tracker_writer_cmd.header = 1'b1;
-      tracker_writer_cmd.record = RECORD_W'(hdr_ptr_q);
-      tracker_writer_cmd.offset = hdr_offset_q;
-      tracker_writer_cmd.stub = hdr_stub_q;
-    end else begin
-      tracker_writer_cmd.addr = aw_addr_q;
-      tracker_writer_cmd.len = aw_len_q;
-      tracker_writer_cmd.header = 1'b0;
-      tracker_writer_cmd.record = RECORD_W'(aw_ptr_q);
-      tracker_writer_cmd.offset = '0;
-      tracker_writer_cmd.stub = 1'b0;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -546,8 +597,8 @@ module tbs_readout_tracker
 
   always_ff @(posedge clk) begin
     if (cmd_fire) begin
-      id_record_q[next_id_q] <= hdr_sized_q ? hdr_ptr_q : aw_ptr_q;
-      id_header_q[next_id_q] <= hdr_sized_q;
+      id_record_q[next_id_q] <= aw_head.record;
+      id_header_q[next_id_q] <= aw_head.header;
     end
   end
 

@@ -1,7 +1,8 @@
 // Readout AXI4 write channels
 //
-// Each burst command from the tracker becomes an AW transfer and a descriptor in issue order,
-// and the W side plays the descriptors in that order. Payload beats come from the payload FIFO
+// The tracker hands over each burst twice, first as a descriptor for the W side as soon as the
+// burst is planned, and later as an AW command once its ID is free. W data can therefore run
+// ahead of AW, as AXI4 allows, and a busy ID never starves W. Payload beats come from the payload FIFO
 // and header beats from the header store, whose read takes a cycle, so every beat passes one
 // fetch register into a small output queue. A stub header is the stored header with the bus
 // error and TOA flags set and the per-code words cleared. AW has an output and a skid register,
@@ -18,7 +19,10 @@ module tbs_readout_writer
     // Tracker
     input  logic                                    tracker_writer_cmd_valid,
     output logic                                    writer_tracker_cmd_ready,
-    input  burst_cmd_t                              tracker_writer_cmd,
+    input  aw_cmd_t                                 tracker_writer_cmd,
+    input  logic                                    tracker_writer_burst_valid,
+    output logic                                    writer_tracker_burst_ready,
+    input  burst_data_t                             tracker_writer_burst,
     output logic                                    writer_tracker_b_valid,
     output logic       [              AXI_ID_W-1:0] writer_tracker_b_id,
     output logic                                    writer_tracker_b_error,
@@ -69,32 +73,20 @@ module tbs_readout_writer
     end
   end
 
-  // AW output and skid registers, and burst descriptors
+  // AW output and skid registers
   // A command is taken while the skid register is empty. It goes straight to the output register
   // when that is free, and to the skid register when awready holds the output, so one AW a cycle
   // still goes out and awready only selects the registers' next values.
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [BURST_LEN_W-1:0] len;
-  } aw_t;
-
   logic aw_valid_q;
-  aw_t aw_q;
+  aw_cmd_t aw_q;
   logic aw_skid_valid_q;
-  aw_t aw_skid_q;
-  aw_t aw_cmd;
+  aw_cmd_t aw_skid_q;
   logic aw_free;
-  logic burst_push_ready;
   logic cmd_fire;
-  burst_data_t cmd_burst;
 
   assign aw_free = !aw_valid_q || m_axi_awready;
-  assign writer_tracker_cmd_ready = !aw_skid_valid_q && burst_push_ready;
+  assign writer_tracker_cmd_ready = !aw_skid_valid_q;
   assign cmd_fire = tracker_writer_cmd_valid && writer_tracker_cmd_ready;
-  assign aw_cmd.id = tracker_writer_cmd.id;
-  assign aw_cmd.addr = tracker_writer_cmd.addr;
-  assign aw_cmd.len = tracker_writer_cmd.len;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,10 +102,10 @@ module tbs_readout_writer
 
   always_ff @(posedge clk) begin
     if (aw_free) begin
-      aw_q <= aw_skid_valid_q ? aw_skid_q : aw_cmd;
+      aw_q <= aw_skid_valid_q ? aw_skid_q : tracker_writer_cmd;
     end
     if (!aw_free && cmd_fire) begin
-      aw_skid_q <= aw_cmd;
+      aw_skid_q <= tracker_writer_cmd;
     end
   end
 
@@ -128,12 +120,7 @@ module tbs_readout_writer
   assign m_axi_awprot = 3'b000;
   assign m_axi_awqos = 4'b0000;
 
-  assign cmd_burst.len = tracker_writer_cmd.len;
-  assign cmd_burst.header = tracker_writer_cmd.header;
-  assign cmd_burst.record = tracker_writer_cmd.record;
-  assign cmd_burst.offset = tracker_writer_cmd.offset;
-  assign cmd_burst.stub = tracker_writer_cmd.stub;
-
+  // Burst descriptors
   logic burst_valid;
   logic burst_pop;
   logic [BURST_DATA_W-1:0] burst_pop_data;
@@ -148,9 +135,9 @@ module tbs_readout_writer
   ) u_burst_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(cmd_fire),
-      .push_ready(burst_push_ready),
-      .push_data (cmd_burst),
+      .push_valid(tracker_writer_burst_valid),
+      .push_ready(writer_tracker_burst_ready),
+      .push_data (tracker_writer_burst),
       .pop_valid (burst_valid),
       .pop_ready (burst_pop),
       .pop_data  (burst_pop_data),
