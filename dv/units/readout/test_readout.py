@@ -13,6 +13,7 @@ from tbs_structs import (CAPTURE_CFG_FIELDS, CAPTURE_STATUS_FIELDS, CONTEXTS, PA
 
 CLOCK_NS = 2.778
 SETTLE_NS = 0.2
+MAX_BURST_BEATS = 16
 
 
 class RecordAssertionError(AssertionError):
@@ -72,6 +73,7 @@ class Bench:
         self.started_at = {}
         self.held = 0
         self.w_idle_with_beats = 0
+        self.w_idle_with_burst_held = 0
         self.error_cycles = 0
         self.held_cycles = []
         self.header_tails = 0
@@ -356,6 +358,10 @@ class Bench:
         if (self.slave.w_ready and not int(dut.m_axi_wvalid.value)
                 and int(dut.u_writer.queue_count.value) != 0):
             self.w_idle_with_beats += 1
+        # A full burst's worth of payload is held, so some burst is always ready to play
+        if (self.slave.w_ready and not int(dut.m_axi_wvalid.value)
+                and int(dut.payload_count.value) >= MAX_BURST_BEATS):
+            self.w_idle_with_burst_held += 1
         self._sample_events()
         self._sample_stream()
         sent = self.slave.sample(dut, self.cycle)
@@ -847,6 +853,37 @@ async def sustained_rate_window(dut):
     assert len(bench.published) == captures
     assert bench.w_idle_with_beats == 0, f"W idle in {bench.w_idle_with_beats} ready cycles with a beat queued"
     assert not late and bench.held == 0, f"readout fell behind: late {late}, held {bench.held_cycles}"
+
+
+@cocotb.test()
+async def header_bursts_at_rate(dut):
+    """Raw N = 15, K = 1 at the gap-free limit for 400 captures with W ready in 205 of every 256
+    cycles and B within 64 cycles. The results of every 24th capture are held 400 cycles, so the
+    answers behind them arrive together and their 3-beat headers go out back to back. W must
+    never be idle while the payload FIFO holds a full burst of beats."""
+    bench = Bench(dut, 911)
+    await bench.start()
+    bench.ring_init(0x07_8000_0000, 0x100, 64)
+    window = 256
+    ready_cycles = -(-window * 12 // 15)
+    phase = bench.rng.randrange(window)
+    bench.slave.w_ready_pattern = lambda cycle: (cycle + phase) % window < ready_cycles
+    bench.slave.b_delay = (1, 64)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    captures = 400
+    bench.result_hold = {number: 400 for number in range(0, captures, 24)}
+    for number in range(captures):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=1, length=15))
+    bench.pace = 15
+    bench.not_before = 3
+    await bench.run_until_idle(60000)
+    bench.final_checks()
+    dut._log.info(f"{len(bench.published)} records, stream held {bench.held} cycles, W idle "
+                  f"with a full burst held {bench.w_idle_with_burst_held} cycles")
+    assert len(bench.published) == captures
+    assert bench.w_idle_with_burst_held == 0, \
+        f"W idle in {bench.w_idle_with_burst_held} ready cycles with a full burst of payload held"
 
 
 @cocotb.test()
