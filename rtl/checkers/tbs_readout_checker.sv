@@ -80,6 +80,7 @@ module tbs_readout_checker
 
   localparam int unsigned SLOTS_MAX = 1 << 16;
   localparam int unsigned IDS = 1 << AXI_ID_W;
+  localparam int unsigned W_LEAD_MAX = 6;
   localparam longint unsigned ADDR_MASK = (longint'(1) << AXI_ADDR_W) - 1;
 
   logic aw_fire;
@@ -208,6 +209,7 @@ module tbs_readout_checker
   logic [15:0] published_slot;
   int unsigned last_producer;
   bit length_mismatch;
+  bit w_far_ahead;
   bit id_in_use;
   bit id_out_of_order;
   bit b_unknown;
@@ -240,6 +242,7 @@ module tbs_readout_checker
   /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
     length_mismatch = 1'b0;
+    w_far_ahead = 1'b0;
     id_in_use = 1'b0;
     id_out_of_order = 1'b0;
     b_unknown = 1'b0;
@@ -330,9 +333,16 @@ module tbs_readout_checker
         void'(aw_lengths.pop_front());
         void'(w_lengths.pop_front());
       end
+      w_far_ahead = w_lengths.size() > W_LEAD_MAX;
     end
   end
   /* verilator lint_on BLKSEQ */
+
+  // The AW queue, the AW skid and the AW output register hold at most six planned bursts, so
+  // at most six W bursts can be complete before their AW is taken
+  w_lead_a :
+  assert property (@(posedge clk) disable iff (!armed) !w_far_ahead)
+  else $error("tbs_readout: W more than %0d bursts ahead of AW", W_LEAD_MAX);
 
   burst_length_a :
   assert property (@(posedge clk) disable iff (!armed) !length_mismatch)

@@ -45,6 +45,7 @@ class AxiWriteSlave:
         self.issued = 0
         self.waiting_w = []       # bursts whose AW came, in order, W still incomplete
         self.w_ahead = []         # complete W bursts that arrived before their AW
+        self.w_lead_max = 0
         self.w_current = []
         self.responses = []       # complete bursts waiting for their B
         self.presenting = None
@@ -130,6 +131,7 @@ class AxiWriteSlave:
                 self._complete(self.waiting_w.pop(0), beats, cycle)
             else:
                 self.w_ahead.append(beats)
+                self.w_lead_max = max(self.w_lead_max, len(self.w_ahead))
         elif self.waiting_w:
             self._check(len(self.w_current) < self.waiting_w[0].length,
                         "W burst longer than its AW")

@@ -887,6 +887,29 @@ async def header_bursts_at_rate(dut):
 
 
 @cocotb.test()
+async def w_ahead_of_aw(dut):
+    """AW ready in one cycle of twenty, fewer than the bursts coming in, so W bursts are often
+    complete before their AW is taken. Every record must still land whole, and W may lead AW by
+    six bursts at most."""
+    bench = Bench(dut, 912)
+    await bench.start()
+    bench.ring_init(0x07_c000_0000, 0x1000, 32)
+    bench.slave.aw_ready_prob = 0.05
+    bench.slave.b_delay = (0, 40)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    # Short records, so that most bursts are a few beats and W can finish several early
+    for number in range(60):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=1, length=15))
+    await bench.run_until_idle(40000)
+    bench.final_checks()
+    dut._log.info(f"{len(bench.published)} published, W up to {bench.slave.w_lead_max} bursts "
+                  f"ahead of AW")
+    assert len(bench.published) == 60
+    assert 0 < bench.slave.w_lead_max <= 6, f"W led AW by {bench.slave.w_lead_max} bursts"
+
+
+@cocotb.test()
 async def slow_responses_wrap_ids(dut):
     """Some B responses take hundreds of cycles while later ones return at once, so sixteen
     bursts are outstanding and the ID counter comes round to an ID still in use."""
