@@ -660,7 +660,7 @@ Design-review findings
      - ``top_limit_15``
      - make test
    * - 7
-     - ``readout`` (``sustained_rate``, ``sustained_rate_window``)
+     - ``readout`` (``sustained_rate``, ``sustained_rate_window``, ``header_bursts_at_rate``)
      - ``top_limit_127``, ``top_limit_15``, ``top_limit_15_long``, ``top_limit_15_four_codes``
      - make test
    * - 8
