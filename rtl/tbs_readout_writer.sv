@@ -2,61 +2,61 @@
 //
 // The tracker hands over each burst twice, first as a descriptor for the W side as soon as the
 // burst is planned, and later as an AW command once its ID is free. W data can therefore run
-// ahead of AW, as AXI4 allows, and a busy ID never starves W. Payload beats come from the payload FIFO
-// and header beats from the header store, whose read takes a cycle, so every beat passes one
-// fetch register into a small output queue. A stub header is the stored header with the bus
-// error and TOA flags set and the per-code words cleared. AW has an output and a skid register,
-// the W queue is flops with a registered count, and B is registered, so awready and wready only
-// enable registers and bvalid only loads one.
+// ahead of AW, as AXI4 allows, and a busy ID never starves W. Payload beats come from the
+// payload FIFO and header beats from the header store, whose read takes a cycle, so every beat
+// passes one fetch register into a small output queue. A stub header is the stored header with
+// the bus error and TOA flags set and the per-code words cleared. AW has an output and a skid
+// register, the W queue is flops with a registered count, and B is registered, so awready and
+// wready only enable registers and bvalid only loads one.
 module tbs_readout_writer
   import tbs_pkg::*;
   import tbs_readout_pkg::*;
 #(
     parameter int unsigned OUTSTANDING = 16
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // Tracker
-    input  logic                                    tracker_writer_cmd_valid,
-    output logic                                    writer_tracker_cmd_ready,
-    input  aw_cmd_t                                 tracker_writer_cmd,
-    input  logic                                    tracker_writer_burst_valid,
-    output logic                                    writer_tracker_burst_ready,
-    input  burst_data_t                             tracker_writer_burst,
-    output logic                                    writer_tracker_b_valid,
-    output logic       [              AXI_ID_W-1:0] writer_tracker_b_id,
-    output logic                                    writer_tracker_b_error,
+    input  logic                                     tracker_writer_cmd_valid,
+    output logic                                     writer_tracker_cmd_ready,
+    input  aw_cmd_t                                  tracker_writer_cmd,
+    input  logic                                     tracker_writer_burst_valid,
+    output logic                                     writer_tracker_burst_ready,
+    input  burst_data_t                              tracker_writer_burst,
+    output logic                                     writer_tracker_b_valid,
+    output logic        [              AXI_ID_W-1:0] writer_tracker_b_id,
+    output logic                                     writer_tracker_b_error,
     // Payload FIFO and header store
-    input  logic                                    payload_pop_valid,
-    output logic                                    payload_pop_ready,
-    input  logic       [            AXI_DATA_W-1:0] payload_pop_data,
-    output logic                                    header_read_enable,
-    output logic       [RECORD_W+HEADER_BEAT_W-1:0] header_read_addr,
-    input  logic       [            AXI_DATA_W-1:0] header_read_data,
+    input  logic                                     payload_pop_valid,
+    output logic                                     payload_pop_ready,
+    input  logic        [            AXI_DATA_W-1:0] payload_pop_data,
+    output logic                                     header_read_enable,
+    output logic        [RECORD_W+HEADER_BEAT_W-1:0] header_read_addr,
+    input  logic        [            AXI_DATA_W-1:0] header_read_data,
     // AXI4 write master
-    output logic       [              AXI_ID_W-1:0] m_axi_awid,
-    output logic       [            AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic       [                       7:0] m_axi_awlen,
-    output logic       [                       2:0] m_axi_awsize,
-    output logic       [                       1:0] m_axi_awburst,
-    output logic                                    m_axi_awlock,
-    output logic       [                       3:0] m_axi_awcache,
-    output logic       [                       2:0] m_axi_awprot,
-    output logic       [                       3:0] m_axi_awqos,
-    output logic                                    m_axi_awvalid,
-    input  logic                                    m_axi_awready,
-    output logic       [            AXI_DATA_W-1:0] m_axi_wdata,
-    output logic       [          AXI_DATA_W/8-1:0] m_axi_wstrb,
-    output logic                                    m_axi_wlast,
-    output logic                                    m_axi_wvalid,
-    input  logic                                    m_axi_wready,
-    input  logic       [              AXI_ID_W-1:0] m_axi_bid,
+    output logic        [              AXI_ID_W-1:0] m_axi_awid,
+    output logic        [            AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic        [                       7:0] m_axi_awlen,
+    output logic        [                       2:0] m_axi_awsize,
+    output logic        [                       1:0] m_axi_awburst,
+    output logic                                     m_axi_awlock,
+    output logic        [                       3:0] m_axi_awcache,
+    output logic        [                       2:0] m_axi_awprot,
+    output logic        [                       3:0] m_axi_awqos,
+    output logic                                     m_axi_awvalid,
+    input  logic                                     m_axi_awready,
+    output logic        [            AXI_DATA_W-1:0] m_axi_wdata,
+    output logic        [          AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output logic                                     m_axi_wlast,
+    output logic                                     m_axi_wvalid,
+    input  logic                                     m_axi_wready,
+    input  logic        [              AXI_ID_W-1:0] m_axi_bid,
     // EXOKAY cannot answer a normal write, so only the error bit is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [                       1:0] m_axi_bresp,
+    input  logic        [                       1:0] m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                    m_axi_bvalid,
-    output logic                                    m_axi_bready
+    input  logic                                     m_axi_bvalid,
+    output logic                                     m_axi_bready
 );
 
   localparam int unsigned BURST_DATA_W = $bits(burst_data_t);
