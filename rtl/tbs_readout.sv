@@ -178,7 +178,10 @@ module tbs_readout
   // Tracker
   logic cmd_valid;
   logic cmd_ready;
-  burst_cmd_t cmd;
+  aw_cmd_t cmd;
+  logic burst_valid;
+  logic burst_ready;
+  burst_data_t burst;
   logic b_valid;
   logic [AXI_ID_W-1:0] b_id;
   logic b_error;
@@ -214,6 +217,9 @@ module tbs_readout
       .tracker_writer_cmd_valid    (cmd_valid),
       .writer_tracker_cmd_ready    (cmd_ready),
       .tracker_writer_cmd          (cmd),
+      .tracker_writer_burst_valid  (burst_valid),
+      .writer_tracker_burst_ready  (burst_ready),
+      .tracker_writer_burst        (burst),
       .writer_tracker_b_valid      (b_valid),
       .writer_tracker_b_id         (b_id),
       .writer_tracker_b_error      (b_error),
@@ -231,40 +237,43 @@ module tbs_readout
   tbs_readout_writer #(
       .OUTSTANDING(OUTSTANDING)
   ) u_writer (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .tracker_writer_cmd_valid(cmd_valid),
-      .writer_tracker_cmd_ready(cmd_ready),
-      .tracker_writer_cmd      (cmd),
-      .writer_tracker_b_valid  (b_valid),
-      .writer_tracker_b_id     (b_id),
-      .writer_tracker_b_error  (b_error),
-      .payload_pop_valid       (payload_pop_valid),
-      .payload_pop_ready       (payload_pop_ready),
-      .payload_pop_data        (payload_pop_data),
-      .header_read_enable      (header_read_enable),
-      .header_read_addr        (header_read_addr),
-      .header_read_data        (header_read_data),
-      .m_axi_awid              (m_axi_awid),
-      .m_axi_awaddr            (m_axi_awaddr),
-      .m_axi_awlen             (m_axi_awlen),
-      .m_axi_awsize            (m_axi_awsize),
-      .m_axi_awburst           (m_axi_awburst),
-      .m_axi_awlock            (m_axi_awlock),
-      .m_axi_awcache           (m_axi_awcache),
-      .m_axi_awprot            (m_axi_awprot),
-      .m_axi_awqos             (m_axi_awqos),
-      .m_axi_awvalid           (m_axi_awvalid),
-      .m_axi_awready           (m_axi_awready),
-      .m_axi_wdata             (m_axi_wdata),
-      .m_axi_wstrb             (m_axi_wstrb),
-      .m_axi_wlast             (m_axi_wlast),
-      .m_axi_wvalid            (m_axi_wvalid),
-      .m_axi_wready            (m_axi_wready),
-      .m_axi_bid               (m_axi_bid),
-      .m_axi_bresp             (m_axi_bresp),
-      .m_axi_bvalid            (m_axi_bvalid),
-      .m_axi_bready            (m_axi_bready)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .tracker_writer_cmd_valid  (cmd_valid),
+      .writer_tracker_cmd_ready  (cmd_ready),
+      .tracker_writer_cmd        (cmd),
+      .tracker_writer_burst_valid(burst_valid),
+      .writer_tracker_burst_ready(burst_ready),
+      .tracker_writer_burst      (burst),
+      .writer_tracker_b_valid    (b_valid),
+      .writer_tracker_b_id       (b_id),
+      .writer_tracker_b_error    (b_error),
+      .payload_pop_valid         (payload_pop_valid),
+      .payload_pop_ready         (payload_pop_ready),
+      .payload_pop_data          (payload_pop_data),
+      .header_read_enable        (header_read_enable),
+      .header_read_addr          (header_read_addr),
+      .header_read_data          (header_read_data),
+      .m_axi_awid                (m_axi_awid),
+      .m_axi_awaddr              (m_axi_awaddr),
+      .m_axi_awlen               (m_axi_awlen),
+      .m_axi_awsize              (m_axi_awsize),
+      .m_axi_awburst             (m_axi_awburst),
+      .m_axi_awlock              (m_axi_awlock),
+      .m_axi_awcache             (m_axi_awcache),
+      .m_axi_awprot              (m_axi_awprot),
+      .m_axi_awqos               (m_axi_awqos),
+      .m_axi_awvalid             (m_axi_awvalid),
+      .m_axi_awready             (m_axi_awready),
+      .m_axi_wdata               (m_axi_wdata),
+      .m_axi_wstrb               (m_axi_wstrb),
+      .m_axi_wlast               (m_axi_wlast),
+      .m_axi_wvalid              (m_axi_wvalid),
+      .m_axi_wready              (m_axi_wready),
+      .m_axi_bid                 (m_axi_bid),
+      .m_axi_bresp               (m_axi_bresp),
+      .m_axi_bvalid              (m_axi_bvalid),
+      .m_axi_bready              (m_axi_bready)
   );
 
 endmodule
