@@ -58,9 +58,9 @@ lint-common:
 	  $(VERILATOR_LINT) --top-module $$top $$params rtl/lint/rtl.vlt -F $(COMMON_LIST) \
 	    -v $(MACRO_MODEL); \
 	  $(VERILATOR_LINT) --top-module $$top $$params rtl/lint/sim.vlt -F $(COMMON_LIST) \
-	    $(MACRO_MODEL) -F $(COMMON_CHECKERS); \
+	    $(MACRO_MODEL) -F rtl/checkers/arm.f -F $(COMMON_CHECKERS); \
 	  $(SLANG_LINT) --top $$top $$params -F $(COMMON_LIST) -v $(MACRO_MODEL); \
-	  $(SLANG_LINT) --top $$top $$params -F $(COMMON_LIST) $(MACRO_MODEL) -F $(COMMON_CHECKERS); \
+	  $(SLANG_LINT) --top $$top $$params -F $(COMMON_LIST) $(MACRO_MODEL) -F rtl/checkers/arm.f -F $(COMMON_CHECKERS); \
 	  echo "lint: $$top $$params clean"; \
 	done
 

@@ -1,6 +1,7 @@
 // Simulation build: the synthesizable build, the macro model and every bound checker
 -F tbs_rtl.f
 macros/fakeregfile_128x64.sv
+-F checkers/arm.f
 -F checkers/common.f
 -F checkers/ingress.f
 -F checkers/derotator.f

@@ -73,20 +73,15 @@ module tbs_accumulator_checker
 );
 
   // Checks begin at the first reset
-  // A simulation can start with the clock and reset at random values, so a clock edge can come
-  // before the testbench drives reset. Nothing is checked until a reset has been seen, and
-  // edges at time zero do not count, because they only settle the starting values and reach
-  // each module's copy of the clock differently.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen;
   logic armed;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n && $time > 0) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  assign armed = rst_n && reset_seen_q;
+  tbs_checker_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   // Buffers the post-correlator holds, for how many cycles (up to three), and the cycle after a
   // release
@@ -415,7 +410,7 @@ module tbs_accumulator_checker
   // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
   assert property (@(posedge clk)
-      reset_seen_q && !rst_n |-> !accumulator_control_ready && !accumulator_postcorr_job_valid
+      reset_seen && !rst_n |-> !accumulator_control_ready && !accumulator_postcorr_job_valid
                  && !accumulator_postcorr_read_valid && !accumulator_control_dropped_valid
                  && !accumulator_control_correlating && !accumulator_control_clean)
   else $error("tbs_accumulator: outputs active during reset");

@@ -25,20 +25,15 @@ module tbs_codegen_checker
 );
 
   // Checks begin at the first reset
-  // A simulation can start with the clock and reset at random values, so a clock edge can come
-  // before the testbench drives reset. Nothing is checked until a reset has been seen, and
-  // edges at time zero do not count, because they only settle the starting values and reach
-  // each module's copy of the clock differently.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen;
   logic armed;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n && $time > 0) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  assign armed = rst_n && reset_seen_q;
+  tbs_checker_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   // A restarted engine shows chips within this many cycles, even when every engine restarts
   // at once on a memory slot and all their first reads queue at the port
@@ -165,7 +160,7 @@ module tbs_codegen_checker
   // Checked from the first reset the checker has seen. A reset that is already low when the
   // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) reset_seen_q && !rst_n |-> engine_valid == '0 && !codegen_control_mem_rvalid)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> engine_valid == '0 && !codegen_control_mem_rvalid)
   else $error("tbs_codegen: valid output during reset");
 
 endmodule

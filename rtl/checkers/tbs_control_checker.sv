@@ -66,26 +66,21 @@ module tbs_control_checker
 );
 
   // Checks begin at the first reset
-  // A simulation can start with the clock and reset at random values, so a clock edge can come
-  // before the testbench drives reset. Nothing is checked until a reset has been seen, and
-  // edges at time zero do not count, because they only settle the starting values and reach
-  // each module's copy of the clock differently.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen;
   logic armed;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n && $time > 0) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  assign armed = rst_n && reset_seen_q;
+  tbs_checker_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   // Nothing is accepted or offered during reset
   // Checked from the first reset the checker has seen. A reset that is already low when the
   // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   reset_quiet_a :
-  assert property (@(posedge clk) reset_seen_q && !rst_n |->
+  assert property (@(posedge clk) reset_seen && !rst_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready &&
       !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("tbs_control: bus port active or irq high during reset");

@@ -15,20 +15,15 @@ module tbs_fifo_checker #(
 );
 
   // Checks begin at the first reset
-  // A simulation can start with the clock and reset at random values, so a clock edge can come
-  // before the testbench drives reset. Nothing is checked until a reset has been seen, and
-  // edges at time zero do not count, because they only settle the starting values and reach
-  // each module's copy of the clock differently.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen;
   logic armed;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n && $time > 0) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  assign armed = rst_n && reset_seen_q;
+  tbs_checker_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
 
@@ -76,7 +71,7 @@ module tbs_fifo_checker #(
   // Checked from the first reset the checker has seen. A reset that is already low when the
   // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !push_ready && !pop_valid && count == '0)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !push_ready && !pop_valid && count == '0)
   else $error("tbs_fifo: handshake open during reset");
 
   // Occupancy

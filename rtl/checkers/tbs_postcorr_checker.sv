@@ -51,20 +51,15 @@ module tbs_postcorr_checker
 );
 
   // Checks begin at the first reset
-  // A simulation can start with the clock and reset at random values, so a clock edge can come
-  // before the testbench drives reset. Nothing is checked until a reset has been seen, and
-  // edges at time zero do not count, because they only settle the starting values and reach
-  // each module's copy of the clock differently.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen;
   logic armed;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n && $time > 0) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  assign armed = rst_n && reset_seen_q;
+  tbs_checker_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   // Tap stream
   tap_held_a :
@@ -107,7 +102,7 @@ module tbs_postcorr_checker
   // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   quiet_in_reset_a :
   assert property (@(posedge clk)
-      reset_seen_q && !rst_n |-> !postcorr_accumulator_job_ready && !postcorr_accumulator_read_valid
+      reset_seen && !rst_n |-> !postcorr_accumulator_job_ready && !postcorr_accumulator_read_valid
       && !postcorr_accumulator_release_valid && !postcorr_compressor_valid
       && !postcorr_codegen_main_restart && !postcorr_codegen_shadow_restart
       && (postcorr_codegen_main_take == '0) && (postcorr_codegen_shadow_take == '0))

@@ -63,20 +63,15 @@ module tbs_readout_checker
 );
 
   // Checks begin at the first reset
-  // A simulation can start with the clock and reset at random values, so a clock edge can come
-  // before the testbench drives reset. Nothing is checked until a reset has been seen, and
-  // edges at time zero do not count, because they only settle the starting values and reach
-  // each module's copy of the clock differently.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen;
   logic armed;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n && $time > 0) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
-
-  assign armed = rst_n && reset_seen_q;
+  tbs_checker_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   localparam int unsigned SLOTS_MAX = 1 << 16;
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -95,7 +90,7 @@ module tbs_readout_checker
   // Checked from the first reset the checker has seen. A reset that is already low when the
   // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   idle_in_reset_a :
-  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready
       && !readout_compressor_ready && !readout_control_published && !readout_control_release.valid)
   else $error("tbs_readout: handshake or event during reset");
 

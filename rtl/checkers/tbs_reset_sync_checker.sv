@@ -9,14 +9,18 @@ module tbs_reset_sync_checker (
   // Edges at time zero only settle the random starting values and reach each module's copy of
   // the clock differently, so they are left out. The release rule looks two edges back, so it
   // waits for three edges.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic armed;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] edges_seen_q = '0;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n && $time > 0) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  tbs_checker_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   always @(posedge clk) begin
     if ($time > 0 && edges_seen_q != 2'd3) begin
@@ -28,7 +32,7 @@ module tbs_reset_sync_checker (
   // Checked from the first reset the checker has seen. A reset that is already low when the
   // simulation starts has had no falling edge, so the flops only take it at a clock edge.
   reset_asserts_a :
-  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !rst_n_sync)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !rst_n_sync)
   else $error("tbs_reset_sync: rst_n_sync high while rst_n is low");
 
   // Release takes two clean edges

@@ -1,0 +1,2 @@
+// Start of checking, shared by every checker
+tbs_checker_arm.sv
