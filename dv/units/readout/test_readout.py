@@ -411,6 +411,32 @@ class Bench:
         assert self.events == expected, f"events {self.events}, expected {expected}"
 
 
+async def reset_under_traffic(dut, bench):
+    """Assert reset between clock edges, check the outputs in reset and forget every record."""
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await Timer(SETTLE_NS, unit="ns")
+    for name in ("m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "readout_compressor_ready",
+                 "readout_control_busy"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    for capture in bench.captures:
+        if not capture.published:
+            capture.fate = "lost"
+    bench.queue.clear()
+    bench.current = None
+    bench.presenting = False
+    bench.tag_busy = [None] * CONTEXTS
+    bench.results = []
+    bench.waiting = []
+    bench.slave.reset()
+    bench.ring.reset()
+    bench.published = []
+    bench.events = {"discarded": 0, "bus_error": 0, "fatal": 0, "published": 0}
+    bench.captures = []
+    dut.compressor_readout_valid.value = 0
+    dut.firstpath_readout_valid.value = 0
+
+
 @cocotb.test()
 async def records_all_formats(dut):
     """Records of every format and K, a ready bus and an ample ring."""
@@ -758,27 +784,7 @@ async def reset_mid_burst(dut):
             started = True
             break
     assert started, "no burst in flight to reset under"
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 0
-    await Timer(SETTLE_NS, unit="ns")
-    for name in ("m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "readout_compressor_ready",
-                 "readout_control_busy"):
-        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
-    for capture in bench.captures:
-        if not capture.published:
-            capture.fate = "lost"
-    bench.queue.clear()
-    bench.current = None
-    bench.presenting = False
-    bench.tag_busy = [None] * CONTEXTS
-    bench.results = []
-    bench.waiting = []
-    bench.slave.reset()
-    bench.ring.reset()
-    bench.published = []
-    bench.events = {"discarded": 0, "bus_error": 0, "fatal": 0, "published": 0}
-    bench.captures = []
-    dut.compressor_readout_valid.value = 0
+    await reset_under_traffic(dut, bench)
     await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
     # First cycle after reset: RING_INIT and the first beat of a new capture together
@@ -1184,28 +1190,7 @@ async def reset_with_records_waiting(dut):
         await bench.step()
     assert len(bench.waiting) >= 35 and bench.slave.outstanding, "no records waiting with bursts out"
     assert [c.sequence for c in bench.published] == [0]
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 0
-    await Timer(SETTLE_NS, unit="ns")
-    for name in ("m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "readout_compressor_ready",
-                 "readout_control_busy"):
-        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
-    for capture in bench.captures:
-        if not capture.published:
-            capture.fate = "lost"
-    bench.queue.clear()
-    bench.current = None
-    bench.presenting = False
-    bench.tag_busy = [None] * CONTEXTS
-    bench.results = []
-    bench.waiting = []
-    bench.slave.reset()
-    bench.ring.reset()
-    bench.published = []
-    bench.events = {"discarded": 0, "bus_error": 0, "fatal": 0, "published": 0}
-    bench.captures = []
-    dut.compressor_readout_valid.value = 0
-    dut.firstpath_readout_valid.value = 0
+    await reset_under_traffic(dut, bench)
     await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
