@@ -411,6 +411,22 @@ class Bench:
         assert self.events == expected, f"events {self.events}, expected {expected}"
 
 
+async def limit_rate_bench(dut, seed, base):
+    """A started bench whose W is ready in ceil(256 x 0.8) cycles of every 256, refused in one
+    stretch for the rest, with B responses reordered within 64 cycles."""
+    bench = Bench(dut, seed)
+    await bench.start()
+    bench.ring_init(base, 0x100, 64)
+    window = 256
+    ready_cycles = -(-window * 12 // 15)
+    phase = bench.rng.randrange(window)
+    bench.slave.w_ready_pattern = lambda cycle: (cycle + phase) % window < ready_cycles
+    bench.slave.b_delay = (1, 64)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    return bench
+
+
 async def reset_under_traffic(dut, bench):
     """Assert reset between clock edges, check the outputs in reset and forget every record."""
     await FallingEdge(dut.clk)
@@ -835,16 +851,7 @@ async def sustained_rate_window(dut):
     cycles of every 256 and refused in one stretch for the rest, the burstiest pattern the
     specification allows, and B within 64 cycles. The stream is never held, and W is never idle
     while the writer has a beat queued."""
-    bench = Bench(dut, 910)
-    await bench.start()
-    bench.ring_init(0x07_4000_0000, 0x100, 64)
-    window = 256
-    ready_cycles = -(-window * 12 // 15)
-    phase = bench.rng.randrange(window)
-    bench.slave.w_ready_pattern = lambda cycle: (cycle + phase) % window < ready_cycles
-    bench.slave.b_delay = (1, 64)
-    bench.slave.reorder = True
-    bench.consume_delay = (0, 10)
+    bench = await limit_rate_bench(dut, 910, 0x07_4000_0000)
     captures = 200
     for number in range(captures):
         bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=1, length=15))
@@ -867,16 +874,7 @@ async def header_bursts_at_rate(dut):
     cycles and B within 64 cycles. The results of every 24th capture are held 400 cycles, so the
     answers behind them arrive together and their 3-beat headers go out back to back. W must
     never be idle while the payload FIFO holds a full burst of beats."""
-    bench = Bench(dut, 911)
-    await bench.start()
-    bench.ring_init(0x07_8000_0000, 0x100, 64)
-    window = 256
-    ready_cycles = -(-window * 12 // 15)
-    phase = bench.rng.randrange(window)
-    bench.slave.w_ready_pattern = lambda cycle: (cycle + phase) % window < ready_cycles
-    bench.slave.b_delay = (1, 64)
-    bench.slave.reorder = True
-    bench.consume_delay = (0, 10)
+    bench = await limit_rate_bench(dut, 911, 0x07_8000_0000)
     captures = 400
     bench.result_hold = {number: 400 for number in range(0, captures, 24)}
     for number in range(captures):
