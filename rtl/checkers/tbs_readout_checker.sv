@@ -421,16 +421,16 @@ module tbs_readout_checker
   /* verilator lint_on BLKSEQ */
 
   skip_expected_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 !skip_mismatch)
+  assert property (@(posedge clk) disable iff (!armed) ##1 !skip_mismatch)
   else $error("tbs_readout: dropped a result that was not of a given-up code");
 
   skip_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       give_up |-> given_up_codes != '0 && skip_count <= 16'h0FFF - 16'(SLOTS))
   else $error("tbs_readout: give-up with no code left or a skip count about to wrap");
 
   skip_shadow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 skip_count == 16'(given_up.size()))
+  assert property (@(posedge clk) disable iff (!armed) ##1 skip_count == 16'(given_up.size()))
   else
     $error(
         "tbs_readout: skip count %0d, %0d given-up codes unanswered", skip_count, given_up.size()
@@ -438,19 +438,19 @@ module tbs_readout_checker
 
   // The wait entries bound every queue behind them
   wait_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) awaiting_push |-> wait_room)
+  assert property (@(posedge clk) disable iff (!armed) awaiting_push |-> wait_room)
   else $error("tbs_readout: first beat took a wait entry with none free");
 
   first_beat_not_on_ring_init_a :
-  assert property (@(posedge clk) disable iff (!rst_n) awaiting_push |-> !control_readout_ring_init)
+  assert property (@(posedge clk) disable iff (!armed) awaiting_push |-> !control_readout_ring_init)
   else $error("tbs_readout: slot decided in a RING_INIT cycle");
 
   done_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_push_ready)
+  assert property (@(posedge clk) disable iff (!armed) done_push |-> done_push_ready)
   else $error("tbs_readout: done queue refused a record");
 
   header_buffer_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) header_built |-> header_room)
+  assert property (@(posedge clk) disable iff (!armed) header_built |-> header_room)
   else $error("tbs_readout: header built into a buffer that was not free");
 
   release_on_last_beat_a :
