@@ -85,10 +85,13 @@ each test says which refusals its captures allow. Captures spaced apart allow no
 code must carry the model's TOA. A run at the gap-free limit allows them below N = 129, where a
 code leaves the correlator in fewer cycles than a two-path code takes in the estimator. The
 other tests accept a refusal below N = 129 only for a code whose capture follows another one
-back to back, which is where the room rule can refuse it. An accepted
-refusal must come back as not computed (TOA 0 and flag 6), never as a wrong TOA, and flag 6 must
-be clear when every code of the record has its TOA. The estimator's own testbench checks the
-exact rules for a refusal and measures the answer latency. The scoreboard reports how many TOAs
+back to back, which is where the room rule can refuse it. An accepted refusal must come back as
+not computed (TOA 0 and flag 6), never as a wrong TOA, and flag 6 must be clear when every code
+of the record has its TOA. The estimator's own testbench checks the exact rules for a refusal
+and measures the answer latency. Its entry ``firstpath_lone_captures`` sends captures of four
+two-path codes, each alone, at N = 15 to 255 and requires every code to be answered, and its
+tests ``test_late_noise_mean`` and ``test_refused_noise_mean`` check that a noise mean never
+lands in the snapshot of another code with the same tag and slot. The scoreboard reports how many TOAs
 it checked and how many codes were answered as not computed, for each N and K. A header-only stub
 carries TOA 0 in every code, as the specification requires. The remaining fields of every
 record stay bit-exact.
@@ -1058,16 +1061,18 @@ The three long entries run only in ``make test-long``: ``top_full_scale_65536`` 
 minutes, 497,000 cycles), ``top_acquisition_full`` (about 15 minutes) and
 ``top_tracking_slips`` (about 16 minutes).
 
-The last run of ``bash .ci/run`` on a clean clone passed 262 test cases, failed none and
+The last run of ``bash .ci/run`` on a clean clone passed 292 test cases, failed none and
 skipped 4 (the three long entries, and a trace replay that only runs at the elastic buffer's
-formal size), after 193 passing tests of the model and of the testbench's pieces. One entry
-failed as a known issue, ``firstpath_limit_every_code``, because short codes at the gap-free
-limit are not all given a TOA. ``top_ranging_two_paths`` found 19 of its 20 TOAs within 1/16
-chip of truth, every one equal to the model's. Each long entry passed in its own run on the
-final RTL (``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
-to the model, and ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21), but
-``make test-long`` was not run as a whole. ``make coverage`` runs every entry of ``make test``
-under Verilator (see Line and branch coverage).
+formal size), after 197 passing tests of the model and of the testbench's pieces. Two entries
+failed as known issues: ``firstpath_limit_every_code``, because short codes at the gap-free
+limit are not all given a TOA, and ``codegen_contention``, because a memory engine restarting
+beside three streaming ones can miss the specified restart latency. The same run passed
+``make coverage`` (every entry of ``make test`` under Verilator, see Line and branch coverage),
+``make mutants`` and ``make formal``, in 26 minutes in all. The long entries were last run, each
+on its own, on the RTL before the latest changes to the readout, the estimator and the
+checkers (``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
+to the model, and ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21), and
+were not run on the final RTL.
 
 Every suite was also run under Verilator from a random initial state with the checkers bound,
 on the RTL from before the timing rework. At seed 11 every entry passed but the known issues
