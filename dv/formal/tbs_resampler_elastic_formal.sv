@@ -3,9 +3,14 @@
 //
 // We follow two chips, A and then a later B, and one capture end, each picked by a free input
 // as it arrives. A chip is picked with its slip unit, at the unit's first chip, so that the
-// unit's slip record is seen even when it leaves before the unit's second chip arrives. Every
-// other chip carries zero, so the proof needs no chip numbers that could wrap. Each real chip
-// has midchip.i set, which tells it apart from a spare end entry.
+// unit's slip record is seen even when it leaves before the unit's second chip arrives. The
+// unit's first chip carries the follower's mark in its period field, which only the slip log
+// reads, so a record names exactly one unit. Every other chip carries zero, so the proof needs
+// no chip or period numbers that could wrap. Each real chip has midchip.i set, which tells it
+// apart from a spare end entry.
+//
+// The invariants at the end tie the buffer's pointers, entries and slip log to the followed
+// chips and ends, so that every property is inductive at depth two.
 module tbs_resampler_elastic_formal
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -30,12 +35,11 @@ module tbs_resampler_elastic_formal
     input logic                 pick_end
 );
 
-  // Periods are numbered modulo 16 in the stream, 64 chips at N = 4, far more than a chip
-  // can wait, so a logged (period, bin) names one unit while a followed chip is in flight.
-  localparam int unsigned STREAM_PERIOD_W = 4;
   localparam int unsigned AGE_W = 5;
   localparam logic [CHIP_W-1:0] MARK_A = CHIP_W'(1);
   localparam logic [CHIP_W-1:0] MARK_B = CHIP_W'(2);
+  localparam logic [PERIOD_W-1:0] UNIT_A = PERIOD_W'(1);
+  localparam logic [PERIOD_W-1:0] UNIT_B = PERIOD_W'(2);
 
   numbered_chip_t [CHIP_LANES-1:0] lanes;
   chip_t [1:0] out_chip;
@@ -75,7 +79,6 @@ module tbs_resampler_elastic_formal
   // Stream of numbered chips
   logic [BIN_IDX_W-1:0] bin_q;
   logic bin_started_q = 1'b0;
-  logic [STREAM_PERIOD_W-1:0] period_q = '0;
   logic open_q = 1'b0;
   logic [TAG_W-1:0] tag_q = '0;
   logic a_chosen_q = 1'b0;
@@ -84,7 +87,6 @@ module tbs_resampler_elastic_formal
   logic b_partner_q = 1'b0;
 
   logic [BIN_IDX_W-1:0] bin_next;
-  logic [STREAM_PERIOD_W-1:0] period_next;
   logic open_next;
   logic [TAG_W-1:0] tag_next;
   logic [CHIP_LANES-1:0] lane_end;
@@ -96,8 +98,7 @@ module tbs_resampler_elastic_formal
   logic b_partner_next;
   logic a_taken_next;
   logic b_taken_next;
-  logic [CHIP_LANES-1:0][STREAM_PERIOD_W-1:0] lane_unit_period;
-  logic [CHIP_LANES-1:0][BIN_IDX_W-1:0] lane_unit_bin;
+  logic [CHIP_LANES-1:0][BIN_IDX_W-1:0] lane_bin;
 
   always_comb begin
     logic [BIN_IDX_W-1:0] bin;
@@ -105,7 +106,6 @@ module tbs_resampler_elastic_formal
     logic b_taken;
     logic first;
     bin = bin_started_q ? bin_q : first_bin;
-    period_next = period_q;
     open_next = open_q;
     tag_next = tag_q;
     a_taken = a_chosen_q;
@@ -119,8 +119,7 @@ module tbs_resampler_elastic_formal
     unit_b = '0;
     for (int lane = 0; lane < CHIP_LANES; lane++) begin
       lanes[lane] = '0;
-      lane_unit_period[lane] = '0;
-      lane_unit_bin[lane] = '0;
+      lane_bin[lane] = '0;
       if (rst_n && lane < int'(chips_in)) begin
         // N is at least 3, so a cycle holds at most one bin 0 and one bin N-1, and one
         // choice of each kind per cycle covers every case. abort_before k cuts the open
@@ -167,21 +166,19 @@ module tbs_resampler_elastic_formal
         lanes[lane].unit_first = first;
         lanes[lane].unit_pair = (storage_of(bin) != STORE_WRAP);
         lanes[lane].storage = storage_of(bin);
-        lanes[lane].period = PERIOD_W'(period_next);
+        lanes[lane].period = unit_a[lane] ? UNIT_A : unit_b[lane] ? UNIT_B : '0;
         lanes[lane].chip.ontime.i = lane_a[lane] ? MARK_A : lane_b[lane] ? MARK_B : '0;
         lanes[lane].chip.midchip.i = CHIP_W'(1);
         lanes[lane].chip.bin = bin;
         lanes[lane].chip.tag = tag_next;
         lanes[lane].chip.period_start = open_next && bin == '0;
-        lane_unit_period[lane] = period_next;
-        lane_unit_bin[lane] = bin;
+        lane_bin[lane] = bin;
         if (bin == BIN_IDX_W'(CODE_LENGTH - 1)) begin
           if (open_next && end_choice) begin
             lanes[lane].chip.capture_end = 1'b1;
             lane_end[lane] = 1'b1;
             open_next = 1'b0;
           end
-          period_next = period_next + 1'b1;
           bin = '0;
         end else begin
           bin = bin + 1'b1;
@@ -197,7 +194,6 @@ module tbs_resampler_elastic_formal
     if (rst_n) begin
       bin_q <= bin_next;
       bin_started_q <= 1'b1;
-      period_q <= period_next;
       open_q <= open_next;
       tag_q <= tag_next;
       a_chosen_q <= a_taken_next;
@@ -224,7 +220,6 @@ module tbs_resampler_elastic_formal
   // has left
   typedef struct packed {
     logic picked;
-    logic [STREAM_PERIOD_W-1:0] unit_period;
     logic [BIN_IDX_W-1:0] unit_bin;
     logic seen;
     logic kept;
@@ -237,17 +232,16 @@ module tbs_resampler_elastic_formal
   follow_t b_q = '0;
 
   function automatic follow_t follow_next(
-      input follow_t current, input logic [CHIP_LANES-1:0] unit_picked,
-      input logic [CHIP_LANES-1:0] arrives, input numbered_chip_t [CHIP_LANES-1:0] stream,
-      input logic [CHIP_LANES-1:0][STREAM_PERIOD_W-1:0] unit_period,
+      input follow_t current, input logic [PERIOD_W-1:0] mark,
+      input logic [CHIP_LANES-1:0] unit_picked, input logic [CHIP_LANES-1:0] arrives,
+      input numbered_chip_t [CHIP_LANES-1:0] stream,
       input logic [CHIP_LANES-1:0][BIN_IDX_W-1:0] unit_bin, input capture_slip_t log_record,
       input logic [1:0] leaves);
     follow_t next;
     next = current;
     for (int lane = 0; lane < CHIP_LANES; lane++) begin
       if (unit_picked[lane]) begin
-        next.picked = 1'b1;
-        next.unit_period = unit_period[lane];
+        next.picked   = 1'b1;
         next.unit_bin = unit_bin[lane];
       end
       if (arrives[lane]) begin
@@ -255,8 +249,8 @@ module tbs_resampler_elastic_formal
         next.kept = stream[lane].keep;
       end
     end
-    if (current.picked && !current.left && log_record.valid &&
-        log_record.period == PERIOD_W'(current.unit_period) && log_record.bin == current.unit_bin) begin
+    if (current.picked && !current.left && log_record.valid && log_record.period == mark &&
+        log_record.bin == current.unit_bin) begin
       next.logged = 1'b1;
     end
     if (leaves != '0) begin
@@ -270,8 +264,8 @@ module tbs_resampler_elastic_formal
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      a_q <= follow_next(a_q, unit_a, lane_a, lanes, lane_unit_period, lane_unit_bin, slip, out_a);
-      b_q <= follow_next(b_q, unit_b, lane_b, lanes, lane_unit_period, lane_unit_bin, slip, out_b);
+      a_q <= follow_next(a_q, UNIT_A, unit_a, lane_a, lanes, lane_bin, slip, out_a);
+      b_q <= follow_next(b_q, UNIT_B, unit_b, lane_b, lanes, lane_bin, slip, out_b);
     end
   end
 
@@ -319,6 +313,7 @@ module tbs_resampler_elastic_formal
   // Properties
   always_comb begin
     if (rst_n && !first_q) begin
+`ifndef SLIP_LOG_ONLY
       // Two chips of one cycle never share a bank
       if (out_valid == 2'b11) begin
         assert (storage_of(out_chip[0].bin) != storage_of(out_chip[1].bin));
@@ -349,6 +344,7 @@ module tbs_resampler_elastic_formal
       // Every kept end leaves in time and in order, and no end is invented
       assert (ENDS_W'(out_ends) <= ends_held_q);
       assert (end_age_q <= AGE_W'(AGE_LIMIT));
+`endif
     end
   end
 
@@ -362,5 +358,294 @@ module tbs_resampler_elastic_formal
       cover (end_leaves && end_age_q > AGE_W'(1));
     end
   end
+
+  // Slip log room
+  // The departure bound needs every slip record to reach the log. PDR proves this alone, and
+  // the departure task assumes it. We found no small invariant that makes the log's occupancy
+  // inductive, because it depends on the order of banks and spare end entries in the buffer.
+  always_comb begin
+    if (rst_n && !first_q) begin
+`ifdef SLIP_LOG_ONLY
+      assert (!u_elastic.log_overflow);
+`elsif SLIP_LOG_ROOM
+      assume (!u_elastic.log_overflow);
+`endif
+    end
+  end
+
+`ifndef SLIP_LOG_ONLY
+  // Invariants
+  // The buffer's queue is read oldest first: landed entries from the read pointer, then the
+  // chips admitted in the previous cycle, which still sit in the stage. Slots 0 and 1 are the
+  // two output registers, slot 2 onwards the queue.
+  localparam int unsigned ENTRIES = DEPTH + 1;
+  localparam int unsigned SLOTS = ENTRIES + 2;
+  localparam int unsigned PTR_W = $clog2(ENTRIES);
+  localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
+  localparam int unsigned LOG_DEPTH = SLIP_LOG_DEPTH;
+  localparam int unsigned LOG_PTR_W = $clog2(LOG_DEPTH);
+  localparam int unsigned RECORDS = LOG_DEPTH + 1;
+  localparam logic [1:0] PARTNER_NONE = 2'd0;
+  localparam logic [1:0] PARTNER_ADMIT = 2'd1;
+  localparam logic [1:0] PARTNER_SLIP = 2'd2;
+
+  logic [COUNT_W-1:0] count;
+  logic [COUNT_W-1:0] landed;
+  logic [1:0] stage_writes;
+  logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] write_ptr;
+  logic [1:0] partner;
+  logic reserved;
+  elastic_entry_t queue[ENTRIES];
+  logic [PTR_W-1:0] queue_index[ENTRIES];
+  logic [ENTRIES-1:0] queue_held;
+  chip_t slot_chip[SLOTS];
+  logic [SLOTS-1:0] slot_held;
+  logic [SLOTS-1:0] slot_a;
+  logic [SLOTS-1:0] slot_b;
+  logic [SLOTS-1:0] slot_end;
+  logic [SLOTS-1:0] slot_followed_end;
+  logic [ENDS_W-1:0] ends_total;
+
+  function automatic logic [PTR_W-1:0] ring_offset(input logic [PTR_W-1:0] pointer,
+                                                   input int unsigned offset);
+    int unsigned sum;
+    sum = int'(pointer) + offset;
+    if (sum >= ENTRIES) begin
+      sum = sum - ENTRIES;
+    end
+    return PTR_W'(sum);
+  endfunction
+
+  assign count = u_elastic.count_q;
+  assign stage_writes = u_elastic.stage_writes_q;
+  assign landed = count - COUNT_W'(stage_writes);
+  assign read_ptr = u_elastic.read_ptr_q;
+  assign write_ptr = u_elastic.write_ptr_q;
+  assign partner = u_elastic.partner_q;
+  assign reserved = (partner == PARTNER_ADMIT);
+
+  always_comb begin
+    for (int position = 0; position < ENTRIES; position++) begin
+      queue_index[position] = ring_offset(read_ptr, position);
+      queue_held[position]  = COUNT_W'(position) < count;
+      if (COUNT_W'(position) < landed) begin
+        queue[position] = u_elastic.entry_q[queue_index[position]];
+      end else if (position - int'(landed) < CHIP_LANES) begin
+        queue[position] = u_elastic.stage_data_q[position-int'(landed)];
+      end else begin
+        queue[position] = '0;
+      end
+    end
+
+    slot_chip[0] = out_chip[0];
+    slot_chip[1] = out_chip[1];
+    slot_held[0] = out_valid[0];
+    slot_held[1] = out_valid[1];
+    for (int position = 0; position < ENTRIES; position++) begin
+      slot_chip[position+2] = queue[position].chip;
+      slot_held[position+2] = queue_held[position];
+    end
+
+    ends_total = '0;
+    slot_followed_end = '0;
+    for (int index = 0; index < SLOTS; index++) begin
+      slot_a[index] = slot_held[index] && slot_chip[index].midchip.i == CHIP_W'(1) &&
+          slot_chip[index].ontime.i == MARK_A;
+      slot_b[index] = slot_held[index] && slot_chip[index].midchip.i == CHIP_W'(1) &&
+          slot_chip[index].ontime.i == MARK_B;
+      slot_end[index] = slot_held[index] && slot_chip[index].capture_end;
+      slot_followed_end[index] = slot_end[index] && ends_total == end_ahead_q;
+      ends_total = ends_total + ENDS_W'(slot_end[index]);
+    end
+  end
+
+  // Slip records in flight: the log, oldest first, then the record on the output
+  capture_slip_t record[RECORDS];
+  logic [RECORDS-1:0] record_a;
+  logic [RECORDS-1:0] record_b;
+
+  logic [LOG_PTR_W-1:0] record_slot[LOG_DEPTH];
+
+  always_comb begin
+    record[0] = slip;
+    for (int position = 0; position < LOG_DEPTH; position++) begin
+      record_slot[position] = u_elastic.log_head_q + LOG_PTR_W'(position);
+      record[position+1].valid = 3'(position) < u_elastic.log_count_q;
+      record[position+1].tag = u_elastic.log_q[record_slot[position]].tag;
+      record[position+1].period = u_elastic.log_q[record_slot[position]].period;
+      record[position+1].bin = u_elastic.log_q[record_slot[position]].bin;
+    end
+    for (int index = 0; index < RECORDS; index++) begin
+      record_a[index] = record[index].valid && record[index].period == UNIT_A;
+      record_b[index] = record[index].valid && record[index].period == UNIT_B;
+    end
+  end
+
+  function automatic logic at_most_one(input logic [SLOTS-1:0] flags);
+    return (flags & (flags - 1'b1)) == '0;
+  endfunction
+
+  function automatic logic none_after(input logic [SLOTS-1:0] later,
+                                      input logic [SLOTS-1:0] earlier);
+    // No flag of later sits at or before a flag of earlier
+    logic result;
+    result = 1'b1;
+    for (int index = 0; index < SLOTS; index++) begin
+      for (int other = index; other < SLOTS; other++) begin
+        if (later[index] && earlier[other]) begin
+          result = 1'b0;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    if (rst_n && !first_q) begin
+      // Pointers, counts and the stage
+      assert (read_ptr < PTR_W'(ENTRIES) && write_ptr < PTR_W'(ENTRIES));
+      assert (write_ptr == ring_offset(read_ptr, int'(count)));
+      assert (int'(count) + int'(reserved) < ENTRIES);
+      assert (int'(u_elastic.free_q) == ENTRIES - int'(count) - int'(reserved));
+      assert (partner != 2'd3);
+      assert (COUNT_W'(stage_writes) <= count);
+      assert (u_elastic.log_count_q <= 3'(LOG_DEPTH));
+      assert (u_elastic.landed_q == ((landed >= COUNT_W'(2)) ? 2'd2 : landed[1:0]));
+      assert (u_elastic.youngest_stays == (count > COUNT_W'(u_elastic.pops)));
+      assert (!u_elastic.spare_short);
+      for (int index = 0; index < CHIP_LANES; index++) begin
+        if (2'(index) < stage_writes) begin
+          assert (u_elastic.stage_ptr_q[index] == ring_offset(read_ptr, int'(landed) + index));
+        end
+      end
+
+      // Entries: the bank follows the bin, and a chip is real or a bare end mark
+      for (int position = 0; position < ENTRIES; position++) begin
+        if (queue_held[position]) begin
+          assert (queue[position].chip.bin < BIN_IDX_W'(CODE_LENGTH));
+          assert (queue[position].storage == storage_of(queue[position].chip.bin));
+          assert (queue[position].chip.midchip.i == CHIP_W'(1) ||
+                  (queue[position].chip.capture_end && queue[position].chip.midchip == '0 &&
+                   queue[position].chip.ontime == '0));
+        end
+      end
+
+      // The last two chips written
+      if (count != '0) begin
+        assert (u_elastic.tail_storage_q == queue[count-1'b1].storage);
+      end
+      if (count >= COUNT_W'(2)) begin
+        assert (u_elastic.tail_split_q == (queue[count-2'd2].storage != queue[count-1].storage));
+      end
+
+      // Units and the youngest chip of an open capture
+      assert (!bin_started_q || bin_q < BIN_IDX_W'(CODE_LENGTH));
+      if (!bin_started_q) begin
+        assert (count == '0 && partner == PARTNER_NONE && !u_elastic.has_chip_q &&
+                u_elastic.log_count_q == '0 && !slip.valid && out_valid == '0 && !open_q);
+      end else if (!bin_q[0]) begin
+        assert (partner == PARTNER_NONE);
+      end else if (open_q) begin
+        assert (partner != PARTNER_NONE);
+      end
+      if (open_q && u_elastic.has_chip_q && count != '0) begin
+        assert (!queue[count-1'b1].chip.capture_end &&
+                queue[count-1'b1].chip.midchip.i == CHIP_W'(1));
+      end
+
+      // Capture ends in flight and the followed one
+      assert (ends_held_q == ends_total);
+      if (end_chosen_q && !end_left_q) begin
+        assert (slot_followed_end != '0);
+        for (int index = 0; index < SLOTS; index++) begin
+          if (slot_followed_end[index]) begin
+            assert (int'(end_age_q) + index <= 5);
+          end
+        end
+      end
+      if (!end_chosen_q) begin
+        assert (!end_left_q && end_age_q == '0);
+      end
+
+      // Followed chips
+      assert (at_most_one(slot_a) && at_most_one(slot_b) && none_after(slot_b, slot_a));
+      if (slot_a != '0) begin
+        assert (a_q.seen && a_q.kept && !a_q.left && !a_q.logged && record_a == '0);
+      end
+      if (slot_b != '0) begin
+        assert (b_q.seen && b_q.kept && !b_q.left && !b_q.logged && record_b == '0);
+      end
+      if (!a_chosen_q) begin
+        assert (a_q == '0 && !a_partner_q && record_a == '0 && !b_chosen_q);
+      end else begin
+        assert (a_q.picked);
+      end
+      if (!b_chosen_q) begin
+        assert (b_q == '0 && !b_partner_q && record_b == '0);
+      end else begin
+        assert (b_q.picked && !a_partner_q);
+      end
+      assert (a_q.picked == (a_q.seen || a_partner_q) && !(a_q.seen && a_partner_q));
+      assert (b_q.picked == (b_q.seen || b_partner_q) && !(b_q.seen && b_partner_q));
+      assert (a_q.seen || (!a_q.kept && !a_q.left && a_q.age == '0));
+      assert (b_q.seen || (!b_q.kept && !b_q.left && b_q.age == '0));
+      assert (!a_q.left || (a_q.kept && !a_q.logged));
+      assert (!b_q.left || (b_q.kept && !b_q.logged));
+      if (a_partner_q || b_partner_q) begin
+        assert (bin_started_q && bin_q[0] && !(a_partner_q && b_partner_q));
+      end
+      if (a_partner_q) begin
+        assert (!b_chosen_q);
+        if (partner == PARTNER_ADMIT) begin
+          assert (record_a == '0 && !a_q.logged);
+        end
+      end
+      if (b_partner_q) begin
+        if (partner == PARTNER_ADMIT) begin
+          assert (record_b == '0 && !b_q.logged);
+        end
+      end
+      if (b_q.left) begin
+        assert (slot_a == '0);
+      end
+
+`ifndef NO_DEPARTURE_BOUND
+      // A followed chip is in the buffer, or its unit's record is in the log, and either one
+      // leaves early enough that the chip has gone or been logged by the age of six
+      assert (record_a == '0 || (at_most_one(SLOTS'(record_a)) && !a_q.logged && !a_q.left));
+      assert (record_b == '0 || (at_most_one(SLOTS'(record_b)) && !b_q.logged && !b_q.left));
+      if (a_q.seen && a_q.kept && !a_q.left && !a_q.logged) begin
+        assert (slot_a != '0 || record_a != '0);
+      end
+      if (b_q.seen && b_q.kept && !b_q.left && !b_q.logged) begin
+        assert (slot_b != '0 || record_b != '0);
+      end
+      if (a_partner_q && partner == PARTNER_SLIP) begin
+        assert (record_a != '0 || a_q.logged);
+      end
+      if (b_partner_q && partner == PARTNER_SLIP) begin
+        assert (record_b != '0 || b_q.logged);
+      end
+      for (int index = 0; index < SLOTS; index++) begin
+        if (slot_a[index]) begin
+          assert (int'(a_q.age) + index <= 5);
+        end
+        if (slot_b[index]) begin
+          assert (int'(b_q.age) + index <= 5);
+        end
+      end
+      for (int index = 0; index < RECORDS; index++) begin
+        if (record_a[index]) begin
+          assert (record[index].bin == a_q.unit_bin && int'(a_q.age) + index <= 4);
+        end
+        if (record_b[index]) begin
+          assert (record[index].bin == b_q.unit_bin && int'(b_q.age) + index <= 4);
+        end
+      end
+`endif
+    end
+  end
+`endif
 
 endmodule
