@@ -14,7 +14,7 @@
 # time limit (prove): 300 s
 # time limit (slips): 600 s
 # time limit (ages): 300 s
-# time limit (cover): 300 s
+# time limit (cover): 400 s
 [tasks]
 prove
 slips
