@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
-"""Run every dv/formal/*.sby and fail on any proof that fails, errs or is left undecided.
+"""Run every task of every dv/formal/*.sby and fail on any that fails, errs or is left undecided.
 
 A task that is known to fail carries a header line "# known issue (TASK): reason" in its .sby
 file. Its failure is reported apart with that reason and does not fail the run, but it must
 still run to a verdict, and a pass is reported so that the line can be removed.
+
+A header line "# time limit: SECONDS s" sets the wall-clock limit of each task of that file, and
+"# time limit (TASK): SECONDS s" that of one task. A task that runs past its limit fails.
 """
 
 import argparse
@@ -19,79 +22,97 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
-BUILD = ROOT / "build" / "formal"
-# The elastic buffer's PDR run took 29 minutes on a loaded machine, so the limit is an hour
-TIME_LIMIT_S = 3600
+# Tasks of a file without a time-limit line
+DEFAULT_LIMIT_S = 1800
 KNOWN_ISSUE = re.compile(r"^#\s*known issue \((\w+)\):\s*(.+)$")
+TIME_LIMIT = re.compile(r"^#\s*time limit(?: \((\w+)\))?:\s*(\d+)\s*s\s*$")
+TASK_LINE = re.compile(r"^\s*(\w+)\s*$")
 
 
-def known_issues(job):
-    """Tasks of one .sby file that are known to fail, with their reasons."""
+def header(job):
+    """Known issues and time limits of one .sby file, by task (None for every task)."""
     issues = {}
+    limits = {}
     for line in job.read_text().splitlines():
         match = KNOWN_ISSUE.match(line)
         if match:
             issues[match.group(1)] = match.group(2).strip()
-    return issues
+        match = TIME_LIMIT.match(line)
+        if match:
+            limits[match.group(1)] = int(match.group(2))
+    return issues, limits
 
 
-def run_proof(job):
-    """Run one .sby file; returns its status line and whether it passed."""
+def tasks_of(job):
+    """Task names of the [tasks] section, or [None] for a file without tasks."""
+    tasks = []
+    section = None
+    for line in job.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith("["):
+            section = stripped
+            continue
+        if section == "[tasks]" and stripped and not stripped.startswith("#"):
+            match = TASK_LINE.match(stripped)
+            if not match:
+                raise ValueError(f"{job.name}: unsupported task line '{stripped}'")
+            tasks.append(match.group(1))
+    return tasks or [None]
+
+
+def run_task(build, job, task):
+    """Run one task of one .sby file; returns its status line, verdict and known-issue flag."""
+    issues, limits = header(job)
+    limit = limits.get(task, limits.get(None, DEFAULT_LIMIT_S))
+    name = f"{job.stem} {task}" if task else job.stem
+    folder = build / job.stem
+    work = folder / (f"run_{task}" if task else "run")
+    if work.exists():
+        shutil.rmtree(work)
+    folder.mkdir(parents=True, exist_ok=True)
+    log = build / (f"{job.stem}_{task}.log" if task else f"{job.stem}.log")
+    command = ["sby", "-f", "--prefix", str(folder / "run"), job.name] + ([task] if task else [])
+
     start = time.monotonic()
-    folder = BUILD / job.stem
-    if folder.exists():
-        shutil.rmtree(folder)
-    folder.mkdir(parents=True)
-    prefix = folder / "run"
-    log = BUILD / f"{job.stem}.log"
     with open(log, "w") as stream:
-        process = subprocess.Popen(["sby", "-f", "--prefix", str(prefix), job.name], cwd=FORMAL,
-                                   stdout=stream, stderr=subprocess.STDOUT,
+        process = subprocess.Popen(command, cwd=FORMAL, stdout=stream, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
-            returncode = process.wait(timeout=TIME_LIMIT_S)
+            returncode = process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             returncode = None
+    seconds = time.monotonic() - start
 
-    # One work folder per task, or one for a file without tasks
-    statuses = {}
-    for task in sorted(folder.glob("run*")):
-        status_file = task / "status"
-        if task.is_dir() and status_file.exists():
-            words = status_file.read_text().split()
-            statuses[task.name] = words[0] if words else "EMPTY"
-    # A known failing task must still reach FAIL; an error or time-out fails the run
-    issues = known_issues(job)
-    task_of = {name: name[len("run_"):] if name.startswith("run_") else name for name in statuses}
-    known = {name: value for name, value in statuses.items()
-             if task_of[name] in issues and value == "FAIL"}
-    cleared = [name for name, value in statuses.items() if task_of[name] in issues and value == "PASS"]
-    others = {name: value for name, value in statuses.items() if name not in known}
+    status_file = work / "status"
+    words = status_file.read_text().split() if status_file.exists() else []
+    verdict = words[0] if words else None
+    known = task is not None and task in issues
     if returncode is None:
-        status = f"TIMEOUT after {TIME_LIMIT_S} s"
-    elif not statuses:
+        status = f"TIMEOUT after {limit} s"
+    elif verdict is None:
         status = f"ERROR (exit {returncode}, no status)"
-    elif any(value != "PASS" for value in others.values()):
-        status = ", ".join(f"{name} {value}" for name, value in others.items() if value != "PASS")
-    elif returncode != 0 and not known:
+    elif verdict == "PASS" and returncode != 0:
         status = f"ERROR (exit {returncode})"
     else:
-        status = "PASS"
-    tasks = f" ({len(statuses)} tasks)" if len(statuses) > 1 else ""
-    minutes = (time.monotonic() - start) / 60
-    line = f"{status:<8}{job.name}{tasks}  {minutes:.1f} min  ({log.relative_to(ROOT)})"
-    for name in known:
-        line += f"\nKNOWN   {job.stem} {task_of[name]} FAIL: {issues[task_of[name]]}"
-    for name in cleared:
-        line += f"\nCLEARED {job.stem} {task_of[name]} passes now: remove its known-issue line"
-    return line, status == "PASS", len(known)
+        status = verdict
+
+    shown = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+    line = f"{status:<8}{name:<36}{seconds:7.0f} s  (limit {limit} s, {shown})"
+    if known and status == "FAIL":
+        line = f"KNOWN   {name:<36}{seconds:7.0f} s  FAIL: {issues[task]}"
+        return line, True, True
+    if known and status == "PASS":
+        line += f"\nCLEARED {name} passes now: remove its known-issue line"
+    return line, status == "PASS", False
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("-j", "--jobs", type=int, default=3, help="proofs run at once")
+    parser.add_argument("-j", "--jobs", type=int, default=3, help="tasks run at once")
+    parser.add_argument("--build-dir", type=Path, default=ROOT / "build" / "formal",
+                        help="work folders and logs")
     parser.add_argument("proofs", nargs="*", help="these .sby files only (by name, such as tbs_fifo)")
     args = parser.parse_args()
 
@@ -109,17 +130,22 @@ def main():
     if not jobs:
         print("formal: no proof in dv/formal")
         return 1
-    BUILD.mkdir(parents=True, exist_ok=True)
+    build = args.build_dir.resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    # Every task runs as its own job, so that -j counts solver processes
+    work = [(job, task) for job in jobs for task in tasks_of(job)]
     start = time.monotonic()
     failed = 0
     known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for line, passed, known_here in pool.map(run_proof, jobs):
+        results = pool.map(lambda item: run_task(build, *item), work)
+        for line, passed, known_here in results:
             print(line, flush=True)
             failed += not passed
             known += known_here
     minutes = (time.monotonic() - start) / 60
-    print(f"{len(jobs) - failed} proved, {failed} failed or undecided, "
+    print(f"{len(work) - failed - known} proved, {failed} failed or undecided, "
           f"{known} known-issue tasks failed, {minutes:.1f} min")
     return 1 if failed else 0
 
