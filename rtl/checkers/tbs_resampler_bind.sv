@@ -33,5 +33,14 @@ bind tbs_resampler tbs_resampler_checker #(
     .log_overflow               (u_elastic.log_overflow),
     .spare_short                (u_elastic.spare_short),
     .out_mark_only              (u_elastic.out_mark_only_q),
-    .out_storage                (u_elastic.out_storage_q)
+    .out_storage                (u_elastic.out_storage_q),
+    .read_ptr                   (8'(u_elastic.read_ptr_q)),
+    .write_ptr                  (8'(u_elastic.write_ptr_q)),
+    .stage_writes               (8'(u_elastic.stage_writes_q)),
+    .stage_ptr_first            (8'(u_elastic.stage_ptr_q[0])),
+    .stage_ptr_second           (8'(u_elastic.stage_ptr_q[1])),
+    .stage_ptr_third            (8'(u_elastic.stage_ptr_q[2])),
+    .landed                     (u_elastic.landed_q),
+    .partner                    (u_elastic.partner_q),
+    .log_count                  (8'(u_elastic.log_count_q))
 );

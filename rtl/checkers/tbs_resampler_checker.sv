@@ -38,7 +38,16 @@ module tbs_resampler_checker
     input logic                            log_overflow,
     input logic                            spare_short,
     input logic           [           1:0] out_mark_only,
-    input storage_e       [           1:0] out_storage
+    input storage_e       [           1:0] out_storage,
+    input logic           [           7:0] read_ptr,
+    input logic           [           7:0] write_ptr,
+    input logic           [           7:0] stage_writes,
+    input logic           [           7:0] stage_ptr_first,
+    input logic           [           7:0] stage_ptr_second,
+    input logic           [           7:0] stage_ptr_third,
+    input logic           [           1:0] landed,
+    input logic           [           1:0] partner,
+    input logic           [           7:0] log_count
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -401,6 +410,62 @@ module tbs_resampler_checker
   spare_available_a :
   assert property (@(posedge clk) disable iff (!armed) !spare_short)
   else $error("tbs_resampler: spare end entry needed with no room");
+
+  // Ring pointers, the admission stage and the unit state
+  function automatic logic [7:0] ring_offset(input logic [7:0] pointer, input logic [7:0] offset);
+    logic [8:0] sum;
+    sum = {1'b0, pointer} + {1'b0, offset};
+    if (sum >= 9'(ENTRIES)) begin
+      sum = sum - 9'(ENTRIES);
+    end
+    return sum[7:0];
+  endfunction
+
+  logic [7:0] landed_count;
+  logic [7:0] write_expected;
+  logic [CHIP_LANES-1:0][7:0] stage_ptr;
+  logic [CHIP_LANES-1:0][7:0] stage_expected;
+
+  assign landed_count = count - stage_writes;
+  assign write_expected = ring_offset(read_ptr, count);
+  assign stage_ptr = {stage_ptr_third, stage_ptr_second, stage_ptr_first};
+
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      stage_expected[index] = ring_offset(read_ptr, landed_count + 8'(index));
+    end
+  end
+
+  ring_pointers_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      read_ptr < 8'(ENTRIES) && write_ptr < 8'(ENTRIES) && write_ptr == write_expected)
+  else
+    $error(
+        "tbs_resampler: elastic buffer pointers %0d and %0d disagree with %0d held",
+        read_ptr,
+        write_ptr,
+        count
+    );
+
+  stage_landed_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      stage_writes <= count && landed == ((landed_count >= 8'd2) ? 2'd2 : landed_count[1:0]))
+  else $error("tbs_resampler: %0d staged and %0d landed of %0d held", stage_writes, landed, count);
+
+  for (genvar index = 0; index < CHIP_LANES; index++) begin : g_stage
+    stage_pointer_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        8'(index) < stage_writes |-> stage_ptr[index] == stage_expected[index])
+    else $error("tbs_resampler: staged chip %0d bound for entry %0d", index, stage_ptr[index]);
+  end
+
+  partner_state_a :
+  assert property (@(posedge clk) disable iff (!armed) partner != 2'd3)
+  else $error("tbs_resampler: elastic buffer partner state out of range");
+
+  slip_log_count_a :
+  assert property (@(posedge clk) disable iff (!armed) log_count <= 8'(SLIP_LOG_DEPTH))
+  else $error("tbs_resampler: slip log holds %0d records", log_count);
 
   // In shared-reference mode at step 2.0 chips come exactly two a cycle, so once the
   // buffer has been empty in the run it must never hold more than the pair in flight.
