@@ -749,9 +749,10 @@ SymbiYosys proves the properties that simulation misses most easily, at the smal
 where requests collide. Each proof drives the unit from a harness in ``dv/formal`` whose free
 inputs make every legal input sequence, and every property it proves is also written as a
 concurrent assertion in the unit's bound checker, so that it runs in every simulation as well.
-``make formal`` runs the four proofs three at a time, and a proof that fails, errs, times out
-(30 minutes) or is left undecided fails the target. The harnesses, engines and the reasoning
-behind each depth are described in ``dv/formal/README.rst``.
+``make formal`` runs every task of the proofs as its own job, three at a time, each with a time
+limit of about four times its measured time (30 minutes where none is set), and a task that
+fails, errs, times out or is left undecided fails the target. The harnesses, engines and the
+reasoning behind each depth are described in ``dv/formal/README.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -774,13 +775,20 @@ behind each depth are described in ``dv/formal/README.rst``.
    * - ``resampler_elastic``
      - at four chips and N = 4: no two chips of one bank in a cycle, no chip duplicated,
        reordered or invented, spare end entries empty, every capture end delivered once
-       within nine cycles
+       within nine cycles, and the buffer's count, free count, pointers and stage consistent
+     - unbounded (k-induction at 2)
+     - ``pair_banks_differ_a``, ``second_needs_first_a``, ``first_chip_expected_a``,
+       ``second_chip_expected_a``, ``mark_entry_a``, ``ends_not_invented_a``,
+       ``ends_delivered_a``, ``count_bounded_a``, ``free_count_a``, ``youngest_stays_a``,
+       ``spare_available_a``, ``ring_pointers_a``, ``stage_landed_a``, ``stage_pointer_a``,
+       ``partner_state_a``, ``slip_log_count_a``
+   * -
+     - the slip log never overflows
      - unbounded (PDR)
-     - ``pair_banks_differ_a``, ``first_chip_expected_a``, ``second_chip_expected_a``,
-       ``mark_entry_a``, ``ends_not_invented_a``, ``ends_delivered_a``
+     - ``slip_log_no_overflow_a``
    * -
      - every kept chip outside a logged slip unit leaves within nine cycles
-     - bounded, 16 cycles
+     - unbounded (k-induction at 2, assuming the slip log never overflows)
      - ``expected_chips_leave_a``
    * - ``readout_publication``
      - the producer index passes a record only after every B response of it and of all
@@ -790,18 +798,19 @@ behind each depth are described in ``dv/formal/README.rst``.
      - ``publish_after_responses_a``, ``header_after_payload_a``,
        ``no_write_to_owned_slot_a``, ``producer_steps_a``
 
-The PDR task of the elastic-buffer proof passed in 9.4 minutes on the buffer as it was before
-its admission stage was added for timing. On the buffer with that stage, its bounded and cover
-tasks pass, but the PDR task had proved only two of its eleven properties after 11 minutes, and
-it has not been run to its end.
+The elastic-buffer proof is fast because its harness states how the buffer's state relates to
+the chips it follows, so k-induction closes at depth two instead of PDR searching for its own
+lemmas (which took 16 to 29 minutes here and ran past an hour on the CI machine). The harness
+invariants about the followed chips and ends have no checker copy, because they concern the
+harness's own state, and neither do those about the entries' banks and the last-written bank,
+which read the buffer's entry array. The slip log's occupancy had no small invariant, so PDR
+proves alone that the log never overflows, and the departure bound assumes it. On a loaded
+machine (load average 21 to 27 on 8 cores) its four tasks took 30 to 46 s (``prove``), 78 to
+88 s (``slips``), 38 to 43 s (``ages``) and 66 to 90 s (``cover``) in three runs each.
 
-Two proofs are bounded, each after two attempts at an unbounded one. The elastic buffer's
-chip departure bound took PDR past 40 minutes without an answer, and k-induction at depth 24
-gave none in 20 minutes, so it is checked for 16 cycles from reset.
-In that depth the buffer fills in three cycles and every chip that enters in the first seven
-cycles is followed to its departure. The readout proof did not converge under PDR in 45
-minutes, and k-induction at depth 20 passed its base case but did not finish the induction
-step in 15 minutes. Its 34 cycles hold two whole records, every order in which their bursts and B
+One proof is bounded after two attempts at an unbounded one. The readout proof did not
+converge under PDR in 45 minutes, and k-induction at depth 20 passed its base case but did not
+finish the induction step in 15 minutes. Its 34 cycles hold two whole records, every order in which their bursts and B
 responses can finish, and either record failing its payload or its header. Later records meet
 in the same ways with the pointers, IDs and slots shifted, and the ID and ring wrap-around are
 left to the readout tests.
