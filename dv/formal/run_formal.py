@@ -22,8 +22,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
-# Tasks of a file without a time-limit line
-DEFAULT_LIMIT_S = 1800
+# Tasks of a file without a time-limit line keep the hour that every proof had
+DEFAULT_LIMIT_S = 3600
 KNOWN_ISSUE = re.compile(r"^#\s*known issue \((\w+)\):\s*(.+)$")
 TIME_LIMIT = re.compile(r"^#\s*time limit(?: \((\w+)\))?:\s*(\d+)\s*s\s*$")
 TASK_LINE = re.compile(r"^\s*(\w+)\s*$")
