@@ -4,42 +4,34 @@
 # that no chip is duplicated, reordered or invented, that spare end entries are empty, and that
 # every capture end leaves within nine cycles and none is invented. The harness's invariants
 # make every property inductive at depth two.
-# slips: PDR proves without a bound that the slip log never overflows, so every slip record
-# is kept.
 # ages: k-induction proves without a bound that a kept chip outside a logged slip unit leaves
-# within nine cycles. It assumes the result of slips.
+# within nine cycles and that the slip log never overflows, with every property of prove. The
+# slip log's invariant needs depth six (depth four is not enough).
 # cover: a slip record, a spare end entry, a logged chip beside one that left, A and B leaving
 # in one cycle and a capture end that waited.
 #
 # time limit (prove): 300 s
-# time limit (slips): 600 s
-# time limit (ages): 300 s
+# time limit (ages): 400 s
 # time limit (cover): 400 s
 [tasks]
 prove
-slips
 ages
 cover
 
 [options]
 prove: mode prove
 prove: depth 2
-slips: mode prove
 ages: mode prove
-ages: depth 2
+ages: depth 6
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: smtbmc bitwuzla
-slips: abc pdr
-ages: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 prove: read_slang -D NO_DEPARTURE_BOUND --top tbs_resampler_elastic_formal tbs_pkg.sv tbs_resampler_pkg.sv tbs_resampler_elastic.sv tbs_resampler_elastic_formal.sv
-slips: read_slang -D SLIP_LOG_ONLY --top tbs_resampler_elastic_formal tbs_pkg.sv tbs_resampler_pkg.sv tbs_resampler_elastic.sv tbs_resampler_elastic_formal.sv
-ages: read_slang -D SLIP_LOG_ROOM --top tbs_resampler_elastic_formal tbs_pkg.sv tbs_resampler_pkg.sv tbs_resampler_elastic.sv tbs_resampler_elastic_formal.sv
+ages: read_slang --top tbs_resampler_elastic_formal tbs_pkg.sv tbs_resampler_pkg.sv tbs_resampler_elastic.sv tbs_resampler_elastic_formal.sv
 cover: read_slang --top tbs_resampler_elastic_formal tbs_pkg.sv tbs_resampler_pkg.sv tbs_resampler_elastic.sv tbs_resampler_elastic_formal.sv
 prep -flatten -top tbs_resampler_elastic_formal
 

@@ -10,7 +10,8 @@
 // apart from a spare end entry.
 //
 // The invariants at the end tie the buffer's pointers, entries and slip log to the followed
-// chips and ends, so that every property is inductive at depth two.
+// chips and ends, so that k-induction proves every property at depth two, and at depth six
+// once the slip log's occupancy is included.
 module tbs_resampler_elastic_formal
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -313,7 +314,6 @@ module tbs_resampler_elastic_formal
   // Properties
   always_comb begin
     if (rst_n && !first_q) begin
-`ifndef SLIP_LOG_ONLY
       // Two chips of one cycle never share a bank
       if (out_valid == 2'b11) begin
         assert (storage_of(out_chip[0].bin) != storage_of(out_chip[1].bin));
@@ -344,7 +344,6 @@ module tbs_resampler_elastic_formal
       // Every kept end leaves in time and in order, and no end is invented
       assert (ENDS_W'(out_ends) <= ends_held_q);
       assert (end_age_q <= AGE_W'(AGE_LIMIT));
-`endif
     end
   end
 
@@ -359,21 +358,6 @@ module tbs_resampler_elastic_formal
     end
   end
 
-  // Slip log room
-  // The departure bound needs every slip record to reach the log. PDR proves this alone, and
-  // the departure task assumes it. We found no small invariant that makes the log's occupancy
-  // inductive, because it depends on the order of banks and spare end entries in the buffer.
-  always_comb begin
-    if (rst_n && !first_q) begin
-`ifdef SLIP_LOG_ONLY
-      assert (!u_elastic.log_overflow);
-`elsif SLIP_LOG_ROOM
-      assume (!u_elastic.log_overflow);
-`endif
-    end
-  end
-
-`ifndef SLIP_LOG_ONLY
   // Invariants
   // The buffer's queue is read oldest first: landed entries from the read pointer, then the
   // chips admitted in the previous cycle, which still sit in the stage. Slots 0 and 1 are the
@@ -611,6 +595,14 @@ module tbs_resampler_elastic_formal
       end
 
 `ifndef NO_DEPARTURE_BOUND
+      // The slip log keeps every record. It holds at most two, and with two held and a unit's
+      // first chip next, at most two chips are held, so that unit is admitted and no more than
+      // one slip follows. Induction needs depth six for this (four is not enough).
+      assert (!u_elastic.log_overflow && u_elastic.log_count_q <= 3'd2);
+      if (u_elastic.log_count_q == 3'd2 && !bin_q[0]) begin
+        assert (count <= 3'd2);
+      end
+
       // A followed chip is in the buffer, or its unit's record is in the log, and either one
       // leaves early enough that the chip has gone or been logged by the age of six
       assert (record_a == '0 || (at_most_one(SLOTS'(record_a)) && !a_q.logged && !a_q.left));
@@ -646,6 +638,5 @@ module tbs_resampler_elastic_formal
 `endif
     end
   end
-`endif
 
 endmodule
