@@ -67,11 +67,9 @@ def run_task(build, job, task):
     name = f"{job.stem} {task}" if task else job.stem
     folder = build / job.stem
     work = folder / (f"run_{task}" if task else "run")
-    if work.exists():
-        shutil.rmtree(work)
-    folder.mkdir(parents=True, exist_ok=True)
     log = build / (f"{job.stem}_{task}.log" if task else f"{job.stem}.log")
-    command = ["sby", "-f", "--prefix", str(folder / "run"), job.name] + ([task] if task else [])
+    # Each task gets its own work folder and status database, since tasks of a file run at once
+    command = ["sby", "-f", "-d", str(work), job.name] + ([task] if task else [])
 
     start = time.monotonic()
     with open(log, "w") as stream:
@@ -99,9 +97,9 @@ def run_task(build, job, task):
         status = verdict
 
     shown = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
-    line = f"{status:<8}{name:<36}{seconds:7.0f} s  (limit {limit} s, {shown})"
+    line = f"{status:<8} {name:<36}{seconds:7.0f} s  (limit {limit} s, {shown})"
     if known and status == "FAIL":
-        line = f"KNOWN   {name:<36}{seconds:7.0f} s  FAIL: {issues[task]}"
+        line = f"KNOWN    {name:<36}{seconds:7.0f} s  FAIL: {issues[task]}"
         return line, True, True
     if known and status == "PASS":
         line += f"\nCLEARED {name} passes now: remove its known-issue line"
@@ -131,7 +129,10 @@ def main():
         print("formal: no proof in dv/formal")
         return 1
     build = args.build_dir.resolve()
-    build.mkdir(parents=True, exist_ok=True)
+    # Clear each file's folder once, before its tasks start
+    for job in jobs:
+        shutil.rmtree(build / job.stem, ignore_errors=True)
+        (build / job.stem).mkdir(parents=True)
 
     # Every task runs as its own job, so that -j counts solver processes
     work = [(job, task) for job in jobs for task in tasks_of(job)]
