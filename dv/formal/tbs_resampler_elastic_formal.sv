@@ -444,7 +444,7 @@ module tbs_resampler_elastic_formal
     end
   end
 
-  // Slip records in flight: the log, oldest first, then the record on the output
+  // Slip records in flight, oldest first: the one on the output, then the log
   capture_slip_t record[RECORDS];
   logic [RECORDS-1:0] record_a;
   logic [RECORDS-1:0] record_b;
