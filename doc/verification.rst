@@ -783,13 +783,10 @@ reasoning behind each depth are described in ``dv/formal/README.rst``.
        ``spare_available_a``, ``ring_pointers_a``, ``stage_landed_a``, ``stage_pointer_a``,
        ``partner_state_a``, ``slip_log_count_a``
    * -
-     - the slip log never overflows
-     - unbounded (PDR)
-     - ``slip_log_no_overflow_a``
-   * -
-     - every kept chip outside a logged slip unit leaves within nine cycles
-     - unbounded (k-induction at 2, assuming the slip log never overflows)
-     - ``expected_chips_leave_a``
+     - every kept chip outside a logged slip unit leaves within nine cycles, and the slip log
+       never overflows
+     - unbounded (k-induction at 6)
+     - ``expected_chips_leave_a``, ``slip_log_no_overflow_a``
    * - ``readout_publication``
      - the producer index passes a record only after every B response of it and of all
        earlier records, headers only after their payload responses, no write into a slot
@@ -799,14 +796,13 @@ reasoning behind each depth are described in ``dv/formal/README.rst``.
        ``no_write_to_owned_slot_a``, ``producer_steps_a``
 
 The elastic-buffer proof is fast because its harness states how the buffer's state relates to
-the chips it follows, so k-induction closes at depth two instead of PDR searching for its own
-lemmas (which took 16 to 29 minutes here and ran past an hour on the CI machine). The harness
-invariants about the followed chips and ends have no checker copy, because they concern the
-harness's own state, and neither do those about the entries' banks and the last-written bank,
-which read the buffer's entry array. The slip log's occupancy had no small invariant, so PDR
-proves alone that the log never overflows, and the departure bound assumes it. On a loaded
-machine (load average 21 to 27 on 8 cores) its four tasks took 30 to 46 s (``prove``), 78 to
-88 s (``slips``), 38 to 43 s (``ages``) and 66 to 90 s (``cover``) in three runs each.
+the chips it follows, so k-induction closes at depth two (six with the slip log) instead of PDR
+searching for its own lemmas, which took 16 to 29 minutes in earlier runs and past an hour on the CI
+machine. The harness invariants about the followed chips and ends have no checker copy, because
+they concern the harness's own state, and neither do those about the entries' banks and the
+last-written bank, which read the buffer's entry array, or the slip log's bound of two records,
+which was only shown at the proof's size. On a loaded machine (load average 21 to 28 on 8 cores)
+its three tasks took 17 to 46 s (``prove``), 58 to 80 s (``ages``) and 48 to 65 s (``cover``).
 
 One proof is bounded after two attempts at an unbounded one. The readout proof did not
 converge under PDR in 45 minutes, and k-induction at depth 20 passed its base case but did not
