@@ -801,8 +801,8 @@ searching for its own lemmas, which took 16 to 29 minutes in earlier runs and pa
 machine. The harness invariants about the followed chips and ends have no checker copy, because
 they concern the harness's own state, and neither do those about the entries' banks and the
 last-written bank, which read the buffer's entry array, or the slip log's bound of two records,
-which was only shown at the proof's size. On a loaded machine (load average 21 to 28 on 8 cores)
-its three tasks took 17 to 46 s (``prove``), 58 to 80 s (``ages``) and 48 to 65 s (``cover``).
+which was only shown at the proof's size. On a loaded machine (load average 19 to 28 on 8 cores)
+its three tasks took 14 to 46 s (``prove``), 46 to 80 s (``ages``) and 47 to 65 s (``cover``).
 
 One proof is bounded after two attempts at an unbounded one. The readout proof did not
 converge under PDR in 45 minutes, and k-induction at depth 20 passed its base case but did not
