@@ -18,6 +18,11 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The register files' pins sit 24 nm from their own M4 supply stripes, so a via dropped on a
+# pin breaks the M4 spacing rules. An M5 keep-out over each pin column makes the router leave
+# the pins on M4 (implementation document, section Macros).
+export PRE_GLOBAL_ROUTE_TCL = $(TBS_SYN_DIR)macro_pin_keepout.tcl
+
 # Corners: sign-off at the slow corner, hold also at the fast one
 export CORNER = WC
 export CORNERS = WC BC
