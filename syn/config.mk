@@ -29,10 +29,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-# A wider macro halo (8 um beside the pin edges) and, for the accumulator, a core at 12% were
-# tried against the router faults at the register files' pins and did not clear them (see the
-# implementation document, section Macros), so every unit keeps the same floorplan settings.
+# Floorplan, the same for every unit
+# A wider macro halo (8 um beside the pin edges) and, for the accumulator, a core at 12% did
+# not clear the router faults at the register files' pins. The pin-column keep-out above did.
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
