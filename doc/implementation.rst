@@ -79,34 +79,60 @@ undecided run fails like a counterexample.
 Macros
 ------
 
-The accumulator holds 32 and the readout four ``fakeregfile_128x64`` register files (one read
-and one write port, 8.36 um by 33.6 um). Each has 212 signal pins on M4, 0.024 um squares at
-a pitch of 0.144 um along one short edge, and its own M4 supply stripes end 0.048 um from that
-edge. The flow's macro placer puts them with a halo of 2 um, and their supply comes from the
-platform's macro grid, which ties their M4 stripes to the M5 straps.
+The accumulator holds 32 and the readout 19 ``fakeregfile_128x64`` register files (one read
+and one write port, 8.36 um by 33.6 um). Each has 210 signal pins on M4, 24 nm squares at a
+pitch of 0.144 um along one long edge. Its own M4 supply stripes are 96 nm wide, 0.384 um
+apart, and start 24 nm inside the pin column. The flow's macro placer puts the macros with a
+halo of 2 um, and their supply comes from the platform's macro grid, which ties their M4
+stripes to the M5 straps.
 
-These pins are where the layout does not close. The router leaves spacing, end-of-line and
-short faults at the pin columns, where a via or a wire end at a pin comes closer to the
-macro's own supply stripes than the M4 rules allow. We tried two floorplans on each unit.
+A stripe that wide needs 72 nm of space on M4, so the pins already sit closer to the stripes
+than the rules allow. The router's checker does not count that, but it does count any metal
+the router adds there. A V4 via has an M4 pad 46 nm long, and the router likes to drop one on
+the pin from the nearest M5 track. In our runs every via on a track less than 11 nm outside
+the macro brought spacing, end-of-line or short faults against the nearest stripe, and on a
+track inside the macro the pad reaches past the pin itself. So the count depended on where
+the placer happened to put each macro against the M5 tracks. In a single routing iteration of
+the readout, the six macros whose nearest outside track was 23 nm to 46 nm from the pin
+centres had two faults or fewer each, while eleven of the other thirteen had 32 to 443 each.
+
+Wider halos and a sparser core did not help, because the faults sit on the pins themselves.
+What cleared them is an M5 keep-out over every pin column. Before global routing,
+``syn/macro_pin_keepout.tcl`` adds an M5 routing obstruction from each macro's pin edge
+0.1 um inwards, running 0.1 um past the first and last pin. No via can then land on a pin,
+so the router runs each pin out on M4 along its own track and goes up outside the macro,
+where the pad is clear of the stripes. Where an M5 supply strap already crosses the column,
+the keep-out stops short of it, since the strap keeps vias off those pins itself and a
+keep-out drawn over it would show up as a short in a full DRC check. The keep-out costs two M5
+tracks along each pin edge and leaves M5 over the rest of the macro free. It acts on every
+macro of every unit, and units without macros are unchanged.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 40 30 30
 
-   * - unit
-     - 2 um halo, core at 35%
-     - 8 um halo beside the pin edges, 4 um above and below
-   * - ``tbs_accumulator``
+   * - floorplan (``make layout-<unit>``)
+     - ``tbs_accumulator``
+     - ``tbs_readout``
+   * - 2 um halo, core at 35%
      - 6,140 router faults, flow stopped at extraction
+     - 314 router faults, every one at a pin edge (four macros)
+   * - 8 um halo beside the pin edges, 4 um above and below
      - 5,418 router faults (5,351 within 0.6 um of a pin edge) and unrouted nets, with the
        core at 12%
-   * - ``tbs_readout``
-     - 314 router faults, every one at a pin edge
-     - 630 router faults
+     - 630 router faults (four macros)
+   * - 2 um halo, core at 35%, M5 keep-out over the pin columns
+     - no router fault, every net routed, setup slack 594 ps at WC, hold slack 24.3 ps at BC
+     - no router fault, every net routed, setup slack 954 ps at WC, hold slack 4.7 ps at BC
+       (19 macros)
 
-The wider halo did not help, so both units keep the common settings. Neither passes the
-layout check. The readout's routed netlist is proven equal to its RTL, while the accumulator's
-flow stops before it writes one.
+The first two readout rows were laid out on an earlier readout with four register files. On
+the current one, with 19, the first row's settings still left 1,857 router faults after eight
+iterations, every one within 0.6 um of a pin edge, and we stopped that run there.
+
+Both units now pass the layout check, and a full DRC check of each final layout with the
+router's own checker finds no violation either. Both routed netlists are proven equal to
+their RTL (``make equiv-tbs_accumulator``, ``make equiv-tbs_readout``).
 
 Gate-level tests
 ----------------
