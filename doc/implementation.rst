@@ -97,7 +97,9 @@ the readout, the six macros whose nearest outside track was 23 nm to 46 nm from 
 centres had two faults or fewer each, while eleven of the other thirteen had 32 to 443 each.
 
 Wider halos and a sparser core did not help, because the faults sit on the pins themselves.
-What cleared them is an M5 keep-out over every pin column. Before global routing,
+Nor did asking the router to keep vias inside M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
+``VIA_IN_PIN_MAX_LAYER`` at M4), which gave the readout the same fault counts as before in each
+of its first five iterations. What cleared them is an M5 keep-out over every pin column. Before global routing,
 ``syn/macro_pin_keepout.tcl`` adds an M5 routing obstruction from each macro's pin edge
 0.1 um inwards, running 0.1 um past the first and last pin. No via can then land on a pin,
 so the router runs each pin out on M4 along its own track and goes up outside the macro,
