@@ -18,16 +18,20 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The register files' pins sit 24 nm from their own M4 supply stripes, so a via dropped on a
+# pin breaks the M4 spacing rules. An M5 keep-out over each pin column makes the router leave
+# the pins on M4 (implementation document, section Macros).
+export PRE_GLOBAL_ROUTE_TCL = $(TBS_SYN_DIR)macro_pin_keepout.tcl
+
 # Corners: sign-off at the slow corner, hold also at the fast one
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-# A wider macro halo (8 um beside the pin edges) and, for the accumulator, a core at 12% were
-# tried against the router faults at the register files' pins and did not clear them (see the
-# implementation document, section Macros), so every unit keeps the same floorplan settings.
+# Floorplan, the same for every unit
+# A wider macro halo (8 um beside the pin edges) and, for the accumulator, a core at 12% did
+# not clear the router faults at the register files' pins. The pin-column keep-out above did.
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
