@@ -5,11 +5,13 @@
 // 11:10. Every capture is one code with a one-beat payload, so a record is a single payload
 // burst and a three-beat header burst. Free variables are shaped into legal traffic (captures,
 // first-path results, a consumer that never passes the producer, AW and W backpressure, and
-// B responses in any order, latency and code), so there are no assumptions.
+// B responses in any order, latency and code), so there are no assumptions. SLOT_RULES low
+// leaves only the producer's rules, which close by induction on their own.
 module tbs_readout_publication_formal
   import tbs_pkg::*;
 #(
-    parameter bit BACKPRESSURE = 1'b1
+    parameter bit BACKPRESSURE = 1'b1,
+    parameter bit SLOT_RULES   = 1'b1
 ) (
     input logic                clk,
     // Free variables
@@ -337,18 +339,21 @@ module tbs_readout_publication_formal
     if (rst_n && !ring_init) begin
       // The producer moves past a slot only once every burst of it has its B response and
       // its header came back OKAY
-      if (published) begin
+      if (SLOT_RULES && published) begin
         assert (slot_open_q[published_slot] == '0);
         assert (header_ok_q[published_slot]);
       end
       // A header is issued only after every earlier burst of its record has its B response
-      if (aw_fire && aw_header) begin
+      if (SLOT_RULES && aw_fire && aw_header) begin
         assert (slot_open_q[aw_slot] == '0);
       end
       // Nothing is written into a slot that software owns
-      if (aw_fire) begin
+      if (SLOT_RULES && aw_fire) begin
         assert (!aw_in_owned_slot);
       end
+      // Ring size as loaded by RING_INIT, which makes the producer's rules inductive. It is a
+      // harness-only invariant on a tracker register, so the checker has no copy of it.
+      assert (u_readout.u_tracker.count_q == 16'(SLOTS_IN_RING));
       // One slot per publication, in ring order
       assert (producer[15:2] == '0);
       assert (producer[1:0] == (published ? producer_q + 2'd1 : producer_q));
