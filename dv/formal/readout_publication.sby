@@ -1,8 +1,8 @@
-# Producer rules unbounded, slot rules bounded to 34 cycles, which hold one whole record
+# Producer rules unbounded, slot rules bounded to 36 cycles, which hold two whole records
 #
 # producer: one slot per publication in ring order, by k-induction at depth 4, with the ring
 # size as the one auxiliary invariant.
-# bmc: every assertion of the harness holds in every run of 34 cycles from reset, with free
+# bmc: every assertion of the harness holds in every run of 36 cycles from reset, with free
 # captures and first-path results, free AW and W backpressure, and free B order, latency and
 # response codes.
 # cover: a second publication and a stub published after a good record at step 35, a ring halt
@@ -15,15 +15,15 @@
 # bursts outstanding and the ring wrapping past its last slot (readout tests
 # slow_responses_wrap_ids, ring_full_discards and ring_wraps_address_space).
 #
-# The second record is published at step 35 at the earliest, so 34 cycles hold the first record
-# whole and the second up to its last B response. Each bmc step past 29 takes over half as long
-# again as the one before (the solver stood at 75, 137 and 236 seconds after steps 29, 30 and
-# 31), and a 36-cycle run had spent four minutes on step 32 when it was stopped. The slot rules did not close without a bound. PDR on a
-# cone with the W channel and the first-path answers cut free gave no answer in 17 minutes, nor
-# did interpolation in ten, and k-induction at depth 12 fails its step from a state where the
-# harness's bus shadow and the tracker disagree (a slot is published whose header has no OKAY
-# response in the shadow). Closing it needs invariants that tie every open burst to its entry,
-# its place in the done and AW queues and its ID.
+# The second record is published at step 35 at the earliest, so 36 cycles are the least that
+# hold both records whole. The bound is costly: the last four steps take about 1, 3, 5 and 8
+# minutes of solver time, and 34 cycles took 9.5 minutes against 20 for 36 on the loaded
+# machine. The slot rules did not close without a bound. PDR on a cone with the W channel and
+# the first-path answers cut free gave no answer in 17 minutes, nor did interpolation in ten,
+# and k-induction at depth 12 fails its step from a state where the harness's bus shadow and the
+# tracker disagree (a slot is published whose header has no OKAY response in the shadow).
+# Closing them needs invariants that tie every open burst to its entry, its place in the done
+# and AW queues and its ID.
 #
 # The cover task runs without AW and W backpressure, which only removes stalls. The producer and
 # cover tasks map the model to single bits and keep only the cone of the properties, because
@@ -38,7 +38,7 @@ cover
 producer: mode prove
 producer: depth 4
 bmc: mode bmc
-bmc: depth 34
+bmc: depth 36
 cover: mode cover
 cover: depth 38
 
