@@ -783,12 +783,16 @@ behind each depth are described in ``dv/formal/README.rst``.
      - bounded, 16 cycles
      - ``expected_chips_leave_a``
    * - ``readout_publication``
+     - the producer index moves one slot per publication, in ring order
+     - unbounded (k-induction at 4)
+     - ``producer_steps_a``
+   * -
      - the producer index passes a record only after every B response of it and of all
        earlier records, headers only after their payload responses, no write into a slot
-       that software owns, with two records
-     - bounded, 34 cycles
+       that software owns, with two records in flight
+     - bounded, 36 cycles
      - ``publish_after_responses_a``, ``header_after_payload_a``,
-       ``no_write_to_owned_slot_a``, ``producer_steps_a``
+       ``no_write_to_owned_slot_a``
 
 The PDR task of the elastic-buffer proof passed in 9.4 minutes on the buffer as it was before
 its admission stage was added for timing. On the buffer with that stage, its bounded and cover
@@ -799,12 +803,19 @@ Two proofs are bounded, each after two attempts at an unbounded one. The elastic
 chip departure bound took PDR past 40 minutes without an answer, and k-induction at depth 24
 gave none in 20 minutes, so it is checked for 16 cycles from reset.
 In that depth the buffer fills in three cycles and every chip that enters in the first seven
-cycles is followed to its departure. The readout proof did not converge under PDR in 45
-minutes, and k-induction at depth 20 passed its base case but did not finish the induction
-step in 15 minutes. Its 34 cycles hold two whole records, every order in which their bursts and B
-responses can finish, and either record failing its payload or its header. Later records meet
-in the same ways with the pointers, IDs and slots shifted, and the ID and ring wrap-around are
-left to the readout tests.
+cycles is followed to its departure. The readout's slot rules did not converge under PDR in
+45 minutes on the whole harness, nor in 17 minutes on a cone with the W channel and the
+first-path answers cut free, and k-induction fails its step from states where the harness's
+view of the bus and the tracker disagree. Closing them needs invariants that tie every open
+burst to its entry, its place in the queues and its ID. The 36 cycles are the least that hold
+two whole records, since the second is published at step 35 at the earliest. They cover every
+order in which the two records' bursts and B responses can finish, and either record failing
+its payload or its header. The bounded task took 20 minutes on a loaded machine, and its last
+four steps took about 1, 3, 5 and 8 minutes, so a deeper bound is out of reach. Later records
+meet in the same ways with the pointers, IDs and slots shifted, and the ID and ring wrap-around
+are left to the readout tests. The producer's own rules need only the ring size as an extra
+invariant and are proven without a bound. The cover task reaches a second publication, a
+bus-error stub published after a good record and a ring halt.
 
 Two timing arguments are asserted in simulation only. The readout takes the next 4 KB page
 from a register formed a cycle earlier, which is safe because a payload's page crossings are
