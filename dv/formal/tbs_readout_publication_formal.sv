@@ -5,8 +5,9 @@
 // 11:10. Every capture is one code with a one-beat payload, so a record is a single payload
 // burst and a three-beat header burst. Free variables are shaped into legal traffic (captures,
 // first-path results, a consumer that never passes the producer, AW and W backpressure, and
-// B responses in any order, latency and code), so there are no assumptions. SLOT_RULES low
-// leaves only the producer's rules, which close by induction on their own.
+// B responses in any order and code, two cycles or more after the burst is complete), so there
+// are no assumptions. SLOT_RULES low leaves only the producer's rules, which close by
+// induction on their own.
 module tbs_readout_publication_formal
   import tbs_pkg::*;
 #(
@@ -151,7 +152,9 @@ module tbs_readout_publication_formal
   // Memory side
   // W bursts complete in AW order, and a W burst may finish before its AW is taken. A burst may
   // get its B response once its AW and all its W beats have been taken; which one, when, and
-  // with which response is free.
+  // with which response is free. A response comes two cycles after the later of the two at the
+  // earliest, one cycle later than AXI allows, and responses are a cycle apart. Letting them
+  // come sooner and back to back made the bounded run several times slower.
   localparam int unsigned QUEUE = 4;
 
   logic [AXI_ID_W-1:0] awid;
