@@ -19,6 +19,7 @@ COMMON_CONFIGS := \
   tbs_ram_1r1w:-GWIDTH=100,-GDEPTH=200 \
   tbs_fifo:-GWIDTH=128,-GDEPTH=64 \
   tbs_fifo:-GWIDTH=8,-GDEPTH=6 \
+  tbs_fifo:-GWIDTH=66,-GDEPTH=8,-GSLICES=4 \
   tbs_sync:-GWIDTH=4 \
   tbs_reset_sync:
 

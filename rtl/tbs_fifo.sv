@@ -8,6 +8,7 @@
 module tbs_fifo #(
     parameter  int unsigned WIDTH   = 32,
     parameter  int unsigned DEPTH   = 16,
+    parameter  int unsigned SLICES  = 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -31,7 +32,7 @@ module tbs_fifo #(
   logic [ADDR_W-1:0] read_addr_q;
   logic [COUNT_W-1:0] stored_q;
   logic [COUNT_W-1:0] count_q;
-  logic read_pending_q;
+  logic read_pending;
   logic active_q;
 
   logic head_valid_q;
@@ -46,12 +47,6 @@ module tbs_fifo #(
   logic ram_read;
   logic [WIDTH-1:0] ram_read_data;
 
-  logic arrive_valid;
-  logic [WIDTH-1:0] arrive_data;
-  logic head_load;
-  logic skid_load;
-  logic [WIDTH-1:0] head_next;
-
   // Handshakes
   assign push_ready = active_q && (count_q < COUNT_W'(DEPTH));
   assign push_fire = push_valid && push_ready;
@@ -65,7 +60,7 @@ module tbs_fifo #(
   // credit for a pop in that later cycle, so the stage can never overflow. The pop of this
   // cycle does count, which puts pop_ready one gate ahead of the RAM's read enable and keeps
   // a two-entry stage enough for full rate.
-  assign stage_used = {1'b0, head_valid_q} + {1'b0, skid_valid_q} + {1'b0, read_pending_q}
+  assign stage_used = {1'b0, head_valid_q} + {1'b0, skid_valid_q} + {1'b0, read_pending}
       - {1'b0, pop_fire};
   assign stage_room_after_pop = (stage_used <= 2'd1);
   assign ram_read = (stored_q != '0) && stage_room_after_pop;
@@ -120,13 +115,22 @@ module tbs_fifo #(
     end
   end
 
+  // Each data slice of the output stage steers by a copy of the read flag of its own, and the
+  // first copy also serves the control. Synthesis must keep the copies apart, or one flag drives
+  // every data bit again.
+  localparam int unsigned SLICE_W = (WIDTH + SLICES - 1) / SLICES;
+
+  (* keep *) logic [SLICES-1:0] read_pending_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_pending_q <= 1'b0;
+      read_pending_q <= '0;
     end else begin
-      read_pending_q <= ram_read;
+      read_pending_q <= {SLICES{ram_read}};
     end
   end
+
+  assign read_pending = read_pending_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,40 +145,56 @@ module tbs_fifo #(
   // A bypass may land together with the last RAM word, because sending it through the RAM
   // would leave the stage empty for a cycle. The stage room check keeps the total at two.
   logic [1:0] kept_count;
-  logic [WIDTH-1:0] kept_first;
-  logic [WIDTH-1:0] arrive_second;
   logic [1:0] stage_count;
 
-  assign kept_count = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, pop_fire};
-  assign kept_first = pop_fire ? skid_data_q : head_data_q;
-  assign arrive_valid = read_pending_q || bypass;
-  assign arrive_data = read_pending_q ? ram_read_data : push_data;
-  assign arrive_second = push_data;
-  assign stage_count = kept_count + {1'b0, read_pending_q} + {1'b0, bypass};
-
-  assign head_load = pop_fire || (!head_valid_q && arrive_valid);
-  assign head_next = (kept_count != 2'd0) ? kept_first : arrive_data;
-  assign skid_load = (pop_fire || arrive_valid) && (kept_count != 2'd2);
+  assign kept_count  = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, pop_fire};
+  assign stage_count = kept_count + {1'b0, read_pending} + {1'b0, bypass};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
-    end else if (pop_fire || arrive_valid) begin
+    end else if (pop_fire || read_pending || bypass) begin
       head_valid_q <= (stage_count != 2'd0);
       skid_valid_q <= (stage_count == 2'd2);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (head_load) begin
-      head_data_q <= head_next;
-    end
-  end
+  // The pop, too, gets a copy with gates of its own in every slice.
+  (* dont_touch *)
+  logic [SLICES-1:0] pop_copy;
 
-  always_ff @(posedge clk) begin
-    if (skid_load) begin
-      skid_data_q <= (kept_count == 2'd0) ? arrive_second : arrive_data;
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    localparam int unsigned LOW = slice * SLICE_W;
+    localparam int unsigned HIGH = (LOW + SLICE_W < WIDTH) ? LOW + SLICE_W : WIDTH;
+
+    logic [         1:0] slice_kept_count;
+    logic                arrive_valid;
+    logic [HIGH-LOW-1:0] arrive_data;
+    logic [HIGH-LOW-1:0] arrive_second;
+    logic [HIGH-LOW-1:0] kept_first;
+    logic                head_load;
+    logic                skid_load;
+
+    assign pop_copy[slice] = head_valid_q && pop_ready;
+    assign slice_kept_count = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, pop_copy[slice]};
+    assign arrive_valid = read_pending_q[slice] || bypass;
+    assign arrive_data = read_pending_q[slice] ? ram_read_data[HIGH-1:LOW] : push_data[HIGH-1:LOW];
+    assign arrive_second = push_data[HIGH-1:LOW];
+    assign kept_first = pop_copy[slice] ? skid_data_q[HIGH-1:LOW] : head_data_q[HIGH-1:LOW];
+    assign head_load = pop_copy[slice] || (!head_valid_q && arrive_valid);
+    assign skid_load = (pop_copy[slice] || arrive_valid) && (slice_kept_count != 2'd2);
+
+    always_ff @(posedge clk) begin
+      if (head_load) begin
+        head_data_q[HIGH-1:LOW] <= (slice_kept_count != 2'd0) ? kept_first : arrive_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (skid_load) begin
+        skid_data_q[HIGH-1:LOW] <= (slice_kept_count == 2'd0) ? arrive_second : arrive_data;
+      end
     end
   end
 
