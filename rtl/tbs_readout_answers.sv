@@ -37,6 +37,7 @@ module tbs_readout_answers
   localparam int unsigned HELD_W = $clog2(WAITING + 1);
   localparam int unsigned CODE_ENTRIES = WAITING * SLOTS;
   localparam int unsigned RESULTS = 8;
+  localparam int unsigned RESULT_SLICES = 4;
   localparam int unsigned SKIP_W = 12;
 
   logic [WAIT_W:0] wait_ptr;
@@ -130,9 +131,11 @@ module tbs_readout_answers
   logic result_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The result is wide and its pop comes late, so the output stage steers in four slices.
   tbs_fifo #(
-      .WIDTH($bits(toa_result_t)),
-      .DEPTH(RESULTS)
+      .WIDTH ($bits(toa_result_t)),
+      .DEPTH (RESULTS),
+      .SLICES(RESULT_SLICES)
   ) u_results (
       .clk       (clk),
       .rst_n     (rst_n),

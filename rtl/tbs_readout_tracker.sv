@@ -243,7 +243,6 @@ module tbs_readout_tracker
       aw_left_q <= '0;
       aw_room_q <= '0;
       aw_len_q <= '0;
-      aw_ptr_q <= '0;
     end else if (aw_load) begin
       aw_loaded_q <= 1'b1;
       aw_addr_q <= {aw_slot_addr[AXI_ADDR_W-1:PAGE_LOW_W], aw_load_low[PAGE_LOW_W-1:0]};
@@ -266,9 +265,17 @@ module tbs_readout_tracker
       aw_left_q <= aw_left_next;
       aw_room_q <= aw_room_next;
       aw_len_q  <= burst_length(aw_room_next, aw_left_next, BURST_LEN_W'(MAX_BURST));
-      if (payload_last) begin
-        aw_ptr_q <= aw_ptr_q + 1'b1;
-      end
+    end
+  end
+
+  // The record pointer moves on its own enable, out of the load's priority chain, because the
+  // load's entry lookup is too slow to gate it. A payload burst issues only while the record
+  // is loaded and sized, never together with a load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ptr_q <= '0;
+    end else if (payload_issue && payload_last) begin
+      aw_ptr_q <= aw_ptr_q + 1'b1;
     end
   end
 
@@ -388,6 +395,8 @@ module tbs_readout_tracker
   // at most six beats crosses a page once at most, and never in the cycle after its sizing.
   logic hdr_active_q;
   logic hdr_sized_q;
+  // A copy of hdr_sized_q steers the wide burst plan, so the issue logic keeps a light flag
+  (* keep *) logic hdr_sized_plan_q;
   logic [AXI_ADDR_W-1:0] hdr_addr_q;
   logic [PAGE_W-1:0] hdr_page_next_q;
   logic [PAGE_LOW_W:0] hdr_step_low;
@@ -423,6 +432,7 @@ module tbs_readout_tracker
     if (!rst_n) begin
       hdr_active_q <= 1'b0;
       hdr_sized_q <= 1'b0;
+      hdr_sized_plan_q <= 1'b0;
       hdr_addr_q <= '0;
       hdr_left_q <= '0;
       hdr_offset_q <= '0;
@@ -440,6 +450,7 @@ module tbs_readout_tracker
       hdr_ptr_q <= hdr_ptr_q + 1'b1;
     end else if (hdr_active_q && !hdr_sized_q) begin
       hdr_sized_q <= 1'b1;
+      hdr_sized_plan_q <= 1'b1;
       hdr_room_q <= hdr_room_first;
       hdr_len_q <= burst_length(
           hdr_room_first, RECORD_BEATS_W'(hdr_left_q), BURST_LEN_W'(MAX_BURST)
@@ -447,6 +458,7 @@ module tbs_readout_tracker
     end else if (header_issue) begin
       hdr_active_q <= !header_last;
       hdr_sized_q <= !header_last;
+      hdr_sized_plan_q <= !header_last;
       hdr_addr_q[PAGE_LOW_W-1:0] <= hdr_step_low[PAGE_LOW_W-1:0];
       if (hdr_step_low[PAGE_LOW_W]) begin
         hdr_addr_q[AXI_ADDR_W-1:PAGE_LOW_W] <= hdr_page_next_q;
@@ -502,7 +514,7 @@ module tbs_readout_tracker
   assign tracker_writer_burst_valid = plan_valid;
 
   always_comb begin
-    if (hdr_sized_q) begin
+    if (hdr_sized_plan_q) begin
       plan_entry.addr = hdr_addr_q;
       plan_entry.len = hdr_len_q;
       plan_entry.header = 1'b1;
