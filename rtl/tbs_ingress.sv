@@ -39,6 +39,8 @@ module tbs_ingress
   localparam int unsigned POWER_LOW_W = 20;
   localparam int unsigned POWER_HIGH_W = POWER_W - POWER_LOW_W;
   localparam int unsigned WINDOW_W = 32;
+  localparam int unsigned WINDOW_LOW_W = WINDOW_W / 2;
+  localparam int unsigned WINDOW_HIGH_W = WINDOW_W - WINDOW_LOW_W;
   localparam int unsigned WINDOW_LOG2_W = $bits(control_run_cfg.stat_log2_window);
   localparam int unsigned DC_SHIFT_W = $bits(control_run_cfg.dc_shift);
   localparam int unsigned CLIP_TOTAL_W = 32;
@@ -399,9 +401,14 @@ module tbs_ingress
   // cycle adds less than 2^18, so no carry follows a clear or another carry in the next cycle.
   // The window setting is registered before it is compared, because a restart reaches every
   // statistics flop, so a change takes effect a cycle after it reaches the port.
+  // The window count is split in halves, and the low half's carry reaches the high half a cycle
+  // late. The end compare never sees the high half stale, because a carry is pending only while
+  // the low half is zero, and a window of 2^17 or more ends with the low half all ones.
   logic [WINDOW_LOG2_W-1:0] window_setting_q;
   logic [WINDOW_LOG2_W-1:0] window_log2_q;
-  logic [     WINDOW_W-1:0] window_count_q;
+  logic [ WINDOW_LOW_W-1:0] window_low_q;
+  logic [WINDOW_HIGH_W-1:0] window_high_q;
+  logic                     window_carry_q;
   logic [     WINDOW_W-1:0] window_last_q;
   logic                     window_restart;
   logic                     window_end;
@@ -418,7 +425,7 @@ module tbs_ingress
   logic [        ADC_W-1:0] peak_snap_q;
 
   assign window_restart = window_log2_q != window_setting_q;
-  assign window_end = stat_valid_s2 && (window_count_q == window_last_q);
+  assign window_end = stat_valid_s2 && ({window_high_q, window_low_q} == window_last_q);
   assign power_low_sum = {1'b0, power_acc_q[POWER_LOW_W-1:0]} + (POWER_LOW_W + 1)'(cycle_power_s2);
   assign power_carry = power_low_sum[POWER_LOW_W];
   assign power_saturate = power_carry && power_high_full_q;
@@ -437,7 +444,9 @@ module tbs_ingress
     if (!rst_n) begin
       window_log2_q  <= '0;
       window_last_q  <= '0;
-      window_count_q <= '0;
+      window_low_q   <= '0;
+      window_high_q  <= '0;
+      window_carry_q <= 1'b0;
       power_acc_q    <= '0;
       peak_acc_q     <= '0;
       power_snap_q   <= '0;
@@ -445,19 +454,29 @@ module tbs_ingress
     end else if (window_restart) begin
       window_log2_q  <= window_setting_q;
       window_last_q  <= ~({WINDOW_W{1'b1}} << window_setting_q);
-      window_count_q <= '0;
+      window_low_q   <= '0;
+      window_high_q  <= '0;
+      window_carry_q <= 1'b0;
       power_acc_q    <= '0;
       peak_acc_q     <= '0;
     end else if (window_end) begin
-      window_count_q <= '0;
+      window_low_q   <= '0;
+      window_high_q  <= '0;
+      window_carry_q <= 1'b0;
       power_acc_q    <= '0;
       peak_acc_q     <= '0;
       power_snap_q   <= power_next;
       peak_snap_q    <= peak_next;
-    end else if (stat_valid_s2) begin
-      window_count_q <= window_count_q + 1'b1;
-      power_acc_q    <= power_next;
-      peak_acc_q     <= peak_next;
+    end else begin
+      window_carry_q <= stat_valid_s2 && (&window_low_q);
+      if (window_carry_q) begin
+        window_high_q <= window_high_q + 1'b1;
+      end
+      if (stat_valid_s2) begin
+        window_low_q <= window_low_q + 1'b1;
+        power_acc_q  <= power_next;
+        peak_acc_q   <= peak_next;
+      end
     end
   end
 
