@@ -8,7 +8,7 @@ control_time of the cycle its samples were at the port and leaves exactly LATENC
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from front_bench import TYPES, beat_value, reset, signed, start_clock, value
 from tbs_model.frontend import ingress as model_ingress
@@ -390,6 +390,59 @@ async def test_statistics_windows(dut):
             await bench.cycle(bench.rng.random() < 0.7, bench.random_word())
     await bench.idle(LATENCY + 6)
     assert bench.snapshots_seen > 100, f"only {bench.snapshots_seen} snapshots checked"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_statistics_long_windows(dut):
+    """Two 2^17-cycle windows, each of one constant word, so that the window count carries out of
+    its low 16 bits. A window one valid cycle long or short would take a word of the other
+    window, and its power would show it. The first window has gaps after its 65,535th and
+    65,536th valid cycles, where the low half is all ones and where its carry is on the way, and
+    the second window has none."""
+    log2 = 17
+    bench = IngressBench(dut, 18, default_config(stat_log2_window=log2))
+    await bench.start()
+
+    def stats():
+        return TYPES.unpack("ingress_stats_t", value(dut.ingress_control_stats))
+
+    async def drive(valid, data, cycles):
+        dut.adc_valid.value = int(valid)
+        dut.adc_data.value = data
+        await ClockCycles(dut.clk, cycles, rising=False)
+
+    words = [pack_rails([37, -90, 5, 127, -128, 64, -1, 100]),
+             pack_rails([-17, 3, 88, -45, 12, -120, 77, 9])]
+    expected = []
+    for word in words:
+        samples = rail_values(word)
+        expected.append({"power": (1 << log2) * sum(i * i + q * q for i, q in samples),
+                         "peak": max(max(abs(i), abs(q)) for i, q in samples)})
+    assert expected[0]["power"] != expected[1]["power"]
+
+    # Window 1: 2^17 valid cycles of the first word, in runs with gaps between them
+    half = 1 << 16
+    runs = [1000, half - 1 - 1000, 1, half - 5000, 4999]
+    assert sum(runs) == (1 << log2) - 1
+    for index, run in enumerate(runs):
+        await drive(True, words[0], run)
+        await drive(False, words[1], 1 + index)
+    assert stats()["power"] == 0, "the first window ended before its 2^17th valid cycle"
+    await drive(True, words[0], 1)
+    await drive(False, words[1], 8)
+    snapshot = stats()
+    assert (snapshot["power"], snapshot["peak"]) == (expected[0]["power"], expected[0]["peak"]), (
+        f"first window: power {snapshot['power']}, peak {snapshot['peak']}, expected {expected[0]}")
+
+    # Window 2: 2^17 valid cycles of the second word without a gap
+    await drive(True, words[1], (1 << log2) - 1)
+    await drive(False, words[0], 8)
+    assert stats()["power"] == expected[0]["power"], "the second window ended a cycle early"
+    await drive(True, words[1], 1)
+    await drive(False, words[0], 8)
+    snapshot = stats()
+    assert (snapshot["power"], snapshot["peak"]) == (expected[1]["power"], expected[1]["peak"]), (
+        f"second window: power {snapshot['power']}, peak {snapshot['peak']}, expected {expected[1]}")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
