@@ -41,6 +41,10 @@ module tbs_ingress
   localparam int unsigned WINDOW_W = 32;
   localparam int unsigned WINDOW_LOW_W = WINDOW_W / 2;
   localparam int unsigned WINDOW_HIGH_W = WINDOW_W - WINDOW_LOW_W;
+  localparam int unsigned WINDOW_GROUPS = 3;
+  localparam int unsigned WINDOW_GROUP_COUNT = 0;
+  localparam int unsigned WINDOW_GROUP_POWER = 1;
+  localparam int unsigned WINDOW_GROUP_PEAK = 2;
   localparam int unsigned WINDOW_LOG2_W = $bits(control_run_cfg.stat_log2_window);
   localparam int unsigned DC_SHIFT_W = $bits(control_run_cfg.dc_shift);
   localparam int unsigned CLIP_TOTAL_W = 32;
@@ -399,8 +403,9 @@ module tbs_ingress
   // The power sum adds in its low 20 bits only. The high part's increment and its all-ones test
   // are taken from the sum into flops every cycle. They are a cycle old, which is safe because a
   // cycle adds less than 2^18, so no carry follows a clear or another carry in the next cycle.
-  // The window setting is registered before it is compared, because a restart reaches every
-  // statistics flop, so a change takes effect a cycle after it reaches the port.
+  // A change takes effect a cycle after it reaches the port. The restart is decided a cycle
+  // ahead from the port and the next stored length, into a flop per register group, because it
+  // reaches every statistics flop. The window end, too, gets gates of its own in every group.
   // The window count is split in halves, and the low half's carry reaches the high half a cycle
   // late. The end compare never sees the high half stale, because a carry is pending only while
   // the low half is zero, and a window of 2^17 or more ends with the low half all ones.
@@ -410,8 +415,11 @@ module tbs_ingress
   logic [WINDOW_HIGH_W-1:0] window_high_q;
   logic                     window_carry_q;
   logic [     WINDOW_W-1:0] window_last_q;
-  logic                     window_restart;
-  logic                     window_end;
+  logic [WINDOW_LOG2_W-1:0] window_log2_next;
+  logic                     window_at_last;
+  (* keep *)logic [WINDOW_GROUPS-1:0] window_restart_q;
+  (* dont_touch *)
+  logic [WINDOW_GROUPS-1:0] window_end;
   logic [    POWER_LOW_W:0] power_low_sum;
   logic                     power_carry;
   logic                     power_saturate;
@@ -424,8 +432,12 @@ module tbs_ingress
   logic [        ADC_W-1:0] peak_next;
   logic [        ADC_W-1:0] peak_snap_q;
 
-  assign window_restart = window_log2_q != window_setting_q;
-  assign window_end = stat_valid_s2 && ({window_high_q, window_low_q} == window_last_q);
+  assign window_log2_next = window_restart_q[WINDOW_GROUP_COUNT] ? window_setting_q : window_log2_q;
+  assign window_at_last = ({window_high_q, window_low_q} == window_last_q);
+
+  for (genvar group = 0; group < WINDOW_GROUPS; group++) begin : g_window_end
+    assign window_end[group] = stat_valid_s2 && window_at_last;
+  end
   assign power_low_sum = {1'b0, power_acc_q[POWER_LOW_W-1:0]} + (POWER_LOW_W + 1)'(cycle_power_s2);
   assign power_carry = power_low_sum[POWER_LOW_W];
   assign power_saturate = power_carry && power_high_full_q;
@@ -442,31 +454,30 @@ module tbs_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      window_restart_q <= '0;
+    end else begin
+      window_restart_q <= {WINDOW_GROUPS{window_log2_next != control_run_cfg.stat_log2_window}};
+    end
+  end
+
+  // Window length and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       window_log2_q  <= '0;
       window_last_q  <= '0;
       window_low_q   <= '0;
       window_high_q  <= '0;
       window_carry_q <= 1'b0;
-      power_acc_q    <= '0;
-      peak_acc_q     <= '0;
-      power_snap_q   <= '0;
-      peak_snap_q    <= '0;
-    end else if (window_restart) begin
+    end else if (window_restart_q[WINDOW_GROUP_COUNT]) begin
       window_log2_q  <= window_setting_q;
       window_last_q  <= ~({WINDOW_W{1'b1}} << window_setting_q);
       window_low_q   <= '0;
       window_high_q  <= '0;
       window_carry_q <= 1'b0;
-      power_acc_q    <= '0;
-      peak_acc_q     <= '0;
-    end else if (window_end) begin
+    end else if (window_end[WINDOW_GROUP_COUNT]) begin
       window_low_q   <= '0;
       window_high_q  <= '0;
       window_carry_q <= 1'b0;
-      power_acc_q    <= '0;
-      peak_acc_q     <= '0;
-      power_snap_q   <= power_next;
-      peak_snap_q    <= peak_next;
     end else begin
       window_carry_q <= stat_valid_s2 && (&window_low_q);
       if (window_carry_q) begin
@@ -474,9 +485,37 @@ module tbs_ingress
       end
       if (stat_valid_s2) begin
         window_low_q <= window_low_q + 1'b1;
-        power_acc_q  <= power_next;
-        peak_acc_q   <= peak_next;
       end
+    end
+  end
+
+  // Power sum and snapshot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_acc_q  <= '0;
+      power_snap_q <= '0;
+    end else if (window_restart_q[WINDOW_GROUP_POWER]) begin
+      power_acc_q <= '0;
+    end else if (window_end[WINDOW_GROUP_POWER]) begin
+      power_acc_q  <= '0;
+      power_snap_q <= power_next;
+    end else if (stat_valid_s2) begin
+      power_acc_q <= power_next;
+    end
+  end
+
+  // Peak and snapshot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_acc_q  <= '0;
+      peak_snap_q <= '0;
+    end else if (window_restart_q[WINDOW_GROUP_PEAK]) begin
+      peak_acc_q <= '0;
+    end else if (window_end[WINDOW_GROUP_PEAK]) begin
+      peak_acc_q  <= '0;
+      peak_snap_q <= peak_next;
+    end else if (stat_valid_s2) begin
+      peak_acc_q <= peak_next;
     end
   end
 
