@@ -762,7 +762,8 @@ behind each depth are described in ``dv/formal/README.rst``.
      - depth
      - checker assertions
    * - ``tbs_fifo``
-     - count, bound and order of a four-word FIFO
+     - count, bound and order of a four-word FIFO, with its output stage whole and in two
+       slices
      - unbounded (PDR)
      - ``count_follows_handshakes_a``, ``count_bounded_a``, ``empty_not_valid_a``
    * - ``accumulator_ownership``

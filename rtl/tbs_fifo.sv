@@ -120,6 +120,10 @@ module tbs_fifo #(
   // every data bit again.
   localparam int unsigned SLICE_W = (WIDTH + SLICES - 1) / SLICES;
 
+  if (SLICES == 0 || (SLICES - 1) * SLICE_W >= WIDTH) begin : g_bad_slices
+    $error("tbs_fifo: SLICES must leave every slice at least one bit");
+  end
+
   (* keep *) logic [SLICES-1:0] read_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,7 +1,8 @@
 // Formal harness of tbs_fifo: a reference queue, and nothing lost, duplicated or reordered
 module tbs_fifo_formal #(
-    parameter int unsigned WIDTH = 4,
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH  = 4,
+    parameter int unsigned DEPTH  = 4,
+    parameter int unsigned SLICES = 1
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -24,8 +25,9 @@ module tbs_fifo_formal #(
   logic               started_q = 1'b0;
 
   tbs_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .SLICES(SLICES)
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
