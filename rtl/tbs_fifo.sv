@@ -32,7 +32,7 @@ module tbs_fifo #(
   logic [ADDR_W-1:0] read_addr_q;
   logic [COUNT_W-1:0] stored_q;
   logic [COUNT_W-1:0] count_q;
-  logic read_pending;
+  logic read_pending_q;
   logic active_q;
 
   logic head_valid_q;
@@ -60,7 +60,7 @@ module tbs_fifo #(
   // credit for a pop in that later cycle, so the stage can never overflow. The pop of this
   // cycle does count, which puts pop_ready one gate ahead of the RAM's read enable and keeps
   // a two-entry stage enough for full rate.
-  assign stage_used = {1'b0, head_valid_q} + {1'b0, skid_valid_q} + {1'b0, read_pending}
+  assign stage_used = {1'b0, head_valid_q} + {1'b0, skid_valid_q} + {1'b0, read_pending_q}
       - {1'b0, pop_fire};
   assign stage_room_after_pop = (stage_used <= 2'd1);
   assign ram_read = (stored_q != '0) && stage_room_after_pop;
@@ -115,26 +115,13 @@ module tbs_fifo #(
     end
   end
 
-  // Each data slice of the output stage steers by a copy of the read flag of its own, and the
-  // first copy also serves the control. Synthesis must keep the copies apart, or one flag drives
-  // every data bit again.
-  localparam int unsigned SLICE_W = (WIDTH + SLICES - 1) / SLICES;
-
-  if (SLICES == 0 || (SLICES - 1) * SLICE_W >= WIDTH) begin : g_bad_slices
-    $error("tbs_fifo: SLICES must leave every slice at least one bit");
-  end
-
-  (* keep *) logic [SLICES-1:0] read_pending_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_pending_q <= '0;
+      read_pending_q <= 1'b0;
     end else begin
-      read_pending_q <= {SLICES{ram_read}};
+      read_pending_q <= ram_read;
     end
   end
-
-  assign read_pending = read_pending_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,27 +139,60 @@ module tbs_fifo #(
   logic [1:0] stage_count;
 
   assign kept_count  = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, pop_fire};
-  assign stage_count = kept_count + {1'b0, read_pending} + {1'b0, bypass};
+  assign stage_count = kept_count + {1'b0, read_pending_q} + {1'b0, bypass};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
-    end else if (pop_fire || read_pending || bypass) begin
+    end else if (pop_fire || read_pending_q || bypass) begin
       head_valid_q <= (stage_count != 2'd0);
       skid_valid_q <= (stage_count == 2'd2);
     end
   end
 
-  // The pop, too, gets a copy with gates of its own in every slice.
-  (* dont_touch *)
-  logic [SLICES-1:0] pop_copy;
+  // Slice steering
+  // With more than one slice, each data slice steers by a kept copy of the read flag and a pop
+  // with gates of its own. Synthesis must keep the copies apart, or one flag drives every data
+  // bit again. A single slice uses the flag and pop of the control.
+  localparam int unsigned SLICE_W = (WIDTH + SLICES - 1) / SLICES;
+
+  logic [SLICES-1:0] slice_pending;
+  logic [SLICES-1:0] slice_pop;
+
+  if (SLICES == 0 || (SLICES - 1) * SLICE_W >= WIDTH) begin : g_bad_slices
+    $error("tbs_fifo: SLICES must leave every slice at least one bit");
+  end
+
+  if (SLICES == 1) begin : g_whole
+    assign slice_pending = read_pending_q;
+    assign slice_pop = pop_fire;
+  end else begin : g_sliced
+    (* keep *)logic [SLICES-1:0] read_pending_copy_q;
+    (* dont_touch *)
+    logic [SLICES-1:0] pop_copy;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_pending_copy_q <= '0;
+      end else begin
+        read_pending_copy_q <= {SLICES{ram_read}};
+      end
+    end
+
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_pop
+      assign pop_copy[slice] = head_valid_q && pop_ready;
+    end
+
+    assign slice_pending = read_pending_copy_q;
+    assign slice_pop = pop_copy;
+  end
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     localparam int unsigned LOW = slice * SLICE_W;
     localparam int unsigned HIGH = (LOW + SLICE_W < WIDTH) ? LOW + SLICE_W : WIDTH;
 
-    logic [         1:0] slice_kept_count;
+    logic [         1:0] slice_kept;
     logic                arrive_valid;
     logic [HIGH-LOW-1:0] arrive_data;
     logic [HIGH-LOW-1:0] arrive_second;
@@ -180,24 +200,23 @@ module tbs_fifo #(
     logic                head_load;
     logic                skid_load;
 
-    assign pop_copy[slice] = head_valid_q && pop_ready;
-    assign slice_kept_count = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, pop_copy[slice]};
-    assign arrive_valid = read_pending_q[slice] || bypass;
-    assign arrive_data = read_pending_q[slice] ? ram_read_data[HIGH-1:LOW] : push_data[HIGH-1:LOW];
+    assign slice_kept = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, slice_pop[slice]};
+    assign arrive_valid = slice_pending[slice] || bypass;
+    assign arrive_data = slice_pending[slice] ? ram_read_data[HIGH-1:LOW] : push_data[HIGH-1:LOW];
     assign arrive_second = push_data[HIGH-1:LOW];
-    assign kept_first = pop_copy[slice] ? skid_data_q[HIGH-1:LOW] : head_data_q[HIGH-1:LOW];
-    assign head_load = pop_copy[slice] || (!head_valid_q && arrive_valid);
-    assign skid_load = (pop_copy[slice] || arrive_valid) && (slice_kept_count != 2'd2);
+    assign kept_first = slice_pop[slice] ? skid_data_q[HIGH-1:LOW] : head_data_q[HIGH-1:LOW];
+    assign head_load = slice_pop[slice] || (!head_valid_q && arrive_valid);
+    assign skid_load = (slice_pop[slice] || arrive_valid) && (slice_kept != 2'd2);
 
     always_ff @(posedge clk) begin
       if (head_load) begin
-        head_data_q[HIGH-1:LOW] <= (slice_kept_count != 2'd0) ? kept_first : arrive_data;
+        head_data_q[HIGH-1:LOW] <= (slice_kept != 2'd0) ? kept_first : arrive_data;
       end
     end
 
     always_ff @(posedge clk) begin
       if (skid_load) begin
-        skid_data_q[HIGH-1:LOW] <= (slice_kept_count == 2'd0) ? arrive_second : arrive_data;
+        skid_data_q[HIGH-1:LOW] <= (slice_kept == 2'd0) ? arrive_second : arrive_data;
       end
     end
   end
