@@ -8,6 +8,7 @@
 module tbs_fifo #(
     parameter  int unsigned WIDTH   = 32,
     parameter  int unsigned DEPTH   = 16,
+    parameter  int unsigned SLICES  = 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -45,12 +46,6 @@ module tbs_fifo #(
   logic ram_write;
   logic ram_read;
   logic [WIDTH-1:0] ram_read_data;
-
-  logic arrive_valid;
-  logic [WIDTH-1:0] arrive_data;
-  logic head_load;
-  logic skid_load;
-  logic [WIDTH-1:0] head_next;
 
   // Handshakes
   assign push_ready = active_q && (count_q < COUNT_W'(DEPTH));
@@ -141,40 +136,88 @@ module tbs_fifo #(
   // A bypass may land together with the last RAM word, because sending it through the RAM
   // would leave the stage empty for a cycle. The stage room check keeps the total at two.
   logic [1:0] kept_count;
-  logic [WIDTH-1:0] kept_first;
-  logic [WIDTH-1:0] arrive_second;
   logic [1:0] stage_count;
 
-  assign kept_count = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, pop_fire};
-  assign kept_first = pop_fire ? skid_data_q : head_data_q;
-  assign arrive_valid = read_pending_q || bypass;
-  assign arrive_data = read_pending_q ? ram_read_data : push_data;
-  assign arrive_second = push_data;
+  assign kept_count  = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, pop_fire};
   assign stage_count = kept_count + {1'b0, read_pending_q} + {1'b0, bypass};
-
-  assign head_load = pop_fire || (!head_valid_q && arrive_valid);
-  assign head_next = (kept_count != 2'd0) ? kept_first : arrive_data;
-  assign skid_load = (pop_fire || arrive_valid) && (kept_count != 2'd2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
-    end else if (pop_fire || arrive_valid) begin
+    end else if (pop_fire || read_pending_q || bypass) begin
       head_valid_q <= (stage_count != 2'd0);
       skid_valid_q <= (stage_count == 2'd2);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (head_load) begin
-      head_data_q <= head_next;
-    end
+  // Slice steering
+  // With more than one slice, each data slice steers by a kept copy of the read flag and a pop
+  // with gates of its own. Synthesis must keep the copies apart, or one flag drives every data
+  // bit again. A single slice uses the flag and pop of the control.
+  localparam int unsigned SLICE_W = (WIDTH + SLICES - 1) / SLICES;
+
+  logic [SLICES-1:0] slice_pending;
+  logic [SLICES-1:0] slice_pop;
+
+  if (SLICES == 0 || (SLICES - 1) * SLICE_W >= WIDTH) begin : g_bad_slices
+    $error("tbs_fifo: SLICES must leave every slice at least one bit");
   end
 
-  always_ff @(posedge clk) begin
-    if (skid_load) begin
-      skid_data_q <= (kept_count == 2'd0) ? arrive_second : arrive_data;
+  if (SLICES == 1) begin : g_whole
+    assign slice_pending = read_pending_q;
+    assign slice_pop = pop_fire;
+  end else begin : g_sliced
+    (* keep *)logic [SLICES-1:0] read_pending_copy_q;
+    (* dont_touch *)
+    logic [SLICES-1:0] pop_copy;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_pending_copy_q <= '0;
+      end else begin
+        read_pending_copy_q <= {SLICES{ram_read}};
+      end
+    end
+
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_pop
+      assign pop_copy[slice] = head_valid_q && pop_ready;
+    end
+
+    assign slice_pending = read_pending_copy_q;
+    assign slice_pop = pop_copy;
+  end
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    localparam int unsigned LOW = slice * SLICE_W;
+    localparam int unsigned HIGH = (LOW + SLICE_W < WIDTH) ? LOW + SLICE_W : WIDTH;
+
+    logic [         1:0] slice_kept;
+    logic                arrive_valid;
+    logic [HIGH-LOW-1:0] arrive_data;
+    logic [HIGH-LOW-1:0] arrive_second;
+    logic [HIGH-LOW-1:0] kept_first;
+    logic                head_load;
+    logic                skid_load;
+
+    assign slice_kept = {1'b0, head_valid_q} + {1'b0, skid_valid_q} - {1'b0, slice_pop[slice]};
+    assign arrive_valid = slice_pending[slice] || bypass;
+    assign arrive_data = slice_pending[slice] ? ram_read_data[HIGH-1:LOW] : push_data[HIGH-1:LOW];
+    assign arrive_second = push_data[HIGH-1:LOW];
+    assign kept_first = slice_pop[slice] ? skid_data_q[HIGH-1:LOW] : head_data_q[HIGH-1:LOW];
+    assign head_load = slice_pop[slice] || (!head_valid_q && arrive_valid);
+    assign skid_load = (slice_pop[slice] || arrive_valid) && (slice_kept != 2'd2);
+
+    always_ff @(posedge clk) begin
+      if (head_load) begin
+        head_data_q[HIGH-1:LOW] <= (slice_kept != 2'd0) ? kept_first : arrive_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (skid_load) begin
+        skid_data_q[HIGH-1:LOW] <= (slice_kept == 2'd0) ? arrive_second : arrive_data;
+      end
     end
   end
 
