@@ -31,3 +31,13 @@ bind tbs_reset_sync tbs_reset_sync_checker u_reset_sync_checker (
     .rst_n     (rst_n),
     .rst_n_sync(rst_n_sync)
 );
+
+bind tbs_sync tbs_sync_checker #(
+    .WIDTH      (WIDTH),
+    .RESET_VALUE(RESET_VALUE)
+) u_sync_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .async_data(async_data),
+    .sync_data (sync_data)
+);
