@@ -346,10 +346,12 @@ described above.
        swapped at every code.
    * - ``top_limit_15_four_codes``, ``top_limit_31_four_codes``
      - K = 4 of m-sequences and Gold codes at N = 15 and 31, P = 8.
-   * - ``top_limit_31_memory``, ``top_limit_127_memory``, ``top_limit_1024_memory``
-     - Code-memory codes at the limit: two binary and two ternary codes at N = 31 and 127,
-       K = 4, one at the worst word alignment and one wrapping past chip 1023, and one ternary
-       code filling the memory at N = 1024.
+   * - ``top_limit_15_memory``, ``top_limit_15_one_memory``, ``top_limit_31_memory``,
+       ``top_limit_127_memory``, ``top_limit_1024_memory``
+     - Code-memory codes at the limit: two binary and two ternary codes at N = 15, 31 and 127,
+       K = 4, one at the worst word alignment and one wrapping past chip 1023 (at N = 15 every
+       code starts in the last four chips of a word), one ternary code starting on the last chip
+       of a word at N = 15, K = 1, and one ternary code filling the memory at N = 1024.
    * - ``top_firstpath_spaced``, ``top_firstpath_spaced_four_codes``
      - Single captures, each started once the previous record is in the ring, at N = 15, 31,
        63, 127 and 255 with P = 2, 3 and 8, K = 1 and K = 4 (m-sequences and Gold codes), on
@@ -668,8 +670,8 @@ Design-review findings
      - make test
    * - 8
      - ``postcorr_throughput``, ``codegen`` (``test_correlator_engines_take_three``)
-     - ``top_limit_31_two_codes``, ``top_limit_31_four_codes``, ``top_limit_31_memory``,
-       ``top_limit_127_memory``, ``top_limit_1024_memory``
+     - ``top_limit_31_two_codes``, ``top_limit_31_four_codes``, ``top_limit_15_memory``,
+       ``top_limit_31_memory``, ``top_limit_127_memory``, ``top_limit_1024_memory``
      - make test
    * - 9
      - ``compressor`` (``directed_carry_boundaries``, ``random_floats_bit_exact``)

@@ -159,6 +159,31 @@ class Limit15FourCodes(LimitTest):
         await self.limit_run(spec, 200, b_latency=B_LATENCY_FULL)
 
 
+@pyuvm.test(**watchdog(150_000))
+class Limit15Memory(LimitTest):
+    """N = 15, K = 4, P = 8, raw, four code-memory codes whose first chips sit in the last chips of
+    a word, so that every code switch reads two words, and one wrapping past chip 1023."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(29)
+        slots, values = memory_codes(rng, 15, (15, 333, 590, 1020), (False, True, True, False))
+        spec = CaptureSpec(15, slots, periods=8, memory=values,
+                           paths=[stimulus.random_paths(rng, 2, 10, 30) for _ in range(4)], noise_rms=4.0)
+        await self.limit_run(spec, 200, b_latency=B_LATENCY_FULL)
+
+
+@pyuvm.test(**watchdog(120_000))
+class Limit15OneMemory(LimitTest):
+    """N = 15, K = 1, P = 2, raw, one code-memory code starting on the last chip of a word."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(34)
+        slots, values = memory_codes(rng, 15, (31,), (True,))
+        spec = CaptureSpec(15, slots, periods=2, memory=values, paths=[stimulus.random_paths(rng, 2, 10, 30)],
+                           noise_rms=4.0)
+        await self.limit_run(spec, 120, b_latency=B_LATENCY_FULL)
+
+
 @pyuvm.test(**watchdog(120_000))
 class Limit31(LimitTest):
     """N = 31, P = 2, raw: 21 beats every 31 cycles."""
