@@ -820,6 +820,18 @@ with a clock edge before the testbench drives reset. The RAM wrapper has no rese
 checker waits instead for an edge with both enables low. Checkers join terms with boolean operators
 rather than a property-level ``and``, which Verilator checks without the ``disable iff``.
 
+The synchronizer wrapper's checker (``tbs_sync_checker``) is bound to every ``tbs_sync``, so it
+runs in the ``sync`` wrapper entry, in the control suite and in every top-level entry, where
+control passes ``trigger_in`` through it. It asserts the reset value during reset, that the
+output keeps that value for two edges after release, that an output bit only changes to a
+value its input held two or three edges earlier, and the fixed latency of two edges that
+control subtracts from the trigger's edge time. The first three hold for any synchronizer of
+two or more flops, and the last one pins ours. Its own flops count the edges since release and
+keep the input's history, so nothing rests on what ``$past`` holds from before the first
+reset. We put three wrong synchronizers in place of the wrapper, each in a copy of the RTL
+(one flop, three flops, and a reset value of zero), and the checker fired in the ``sync``
+entry for every one.
+
 Mutation testing
 ----------------
 
@@ -905,13 +917,36 @@ does not build), and of the 44 that remain, 22 are control lines by the drawing 
      - 4
      -
 
-M016 lowers the code memory's urgent read priority, so an engine that is short of chips no
-longer goes ahead of one that merely holds less than a word. That only changes which engine
-is served first, and restart latencies move by a cycle or two either way. We drove 60 random
-restarts of one, several or all memory engines beside others streaming at their top rates
-(``codegen_contention``), and no specified bound tells the mutant from the design. The same
-test shows the design itself missing the specified restart latency in that case, so it is a
-known issue. M032 changes only the reset value of a load strobe in the acquisition, and every
+M016 lowers the code memory's urgent read priority. The flag it breaks was seen high only
+while an engine held two chips or fewer of its 64, counting reads in flight, so only an engine
+that already shows valid low (restarting, or starved) is ever urgent. The fault therefore
+cannot start a starvation, and it only changes the order in which such an engine and the
+others are served. We compared the design and the mutant on the same stimulus at the unit, in
+one-off scans that are not kept in the repository, with every consumer at its top rate
+(three chips a cycle for the correlator's engines, two for the others) and a slot that starts
+anywhere in a word:
+
+* 2,688 lone restarts beside three streaming engines, with the streams first held full and then
+  released together so that their reads meet the restart, 0 to 13 cycles before it, at N from
+  16 to 1024, half of them with back-to-back control reads. Every latency was the same on both
+  (3 or 4 cycles), and no engine starved.
+* 360 restarts of every subset of the engines at N from 15 to 1024, with and without control
+  reads. The mutant's slowest engine was later than the design's in 12 cases, by one or two
+  cycles and at most 10 cycles in all, and earlier in 2. The worst latencies for groups of one
+  to four were 5, 7, 9 and 11 cycles on both.
+* 1,740 restarts of all four engines at word offsets 13 to 15, with control reads in
+  different phases. The design took up to 12 cycles and the mutant up to 11.
+* 600 restarts of all four engines on unaligned codes of 15 to 100 chips. Neither starved an
+  engine for more than one cycle.
+
+No specified bound told the two apart, and neither did the new limit runs with memory codes at
+N = 15 (``top_limit_15_memory`` and ``top_limit_15_one_memory``), which both pass. The code
+streams do differ cycle by cycle, so the mutant is not equivalent and it is not waived. It stays
+a survivor, as a known issue, until the specification states an order of service that a test
+can check. The ``codegen_contention`` entry still shows the design missing the 4-cycle bound
+for a lone restart at N = 15 (5 cycles), which the mutant misses in the same way.
+
+M032 changes only the reset value of a load strobe in the acquisition, and every
 run start reloads the strobe's targets before a dwell reads them. eqy proves each partition
 from any matched state, so it never sees the reset that makes the mutant harmless, and mcy is
 not available here. M008 and M015 are waived with the reasons in the table.
