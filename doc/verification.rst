@@ -1112,10 +1112,17 @@ to the model, and ``top_tracking_slips`` with 8 and 21 slips against the model's
 were not run on the final RTL.
 
 Every suite was also run under Verilator from a random initial state with the checkers bound,
-on the RTL from before the timing rework. At seed 11 every entry passed but the known issues
-(the unit suites before the last changes to the checkers' reset detection, the top-level
-suites after). At seed 12 the 58 top-level entries and every unit entry whose testbench was
-not changed by the rework passed but the known issues. The control, ingress, resampler and
-tracking entries there ran a reworked testbench against the older RTL, so their failures say
-nothing about either, and ``reset_sync`` fired at time zero, which its checker no longer does
-(it passes at seeds 5, 12 and 13). Seed 13 was not run. ``fifo_small`` now passes at seed 5.
+at seeds 11, 12 and 13 (``python3 dv/run_tests.py --sim verilator --seed S -j 3``, which runs
+every entry of ``make test`` and leaves out the long ones). The
+driver starts each model with ``+verilator+rand+reset+2`` and ``+verilator+seed+S``, so every
+register and input starts from a value drawn from the seed, and a 32-bit register of the
+synchronizer wrapper read before reset gave a different value at seeds 11 and 12 and the same
+value again at a repeated seed 11. A flop with an asynchronous reset starts at its reset value
+instead when the seed gives ``rst_n`` a low starting value (in the wrapper's model seeds 2, 13
+and 14 do), because the model takes that as a falling edge at time zero. At every seed all test
+cases passed except the two known issues (``codegen_contention`` and
+``firstpath_limit_every_code``), and no checker fired at time zero or before reset: 292 passed
+at seed 11 and 294 at seeds 12 and 13, with 4 skipped at each (the three long entries and a
+trace replay that only runs at the elastic buffer's formal size). Seed 11 ran before the two
+N = 15 memory-code limit entries were added, and those passed at seed 11 on their own. The
+runs used the RTL as it stood when the synchronizer checker was added.
