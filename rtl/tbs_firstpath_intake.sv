@@ -37,9 +37,9 @@ module tbs_firstpath_intake
 );
 
   localparam int unsigned WINDOW_SLOTS = SNAP_SLOTS - SNAP_AHEAD;
-  // Squares from four 9-bit parts of the ones' complement magnitude
-  localparam int unsigned PART_W = 9;
-  localparam int unsigned PARTS = 4;
+  // Squares from five 7-bit parts of the ones' complement magnitude
+  localparam int unsigned PART_W = 7;
+  localparam int unsigned PARTS = 5;
   localparam int unsigned CROSSES = PARTS * (PARTS - 1) / 2;
   localparam int unsigned ONES_W = TAP_W - 1;
   localparam int unsigned PART_PROD_W = 2 * PART_W;
@@ -138,7 +138,7 @@ module tbs_firstpath_intake
 
   // Partial squares
   // A rail x is squared as (c + s)^2 = c^2 + 2c + s, where s is its sign and c = x ^ s is its
-  // ones' complement magnitude. c is cut into four unsigned 9-bit parts, so that every product
+  // ones' complement magnitude. c is cut into five unsigned 7-bit parts, so that every product
   // is a short unsigned one.
   logic valid_s2;
   transfer_t transfer_s2;
@@ -183,7 +183,7 @@ module tbs_firstpath_intake
   end
 
   // Rail squares
-  // The cross products of one term lie side by side, part a times part b at 9(a+b)+1.
+  // Part a times part b lies at 7(a+b), and a cross product counts twice, so one place higher.
   logic valid_s3;
   transfer_t transfer_s3;
   tap_t [IN_LANES-1:0] lane_s3;
@@ -203,24 +203,17 @@ module tbs_firstpath_intake
       lane_s3 <= lane_s2;
       for (int l = 0; l < int'(IN_LANES); l++) begin
         for (int r = 0; r < 2; r++) begin
-          // The top part has 8 bits, so its square leaves the last bit clear
-          /* verilator lint_off UNUSEDSIGNAL */
-          logic [PARTS-1:0][PART_PROD_W-1:0] squares;
-          /* verilator lint_on UNUSEDSIGNAL */
-          logic [CROSSES-1:0][PART_PROD_W-1:0] crosses;
-          logic [SQUARE_W-1:0] term_squares;
-          logic [SQUARE_W-1:0] term_outer;
-          logic [SQUARE_W-1:0] term_inner;
-          logic [SQUARE_W-1:0] term_middle;
-          squares = part_square_s2[l][r];
-          crosses = part_cross_s2[l][r];
-          // Crosses in order 01, 02, 03, 12, 13, 23
-          term_squares = SQUARE_W'(squares);
-          term_outer = SQUARE_W'({crosses[5], crosses[2], crosses[0]}) << (PART_W + 1);
-          term_inner = SQUARE_W'({crosses[4], crosses[1]}) << (2 * PART_W + 1);
-          term_middle = SQUARE_W'(crosses[3]) << (3 * PART_W + 1);
-          square_s3[l][r] <= term_squares + term_outer + term_inner + term_middle
-              + SQUARE_W'(correction_s2[l][r]);
+          logic [SQUARE_W-1:0] square;
+          int pair;
+          square = SQUARE_W'(part_square_s2[l][r]) + SQUARE_W'(correction_s2[l][r]);
+          pair   = 0;
+          for (int a = 0; a < int'(PARTS); a++) begin
+            for (int b = a + 1; b < int'(PARTS); b++) begin
+              square = square + (SQUARE_W'(part_cross_s2[l][r][pair]) << (PART_W * (a + b) + 1));
+              pair++;
+            end
+          end
+          square_s3[l][r] <= square;
         end
       end
     end
