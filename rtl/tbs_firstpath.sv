@@ -86,7 +86,7 @@ module tbs_firstpath
   logic [FP_CONTEXTS-1:0][SIZE_W-1:0] context_scan_size;
   logic [FP_CONTEXTS-1:0][15:0] context_scan_factor;
   logic [FP_CONTEXTS-1:0][2*TAP_W-1:0] context_scan_noise;
-  logic [FP_CONTEXTS-1:0][POWER_W-1:0] context_scan_peak_power;
+  norm_tap_t [FP_CONTEXTS-1:0] context_scan_peak;
   other_tap_t [FP_CONTEXTS-1:0][WIN_TAPS-1:0] context_scan_residual;
   logic [FP_CONTEXTS-1:0][SNAP_IDX_W-1:0] context_scan_snapshot;
   logic [FP_CONTEXTS-1:0] scan_context_grant;
@@ -334,7 +334,7 @@ module tbs_firstpath
         .context_scan_size      (context_scan_size[c]),
         .context_scan_factor    (context_scan_factor[c]),
         .context_scan_noise     (context_scan_noise[c]),
-        .context_scan_peak_power(context_scan_peak_power[c]),
+        .context_scan_peak      (context_scan_peak[c]),
         .context_scan_residual  (context_scan_residual[c]),
         .scan_context_grant     (scan_context_grant[c]),
         .scan_context_done      (scan_context_done),
@@ -371,27 +371,27 @@ module tbs_firstpath
   );
 
   tbs_firstpath_scan u_scan (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .context_scan_valid     (context_scan_valid),
-      .context_scan_snapshot  (context_scan_snapshot),
-      .context_scan_shift     (context_scan_shift),
-      .context_scan_lane      (context_scan_lane),
-      .context_scan_window    (context_scan_window),
-      .context_scan_size      (context_scan_size),
-      .context_scan_factor    (context_scan_factor),
-      .context_scan_noise     (context_scan_noise),
-      .context_scan_peak_power(context_scan_peak_power),
-      .context_scan_residual  (context_scan_residual),
-      .engine_scan_older      (older_context_q),
-      .scan_context_grant     (scan_context_grant),
-      .snapshot_scan_slots    (snapshot_scan_slots),
-      .scan_snapshot_shift    (scan_snapshot_shift),
-      .scan_context_done      (scan_context_done),
-      .scan_context_ctx       (scan_context_ctx),
-      .scan_context_found     (scan_context_found),
-      .scan_context_dist      (scan_context_dist),
-      .scan_context_window    (scan_context_window)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .context_scan_valid   (context_scan_valid),
+      .context_scan_snapshot(context_scan_snapshot),
+      .context_scan_shift   (context_scan_shift),
+      .context_scan_lane    (context_scan_lane),
+      .context_scan_window  (context_scan_window),
+      .context_scan_size    (context_scan_size),
+      .context_scan_factor  (context_scan_factor),
+      .context_scan_noise   (context_scan_noise),
+      .context_scan_peak    (context_scan_peak),
+      .context_scan_residual(context_scan_residual),
+      .engine_scan_older    (older_context_q),
+      .scan_context_grant   (scan_context_grant),
+      .snapshot_scan_slots  (snapshot_scan_slots),
+      .scan_snapshot_shift  (scan_snapshot_shift),
+      .scan_context_done    (scan_context_done),
+      .scan_context_ctx     (scan_context_ctx),
+      .scan_context_found   (scan_context_found),
+      .scan_context_dist    (scan_context_dist),
+      .scan_context_window  (scan_context_window)
   );
 
   // Results in code order: a code without a snapshot is answered when it reaches the head of

@@ -50,7 +50,7 @@ module tbs_firstpath_context
     output logic         [              SIZE_W-1:0]                context_scan_size,
     output logic         [                    15:0]                context_scan_factor,
     output logic         [             2*TAP_W-1:0]                context_scan_noise,
-    output logic         [             POWER_W-1:0]                context_scan_peak_power,
+    output norm_tap_t                                              context_scan_peak,
     output other_tap_t   [            WIN_TAPS-1:0]                context_scan_residual,
     input  logic                                                   scan_context_grant,
     input  logic                                                   scan_context_done,
@@ -185,6 +185,14 @@ module tbs_firstpath_context
   assign centre = (delta_path + DELTA_W'(HALF / 2)) >>> 5;
   assign centre_offset = (centre <<< 5) - delta_path;
 
+  // Table offset of a candidate, less the candidate. It is registered every cycle, since the
+  // path's delay holds still from before CX_Y to the end of the rounds.
+  logic [6:0] offset_base_q;
+
+  always_ff @(posedge clk) begin
+    offset_base_q <= 7'(int'(centre_offset) + HALF - EVAL_OFFSET_MIN);
+  end
+
   // Phase reference: the path's own tap on its first location, its amplitude afterwards
   logic signed [COEF_W-1:0] reference_i;
   logic signed [COEF_W-1:0] reference_q;
@@ -193,8 +201,11 @@ module tbs_firstpath_context
   assign reference_q = (step_q <= 4'd2) ? other_q[WIN_CENTRE].q : COEF_W'(amp_path.q);
 
   // Bisection round: two levels from three slopes, plus the five correlations in the last round
-  logic [2:0] round_ops;
-  logic round_complete;
+  logic round_complete_q;
+  logic round_complete_next;
+  logic round_last;
+  logic [2:0] returned_next;
+  logic [2:0] round_ops_next;
   logic [1:0] level_pick;
   logic [BISECT_W-1:0] round_step;
   logic [BISECT_W-1:0] next_low;
@@ -210,15 +221,13 @@ module tbs_firstpath_context
     step_of = (round == 2'd0) ? BISECT_W'(16) : (round == 2'd1) ? BISECT_W'(4) : BISECT_W'(1);
   endfunction
 
-  assign round_ops = ops_of(round_q);
-  assign round_complete = (state_q == CX_ROUND) && (returned_q == round_ops);
   assign level_pick = slope_negative_q[1] ? (slope_negative_q[2] ? 2'd3 : 2'd2)
       : (slope_negative_q[0] ? 2'd1 : 2'd0);
   assign round_step = step_of(round_q);
   assign next_low = low_q + BISECT_W'(level_pick) * round_step;
-  assign eff_round = round_complete ? round_q + 2'd1 : round_q;
-  assign eff_low = round_complete ? next_low : low_q;
-  assign eff_issued = round_complete ? 3'd0 : issued_q;
+  assign eff_round = round_complete_q ? round_q + 2'd1 : round_q;
+  assign eff_low = round_complete_q ? next_low : low_q;
+  assign eff_issued = round_complete_q ? 3'd0 : issued_q;
 
   // One micro-op of a round: which two evaluations, at which candidates
   op_info_t round_info;
@@ -263,10 +272,9 @@ module tbs_firstpath_context
       end
     endcase
     for (int e = 0; e < 2; e++) begin
-      round_info.eval_slot[e] = slot[e];
-      round_info.eval_pulse[e] = (slot[e] >= EV_C0);
-      round_info.eval_offset[e] =
-          7'(int'(centre_offset) + HALF - int'(candidate[e]) - EVAL_OFFSET_MIN);
+      round_info.eval_slot[e]   = slot[e];
+      round_info.eval_pulse[e]  = (slot[e] >= EV_C0);
+      round_info.eval_offset[e] = offset_base_q - 7'(candidate[e]);
     end
   end
 
@@ -302,8 +310,7 @@ module tbs_firstpath_context
         end
       end
       CX_ROUND: begin
-        wants_array = !(round_complete && round_q == 2'(ROUNDS - 1)) &&
-            (eff_issued < ops_of(eff_round));
+        wants_array = !round_last && (eff_issued < ops_of(eff_round));
         context_array_info = round_info;
         for (int k = 0; k < int'(EVAL_TAPS); k++) begin
           context_array_operand[k] = y_q[k];
@@ -354,29 +361,61 @@ module tbs_firstpath_context
   assign scan_here = scan_context_done && (scan_context_ctx == CTX_ID);
 
   // Time of arrival of the final path: capture time + (32 c + delta) mod 64N
+  // The tap, the delay and the capture time's upper part plus one are registered every cycle,
+  // and CX_FINISH only adds the delay to the lower part. Their inputs settle at least two cycles
+  // before CX_FINISH (the last pick comes before the amplitudes, and a scan that finds nothing
+  // leaves found_q clear), so the registers hold the final values there. The increment takes two
+  // cycles, a half in each, which is safe because the capture time is loaded at the take. The
+  // delay lies in [0, 64N) after one wrap, since the delta is within eight chips of the path's tap.
+  localparam int unsigned DELAY_W = HALF_IDX_W + 8;
+  localparam int unsigned UP_LOW_W = (TIME_W - DELAY_W) / 2;
+  localparam int unsigned UP_HIGH_W = TIME_W - DELAY_W - UP_LOW_W;
+
+  logic signed [HALF_IDX_W+1:0] path_tap;
+  logic signed [HALF_IDX_W+1:0] path_tap_q;
+  logic signed [DELAY_W-1:0] delay;
+  logic signed [DELAY_W-1:0] delay_q;
+  logic [UP_LOW_W:0] timestamp_up_low_q;
+  logic [UP_HIGH_W-1:0] timestamp_up_high_q;
+  logic [TIME_W-DELAY_W-1:0] timestamp_up;
+  logic [DELAY_W:0] toa_low;
+  logic [TIME_W-DELAY_W-1:0] toa_high;
   logic [TIME_W-1:0] toa_next;
 
   always_comb begin
-    logic signed [HALF_IDX_W+1:0] tap;
-    logic signed [HALF_IDX_W+7:0] delay;
-    logic signed [HALF_IDX_W+7:0] span;
-    tap = $signed({2'b00, record_q.peak});
+    path_tap = $signed({2'b00, record_q.peak});
     if (found_q) begin
-      tap = tap - (HALF_IDX_W + 2)'(dist_q);
-      if (tap < 0) begin
-        tap = tap + $signed({2'b00, record_q.size});
+      path_tap = path_tap - (HALF_IDX_W + 2)'(dist_q);
+      if (path_tap < 0) begin
+        path_tap = path_tap + $signed({2'b00, record_q.size});
       end
     end
-    span = $signed({3'b000, record_q.size, 5'd0});
-    delay = ((HALF_IDX_W + 8)'(tap) <<< 5)
-        + (HALF_IDX_W + 8)'(found_q ? delta_early_q : delta_strong_q);
+  end
+
+  always_comb begin
+    logic signed [DELAY_W-1:0] span;
+    span  = $signed({3'b000, record_q.size, 5'd0});
+    delay = (DELAY_W'(path_tap_q) <<< 5) + DELAY_W'(found_q ? delta_early_q : delta_strong_q);
     if (delay < 0) begin
       delay = delay + span;
     end else if (delay >= span) begin
       delay = delay - span;
     end
-    toa_next = record_q.timestamp + TIME_W'(delay);
   end
+
+  always_ff @(posedge clk) begin
+    path_tap_q <= path_tap;
+    delay_q <= delay;
+    timestamp_up_low_q <= {1'b0, record_q.timestamp[DELAY_W+:UP_LOW_W]} + 1'b1;
+    timestamp_up_high_q <= record_q.timestamp[TIME_W-1-:UP_HIGH_W]
+        + UP_HIGH_W'(timestamp_up_low_q[UP_LOW_W]);
+  end
+
+  assign timestamp_up = {timestamp_up_high_q, timestamp_up_low_q[UP_LOW_W-1:0]};
+
+  assign toa_low = {1'b0, record_q.timestamp[DELAY_W-1:0]} + {1'b0, delay_q};
+  assign toa_high = toa_low[DELAY_W] ? timestamp_up : record_q.timestamp[TIME_W-1:DELAY_W];
+  assign toa_next = {toa_high, toa_low[DELAY_W-1:0]};
 
   // Sequencer
   logic fail;
@@ -390,6 +429,22 @@ module tbs_firstpath_context
   assign rem_last = rem_here && parts_q[array_rem_tag.info.part?0 : 1];
   assign fail = (amp_here && array_amp_overflow)
       || (state_q == CX_SCAN && !snapshot_noise_valid && snapshot_noise_late);
+
+  // The end of a round is registered from the next state, count and round, so that a request
+  // starts from a flop rather than from the count compare
+  assign round_ops_next = ops_of(eff_round);
+  assign round_last = round_complete_q && round_q == 2'(ROUNDS - 1);
+  assign returned_next = (round_complete_q ? 3'd0 : returned_q) + 3'(sum_here);
+  assign round_complete_next = !fail && (state_q == CX_ROUND) && !round_last
+      && (returned_next == round_ops_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_complete_q <= 1'b0;
+    end else begin
+      round_complete_q <= round_complete_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -453,13 +508,13 @@ module tbs_firstpath_context
           end
         end
         CX_ROUND: begin
-          if (round_complete && round_q == 2'(ROUNDS - 1)) begin
+          if (round_last) begin
             state_q <= CX_PICK;
           end else begin
             round_q <= eff_round;
             low_q <= eff_low;
             issued_q <= eff_issued + 3'(array_context_grant);
-            returned_q <= (round_complete ? 3'd0 : returned_q) + 3'(sum_here);
+            returned_q <= returned_next;
           end
         end
         CX_PICK: begin
@@ -569,7 +624,7 @@ module tbs_firstpath_context
       end
     end else if (rem_here) begin
       for (int k = 0; k < int'(WIN_TAPS); k++) begin
-        norm_tap_t tap;
+        norm_tap_t  tap;
         other_tap_t base;
         tap  = target_early ? early_q[k] : strong_q[k];
         base = image_first_q ? '{q: OTHER_W'(tap.q), i: OTHER_W'(tap.i)} : other_q[k];
@@ -649,21 +704,15 @@ module tbs_firstpath_context
   end
 
   // Search back request
-  assign context_scan_valid  = (state_q == CX_SCAN) && snapshot_noise_valid;
-  assign context_scan_shift  = record_q.shift;
-  assign context_scan_lane   = record_q.peak_lane;
+  assign context_scan_valid = (state_q == CX_SCAN) && snapshot_noise_valid;
+  assign context_scan_shift = record_q.shift;
+  assign context_scan_lane = record_q.peak_lane;
   assign context_scan_window = record_q.window;
-  assign context_scan_size   = record_q.size;
+  assign context_scan_size = record_q.size;
   assign context_scan_factor = record_q.factor;
-  assign context_scan_noise  = snapshot_noise;
+  assign context_scan_noise = snapshot_noise;
 
-  always_comb begin
-    logic signed [POWER_W-1:0] peak_i;
-    logic signed [POWER_W-1:0] peak_q;
-    peak_i = POWER_W'(strong_q[WIN_CENTRE].i);
-    peak_q = POWER_W'(strong_q[WIN_CENTRE].q);
-    context_scan_peak_power = POWER_W'(peak_i * peak_i + peak_q * peak_q);
-  end
+  assign context_scan_peak = strong_q[WIN_CENTRE];
 
   assign context_scan_residual = other_q;
 

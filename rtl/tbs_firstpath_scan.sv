@@ -22,7 +22,7 @@ module tbs_firstpath_scan
     input  logic        [ FP_CONTEXTS-1:0][              SIZE_W-1:0] context_scan_size,
     input  logic        [ FP_CONTEXTS-1:0][                    15:0] context_scan_factor,
     input  logic        [ FP_CONTEXTS-1:0][             2*TAP_W-1:0] context_scan_noise,
-    input  logic        [ FP_CONTEXTS-1:0][             POWER_W-1:0] context_scan_peak_power,
+    input  norm_tap_t   [ FP_CONTEXTS-1:0]                           context_scan_peak,
     input  other_tap_t  [ FP_CONTEXTS-1:0][            WIN_TAPS-1:0] context_scan_residual,
     input  logic                                                     engine_scan_older,
     output logic        [ FP_CONTEXTS-1:0]                           scan_context_grant,
@@ -124,7 +124,7 @@ module tbs_firstpath_scan
   // when the first chunk reaches the candidate test
   logic [15:0] factor_q;
   logic [2*TAP_W-1:0] noise_q;
-  logic [POWER_W-1:0] peak_power_q;
+  norm_tap_t peak_tap_q;
   logic [NOISE_CHUNKS-1:0][NOISE_SPLIT+15:0] limit_part_q;
   logic [POWER_W-1:0] floor_q;
   logic [LIMIT_W-1:0] limit_q;
@@ -135,15 +135,27 @@ module tbs_firstpath_scan
     if (grant) begin
       factor_q <= context_scan_factor[grant_ctx];
       noise_q <= context_scan_noise[grant_ctx];
-      peak_power_q <= context_scan_peak_power[grant_ctx];
+      peak_tap_q <= context_scan_peak[grant_ctx];
     end
+  end
+
+  // The peak's power is squared here, beside the limit's products, rather than in the context
+  // ahead of the grant
+  logic [POWER_W-1:0] peak_power;
+
+  always_comb begin
+    logic signed [POWER_W-1:0] peak_i;
+    logic signed [POWER_W-1:0] peak_q;
+    peak_i = POWER_W'(peak_tap_q.i);
+    peak_q = POWER_W'(peak_tap_q.q);
+    peak_power = POWER_W'(peak_i * peak_i + peak_q * peak_q);
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
       limit_part_q[c] <= factor_q * noise_q[c*NOISE_SPLIT+:NOISE_SPLIT];
     end
-    floor_q <= peak_power_q >> 12;
+    floor_q <= peak_power >> 12;
   end
 
   always_ff @(posedge clk) begin
@@ -164,7 +176,7 @@ module tbs_firstpath_scan
 
   // Position of the chunk's first slot on the CIR, modulo 2N, for windows that wrap
   logic [SIZE_W-1:0] circle_q;
-  logic [SIZE_W:0] circle_next;
+  logic [  SIZE_W:0] circle_next;
 
   assign circle_next = {1'b0, circle_q} + (SIZE_W + 1)'(SCAN_LANES);
 
@@ -235,16 +247,28 @@ module tbs_firstpath_scan
     end
   end
 
+  // Place of the chunk's first slot behind the lead, modulo 2N, for the distances of stage 5
+  logic [SIZE_W-1:0] p2_base;
+
+  always_comb begin
+    logic signed [SIZE_W+1:0] base;
+    base = $signed({2'b00, p2_circle_q}) - (SIZE_W + 2)'(lead_rel_q);
+    if (base < 0) begin
+      base = base + $signed({2'b00, size_q});
+    end
+    p2_base = SIZE_W'(base);
+  end
+
   // Stage 3: partial squares, rail = high * 2^10 + low with a signed high part
   logic [CHUNK_W-1:0] p3_chunk_q;
-  logic [SIZE_W-1:0] p3_circle_q;
+  logic [SIZE_W-1:0] p3_base_q;
   logic [SCAN_LANES-1:0][1:0][2*SQUARE_SPLIT-1:0] p3_high_q;
   logic [SCAN_LANES-1:0][1:0][2*SQUARE_SPLIT:0] p3_cross_q;
   logic [SCAN_LANES-1:0][1:0][2*SQUARE_SPLIT-1:0] p3_low_q;
 
   always_ff @(posedge clk) begin
-    p3_chunk_q  <= p2_chunk_q;
-    p3_circle_q <= p2_circle_q;
+    p3_chunk_q <= p2_chunk_q;
+    p3_base_q  <= p2_base;
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       for (int r = 0; r < 2; r++) begin
         logic signed [OTHER_W-1:0] rail;
@@ -262,13 +286,13 @@ module tbs_firstpath_scan
 
   // Stage 4: powers, with the two chunks before (later taps) as history
   logic [CHUNK_W-1:0] p4_chunk_q;
-  logic [SIZE_W-1:0] p4_circle_q;
+  logic [SIZE_W-1:0] p4_base_q;
   logic [SCAN_LANES-1:0][POWER_W-1:0] p4_power_q;
   logic [HISTORY-1:0][POWER_W-1:0] history_q;
 
   always_ff @(posedge clk) begin
-    p4_chunk_q  <= p3_chunk_q;
-    p4_circle_q <= p3_circle_q;
+    p4_chunk_q <= p3_chunk_q;
+    p4_base_q  <= p3_base_q;
     history_q  <= {history_q[SCAN_LANES-1:0], p4_power_q};
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       logic signed [POWER_W:0] sum;
@@ -290,22 +314,19 @@ module tbs_firstpath_scan
 
   // Distance back from the peak of each lane's candidate for every climb, modulo 2N, which a
   // window longer than the code needs. It is worked out beside the climbs, which saves stage 6
-  // the wrapping adds. The size and lead are those of the scan, which holds them from its grant.
+  // the wrapping adds. The lead is taken off two stages earlier, so that stage 5 wraps only once.
+  // The size and lead are those of the scan, which holds them from its grant.
   logic [SCAN_LANES-1:0][CLIMBS-1:0][DIST_W-1:0] p5_dist_q;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       for (int climb = 0; climb < int'(CLIMBS); climb++) begin
         int position;
-        position = int'(p4_circle_q) + i - climb;
+        position = int'(p4_base_q) + i - climb;
         if (position < 0) begin
           position = position + int'(size_q);
         end else if (position >= int'(size_q)) begin
           position = position - int'(size_q);
-        end
-        position = position - int'(lead_rel_q);
-        if (position < 0) begin
-          position = position + int'(size_q);
         end
         p5_dist_q[i][climb] <= DIST_W'(position);
       end
