@@ -47,6 +47,8 @@ module tbs_resampler
 
   logic farrow_numberer_valid;
   beat_info_t farrow_numberer_info;
+  run_starts_t farrow_numberer_run_start;
+  logic [BIN_IDX_W-1:0] farrow_numberer_start_last_bin;
   farrow_chip_t [CHIP_LANES-1:0] farrow_numberer_chip;
   logic [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp;
   logic farrow_numberer_next_align;
@@ -78,6 +80,8 @@ module tbs_resampler
       .nco_farrow_job                 (nco_farrow_job),
       .farrow_numberer_valid          (farrow_numberer_valid),
       .farrow_numberer_info           (farrow_numberer_info),
+      .farrow_numberer_run_start      (farrow_numberer_run_start),
+      .farrow_numberer_start_last_bin (farrow_numberer_start_last_bin),
       .farrow_numberer_chip           (farrow_numberer_chip),
       .farrow_numberer_clamp          (farrow_numberer_clamp),
       .farrow_numberer_next_align     (farrow_numberer_next_align),
@@ -96,6 +100,8 @@ module tbs_resampler
       .control_resampler_tag_valid     (control_resampler_tag_valid),
       .farrow_numberer_valid           (farrow_numberer_valid),
       .farrow_numberer_info            (farrow_numberer_info),
+      .farrow_numberer_run_start       (farrow_numberer_run_start),
+      .farrow_numberer_start_last_bin  (farrow_numberer_start_last_bin),
       .farrow_numberer_chip            (farrow_numberer_chip),
       .farrow_numberer_clamp           (farrow_numberer_clamp),
       .farrow_numberer_next_align      (farrow_numberer_next_align),

@@ -25,6 +25,8 @@ module tbs_resampler_numberer
     /* verilator lint_off UNUSEDSIGNAL */
     input  beat_info_t                                         farrow_numberer_info,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  run_starts_t                                        farrow_numberer_run_start,
+    input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_start_last_bin,
     input  farrow_chip_t   [CHIP_LANES-1:0]                    farrow_numberer_chip,
     input  logic           [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
     input  logic                                               farrow_numberer_next_align,
@@ -41,6 +43,15 @@ module tbs_resampler_numberer
 );
 
   localparam int unsigned CLIP_SUM_W = CLIP_COUNT_W + 2;
+  localparam int unsigned TIME_LOW_W = 16;
+  localparam int unsigned TIME_HIGH_W = TIME_W - TIME_LOW_W;
+  localparam int unsigned START_LOW_W = TIME_LOW_W + 2;
+
+  // Users of the run-start copies
+  localparam int unsigned RUN_START_BIN = 0;
+  localparam int unsigned RUN_START_LENGTH = 1;
+  localparam int unsigned RUN_START_STATE = 2;
+  localparam int unsigned RUN_START_OFFSET = 3;
   localparam logic [CLIP_SUM_W-1:0] CLIP_MAX = CLIP_SUM_W'({CLIP_COUNT_W{1'b1}});
 
   typedef enum logic [1:0] {
@@ -84,7 +95,6 @@ module tbs_resampler_numberer
   logic drop_event;
   logic end_event;
   logic [CHIP_LANES-1:0] start_lane;
-  logic [PERIOD_W-1:0] end_periods;
   logic [TAG_W-1:0] end_tag;
   capture_state_e open_state;
   logic aborted_event;
@@ -114,8 +124,11 @@ module tbs_resampler_numberer
   // Event stage
   logic start_n0_q;
   logic [TAG_W-1:0] start_tag_n0_q;
-  logic [TIME_W-1:0] start_time_n0_q;
-  logic signed [TIME_OFFSET_W-1:0] start_offset_n0_q;
+  logic [START_LOW_W-1:0] start_low[CHIP_LANES];
+  logic [START_LOW_W-1:0] start_low_n0_q[CHIP_LANES];
+  logic [CHIP_LANES-1:0] start_lane_n0_q;
+  logic [START_LOW_W-1:0] start_low_picked;
+  logic [TIME_HIGH_W-1:0] start_high_n0_q;
   logic drop_n0_q;
   logic aborted_n0_q;
   logic [TAG_W-1:0] aborted_tag_n0_q;
@@ -135,7 +148,7 @@ module tbs_resampler_numberer
   logic capture_enable_q;
   logic run_armed;
 
-  assign run_armed = (beat && farrow_numberer_info.run_start) || run_armed_q;
+  assign run_armed = (beat && farrow_numberer_run_start[RUN_START_STATE]) || run_armed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,7 +156,7 @@ module tbs_resampler_numberer
       capture_enable_q <= 1'b0;
     end else begin
       capture_enable_q <= control_resampler_capture_enable;
-      if (beat && farrow_numberer_info.run_start) begin
+      if (beat && farrow_numberer_run_start[RUN_START_STATE]) begin
         run_armed_q <= 1'b1;
       end else if (capture_enable_q && !control_resampler_capture_enable) begin
         run_armed_q <= 1'b0;
@@ -153,17 +166,17 @@ module tbs_resampler_numberer
 
   // Bins of this beat
   assign beat = farrow_numberer_valid;
-  assign code_length = farrow_numberer_info.run_start ? farrow_numberer_info.code_length :
-      code_length_q;
-  assign last_bin = farrow_numberer_info.run_start ?
-      BIN_IDX_W'(farrow_numberer_info.code_length - CODE_LEN_W'(1)) : last_bin_q;
+  assign code_length = farrow_numberer_run_start[RUN_START_LENGTH] ?
+      farrow_numberer_info.code_length : code_length_q;
+  assign last_bin = farrow_numberer_run_start[RUN_START_LENGTH] ?
+      farrow_numberer_start_last_bin : last_bin_q;
   assign code_odd = code_length[0];
 
   // Bins of the lanes, all from the first one. A beat wraps at most once, because N is at
   // least 15, and lane k wraps when the first bin lies fewer than k bins before N-1.
   always_comb begin
     logic [BIN_IDX_W-1:0] distance;
-    if (farrow_numberer_info.run_start) begin
+    if (farrow_numberer_run_start[RUN_START_BIN]) begin
       bin[0] = farrow_numberer_info.bin_start;
     end else if (farrow_numberer_info.align) begin
       bin[0] = aligned_bin_q;
@@ -192,7 +205,7 @@ module tbs_resampler_numberer
     logic first_bin;
     logic final_bin;
     state_next = state_q;
-    if (beat && farrow_numberer_info.run_start) begin
+    if (beat && farrow_numberer_run_start[RUN_START_STATE]) begin
       state_next = CAPTURE_IDLE;
     end
     if (control_resampler_abort) begin
@@ -206,7 +219,6 @@ module tbs_resampler_numberer
     drop_event = 1'b0;
     end_event = 1'b0;
     start_lane = '0;
-    end_periods = '0;
     end_tag = tag_q;
     owner_state = state_next;
     owner_tag = tag_next;
@@ -261,7 +273,6 @@ module tbs_resampler_numberer
             if (state_next == CAPTURE_RUN) begin
               lane[index].chip.capture_end = 1'b1;
               end_event = 1'b1;
-              end_periods = periods_after;
               end_tag = tag_next;
             end
             state_next = CAPTURE_IDLE;
@@ -275,7 +286,7 @@ module tbs_resampler_numberer
 
   // A capture closed with no end, by an abort or by a run start, is reported as aborted
   assign aborted_event = (state_q == CAPTURE_RUN) &&
-      (control_resampler_abort || (beat && farrow_numberer_info.run_start));
+      (control_resampler_abort || (beat && farrow_numberer_run_start[RUN_START_STATE]));
 
   // Clip count of the beat, the chain's count plus our own clamps
   always_comb begin
@@ -324,7 +335,7 @@ module tbs_resampler_numberer
   end
 
   // Chips are aligned from the aligned beat until the next run start
-  assign beat_aligned = !farrow_numberer_info.run_start &&
+  assign beat_aligned = !farrow_numberer_run_start[RUN_START_OFFSET] &&
       (farrow_numberer_info.align || aligned_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -388,8 +399,8 @@ module tbs_resampler_numberer
   // code_phase is (bin - D) mod N, taken a stage after the lanes from both differences. D is
   // kept from the run-start beat, because beats of the old run still in the pipeline when a
   // new run starts carry the new run's D.
-  assign run_offset = farrow_numberer_info.run_start ? farrow_numberer_info.bin_start :
-      run_offset_q;
+  assign run_offset = farrow_numberer_run_start[RUN_START_OFFSET] ?
+      farrow_numberer_info.bin_start : run_offset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,27 +477,47 @@ module tbs_resampler_numberer
     end
   end
 
+  // Start timestamp, split at bit 16
+  // Each lane's offset is added to the low bits on every beat, and the next stage picks the
+  // lane that started. The two bits above the low ones say whether the high bits gain or lose
+  // one.
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      start_low[index] = START_LOW_W'(farrow_numberer_info.time_stamp[TIME_LOW_W-1:0]) +
+          START_LOW_W'(farrow_numberer_chip[index].time_offset);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start_event) begin
-      start_tag_n0_q  <= tag_next;
-      start_time_n0_q <= farrow_numberer_info.time_stamp;
-      for (int index = 0; index < CHIP_LANES; index++) begin
-        if (start_lane[index]) begin
-          start_offset_n0_q <= farrow_numberer_chip[index].time_offset;
-        end
-      end
+      start_tag_n0_q <= tag_next;
     end
     if (aborted_event) begin
       aborted_tag_n0_q <= tag_q;
     end
     if (end_event) begin
       end_tag_n0_q <= end_tag;
-      end_periods_n0_q <= end_periods;
     end
+    // Fields that do not depend on the lane of a start or an end are taken on every beat, to
+    // keep them off the event flags. The count of an ending capture is the registered count
+    // plus one, as above.
     if (beat) begin
-      gap_tag_n0_q   <= tag_q;
-      owner_tag_n0_q <= owner_tag;
-      clip_sum_n0_q  <= clip_sum;
+      gap_tag_n0_q     <= tag_q;
+      owner_tag_n0_q   <= owner_tag;
+      clip_sum_n0_q    <= clip_sum;
+      start_high_n0_q  <= farrow_numberer_info.time_stamp[TIME_W-1:TIME_LOW_W];
+      start_low_n0_q   <= start_low;
+      start_lane_n0_q  <= start_lane;
+      end_periods_n0_q <= periods_after;
+    end
+  end
+
+  always_comb begin
+    start_low_picked = '0;
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      if (start_lane_n0_q[index]) begin
+        start_low_picked = start_low_n0_q[index];
+      end
     end
   end
 
@@ -508,7 +539,10 @@ module tbs_resampler_numberer
       resampler_control_clip.valid <= clip_n0_q;
       if (start_n0_q) begin
         resampler_control_start.tag <= start_tag_n0_q;
-        resampler_control_start.timestamp <= start_time_n0_q + TIME_W'(start_offset_n0_q);
+        resampler_control_start.timestamp <= {
+          start_high_n0_q + TIME_HIGH_W'($signed(start_low_picked[START_LOW_W-1:TIME_LOW_W])),
+          start_low_picked[TIME_LOW_W-1:0]
+        };
       end
       if (aborted_n0_q) begin
         resampler_control_aborted.tag <= aborted_tag_n0_q;

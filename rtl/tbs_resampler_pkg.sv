@@ -22,6 +22,8 @@ package tbs_resampler_pkg;
   localparam int unsigned MIDCHIP_POS_W = 4;
   localparam int unsigned TIME_OFFSET_W = 8;
   localparam int unsigned CLAMP_COUNT_W = 4;
+  localparam int unsigned RUN_START_COPIES = 4;
+  typedef logic [RUN_START_COPIES-1:0] run_starts_t;
 
   // Elastic buffer and slip log
   localparam int unsigned ELASTIC_DEPTH = 32;
