@@ -1,9 +1,9 @@
 // Cubic Horner evaluation in mu of one Farrow output rail
 //
 // The three multiply-and-add steps each take a multiply stage and an add stage. The multiply
-// stage leaves its product in carry-save form, and the add stage resolves it together with the
-// next branch value. The last add also rounds by 2^14 and clamps to the chip range, and flags
-// a clamp that changed the value.
+// stage adds the next branch value to the product and leaves the result in carry-save form,
+// and the add stage resolves it. The last step also rounds by 2^14 there, and its add stage
+// clamps to the chip range and flags a clamp that changed the value.
 module tbs_resampler_horner
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -22,15 +22,14 @@ module tbs_resampler_horner
   localparam int unsigned A1_W = FIR_W + 1;
   localparam int unsigned A0_W = FIR_W + 2;
   localparam int unsigned ROUND_SHIFT = 14;
-  localparam logic signed [A0_W-1:0] ROUND_HALF = A0_W'(1) <<< (ROUND_SHIFT - 1);
+  localparam logic [A0_W-1:0] ROUND_HALF = A0_W'(1) << (ROUND_SHIFT - 1);
   localparam logic signed [A0_W-1:0] VALUE_MAX = A0_W'(CHIP_MAX);
   localparam logic signed [A0_W-1:0] VALUE_MIN = A0_W'(CHIP_MIN);
 
   logic [STAGES-1:1] valid_q;
   logic [MU_W-1:0] mu_q[1:4];
-  logic signed [FIR_W-1:0] branch2_q[1:1];
-  logic signed [FIR_W-1:0] branch1_q[1:3];
-  logic signed [FIR_W-1:0] branch0_q[1:5];
+  logic signed [FIR_W-1:0] branch1_q[1:2];
+  logic signed [FIR_W-1:0] branch0_q[1:4];
 
   logic [A2_W-1:0] product3_sum_h1;
   logic [A2_W-1:0] product3_carry_h1;
@@ -60,7 +59,6 @@ module tbs_resampler_horner
   always_ff @(posedge clk) begin
     if (farrow_horner_valid) begin
       mu_q[1] <= farrow_horner_mu;
-      branch2_q[1] <= farrow_horner_branch[2];
       branch1_q[1] <= farrow_horner_branch[1];
       branch0_q[1] <= farrow_horner_branch[0];
     end
@@ -74,7 +72,7 @@ module tbs_resampler_horner
     end
   end
 
-  for (genvar stage = 2; stage <= 3; stage++) begin : g_branch1
+  for (genvar stage = 2; stage <= 2; stage++) begin : g_branch1
     always_ff @(posedge clk) begin
       if (valid_q[stage-1]) begin
         branch1_q[stage] <= branch1_q[stage-1];
@@ -82,7 +80,7 @@ module tbs_resampler_horner
     end
   end
 
-  for (genvar stage = 2; stage <= 5; stage++) begin : g_branch0
+  for (genvar stage = 2; stage <= 4; stage++) begin : g_branch0
     always_ff @(posedge clk) begin
       if (valid_q[stage-1]) begin
         branch0_q[stage] <= branch0_q[stage-1];
@@ -93,12 +91,14 @@ module tbs_resampler_horner
   // Step 1: a2 = ((v3 * mu) >>> 16) + v2
   tbs_resampler_product #(
       .OPERAND_W(FIR_W),
-      .RESULT_W (A2_W)
+      .RESULT_W (A2_W),
+      .ADDEND_W (FIR_W)
   ) u_product3 (
       .clk                     (clk),
       .horner_product_valid    (farrow_horner_valid),
       .horner_product_operand  (farrow_horner_branch[3]),
       .horner_product_mu       (farrow_horner_mu),
+      .horner_product_addend   (farrow_horner_branch[2]),
       .product_horner_sum      (product3_sum_h1),
       .product_horner_carry    (product3_carry_h1),
       .product_horner_low_carry(product3_low_carry_h1)
@@ -106,20 +106,21 @@ module tbs_resampler_horner
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      a2_h2_q <= product3_sum_h1 + product3_carry_h1 + A2_W'(product3_low_carry_h1) +
-          A2_W'(branch2_q[1]);
+      a2_h2_q <= product3_sum_h1 + product3_carry_h1 + A2_W'(product3_low_carry_h1);
     end
   end
 
   // Step 2: a1 = ((a2 * mu) >>> 16) + v1
   tbs_resampler_product #(
       .OPERAND_W(A2_W),
-      .RESULT_W (A1_W)
+      .RESULT_W (A1_W),
+      .ADDEND_W (FIR_W)
   ) u_product2 (
       .clk                     (clk),
       .horner_product_valid    (valid_q[2]),
       .horner_product_operand  (a2_h2_q),
       .horner_product_mu       (mu_q[2]),
+      .horner_product_addend   (branch1_q[2]),
       .product_horner_sum      (product2_sum_h3),
       .product_horner_carry    (product2_carry_h3),
       .product_horner_low_carry(product2_low_carry_h3)
@@ -127,28 +128,29 @@ module tbs_resampler_horner
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      a1_h4_q <= product2_sum_h3 + product2_carry_h3 + A1_W'(product2_low_carry_h3) +
-          A1_W'(branch1_q[3]);
+      a1_h4_q <= product2_sum_h3 + product2_carry_h3 + A1_W'(product2_low_carry_h3);
     end
   end
 
   // Step 3: a0 = ((a1 * mu) >>> 16) + v0, rounded and clamped
   tbs_resampler_product #(
       .OPERAND_W(A1_W),
-      .RESULT_W (A0_W)
+      .RESULT_W (A0_W),
+      .ADDEND_W (FIR_W),
+      .CONSTANT (ROUND_HALF)
   ) u_product1 (
       .clk                     (clk),
       .horner_product_valid    (valid_q[4]),
       .horner_product_operand  (a1_h4_q),
       .horner_product_mu       (mu_q[4]),
+      .horner_product_addend   (branch0_q[4]),
       .product_horner_sum      (product1_sum_h5),
       .product_horner_carry    (product1_carry_h5),
       .product_horner_low_carry(product1_low_carry_h5)
   );
 
-  assign rounded = product1_sum_h5 + product1_carry_h5 + A0_W'(product1_low_carry_h5) +
-      A0_W'(branch0_q[5]) + ROUND_HALF;
-  assign scaled = rounded >>> ROUND_SHIFT;
+  assign rounded = product1_sum_h5 + product1_carry_h5 + A0_W'(product1_low_carry_h5);
+  assign scaled  = rounded >>> ROUND_SHIFT;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin

@@ -1,25 +1,30 @@
-// Carry-save product of a signed operand and mu for one Horner step
+// Carry-save multiply-and-add of one Horner step
 //
-// We form one row per mu bit and reduce the rows with full adders to a sum and a carry word,
-// leaving the carry-propagate add to the Horner step's add stage. Only the bits at and above
-// 2^MU_W are kept, together with the carry that the bits below pass up.
+// We form one row per mu bit, add the next branch value and a constant as two more rows, and
+// reduce the rows with full adders to a sum and a carry word, leaving the carry-propagate add
+// to the Horner step's add stage. Only the bits at and above 2^MU_W are kept, together with
+// the carry that the bits below pass up.
 module tbs_resampler_product
   import tbs_resampler_pkg::*;
 #(
     parameter int unsigned OPERAND_W = 30,
-    parameter int unsigned RESULT_W  = 30
+    parameter int unsigned RESULT_W = 30,
+    parameter int unsigned ADDEND_W = 29,
+    // Added at the result's scale, for rounding
+    parameter logic [RESULT_W-1:0] CONSTANT = '0
 ) (
     input  logic                        clk,
     input  logic                        horner_product_valid,
     input  logic signed [OPERAND_W-1:0] horner_product_operand,
     input  logic        [     MU_W-1:0] horner_product_mu,
+    input  logic signed [ ADDEND_W-1:0] horner_product_addend,
     output logic        [ RESULT_W-1:0] product_horner_sum,
     output logic        [ RESULT_W-1:0] product_horner_carry,
     output logic                        product_horner_low_carry
 );
 
   localparam int unsigned TREE_W = RESULT_W + MU_W;
-  localparam int unsigned ROWS = MU_W + 1;
+  localparam int unsigned ROWS = MU_W + 2;
 
   function automatic int unsigned reduction_levels(input int unsigned rows);
     int unsigned levels = 0;
@@ -37,9 +42,10 @@ module tbs_resampler_product
   typedef word_t [1:0] pair_t;
 
   // Each row holds the operand with its sign bit inverted, which adds 2^(OPERAND_W-1) to a
-  // selected row and leaves exactly that in a row whose mu bit is clear. The last row takes
-  // away what the inverted sign bits added.
+  // selected row and leaves exactly that in a row whose mu bit is clear. The constant row
+  // takes away what the inverted sign bits added.
   localparam word_t SIGN_OFFSET = TREE_W'(((TREE_W'(1) << MU_W) - TREE_W'(1)) << (OPERAND_W - 1));
+  localparam word_t CONSTANT_ROW = (TREE_W'(CONSTANT) << MU_W) - SIGN_OFFSET;
 
   // Full-adder reduction, three rows into two on every level
   function automatic pair_t reduce(input rows_t rows);
@@ -85,7 +91,8 @@ module tbs_resampler_product
       row[OPERAND_W-1] = ~(horner_product_operand[OPERAND_W-1] & horner_product_mu[bit_index]);
       rows[bit_index]  = row << bit_index;
     end
-    rows[MU_W] = -SIGN_OFFSET;
+    rows[MU_W]   = TREE_W'(horner_product_addend) << MU_W;
+    rows[MU_W+1] = CONSTANT_ROW;
   end
 
   assign reduced   = reduce(rows);
