@@ -42,6 +42,10 @@ module tbs_resampler_nco
   // Stage 0
   logic valid_s0_q;
   logic run_start_s0_q;
+  // A copy of run_start_s0_q for the step mux alone, which sits ahead of a 38-bit add while the
+  // first copy fans out to the whole stage
+  (* keep *)
+  logic run_start_step_s0_q;
   logic [TIME_W-1:0] time_s0_q;
   logic [CLIP_COUNT_W-1:0] clip_s0_q;
   chip_sample_t [SAMPLES_PER_CYCLE-1:0] sample_s0_q;
@@ -186,9 +190,11 @@ module tbs_resampler_nco
     if (!rst_n) begin
       valid_s0_q <= 1'b0;
       run_start_s0_q <= 1'b0;
+      run_start_step_s0_q <= 1'b0;
     end else begin
       valid_s0_q <= port_valid;
       run_start_s0_q <= port_run_start;
+      run_start_step_s0_q <= port_run_start;
     end
   end
 
@@ -232,8 +238,9 @@ module tbs_resampler_nco
   end
 
   // Stage 1: step of the beat
+  // The copy needs no valid, since step_s1_q only loads on a valid beat.
   always_comb begin
-    if (run_start_s0) begin
+    if (run_start_step_s0_q) begin
       step_s1_next = NCO_W'(control_run_cfg.timing_step) + NCO_W'(rate_s0_q);
     end else begin
       step_s1_next = NCO_W'(run_step_q) + NCO_W'(rate_s0_q);
