@@ -49,6 +49,7 @@ module tbs_resampler
   beat_info_t farrow_numberer_info;
   run_starts_t farrow_numberer_run_start;
   logic [BIN_IDX_W-1:0] farrow_numberer_start_last_bin;
+  logic [BIN_IDX_W-1:0] farrow_numberer_start_distance;
   farrow_chip_t [CHIP_LANES-1:0] farrow_numberer_chip;
   logic [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp;
   logic farrow_numberer_next_align;
@@ -82,6 +83,7 @@ module tbs_resampler
       .farrow_numberer_info           (farrow_numberer_info),
       .farrow_numberer_run_start      (farrow_numberer_run_start),
       .farrow_numberer_start_last_bin (farrow_numberer_start_last_bin),
+      .farrow_numberer_start_distance (farrow_numberer_start_distance),
       .farrow_numberer_chip           (farrow_numberer_chip),
       .farrow_numberer_clamp          (farrow_numberer_clamp),
       .farrow_numberer_next_align     (farrow_numberer_next_align),
@@ -102,6 +104,7 @@ module tbs_resampler
       .farrow_numberer_info            (farrow_numberer_info),
       .farrow_numberer_run_start       (farrow_numberer_run_start),
       .farrow_numberer_start_last_bin  (farrow_numberer_start_last_bin),
+      .farrow_numberer_start_distance  (farrow_numberer_start_distance),
       .farrow_numberer_chip            (farrow_numberer_chip),
       .farrow_numberer_clamp           (farrow_numberer_clamp),
       .farrow_numberer_next_align      (farrow_numberer_next_align),

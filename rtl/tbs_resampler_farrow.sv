@@ -17,6 +17,7 @@ module tbs_resampler_farrow
     output beat_info_t                                              farrow_numberer_info,
     output run_starts_t                                             farrow_numberer_run_start,
     output logic         [        BIN_IDX_W-1:0]                    farrow_numberer_start_last_bin,
+    output logic         [        BIN_IDX_W-1:0]                    farrow_numberer_start_distance,
     output farrow_chip_t [       CHIP_LANES-1:0]                    farrow_numberer_chip,
     output logic         [       CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
     output logic                                                    farrow_numberer_next_align,
@@ -69,10 +70,12 @@ module tbs_resampler_farrow
   logic [CHIP_LANES-1:0] meta_lane_q[1:HORNER_STAGES];
   logic signed [TIME_OFFSET_W-1:0] meta_offset_q[1:HORNER_STAGES][CHIP_LANES];
   // Copies of the last stage's run_start, each for a few of the numberer's muxes, and N - 1
-  // of a run-start beat, so that no subtraction sits behind the run start
+  // of a run-start beat with its distance from the start bin, so that no subtraction sits
+  // behind the run start
   (* keep *)
   run_starts_t meta_run_start_q;
   logic [BIN_IDX_W-1:0] meta_last_bin_q;
+  logic [BIN_IDX_W-1:0] meta_start_distance_q;
 
   // Sample history
   // The history starts at zero after reset, so the first chips of a run see zero samples
@@ -267,7 +270,9 @@ module tbs_resampler_farrow
   always_ff @(posedge clk) begin
     if (meta_valid_q[HORNER_STAGES-1]) begin
       meta_run_start_q <= {RUN_START_COPIES{meta_info_q[HORNER_STAGES-1].run_start}};
-      meta_last_bin_q  <= BIN_IDX_W'(meta_info_q[HORNER_STAGES-1].code_length - CODE_LEN_W'(1));
+      meta_last_bin_q <= BIN_IDX_W'(meta_info_q[HORNER_STAGES-1].code_length - CODE_LEN_W'(1));
+      meta_start_distance_q <= BIN_IDX_W'(meta_info_q[HORNER_STAGES-1].code_length -
+          CODE_LEN_W'(1)) - meta_info_q[HORNER_STAGES-1].bin_start;
     end
   end
 
@@ -276,6 +281,7 @@ module tbs_resampler_farrow
   assign farrow_numberer_info = meta_info_q[HORNER_STAGES];
   assign farrow_numberer_run_start = meta_run_start_q;
   assign farrow_numberer_start_last_bin = meta_last_bin_q;
+  assign farrow_numberer_start_distance = meta_start_distance_q;
 
   // The beat that leaves next cycle, when it takes an alignment
   assign farrow_numberer_next_align = meta_valid_q[HORNER_STAGES-1] &&

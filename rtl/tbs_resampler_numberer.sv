@@ -27,6 +27,7 @@ module tbs_resampler_numberer
     /* verilator lint_on UNUSEDSIGNAL */
     input  run_starts_t                                        farrow_numberer_run_start,
     input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_start_last_bin,
+    input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_start_distance,
     input  farrow_chip_t   [CHIP_LANES-1:0]                    farrow_numberer_chip,
     input  logic           [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
     input  logic                                               farrow_numberer_next_align,
@@ -83,6 +84,13 @@ module tbs_resampler_numberer
   logic beat_aligned;
   logic aligned_q;
   logic [BIN_IDX_W-1:0] bin[0:CHIP_LANES];
+  logic [BIN_IDX_W-1:0] distance;
+  logic [BIN_IDX_W-1:0] distance_after[1:CHIP_LANES];
+  logic [BIN_IDX_W-1:0] distance_next;
+  logic [BIN_IDX_W-1:0] distance_held;
+  logic [BIN_IDX_W-1:0] distance_q;
+  logic [BIN_IDX_W-1:0] aligned_distance;
+  logic [BIN_IDX_W-1:0] aligned_distance_q;
   logic final_period;
   logic end_wanted;
 
@@ -174,19 +182,24 @@ module tbs_resampler_numberer
 
   // Bins of the lanes, all from the first one. A beat wraps at most once, because N is at
   // least 15, and lane k wraps when the first bin lies fewer than k bins before N-1.
+  // The distance from the first bin to N-1 is kept in a register for each source of the first
+  // bin, so that the capture logic starts from a mux and not from a subtraction.
   always_comb begin
-    logic [BIN_IDX_W-1:0] distance;
     if (farrow_numberer_run_start[RUN_START_BIN]) begin
-      bin[0] = farrow_numberer_info.bin_start;
+      bin[0]   = farrow_numberer_info.bin_start;
+      distance = farrow_numberer_start_distance;
     end else if (farrow_numberer_info.align) begin
-      bin[0] = aligned_bin_q;
+      bin[0]   = aligned_bin_q;
+      distance = aligned_distance_q;
     end else begin
-      bin[0] = bin_q;
+      bin[0]   = bin_q;
+      distance = distance_q;
     end
-    distance = last_bin - bin[0];
     for (int index = 1; index <= CHIP_LANES; index++) begin
       bin[index] = (distance < BIN_IDX_W'(index)) ? BIN_IDX_W'(index) - 1'b1 - distance
           : bin[0] + BIN_IDX_W'(index);
+      distance_after[index] = (distance < BIN_IDX_W'(index)) ?
+          distance + BIN_IDX_W'(code_length) - BIN_IDX_W'(index) : distance - BIN_IDX_W'(index);
     end
   end
 
@@ -215,6 +228,7 @@ module tbs_resampler_numberer
     tag_next = tag_q;
     periods_next = periods_done_q;
     bin_next = bin_q;
+    distance_next = last_bin - bin_q;
     start_event = 1'b0;
     drop_event = 1'b0;
     end_event = 1'b0;
@@ -229,6 +243,7 @@ module tbs_resampler_numberer
       final_bin   = (bin[index] == last_bin);
       if (beat && farrow_numberer_chip[index].valid) begin
         bin_next = bin[index+1];
+        distance_next = distance_after[index+1];
 
         if (first_bin && state_next == CAPTURE_IDLE && control_resampler_capture_enable &&
             run_armed && !control_resampler_abort) begin
@@ -303,6 +318,7 @@ module tbs_resampler_numberer
       tag_q <= '0;
       periods_done_q <= '0;
       bin_q <= '0;
+      distance_q <= '1;
       code_length_q <= '0;
       last_bin_q <= '1;
     end else begin
@@ -311,6 +327,7 @@ module tbs_resampler_numberer
       periods_done_q <= periods_next;
       if (beat) begin
         bin_q <= bin_next;
+        distance_q <= distance_next;
         code_length_q <= code_length;
         last_bin_q <= last_bin;
       end
@@ -322,15 +339,23 @@ module tbs_resampler_numberer
   // bin delta modulo N to the bin this cycle leaves behind and register it, so the aligned
   // beat finds its first bin in a register and no adder sits ahead of its capture logic.
   // Both sums are formed at once, so the wrap costs a mux and not a second carry chain.
-  assign aligned_sum  = bin_next + farrow_numberer_next_delta;
+  assign aligned_sum = bin_next + farrow_numberer_next_delta;
   assign aligned_wrap = CODE_LEN_W'(bin_next) + farrow_numberer_next_delta_wrap;
-  assign aligned_bin  = aligned_wrap[CODE_LEN_W-1] ? aligned_sum : BIN_IDX_W'(aligned_wrap);
+  assign aligned_bin = aligned_wrap[CODE_LEN_W-1] ? aligned_sum : BIN_IDX_W'(aligned_wrap);
+
+  // Distance of the aligned beat, from the distance this cycle leaves behind
+  assign distance_held = beat ? distance_next : distance_q;
+  assign aligned_distance = aligned_wrap[CODE_LEN_W-1] ?
+      distance_held - farrow_numberer_next_delta :
+      distance_held - BIN_IDX_W'(farrow_numberer_next_delta_wrap);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aligned_bin_q <= '0;
+      aligned_distance_q <= '1;
     end else if (farrow_numberer_next_align) begin
       aligned_bin_q <= aligned_bin;
+      aligned_distance_q <= aligned_distance;
     end
   end
 
