@@ -830,8 +830,8 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-Forty-eight rows have been drawn. Four left the table (three lines are gone and one mutant
-does not build), and of the 44 that remain, 22 are control lines by the drawing script's rule.
+Forty-eight rows have been drawn. Five left the table (four lines are gone and one mutant
+does not build), and of the 43 that remain, 22 are control lines by the drawing script's rule.
 
 .. list-table::
    :header-rows: 1
@@ -853,9 +853,9 @@ does not build), and of the 44 that remain, 22 are control lines by the drawing 
      - 2
      -
    * - resampler
-     - 7
+     - 6
      - 3
-     - 7
+     - 6
      -
    * - code generator
      - 2
@@ -916,6 +916,8 @@ not available here. M008 and M015 are waived with the reasons in the table.
 
 After the timing rework of several units, the derotator's two rows (M048 replacing M045, whose
 line is gone) and the resampler's seven were run again on the new RTL, and all nine were killed.
+After the resampler's Horner and numberer rework, M019's line is gone, and the resampler's
+six remaining rows were run again and all six were killed.
 Before the rework, the mutants ran in two parts on a shared machine with about 35 processes
 competing for 8 cores, two runs at a time: every unit but the first-path estimator in 13.1
 minutes, and the first-path estimator's baseline and seven mutants in 9.1 minutes. The runs
