@@ -86,6 +86,8 @@ module tbs_resampler_numberer
   logic [BIN_IDX_W-1:0] bin[0:CHIP_LANES];
   logic [BIN_IDX_W-1:0] distance;
   logic [BIN_IDX_W-1:0] distance_after[1:CHIP_LANES];
+  logic [CHIP_LANES-1:0] lane_first_bin;
+  logic [CHIP_LANES-1:0] lane_final_bin;
   logic [BIN_IDX_W-1:0] distance_next;
   logic [BIN_IDX_W-1:0] distance_held;
   logic [BIN_IDX_W-1:0] distance_q;
@@ -203,6 +205,20 @@ module tbs_resampler_numberer
     end
   end
 
+  // Bin 0 and bin N-1 among the lanes, told from the distance and the first bin rather than
+  // from the lanes' own bins, so that no adder sits ahead of the capture logic
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      if (distance < BIN_IDX_W'(index)) begin
+        lane_first_bin[index] = (distance == BIN_IDX_W'(index - 1));
+        lane_final_bin[index] = (last_bin == BIN_IDX_W'(index) - 1'b1 - distance);
+      end else begin
+        lane_first_bin[index] = (bin[0] == -BIN_IDX_W'(index));
+        lane_final_bin[index] = (distance == BIN_IDX_W'(index));
+      end
+    end
+  end
+
   // The P of a capture arrives two cycles after its start (see below), which is before its
   // first bin N-1 chip, because N is at least 15 and a beat has at most three chips. For the
   // same reason a beat ends at most one period, and no capture starts ahead of it in the beat,
@@ -239,8 +255,8 @@ module tbs_resampler_numberer
 
     for (int index = 0; index < CHIP_LANES; index++) begin
       lane[index] = '0;
-      first_bin   = (bin[index] == '0);
-      final_bin   = (bin[index] == last_bin);
+      first_bin   = lane_first_bin[index];
+      final_bin   = lane_final_bin[index];
       if (beat && farrow_numberer_chip[index].valid) begin
         bin_next = bin[index+1];
         distance_next = distance_after[index+1];
