@@ -47,6 +47,8 @@ module tbs_resampler_numberer
   localparam int unsigned TIME_LOW_W = 16;
   localparam int unsigned TIME_HIGH_W = TIME_W - TIME_LOW_W;
   localparam int unsigned START_LOW_W = TIME_LOW_W + 2;
+  localparam int unsigned TIME_CHUNK_W = 16;
+  localparam int unsigned TIME_CHUNKS = TIME_HIGH_W / TIME_CHUNK_W;
 
   // Users of the run-start copies
   localparam int unsigned RUN_START_BIN = 0;
@@ -139,6 +141,11 @@ module tbs_resampler_numberer
   logic [CHIP_LANES-1:0] start_lane_n0_q;
   logic [START_LOW_W-1:0] start_low_picked;
   logic [TIME_HIGH_W-1:0] start_high_n0_q;
+  logic [TIME_CHUNK_W-1:0] start_up_n0_q[TIME_CHUNKS];
+  logic [TIME_CHUNK_W-1:0] start_down_n0_q[TIME_CHUNKS];
+  logic [TIME_CHUNKS-1:0] start_ones_n0_q;
+  logic [TIME_CHUNKS-1:0] start_zeros_n0_q;
+  logic [TIME_HIGH_W-1:0] start_high_moved;
   logic drop_n0_q;
   logic aborted_n0_q;
   logic [TAG_W-1:0] aborted_tag_n0_q;
@@ -521,11 +528,27 @@ module tbs_resampler_numberer
   // Start timestamp, split at bit 16
   // Each lane's offset is added to the low bits on every beat, and the next stage picks the
   // lane that started. The two bits above the low ones say whether the high bits gain or lose
-  // one.
+  // one. The high bits come in 16-bit chunks, each with its value plus and minus one and
+  // whether it is all ones or all zeros, so the next stage only selects.
   always_comb begin
     for (int index = 0; index < CHIP_LANES; index++) begin
       start_low[index] = START_LOW_W'(farrow_numberer_info.time_stamp[TIME_LOW_W-1:0]) +
           START_LOW_W'(farrow_numberer_chip[index].time_offset);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat) begin
+      for (int chunk = 0; chunk < TIME_CHUNKS; chunk++) begin
+        start_up_n0_q[chunk] <=
+            farrow_numberer_info.time_stamp[TIME_LOW_W+chunk*TIME_CHUNK_W+:TIME_CHUNK_W] + 1'b1;
+        start_down_n0_q[chunk] <=
+            farrow_numberer_info.time_stamp[TIME_LOW_W+chunk*TIME_CHUNK_W+:TIME_CHUNK_W] - 1'b1;
+        start_ones_n0_q[chunk] <=
+            &farrow_numberer_info.time_stamp[TIME_LOW_W+chunk*TIME_CHUNK_W+:TIME_CHUNK_W];
+        start_zeros_n0_q[chunk] <=
+            ~|farrow_numberer_info.time_stamp[TIME_LOW_W+chunk*TIME_CHUNK_W+:TIME_CHUNK_W];
+      end
     end
   end
 
@@ -562,6 +585,27 @@ module tbs_resampler_numberer
     end
   end
 
+  // The low sum lies between -128 and 65,662, so its top two bits read 01 (carry), 11 (borrow)
+  // or 00
+  always_comb begin
+    logic carry;
+    logic borrow;
+    carry  = (start_low_picked[START_LOW_W-1:TIME_LOW_W] == 2'b01);
+    borrow = start_low_picked[START_LOW_W-1];
+    for (int chunk = 0; chunk < TIME_CHUNKS; chunk++) begin
+      if (carry) begin
+        start_high_moved[chunk*TIME_CHUNK_W+:TIME_CHUNK_W] = start_up_n0_q[chunk];
+      end else if (borrow) begin
+        start_high_moved[chunk*TIME_CHUNK_W+:TIME_CHUNK_W] = start_down_n0_q[chunk];
+      end else begin
+        start_high_moved[chunk*TIME_CHUNK_W+:TIME_CHUNK_W] =
+            start_high_n0_q[chunk*TIME_CHUNK_W+:TIME_CHUNK_W];
+      end
+      carry  = carry && start_ones_n0_q[chunk];
+      borrow = borrow && start_zeros_n0_q[chunk];
+    end
+  end
+
   // Events, second stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -580,10 +624,7 @@ module tbs_resampler_numberer
       resampler_control_clip.valid <= clip_n0_q;
       if (start_n0_q) begin
         resampler_control_start.tag <= start_tag_n0_q;
-        resampler_control_start.timestamp <= {
-          start_high_n0_q + TIME_HIGH_W'($signed(start_low_picked[START_LOW_W-1:TIME_LOW_W])),
-          start_low_picked[TIME_LOW_W-1:0]
-        };
+        resampler_control_start.timestamp <= {start_high_moved, start_low_picked[TIME_LOW_W-1:0]};
       end
       if (aborted_n0_q) begin
         resampler_control_aborted.tag <= aborted_tag_n0_q;
