@@ -46,6 +46,7 @@ module tbs_resampler
   beat_job_t nco_farrow_job;
 
   logic farrow_numberer_valid;
+  logic farrow_numberer_valid_copy;
   beat_info_t farrow_numberer_info;
   run_starts_t farrow_numberer_run_start;
   logic [BIN_IDX_W-1:0] farrow_numberer_start_last_bin;
@@ -80,6 +81,7 @@ module tbs_resampler
       .nco_farrow_sample              (nco_farrow_sample),
       .nco_farrow_job                 (nco_farrow_job),
       .farrow_numberer_valid          (farrow_numberer_valid),
+      .farrow_numberer_valid_copy     (farrow_numberer_valid_copy),
       .farrow_numberer_info           (farrow_numberer_info),
       .farrow_numberer_run_start      (farrow_numberer_run_start),
       .farrow_numberer_start_last_bin (farrow_numberer_start_last_bin),
@@ -101,6 +103,7 @@ module tbs_resampler
       .control_resampler_tag           (control_resampler_tag),
       .control_resampler_tag_valid     (control_resampler_tag_valid),
       .farrow_numberer_valid           (farrow_numberer_valid),
+      .farrow_numberer_valid_copy      (farrow_numberer_valid_copy),
       .farrow_numberer_info            (farrow_numberer_info),
       .farrow_numberer_run_start       (farrow_numberer_run_start),
       .farrow_numberer_start_last_bin  (farrow_numberer_start_last_bin),

@@ -14,6 +14,7 @@ module tbs_resampler_farrow
     input  chip_sample_t [SAMPLES_PER_CYCLE-1:0]                    nco_farrow_sample,
     input  beat_job_t                                               nco_farrow_job,
     output logic                                                    farrow_numberer_valid,
+    output logic                                                    farrow_numberer_valid_copy,
     output beat_info_t                                              farrow_numberer_info,
     output run_starts_t                                             farrow_numberer_run_start,
     output logic         [        BIN_IDX_W-1:0]                    farrow_numberer_start_last_bin,
@@ -76,6 +77,10 @@ module tbs_resampler_farrow
   run_starts_t meta_run_start_q;
   logic [BIN_IDX_W-1:0] meta_last_bin_q;
   logic [BIN_IDX_W-1:0] meta_start_distance_q;
+  // A copy of the last stage's valid for the numberer's aligned-distance mux, since the first
+  // one fans out to every register of the numberer
+  (* keep *)
+  logic meta_valid_copy_q;
 
   // Sample history
   // The history starts at zero after reset, so the first chips of a run see zero samples
@@ -244,8 +249,10 @@ module tbs_resampler_farrow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_valid_q <= '0;
+      meta_valid_copy_q <= 1'b0;
     end else begin
       meta_valid_q <= {meta_valid_q[HORNER_STAGES-1:1], select_valid_q};
+      meta_valid_copy_q <= meta_valid_q[HORNER_STAGES-1];
     end
   end
 
@@ -278,6 +285,7 @@ module tbs_resampler_farrow
 
   // Outputs
   assign farrow_numberer_valid = meta_valid_q[HORNER_STAGES];
+  assign farrow_numberer_valid_copy = meta_valid_copy_q;
   assign farrow_numberer_info = meta_info_q[HORNER_STAGES];
   assign farrow_numberer_run_start = meta_run_start_q;
   assign farrow_numberer_start_last_bin = meta_last_bin_q;

@@ -21,6 +21,7 @@ module tbs_resampler_numberer
     input  logic           [     TAG_W-1:0]                    control_resampler_tag,
     input  logic                                               control_resampler_tag_valid,
     input  logic                                               farrow_numberer_valid,
+    input  logic                                               farrow_numberer_valid_copy,
     // The bin delta is taken a cycle early from the next beat's fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  beat_info_t                                         farrow_numberer_info,
@@ -367,7 +368,7 @@ module tbs_resampler_numberer
   assign aligned_bin = aligned_wrap[CODE_LEN_W-1] ? aligned_sum : BIN_IDX_W'(aligned_wrap);
 
   // Distance of the aligned beat, from the distance this cycle leaves behind
-  assign distance_held = beat ? distance_next : distance_q;
+  assign distance_held = farrow_numberer_valid_copy ? distance_next : distance_q;
   assign aligned_distance = aligned_wrap[CODE_LEN_W-1] ?
       distance_held - farrow_numberer_next_delta :
       distance_held - BIN_IDX_W'(farrow_numberer_next_delta_wrap);
