@@ -21,10 +21,14 @@ module tbs_resampler_numberer
     input  logic           [     TAG_W-1:0]                    control_resampler_tag,
     input  logic                                               control_resampler_tag_valid,
     input  logic                                               farrow_numberer_valid,
+    input  logic                                               farrow_numberer_valid_copy,
     // The bin delta is taken a cycle early from the next beat's fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  beat_info_t                                         farrow_numberer_info,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  run_starts_t                                        farrow_numberer_run_start,
+    input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_start_last_bin,
+    input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_start_distance,
     input  farrow_chip_t   [CHIP_LANES-1:0]                    farrow_numberer_chip,
     input  logic           [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
     input  logic                                               farrow_numberer_next_align,
@@ -41,6 +45,17 @@ module tbs_resampler_numberer
 );
 
   localparam int unsigned CLIP_SUM_W = CLIP_COUNT_W + 2;
+  localparam int unsigned TIME_LOW_W = 16;
+  localparam int unsigned TIME_HIGH_W = TIME_W - TIME_LOW_W;
+  localparam int unsigned START_LOW_W = TIME_LOW_W + 2;
+  localparam int unsigned TIME_CHUNK_W = 16;
+  localparam int unsigned TIME_CHUNKS = TIME_HIGH_W / TIME_CHUNK_W;
+
+  // Users of the run-start copies
+  localparam int unsigned RUN_START_BIN = 0;
+  localparam int unsigned RUN_START_LENGTH = 1;
+  localparam int unsigned RUN_START_STATE = 2;
+  localparam int unsigned RUN_START_OFFSET = 3;
   localparam logic [CLIP_SUM_W-1:0] CLIP_MAX = CLIP_SUM_W'({CLIP_COUNT_W{1'b1}});
 
   typedef enum logic [1:0] {
@@ -72,6 +87,15 @@ module tbs_resampler_numberer
   logic beat_aligned;
   logic aligned_q;
   logic [BIN_IDX_W-1:0] bin[0:CHIP_LANES];
+  logic [BIN_IDX_W-1:0] distance;
+  logic [BIN_IDX_W-1:0] distance_after[1:CHIP_LANES];
+  logic [CHIP_LANES-1:0] lane_first_bin;
+  logic [CHIP_LANES-1:0] lane_final_bin;
+  logic [BIN_IDX_W-1:0] distance_next;
+  logic [BIN_IDX_W-1:0] distance_held;
+  logic [BIN_IDX_W-1:0] distance_q;
+  logic [BIN_IDX_W-1:0] aligned_distance;
+  logic [BIN_IDX_W-1:0] aligned_distance_q;
   logic final_period;
   logic end_wanted;
 
@@ -84,7 +108,6 @@ module tbs_resampler_numberer
   logic drop_event;
   logic end_event;
   logic [CHIP_LANES-1:0] start_lane;
-  logic [PERIOD_W-1:0] end_periods;
   logic [TAG_W-1:0] end_tag;
   capture_state_e open_state;
   logic aborted_event;
@@ -114,8 +137,16 @@ module tbs_resampler_numberer
   // Event stage
   logic start_n0_q;
   logic [TAG_W-1:0] start_tag_n0_q;
-  logic [TIME_W-1:0] start_time_n0_q;
-  logic signed [TIME_OFFSET_W-1:0] start_offset_n0_q;
+  logic [START_LOW_W-1:0] start_low[CHIP_LANES];
+  logic [START_LOW_W-1:0] start_low_n0_q[CHIP_LANES];
+  logic [CHIP_LANES-1:0] start_lane_n0_q;
+  logic [START_LOW_W-1:0] start_low_picked;
+  logic [TIME_HIGH_W-1:0] start_high_n0_q;
+  logic [TIME_CHUNK_W-1:0] start_up_n0_q[TIME_CHUNKS];
+  logic [TIME_CHUNK_W-1:0] start_down_n0_q[TIME_CHUNKS];
+  logic [TIME_CHUNKS-1:0] start_ones_n0_q;
+  logic [TIME_CHUNKS-1:0] start_zeros_n0_q;
+  logic [TIME_HIGH_W-1:0] start_high_moved;
   logic drop_n0_q;
   logic aborted_n0_q;
   logic [TAG_W-1:0] aborted_tag_n0_q;
@@ -135,7 +166,7 @@ module tbs_resampler_numberer
   logic capture_enable_q;
   logic run_armed;
 
-  assign run_armed = (beat && farrow_numberer_info.run_start) || run_armed_q;
+  assign run_armed = (beat && farrow_numberer_run_start[RUN_START_STATE]) || run_armed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,7 +174,7 @@ module tbs_resampler_numberer
       capture_enable_q <= 1'b0;
     end else begin
       capture_enable_q <= control_resampler_capture_enable;
-      if (beat && farrow_numberer_info.run_start) begin
+      if (beat && farrow_numberer_run_start[RUN_START_STATE]) begin
         run_armed_q <= 1'b1;
       end else if (capture_enable_q && !control_resampler_capture_enable) begin
         run_armed_q <= 1'b0;
@@ -153,27 +184,46 @@ module tbs_resampler_numberer
 
   // Bins of this beat
   assign beat = farrow_numberer_valid;
-  assign code_length = farrow_numberer_info.run_start ? farrow_numberer_info.code_length :
-      code_length_q;
-  assign last_bin = farrow_numberer_info.run_start ?
-      BIN_IDX_W'(farrow_numberer_info.code_length - CODE_LEN_W'(1)) : last_bin_q;
+  assign code_length = farrow_numberer_run_start[RUN_START_LENGTH] ?
+      farrow_numberer_info.code_length : code_length_q;
+  assign last_bin = farrow_numberer_run_start[RUN_START_LENGTH] ?
+      farrow_numberer_start_last_bin : last_bin_q;
   assign code_odd = code_length[0];
 
   // Bins of the lanes, all from the first one. A beat wraps at most once, because N is at
   // least 15, and lane k wraps when the first bin lies fewer than k bins before N-1.
+  // The distance from the first bin to N-1 is kept in a register for each source of the first
+  // bin, so that the capture logic starts from a mux and not from a subtraction.
   always_comb begin
-    logic [BIN_IDX_W-1:0] distance;
-    if (farrow_numberer_info.run_start) begin
-      bin[0] = farrow_numberer_info.bin_start;
+    if (farrow_numberer_run_start[RUN_START_BIN]) begin
+      bin[0]   = farrow_numberer_info.bin_start;
+      distance = farrow_numberer_start_distance;
     end else if (farrow_numberer_info.align) begin
-      bin[0] = aligned_bin_q;
+      bin[0]   = aligned_bin_q;
+      distance = aligned_distance_q;
     end else begin
-      bin[0] = bin_q;
+      bin[0]   = bin_q;
+      distance = distance_q;
     end
-    distance = last_bin - bin[0];
     for (int index = 1; index <= CHIP_LANES; index++) begin
       bin[index] = (distance < BIN_IDX_W'(index)) ? BIN_IDX_W'(index) - 1'b1 - distance
           : bin[0] + BIN_IDX_W'(index);
+      distance_after[index] = (distance < BIN_IDX_W'(index)) ?
+          distance + BIN_IDX_W'(code_length) - BIN_IDX_W'(index) : distance - BIN_IDX_W'(index);
+    end
+  end
+
+  // Bin 0 and bin N-1 among the lanes, told from the distance and the first bin rather than
+  // from the lanes' own bins, so that no adder sits ahead of the capture logic
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      if (distance < BIN_IDX_W'(index)) begin
+        lane_first_bin[index] = (distance == BIN_IDX_W'(index - 1));
+        lane_final_bin[index] = (last_bin == BIN_IDX_W'(index) - 1'b1 - distance);
+      end else begin
+        lane_first_bin[index] = (bin[0] == -BIN_IDX_W'(index));
+        lane_final_bin[index] = (distance == BIN_IDX_W'(index));
+      end
     end
   end
 
@@ -192,7 +242,7 @@ module tbs_resampler_numberer
     logic first_bin;
     logic final_bin;
     state_next = state_q;
-    if (beat && farrow_numberer_info.run_start) begin
+    if (beat && farrow_numberer_run_start[RUN_START_STATE]) begin
       state_next = CAPTURE_IDLE;
     end
     if (control_resampler_abort) begin
@@ -202,21 +252,22 @@ module tbs_resampler_numberer
     tag_next = tag_q;
     periods_next = periods_done_q;
     bin_next = bin_q;
+    distance_next = last_bin - bin_q;
     start_event = 1'b0;
     drop_event = 1'b0;
     end_event = 1'b0;
     start_lane = '0;
-    end_periods = '0;
     end_tag = tag_q;
     owner_state = state_next;
     owner_tag = tag_next;
 
     for (int index = 0; index < CHIP_LANES; index++) begin
       lane[index] = '0;
-      first_bin   = (bin[index] == '0);
-      final_bin   = (bin[index] == last_bin);
+      first_bin   = lane_first_bin[index];
+      final_bin   = lane_final_bin[index];
       if (beat && farrow_numberer_chip[index].valid) begin
         bin_next = bin[index+1];
+        distance_next = distance_after[index+1];
 
         if (first_bin && state_next == CAPTURE_IDLE && control_resampler_capture_enable &&
             run_armed && !control_resampler_abort) begin
@@ -261,7 +312,6 @@ module tbs_resampler_numberer
             if (state_next == CAPTURE_RUN) begin
               lane[index].chip.capture_end = 1'b1;
               end_event = 1'b1;
-              end_periods = periods_after;
               end_tag = tag_next;
             end
             state_next = CAPTURE_IDLE;
@@ -275,7 +325,7 @@ module tbs_resampler_numberer
 
   // A capture closed with no end, by an abort or by a run start, is reported as aborted
   assign aborted_event = (state_q == CAPTURE_RUN) &&
-      (control_resampler_abort || (beat && farrow_numberer_info.run_start));
+      (control_resampler_abort || (beat && farrow_numberer_run_start[RUN_START_STATE]));
 
   // Clip count of the beat, the chain's count plus our own clamps
   always_comb begin
@@ -292,6 +342,7 @@ module tbs_resampler_numberer
       tag_q <= '0;
       periods_done_q <= '0;
       bin_q <= '0;
+      distance_q <= '1;
       code_length_q <= '0;
       last_bin_q <= '1;
     end else begin
@@ -300,6 +351,7 @@ module tbs_resampler_numberer
       periods_done_q <= periods_next;
       if (beat) begin
         bin_q <= bin_next;
+        distance_q <= distance_next;
         code_length_q <= code_length;
         last_bin_q <= last_bin;
       end
@@ -311,20 +363,28 @@ module tbs_resampler_numberer
   // bin delta modulo N to the bin this cycle leaves behind and register it, so the aligned
   // beat finds its first bin in a register and no adder sits ahead of its capture logic.
   // Both sums are formed at once, so the wrap costs a mux and not a second carry chain.
-  assign aligned_sum  = bin_next + farrow_numberer_next_delta;
+  assign aligned_sum = bin_next + farrow_numberer_next_delta;
   assign aligned_wrap = CODE_LEN_W'(bin_next) + farrow_numberer_next_delta_wrap;
-  assign aligned_bin  = aligned_wrap[CODE_LEN_W-1] ? aligned_sum : BIN_IDX_W'(aligned_wrap);
+  assign aligned_bin = aligned_wrap[CODE_LEN_W-1] ? aligned_sum : BIN_IDX_W'(aligned_wrap);
+
+  // Distance of the aligned beat, from the distance this cycle leaves behind
+  assign distance_held = farrow_numberer_valid_copy ? distance_next : distance_q;
+  assign aligned_distance = aligned_wrap[CODE_LEN_W-1] ?
+      distance_held - farrow_numberer_next_delta :
+      distance_held - BIN_IDX_W'(farrow_numberer_next_delta_wrap);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aligned_bin_q <= '0;
+      aligned_distance_q <= '1;
     end else if (farrow_numberer_next_align) begin
       aligned_bin_q <= aligned_bin;
+      aligned_distance_q <= aligned_distance;
     end
   end
 
   // Chips are aligned from the aligned beat until the next run start
-  assign beat_aligned = !farrow_numberer_info.run_start &&
+  assign beat_aligned = !farrow_numberer_run_start[RUN_START_OFFSET] &&
       (farrow_numberer_info.align || aligned_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -388,8 +448,8 @@ module tbs_resampler_numberer
   // code_phase is (bin - D) mod N, taken a stage after the lanes from both differences. D is
   // kept from the run-start beat, because beats of the old run still in the pipeline when a
   // new run starts carry the new run's D.
-  assign run_offset = farrow_numberer_info.run_start ? farrow_numberer_info.bin_start :
-      run_offset_q;
+  assign run_offset = farrow_numberer_run_start[RUN_START_OFFSET] ?
+      farrow_numberer_info.bin_start : run_offset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,27 +526,84 @@ module tbs_resampler_numberer
     end
   end
 
+  // Start timestamp, split at bit 16
+  // Each lane's offset is added to the low bits on every beat, and the next stage picks the
+  // lane that started. The two bits above the low ones say whether the high bits gain or lose
+  // one. The high bits come in 16-bit chunks, each with its value plus and minus one and
+  // whether it is all ones or all zeros, so the next stage only selects.
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      start_low[index] = START_LOW_W'(farrow_numberer_info.time_stamp[TIME_LOW_W-1:0]) +
+          START_LOW_W'(farrow_numberer_chip[index].time_offset);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat) begin
+      for (int chunk = 0; chunk < TIME_CHUNKS; chunk++) begin
+        start_up_n0_q[chunk] <=
+            farrow_numberer_info.time_stamp[TIME_LOW_W+chunk*TIME_CHUNK_W+:TIME_CHUNK_W] + 1'b1;
+        start_down_n0_q[chunk] <=
+            farrow_numberer_info.time_stamp[TIME_LOW_W+chunk*TIME_CHUNK_W+:TIME_CHUNK_W] - 1'b1;
+        start_ones_n0_q[chunk] <=
+            &farrow_numberer_info.time_stamp[TIME_LOW_W+chunk*TIME_CHUNK_W+:TIME_CHUNK_W];
+        start_zeros_n0_q[chunk] <=
+            ~|farrow_numberer_info.time_stamp[TIME_LOW_W+chunk*TIME_CHUNK_W+:TIME_CHUNK_W];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start_event) begin
-      start_tag_n0_q  <= tag_next;
-      start_time_n0_q <= farrow_numberer_info.time_stamp;
-      for (int index = 0; index < CHIP_LANES; index++) begin
-        if (start_lane[index]) begin
-          start_offset_n0_q <= farrow_numberer_chip[index].time_offset;
-        end
-      end
+      start_tag_n0_q <= tag_next;
     end
     if (aborted_event) begin
       aborted_tag_n0_q <= tag_q;
     end
     if (end_event) begin
       end_tag_n0_q <= end_tag;
-      end_periods_n0_q <= end_periods;
     end
+    // Fields that do not depend on the lane of a start or an end are taken on every beat, to
+    // keep them off the event flags. The count of an ending capture is the registered count
+    // plus one, as above.
     if (beat) begin
-      gap_tag_n0_q   <= tag_q;
-      owner_tag_n0_q <= owner_tag;
-      clip_sum_n0_q  <= clip_sum;
+      gap_tag_n0_q     <= tag_q;
+      owner_tag_n0_q   <= owner_tag;
+      clip_sum_n0_q    <= clip_sum;
+      start_high_n0_q  <= farrow_numberer_info.time_stamp[TIME_W-1:TIME_LOW_W];
+      start_low_n0_q   <= start_low;
+      start_lane_n0_q  <= start_lane;
+      end_periods_n0_q <= periods_after;
+    end
+  end
+
+  always_comb begin
+    start_low_picked = '0;
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      if (start_lane_n0_q[index]) begin
+        start_low_picked = start_low_n0_q[index];
+      end
+    end
+  end
+
+  // The low sum lies between -128 and 65,662, so its top two bits read 01 (carry), 11 (borrow)
+  // or 00
+  always_comb begin
+    logic carry;
+    logic borrow;
+    carry  = (start_low_picked[START_LOW_W-1:TIME_LOW_W] == 2'b01);
+    borrow = start_low_picked[START_LOW_W-1];
+    for (int chunk = 0; chunk < TIME_CHUNKS; chunk++) begin
+      if (carry) begin
+        start_high_moved[chunk*TIME_CHUNK_W+:TIME_CHUNK_W] = start_up_n0_q[chunk];
+      end else if (borrow) begin
+        start_high_moved[chunk*TIME_CHUNK_W+:TIME_CHUNK_W] = start_down_n0_q[chunk];
+      end else begin
+        start_high_moved[chunk*TIME_CHUNK_W+:TIME_CHUNK_W] =
+            start_high_n0_q[chunk*TIME_CHUNK_W+:TIME_CHUNK_W];
+      end
+      carry  = carry && start_ones_n0_q[chunk];
+      borrow = borrow && start_zeros_n0_q[chunk];
     end
   end
 
@@ -508,7 +625,7 @@ module tbs_resampler_numberer
       resampler_control_clip.valid <= clip_n0_q;
       if (start_n0_q) begin
         resampler_control_start.tag <= start_tag_n0_q;
-        resampler_control_start.timestamp <= start_time_n0_q + TIME_W'(start_offset_n0_q);
+        resampler_control_start.timestamp <= {start_high_moved, start_low_picked[TIME_LOW_W-1:0]};
       end
       if (aborted_n0_q) begin
         resampler_control_aborted.tag <= aborted_tag_n0_q;
