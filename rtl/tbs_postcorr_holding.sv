@@ -38,6 +38,7 @@ module tbs_postcorr_holding
   /* verilator lint_on UNUSEDSIGNAL */
   tap_t                           floor_ontime_q;
   tap_t                           floor_midchip_q;
+  logic                           floor_carry_q;
   logic                           capture;
   logic                           floor_applied;
   logic                           floor_negative;
@@ -68,9 +69,11 @@ module tbs_postcorr_holding
     if (!rst_n) begin
       floor_ontime_q  <= '0;
       floor_midchip_q <= '0;
+      floor_carry_q   <= 1'b0;
     end else if (capture) begin
       floor_ontime_q  <= floor_term(dc_holding_ontime, floor_applied, floor_negative);
       floor_midchip_q <= floor_term(dc_holding_midchip, floor_applied, floor_negative);
+      floor_carry_q   <= floor_applied && floor_negative;
     end
   end
 
@@ -124,17 +127,21 @@ module tbs_postcorr_holding
   assign pass_end = (remaining_q == TRANSFER_W'(1));
 
   always_comb begin
-    push_taps.ontime[0] =
-        add_taps(lanes_holding_head[0].ontime, lanes_holding_head[0].ontime_carry, floor_ontime_q);
+    push_taps.ontime[0] = add_taps(lanes_holding_head[0].ontime,
+                                   lanes_holding_head[0].ontime_carry, floor_ontime_q,
+                                   floor_carry_q);
     push_taps.midchip[0] = add_taps(lanes_holding_head[0].midchip,
-                                    lanes_holding_head[0].midchip_carry, floor_midchip_q);
+                                    lanes_holding_head[0].midchip_carry, floor_midchip_q,
+                                    floor_carry_q);
     push_taps.ontime[1] = '0;
     push_taps.midchip[1] = '0;
     if (upper_valid) begin
       push_taps.ontime[1] = add_taps(lanes_holding_head[1].ontime,
-                                     lanes_holding_head[1].ontime_carry, floor_ontime_q);
+                                     lanes_holding_head[1].ontime_carry, floor_ontime_q,
+                                     floor_carry_q);
       push_taps.midchip[1] = add_taps(lanes_holding_head[1].midchip,
-                                      lanes_holding_head[1].midchip_carry, floor_midchip_q);
+                                      lanes_holding_head[1].midchip_carry, floor_midchip_q,
+                                      floor_carry_q);
     end
     push_taps.index = desc_q.base + BIN_IDX_W'({transfer_q, 1'b0});
     push_taps.upper_valid = upper_valid;

@@ -82,9 +82,10 @@ package tbs_postcorr_pkg;
   } hold_entry_t;
 
   // Lane sum with its owed carry at bit 18, plus the floor term
-  function automatic tap_t add_taps(tap_t left, tap_carry_t carry, tap_t right);
-    add_taps.i = left.i + right.i + TAP_W'({carry.i, {TAP_HALF_W{1'b0}}});
-    add_taps.q = left.q + right.q + TAP_W'({carry.q, {TAP_HALF_W{1'b0}}});
+  // The low carry-in completes a floor term kept in ones' complement
+  function automatic tap_t add_taps(tap_t left, tap_carry_t carry, tap_t right, logic carry_in);
+    add_taps.i = left.i + right.i + TAP_W'({carry.i, {(TAP_HALF_W - 1) {1'b0}}, carry_in});
+    add_taps.q = left.q + right.q + TAP_W'({carry.q, {(TAP_HALF_W - 1) {1'b0}}, carry_in});
   endfunction
 
   function automatic tap_t settle_tap(tap_t sum, tap_carry_t carry);
@@ -92,16 +93,13 @@ package tbs_postcorr_pkg;
     settle_tap.q = sum.q + TAP_W'({carry.q, {TAP_HALF_W{1'b0}}});
   endfunction
 
-  // Floor term of a pass, S times the DC sum with S = +1 or -1
+  // Floor term of a pass, S times the DC sum with S = +1 or -1. For S = -1 it is the ones'
+  // complement of the sum, and the +1 that completes the negation enters the tap's add.
   function automatic tap_t floor_term(tap_t dc, logic applied, logic negative);
     floor_term = '0;
     if (applied) begin
-      if (negative) begin
-        floor_term.i = -dc.i;
-        floor_term.q = -dc.q;
-      end else begin
-        floor_term = dc;
-      end
+      floor_term.i = dc.i ^ {TAP_W{negative}};
+      floor_term.q = dc.q ^ {TAP_W{negative}};
     end
   endfunction
 
