@@ -42,6 +42,15 @@ read_rtl -top $top {*}$parameters {*}[filelist_sources $::env(TBS_FILELIST)]
 link_design $top
 read_sdc $::env(TBS_SDC)
 
+# Margin for the unplaced netlist
+# gatesyn spends on area whatever time its layout estimate leaves, and that estimate counts the
+# buffers, sizing and repair that layout will add. Aimed at the full period, the unplaced
+# netlist then misses it on wide nets (left unbuffered) and long carry chains, by up to about
+# 10% of the period. We aim at 90% of the period and buffer nets above 16 readers here, so the
+# unplaced timing is met with that margin. The clock itself stays at the period of the SDC.
+set_layout_estimate -figures {aim 0.9}
+set_max_fanout 16 [current_design]
+
 # Hold is left to the layout, where the clock tree exists
 synthesize -stages $out/stages
 write_verilog $out/$top.v
