@@ -48,6 +48,16 @@ reset synchronizer at the top, so inside a unit it keeps its input delays and it
 removal checks. At the top ``rst_n`` and ``trigger_in`` are false paths into their
 synchronizers.
 
+Synthesis
+---------
+
+Synthesis aims at 90% of the period and buffers every net of more than 16 readers. Left to
+itself, the synthesis tool spends on area whatever time its own estimate of the layout leaves,
+and that estimate already counts the buffers and repair that layout adds. The unplaced netlist
+then missed the period by up to a tenth of it, on long carry chains and on wide nets that had
+no buffers yet. Both settings belong to synthesis alone. The constraints, and the clock that
+every report times against, are the ones above.
+
 Corners
 -------
 
