@@ -1144,4 +1144,7 @@ cases passed except the two known issues (``codegen_contention`` and
 at seed 11 and 294 at seeds 12 and 13, with 4 skipped at each (the three long entries and a
 trace replay that only runs at the elastic buffer's formal size). Seed 11 ran before the two
 N = 15 memory-code limit entries were added, and those passed at seed 11 on their own. The
-runs used the RTL as it stood when the synchronizer checker was added.
+runs used the RTL as it stood when the synchronizer checker was added, before the latest timing
+changes to the resampler, estimator, post-correlator, readout and ingress. ``make coverage``
+runs every entry the same way at each entry's own seed, so the timing changes were run once from
+a random initial state there.
