@@ -10,9 +10,9 @@
 # cover: a slip record, a spare end entry, a logged chip beside one that left, A and B leaving
 # in one cycle and a capture end that waited.
 #
-# time limit (prove): 300 s
-# time limit (ages): 400 s
-# time limit (cover): 400 s
+# Each task took 15 to 80 s with the CI targets running beside it. The limits leave about ten
+# times that, because the CI machine runs the proofs beside the tests as well.
+# time limit: 900 s
 [tasks]
 prove
 ages
