@@ -752,7 +752,8 @@ where requests collide. Each proof drives the unit from a harness in ``dv/formal
 inputs make every legal input sequence, and every property it proves is also written as a
 concurrent assertion in the unit's bound checker, so that it runs in every simulation as well.
 ``make formal`` runs every task of the proofs as its own job, three at a time, each with a time
-limit of about four times its measured time (an hour where none is set), and a task that
+limit (900 s for the elastic-buffer tasks, about ten times their time beside the CI targets, and
+an hour for the others), and a task that
 fails, errs, times out or is left undecided fails the target. The harnesses, engines and the
 reasoning behind each depth are described in ``dv/formal/README.rst``.
 
