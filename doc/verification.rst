@@ -1118,18 +1118,18 @@ The three long entries run only in ``make test-long``: ``top_full_scale_65536`` 
 minutes, 497,000 cycles), ``top_acquisition_full`` (about 15 minutes) and
 ``top_tracking_slips`` (about 16 minutes).
 
-The last run of ``bash .ci/run`` on a clean clone passed 292 test cases, failed none and
+The last run of ``bash .ci/run`` on a clean clone passed 299 test cases, failed none and
 skipped 4 (the three long entries, and a trace replay that only runs at the elastic buffer's
 formal size), after 197 passing tests of the model and of the testbench's pieces. Two entries
 failed as known issues: ``firstpath_limit_every_code``, because short codes at the gap-free
 limit are not all given a TOA, and ``codegen_contention``, because a memory engine restarting
 beside three streaming ones can miss the specified restart latency. The same run passed
 ``make coverage`` (every entry of ``make test`` under Verilator, see Line and branch coverage),
-``make mutants`` and ``make formal``, in 26 minutes in all. The long entries were last run, each
-on its own, on the RTL before the latest changes to the readout, the estimator and the
-checkers (``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
-to the model, and ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21), and
-were not run on the final RTL.
+``make mutants`` and ``make formal``, in 36 minutes in all, with the long entries and unit
+synthesis running beside it. The long entries were run on the final RTL, one at a time beside
+each other (``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
+to the model, ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21, and
+``top_full_scale_65536`` bit-exact).
 
 Every suite was also run under Verilator from a random initial state with the checkers bound,
 at seeds 11, 12 and 13 (``python3 dv/run_tests.py --sim verilator --seed S -j 3``, which runs
