@@ -1126,8 +1126,8 @@ limit are not all given a TOA, and ``codegen_contention``, because a memory engi
 beside three streaming ones can miss the specified restart latency. The same run passed
 ``make coverage`` (every entry of ``make test`` under Verilator, see Line and branch coverage),
 ``make mutants`` and ``make formal``, in 36 minutes in all, with the long entries and unit
-synthesis running beside it. The long entries were run on the final RTL, one at a time beside
-each other (``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
+synthesis running beside it. The long entries were run on the final RTL, the three side by side
+(``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
 to the model, ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21, and
 ``top_full_scale_65536`` bit-exact).
 
