@@ -144,7 +144,11 @@ iterations, every one within 0.6 um of a pin edge, and we stopped that run there
 
 Both units now pass the layout check, and a full DRC check of each final layout with the
 router's own checker finds no violation either. Both routed netlists are proven equal to
-their RTL (``make equiv-tbs_accumulator``, ``make equiv-tbs_readout``).
+their RTL (``make equiv-tbs_accumulator``, ``make equiv-tbs_readout``). On the final RTL, with
+synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator`` and ``make pnr-tbs_readout``
+again route both units with no router fault and prove them equal to their RTL. The accumulator
+then keeps 659 ps of setup slack at WC and 22.0 ps of hold slack at BC, and the readout 775 ps
+and 11.3 ps. The full DRC check was not repeated on these layouts.
 
 Gate-level tests
 ----------------
