@@ -165,6 +165,6 @@ Every register and memory starts unknown.
 * ``gate_bring_up`` is the top-level ``BringUp`` test unchanged: a raw shared-reference capture
   of a 15-chip m-sequence through a two-path channel, checked bit for bit against the model.
 
-The netlist has about 864,000 cells. The simulator then needs 9 GB to 13 GB and runs about
-5 ns of simulated time a second, so each entry takes 10 to 15 minutes and they run one at a
-time.
+The netlist has about 1,055,000 cells. The simulator then needs up to 18 GB (17.7 GB for
+``gate_reset_from_unknown``) and runs about 5 ns of simulated time a second, so each entry
+takes 10 to 15 minutes and they run one at a time.
