@@ -1,11 +1,11 @@
 // Code generator
 //
 // Four stream engines (tracking, acquisition, correlator main and shadow window) each give a
-// sequential run of one slot's chips. The 1024-chip code memory is one word-wide array with a
-// single read port, which the memory engines share round-robin with control's register reads.
-// An engine that is about to run dry goes first, then one holding less than a word, then a
-// control read that has waited a few cycles, then the other engines, then control. A control
-// read that has waited much longer goes before every engine, which bounds its latency.
+// sequential run of one slot's chips. The 1024-chip code memory is split into even-word and
+// odd-word banks with a read port each, so two words are read every cycle. Each bank is shared
+// round-robin by the engines whose next word it holds and by control's register reads. An
+// engine holding less than a word goes first, then a control read that has waited a few
+// cycles, then the other engines, with a control read that has waited much longer ahead of all.
 module tbs_codegen
   import tbs_pkg::*;
 #(
@@ -51,6 +51,10 @@ module tbs_codegen
   localparam int unsigned CONTROL_AGE_LIMIT = 4;
   localparam int unsigned CONTROL_FORCE_LIMIT = 24;
   localparam int unsigned CONTROL_AGE_W = 5;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_SELECT_W = $clog2(BANKS);
+  localparam int unsigned BANK_WORDS = CODE_MEM_WORDS / BANKS;
+  localparam int unsigned BANK_ADDR_W = CODE_MEM_ADDR_W - BANK_SELECT_W;
 
   typedef enum logic [ENGINE_IDX_W-1:0] {
     ENGINE_TRACKING = 2'd0,
@@ -66,11 +70,10 @@ module tbs_codegen
   code_chip_e [ENGINES-1:0][     CHIP_LANES-1:0] engine_codegen_chip;
   logic       [ENGINES-1:0]                      engine_codegen_valid;
   logic       [ENGINES-1:0]                      engine_codegen_fetch_request;
-  logic       [ENGINES-1:0]                      engine_codegen_fetch_urgent;
   logic       [ENGINES-1:0]                      engine_codegen_fetch_needy;
   logic       [ENGINES-1:0][CODE_MEM_ADDR_W-1:0] engine_codegen_fetch_word;
   logic       [ENGINES-1:0]                      codegen_engine_fetch_grant;
-  logic       [ WORD_W-1:0]                      codegen_engine_fetch_data;
+  logic       [ENGINES-1:0][         WORD_W-1:0] codegen_engine_fetch_data;
 
   assign codegen_engine_restart[ENGINE_TRACKING]       = tracking_codegen_restart;
   assign codegen_engine_slot_index[ENGINE_TRACKING]    = tracking_codegen_slot;
@@ -110,11 +113,10 @@ module tbs_codegen
         .engine_codegen_chip         (engine_codegen_chip[engine]),
         .engine_codegen_valid        (engine_codegen_valid[engine]),
         .engine_codegen_fetch_request(engine_codegen_fetch_request[engine]),
-        .engine_codegen_fetch_urgent (engine_codegen_fetch_urgent[engine]),
         .engine_codegen_fetch_needy  (engine_codegen_fetch_needy[engine]),
         .engine_codegen_fetch_word   (engine_codegen_fetch_word[engine]),
         .codegen_engine_fetch_grant  (codegen_engine_fetch_grant[engine]),
-        .codegen_engine_fetch_data   (codegen_engine_fetch_data)
+        .codegen_engine_fetch_data   (codegen_engine_fetch_data[engine])
     );
   end
 
@@ -147,118 +149,191 @@ module tbs_codegen
     end
   end
 
-  // Read port arbitration
-  // Round-robin within each priority class, from the engine after the last one granted
-  logic [ENGINE_IDX_W-1:0] round_robin_q;
-  logic                    urgent_found;
-  logic                    needy_found;
-  logic                    request_found;
-  logic [ENGINE_IDX_W-1:0] urgent_pick;
-  logic [ENGINE_IDX_W-1:0] needy_pick;
-  logic [ENGINE_IDX_W-1:0] request_pick;
-  logic [ENGINE_IDX_W-1:0] engine_pick;
-  logic                    engine_grant_any;
+  // Bank of each request
+  logic [ENGINES-1:0][BANKS-1:0] engine_bank_request;
+  logic [ENGINES-1:0][BANKS-1:0] engine_bank_needy;
+  logic [  BANKS-1:0]            control_bank_pending;
 
   always_comb begin
-    urgent_found  = 1'b0;
-    needy_found   = 1'b0;
-    request_found = 1'b0;
-    urgent_pick   = '0;
-    needy_pick    = '0;
-    request_pick  = '0;
-    for (int offset = ENGINES - 1; offset >= 0; offset--) begin
-      logic [ENGINE_IDX_W-1:0] candidate;
-      candidate = round_robin_q + ENGINE_IDX_W'(offset);
-      if (engine_codegen_fetch_request[candidate] && engine_codegen_fetch_urgent[candidate]) begin
-        urgent_found = 1'b1;
-        urgent_pick  = candidate;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        engine_bank_request[engine][bank] = engine_codegen_fetch_request[engine]
+            && (engine_codegen_fetch_word[engine][BANK_SELECT_W-1:0] == BANK_SELECT_W'(bank));
+        engine_bank_needy[engine][bank] = engine_bank_request[engine][bank]
+            && engine_codegen_fetch_needy[engine];
       end
-      if (engine_codegen_fetch_request[candidate] && engine_codegen_fetch_needy[candidate]) begin
-        needy_found = 1'b1;
-        needy_pick  = candidate;
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      control_bank_pending[bank] = control_pending_q
+          && (control_addr_q[BANK_SELECT_W-1:0] == BANK_SELECT_W'(bank));
+    end
+  end
+
+  // Bank arbitration
+  // Round-robin within each priority class, from the engine after the last one granted
+  logic [BANKS-1:0][ENGINE_IDX_W-1:0] round_robin_q;
+  logic [BANKS-1:0]                   needy_found;
+  logic [BANKS-1:0]                   request_found;
+  logic [BANKS-1:0][ENGINE_IDX_W-1:0] needy_pick;
+  logic [BANKS-1:0][ENGINE_IDX_W-1:0] request_pick;
+  logic [BANKS-1:0][ENGINE_IDX_W-1:0] engine_pick;
+  logic [BANKS-1:0]                   engine_grant_any;
+  logic [BANKS-1:0]                   control_bank_grant;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      needy_found[bank]   = 1'b0;
+      request_found[bank] = 1'b0;
+      needy_pick[bank]    = '0;
+      request_pick[bank]  = '0;
+      for (int offset = ENGINES - 1; offset >= 0; offset--) begin
+        logic [ENGINE_IDX_W-1:0] candidate;
+        candidate = round_robin_q[bank] + ENGINE_IDX_W'(offset);
+        if (engine_bank_needy[candidate][bank]) begin
+          needy_found[bank] = 1'b1;
+          needy_pick[bank]  = candidate;
+        end
+        if (engine_bank_request[candidate][bank]) begin
+          request_found[bank] = 1'b1;
+          request_pick[bank]  = candidate;
+        end
       end
-      if (engine_codegen_fetch_request[candidate]) begin
-        request_found = 1'b1;
-        request_pick  = candidate;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      engine_grant_any[bank]   = 1'b0;
+      control_bank_grant[bank] = 1'b0;
+      engine_pick[bank]        = request_pick[bank];
+      if (control_forced && control_bank_pending[bank]) begin
+        control_bank_grant[bank] = 1'b1;
+      end else if (needy_found[bank]) begin
+        engine_pick[bank]      = needy_pick[bank];
+        engine_grant_any[bank] = 1'b1;
+      end else if (control_aged && control_bank_pending[bank]) begin
+        control_bank_grant[bank] = 1'b1;
+      end else if (request_found[bank]) begin
+        engine_grant_any[bank] = 1'b1;
+      end else begin
+        control_bank_grant[bank] = control_bank_pending[bank];
       end
     end
   end
 
   always_comb begin
     codegen_engine_fetch_grant = '0;
-    engine_grant_any = 1'b0;
-    control_grant = 1'b0;
-    engine_pick = request_pick;
-    if (control_forced) begin
-      control_grant = 1'b1;
-    end else if (urgent_found) begin
-      engine_pick = urgent_pick;
-      engine_grant_any = 1'b1;
-    end else if (needy_found) begin
-      engine_pick = needy_pick;
-      engine_grant_any = 1'b1;
-    end else if (control_aged) begin
-      control_grant = 1'b1;
-    end else if (request_found) begin
-      engine_grant_any = 1'b1;
-    end else begin
-      control_grant = control_pending_q;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (engine_grant_any[bank]) begin
+        codegen_engine_fetch_grant[engine_pick[bank]] = 1'b1;
+      end
     end
-    codegen_engine_fetch_grant[engine_pick] = engine_grant_any;
   end
+
+  assign control_grant = |control_bank_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       round_robin_q <= '0;
-    end else if (engine_grant_any) begin
-      round_robin_q <= engine_pick + 1'b1;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (engine_grant_any[bank]) begin
+          round_robin_q[bank] <= engine_pick[bank] + 1'b1;
+        end
+      end
     end
   end
 
-  // Code memory
-  // The array has no reset, so a flag per word records whether it was written since reset, and
-  // an unwritten word reads as zero chips, which is the reset value of the code memory.
-  logic                       read_enable;
-  logic [CODE_MEM_ADDR_W-1:0] read_addr;
-  logic [         WORD_W-1:0] read_data;
-  logic [ CODE_MEM_WORDS-1:0] written_q;
-  logic                       read_written_q;
-  logic                       control_read_q;
+  // Code memory banks
+  // The arrays have no reset, so a flag per word records whether it was written since reset,
+  // and an unwritten word reads as zero chips, which is the reset value of the code memory.
+  // A write and a read of the same word in one cycle return the old word.
+  logic [         BANKS-1:0]                  bank_write_enable;
+  logic [         BANKS-1:0]                  bank_read_enable;
+  logic [         BANKS-1:0][BANK_ADDR_W-1:0] bank_read_addr;
+  logic [         BANKS-1:0][     WORD_W-1:0] bank_read_data;
+  logic [         BANKS-1:0][     WORD_W-1:0] bank_word;
+  logic [CODE_MEM_WORDS-1:0]                  written_q;
+  logic [         BANKS-1:0]                  read_written_q;
+  logic                                       control_read_q;
+  logic [ BANK_SELECT_W-1:0]                  control_bank_q;
 
-  assign read_enable = engine_grant_any || control_grant;
-  assign read_addr   = control_grant ? control_addr_q : engine_codegen_fetch_word[engine_pick];
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic [CODE_MEM_ADDR_W-1:0] read_word;
 
-  tbs_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(CODE_MEM_WORDS)
-  ) u_memory (
-      .clk         (clk),
-      .write_enable(control_codegen_mem_write),
-      .write_addr  (control_codegen_mem_addr),
-      .write_data  (control_codegen_mem_wdata),
-      .read_enable (read_enable),
-      .read_addr   (read_addr),
-      .read_data   (read_data)
-  );
+    assign bank_write_enable[bank] = control_codegen_mem_write
+        && (control_codegen_mem_addr[BANK_SELECT_W-1:0] == BANK_SELECT_W'(bank));
+    assign bank_read_enable[bank] = engine_grant_any[bank] || control_bank_grant[bank];
+    assign read_word = control_bank_grant[bank] ? control_addr_q
+        : engine_codegen_fetch_word[engine_pick[bank]];
+    assign bank_read_addr[bank] = read_word[CODE_MEM_ADDR_W-1:BANK_SELECT_W];
+
+    tbs_ram_1r1w #(
+        .WIDTH(WORD_W),
+        .DEPTH(BANK_WORDS)
+    ) u_memory (
+        .clk         (clk),
+        .write_enable(bank_write_enable[bank]),
+        .write_addr  (control_codegen_mem_addr[CODE_MEM_ADDR_W-1:BANK_SELECT_W]),
+        .write_data  (control_codegen_mem_wdata),
+        .read_enable (bank_read_enable[bank]),
+        .read_addr   (bank_read_addr[bank]),
+        .read_data   (bank_read_data[bank])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_written_q[bank] <= 1'b0;
+      end else if (bank_read_enable[bank]) begin
+        read_written_q[bank] <= written_q[read_word];
+      end
+    end
+
+    assign bank_word[bank] = read_written_q[bank] ? bank_read_data[bank] : '0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written_q      <= '0;
-      read_written_q <= 1'b0;
-      control_read_q <= 1'b0;
-    end else begin
-      if (control_codegen_mem_write) begin
-        written_q[control_codegen_mem_addr] <= 1'b1;
-      end
-      if (read_enable) begin
-        read_written_q <= written_q[read_addr];
-      end
-      control_read_q <= control_grant;
+      written_q <= '0;
+    end else if (control_codegen_mem_write) begin
+      written_q[control_codegen_mem_addr] <= 1'b1;
     end
   end
 
-  assign codegen_engine_fetch_data  = read_written_q ? read_data : '0;
+  // Read data to the engines
+  // An engine's word arrives the cycle after its grant, from the bank its word address chose
+  logic [ENGINES-1:0][BANK_SELECT_W-1:0] engine_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_bank_q <= '0;
+    end else begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (codegen_engine_fetch_grant[engine]) begin
+          engine_bank_q[engine] <= engine_codegen_fetch_word[engine][BANK_SELECT_W-1:0];
+        end
+      end
+    end
+  end
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_fetch_data
+    assign codegen_engine_fetch_data[engine] = bank_word[engine_bank_q[engine]];
+  end
+
+  // Read data to control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_read_q <= 1'b0;
+      control_bank_q <= '0;
+    end else begin
+      control_read_q <= control_grant;
+      if (control_grant) begin
+        control_bank_q <= control_addr_q[BANK_SELECT_W-1:0];
+      end
+    end
+  end
+
   assign codegen_control_mem_rvalid = control_read_q;
-  assign codegen_control_mem_rdata  = control_read_q ? codegen_engine_fetch_data : '0;
+  assign codegen_control_mem_rdata  = control_read_q ? bank_word[control_bank_q] : '0;
 
 endmodule

@@ -2,8 +2,8 @@
 //
 // One engine streams a slot's chips in order and shows the next three every cycle. LFSR slots
 // step one or two registers up to three times a cycle through a combinational lookahead and
-// reload the seed after chip N-1. Memory slots prefetch 16-chip words through the shared read
-// port into a 64-chip ring, and the words holding the code's first and last chips are kept
+// reload the seed after chip N-1. Memory slots prefetch 16-chip words through the code memory's
+// read ports into a 64-chip ring, and the words holding the code's first and last chips are kept
 // locally so that a period wrap costs no extra read.
 module tbs_codegen_engine
   import tbs_pkg::*;
@@ -21,7 +21,6 @@ module tbs_codegen_engine
     output code_chip_e [     CHIP_LANES-1:0] engine_codegen_chip,
     output logic                             engine_codegen_valid,
     output logic                             engine_codegen_fetch_request,
-    output logic                             engine_codegen_fetch_urgent,
     output logic                             engine_codegen_fetch_needy,
     output logic       [CODE_MEM_ADDR_W-1:0] engine_codegen_fetch_word,
     input  logic                             codegen_engine_fetch_grant,
@@ -429,21 +428,36 @@ module tbs_codegen_engine
 
   // Priming
   // After a restart the stream is held back until a word's worth of chips is buffered, so a
-  // consumer taking three a cycle never catches up with the reads that follow.
+  // consumer taking three a cycle never catches up with the reads that follow. A code shorter
+  // than a word needs only its whole period, because every later fetch hits a kept word, and
+  // waiting for a word would cost it a third fetch and a fifth cycle of restart latency.
+  logic [   FILL_W-1:0] prime_fill;
+  logic [   FILL_W-1:0] prime_fill_q;
   logic                 primed_q;
+
+  assign prime_fill = (codegen_engine_length < CODE_LEN_W'(WORD_CHIPS))
+      ? FILL_W'(codegen_engine_length) : FILL_W'(WORD_CHIPS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prime_fill_q <= FILL_W'(WORD_CHIPS);
+    end else if (codegen_engine_restart) begin
+      prime_fill_q <= prime_fill;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       primed_q <= 1'b0;
     end else if (codegen_engine_restart) begin
       primed_q <= 1'b0;
-    end else if (filled_q >= FILL_W'(WORD_CHIPS)) begin
+    end else if (filled_q >= prime_fill_q) begin
       primed_q <= 1'b1;
     end
   end
 
   assign memory_valid = memory_mode && (filled_q >= FILL_W'(LOOKAHEAD))
-      && (primed_q || (filled_q >= FILL_W'(WORD_CHIPS)));
+      && (primed_q || (filled_q >= prime_fill_q));
   assign memory_take = memory_valid ? codegen_engine_take : '0;
   assign arrive_added = arrive_valid_q ? arrive_count_q : '0;
   assign issue_reserved = fetch_issue ? fetch_count_q : '0;
@@ -467,10 +481,8 @@ module tbs_codegen_engine
     end
   end
 
-  // Read-port priority: a ring that holds or expects fewer chips than the lookahead goes first,
-  // then one holding less than a word
-  assign engine_codegen_fetch_urgent = memory_mode && (room_q > FILL_W'(BUFFER_CHIPS - LOOKAHEAD));
-  assign engine_codegen_fetch_needy  = memory_mode && (filled_q < FILL_W'(WORD_CHIPS));
+  // Read-port priority for a ring holding less than a word
+  assign engine_codegen_fetch_needy = memory_mode && (filled_q < FILL_W'(WORD_CHIPS));
 
   // Stream outputs
   always_comb begin

@@ -1,6 +1,7 @@
 // Checker bind for the code generator
 bind tbs_codegen tbs_codegen_checker #(
     .ENGINES     (4),
+    .BANKS       (2),
     .BUFFER_CHIPS(64)
 ) u_codegen_checker (
     .clk(clk),
@@ -11,6 +12,7 @@ bind tbs_codegen tbs_codegen_checker #(
     .engine_valid(engine_codegen_valid),
     .engine_request(engine_codegen_fetch_request),
     .engine_grant(codegen_engine_fetch_grant),
+    .engine_bank_request(engine_bank_request),
     .engine_filled({
       g_engine[3].u_engine.filled_q,
       g_engine[2].u_engine.filled_q,
@@ -26,6 +28,8 @@ bind tbs_codegen tbs_codegen_checker #(
     .control_codegen_mem_read(control_codegen_mem_read),
     .control_pending_q(control_pending_q),
     .control_grant(control_grant),
-    .read_enable(read_enable),
+    .control_bank_pending(control_bank_pending),
+    .control_bank_grant(control_bank_grant),
+    .bank_read_enable(bank_read_enable),
     .codegen_control_mem_rvalid(codegen_control_mem_rvalid)
 );

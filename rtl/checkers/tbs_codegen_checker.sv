@@ -1,8 +1,9 @@
-// Assertions for tbs_codegen: code stream handshakes, read-port arbitration, control reads, rings
+// Assertions for tbs_codegen: code stream handshakes, bank arbitration, control reads, rings
 module tbs_codegen_checker
   import tbs_pkg::*;
 #(
     parameter int unsigned ENGINES = 4,
+    parameter int unsigned BANKS = 2,
     parameter int unsigned BUFFER_CHIPS = 64,
     localparam int unsigned FILL_W = $clog2(BUFFER_CHIPS) + 1,
     localparam int unsigned TAKE_W = $clog2(CHIP_LANES + 1)
@@ -15,12 +16,15 @@ module tbs_codegen_checker
     input logic       [ENGINES-1:0]                 engine_valid,
     input logic       [ENGINES-1:0]                 engine_request,
     input logic       [ENGINES-1:0]                 engine_grant,
+    input logic       [ENGINES-1:0][     BANKS-1:0] engine_bank_request,
     input logic       [ENGINES-1:0][    FILL_W-1:0] engine_filled,
     input logic       [ENGINES-1:0][    FILL_W-1:0] engine_room,
     input logic                                     control_codegen_mem_read,
     input logic                                     control_pending_q,
     input logic                                     control_grant,
-    input logic                                     read_enable,
+    input logic       [  BANKS-1:0]                 control_bank_pending,
+    input logic       [  BANKS-1:0]                 control_bank_grant,
+    input logic       [  BANKS-1:0]                 bank_read_enable,
     input logic                                     codegen_control_mem_rvalid
 );
 
@@ -125,15 +129,37 @@ module tbs_codegen_checker
 
   end
 
-  // Read port
-  one_grant_a :
-  assert property (@(posedge clk) disable iff (!armed) $onehot0({engine_grant, control_grant}))
-  else $error("tbs_codegen: more than one read grant");
+  // Bank read ports
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic [ENGINES-1:0] bank_request;
+    logic [ENGINES-1:0] bank_grant;
 
-  work_conserving_a :
-  assert property (@(posedge clk) disable iff (!armed)
-      (|engine_request || control_pending_q) |-> read_enable)
-  else $error("tbs_codegen: read port idle with a request waiting");
+    for (genvar engine = 0; engine < ENGINES; engine++) begin : g_request
+      assign bank_request[engine] = engine_bank_request[engine][bank];
+      assign bank_grant[engine]   = engine_grant[engine] && bank_request[engine];
+    end
+
+    one_grant_a :
+    assert property (@(posedge clk) disable iff (!armed) $onehot0(
+        {bank_grant, control_bank_grant[bank]}
+    ))
+    else $error("tbs_codegen: more than one read grant on bank %0d", bank);
+
+    work_conserving_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        (|bank_request || control_bank_pending[bank]) |-> bank_read_enable[bank])
+    else $error("tbs_codegen: bank %0d idle with a request waiting", bank);
+
+  end
+
+  // A requesting engine asks exactly one bank
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_request_bank
+    one_bank_a :
+    assert property (@(posedge clk) disable iff (!armed) $onehot0(
+        engine_bank_request[engine]
+    ) && (engine_request[engine] == |engine_bank_request[engine]))
+    else $error("tbs_codegen: engine %0d asks the wrong banks", engine);
+  end
 
   // Control reads
   one_read_outstanding_a :
