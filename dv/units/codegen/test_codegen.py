@@ -72,7 +72,14 @@ class Engine:
         self.chips_checked = 0
         self.starved_after_valid = 0
         self.seen_valid = False
+        self.latency_limit = None  # per-restart memory limit, else the bench's
+        self.latencies = []  # (limit, latency) of each memory restart
         self.take_policy = lambda engine: engine.bench.rng.randint(0, 3)
+
+    def memory_limit(self):
+        if self.latency_limit is not None:
+            return self.latency_limit
+        return self.bench.memory_latency_limit
 
     def idle_ports(self):
         self.ports["restart"].value = 0
@@ -100,17 +107,18 @@ class Engine:
             self.valid_cycles += 1
             if self.waiting:
                 latency = cycle - self.restart_cycle
-                limit = LFSR_RESTART_LATENCY if self.kind != 2 else self.bench.memory_latency_limit
+                limit = LFSR_RESTART_LATENCY if self.kind != 2 else self.memory_limit()
                 assert latency <= limit, f"{self.name}: first chips {latency} cycles after restart"
                 if self.kind != 2:
                     assert latency == LFSR_RESTART_LATENCY, f"{self.name}: LFSR valid after {latency}"
+                else:
+                    self.latencies.append((limit, latency))
                 self.bench.restart_latencies.append((self.kind, latency))
                 self.waiting = False
             self.seen_valid = True
         else:
             if self.waiting:
-                limit = (LFSR_RESTART_LATENCY if self.kind != 2
-                         else self.bench.memory_latency_limit)
+                limit = LFSR_RESTART_LATENCY if self.kind != 2 else self.memory_limit()
                 assert cycle - self.restart_cycle < limit, (
                     f"{self.name}: no chips {cycle - self.restart_cycle} cycles after restart")
             elif self.seen_valid:
