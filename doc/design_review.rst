@@ -79,7 +79,7 @@ First review
      - major
      - For N < 128 only min(N,128) + 1 chips are loaded.
      - ``postcorr_throughput``, ``postcorr_joint_short``, ``codegen`` (correlator engines at
-       three chips a cycle on memory slots), ``top_limit_31_two_codes``,
+       three chips a cycle on memory slots), ``codegen_bandwidth``, ``top_limit_31_two_codes``,
        ``top_limit_31_four_codes``, ``top_limit_31_memory``, ``top_limit_127_memory`` and
        ``top_limit_1024_memory``
    * - 9

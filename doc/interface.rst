@@ -941,6 +941,17 @@ Requests that meet
      - Served in order of arrival, one at a time. The write and read channels are
        independent, and a read in the cycle of a write to the same register returns either
        value (order free).
+   * - accepted ``CODE_MEM`` write and a code stream reading that word
+     - A stream read in the same cycle as the write gets the old word, and every later one
+       the new word. A stream that is already running may show the word's old chips until
+       it restarts, because it buffers up to 64 chips and keeps the code's first and last
+       words. Every capture restarts its streams and writes are refused while a capture can
+       use a memory slot, so a capture sees exactly one version of its code.
+   * - ``CODE_MEM`` read and ``CODE_MEM`` write
+     - The register port makes one code-memory access at a time. A write that is ready in
+       the same cycle as a read goes first, and a read returns the word as written by every
+       write that completed before it. A write with some ``wstrb`` bits clear reads the word,
+       merges it and writes it back whole, so a stream sees either the old or the new word.
 
 Registers
 ---------

@@ -255,18 +255,29 @@ chips. ``<user>_codegen_restart`` with ``_slot`` restarts the engine at chip 0 o
 ``codegen_<user>_valid`` is high. ``<user>_codegen_take`` (0..3) consumes that many chips in
 the cycle, and the following cycle shows the next ones. Take must be 0 while valid is low.
 The period is the run's N: after chip N-1 comes chip 0 again. An LFSR slot's first
-chips are valid the cycle after a restart. A memory engine holds its first chips back until a
-whole word of 16 is buffered, and they are valid within 4 cycles when it restarts alone and
-within 12 when several memory engines restart together, so every consumer waits for valid.
-A memory engine shares the code memory's read port with the others and with register reads.
-Once valid, the correlator's main and shadow engines are never starved while they take up to
-three chips a cycle and the tracking and acquisition engines up to two, unless all four are in
-their first period after a restart and reading partial words. That can happen when a tracking
-run starts while a capture of the previous run is correlating, and then a fill can wait a cycle
-or two. The correlator relies on this, because it fills a code window at three chips a cycle
-during the previous code's pass of ceil(N/2) cycles. At two chips a cycle the fill of N + 2
-chips would outlast the pass, and every code switch at N of 128 or less would cost up to five
-cycles.
+chips are valid the cycle after a restart.
+
+A memory engine prefetches 16-chip words into a 64-chip ring, and it keeps the words holding
+the code's first and last chips, so a period wrap costs no read. The code memory is split
+into an even-word and an odd-word bank of 32 words each, with a read port per bank, so two
+words are read every cycle. Each bank serves one read a cycle, chosen round-robin among the
+engines whose next word it holds and a register read. An engine holding fewer than 16 chips
+goes first, then a register read that has waited 4 cycles, then the other engines, then a
+newer register read. A register read that has waited 24 cycles goes ahead of every engine, so
+its data comes back within 25 cycles.
+
+After a restart a memory engine holds its chips back until 16 are buffered, or the whole period
+when N is below 16, which takes at most two reads from any base. Its first chips are valid
+within 4 cycles when it restarts alone and within 12 when it restarts in a group, so every
+consumer waits for valid. A restart is alone when no other memory engine restarts in the same
+cycle or is still waiting for its first chips, and none restarts before its own first chips.
+Four engines at three chips a cycle need 12 chips a cycle, and the two banks give up to 32, a
+little less when a read stops at a period wrap. Once valid, an engine is never starved while
+it takes up to three chips a cycle, also in the first period after all four restart together
+and with register reads going on. The correlator relies on this, because it
+fills a code window at three chips a cycle during the previous code's pass of ceil(N/2) cycles.
+At two chips a cycle the fill of N + 2 chips would outlast the pass, and every code switch at N
+of 128 or less would cost up to five cycles.
 
 Tap stream
 ----------

@@ -669,7 +669,8 @@ Design-review findings
      - ``top_limit_127``, ``top_limit_15``, ``top_limit_15_long``, ``top_limit_15_four_codes``
      - make test
    * - 8
-     - ``postcorr_throughput``, ``codegen`` (``test_correlator_engines_take_three``)
+     - ``postcorr_throughput``, ``codegen`` (``test_correlator_engines_take_three``),
+       ``codegen_bandwidth``
      - ``top_limit_31_two_codes``, ``top_limit_31_four_codes``, ``top_limit_15_memory``,
        ``top_limit_31_memory``, ``top_limit_127_memory``, ``top_limit_1024_memory``
      - make test
@@ -862,8 +863,8 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-Forty-eight rows have been drawn. Five left the table (four lines are gone and one mutant
-does not build), and of the 43 that remain, 22 are control lines by the drawing script's rule.
+Forty-eight rows have been drawn. Six left the table (five lines are gone and one mutant
+does not build), and of the 42 that remain, 22 are control lines by the drawing script's rule.
 
 .. list-table::
    :header-rows: 1
@@ -890,10 +891,10 @@ does not build), and of the 43 that remain, 22 are control lines by the drawing 
      - 6
      -
    * - code generator
-     - 2
      - 1
      - 1
-     - M016 survives (known issue)
+     - 1
+     -
    * - accumulator
      - 2
      - 1
@@ -935,34 +936,10 @@ does not build), and of the 43 that remain, 22 are control lines by the drawing 
      - 4
      -
 
-M016 lowers the code memory's urgent read priority. The flag it breaks was seen high only
-while an engine held two chips or fewer of its 64, counting reads in flight, so only an engine
-that already shows valid low (restarting, or starved) is ever urgent. The fault therefore
-cannot start a starvation, and it only changes the order in which such an engine and the
-others are served. We compared the design and the mutant on the same stimulus at the unit, in
-one-off scans that are not kept in the repository, with every consumer at its top rate
-(three chips a cycle for the correlator's engines, two for the others) and a slot that starts
-anywhere in a word:
-
-* 2,688 lone restarts beside three streaming engines, with the streams first held full and then
-  released together so that their reads meet the restart, 0 to 13 cycles before it, at N from
-  16 to 1024, half of them with back-to-back control reads. Every latency was the same on both
-  (3 or 4 cycles), and no engine starved.
-* 360 restarts of every subset of the engines at N from 15 to 1024, with and without control
-  reads. The mutant's slowest engine was later than the design's in 12 cases, by one or two
-  cycles and at most 10 cycles in all, and earlier in 2. The worst latencies for groups of one
-  to four were 5, 7, 9 and 11 cycles on both.
-* 1,740 restarts of all four engines at word offsets 13 to 15, with control reads in
-  different phases. The design took up to 12 cycles and the mutant up to 11.
-* 600 restarts of all four engines on unaligned codes of 15 to 100 chips. Neither starved an
-  engine for more than one cycle.
-
-No specified bound told the two apart, and neither did the new limit runs with memory codes at
-N = 15 (``top_limit_15_memory`` and ``top_limit_15_one_memory``), which both pass. The code
-streams do differ cycle by cycle, so the mutant is not equivalent and it is not waived. It stays
-a survivor, as a known issue, until the specification states an order of service that a test
-can check. The ``codegen_contention`` entry still shows the design missing the 4-cycle bound
-for a lone restart at N = 15 (5 cycles), which the mutant misses in the same way.
+M016 lowered the code memory's urgent read priority, and no specified bound told it apart
+from the design. When the code memory was split into two banks, the urgent class was left out
+of the new arbitration, so the line is gone and the row was dropped. ``codegen_bandwidth`` and
+``codegen_contention`` hold the restart-latency and starvation bounds without it.
 
 M032 changes only the reset value of a load strobe in the acquisition, and every
 run start reloads the strobe's targets before a dwell reads them. eqy proves each partition
