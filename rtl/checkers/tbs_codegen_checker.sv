@@ -40,7 +40,7 @@ module tbs_codegen_checker
   );
 
   // A restarted engine shows chips within this many cycles, even when every engine restarts
-  // at once on a memory slot and all their first reads queue at the port
+  // at once on a memory slot and all their first reads queue at the banks
   localparam int unsigned RESTART_LIMIT = 12;
   localparam int unsigned CONTROL_WAIT_LIMIT = 25;
   localparam int unsigned COUNT_W = 5;

@@ -20,7 +20,7 @@ from front_bench import TYPES, reset, start_clock, value
 ENGINES = ("tracking", "acquisition", "main", "shadow")
 RTL_CHIPS = {0b00: 0, 0b01: 1, 0b11: -1}
 # Restart to first valid chips: an LFSR slot is valid the next cycle. A memory slot alone needs
-# one or two word reads; with every engine restarting at once the urgent reads queue up.
+# one or two word reads; with every engine restarting at once their first reads queue up.
 LFSR_RESTART_LATENCY = 1
 MEMORY_RESTART_LATENCY = 4
 MEMORY_RESTART_LATENCY_CONTENDED = 11
@@ -546,7 +546,7 @@ async def test_reset_in_traffic(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_control_reads_under_load(dut):
-    """Four memory engines taking three chips whenever they can keep the port busy; control
+    """Four memory engines taking three chips whenever they can keep the banks busy; control
     reads are still served within their bound and return the right words."""
     bench = CodegenBench(dut, 39)
     await bench.start()
