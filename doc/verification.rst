@@ -939,7 +939,9 @@ does not build), and of the 42 that remain, 22 are control lines by the drawing 
 M016 lowered the code memory's urgent read priority, and no specified bound told it apart
 from the design. When the code memory was split into two banks, the urgent class was left out
 of the new arbitration, so the line is gone and the row was dropped. ``codegen_bandwidth`` and
-``codegen_contention`` hold the restart-latency and starvation bounds without it.
+``codegen_contention`` hold the restart-latency and starvation bounds without it. The priority
+that remains, for an engine holding less than a word, does carry a bound. With it tied off on a
+copy of the RTL, both entries fail on a lone restart that shows no chips after 4 cycles.
 
 M032 changes only the reset value of a load strobe in the acquisition, and every
 run start reloads the strobe's targets before a dwell reads them. eqy proves each partition
