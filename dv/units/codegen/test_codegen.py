@@ -73,6 +73,7 @@ class Engine:
         self.starved_after_valid = 0
         self.seen_valid = False
         self.latency_limit = None  # per-restart memory limit, else the bench's
+        self.old_chips = {}  # code position -> old chip that may still be shown
         self.latencies = []  # (limit, latency) of each memory restart
         self.take_policy = lambda engine: engine.bench.rng.randint(0, 3)
 
@@ -100,6 +101,10 @@ class Engine:
                 chips.append(RTL_CHIPS[field])
             length = len(self.code)
             expected = [self.code[(self.position + index) % length] for index in range(3)]
+            # A chip of a word written while the stream runs may still show its old value
+            expected = [chip if chip == self.old_chips.get((self.position + index) % length)
+                        else expected_chip for index, (chip, expected_chip)
+                        in enumerate(zip(chips, expected))]
             assert chips == expected, (
                 f"{self.name} cycle {cycle}: chips {chips} at position {self.position} of "
                 f"{length}, expected {expected}")
@@ -136,6 +141,7 @@ class Engine:
             self.code = slot_code(slot, self.bench.config["code_length"], self.bench.words)
             self.kind = slot["kind"]
             self.position = 0
+            self.old_chips = {}
             self.restart_cycle = cycle
             self.waiting = True
             self.seen_valid = False
@@ -559,3 +565,63 @@ async def test_control_reads_under_load(dut):
         for _ in range(800):
             await bench.cycle(read=bench.rng.randint(0, 63))
     assert bench.reads_checked > 100, f"only {bench.reads_checked} reads served"
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_write_meets_stream(dut):
+    """Code-memory writes that meet a register read and four engines streaming a memory slot
+    at three chips a cycle. A read in the write's cycle returns the old word. A word read after
+    its write shows the new chips at once. The word holding the code's first
+    and last chips is kept by every engine, so it may show its old chips until the engines
+    restart, and after the restart it shows the new ones."""
+    bench = CodegenBench(dut, 43)
+    await bench.start()
+    await bench.write_words({address: random_word(bench.rng, ternary=True) for address in range(64)})
+
+    # With the engines idle a register read is served the cycle after its request, so a write
+    # in that cycle meets it and the read returns the old word, and the next read the new one
+    for address in (17, 40):
+        await bench.cycle(read=address)
+        await bench.cycle(write=(address, random_word(bench.rng, ternary=True)))
+        assert value(dut.codegen_control_mem_rvalid) == 1, "read not served in the write's cycle"
+        await bench.cycle()
+        await bench.cycle(read=address)
+        for _ in range(3):
+            await bench.cycle()
+    assert bench.reads_checked == 4, f"{bench.reads_checked} reads checked"
+
+    length, base = 1024, 5
+    slot = memory_slot(base)
+    await bench.set_config(length=length, slots=[slot])
+    for engine in bench.engines:
+        engine.take_policy = lambda engine: 3
+    await bench.cycle(restarts={index: 0 for index in range(4)})
+    for _ in range(100):
+        await bench.cycle()
+    assert all(engine.seen_valid for engine in bench.engines)
+
+    # Word 0 is kept (chips 0..10 and 1019..1023), word 40 is ahead of every stream
+    old_code = slot_code(slot, length, bench.words)
+    for address in (0, 40):
+        word = random_word(bench.rng, ternary=True)
+        while word == bench.words[address]:
+            word = random_word(bench.rng, ternary=True)
+        await bench.cycle(write=(address, word))
+    new_code = slot_code(slot, length, bench.words)
+    kept = {position for position in range(length)
+            if ((base + position) % length) // 16 == 0}
+    changed = {position for position in range(length) if new_code[position] != old_code[position]}
+    assert changed & kept and changed - kept, "the writes changed no kept or no streamed chip"
+    for engine in bench.engines:
+        engine.code = new_code
+        engine.old_chips = {position: old_code[position] for position in kept}
+    for _ in range(800):
+        await bench.cycle()
+
+    # After a restart only the new chips
+    await bench.cycle(restarts={index: 0 for index in range(4)})
+    for _ in range(400):
+        await bench.cycle()
+    for engine in bench.engines:
+        assert engine.starved_after_valid == 0, f"engine {engine.name} starved"
+        assert engine.chips_checked > 1000
