@@ -180,9 +180,15 @@ module tbs_accumulator
       && (read_pair_s1 == buffer_wrap_pair[read_buffer_s1]);
 
   // Read-modify-write pipelines
+  logic [        1:0]             rmw_bank_read_valid_s0;
+  logic [        1:0]             rmw_bank_read_buffer_s0;
+  logic [        1:0][WORD_W-1:0] rmw_bank_read_word_s0;
+  // The lanes' reads of s1 are only read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [        1:0]             rmw_bank_read_valid;
   logic [        1:0]             rmw_bank_read_buffer;
   logic [        1:0][WORD_W-1:0] rmw_bank_read_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   bin_t [BUFFERS-1:0][       1:0] bank_read_ontime;
   bin_t [BUFFERS-1:0][       1:0] bank_read_midchip;
   logic [        1:0]             rmw_bank_write_valid;
@@ -198,51 +204,63 @@ module tbs_accumulator
   tbs_accumulator_rmw #(
       .PAIRS(PAIRS)
   ) u_rmw (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .chip_s0               (chip_s0),
-      .chip_valid_s0         (chip_valid_s0),
-      .chip_wrap_s0          (chip_wrap_s0),
-      .chip_accept_s0        (chip_accept_s0),
-      .chip_buffer_s0        (chip_buffer_s0),
-      .rmw_bank_read_valid   (rmw_bank_read_valid),
-      .rmw_bank_read_buffer  (rmw_bank_read_buffer),
-      .rmw_bank_read_word    (rmw_bank_read_word),
-      .bank_rmw_read_ontime  (bank_read_ontime),
-      .bank_rmw_read_midchip (bank_read_midchip),
-      .rmw_bank_write_valid  (rmw_bank_write_valid),
-      .rmw_bank_write_buffer (rmw_bank_write_buffer),
-      .rmw_bank_write_word   (rmw_bank_write_word),
-      .rmw_bank_write_ontime (rmw_bank_write_ontime),
-      .rmw_bank_write_midchip(rmw_bank_write_midchip),
-      .rmw_wrap_valid        (rmw_wrap_valid),
-      .rmw_wrap_buffer       (rmw_wrap_buffer),
-      .rmw_wrap_add_ontime   (rmw_wrap_add_ontime),
-      .rmw_wrap_add_midchip  (rmw_wrap_add_midchip)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .chip_s0                (chip_s0),
+      .chip_valid_s0          (chip_valid_s0),
+      .chip_wrap_s0           (chip_wrap_s0),
+      .chip_accept_s0         (chip_accept_s0),
+      .chip_buffer_s0         (chip_buffer_s0),
+      .rmw_bank_read_valid_s0 (rmw_bank_read_valid_s0),
+      .rmw_bank_read_buffer_s0(rmw_bank_read_buffer_s0),
+      .rmw_bank_read_word_s0  (rmw_bank_read_word_s0),
+      .rmw_bank_read_valid    (rmw_bank_read_valid),
+      .rmw_bank_read_buffer   (rmw_bank_read_buffer),
+      .rmw_bank_read_word     (rmw_bank_read_word),
+      .bank_rmw_read_ontime   (bank_read_ontime),
+      .bank_rmw_read_midchip  (bank_read_midchip),
+      .rmw_bank_write_valid   (rmw_bank_write_valid),
+      .rmw_bank_write_buffer  (rmw_bank_write_buffer),
+      .rmw_bank_write_word    (rmw_bank_write_word),
+      .rmw_bank_write_ontime  (rmw_bank_write_ontime),
+      .rmw_bank_write_midchip (rmw_bank_write_midchip),
+      .rmw_wrap_valid         (rmw_wrap_valid),
+      .rmw_wrap_buffer        (rmw_wrap_buffer),
+      .rmw_wrap_add_ontime    (rmw_wrap_add_ontime),
+      .rmw_wrap_add_midchip   (rmw_wrap_add_midchip)
   );
 
   // Banks
   // Write priority is reset clear, then accumulation, then the post-correlator's clear. Only a
   // broken ownership protocol lets two of them meet on one bank, and the checker flags that.
-  bin_t [BUFFERS-1:0] wrap_ontime_q;
-  bin_t [BUFFERS-1:0] wrap_midchip_q;
+  // Reads are requested in s0, a cycle ahead, and every bank registers its own copy of the
+  // request.
+  bin_t [BUFFERS-1:0]                       wrap_ontime_q;
+  bin_t [BUFFERS-1:0]                       wrap_midchip_q;
+  // The registered read request of every bank is only read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BUFFERS-1:0][1:0][1:0]             bank_read_enable_s1;
+  logic [BUFFERS-1:0][1:0][1:0][WORD_W-1:0] bank_read_addr_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
 
       logic              rmw_write;
-      logic              rmw_read;
-      logic              read_here;
+      logic              rmw_read_s0;
+      logic              read_here_s0;
       logic              write_enable;
       logic [WORD_W-1:0] write_word;
       bin_t              write_ontime;
       bin_t              write_midchip;
-      logic              read_enable;
-      logic [WORD_W-1:0] read_word;
+      logic              read_enable_s0;
+      logic              read_load_s0;
+      logic [WORD_W-1:0] read_word_s0;
 
       assign rmw_write = rmw_bank_write_valid[lane] && (rmw_bank_write_buffer[lane] == 1'(b));
-      assign rmw_read  = rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b));
-      assign read_here = read_valid_s1 && (read_buffer_s1 == 1'(b));
+      assign rmw_read_s0 = rmw_bank_read_valid_s0[lane] && (rmw_bank_read_buffer_s0[lane] == 1'(b));
+      assign read_here_s0 = postcorr_accumulator_read_valid
+          && (postcorr_accumulator_read_buffer == 1'(b));
 
       always_comb begin
         write_enable  = 1'b1;
@@ -260,35 +278,48 @@ module tbs_accumulator
         end
       end
 
-      assign read_enable = rmw_read || read_here;
-      assign read_word   = rmw_read ? rmw_bank_read_word[lane] : read_pair_s1;
+      // Read request for the banks' registers
+      // The post-correlator's request picks the address and any chip in s0 loads it, so the
+      // late ownership walk reaches only the read enables. This is safe because an accumulation
+      // read never meets a post-correlator read of the same buffer, which the checker and the
+      // ownership proof both assert.
+      assign read_enable_s0 = rmw_read_s0 || read_here_s0;
+      assign read_load_s0 = read_here_s0 || (|chip_valid_s0);
+      assign read_word_s0 = read_here_s0 ? postcorr_accumulator_read_pair[WORD_W-1:0]
+          : rmw_bank_read_word_s0[lane];
 
       tbs_accumulator_bank #(
           .WORDS    (PAIRS),
           .ROW_WORDS(ROW_WORDS)
       ) u_ontime (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .write_enable(write_enable),
-          .write_addr  (write_word),
-          .write_data  (write_ontime),
-          .read_enable (read_enable),
-          .read_addr   (read_word),
-          .read_data   (bank_read_ontime[b][lane])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .write_enable     (write_enable),
+          .write_addr       (write_word),
+          .write_data       (write_ontime),
+          .read_enable_s0   (read_enable_s0),
+          .read_addr_load_s0(read_load_s0),
+          .read_addr_s0     (read_word_s0),
+          .read_enable_s1   (bank_read_enable_s1[b][lane][0]),
+          .read_addr_s1     (bank_read_addr_s1[b][lane][0]),
+          .read_data        (bank_read_ontime[b][lane])
       );
 
       tbs_accumulator_bank #(
           .WORDS    (PAIRS),
           .ROW_WORDS(ROW_WORDS)
       ) u_midchip (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .write_enable(write_enable),
-          .write_addr  (write_word),
-          .write_data  (write_midchip),
-          .read_enable (read_enable),
-          .read_addr   (read_word),
-          .read_data   (bank_read_midchip[b][lane])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .write_enable     (write_enable),
+          .write_addr       (write_word),
+          .write_data       (write_midchip),
+          .read_enable_s0   (read_enable_s0),
+          .read_addr_load_s0(read_load_s0),
+          .read_addr_s0     (read_word_s0),
+          .read_enable_s1   (bank_read_enable_s1[b][lane][1]),
+          .read_addr_s1     (bank_read_addr_s1[b][lane][1]),
+          .read_data        (bank_read_midchip[b][lane])
       );
 
     end

@@ -1,10 +1,10 @@
 // Read-modify-write pipelines of the accumulator
 //
-// Accepted chips are registered in s1 and steered there to the even lane, the odd lane or the
-// wrap lane by their bin. A RAM lane reads its word in s1, adds the chip in s2 and writes the
-// sum in s3, and s4 keeps the sum one more cycle. A read in s1 misses the sums still in s2 and
-// s3, so s2 takes the younger of those two from the forwarding registers instead of the RAM
-// word. The wrap lane adds into its register in s2.
+// Accepted chips are steered in s0 to the even lane, the odd lane or the wrap lane by their bin,
+// and each lane registers its valid, buffer and word for s1. A RAM lane reads its word in s1,
+// adds the chip in s2 and writes the sum in s3, and s4 keeps the sum one more cycle. A read in
+// s1 misses the sums still in s2 and s3, so s2 takes the younger of those two from the
+// forwarding registers instead of the RAM word. The wrap lane adds into its register in s2.
 module tbs_accumulator_rmw
   import tbs_pkg::*;
 #(
@@ -21,7 +21,10 @@ module tbs_accumulator_rmw
     input logic  [1:0] chip_accept_s0,
     input logic  [1:0] chip_buffer_s0,
 
-    // RAM lanes, even and odd
+    // RAM lanes, even and odd, with the read of the next cycle for the banks' own registers
+    output logic [        1:0]             rmw_bank_read_valid_s0,
+    output logic [        1:0]             rmw_bank_read_buffer_s0,
+    output logic [        1:0][WORD_W-1:0] rmw_bank_read_word_s0,
     output logic [        1:0]             rmw_bank_read_valid,
     output logic [        1:0]             rmw_bank_read_buffer,
     output logic [        1:0][WORD_W-1:0] rmw_bank_read_word,
@@ -54,66 +57,59 @@ module tbs_accumulator_rmw
     return result;
   endfunction
 
-  // Chips in s1
-  // The ownership walk ends in s0, so we register each chip as it is and its few decision bits,
-  // and steer the chips to lanes from those registers. Steering in s0 would put the walk in
-  // front of the select of every data flop of the lanes.
-  logic         [1:0]             request_s1;
-  logic         [1:0]             buffer_chip_s1;
-  logic         [1:0]             wrap_chip_s1;
-  logic         [1:0]             parity_s1;
-  logic         [1:0][WORD_W-1:0] word_chip_s1;
-  chip_sample_t [1:0]             ontime_chip_s1;
-  chip_sample_t [1:0]             midchip_chip_s1;
+  // Lane steering in s0
+  // The ownership walk ends in s0. We steer only each lane's few decision bits here and send
+  // the lane's read to the banks a cycle early, so that every bank registers its own copy. The
+  // chip data are registered as they are and picked in s1 by a registered select, which keeps
+  // the walk away from the selects of the lanes' data flops.
+  localparam int unsigned LANES_RAM = 2;
+
+  logic [          1:0] request_s0;
+  logic [LANES_RAM-1:0] lane_take_first_s0;
+  logic [LANES_RAM-1:0] lane_take_second_s0;
+  logic [LANES_RAM-1:0] lane_pick_s0;
+  logic                 wrap_take_first_s0;
+  logic                 wrap_take_second_s0;
+  logic                 wrap_pick_s0;
+
+  // An all-zero chip changes no bin, so it is not sent down a lane. A bare end mark that
+  // repeats the previous chip's bin would otherwise share a lane with that chip.
+  for (genvar c = 0; c < 2; c++) begin : g_request
+    assign request_s0[c] = chip_accept_s0[c]
+        && ((chip_s0[c].ontime != '0) || (chip_s0[c].midchip != '0));
+  end
+
+  for (genvar lane = 0; lane < LANES_RAM; lane++) begin : g_steer
+    assign lane_take_first_s0[lane] = request_s0[0] && !chip_wrap_s0[0]
+        && (chip_s0[0].bin[0] == 1'(lane));
+    assign lane_take_second_s0[lane] = request_s0[1] && !chip_wrap_s0[1]
+        && (chip_s0[1].bin[0] == 1'(lane)) && !lane_take_first_s0[lane];
+    assign lane_pick_s0[lane] = !lane_take_first_s0[lane];
+    assign rmw_bank_read_valid_s0[lane] = lane_take_first_s0[lane] || lane_take_second_s0[lane];
+    assign rmw_bank_read_buffer_s0[lane] = chip_buffer_s0[lane_pick_s0[lane]];
+    assign rmw_bank_read_word_s0[lane] = chip_s0[lane_pick_s0[lane]].bin[WORD_W:1];
+  end
+
+  assign wrap_take_first_s0  = request_s0[0] && chip_wrap_s0[0];
+  assign wrap_take_second_s0 = request_s0[1] && chip_wrap_s0[1] && !wrap_take_first_s0;
+  assign wrap_pick_s0        = !wrap_take_first_s0;
+
+  // Chip data in s1
+  chip_sample_t [1:0] ontime_chip_s1;
+  chip_sample_t [1:0] midchip_chip_s1;
 
   for (genvar c = 0; c < 2; c++) begin : g_chip
-
-    // An all-zero chip changes no bin, so it is not sent down a lane. A bare end mark that
-    // repeats the previous chip's bin would otherwise share a lane with that chip.
-    logic nonzero;
-
-    assign nonzero = (chip_s0[c].ontime != '0) || (chip_s0[c].midchip != '0);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        request_s1[c] <= 1'b0;
-      end else begin
-        request_s1[c] <= chip_accept_s0[c] && nonzero;
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (chip_valid_s0[c]) begin
-        buffer_chip_s1[c]  <= chip_buffer_s0[c];
-        wrap_chip_s1[c]    <= chip_wrap_s0[c];
-        parity_s1[c]       <= chip_s0[c].bin[0];
-        word_chip_s1[c]    <= chip_s0[c].bin[WORD_W:1];
         ontime_chip_s1[c]  <= chip_s0[c].ontime;
         midchip_chip_s1[c] <= chip_s0[c].midchip;
       end
     end
-
   end
-
-  // Lane steering
-  localparam int unsigned LANES_RAM = 2;
-
-  logic [LANES_RAM-1:0] lane_take_first;
-  logic [LANES_RAM-1:0] lane_take_second;
-  logic                 wrap_take_first;
-  logic                 wrap_take_second;
-
-  for (genvar lane = 0; lane < LANES_RAM; lane++) begin : g_steer
-    assign lane_take_first[lane] = request_s1[0] && !wrap_chip_s1[0] && (parity_s1[0] == 1'(lane));
-    assign lane_take_second[lane] = request_s1[1] && !wrap_chip_s1[1]
-        && (parity_s1[1] == 1'(lane)) && !lane_take_first[lane];
-  end
-
-  assign wrap_take_first  = request_s1[0] && wrap_chip_s1[0];
-  assign wrap_take_second = request_s1[1] && wrap_chip_s1[1] && !wrap_take_first;
 
   // RAM lanes
   logic         [LANES_RAM-1:0]             valid_s1;
+  logic         [LANES_RAM-1:0]             pick_s1;
   logic         [LANES_RAM-1:0]             buffer_s1;
   logic         [LANES_RAM-1:0][WORD_W-1:0] word_s1;
   chip_sample_t [LANES_RAM-1:0]             add_ontime_s1;
@@ -140,15 +136,25 @@ module tbs_accumulator_rmw
 
   for (genvar lane = 0; lane < LANES_RAM; lane++) begin : g_lane
 
-    logic pick;
-
     // s1, RAM read
-    assign pick                 = !lane_take_first[lane];
-    assign valid_s1[lane]       = lane_take_first[lane] || lane_take_second[lane];
-    assign buffer_s1[lane]      = buffer_chip_s1[pick];
-    assign word_s1[lane]        = word_chip_s1[pick];
-    assign add_ontime_s1[lane]  = ontime_chip_s1[pick];
-    assign add_midchip_s1[lane] = midchip_chip_s1[pick];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_s1[lane] <= 1'b0;
+      end else begin
+        valid_s1[lane] <= rmw_bank_read_valid_s0[lane];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (|chip_valid_s0) begin
+        pick_s1[lane]   <= lane_pick_s0[lane];
+        buffer_s1[lane] <= rmw_bank_read_buffer_s0[lane];
+        word_s1[lane]   <= rmw_bank_read_word_s0[lane];
+      end
+    end
+
+    assign add_ontime_s1[lane]  = ontime_chip_s1[pick_s1[lane]];
+    assign add_midchip_s1[lane] = midchip_chip_s1[pick_s1[lane]];
 
     // s2, forward or RAM word, then add
     always_ff @(posedge clk or negedge rst_n) begin
@@ -225,31 +231,36 @@ module tbs_accumulator_rmw
   assign rmw_bank_write_midchip = sum_midchip_s3;
 
   // Wrap lane, added into the wrap register in s2
-  logic         wrap_pick;
   logic         wrap_valid_s1;
+  logic         wrap_pick_s1;
   logic         wrap_buffer_s1;
   logic         wrap_valid_s2;
   logic         wrap_buffer_s2;
   chip_sample_t wrap_ontime_s2;
   chip_sample_t wrap_midchip_s2;
 
-  assign wrap_pick      = !wrap_take_first;
-  assign wrap_valid_s1  = wrap_take_first || wrap_take_second;
-  assign wrap_buffer_s1 = buffer_chip_s1[wrap_pick];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wrap_valid_s1 <= 1'b0;
       wrap_valid_s2 <= 1'b0;
     end else begin
+      wrap_valid_s1 <= wrap_take_first_s0 || wrap_take_second_s0;
       wrap_valid_s2 <= wrap_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|chip_valid_s0) begin
+      wrap_pick_s1   <= wrap_pick_s0;
+      wrap_buffer_s1 <= chip_buffer_s0[wrap_pick_s0];
     end
   end
 
   always_ff @(posedge clk) begin
     if (wrap_valid_s1) begin
       wrap_buffer_s2  <= wrap_buffer_s1;
-      wrap_ontime_s2  <= ontime_chip_s1[wrap_pick];
-      wrap_midchip_s2 <= midchip_chip_s1[wrap_pick];
+      wrap_ontime_s2  <= ontime_chip_s1[wrap_pick_s1];
+      wrap_midchip_s2 <= midchip_chip_s1[wrap_pick_s1];
     end
   end
 
