@@ -53,5 +53,7 @@ bind tbs_accumulator tbs_accumulator_checker #(
     .read_buffer_s1                     (read_buffer_s1),
     .read_pair_s1                       (read_pair_s1),
     .read_clear_s1                      (read_clear_s1),
-    .read_wrap_hit_s1                   (read_wrap_hit_s1)
+    .read_wrap_hit_s1                   (read_wrap_hit_s1),
+    .bank_read_enable_s1                (bank_read_enable_s1),
+    .bank_read_addr_s1                  (bank_read_addr_s1)
 );

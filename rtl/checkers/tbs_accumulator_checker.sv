@@ -69,7 +69,11 @@ module tbs_accumulator_checker
     input logic              read_buffer_s1,
     input logic [WORD_W-1:0] read_pair_s1,
     input logic              read_clear_s1,
-    input logic              read_wrap_hit_s1
+    input logic              read_wrap_hit_s1,
+
+    // Read request copies of the banks, by buffer, lane and half (on-time 0, mid-chip 1)
+    input logic [BUFFERS-1:0][1:0][1:0]             bank_read_enable_s1,
+    input logic [BUFFERS-1:0][1:0][1:0][WORD_W-1:0] bank_read_addr_s1
 );
 
   // Checks begin at the first reset
@@ -311,6 +315,34 @@ module tbs_accumulator_checker
   assert property (@(posedge clk) disable iff (!armed)
       (|buffer_job_pending) |-> buffer_job_pending[job_head])
   else $error("tbs_accumulator: job queue head on a buffer with no job");
+
+  // Every bank's own read request, registered from s0, is the request of s1
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_copy_buffer
+    for (genvar lane = 0; lane < 2; lane++) begin : g_copy_lane
+      for (genvar half = 0; half < 2; half++) begin : g_copy_half
+
+        logic rmw_read;
+        logic read_here;
+
+        assign rmw_read  = rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b));
+        assign read_here = read_valid_s1 && (read_buffer_s1 == 1'(b));
+
+        bank_read_copy_a :
+        assert property (@(posedge clk) disable iff (!armed)
+            (bank_read_enable_s1[b][lane][half] == (rmw_read || read_here))
+            && (!rmw_read || (bank_read_addr_s1[b][lane][half] == rmw_bank_read_word[lane]))
+            && (!read_here || (bank_read_addr_s1[b][lane][half] == read_pair_s1)))
+        else
+          $error(
+              "tbs_accumulator: read request copy of buffer %0d lane %0d half %0d disagrees",
+              b,
+              lane,
+              half
+          );
+
+      end
+    end
+  end
 
   // Per-bin order: the post-correlator reads after the last accumulation write has landed.
   // Every write of the buffer has landed by then, which is stronger than the per-bin order.
