@@ -41,5 +41,7 @@ bind tbs_accumulator tbs_accumulator_ownership_props #(
     .read_pair_s1         (read_pair_s1),
     .read_clear_s1        (read_clear_s1),
     .read_wrap_hit_s1     (read_wrap_hit_s1),
-    .read_valid_s2        (read_valid_s2)
+    .read_valid_s2        (read_valid_s2),
+    .bank_read_enable_s1  (bank_read_enable_s1),
+    .bank_read_addr_s1    (bank_read_addr_s1)
 );

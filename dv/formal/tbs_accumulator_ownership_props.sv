@@ -63,7 +63,11 @@ module tbs_accumulator_ownership_props
     input logic [WORD_W-1:0] read_pair_s1,
     input logic              read_clear_s1,
     input logic              read_wrap_hit_s1,
-    input logic              read_valid_s2
+    input logic              read_valid_s2,
+
+    // Read request copies of the banks, by buffer, lane and half
+    input logic [BUFFERS-1:0][1:0][1:0]             bank_read_enable_s1,
+    input logic [BUFFERS-1:0][1:0][1:0][WORD_W-1:0] bank_read_addr_s1
 );
 
   // Buffers the post-correlator holds, for how many cycles (up to three), and the cycle after a
@@ -254,6 +258,23 @@ module tbs_accumulator_ownership_props
         if (read_wrap_hit_s1) begin
           assert (!wrap_touched_q[read_buffer_s1]);
           assert (!wrap_in_flight(read_buffer_s1));
+        end
+      end
+
+      // Every bank's registered read request is the request of s1
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          for (int half = 0; half < 2; half++) begin
+            assert (bank_read_enable_s1[b][lane][half]
+                    == ((rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b)))
+                        || (read_valid_s1 && (read_buffer_s1 == 1'(b)))));
+            if (rmw_bank_read_valid[lane] && (rmw_bank_read_buffer[lane] == 1'(b))) begin
+              assert (bank_read_addr_s1[b][lane][half] == rmw_bank_read_word[lane]);
+            end
+            if (read_valid_s1 && (read_buffer_s1 == 1'(b))) begin
+              assert (bank_read_addr_s1[b][lane][half] == read_pair_s1);
+            end
+          end
         end
       end
 
