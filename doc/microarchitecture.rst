@@ -168,6 +168,15 @@ even, mid-chip odd) of 512 words of ``bin_t`` (52 bits), word i of an even bank 
 2i and of an odd bank bin 2i+1, and two wrap registers that hold bin N-1 for odd N. Each
 bank is four ``tbs_ram_1r1w`` of 128 x 52 bits, which map onto fakeregfile_128x64 macros.
 
+Every read of a bank is decided a cycle before it reaches the macros, and each of the 32
+macros has its own registered copy of the read address and read enable, so the row decode
+and the choice between requests sit in front of those registers and not in front of the
+macro pins. An accumulation read is steered to its lane in
+the chip's input stage (s0), and a post-correlator request is taken straight from the port.
+The request register picks the post-correlator's address when that request is for the
+bank's buffer. This is exact because accumulation and the post-correlator never read one
+buffer in the same cycle (see the rules below). The read port's latency is unchanged.
+
 A buffer is ACCUMULATE (clean and idle, or accumulating) or CORRELATE (queued, correlating
 or clearing). When the last chip of a capture has entered the read-modify-write pipeline,
 the buffer becomes CORRELATE, and from the next cycle a job is offered on
