@@ -147,7 +147,7 @@ router's own checker finds no violation either. Both routed netlists are proven 
 their RTL (``make equiv-tbs_accumulator``, ``make equiv-tbs_readout``). On the final RTL, with
 synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator`` and ``make pnr-tbs_readout``
 again route both units with no router fault and prove them equal to their RTL. The accumulator
-then keeps 659 ps of setup slack at WC and 22.0 ps of hold slack at BC, and the readout 775 ps
+then keeps 664 ps of setup slack at WC and 17.0 ps of hold slack at BC, and the readout 775 ps
 and 11.3 ps. The full DRC check was not repeated on these layouts.
 
 Gate-level tests
