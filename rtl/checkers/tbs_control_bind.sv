@@ -55,3 +55,18 @@ bind tbs_control tbs_control_checker u_control_checker (
     .readout_control_release_valid   (readout_control_release.valid),
     .readout_control_release_tag     (readout_control_release.tag)
 );
+
+bind tbs_control_counter tbs_control_counter_checker #(
+    .WIDTH    (WIDTH),
+    .STEP_W   (STEP_W),
+    .SEGMENT_W(SEGMENT_W)
+) u_counter_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .count_step  (count_step),
+    .count_value (count_value),
+    .increment   (increment_q),
+    .low_top_full(low_top_full_q),
+    .full        (full_q),
+    .segment_step(segment_step)
+);

@@ -1,5 +1,6 @@
 // control
 ../tbs_control_pkg.sv
+../tbs_control_counter.sv
 ../tbs_control_axil.sv
 ../tbs_control_commit.sv
 ../tbs_control_regs.sv
