@@ -54,7 +54,7 @@ module tbs_control_contexts
   // capture to take it
   localparam int unsigned COOL_CYCLES = 40;
   localparam int unsigned COOL_W = $clog2(COOL_CYCLES + 1);
-  localparam int unsigned CLIP_LOW_W = 8;
+  localparam int unsigned CLIP_LOW_W = 16;
   localparam int unsigned CLIP_HIGH_W = 32 - CLIP_LOW_W;
 
   logic [CONTEXTS-1:0] allocated_q;
@@ -80,14 +80,9 @@ module tbs_control_contexts
   logic count_slip_q;
   logic [PERIOD_W-1:0] count_slip_period_q;
   logic [BIN_IDX_W-1:0] count_slip_bin_q;
-  logic [31:0] captures_started_q;
-  logic [31:0] captures_started_next;
-  logic [31:0] captures_dropped_one;
-  logic [31:0] captures_dropped_two;
-  logic [31:0] captures_dropped_q;
-  logic [15:0] slip_total_low_q;
-  logic [15:0] slip_total_high_q;
-  logic [15:0] slip_total_high_next_q;
+  logic [31:0] captures_started;
+  logic [31:0] captures_dropped;
+  logic [31:0] slip_total;
   logic [31:0] slip_last_q;
 
   logic [CONTEXTS-1:0] allocate_mask;
@@ -258,7 +253,7 @@ module tbs_control_contexts
   // Status at a start, then the events of this cycle on top
   always_comb begin
     start_status = '0;
-    start_status.sequence_number = captures_started_q;
+    start_status.sequence_number = captures_started;
     start_status.timestamp = resampler_control_start.timestamp;
     start_status.dropped_before = dropped_pending;
   end
@@ -276,7 +271,7 @@ module tbs_control_contexts
 
   // Each field is updated from the stored status, and a start replaces the stored one, so no
   // adder sits behind the start multiplexer.
-  // The clip count adds in its low byte only. The high part's increment and its all-ones test
+  // The clip count adds in its low half only. The high part's increment and its all-ones test
   // are taken from the stored count into flops every cycle, and a carry into an all-ones high
   // part saturates the count. They are a cycle old, which is safe because an event adds at most
   // 31 clips, so no carry follows a start or another carry in the next cycle.
@@ -399,37 +394,37 @@ module tbs_control_contexts
   end
 
   // Counters
-  // The capture counts' carries come from a prefix tree, because a ripple increment of 32 bits
-  // takes the whole cycle. Two drops in a cycle step the count's upper 31 bits by one.
-  function automatic logic [31:0] increment(input logic [31:0] value);
-    logic [31:0] ones;
-    ones = value;
-    for (int distance = 1; distance < 32; distance = distance * 2) begin
-      for (int bit_index = 31; bit_index >= distance; bit_index--) begin
-        ones[bit_index] = ones[bit_index] & ones[bit_index-distance];
-      end
-    end
-    return value ^ {ones[30:0], 1'b1};
-  endfunction
-
-  assign captures_started_next = increment(captures_started_q);
-  function automatic logic [31:0] add_two(input logic [31:0] value);
-    logic [30:0] ones;
-    ones = {value[30:1], 1'b1};
-    for (int distance = 1; distance < 31; distance = distance * 2) begin
-      for (int bit_index = 30; bit_index >= distance; bit_index--) begin
-        ones[bit_index] = ones[bit_index] & ones[bit_index-distance];
-      end
-    end
-    return value ^ {ones, 1'b0};
-  endfunction
-
-  assign captures_dropped_one = increment(captures_dropped_q);
-  assign captures_dropped_two = add_two(captures_dropped_q);
-
   // The 32-bit counters take their events a cycle late, which keeps the event ports out of the
   // adders. Two captures start at least seven cycles apart, so a start still reads a sequence
   // number that includes every capture before it.
+  tbs_control_counter #(
+      .WIDTH(32)
+  ) u_captures_started (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_step (count_start_q),
+      .count_value(captures_started)
+  );
+
+  tbs_control_counter #(
+      .WIDTH (32),
+      .STEP_W(2)
+  ) u_captures_dropped (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_step (count_drops_q),
+      .count_value(captures_dropped)
+  );
+
+  tbs_control_counter #(
+      .WIDTH(32)
+  ) u_slip_total (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_step (count_slip_q),
+      .count_value(slip_total)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counted_drop_q <= 1'b0;
@@ -439,11 +434,6 @@ module tbs_control_contexts
       count_slip_q <= 1'b0;
       count_slip_period_q <= '0;
       count_slip_bin_q <= '0;
-      captures_started_q <= '0;
-      captures_dropped_q <= '0;
-      slip_total_low_q <= '0;
-      slip_total_high_q <= '0;
-      slip_total_high_next_q <= 16'd1;
       slip_last_q <= '0;
     end else begin
       counted_drop_q <= accumulator_drop_hit && counted_q[accumulator_control_dropped_tag_q];
@@ -459,22 +449,7 @@ module tbs_control_contexts
         count_slip_period_q <= resampler_control_slip.period;
         count_slip_bin_q <= resampler_control_slip.bin;
       end
-      if (count_start_q) begin
-        captures_started_q <= captures_started_next;
-      end
-      if (count_drops_q == 2'd1) begin
-        captures_dropped_q <= captures_dropped_one;
-      end else if (count_drops_q == 2'd2) begin
-        captures_dropped_q <= captures_dropped_two;
-      end
-      // The slip total's upper half takes an increment kept ready in flops, since it moves only
-      // once in 65,536 slips
-      slip_total_high_next_q <= slip_total_high_q + 1'b1;
       if (count_slip_q) begin
-        slip_total_low_q <= slip_total_low_q + 1'b1;
-        if (&slip_total_low_q) begin
-          slip_total_high_q <= slip_total_high_next_q;
-        end
         slip_last_q <= {5'd0, count_slip_period_q, count_slip_bin_q};
       end
     end
@@ -488,9 +463,9 @@ module tbs_control_contexts
   assign contexts_regs_busy = |(allocated_q & ~cooling_q);
   assign contexts_regs_memory_live = |(allocated_q & ~cooling_q & uses_memory_q);
   assign contexts_regs_drop_event = (drops_now != 2'd0);
-  assign contexts_regs_captures_started = captures_started_q;
-  assign contexts_regs_captures_dropped = captures_dropped_q;
-  assign contexts_regs_slip_total = {slip_total_high_q, slip_total_low_q};
+  assign contexts_regs_captures_started = captures_started;
+  assign contexts_regs_captures_dropped = captures_dropped;
+  assign contexts_regs_slip_total = slip_total;
   assign contexts_regs_slip_last = slip_last_q;
 
 endmodule

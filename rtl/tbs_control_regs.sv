@@ -153,8 +153,8 @@ module tbs_control_regs
   logic commit_pending_q;
   logic commit_error_q;
   logic run_change_q;
-  logic [31:0] records_published_q;
-  logic [31:0] records_discarded_q;
+  logic [31:0] records_published;
+  logic [31:0] records_discarded;
   logic count_published_q;
   logic count_discarded_q;
   logic [31:0] time_hi_q;
@@ -237,8 +237,8 @@ module tbs_control_regs
         ADDR_TRIGGER_TIME_HI: port_view[port] = trigger_time_hi_q;
         ADDR_CAPTURES_STARTED: port_view[port] = contexts_regs_captures_started;
         ADDR_CAPTURES_DROPPED: port_view[port] = contexts_regs_captures_dropped;
-        ADDR_RECORDS_PUBLISHED: port_view[port] = records_published_q;
-        ADDR_RECORDS_DISCARDED: port_view[port] = records_discarded_q;
+        ADDR_RECORDS_PUBLISHED: port_view[port] = records_published;
+        ADDR_RECORDS_DISCARDED: port_view[port] = records_discarded;
         ADDR_SLIP_TOTAL: port_view[port] = contexts_regs_slip_total;
         ADDR_SLIP_LAST: port_view[port] = contexts_regs_slip_last;
         ADDR_DC_CONTROL: port_view[port] = 32'(dc_measure_q);
@@ -696,24 +696,34 @@ module tbs_control_regs
   // update between the two reads cannot tear the pair.
   assign read_word_addr = {axil_regs_read_addr[AXIL_ADDR_W-1:2], 2'b00};
 
+  tbs_control_counter #(
+      .WIDTH(32)
+  ) u_records_published (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_step (count_published_q),
+      .count_value(records_published)
+  );
+
+  tbs_control_counter #(
+      .WIDTH(32)
+  ) u_records_discarded (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_step (count_discarded_q),
+      .count_value(records_discarded)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_published_q <= 1'b0;
       count_discarded_q <= 1'b0;
-      records_published_q <= '0;
-      records_discarded_q <= '0;
       time_hi_q <= '0;
       trigger_time_hi_q <= '0;
       stat_power_hi_q <= '0;
     end else begin
       count_published_q <= readout_control_published;
       count_discarded_q <= readout_control_discarded;
-      if (count_published_q) begin
-        records_published_q <= records_published_q + 1'b1;
-      end
-      if (count_discarded_q) begin
-        records_discarded_q <= records_discarded_q + 1'b1;
-      end
       if (axil_regs_read_valid && read_word_addr == ADDR_TIME_LO) begin
         time_hi_q <= control_time[63:32];
       end

@@ -773,26 +773,29 @@ async def access_after_reset(dut):
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def time_counter_wrap(dut):
-    """The timestamp counts 128 a cycle across the carry between its halves and across 2^64, TIME_LO
-    latches TIME_HI, and a trigger just after the carry is still taken back to its pin cycle."""
+    """The timestamp counts 128 a cycle across the carry out of each 16-bit segment of its cycle
+    count and across 2^64, TIME_LO latches TIME_HI, and a trigger just after a carry is still taken
+    back to its pin cycle."""
     bench = ControlBench(dut, seed=21, use_master=False)
     await bench.start()
     bench.check_time = False
     axil = bench.cycle_axil
-    low_bits, high_bits = 28, 29
-    low_last = (1 << low_bits) - 1
+    cycle_bits = 57
     times = {}
     bench.hooks.append(lambda cycle, out, inputs: times.__setitem__(cycle, out.time))
-    # The counter is loaded just as reset ends, which is the one moment its checker allows a jump
-    for high, pin_offset in ((5, 4), ((1 << high_bits) - 1, 5), (77, 6), (9, 3)):
+    # The cycle count is loaded just as reset ends, which is the one moment its checkers allow a
+    # jump. Its segment flops follow the loaded value one cycle later, so every load leaves at least
+    # five cycles before the next carry.
+    for segments, upper, pin_offset in ((1, 5, 4), (4, 0, 5), (2, 77, 6), (3, 9, 3), (1, 0x1FF, 7)):
+        low_bits = 16 * segments
+        start = (upper << low_bits | ((1 << low_bits) - 6)) % (1 << cycle_bits)
 
-        def load(high=high):
-            dut.u_time.cycle_low_q.value = low_last - 5
-            dut.u_time.cycle_high_q.value = high
+        def load(start=start):
+            dut.u_time.u_cycles.count_q.value = start
 
         await bench.reset(on_release=load)
         base = bench.cycle
-        expected = ((high << low_bits | (low_last - 5)) << 7)
+        expected = start << 7
         # Raise the trigger in the cycle whose low half is low_last - 5 + pin_offset
         await bench.until(lambda: bench.cycle >= base + pin_offset - 1, 20, "trigger cycle")
         await RisingEdge(dut.clk)
@@ -842,11 +845,10 @@ async def read_pairs_across_update(dut):
     bench.check_time = False
     times = {}
     bench.hooks.append(lambda cycle, out, inputs: times.__setitem__(cycle, out.time))
-    low_last = (1 << 28) - 1
-
+    # The cycle count is loaded as reset ends, 31 cycles before a carry into bit 32 of the count,
+    # which changes the high word of the time
     def load():
-        dut.u_time.cycle_low_q.value = low_last - 30
-        dut.u_time.cycle_high_q.value = 0x1234
+        dut.u_time.u_cycles.count_q.value = 0x1234 << 32 | ((1 << 32) - 31)
 
     async def edge():
         await RisingEdge(dut.clk)

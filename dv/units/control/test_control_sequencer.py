@@ -1413,3 +1413,81 @@ async def random_tracking(dut):
     assert await bench.read("CAPTURES_DROPPED") == model.dropped
     assert await bench.read("RECORDS_PUBLISHED") == model.published
     assert not (await bench.status()) & spec.READOUT_BUSY
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def counters_across_carries(dut):
+    """CAPTURES_STARTED, CAPTURES_DROPPED, SLIP_TOTAL, RECORDS_PUBLISHED, RECORDS_DISCARDED and the
+    capture sequence numbers count on through the carry out of their low 16 bits and through their
+    wrap, and a context's clip count carries out of its low half. The counters are loaded a few
+    events short of the carry as reset ends, since reaching it by events would take up to 2^32 of
+    them, and the context model, loaded alike, gives the expected values."""
+    bench = await start_bench(dut, seed=48)
+    counters = {
+        "started": dut.u_contexts.u_captures_started,
+        "dropped": dut.u_contexts.u_captures_dropped,
+        "slip_total": dut.u_contexts.u_slip_total,
+        "published": dut.u_regs.u_records_published,
+        "discarded": dut.u_regs.u_records_discarded,
+    }
+    model = bench.model
+    discarded = {"count": 0}
+
+    def count_discards(cycle, out, inputs):
+        discarded["count"] += inputs.discarded
+
+    bench.hooks.append(count_discards)
+    for below in ((1 << 16) - 5, (1 << 32) - 5):
+
+        def load(below=below):
+            for counter in counters.values():
+                counter.count_q.value = below
+            model.started = model.dropped = model.slip_total = model.published = below
+            discarded["count"] = below
+
+        await bench.reset(on_release=load)
+        await bench.wait_ready()
+        bench.accumulator.correlate = 10
+        bench.resampler.event_rate = 0.2
+        await bench.configure(n=31, k=1, periods=2, stride=0x10000)
+        await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+        await bench.ctrl(spec.START)
+        await bench.until(lambda: len(bench.readout.published) >= 6, 2000, "six published records")
+
+        # A context's clip count just short of the carry out of its low 16 bits
+        await bench.until(lambda: bench.resampler.capture is not None and bench.resampler.capture["done"] == 0
+                          and bench.resampler.capture["report"] < bench.cycle, 300, "a reported capture")
+        await FallingEdge(dut.clk)
+        await bench.cycle_event.wait()
+        tag = bench.resampler.capture["tag"]
+        preset_status(bench, dut, tag, clip_count=(1 << 16) - 40)
+        first = bench.cycle + 2
+        for offset in range(4):
+            bench.resampler.forced[first + offset] = {"clip": (tag, 31)}
+        await bench.cycles(8)
+        assert bench.trace[-1][1].ctx_status[tag]["clip_count"] == (1 << 16) - 40 + 4 * 31
+
+        # Drops by the accumulator and, with the readout stalled, by the numberer
+        bench.accumulator.drop_next = 6
+        await bench.until(lambda: len(bench.accumulator.dropped) >= 6, 2000, "accumulator drops")
+        bench.readout.stalled = True
+        await bench.until(lambda: len(bench.resampler.drops) >= 6, 2000, "numberer drops")
+        bench.readout.stalled = False
+        bench.readout_flags["discarded"] = 1
+        await bench.cycles(7)
+        bench.readout_flags["discarded"] = 0
+        await bench.ctrl(spec.ABORT)
+        await wait_idle(bench)
+        await wait_released(bench)
+        await bench.cycles(4)
+
+        wrap = 1 << 32
+        expected = {
+            "CAPTURES_STARTED": model.started, "CAPTURES_DROPPED": model.dropped,
+            "SLIP_TOTAL": model.slip_total, "RECORDS_PUBLISHED": model.published,
+            "RECORDS_DISCARDED": discarded["count"],
+        }
+        for name, count in expected.items():
+            assert count >= below + 6, f"stimulus problem: {name} counted only {count - below} events"
+            observed = await bench.read(name)
+            assert observed == count % wrap, f"{name} reads {observed:#x}, expected {count % wrap:#x}"
