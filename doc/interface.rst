@@ -969,7 +969,7 @@ reads.
      - VERSION
      - RO
      - 0x00010000
-     - major [31:16], minor [15:0]
+     - major [31:16], minor [15:0], version 1.0
    * - 0x008
      - CTRL
      - WO, I

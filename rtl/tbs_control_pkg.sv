@@ -5,7 +5,9 @@ package tbs_control_pkg;
 
   // Identification
   localparam logic [31:0] BLOCK_ID = 32'h5442_5355;
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [15:0] VERSION_MAJOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd0;
+  localparam logic [31:0] BLOCK_VERSION = {VERSION_MAJOR, VERSION_MINOR};
 
   // Register offsets
   localparam logic [15:0] ADDR_ID = 16'h0000;

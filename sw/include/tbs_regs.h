@@ -7,6 +7,12 @@
 #define TBS_BLOCK_ID      0x54425355u
 #define TBS_BLOCK_VERSION 0x00010000u
 
+/* VERSION fields: version 1.0 */
+#define TBS_VERSION_MAJOR_SHIFT   16u
+#define TBS_VERSION_MAJOR_MASK    0xFFFF0000u
+#define TBS_VERSION_MINOR_SHIFT   0u
+#define TBS_VERSION_MINOR_MASK    0x0000FFFFu
+
 /* Register offsets */
 #define TBS_REG_ID                0x000u
 #define TBS_REG_VERSION           0x004u

@@ -927,6 +927,10 @@ def header_checks():
     equal("TBS_CODE_MEM_WORDS", 64)
     equal("TBS_BLOCK_ID", spec.ID_VALUE)
     equal("TBS_BLOCK_VERSION", spec.VERSION_VALUE)
+    equal("(TBS_BLOCK_VERSION & TBS_VERSION_MAJOR_MASK) >> TBS_VERSION_MAJOR_SHIFT", spec.VERSION_MAJOR)
+    equal("(TBS_BLOCK_VERSION & TBS_VERSION_MINOR_MASK) >> TBS_VERSION_MINOR_SHIFT", spec.VERSION_MINOR)
+    equal("TBS_VERSION_MAJOR_MASK", 0xFFFF << 16)
+    equal("TBS_VERSION_MINOR_MASK", 0xFFFF)
     for bit, name in enumerate(["START", "STOP", "ABORT", "COMMIT", "ARM", "DISARM", "RING_INIT"]):
         equal(f"TBS_CTRL_{name}", 1 << bit)
     for bit, name in enumerate(["READY", "COMMIT_PENDING", "COMMIT_ERROR", "ARMED", "RING_HALTED",
