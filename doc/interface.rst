@@ -949,7 +949,8 @@ Every register is 32 bits. Unused bits read 0 and writes to them are ignored. An
 outside the map returns DECERR. Shadowed registers read back the shadow value. A value wider
 than 32 bits (``TIME``, ``TRIGGER_TIME``, ``STAT_POWER``) is read low word first: reading the
 low word latches the high word, so the pair is never torn by an update between the two
-reads.
+reads. The event counters (``CAPTURES_STARTED`` to ``SLIP_TOTAL``) wrap at 2^32, and a read
+returns the whole count of one cycle, also in the cycle of a carry between its halves.
 
 .. list-table::
    :header-rows: 1

@@ -147,6 +147,29 @@ offered to a new capture while a decision of the dropped one may still be on its
 followed by IDLE and the 32 quiet cycles of PENDING, so an aborted capture's late decisions find
 its context free and are ignored.
 
+Control counters
+----------------
+
+Every wide counter of the control unit is a ``tbs_control_counter``: the counts of started and
+dropped captures, slips and published and discarded records, and the 57-bit cycle count behind the
+timestamp. The counter is cut into 16-bit segments, and only the lowest one adds the step (one,
+or up to two drops a cycle). An upper segment steps when a carry leaves the lowest segment and
+every segment between is all ones. It then takes its increment from flops that follow it every
+cycle, and the all-ones flags also sit in flops. No carry chain is therefore longer than 16 bits,
+and the counter meets the clock even when synthesis builds it from the smallest gates.
+
+The count is exact in every cycle, with no carry left pending, so a register read or a timestamp
+taken in the cycle of a carry is right. The flops of an upper segment lag it by a cycle just after
+it steps. That is harmless because it can only step again after the lowest segment has wrapped
+once more, at least 21,845 cycles later at the largest step of three. The lowest segment's
+all-ones flag is worked out from the stored count and the step, so it is never stale. The
+counter's checker compares the count with the sum of its steps in every cycle and asserts that no
+segment steps from a stale flop.
+
+A context's clip count adds in its low 16 bits in the same way and saturates at 2^32 - 1. The
+trigger timestamp takes the two synchronizer cycles off the low 16 bits of the cycle count and
+borrows from a copy of the upper bits kept from before the last carry.
+
 Elastic buffer to accumulator
 -----------------------------
 

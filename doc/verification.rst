@@ -274,6 +274,17 @@ last chip. The cases are a run of misses across a capture boundary, long runs ov
 captures, saturation at 32,767 (from a preset count), dropped and aborted captures, and
 shared-reference mode.
 
+The segmented counter of the control unit has a testbench of its own (``control_counter_single``,
+``control_counter_double`` and ``control_counter_cycles``, one for each shape in use). It counts
+past 2^16 by events from reset, then loads the count just below every segment boundary and below
+the wrap as reset ends and steps across with back-to-back largest steps, single steps and random
+steps, comparing every cycle with a Python count. Loading is the only way to reach the upper
+carries in a test, and it happens in the testbench alone. In the unit testbench,
+``counters_across_carries`` loads the five event counters and the context model a few events short
+of their 16-bit carry and of their wrap, runs captures with slips, drops and records through them
+and reads the registers, and ``time_counter_wrap`` does the same for every segment of the cycle
+count and for the trigger timestamp.
+
 The tracking unit has a testbench of its own in ``dv/units/tracking`` (suite ``tracking.yaml``),
 which drives ``tbs_tracking`` alone. Its chip streams are either random values or a received code
 with a slow carrier rotation, a timing error and noise, and they arrive one to three chips a beat
@@ -531,6 +542,11 @@ the proofs and ``make study`` the first-path, Farrow, acquisition, tracking and 
    * - trigger input
      - ``control_sequencer`` (``trigger``)
      - ``top_trigger``
+     - make test
+   * - control counters exact and untorn through every carry and wrap
+     - ``control_counter_*``, ``control_sequencer`` (``counters_across_carries``),
+       ``control_registers`` (``time_counter_wrap``, ``read_pairs_across_update``)
+     - none
      - make test
    * - DC loop, power and clip statistics
      - ``ingress``
