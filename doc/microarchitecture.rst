@@ -167,6 +167,9 @@ counter's checker compares the count with the sum of its steps in every cycle an
 segment steps from a stale flop.
 
 A context's clip count adds in its low 16 bits in the same way and saturates at 2^32 - 1. The
+count of drops since the last record takes the accumulator's drop mark a cycle late, as it
+already took the numberer's, so its 18-bit sum starts from flops alone. A capture start never
+comes within a cycle of either mark, so the next record still carries every drop. The
 trigger timestamp takes the two synchronizer cycles off the low 16 bits of the cycle count and
 borrows from a copy of the upper bits kept from before the last carry.
 

@@ -104,6 +104,8 @@ module tbs_control_contexts
   logic [17:0] dropped_sum;
   logic [15:0] dropped_pending;
   logic [1:0] drops_now;
+  logic accumulator_drop_q;
+  logic [1:0] drops_late;
   logic start_uses_memory;
 
   capture_status_t start_status;
@@ -215,25 +217,28 @@ module tbs_control_contexts
   // this sum. The numberer never drops a capture and starts the next one within two cycles, so
   // the late mark still counts toward the capture after it.
   // The counts that an aborted or dropped capture hands on are picked into registers and added a
-  // cycle later, which keeps the abort port and the drop mark's context lookup out of the sum. The
-  // drop itself still counts at once. A start never follows an abort within 32 cycles or the
-  // accumulator's drop of the capture before it within a cycle, so the counts reach the next
-  // capture.
+  // cycle later, which keeps the abort port and the drop mark's context lookup out of the sum.
+  // The accumulator's drop itself is counted a cycle later too, so the sum starts from flops
+  // alone. A start never follows an abort within 32 cycles or the accumulator's drop of the
+  // capture before it within a cycle, so the counts reach the next capture.
   always_comb begin
     drops_now = 2'(resampler_control_dropped_valid_q) + 2'(accumulator_drop_hit);
+    drops_late = 2'(resampler_control_dropped_valid_q) + 2'(accumulator_drop_q);
     dropped_drop_amount = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       dropped_drop_amount |= drop_select[c] ? status_q[c].dropped_before : '0;
     end
-    dropped_sum = 18'(dropped_since_q) + 18'(drops_now) + 18'(drop_amount_q) + 18'(abort_amount_q);
+    dropped_sum = 18'(dropped_since_q) + 18'(drops_late) + 18'(drop_amount_q) + 18'(abort_amount_q);
     dropped_pending = (dropped_sum > 18'(COUNT16_MAX)) ? COUNT16_MAX : dropped_sum[15:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_amount_q <= '0;
-      drop_amount_q  <= '0;
+      drop_amount_q <= '0;
+      accumulator_drop_q <= 1'b0;
     end else begin
+      accumulator_drop_q <= accumulator_drop_hit;
       abort_amount_q <= abort_hands_on ? status_q[resampler_control_aborted.tag].dropped_before :
           '0;
       drop_amount_q <= dropped_drop_amount;
