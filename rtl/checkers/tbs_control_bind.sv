@@ -53,7 +53,8 @@ bind tbs_control tbs_control_checker u_control_checker (
     .period_valid                    (acquisition_control_period_q.valid),
     .period_tag                      (acquisition_control_period_q.tag),
     .readout_control_release_valid   (readout_control_release.valid),
-    .readout_control_release_tag     (readout_control_release.tag)
+    .readout_control_release_tag     (readout_control_release.tag),
+    .accumulator_drop_hit            (u_contexts.accumulator_drop_hit)
 );
 
 bind tbs_control_counter tbs_control_counter_checker #(

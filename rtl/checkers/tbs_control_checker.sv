@@ -62,7 +62,9 @@ module tbs_control_checker
     input logic                         period_valid,
     input logic       [      TAG_W-1:0] period_tag,
     input logic                         readout_control_release_valid,
-    input logic       [      TAG_W-1:0] readout_control_release_tag
+    input logic       [      TAG_W-1:0] readout_control_release_tag,
+    // Drop counts
+    input logic                         accumulator_drop_hit
 );
 
   // Checks begin at the first reset
@@ -241,6 +243,13 @@ module tbs_control_checker
       (resampler_control_end_valid && resampler_control_end_tag == running_tag) ||
       (resampler_control_aborted_valid && resampler_control_aborted_tag == running_tag))
   else $error("tbs_control: capture started while capture %0d is running", running_tag);
+
+  // The accumulator's drop is added to the drops since the last record a cycle late, so no
+  // start may come in the cycle of its mark
+  no_start_at_drop_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      accumulator_drop_hit |-> !resampler_control_start_valid)
+  else $error("tbs_control: capture started in the cycle of an accumulator drop");
 
   // Commit
   commit_pending_set_a :
