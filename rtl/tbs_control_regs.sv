@@ -166,6 +166,7 @@ module tbs_control_regs
   logic shadow_valid;
   logic record_fits;
   logic committed_has_memory;
+  logic force_has_memory;
   logic [23:4] commit_stride;
   logic capture_take_shadow;
 
@@ -484,8 +485,22 @@ module tbs_control_regs
       .commit_regs_has_memory          (committed_has_memory)
   );
 
-  assign regs_axil_mem_write_allowed = !((sequencer_regs_run_active || contexts_regs_busy) &&
-      committed_has_memory) && !contexts_regs_memory_live;
+  // Code-memory write refusal
+  // The set in force is tested as well as the committed one, because a committed change that drops
+  // a memory slot leaves the acquisition and tracking streams on the old code until the run
+  // restarts. An armed trigger would start a run in the middle of a multi-word rewrite.
+  always_comb begin
+    force_has_memory = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (CODE_COUNT_W'(s) < capture_force_q.code_count &&
+          force_slot_q[s].kind == SLOT_MEMORY) begin
+        force_has_memory = 1'b1;
+      end
+    end
+  end
+
+  assign regs_axil_mem_write_allowed = !((sequencer_regs_run_active || sequencer_regs_armed) &&
+      (committed_has_memory || force_has_memory)) && !contexts_regs_memory_live;
 
   // Configuration flops
   always_ff @(posedge clk or negedge rst_n) begin

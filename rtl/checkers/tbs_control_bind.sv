@@ -53,5 +53,12 @@ bind tbs_control tbs_control_checker u_control_checker (
     .period_valid                    (acquisition_control_period_q.valid),
     .period_tag                      (acquisition_control_period_q.tag),
     .readout_control_release_valid   (readout_control_release.valid),
-    .readout_control_release_tag     (readout_control_release.tag)
+    .readout_control_release_tag     (readout_control_release.tag),
+    .run_active                      (sequencer_regs_run_active),
+    .sequencer_armed                 (sequencer_regs_armed),
+    .memory_live                     (contexts_regs_memory_live),
+    .committed_slot                  (u_regs.run_committed_q.slot),
+    .committed_code_count            (u_regs.capture_committed_q.code_count),
+    .force_slot                      (control_run_cfg.slot),
+    .force_code_count                (control_capture_cfg.code_count)
 );

@@ -7,62 +7,70 @@ module tbs_control_checker
     // holds its last chip reaches control, and before which its record is never copied
     parameter int unsigned DECISION_WINDOW = 32
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         s_axil_awready,
-    input logic                         s_axil_wready,
-    input logic                         s_axil_arready,
-    input logic                         s_axil_bvalid,
-    input logic                         s_axil_bready,
-    input logic       [            1:0] s_axil_bresp,
-    input logic                         s_axil_rvalid,
-    input logic                         s_axil_rready,
-    input logic       [AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic       [            1:0] s_axil_rresp,
-    input logic                         irq,
-    input logic                         axil_regs_write_valid,
-    input logic                         regs_axil_mem_write_allowed,
-    input logic                         control_codegen_mem_write,
-    input logic                         control_codegen_mem_read,
-    input logic                         codegen_control_mem_rvalid,
-    input logic                         mem_busy,
-    input logic       [   IRQ_BITS-1:0] irq_status,
-    input logic       [   IRQ_BITS-1:0] irq_enable,
-    input seq_state_e                   sequencer_state,
-    input logic                         control_ingress_run_start,
-    input logic                         control_resampler_capture_enable,
-    input logic                         control_resampler_abort,
-    input logic                         control_resampler_tag_valid,
-    input logic       [      TAG_W-1:0] control_resampler_tag,
-    input logic                         control_accumulator_abort_valid,
-    input logic       [      TAG_W-1:0] control_accumulator_abort_tag,
-    input logic       [   CONTEXTS-1:0] allocated,
-    input logic                         contexts_running,
-    input logic       [      TAG_W-1:0] running_tag,
-    input logic                         resampler_control_start_valid,
-    input logic       [      TAG_W-1:0] resampler_control_start_tag,
-    input logic                         resampler_control_dropped_valid,
-    input logic                         resampler_control_end_valid,
-    input logic       [      TAG_W-1:0] resampler_control_end_tag,
-    input logic                         resampler_control_aborted_valid,
-    input logic       [      TAG_W-1:0] resampler_control_aborted_tag,
-    input logic                         run_commit,
-    input logic       [     TIME_W-1:0] control_time,
-    input logic                         commit_accept,
-    input logic                         commit_pending,
-    input mode_e                        run_mode,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_axil_awready,
+    input logic                          s_axil_wready,
+    input logic                          s_axil_arready,
+    input logic                          s_axil_bvalid,
+    input logic                          s_axil_bready,
+    input logic       [             1:0] s_axil_bresp,
+    input logic                          s_axil_rvalid,
+    input logic                          s_axil_rready,
+    input logic       [ AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic       [             1:0] s_axil_rresp,
+    input logic                          irq,
+    input logic                          axil_regs_write_valid,
+    input logic                          regs_axil_mem_write_allowed,
+    input logic                          control_codegen_mem_write,
+    input logic                          control_codegen_mem_read,
+    input logic                          codegen_control_mem_rvalid,
+    input logic                          mem_busy,
+    input logic       [    IRQ_BITS-1:0] irq_status,
+    input logic       [    IRQ_BITS-1:0] irq_enable,
+    input seq_state_e                    sequencer_state,
+    input logic                          control_ingress_run_start,
+    input logic                          control_resampler_capture_enable,
+    input logic                          control_resampler_abort,
+    input logic                          control_resampler_tag_valid,
+    input logic       [       TAG_W-1:0] control_resampler_tag,
+    input logic                          control_accumulator_abort_valid,
+    input logic       [       TAG_W-1:0] control_accumulator_abort_tag,
+    input logic       [    CONTEXTS-1:0] allocated,
+    input logic                          contexts_running,
+    input logic       [       TAG_W-1:0] running_tag,
+    input logic                          resampler_control_start_valid,
+    input logic       [       TAG_W-1:0] resampler_control_start_tag,
+    input logic                          resampler_control_dropped_valid,
+    input logic                          resampler_control_end_valid,
+    input logic       [       TAG_W-1:0] resampler_control_end_tag,
+    input logic                          resampler_control_aborted_valid,
+    input logic       [       TAG_W-1:0] resampler_control_aborted_tag,
+    input logic                          run_commit,
+    input logic       [      TIME_W-1:0] control_time,
+    input logic                          commit_accept,
+    input logic                          commit_pending,
+    input mode_e                         run_mode,
     // Tracking runs
-    input logic                         control_acquisition_enable,
-    input logic                         control_tracking_enable,
-    input logic                         control_resampler_end_request,
-    input logic                         acquisition_control_lock,
-    input logic                         tracking_control_carrier_lock,
-    input logic                         tracking_control_code_lock,
+    input logic                          control_acquisition_enable,
+    input logic                          control_tracking_enable,
+    input logic                          control_resampler_end_request,
+    input logic                          acquisition_control_lock,
+    input logic                          tracking_control_carrier_lock,
+    input logic                          tracking_control_code_lock,
     // Missed periods
-    input logic                         period_valid,
-    input logic       [      TAG_W-1:0] period_tag,
-    input logic                         readout_control_release_valid,
-    input logic       [      TAG_W-1:0] readout_control_release_tag
+    input logic                          period_valid,
+    input logic       [       TAG_W-1:0] period_tag,
+    input logic                          readout_control_release_valid,
+    input logic       [       TAG_W-1:0] readout_control_release_tag,
+    // Code-memory refusal
+    input logic                          run_active,
+    input logic                          sequencer_armed,
+    input logic                          memory_live,
+    input slot_cfg_t  [       SLOTS-1:0] committed_slot,
+    input logic       [CODE_COUNT_W-1:0] committed_code_count,
+    input slot_cfg_t  [       SLOTS-1:0] force_slot,
+    input logic       [CODE_COUNT_W-1:0] force_code_count
 );
 
   // Checks begin at the first reset
@@ -120,6 +128,32 @@ module tbs_control_checker
       regs_axil_mem_write_allowed
   ))
   else $error("tbs_control: code-memory write issued while refused");
+
+  // The refusal rule of the interface, worked out here from the two configuration sets
+  function automatic logic uses_memory(slot_cfg_t [SLOTS-1:0] slots,
+                                       logic [CODE_COUNT_W-1:0] count);
+    logic found;
+    found = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (s < int'(count) && slots[s].kind == SLOT_MEMORY) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  logic mem_write_refused;
+  assign mem_write_refused = memory_live || ((run_active || sequencer_armed) && (uses_memory(
+      committed_slot, committed_code_count
+  ) || uses_memory(
+      force_slot, force_code_count
+  )));
+
+  mem_write_rule_a :
+  assert property (@(posedge clk) disable iff (!armed) control_codegen_mem_write |-> !$past(
+      mem_write_refused
+  ))
+  else $error("tbs_control: code-memory write taken while a memory slot may be read");
 
   mem_one_access_a :
   assert property (@(posedge clk) disable iff (!armed)
