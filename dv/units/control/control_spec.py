@@ -210,6 +210,19 @@ def ctrl_outcome(bits, config, stride_in_force, committed_record):
     return OKAY, accept, commit and not accept, stride, record
 
 
+
+def code_memory_write_response(committed, in_force, run_active, armed, memory_live):
+    """Response to a CODE_MEM write. committed and in_force are (K, slot kinds) of the committed set
+    and of the set in force, and memory_live says whether a live capture context uses a memory slot.
+    The write is refused while a live context uses a memory slot, or while a run is active or a
+    trigger is armed and either set has a memory slot among its slots 0..K-1."""
+    def uses_memory(config):
+        count, kinds = config
+        return any(kind == MEMORY for kind in kinds[:count])
+
+    in_use = uses_memory(committed) or uses_memory(in_force)
+    return SLVERR if memory_live or ((run_active or armed) and in_use) else OKAY
+
 # Packed structs of the shared package, fields from the most significant down
 class Struct:
     def __init__(self, fields):

@@ -870,40 +870,158 @@ async def read_pairs_across_update(dut):
         f"second at {times[second]:#x}")
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
-async def code_memory_trigger_race(dut):
-    """A strobed code-memory write is checked again before its write half: a trigger that starts a run
-    while the word is being read makes it SLVERR with no change."""
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def code_memory_armed(dut):
+    """While a trigger is armed and a memory slot is among the committed slots 0..K-1, code-memory
+    writes get SLVERR, so a trigger cannot start a run in the middle of a code rewrite."""
     bench = ControlBench(dut, seed=22, use_master=False)
     await bench.start()
     await bench.wait_ready()
     axil = bench.cycle_axil
     bench.memory.max_latency = 0
+    memory_first = (1, [spec.MEMORY, spec.UNUSED, spec.UNUSED, spec.UNUSED])
+    memory_outside = (1, [spec.MSEQ, spec.MEMORY, spec.UNUSED, spec.UNUSED])
     for name, data in (("CODE_LENGTH", 31), ("CODE_COUNT", 1), ("PERIODS", 2), ("SLOT0_KIND", spec.MEMORY),
                        ("RING_STRIDE", 0x10000), ("RUN_CONTROL", spec.SINGLE)):
         await axil.write_ok(name, data)
-    await axil.write_ok("CTRL", spec.COMMIT | spec.RING_INIT | spec.ARM)
+    await axil.write_ok("CTRL", spec.COMMIT | spec.RING_INIT)
     address = spec.CODE_MEM_BASE + 4 * 5
-    await axil.write_ok(address, 0x11223344)
-    for race in (False, True):
-        await bench.cycles(3)
-        operation = axil.submit("write", address, 0xAABBCCDD if race else 0x55667788, 0x3)
-        dispatch = bench.cycle + 2
-        if race:
-            await bench.until(lambda: bench.cycle >= dispatch - 1, 10, "dispatch cycle")
-            await RisingEdge(dut.clk)
-            await Timer(500, unit="ps")
-            dut.trigger_in.value = 1
+    words = {5: 0}
+
+    async def write_word(data, strobe, committed, run_active, armed):
+        expect = spec.code_memory_write_response(committed, committed, run_active, armed, memory_live=False)
+        operation = axil.submit("write", address, data, strobe)
         await operation["event"].wait()
-        dut.trigger_in.value = 0
-        assert operation["handshake"] + 1 == dispatch
-        if race:
-            assert operation["resp"] == spec.SLVERR, "write completed although a run started during it"
-            assert bench.memory.words[5] == 0x11227788
-            assert spec.state_of(await axil.read_ok("STATUS")) != spec.IDLE
-        else:
-            assert operation["resp"] == spec.OKAY
-            assert bench.memory.words[5] == 0x11227788
+        assert operation["resp"] == expect, f"response {operation['resp']}, rule gives {expect}"
+        if expect == spec.OKAY:
+            lanes = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+            words[5] = (words[5] & ~lanes) | (data & lanes)
+        assert bench.memory.words[5] == words[5], f"word 5 holds {bench.memory.words[5]:#x}"
+
+    # Not armed: taken
+    await write_word(0x11223344, 0xF, memory_first, False, False)
+
+    # Armed with the memory slot committed: whole and strobed writes refused
+    await axil.write_ok("CTRL", spec.ARM)
+    await write_word(0x55667788, 0x3, memory_first, False, True)
+    await write_word(0x55667788, 0xF, memory_first, False, True)
+
+    # The trigger fires: the run starts on the unchanged code, and writes stay refused
+    await bench.cycles(3)
+    dut.trigger_in.value = 1
+    await bench.cycles(1)
+    dut.trigger_in.value = 0
+    await bench.until(lambda: bench.resampler.starts, 400, "triggered capture")
+    assert not (await axil.read_ok("STATUS")) & spec.ARMED
+    await write_word(0x99AABBCC, 0xF, memory_first, True, False)
+    for _ in range(100):
+        if spec.state_of(await axil.read_ok("STATUS")) == spec.IDLE and not bench.model.allocated:
+            break
+        await bench.cycles(20)
+    assert spec.state_of(await axil.read_ok("STATUS")) == spec.IDLE and not bench.model.allocated
+    await write_word(0x99AABBCC, 0xF, memory_first, False, False)
+
+    # Armed with the memory slot outside 0..K-1: taken
+    await axil.write_ok("SLOT0_KIND", spec.MSEQ)
+    await axil.write_ok("SLOT0_LFSR_A", spec.lfsr_word(0x9, 1, 4))
+    await axil.write_ok("SLOT1_KIND", spec.MEMORY)
+    await axil.write_ok("CTRL", spec.COMMIT | spec.ARM)
+    await write_word(0x0F0F0F0F, 0xF, memory_outside, False, True)
+
+    # Memory slot committed again, then DISARM: taken
+    await axil.write_ok("SLOT0_KIND", spec.MEMORY)
+    await axil.write_ok("CTRL", spec.COMMIT)
+    await write_word(0x12345678, 0xC, memory_first, False, True)
+    await axil.write_ok("CTRL", spec.DISARM)
+    await write_word(0x12345678, 0xC, memory_first, False, False)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def code_memory_in_force(dut):
+    """A commit that drops a memory slot does not free the code memory while the captures or the
+    run set in force still use the slot: K = 2 to K = 1 in mid-run with slot 1 a memory code, and a
+    tracking run whose slot 0 changes from memory to an m-sequence by a run-level commit."""
+    bench = ControlBench(dut, seed=23)
+    await bench.start()
+    await bench.wait_ready()
+    mseq = (spec.MSEQ, spec.lfsr_word(0x9, 1, 4), 0, 0)
+    memory_slot = (spec.MEMORY, 0, 0, 5)
+
+    def kinds(slots):
+        return [slot[0] for slot in slots] + [spec.UNUSED] * (4 - len(slots))
+
+    async def mem_write(word, data, committed, in_force, memory_live):
+        status = await bench.status()
+        armed = bool(status & spec.ARMED)
+        run_active = spec.state_of(status) not in (spec.CLEAR, spec.IDLE)
+        expect = spec.code_memory_write_response(committed, in_force, run_active, armed, memory_live)
+        before = bench.memory.words[word]
+        await bench.write(spec.CODE_MEM_BASE + 4 * word, data, expect=expect)
+        assert bench.memory.words[word] == (data if expect == spec.OKAY else before)
+        return expect
+
+    # K = 2 with slot 1 a memory code, then K = 1 committed in mid-run. The readout is held, so the
+    # captures started with K = 2 stay live.
+    slots = [mseq, memory_slot]
+    await bench.configure(n=31, k=2, periods=2, slots=slots)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(bench.resampler.starts) >= 2, 400, "two captures with K = 2")
+    bench.readout.stalled = True
+    await bench.write("CODE_COUNT", 1)
+    await bench.ctrl(spec.COMMIT)
+    committed = (1, kinds(slots))
+    in_force = (1, kinds(slots))
+    old_tags = {tag for _, tag in bench.resampler.starts}
+    live = any(tag in bench.model.allocated for tag in old_tags)
+    assert live, "no capture of K = 2 is live after the commit"
+    assert await mem_write(9, 0xA5A5A5A5, committed, in_force, live) == spec.SLVERR
+    assert await bench.state() == spec.RUN
+
+    # Run stopped, the old captures still live: refused
+    await bench.ctrl(spec.STOP)
+    await bench.until(lambda: bench.trace[-1][1].enable == 0, 200, "enable low")
+    await bench.cycles(150)
+    live = any(tag in bench.model.allocated for tag in old_tags)
+    assert await bench.state() == spec.IDLE and live
+    assert await mem_write(9, 0xA5A5A5A5, committed, in_force, live) == spec.SLVERR
+
+    # Released: taken
+    bench.readout.stalled = False
+    await bench.until(lambda: not bench.model.allocated, 1000, "contexts released")
+    await bench.cycles(3)
+    assert await mem_write(9, 0xA5A5A5A5, committed, in_force, False) == spec.OKAY
+
+    # Tracking run on a memory slot 0, held in ACQUIRE with no lock
+    bench.acquisition_lock = 0
+    await bench.configure(n=31, k=1, periods=2, slots=[memory_slot], mode=spec.TRACKING)
+    committed = in_force = (1, kinds([memory_slot]))
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: bench.trace[-1][1].acq_enable, 400, "acquisition enable")
+    assert await bench.state() == spec.ACQUIRE
+    assert await mem_write(10, 0x5A5A5A5A, committed, in_force, False) == spec.SLVERR
+
+    # Slot 0 to an m-sequence by a run-level commit. No clean buffer holds the restart in PENDING,
+    # so the run set in force keeps the memory slot until the run is loaded again.
+    bench.accumulator.held_clean = True
+    await bench.write("SLOT0_KIND", mseq[0])
+    await bench.write("SLOT0_LFSR_A", mseq[1])
+    await bench.ctrl(spec.COMMIT)
+    committed = (1, kinds([mseq]))
+    assert await mem_write(10, 0x5A5A5A5A, committed, in_force, False) == spec.SLVERR
+    await bench.cycles(100)
+    assert await bench.state() == spec.PENDING
+    assert await mem_write(10, 0x5A5A5A5A, committed, in_force, False) == spec.SLVERR
+
+    # The run restarts with the new set: taken during acquisition
+    bench.accumulator.held_clean = None
+    await bench.until(lambda: bench.trace[-1][1].acq_enable, 400, "acquisition enable after the restart")
+    await bench.cycles(3)
+    in_force = committed
+    assert await bench.state() == spec.ACQUIRE
+    assert await mem_write(10, 0x5A5A5A5A, committed, in_force, False) == spec.OKAY
+    await bench.ctrl(spec.ABORT)
+    await bench.cycles(60)
 
 
 def header_checks():
