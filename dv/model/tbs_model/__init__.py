@@ -16,7 +16,8 @@ Typical use::
 
 from .acquisition import (AcqResult, AcqSettings, Dwell, acquire, alignment, allowed_dwells, ingress_chips,
                           loss_period)
-from .capture import MODE_SHARED_REF, MODE_TRACKING, Capture, Config, capture, capture_chips
+from .capture import (MODE_SHARED_REF, MODE_TRACKING, Capture, Config, capture, capture_chips,
+                      code_memory_write_refused)
 from .channel import Channel, Path, converter_samples, converter_words, pack_words, unpack_words
 from .codes import (GOLD7_TAPS, MSEQ_TAPS, SLOT_GOLD, SLOT_MEMORY, SLOT_MSEQ, SLOT_UNUSED, Lfsr, Slot,
                     gold_slot, memory_slot, memory_words, mseq, mseq_slot)

@@ -77,6 +77,17 @@ class Config:
         return self.slots[k].chips(self.code_length, self.code_memory)
 
 
+
+def code_memory_write_refused(committed, in_force, run_active, armed, live=()):
+    """Whether a CODE_MEM write gets SLVERR. It does while a live capture uses a memory slot, and
+    while a run is active or a trigger is armed and the committed set or the run set in force has a
+    memory slot among its slots 0..K-1. live holds the Config of each capture known to be live."""
+    def uses_memory(config):
+        return any(slot.kind == codes_module.SLOT_MEMORY for slot in config.slots[:config.code_count])
+
+    in_use = uses_memory(committed) or uses_memory(in_force)
+    return any(uses_memory(config) for config in live) or ((run_active or armed) and in_use)
+
 @dataclass
 class Capture:
     """One capture: its bins, every code's taps, the header fields and the record bytes."""

@@ -99,3 +99,25 @@ def test_config_from_registers():
     # Memory slot 1 starts at chip 1000, and word 62 holds chips 992..1007
     assert list(cfg.code(1)[:3]) == [1, -1, 0] and cfg.slots[1].mem_base == 1000
     assert Config.from_registers({}).fp_factor == 24.0
+
+
+def test_code_memory_write_refusal():
+    from tbs_model import code_memory_write_refused, memory_slot
+    with_memory = config()
+    with_memory.code_count = 2
+    with_memory.slots[1] = memory_slot(0)
+    dropped = config()
+    dropped.slots[1] = memory_slot(0)
+    idle = dict(run_active=False, armed=False)
+    # Slot 1 outside K = 1 counts for nothing, and an idle block takes every write
+    assert not code_memory_write_refused(dropped, dropped, run_active=True, armed=False)
+    assert not code_memory_write_refused(with_memory, with_memory, **idle)
+    # K = 2 to K = 1 in a run: refused while a K = 2 capture lives, taken after
+    assert code_memory_write_refused(dropped, dropped, run_active=True, armed=False, live=[with_memory])
+    assert code_memory_write_refused(dropped, dropped, **idle, live=[with_memory])
+    # A committed run-level change: the run set in force still holds the memory slot
+    assert code_memory_write_refused(dropped, with_memory, run_active=True, armed=False)
+    assert not code_memory_write_refused(dropped, with_memory, **idle)
+    # Armed
+    assert code_memory_write_refused(with_memory, dropped, run_active=False, armed=True)
+    assert not code_memory_write_refused(dropped, dropped, run_active=False, armed=True)
