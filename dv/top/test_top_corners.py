@@ -1,5 +1,6 @@
 """Corner cases: configuration changes in a run, drops, a full ring, bus errors, aborts, code memory, run kinds."""
 
+import cocotb
 import numpy as np
 import pyuvm
 
@@ -10,6 +11,7 @@ import stimulus
 import top_coverage
 from env import Run, TestFailure, watchdog
 from expected import config_from, with_changes
+from tbs_model import code_memory_write_refused
 from registers import DECERR, OKAY, SLVERR
 from test_top_capture import CaptureSpec, CaptureTest
 
@@ -508,7 +510,8 @@ class AbortDuringCorrelation(AbortTest):
 
 @pyuvm.test(**watchdog(60_000))
 class CodeMemoryWrites(CornerTest):
-    """Code-memory writes get SLVERR while a committed memory slot is live, and are taken otherwise."""
+    """Code-memory writes in a run on a memory slot get SLVERR and change nothing, and writes in a run
+    whose memory slot lies outside slots 0..K-1 are taken. The responses come from the model's rule."""
 
     async def scenario(self):
         env = self.env
@@ -524,6 +527,9 @@ class CodeMemoryWrites(CornerTest):
         await env.ticker.until(capture_start(run, spec, 2) + 30)
         word = 0x1000 + 4 * 4
         before = await env.regs.read(word)
+        committed = env.committed_config()
+        if not code_memory_write_refused(committed, committed, run_active=True, armed=False):
+            raise TestFailure("the model takes a code-memory write in a run on a memory slot")
         await env.regs.write(word, ~before & 0xFFFFFFFF, expect=SLVERR)
         after = await env.regs.read(word)
         if after != before:
@@ -541,6 +547,9 @@ class CodeMemoryWrites(CornerTest):
         await env.program(registers)
         run = await env.start_run(lfsr.stream_factory(20), kind=reg.RUN_CONTINUOUS, captures=20)
         await env.ticker.until(capture_start(run, lfsr, 2) + 30)
+        committed = env.committed_config()
+        if code_memory_write_refused(committed, committed, run_active=True, armed=False, live=[committed]):
+            raise TestFailure("the model refuses a code-memory write with no memory slot among 0..K-1")
         await env.regs.write(word, 0x5A5A_1234)
         top_coverage.sample_code_memory_write("accepted")
         value = await env.regs.read(word)
@@ -549,6 +558,122 @@ class CodeMemoryWrites(CornerTest):
         await env.wait_records(range(run.sequence_start, run.sequence_start + 4), 10_000)
         await self.stop_continuous(run, lfsr)
         await env.settle()
+
+
+@pyuvm.test(**watchdog(120_000))
+class CodeMemoryCountDropped(CornerTest):
+    """N = 255, K = 2 with slot 1 a memory code, P = 8. CODE_COUNT = 1 is committed in capture 2, and a
+    code-memory write follows while capture 2 still uses slot 1. The response comes from the model's
+    rule, and every record must match the model, capture 2's code 1 on the unchanged code."""
+
+    async def scenario(self):
+        env = self.env
+        rng = np.random.default_rng(43)
+        chips = programs.ternary_code(rng, 255)
+        memory = programs.code_memory_registers(chips, base=0)
+        spec = CaptureSpec(255, [programs.mseq(8, seed=5), programs.memory(0)], periods=8, memory=memory,
+                           paths=[stimulus.random_paths(rng, 3, 40, 40) for _ in range(2)])
+        registers = spec.registers()
+        first = config_from(registers)
+        second = with_changes(first, code_count=1)
+        change_at = 2
+
+        def configs(index):
+            return first if index <= change_at else second
+
+        await self.setup_ring(records.RAW, 255, 2)
+        await env.program(registers)
+        run = await env.start_run(spec.stream_factory(14), kind=reg.RUN_CONTINUOUS, captures=8, configs=configs)
+
+        # K = 1 committed in capture 2, which keeps K = 2
+        await env.ticker.until(capture_start(run, spec, change_at) + 40)
+        await env.regs.write("CODE_COUNT", 1)
+        await env.regs.commit()
+        top_coverage.sample_config_change("CODE_COUNT")
+
+        # Word 5 holds chips 80 to 95 of code 1
+        word = 0x1000 + 4 * 5
+        before = env.regs.shadow[word]
+        refused = code_memory_write_refused(env.committed_config(), second, run_active=True, armed=False,
+                                            live=[configs(change_at)])
+        self.logger.info(f"code-memory write in capture {change_at} after K = 1 was committed: the model "
+                         f"gives {'SLVERR' if refused else 'OKAY'}")
+        await env.regs.write(word, ~before & 0xFFFFFFFF, expect=SLVERR if refused else OKAY)
+        if env.ticker.cycle >= capture_end(run, spec, change_at):
+            raise TestFailure("the write came after capture 2 had ended, so the case was not reached")
+        top_coverage.sample_code_memory_write("refused" if refused else "accepted")
+        after = await env.regs.read(word)
+        if after != (before if refused else ~before & 0xFFFFFFFF):
+            raise TestFailure(f"CODE_MEM word 5 reads {after:#x} after a write answered "
+                              f"{'SLVERR' if refused else 'OKAY'}")
+
+        # Once the K = 2 captures are through, only slot 0 is in use: the rule takes the write
+        await env.wait_records(range(run.sequence_start, run.sequence_start + change_at + 2), 20_000)
+        refused = code_memory_write_refused(env.committed_config(), second, run_active=True, armed=False)
+        await env.regs.write(word, 0x1234_5678, expect=SLVERR if refused else OKAY)
+        top_coverage.sample_code_memory_write("refused" if refused else "accepted")
+        await env.wait_records(range(run.sequence_start, run.sequence_start + 6), 20_000)
+        await self.stop_continuous(run, spec, limit=40_000)
+        await env.settle()
+
+
+@pyuvm.test(**watchdog(80_000))
+class CodeMemoryArmed(CornerTest):
+    """ARM with a memory slot committed, then a code rewrite: the writes are refused, the trigger
+    starts a run that must match the model on the unchanged code, and writes stay refused in the
+    run. After the run, with the trigger spent, the rewrite is taken."""
+
+    async def scenario(self):
+        env = self.env
+        rng = np.random.default_rng(44)
+        chips = programs.ternary_code(rng, 63)
+        memory = programs.code_memory_registers(chips, base=100)
+        spec = CaptureSpec(63, [programs.memory(100)], periods=64, memory=memory,
+                           paths=[stimulus.random_paths(rng, 3, 30, 40)])
+        await self.setup_ring(records.RAW, 63, 1)
+        await env.program(spec.registers())
+        await env.regs.write("RUN_CONTROL", reg.RUN_SINGLE)
+        await env.regs.control(reg.ARM)
+        committed = env.committed_config()
+        words = [0x1000 + 4 * w for w in range(6, 10)]
+        rewrite = {word: rng.integers(0, 1 << 32) for word in words}
+
+        async def write_code(run_active, armed):
+            refused = code_memory_write_refused(committed, committed, run_active, armed)
+            for word in words:
+                before = env.regs.shadow.get(word, 0)
+                await env.regs.write(word, int(rewrite[word]), expect=SLVERR if refused else OKAY)
+                after = await env.regs.read(word)
+                if after != (before if refused else int(rewrite[word])):
+                    raise TestFailure(f"CODE_MEM {word:#x} reads {after:#x} after a write answered "
+                                      f"{'SLVERR' if refused else 'OKAY'}")
+            top_coverage.sample_code_memory_write("refused" if refused else "accepted")
+
+        # Armed: refused
+        await write_code(run_active=False, armed=True)
+
+        # The trigger starts the run on the unchanged code, and writes are refused in it
+        async def fire():
+            await env.ticker.wait(200)
+            await env.ticker.wait(1)
+            env.dut.trigger_in.value = 1
+            await env.ticker.wait(4)
+            env.dut.trigger_in.value = 0
+
+        cocotb.start_soon(fire())
+        run = await env.start_run(spec.stream_factory(), kind=reg.RUN_SINGLE, control=0)
+        top_coverage.sample_run("trigger")
+        await write_code(run_active=True, armed=False)
+        if env.ticker.cycle >= run.start_cycle + spec.periods * spec.length // 2:
+            raise TestFailure("the writes outlasted the capture, so the run was not active for all of them")
+        await env.wait_records([run.sequence_start], 8_000)
+        await env.regs.wait_state(reg.STATE_IDLE, limit=8_000)
+        await env.settle()
+
+        # Idle and no longer armed: taken
+        if await env.regs.status() & reg.ARMED:
+            raise TestFailure("still armed after the trigger started a run")
+        await write_code(run_active=False, armed=False)
 
 
 @pyuvm.test(**watchdog(60_000))
