@@ -1,6 +1,7 @@
 """Code memory bandwidth of tbs_codegen: four memory engines taking three chips every cycle."""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from test_codegen import MEMORY_RESTART_LATENCY, CodegenBench, memory_slot, random_word
 
@@ -102,3 +103,62 @@ async def test_four_engines_three_chips(dut):
     assert bench.reads_checked > 1000, f"only {bench.reads_checked} control reads served"
     checked = sum(engine.chips_checked for engine in bench.engines)
     assert checked > 50000, f"only {checked} chip windows checked"
+
+
+@cocotb.test(timeout_time=5000, timeout_unit="us")
+async def test_length_18_last_chip_base(dut):
+    """N = 18 from a base on the last chip of a word, with all four engines on that one slot and
+    taking three chips a cycle. Such a code spans three words, so only its middle word is read again
+    in every period. The engines restart together, one at a time and at random, and must never
+    starve once valid. The engine reads per cycle on each bank are logged."""
+    bench = BandwidthBench(dut, 18)
+    await bench.start()
+    await bench.write_words({address: random_word(bench.rng, ternary=True) for address in range(64)})
+    for engine in bench.engines:
+        engine.take_policy = lambda engine: 3
+    reads = [0, 0]
+    counted = [0]
+
+    async def count_reads():
+        while True:
+            await RisingEdge(dut.clk)
+            grants = int(dut.engine_grant_any.value)
+            reads[0] += grants & 1
+            reads[1] += grants >> 1 & 1
+            counted[0] += 1
+
+    # Word offsets of 15 in words 0, 2, 32 and 62, the last running over chip 1023 into word 0
+    for base in (15, 47, 527, 1007):
+        label = f"N=18 base {base}, four engines on one slot"
+        await bench.set_config(length=18, slots=[memory_slot(base)] * 4)
+        for engine in bench.engines:
+            engine.starved_after_valid = 0
+
+        await bench.restart(range(4))
+        await bench.run(30)
+        reads[:] = [0, 0]
+        counted[0] = 0
+        counter = cocotb.start_soon(count_reads())
+        await bench.run(300)
+        counter.cancel()
+        dut._log.info(f"{label}: engine reads per cycle {reads[0] / counted[0]:.2f} on the even bank "
+                      f"and {reads[1] / counted[0]:.2f} on the odd bank over {counted[0]} cycles")
+        check_streams(bench, f"{label}, together")
+
+        for index in bench.rng.sample(range(4), 4):
+            await bench.restart([index])
+            await bench.run(bench.rng.randint(6, 20))
+        await bench.run(30)
+        check_streams(bench, f"{label}, one at a time")
+
+        for _ in range(400):
+            group = [index for index in range(4) if bench.rng.random() < 0.05]
+            if group:
+                await bench.restart(group)
+            else:
+                await bench.run(1)
+        await bench.run(30)
+        check_streams(bench, f"{label}, at random")
+
+    checked = sum(engine.chips_checked for engine in bench.engines)
+    assert checked > 5000, f"only {checked} chip windows checked"
