@@ -918,9 +918,15 @@ Requests that meet
      - The start loads the set committed before, and the new set applies from the next
        start. ``STATUS.COMMIT_PENDING`` shows that a committed set has not yet been
        taken.
-   * - code-memory write while a run is active or a context is live, with a memory slot
-       among the committed slots 0..K-1
-     - Refused with SLVERR and no change, so a capture never sees a half-written code.
+   * - code-memory write while a memory slot can be read
+     - Refused with SLVERR and no change. A memory slot can be read while a live capture
+       context has one among its slots 0..K-1, and while a run is active (any state but
+       CLEAR and IDLE) or ``STATUS.ARMED`` is set and a memory slot is among slots 0..K-1 of
+       the committed set or of the run set in force. The run set in force is the one loaded
+       at the last run start, and a run-level commit does not replace it before the run
+       starts again. Software must write the whole code before it starts or arms a run that
+       uses it. A code that is being rewritten word by word is then never used by a run, and
+       a trigger cannot start one halfway through the rewrite.
    * - consumer write and publication in the same cycle
      - Both take effect. The ring-full decision of the next record uses the new consumer.
    * - trigger edge while not armed or not IDLE
@@ -945,8 +951,9 @@ Requests that meet
      - A stream read in the same cycle as the write gets the old word, and every later one
        the new word. A stream that is already running may show the word's old chips until
        it restarts, because it buffers up to 64 chips and keeps the code's first and last
-       words. Every capture restarts its streams and writes are refused while a capture can
-       use a memory slot, so a capture sees exactly one version of its code.
+       words. The correlator restarts its streams for every code of every capture, but the
+       acquisition and tracking streams restart only at a run start. The refusal rule above
+       covers both, so every capture and every run sees exactly one version of its code.
    * - ``CODE_MEM`` read and ``CODE_MEM`` write
      - The register port makes one code-memory access at a time. A write that is ready in
        the same cycle as a read goes first, and a read returns the word as written by every
