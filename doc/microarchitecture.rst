@@ -237,12 +237,92 @@ ceil(N/128) for a correlation job.
      - Release. The buffer is clean.
 
 The next capture that needs the buffer is two captures later, and its first chip arrives in
-cycle h + L + 1 for captures of L = P x N / 2 cycles. With D = R + 5 the slack is L + 1 - D
-cycles, and a slip shortens a capture by one cycle. At the gap-free limit P = 2K x ceil(N/128)
-and N = 15, K = 1, the capture lasts 15 cycles, R is 8 and the slack is 3 cycles. A switch
-from one code to the next costs no cycle, with one exception. Code 1 of a job that took a fill
-over is only loaded when the job is taken, so at N = 15 a code memory code 1 waits 3 cycles
-for its window.
+cycle h + L + 1 for captures of L = P x N / 2 cycles. With D = R + 5 + E, where E is the
+number of cycles lost at code switches, the slack is L + 1 - D cycles, and a slip shortens a
+capture by one cycle. At the gap-free limit P = 2K x ceil(N/128), and for N of 128 or less, L
+is K x N and R is K x ceil(N/2), so the slack is K x floor(N/2) - 4 - E. At N = 15 and K = 1
+the capture lasts 15 cycles, R is 8 and the slack is 3 cycles.
+
+Code switches cost cycles only at small N. Let T be the cycles from an engine's restart to its
+first chips (at most 4 for a memory code that restarts alone, 1 for an LFSR code),
+F = ceil((N+2)/3) the fill and P = ceil(N/2) the pass. Code 1 of a job that took a fill of code
+0 over is loaded only when the job is taken, and its first request comes 6 + T + F cycles
+after that, against 4 + P for a back-to-back start, so it waits W1 = max(0, 2 + T + F - P)
+cycles. The engine for code k + 1, for k of 1 or more, is restarted ceil(N/3) cycles after code
+k - 1's first request, when it has queued the last chip of code k - 1. This is before the swap
+to code k, and the switch from code k to code k + 1 waits S = max(0, 2 + ceil(N/3) + T + F - 2P)
+cycles. So E = W1 + (K - 2) x S for K of 2 or more. With T = 4 the worst case is four memory
+codes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 26 26
+
+   * - N
+     - W1
+     - S
+     - slack at K = 2
+     - slack at K = 4
+   * - 15
+     - 4
+     - 1
+     - 6
+     - 18
+   * - 16
+     - 4
+     - 2
+     - 8
+     - 20
+   * - 17, 18
+     - 4
+     - 1
+     - 8, 10
+     - 22, 26
+   * - 19
+     - 3
+     - 0
+     - 11
+     - 29
+   * - 20
+     - 4
+     - 1
+     - 12
+     - 30
+   * - 21 to 30
+     - 2 or 3
+     - 0
+     - 13 or more
+     - 33 or more
+   * - 31 to 38
+     - 0 to 2
+     - 0
+     - 25 or more
+     - 55 or more
+   * - 39 and up
+     - 0
+     - 0
+     - 34 or more
+     - 72 or more
+
+The gap-free limit therefore holds with room to spare. An LFSR code has T = 1, so its waits
+are 3 cycles shorter. The limit tests with four memory codes (``top_limit_15_memory``,
+``top_limit_31_memory`` and ``top_limit_127_memory``) run 150 to 200 captures at the limit under
+backpressure and drop none.
+
+Code windows are filled by two engines of the code generator that take turns. The engine that
+filled the shadow window for code k goes on feeding code k's chips through its own 16-chip
+queue for all of the code's passes, while the other engine fills the window for code k + 1. An
+engine is restarted for its next code as soon as it has put the last chip of its previous code
+into its queue, which comes before that code's last pass ends. So at a swap to code k, only the
+engine that fed code k - 1 restarts, for code k + 1, and it has done so before the swap. It
+starts the fill at the swap, or when its first chips come if that is later (the switch costs
+above). A restart is also held until the other engine shows its first chips, so the
+correlator's engines always restart alone and the 4-cycle bound of a lone restart holds. Only
+the acquisition and tracking engines can restart beside them, and they do so only when a run
+starts. That can meet a correlation only when a tracking run starts while captures from before
+it (an earlier run, or the same run before a lost lock) are still being correlated. One switch
+can then take up to 8 cycles longer, but the new run accumulates nothing until it has locked,
+so no capture is lost.
 
 The post-correlator can start a job soon after taking it only if its shadow window already
 holds code 0, because filling it takes ceil((N+2)/3) cycles after the engine's first chips.
@@ -281,12 +361,16 @@ within 4 cycles when it restarts alone and within 12 when it restarts in a group
 consumer waits for valid. A restart is alone when no other memory engine restarts in the same
 cycle or is still waiting for its first chips, and none restarts before its own first chips.
 Four engines at three chips a cycle need 12 chips a cycle, and the two banks give up to 32, a
-little less when a read stops at a period wrap. Once valid, an engine is never starved while
+little less when a read stops at a period wrap. The kept words matter most at N = 18 from a
+base on the last chip of a word. Such a code spans three words, of which only the middle one
+is read again in every period, and four engines on it keep one bank busy in about two cycles
+of three (0.67 to 0.68 reads a cycle in ``codegen_bandwidth``). Reading all three words every
+period would need more reads than the bank has. Once valid, an engine is never starved while
 it takes up to three chips a cycle, also in the first period after all four restart together
 and with register reads going on. The correlator relies on this, because it
 fills a code window at three chips a cycle during the previous code's pass of ceil(N/2) cycles.
-At two chips a cycle the fill of N + 2 chips would outlast the pass, and every code switch at N
-of 128 or less would cost up to five cycles.
+At two chips a cycle the fill of N + 2 chips would take a cycle longer than the pass, so every
+code switch at N of 128 or less would cost at least one cycle, even with the restart hidden.
 
 Tap stream
 ----------
