@@ -462,3 +462,54 @@ did not hold against the design, and the fix column says why.
        way, and software should keep W below N. Changing it means changing the algorithm and
        the study, listed in the README.
      - none
+
+Sixth review
+------------
+
+When the code memory was split into an even-word and an odd-word bank, the split was reviewed
+from the plan and the documents alone: the word-to-bank mapping, the reads needed from any
+base, the per-bank load of four engines, the arbitration and the register-read bound. No fault
+was found in the split itself. The three findings concern the rules around it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 28 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 48
+     - N = 255, K = 2 with slot 1 a memory code. CODE_COUNT = 1 is committed in mid-run and a
+       CODE_MEM write follows. The written rule tested only the committed slots, so it took the
+       write while live captures still read slot 1, and one CIR could be correlated half
+       against the old word and half against the new. A committed change of slot 0 from memory
+       to an LFSR in tracking mode left the same hole until the run restarted, because the
+       acquisition and tracking streams restart only at a run start.
+     - major
+     - A write is refused while a live context uses a memory slot, and while a run is active
+       or a trigger is armed and the committed set or the run set in force has a memory slot
+       among slots 0..K-1. The design had refused by live context but not by the run set in
+       force, so the tracking case was a real fault. The checker asserts the rule.
+     - ``control_registers`` (``code_memory_in_force``), ``top_code_memory_count_dropped``,
+       ``top_code_memory_writes``
+   * - 49
+     - The plan said a code switch costs no cycle except for code 1, but by its own restart and
+       fill times a switch at N = 15 to 18 or 20 costs 2 cycles if the engine restarts at the
+       swap, and 10 if both engines restart there as a group.
+     - minor
+     - The specification now says which engine restarts (the one that fed code k - 1, alone and
+       before the swap to code k), gives the cost of code 1 and of later switches at small N,
+       and adds it to the slack. At N = 15 and K = 4 the switches cost at most 6 cycles
+       against 24.
+     - ``top_limit_15_memory``, ``top_limit_31_memory``, ``codegen_bandwidth``
+       (``test_length_18_last_chip_base``)
+   * - 50
+     - The block is armed with a memory code committed, and software rewrites the code in 64
+       writes. The trigger fires after the 20th, and the run uses a mix of old and new words.
+     - minor
+     - CODE_MEM writes are refused while the block is armed and a memory slot is committed or
+       in force, so a code is always whole when a run starts on it. Software disarms before it
+       rewrites a code.
+     - ``control_registers`` (``code_memory_armed``), ``top_code_memory_armed``
