@@ -396,6 +396,15 @@ described above.
    * - ``top_code_memory_writes``
      - A code-memory write gets SLVERR and changes nothing while a live capture uses a memory
        slot, and is taken in a run whose slots 0..K-1 hold only LFSR codes.
+   * - ``top_code_memory_count_dropped``
+     - N = 255, K = 2 with slot 1 a memory code. CODE_COUNT = 1 is committed in capture 2 and
+       a write to the code follows while capture 2 still uses it. The response comes from the
+       model's rule (SLVERR), the word is unchanged, and capture 2's record matches the old
+       code. Once the K = 2 captures are through, the write is taken.
+   * - ``top_code_memory_armed``
+     - ARM with a memory code committed, then a rewrite of four words: every write gets
+       SLVERR. The trigger starts a run that matches the model on the unchanged code, writes
+       in the run are refused, and after the run the rewrite is taken.
    * - ``top_counted_and_stop``
      - A counted run gives exactly ``CAPTURE_COUNT`` records and ``RUN_DONE``. STOP in the
        middle of a capture ends a continuous run after that capture.
