@@ -47,6 +47,7 @@ module tbs_firstpath_scan
   localparam int unsigned NOISE_SPLIT = 18;
   localparam int unsigned NOISE_CHUNKS = 4;
   localparam int unsigned LIMIT_W = 2 * TAP_W + 16;
+  localparam int unsigned COARSE_W = POWER_W + 6;
   localparam int unsigned REL_W = 9;
   localparam int unsigned SQUARE_SPLIT = 10;
 
@@ -128,8 +129,9 @@ module tbs_firstpath_scan
   logic [NOISE_CHUNKS-1:0][NOISE_SPLIT+15:0] limit_part_q;
   logic [POWER_W-1:0] floor_q;
   logic [LIMIT_W-1:0] limit_q;
+  logic [COARSE_W-1:0] limit_coarse_q;
+  logic limit_over_q;
   logic [POWER_W-1:0] capped_q;
-  logic [POWER_W-1:0] threshold_q;
 
   always_ff @(posedge clk) begin
     if (grant) begin
@@ -167,11 +169,20 @@ module tbs_firstpath_scan
     limit_q <= total;
   end
 
+  // The shift by 2s + 8 takes two stages, whole bytes and then the last 0 to 6 bits with the
+  // cap, because one 88-bit shift and cap miss the clock. Stage 5 compares each power with the
+  // capped limit and the floor apart, which saves the stage that took their maximum.
   always_ff @(posedge clk) begin
-    logic [LIMIT_W-1:0] scaled;
-    scaled = limit_q >> ({shift_q, 1'b0} + 6'd8);
-    capped_q <= (|scaled[LIMIT_W-1:POWER_W]) ? '1 : scaled[POWER_W-1:0];
-    threshold_q <= (capped_q > floor_q) ? capped_q : floor_q;
+    logic [LIMIT_W-1:0] coarse;
+    coarse = (limit_q >> 8) >> {shift_q[SHIFT_W-1:2], 3'b000};
+    limit_coarse_q <= coarse[COARSE_W-1:0];
+    limit_over_q   <= |coarse[LIMIT_W-1:COARSE_W];
+  end
+
+  always_ff @(posedge clk) begin
+    logic [COARSE_W-1:0] fine;
+    fine = limit_coarse_q >> {shift_q[1:0], 1'b0};
+    capped_q <= (limit_over_q || (|fine[COARSE_W-1:POWER_W])) ? '1 : fine[POWER_W-1:0];
   end
 
   // Position of the chunk's first slot on the CIR, modulo 2N, for windows that wrap
@@ -356,7 +367,8 @@ module tbs_firstpath_scan
       power = p4_power_q[i];
       rel = (REL_W + 2)'(lead_rel_q) - (REL_W + 2)'(p4_chunk_q) * (REL_W + 2)'(SCAN_LANES)
           - (REL_W + 2)'(i);
-      accept = (rel <= -2) && (rel >= -$signed({3'b0, window_q, 1'b0})) && (power > threshold_q);
+      accept = (rel <= -2) && (rel >= -$signed({3'b0, window_q, 1'b0})) && (power > capped_q) &&
+          (power > floor_q);
       for (int j = int'(MASK_FIRST); j <= int'(MASK_LAST); j++) begin
         logic [POWER_W+18:0] scaled;
         scaled = (POWER_W + 19)'(power) << MASK_EXP[j-int'(MASK_FIRST)];
