@@ -49,3 +49,16 @@ bind tbs_firstpath tbs_firstpath_checker u_firstpath_checker (
     .intake_order_valid(intake_order_valid),
     .order_push_ready(order_push_ready)
 );
+
+bind tbs_firstpath_scan tbs_firstpath_scan_checker #(
+    .AGE_W($bits(age_q))
+) u_scan_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .busy(busy_q),
+    .age(age_q),
+    .factor(factor_q),
+    .noise(noise_q),
+    .shift(shift_q),
+    .capped(capped_q)
+);
