@@ -46,6 +46,7 @@ module tbs_firstpath_scan
   localparam int unsigned HISTORY = 2 * SCAN_LANES;
   localparam int unsigned NOISE_SPLIT = 18;
   localparam int unsigned NOISE_CHUNKS = 4;
+  localparam int unsigned NOISE_HALF = NOISE_SPLIT / 2;
   localparam int unsigned LIMIT_W = 2 * TAP_W + 16;
   localparam int unsigned COARSE_W = POWER_W + 6;
   localparam int unsigned REL_W = 9;
@@ -121,11 +122,14 @@ module tbs_firstpath_scan
     scan_snapshot_shift[snapshot_q] = reading;
   end
 
-  // Threshold: max(F * noise >> (2s + 8), peak power >> 12), ready four cycles after the grant,
-  // when the first chunk reaches the candidate test
+  // Threshold: max(F * noise >> (2s + 8), peak power >> 12), kept as the capped limit and the
+  // floor, which stage 5 compares apart. The limit is ready five cycles after the grant. Taps of
+  // chunks 0 to 2 lie at most one half-chip before the peak, so they are never candidates, and
+  // the threshold is first compared for chunk 3, seven cycles after the grant.
   logic [15:0] factor_q;
   logic [2*TAP_W-1:0] noise_q;
   norm_tap_t peak_tap_q;
+  logic [NOISE_CHUNKS-1:0][1:0][NOISE_HALF+15:0] limit_piece_q;
   logic [NOISE_CHUNKS-1:0][NOISE_SPLIT+15:0] limit_part_q;
   logic [POWER_W-1:0] floor_q;
   logic [LIMIT_W-1:0] limit_q;
@@ -153,11 +157,22 @@ module tbs_firstpath_scan
     peak_power = POWER_W'(peak_i * peak_i + peak_q * peak_q);
   end
 
+  // Products of F with 9-bit pieces of the noise, joined in pairs a stage later, because a
+  // 16 x 18 product in one stage misses the clock
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
-      limit_part_q[c] <= factor_q * noise_q[c*NOISE_SPLIT+:NOISE_SPLIT];
+      for (int h = 0; h < 2; h++) begin
+        limit_piece_q[c][h] <= factor_q * noise_q[c*NOISE_SPLIT+h*NOISE_HALF+:NOISE_HALF];
+      end
     end
     floor_q <= peak_power >> 12;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
+      limit_part_q[c] <= (NOISE_SPLIT + 16)'(limit_piece_q[c][0]) +
+          ((NOISE_SPLIT + 16)'(limit_piece_q[c][1]) << NOISE_HALF);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -170,8 +185,7 @@ module tbs_firstpath_scan
   end
 
   // The shift by 2s + 8 takes two stages, whole bytes and then the last 0 to 6 bits with the
-  // cap, because one 88-bit shift and cap miss the clock. Stage 5 compares each power with the
-  // capped limit and the floor apart, which saves the stage that took their maximum.
+  // cap, because one 88-bit shift and cap miss the clock
   always_ff @(posedge clk) begin
     logic [LIMIT_W-1:0] coarse;
     coarse = (limit_q >> 8) >> {shift_q[SHIFT_W-1:2], 3'b000};
@@ -295,16 +309,23 @@ module tbs_firstpath_scan
     end
   end
 
-  // Stage 4: powers, with the two chunks before (later taps) as history
+  // Stage 4: powers, with the two chunks before (later taps) as history, and the distances of
+  // the chunk's candidates before their wrap. One distance serves every lane and climb with the
+  // same lane minus climb.
+  localparam int unsigned CLIMBS = 4;
+  localparam int unsigned OFFSETS = SCAN_LANES + CLIMBS - 1;
+
   logic [CHUNK_W-1:0] p4_chunk_q;
-  logic [SIZE_W-1:0] p4_base_q;
+  logic [OFFSETS-1:0][SIZE_W+1:0] p4_distance_q;
   logic [SCAN_LANES-1:0][POWER_W-1:0] p4_power_q;
   logic [HISTORY-1:0][POWER_W-1:0] history_q;
 
   always_ff @(posedge clk) begin
     p4_chunk_q <= p3_chunk_q;
-    p4_base_q  <= p3_base_q;
-    history_q  <= {history_q[SCAN_LANES-1:0], p4_power_q};
+    for (int d = 0; d < int'(OFFSETS); d++) begin
+      p4_distance_q[d] <= (SIZE_W + 2)'(int'(p3_base_q) + d - int'(CLIMBS - 1));
+    end
+    history_q <= {history_q[SCAN_LANES-1:0], p4_power_q};
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       logic signed [POWER_W:0] sum;
       sum = '0;
@@ -318,8 +339,6 @@ module tbs_firstpath_scan
   end
 
   // Stage 5: candidates and how far each climbs
-  localparam int unsigned CLIMBS = 4;
-
   logic [SCAN_LANES-1:0] p5_accept_q;
   logic [SCAN_LANES-1:0][1:0] p5_climb_q;
 
@@ -328,18 +347,28 @@ module tbs_firstpath_scan
   // the wrapping adds. The lead is taken off two stages earlier, so that stage 5 wraps only once.
   // The size and lead are those of the scan, which holds them from its grant.
   logic [SCAN_LANES-1:0][CLIMBS-1:0][DIST_W-1:0] p5_dist_q;
+  logic [OFFSETS-1:0][DIST_W-1:0] distance_wrapped;
+
+  always_comb begin
+    for (int d = 0; d < int'(OFFSETS); d++) begin
+      logic signed [SIZE_W+1:0] position;
+      logic signed [SIZE_W+1:0] over;
+      position = $signed(p4_distance_q[d]);
+      over = position - $signed({2'b00, size_q});
+      if (position < 0) begin
+        distance_wrapped[d] = DIST_W'(position + $signed({2'b00, size_q}));
+      end else if (over >= 0) begin
+        distance_wrapped[d] = DIST_W'(over);
+      end else begin
+        distance_wrapped[d] = DIST_W'(position);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       for (int climb = 0; climb < int'(CLIMBS); climb++) begin
-        int position;
-        position = int'(p4_base_q) + i - climb;
-        if (position < 0) begin
-          position = position + int'(size_q);
-        end else if (position >= int'(size_q)) begin
-          position = position - int'(size_q);
-        end
-        p5_dist_q[i][climb] <= DIST_W'(position);
+        p5_dist_q[i][climb] <= distance_wrapped[i-climb+int'(CLIMBS-1)];
       end
     end
   end
