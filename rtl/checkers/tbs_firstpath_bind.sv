@@ -51,7 +51,9 @@ bind tbs_firstpath tbs_firstpath_checker u_firstpath_checker (
 );
 
 bind tbs_firstpath_scan tbs_firstpath_scan_checker #(
-    .AGE_W($bits(age_q))
+    .AGE_W  ($bits(age_q)),
+    .CHUNK_W($bits(p4_chunk_q)),
+    .REL_W  ($bits(lead_rel_q))
 ) u_scan_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -60,5 +62,7 @@ bind tbs_firstpath_scan tbs_firstpath_scan_checker #(
     .factor(factor_q),
     .noise(noise_q),
     .shift(shift_q),
-    .capped(capped_q)
+    .capped(capped_q),
+    .lead_rel(lead_rel_q),
+    .stage4_chunk(p4_chunk_q)
 );
