@@ -108,11 +108,14 @@ class Code:
     send_noise: bool = True
     capture_last: bool = True
     noise_delay: int = None
+    noise_given: int = None
 
     def prepare(self):
         tap_i = self.ontime.real.astype(np.int64)
         tap_q = self.ontime.imag.astype(np.int64)
         self.noise_mean, _ = statistics(tap_i, tap_q, self.noise_start, self.noise_log2)
+        if self.noise_given is not None:
+            self.noise_mean = self.noise_given
         # Window values above 64 act as 64; the model's estimator takes its window as given
         window = min(self.window, WINDOW_MAX)
         if self.length < CODE_MIN:

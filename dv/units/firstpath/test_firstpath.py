@@ -10,7 +10,7 @@ from firstpath_bench import (STUDY_LENGTH, TIME_MASK, Bench, Code, check, clear_
 from tbs_model import Channel, Config, Path, capture_chips, mseq_slot
 from tbs_model.channel import baseband
 from tbs_model.compress import statistics
-from tbs_model.firstpath import FirstPathEstimator
+from tbs_model.firstpath import TAP_BITS, FirstPathEstimator
 from tbs_model.pulse import raised_cosine
 
 TOLERANCE_CHIPS = 1.0 / 16.0
@@ -161,6 +161,44 @@ async def test_hard_cases(dut):
     check(bench, codes, dut._log)
     earlier = sum(1 for c in codes if c.earlier)
     dut._log.info(f"{len(codes)} hard cases bit-exact, {earlier} with an earlier path found")
+
+
+@cocotb.test()
+async def test_noise_over_limit(dut):
+    """Noise means that put the scaled limit F x noise >> (2s + 8) at 2^37 to 2^53 and at the
+    largest mean, so that the limit is over every power and only the strongest path is taken.
+    Every code has an earlier path that its own noise mean finds, so a limit that lost its upper
+    bits would move the TOA."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(727)
+    noise_top = (1 << 72) - 1
+    codes = []
+    for exponent in [37, 38, 39, 40, 41, 43, 44, 45, 47, 50, 53, None]:
+        code = clear_earlier_path(rng, 127)
+        code.prepare()
+        assert code.earlier, f"{code.label}: no earlier path under its own noise mean"
+        if exponent is None:
+            code.noise_given = noise_top
+        else:
+            # Stimulus only: the shift the normalization takes, so that the limit lands on
+            # 2^exponent, with random bits below it
+            cir = np.empty(2 * code.length, dtype=complex)
+            cir[0::2] = code.ontime
+            cir[1::2] = code.midchip
+            peak = int(np.argmax(np.abs(cir) ** 2))
+            top = int(max(abs(cir[peak].real), abs(cir[peak].imag)))
+            shift = max(0, top.bit_length() - TAP_BITS)
+            low = int(rng.integers(0, 1 << 16)) if exponent % 2 else 0
+            code.noise_given = min((1 << (2 * shift + 8 + exponent)) // code.factor + low, noise_top)
+        code.label += f", noise mean {code.noise_given:#x}"
+        codes.append(code)
+    label_captures(codes, 1, rng=random.Random(17))
+    assert not any(c.earlier for c in codes), "the model found an earlier path over the limit"
+    await bench.play(codes, rng, gap=300)
+    await bench.drain(900)
+    check(bench, codes, dut._log)
+    dut._log.info(f"{len(codes)} codes with limits over every power bit-exact")
 
 
 @cocotb.test()
