@@ -47,6 +47,7 @@ module tbs_firstpath_scan
   localparam int unsigned NOISE_SPLIT = 18;
   localparam int unsigned NOISE_CHUNKS = 4;
   localparam int unsigned NOISE_HALF = NOISE_SPLIT / 2;
+  localparam int unsigned FACTOR_HALF = 8;
   localparam int unsigned LIMIT_W = 2 * TAP_W + 16;
   localparam int unsigned COARSE_W = POWER_W + 6;
   localparam int unsigned REL_W = 9;
@@ -123,13 +124,14 @@ module tbs_firstpath_scan
   end
 
   // Threshold: max(F * noise >> (2s + 8), peak power >> 12), kept as the capped limit and the
-  // floor, which stage 5 compares apart. The limit is ready five cycles after the grant. Taps of
+  // floor, which stage 5 compares apart. The limit is ready six cycles after the grant. Taps of
   // chunks 0 to 2 lie at most one half-chip before the peak, so they are never candidates, and
   // the threshold is first compared for chunk 3, seven cycles after the grant.
   logic [15:0] factor_q;
   logic [2*TAP_W-1:0] noise_q;
   norm_tap_t peak_tap_q;
-  logic [NOISE_CHUNKS-1:0][1:0][NOISE_HALF+15:0] limit_piece_q;
+  logic [NOISE_CHUNKS-1:0][1:0][1:0][NOISE_HALF+FACTOR_HALF-1:0] limit_piece_q;
+  logic [NOISE_CHUNKS-1:0][1:0][NOISE_HALF+15:0] limit_pair_q;
   logic [NOISE_CHUNKS-1:0][NOISE_SPLIT+15:0] limit_part_q;
   logic [POWER_W-1:0] floor_q;
   logic [LIMIT_W-1:0] limit_q;
@@ -157,12 +159,16 @@ module tbs_firstpath_scan
     peak_power = POWER_W'(peak_i * peak_i + peak_q * peak_q);
   end
 
-  // Products of F with 9-bit pieces of the noise, joined in pairs a stage later, because a
-  // 16 x 18 product in one stage misses the clock
+  // Products of the bytes of F with 9-bit pieces of the noise, joined in pairs over the next
+  // two stages, because synthesis builds their final adds as ripples and a 16 x 18 or 16 x 9
+  // product in one stage misses the clock
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
       for (int h = 0; h < 2; h++) begin
-        limit_piece_q[c][h] <= factor_q * noise_q[c*NOISE_SPLIT+h*NOISE_HALF+:NOISE_HALF];
+        for (int f = 0; f < 2; f++) begin
+          limit_piece_q[c][h][f] <= factor_q[f*FACTOR_HALF+:FACTOR_HALF]
+              * noise_q[c*NOISE_SPLIT+h*NOISE_HALF+:NOISE_HALF];
+        end
       end
     end
     floor_q <= peak_power >> 12;
@@ -170,8 +176,17 @@ module tbs_firstpath_scan
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
-      limit_part_q[c] <= (NOISE_SPLIT + 16)'(limit_piece_q[c][0]) +
-          ((NOISE_SPLIT + 16)'(limit_piece_q[c][1]) << NOISE_HALF);
+      for (int h = 0; h < 2; h++) begin
+        limit_pair_q[c][h] <= (NOISE_HALF + 16)'(limit_piece_q[c][h][0]) +
+            ((NOISE_HALF + 16)'(limit_piece_q[c][h][1]) << FACTOR_HALF);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
+      limit_part_q[c] <= (NOISE_SPLIT + 16)'(limit_pair_q[c][0]) +
+          ((NOISE_SPLIT + 16)'(limit_pair_q[c][1]) << NOISE_HALF);
     end
   end
 

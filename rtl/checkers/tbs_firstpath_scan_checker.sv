@@ -20,7 +20,7 @@ module tbs_firstpath_scan_checker
 );
 
   localparam int unsigned LIMIT_W = 2 * TAP_W + 16;
-  localparam int unsigned LIMIT_READY = 5;
+  localparam int unsigned LIMIT_READY = 6;
   localparam int unsigned STAGE4_FIRST = 4;
 
   // Checks begin at the first reset
