@@ -207,8 +207,10 @@ module tbs_firstpath_context
   logic [2:0] returned_next;
   logic [2:0] round_ops_next;
   logic [1:0] level_pick;
-  logic [BISECT_W-1:0] round_step;
-  logic [BISECT_W-1:0] next_low;
+  logic [1:0] round_next;
+  logic [BISECT_W-1:0] low_next;
+  logic [2:0] slope_next;
+  logic [BISECT_W-1:0] next_low_q;
   logic [1:0] eff_round;
   logic [BISECT_W-1:0] eff_low;
   logic [2:0] eff_issued;
@@ -221,12 +223,14 @@ module tbs_firstpath_context
     step_of = (round == 2'd0) ? BISECT_W'(16) : (round == 2'd1) ? BISECT_W'(4) : BISECT_W'(1);
   endfunction
 
-  assign level_pick = slope_negative_q[1] ? (slope_negative_q[2] ? 2'd3 : 2'd2)
-      : (slope_negative_q[0] ? 2'd1 : 2'd0);
-  assign round_step = step_of(round_q);
-  assign next_low = low_q + BISECT_W'(level_pick) * round_step;
+  function automatic logic [1:0] level_of(input logic [2:0] slope_negative);
+    level_of = slope_negative[1] ? (slope_negative[2] ? 2'd3 : 2'd2)
+        : (slope_negative[0] ? 2'd1 : 2'd0);
+  endfunction
+
+  assign level_pick = level_of(slope_negative_q);
   assign eff_round = round_complete_q ? round_q + 2'd1 : round_q;
-  assign eff_low = round_complete_q ? next_low : low_q;
+  assign eff_low = round_complete_q ? next_low_q : low_q;
   assign eff_issued = round_complete_q ? 3'd0 : issued_q;
 
   // One micro-op of a round: which two evaluations, at which candidates
@@ -446,6 +450,53 @@ module tbs_firstpath_context
     end
   end
 
+  // Low bound and round of the next cycle, and the slopes that arrive in this one
+  always_comb begin
+    low_next   = low_q;
+    round_next = round_q;
+    if (!fail && state_q == CX_Y && sum_here) begin
+      low_next   = '0;
+      round_next = '0;
+    end else if (!fail && state_q == CX_ROUND && !round_last) begin
+      low_next   = eff_low;
+      round_next = eff_round;
+    end
+  end
+
+  always_comb begin
+    slope_next = slope_negative_q;
+    if (sum_here && array_sum_tag.info.kind == OP_EVAL) begin
+      for (int e = 0; e < 2; e++) begin
+        if (array_sum_tag.info.eval_valid[e]) begin
+          case (array_sum_tag.info.eval_slot[e])
+            EV_S1:   slope_next[0] = array_sum_eval[e][EVAL_W-1];
+            EV_S2:   slope_next[1] = array_sum_eval[e][EVAL_W-1];
+            EV_S3:   slope_next[2] = array_sum_eval[e][EVAL_W-1];
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_q <= '0;
+      low_q   <= '0;
+    end else begin
+      round_q <= round_next;
+      low_q   <= low_next;
+    end
+  end
+
+  // The next round's low bound is registered from the next cycle's low bound, slopes and round,
+  // so that the candidates of a round's first micro-op start from a flop rather than from the
+  // slope decode and its add
+  always_ff @(posedge clk) begin
+    slope_negative_q <= slope_next;
+    next_low_q <= low_next + BISECT_W'(level_of(slope_next)) * step_of(round_next);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CX_IDLE;
@@ -454,8 +505,6 @@ module tbs_firstpath_context
       snapshot_q <= '0;
       issued_q <= '0;
       returned_q <= '0;
-      round_q <= '0;
-      low_q <= '0;
       parts_q <= '0;
       found_q <= 1'b0;
     end else if (fail) begin
@@ -501,8 +550,6 @@ module tbs_firstpath_context
           end
           if (sum_here) begin
             state_q <= CX_ROUND;
-            round_q <= '0;
-            low_q <= '0;
             issued_q <= '0;
             returned_q <= '0;
           end
@@ -511,9 +558,7 @@ module tbs_firstpath_context
           if (round_last) begin
             state_q <= CX_PICK;
           end else begin
-            round_q <= eff_round;
-            low_q <= eff_low;
-            issued_q <= eff_issued + 3'(array_context_grant);
+            issued_q   <= eff_issued + 3'(array_context_grant);
             returned_q <= returned_next;
           end
         end
@@ -643,15 +688,13 @@ module tbs_firstpath_context
     if (sum_here && array_sum_tag.info.kind == OP_EVAL) begin
       for (int e = 0; e < 2; e++) begin
         if (array_sum_tag.info.eval_valid[e]) begin
-          unique case (array_sum_tag.info.eval_slot[e])
-            EV_S1:   slope_negative_q[0] <= array_sum_eval[e][EVAL_W-1];
-            EV_S2:   slope_negative_q[1] <= array_sum_eval[e][EVAL_W-1];
-            EV_S3:   slope_negative_q[2] <= array_sum_eval[e][EVAL_W-1];
+          case (array_sum_tag.info.eval_slot[e])
             EV_C0:   corr_q[0] <= array_sum_eval[e];
             EV_C1:   corr_q[1] <= array_sum_eval[e];
             EV_C2:   corr_q[2] <= array_sum_eval[e];
             EV_C3:   corr_q[3] <= array_sum_eval[e];
-            default: corr_q[4] <= array_sum_eval[e];
+            EV_C4:   corr_q[4] <= array_sum_eval[e];
+            default: ;
           endcase
         end
       end
