@@ -1,4 +1,5 @@
 // firstpath checkers
 tbs_firstpath_checker.sv
 tbs_firstpath_scan_checker.sv
+tbs_firstpath_context_checker.sv
 tbs_firstpath_bind.sv

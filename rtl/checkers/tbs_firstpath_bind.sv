@@ -66,3 +66,13 @@ bind tbs_firstpath_scan tbs_firstpath_scan_checker #(
     .lead_rel(lead_rel_q),
     .stage4_chunk(p4_chunk_q)
 );
+
+bind tbs_firstpath_context tbs_firstpath_context_checker u_context_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .round_complete(round_complete_q),
+    .round(round_q),
+    .low(low_q),
+    .slope_negative(slope_negative_q),
+    .next_low(next_low_q)
+);
