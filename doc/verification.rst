@@ -91,7 +91,12 @@ of the record has its TOA. The estimator's own testbench checks the exact rules 
 and measures the answer latency. Its entry ``firstpath_lone_captures`` sends captures of four
 two-path codes, each alone, at N = 15 to 255 and requires every code to be answered, and its
 tests ``test_late_noise_mean`` and ``test_refused_noise_mean`` check that a noise mean never
-lands in the snapshot of another code with the same tag and slot. The scoreboard reports how many TOAs
+lands in the snapshot of another code with the same tag and slot. Its test
+``test_noise_over_limit`` gives two-path codes noise means that put the threshold over every
+power, from 2^37 up to the largest mean the port carries, so that only the strongest path can be
+taken. The scan's bound checker compares the capped noise limit with one product and one shift
+of the factor and noise, and asserts that the limit is settled before the first chunk that can
+hold a candidate. The scoreboard reports how many TOAs
 it checked and how many codes were answered as not computed, for each N and K. A header-only stub
 carries TOA 0 in every code, as the specification requires. The remaining fields of every
 record stay bit-exact.
