@@ -46,7 +46,10 @@ module tbs_firstpath_scan
   localparam int unsigned HISTORY = 2 * SCAN_LANES;
   localparam int unsigned NOISE_SPLIT = 18;
   localparam int unsigned NOISE_CHUNKS = 4;
+  localparam int unsigned NOISE_HALF = NOISE_SPLIT / 2;
+  localparam int unsigned FACTOR_HALF = 8;
   localparam int unsigned LIMIT_W = 2 * TAP_W + 16;
+  localparam int unsigned COARSE_W = POWER_W + 6;
   localparam int unsigned REL_W = 9;
   localparam int unsigned SQUARE_SPLIT = 10;
 
@@ -120,16 +123,21 @@ module tbs_firstpath_scan
     scan_snapshot_shift[snapshot_q] = reading;
   end
 
-  // Threshold: max(F * noise >> (2s + 8), peak power >> 12), ready four cycles after the grant,
-  // when the first chunk reaches the candidate test
+  // Threshold: max(F * noise >> (2s + 8), peak power >> 12), kept as the capped limit and the
+  // floor, which stage 5 compares apart. The limit is ready six cycles after the grant. Taps of
+  // chunks 0 to 2 lie at most one half-chip before the peak, so they are never candidates, and
+  // the threshold is first compared for chunk 3, seven cycles after the grant.
   logic [15:0] factor_q;
   logic [2*TAP_W-1:0] noise_q;
   norm_tap_t peak_tap_q;
+  logic [NOISE_CHUNKS-1:0][1:0][1:0][NOISE_HALF+FACTOR_HALF-1:0] limit_piece_q;
+  logic [NOISE_CHUNKS-1:0][1:0][NOISE_HALF+15:0] limit_pair_q;
   logic [NOISE_CHUNKS-1:0][NOISE_SPLIT+15:0] limit_part_q;
   logic [POWER_W-1:0] floor_q;
   logic [LIMIT_W-1:0] limit_q;
+  logic [COARSE_W-1:0] limit_coarse_q;
+  logic limit_over_q;
   logic [POWER_W-1:0] capped_q;
-  logic [POWER_W-1:0] threshold_q;
 
   always_ff @(posedge clk) begin
     if (grant) begin
@@ -151,11 +159,35 @@ module tbs_firstpath_scan
     peak_power = POWER_W'(peak_i * peak_i + peak_q * peak_q);
   end
 
+  // Products of the bytes of F with 9-bit pieces of the noise, joined in pairs over the next
+  // two stages, because synthesis builds their final adds as ripples and a 16 x 18 or 16 x 9
+  // product in one stage misses the clock
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
-      limit_part_q[c] <= factor_q * noise_q[c*NOISE_SPLIT+:NOISE_SPLIT];
+      for (int h = 0; h < 2; h++) begin
+        for (int f = 0; f < 2; f++) begin
+          limit_piece_q[c][h][f] <= factor_q[f*FACTOR_HALF+:FACTOR_HALF]
+              * noise_q[c*NOISE_SPLIT+h*NOISE_HALF+:NOISE_HALF];
+        end
+      end
     end
     floor_q <= peak_power >> 12;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
+      for (int h = 0; h < 2; h++) begin
+        limit_pair_q[c][h] <= (NOISE_HALF + 16)'(limit_piece_q[c][h][0]) +
+            ((NOISE_HALF + 16)'(limit_piece_q[c][h][1]) << FACTOR_HALF);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < int'(NOISE_CHUNKS); c++) begin
+      limit_part_q[c] <= (NOISE_SPLIT + 16)'(limit_pair_q[c][0]) +
+          ((NOISE_SPLIT + 16)'(limit_pair_q[c][1]) << NOISE_HALF);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -167,11 +199,19 @@ module tbs_firstpath_scan
     limit_q <= total;
   end
 
+  // The shift by 2s + 8 takes two stages, whole bytes and then the last 0 to 6 bits with the
+  // cap, because one 88-bit shift and cap miss the clock
   always_ff @(posedge clk) begin
-    logic [LIMIT_W-1:0] scaled;
-    scaled = limit_q >> ({shift_q, 1'b0} + 6'd8);
-    capped_q <= (|scaled[LIMIT_W-1:POWER_W]) ? '1 : scaled[POWER_W-1:0];
-    threshold_q <= (capped_q > floor_q) ? capped_q : floor_q;
+    logic [LIMIT_W-1:0] coarse;
+    coarse = (limit_q >> 8) >> {shift_q[SHIFT_W-1:2], 3'b000};
+    limit_coarse_q <= coarse[COARSE_W-1:0];
+    limit_over_q   <= |coarse[LIMIT_W-1:COARSE_W];
+  end
+
+  always_ff @(posedge clk) begin
+    logic [COARSE_W-1:0] fine;
+    fine = limit_coarse_q >> {shift_q[1:0], 1'b0};
+    capped_q <= (limit_over_q || (|fine[COARSE_W-1:POWER_W])) ? '1 : fine[POWER_W-1:0];
   end
 
   // Position of the chunk's first slot on the CIR, modulo 2N, for windows that wrap
@@ -284,16 +324,23 @@ module tbs_firstpath_scan
     end
   end
 
-  // Stage 4: powers, with the two chunks before (later taps) as history
+  // Stage 4: powers, with the two chunks before (later taps) as history, and the distances of
+  // the chunk's candidates before their wrap. One distance serves every lane and climb with the
+  // same lane minus climb.
+  localparam int unsigned CLIMBS = 4;
+  localparam int unsigned OFFSETS = SCAN_LANES + CLIMBS - 1;
+
   logic [CHUNK_W-1:0] p4_chunk_q;
-  logic [SIZE_W-1:0] p4_base_q;
+  logic [OFFSETS-1:0][SIZE_W+1:0] p4_distance_q;
   logic [SCAN_LANES-1:0][POWER_W-1:0] p4_power_q;
   logic [HISTORY-1:0][POWER_W-1:0] history_q;
 
   always_ff @(posedge clk) begin
     p4_chunk_q <= p3_chunk_q;
-    p4_base_q  <= p3_base_q;
-    history_q  <= {history_q[SCAN_LANES-1:0], p4_power_q};
+    for (int d = 0; d < int'(OFFSETS); d++) begin
+      p4_distance_q[d] <= (SIZE_W + 2)'(int'(p3_base_q) + d - int'(CLIMBS - 1));
+    end
+    history_q <= {history_q[SCAN_LANES-1:0], p4_power_q};
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       logic signed [POWER_W:0] sum;
       sum = '0;
@@ -307,8 +354,6 @@ module tbs_firstpath_scan
   end
 
   // Stage 5: candidates and how far each climbs
-  localparam int unsigned CLIMBS = 4;
-
   logic [SCAN_LANES-1:0] p5_accept_q;
   logic [SCAN_LANES-1:0][1:0] p5_climb_q;
 
@@ -317,18 +362,28 @@ module tbs_firstpath_scan
   // the wrapping adds. The lead is taken off two stages earlier, so that stage 5 wraps only once.
   // The size and lead are those of the scan, which holds them from its grant.
   logic [SCAN_LANES-1:0][CLIMBS-1:0][DIST_W-1:0] p5_dist_q;
+  logic [OFFSETS-1:0][DIST_W-1:0] distance_wrapped;
+
+  always_comb begin
+    for (int d = 0; d < int'(OFFSETS); d++) begin
+      logic signed [SIZE_W+1:0] position;
+      logic signed [SIZE_W+1:0] over;
+      position = $signed(p4_distance_q[d]);
+      over = position - $signed({2'b00, size_q});
+      if (position < 0) begin
+        distance_wrapped[d] = DIST_W'(position + $signed({2'b00, size_q}));
+      end else if (over >= 0) begin
+        distance_wrapped[d] = DIST_W'(over);
+      end else begin
+        distance_wrapped[d] = DIST_W'(position);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < int'(SCAN_LANES); i++) begin
       for (int climb = 0; climb < int'(CLIMBS); climb++) begin
-        int position;
-        position = int'(p4_base_q) + i - climb;
-        if (position < 0) begin
-          position = position + int'(size_q);
-        end else if (position >= int'(size_q)) begin
-          position = position - int'(size_q);
-        end
-        p5_dist_q[i][climb] <= DIST_W'(position);
+        p5_dist_q[i][climb] <= distance_wrapped[i-climb+int'(CLIMBS-1)];
       end
     end
   end
@@ -356,7 +411,8 @@ module tbs_firstpath_scan
       power = p4_power_q[i];
       rel = (REL_W + 2)'(lead_rel_q) - (REL_W + 2)'(p4_chunk_q) * (REL_W + 2)'(SCAN_LANES)
           - (REL_W + 2)'(i);
-      accept = (rel <= -2) && (rel >= -$signed({3'b0, window_q, 1'b0})) && (power > threshold_q);
+      accept = (rel <= -2) && (rel >= -$signed({3'b0, window_q, 1'b0})) && (power > capped_q) &&
+          (power > floor_q);
       for (int j = int'(MASK_FIRST); j <= int'(MASK_LAST); j++) begin
         logic [POWER_W+18:0] scaled;
         scaled = (POWER_W + 19)'(power) << MASK_EXP[j-int'(MASK_FIRST)];

@@ -49,3 +49,30 @@ bind tbs_firstpath tbs_firstpath_checker u_firstpath_checker (
     .intake_order_valid(intake_order_valid),
     .order_push_ready(order_push_ready)
 );
+
+bind tbs_firstpath_scan tbs_firstpath_scan_checker #(
+    .AGE_W  ($bits(age_q)),
+    .CHUNK_W($bits(p4_chunk_q)),
+    .REL_W  ($bits(lead_rel_q))
+) u_scan_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .busy(busy_q),
+    .age(age_q),
+    .factor(factor_q),
+    .noise(noise_q),
+    .shift(shift_q),
+    .capped(capped_q),
+    .lead_rel(lead_rel_q),
+    .stage4_chunk(p4_chunk_q)
+);
+
+bind tbs_firstpath_context tbs_firstpath_context_checker u_context_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .round_complete(round_complete_q),
+    .round(round_q),
+    .low(low_q),
+    .slope_negative(slope_negative_q),
+    .next_low(next_low_q)
+);
