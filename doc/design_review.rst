@@ -1,16 +1,23 @@
 Design review
 =============
 
-The plan was reviewed twice by engineers who had no part in it and who were given only the
-requirements and the plan, a third time when acquisition and tracking were specified, and a
-fourth time when the readout's record storage was changed. They worked concrete cases through
-it and reported the faults they could show. Every fault of the
-first two reviews was fixed in the plan before the RTL was written. The last column names the
-test or run that covers a fault. Unit tests are named by their runner entry and, like the
-top-level tests, run with ``make test`` unless the row says otherwise.
+Every part of the plan was read by engineers who had no part in it and who had only the
+requirements and the plan to go on. They worked concrete cases through it and kept only the
+faults they could show with a failing case. The tables below give each finding with its
+severity, the fix or the reason for none, and the tests or runs that cover it on the release
+RTL.
 
-First review
-------------
+Tests are named by their runner entry (``python3 dv/run_tests.py --list``), with the test
+function in parentheses where only part of an entry covers the finding. They run under
+``make test`` unless the row names ``make test-long``. Proofs are the ``.sby`` files in
+``dv/formal`` and run under ``make formal``, and the studies in ``dv/study`` run under
+``make study``.
+
+Capture chain
+-------------
+
+Findings 1 to 20 concern the capture chain from the elastic buffer to the readout. Each was
+fixed in the plan before the RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -30,13 +37,16 @@ First review
      - The correlator takes two bins a cycle, so at the limit correlation takes about half
        a capture. Ownership moves when the last operation issues, and per-bin order is
        proven.
-     - ``postcorr_joint_1023`` and ``postcorr_throughput_1023`` (unit), the accumulator ownership proof, ``top_limit_1023``, ``top_limit_255`` and ``top_limit_127`` (``make test``, ``make formal``)
+     - ``postcorr_joint_1023``, ``postcorr_throughput_1023``, ``top_limit_1023``,
+       ``top_limit_255``, ``top_limit_127`` and ``accumulator_ownership.sby``
    * - 2
      - At +40 ppm each slip shortens a capture by half a cycle, and a correlator with zero
        slack then drops the next capture.
      - major
      - The correlator's margin from finding 1 absorbs shortened captures.
-     - ``top_tracking_slips`` (``make test-long``): two 4,096-period tracking captures slip 8 and 21 times, every slip is in its record and no capture is dropped. ``resampler_slips`` covers the slips themselves
+     - ``top_tracking_slips`` (``make test-long``, two 4,096-period tracking captures that
+       slip 8 and 21 times with every slip in its record and no capture dropped) and
+       ``resampler_slips``
    * - 3
      - In shared-reference mode chips arrive at exactly two a cycle, so any accumulator
        stall at a capture boundary becomes permanent elastic-buffer occupancy and later a
@@ -44,57 +54,64 @@ First review
      - major
      - The accumulator has no ready and never waits at a boundary. The next buffer is
        released long before it is needed.
-     - ``resampler_captures`` (a 16,000-cycle shared-reference run with the occupancy assertion) and the resampler checker in every continuous top-level run
+     - ``resampler_captures`` (``test_shared_reference_long``, 16,000 cycles with the
+       occupancy assertion) and the resampler checker in every continuous top-level run
    * - 4
      - A payload burst of record k returns SLVERR while record k+1 is in flight. Publishing
        k+1 exposes a torn slot k, and not publishing it freezes the ring.
      - critical
      - Records are published in order. A failed record becomes a header-only stub flagged as
        a bus error, and a failed header write halts the ring with a sticky fatal error.
-     - ``readout`` (payload errors with two records in flight, header error halting the ring), the readout publication proof (bounded), ``top_payload_bus_errors``, ``top_header_slverr``, ``top_header_decerr``
+     - ``readout`` (``payload_errors_two_in_flight``, ``header_error_halts_ring``),
+       ``top_payload_bus_errors``, ``top_header_slverr``, ``top_header_decerr`` and
+       ``readout_publication.sby`` (slot rules bounded to 36 cycles)
    * - 5
      - Chip 101 of N = 256 slips and the elastic buffer sends bins 100 and 102 together, two
        accesses to the even bank in one cycle.
      - major
-     - Slips drop whole bin-aligned units, {2i, 2i+1} or bin N-1 alone for odd N.
-     - ``resampler_slips`` (slips at every bin, at a period boundary and on the capture-start chip) and the elastic-buffer proof (bounded, depth 16)
+     - Slips drop whole bin-aligned units, which are {2i, 2i+1}, or bin N-1 alone for odd N.
+     - ``resampler_slips`` (``test_slips_every_bin``, at period and capture boundaries too) and
+       ``resampler_elastic.sby`` (unbounded)
    * - 6
      - N = 15, K = 1, P = 2 with no backpressure. Four contexts, each held from capture start
        to the last B response, run out and captures are dropped.
      - major
      - Eight contexts, each freed when the readout has copied the header fields.
-     - ``control_sequencer`` (eight contexts in use) and ``top_limit_15``
+     - ``control_sequencer`` (``eight_contexts``) and ``top_limit_15``
    * - 7
      - At N <= 128 the limit needs one tap a cycle, so any bubble downstream is fatal, and
        at N = 4 raw output needs more beats than AXI can carry.
      - major
      - The tap path runs at two taps a cycle, N is at least 15, the header is 2 + K beats,
        and the guarantee states the W acceptance and B latency it needs.
-     - ``readout`` (sustained rate at N = 15), ``top_limit_15``, ``top_limit_15_long`` (600
-       captures at three seeds, with the burstiest W pattern the guarantee allows),
-       ``top_limit_15_four_codes`` and ``top_limit_127``
+     - ``readout`` (``sustained_rate``, ``sustained_rate_window``, ``header_bursts_at_rate``),
+       ``top_limit_15``, ``top_limit_15_four_codes``, ``top_limit_127`` and
+       ``top_limit_15_long``, ``top_limit_15_long_seed2`` and ``top_limit_15_long_seed3`` (600
+       captures at each of three seeds, with the burstiest W pattern the guarantee allows)
    * - 8
      - N = 31, K = 2. Filling a full 128-chip shadow window takes 52 cycles against a
        16-cycle pass, so every code switch was late.
      - major
      - For N < 128 only min(N,128) + 1 chips are loaded.
-     - ``postcorr_throughput``, ``postcorr_joint_short``, ``codegen`` (correlator engines at
-       three chips a cycle on memory slots), ``codegen_bandwidth``, ``top_limit_31_two_codes``,
-       ``top_limit_31_four_codes``, ``top_limit_31_memory``, ``top_limit_127_memory`` and
-       ``top_limit_1024_memory``
+     - ``postcorr_throughput``, ``postcorr_joint_short``, ``codegen``
+       (``test_correlator_engines_take_three``), ``codegen_bandwidth``,
+       ``top_limit_31_two_codes``, ``top_limit_31_four_codes``, ``top_limit_15_memory``,
+       ``top_limit_31_memory``, ``top_limit_127_memory`` and ``top_limit_1024_memory``
    * - 9
      - Per-tap float of I = 16382, Q = 21. The carry of I moves e from 2 to 3, Q is rounded
        twice and decodes to 16, 0.625 ulp off.
      - major
      - The exponent is chosen from the unrounded values and each mantissa is rounded once.
-     - ``compressor`` (carry boundaries and random bit-exact floats) and ``top_float_formats``
+     - ``compressor`` (``directed_carry_boundaries``, ``random_floats_bit_exact``) and
+       ``top_float_formats``
    * - 10
      - Use case 1 with floor removal doubles the noise, so the processing gain is 45.2 dB
        against 48.1 +/- 0.5 dB.
      - major
      - Processing gain is specified on the plain correlation of the same code in a second
        slot. Floor removal stays exact for the noise-free error test.
-     - ``top_processing_gain`` and ``top_processing_gain_minus`` (48.01 and 48.42 dB against 48.15 dB)
+     - ``top_processing_gain`` and ``top_processing_gain_minus`` (48.01 and 48.42 dB against
+       48.15 dB)
    * - 11
      - Ranging with the first path 20 dB over the noise. Chip-spaced taps alone reach 52 to
        80% within 1/16 chip, not 95%.
@@ -102,20 +119,23 @@ First review
      - Mid-chip values are accumulated and correlated with the on-time taps, and the
        estimator works on the half-chip CIR, with the algorithm and roll-off fixed by a
        NumPy study first.
-     - The first-path study (``make study``) and ``firstpath`` (200 channels through the RTL). The target is missed, see the README
+     - The first-path study, ``firstpath`` (``test_ranging``, the 200 channels through the
+       RTL) and ``top_ranging_two_paths`` (20 channels). The study's figure sits just under the
+       target, as the README's known issues say
    * - 12
      - The three-point interpolation window held no tap after the peak, so a dominant first
        path could not be interpolated.
      - minor
      - The snapshot keeps the next two taps.
-     - ``firstpath`` (single paths at random fractional delays)
+     - ``firstpath`` (``test_single_paths``, at random fractional delays)
    * - 13
      - The -47 dB error budget was against total power. Against the peak tap it closes only
        if the peak carries enough of the energy, and one six-path channel gave -43.9 dB.
      - minor
      - Tighter allocations (-50.6 dB in all), a stated peak-energy condition on the model's
        channel, and a -55 dB Farrow.
-     - The Farrow error measurement (``make study``), ``top_drift_plus`` and ``top_drift_minus`` (-57.3 and -54.3 dB against the peak tap)
+     - The Farrow error study, ``top_drift_plus`` and ``top_drift_minus`` (-57.3 and -54.3 dB
+       against the peak tap)
    * - 14
      - A mode change took effect at a tracking bin wrap with mu and carrier phase non-zero,
        so the next shared-reference capture was not exact, and in the other direction a
@@ -123,25 +143,15 @@ First review
      - minor
      - A change of mode, N or codes ends the run and restarts the sequencer. Back-end-only
        changes apply at the next capture start.
-     - ``control_sequencer`` (restart on a run-level commit), ``top_back_end_change``, ``top_run_level_change`` and ``top_tracking_mode_change`` (tracking to shared reference, the next record bit-exact)
+     - ``control_sequencer`` (``restart_on_commit``), ``top_back_end_change``,
+       ``top_run_level_change`` and ``top_tracking_mode_change`` (tracking to shared
+       reference, the next record bit-exact)
    * - 15
      - A 45-degree rotation of a full-scale sample reaches 718, outside the 10-bit chip range.
      - minor
      - Clamp to +/-511 after the derotator and the Farrow as well.
-     - ``derotator`` (full scale with an offset) and ``top_full_scale_65536`` (``make test-long``)
-
-Second review
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 38 8 28 22
-
-   * - #
-     - failing case
-     - severity
-     - fix
-     - covering test or run
+     - ``derotator`` (``test_full_scale_offset_clamps``) and ``top_full_scale_65536``
+       (``make test-long``)
    * - 16
      - Tracking mode, one path, a 255-chip m-sequence. The DC loop learns the code's own
        mean and removes it, so floor removal adds nothing and every off-peak tap sits at
@@ -149,14 +159,16 @@ Second review
      - major
      - The DC loop learns only while software sets ``DC_CONTROL.MEASURE`` with the
        transmitter off and holds its estimate otherwise.
-     - ``ingress`` (DC loop measure and hold) and ``top_tracking_floor_dc`` (worst off-peak tap -76 dB)
+     - ``ingress`` (``test_dc_loop_tracking``) and ``top_tracking_floor_dc`` (worst off-peak
+       tap -76 dB)
    * - 17
      - Tracking mode, a signal at 45 degrees with peaks of 120 at the converter. The PLL
        turns it onto one rail at 679, the derotator clamps it to 511, and no clip is counted.
      - major
      - The derotator scales by 1/sqrt(2) in tracking mode, and every later clamp counts in
        the record's clip count.
-     - ``derotator`` (tracking-mode scaling), ``ingress`` (clip rule) and ``top_derotator_scaling`` (no clip, -62 dB)
+     - ``derotator`` (``test_tracking_mode_corrections``), ``ingress``
+       (``test_clip_rule_cases``) and ``top_derotator_scaling`` (no clip, -62 dB)
    * - 18
      - An abort, then a single capture 1,000 cycles later while the aborted buffer's
        clear-only pass waits behind a correlation. The capture finds no clean buffer and is
@@ -164,7 +176,8 @@ Second review
      - major
      - A start is held in PENDING until a clean buffer and a free context exist, and a
        dropped capture does not count toward a counted run.
-     - ``control_sequencer`` (single capture after an abort), ``top_abort_accumulation`` and ``top_abort_correlation``
+     - ``control_sequencer`` (``single_after_abort``), ``top_abort_accumulation`` and
+       ``top_abort_correlation``
    * - 19
      - A payload burst fails while the original header is outstanding. The stub header goes
        out under another ID, memory may complete the original header last, and a torn
@@ -172,21 +185,23 @@ Second review
      - critical
      - The stub header is issued only after every earlier B response of its record, the
        original header's included, has returned.
-     - ``readout`` (headers held until every payload response is back, with responses reordered) and ``top_payload_bus_errors`` (original header answered late and out of order)
+     - ``readout`` (``payload_errors_two_in_flight``, with responses reordered) and
+       ``top_payload_bus_errors`` (original header answered late and out of order)
    * - 20
      - Single capture at +40 ppm whose last slip unit is dropped. Nothing marks the end of
        the capture, the buffer never leaves ACCUMULATE and no record appears.
      - major
      - An explicit end-of-capture mark travels through the elastic buffer and moves to the
        youngest chip still buffered when its unit is dropped.
-     - ``resampler_elastic`` (a whole capture's last unit slipped) and the elastic-buffer proof
+     - ``resampler_elastic`` (``test_elastic_whole_capture_slipped``) and
+       ``resampler_elastic.sby`` (every capture end delivered once)
 
-Third review
-------------
+Acquisition and tracking
+------------------------
 
-Acquisition, the tracking loops and the tracking-mode sequencer were reviewed in the same way
-once they had been specified, while their RTL was being written. Findings 22 and 29 did not
-hold against the design as specified, and the fix column says why.
+Acquisition, the tracking loops and the tracking-mode sequencer were read in the same way once
+they had been specified, while their RTL was being written. Findings 22 and 29 do not hold
+against the design as specified, and the fix column says why.
 
 .. list-table::
    :header-rows: 1
@@ -205,7 +220,7 @@ hold against the design as specified, and the fix column says why.
      - critical
      - The stability rule and the PLL's k1 and k2 in terms of the shifts, N and U are in the
        specification, with a working example, and software sets the gains for its N and U.
-       The reset values are now a stable setting for N = 255 (U = 1, PLL shifts 1 and 14, DLL
+       The reset values are a stable setting for N = 255 (U = 1, PLL shifts 1 and 14, DLL
        shifts 1 and 13, FLL shift 1).
      - ``top_drift_plus``, ``top_drift_minus`` (gains chosen by the rule) and the tracking
        study
@@ -249,19 +264,19 @@ hold against the design as specified, and the fix column says why.
        capture closes normally with two dead periods and no flag, and only the next one is
        flagged.
      - major
-     - Every record now counts its periods that missed the bit threshold, and flag 8 marks a
+     - Every record counts its periods that missed the bit threshold, and flag 8 marks a
        capture that closed during a run of misses. A period belongs to the capture that holds
        its last chip, and its decision reaches the context before the record is copied (see
        the specification, Missed periods).
-     - ``top_lock_lost`` (the flagged capture and the periods done), ``control_missed_periods``,
-       ``acquisition_phases`` (``test_period_decisions``)
+     - ``top_lock_lost`` (the flagged capture and the periods done), ``top_missed_periods``,
+       ``control_missed_periods`` and ``acquisition_phases`` (``test_period_decisions``)
    * - 28
      - TIMING_STEP programmed for a known 40 ppm. The acquired phase assumes two samples a
        chip, so the alignment is off by 0.8 chip at N = 1023 when lock comes late.
      - major
      - A tracking run must use TIMING_STEP = 2.0, stated in the specification, and a commit
        of tracking mode with another step, or with BIN_OFFSET not below N, is refused.
-     - ``control_registers`` (``commit_checks``)
+     - ``control_registers`` (``commit_checks``) and ``top_tracking_commit_checks``
    * - 29
      - A code or N committed in the middle of a tracking capture reaches the fingers before
        the capture ends.
@@ -289,13 +304,15 @@ hold against the design as specified, and the fix column says why.
        of 0.34, so three misses in a row come after about 38 periods and lock is lost before
        pull-in ends.
      - minor
-     - Not changed. ACQ_BIT and LOSS_COUNT are programmable. Listed in the known issues.
-     - none
+     - Not changed. ACQ_BIT and LOSS_COUNT are programmable, and the lock study gives
+       settings for each N.
+     - The lock study and ``top_lock_short_code`` (N = 15 at -5 dB with the study's settings,
+       lock held)
    * - 33
      - The sequencer table gave no outcome for a loss in STOPPING or RESTART, for a counted run
        that loses lock, or for a run that never leaves PULL_IN.
      - minor
-     - The specification now gives each, and PULL_IN has no time-out (software can stop the
+     - The specification gives each, and PULL_IN has no time-out (software can stop the
        run).
      - ``control_sequencer`` (``lock_lost_in_run``, ``lock_lost_meets_boundary``,
        ``random_tracking``)
@@ -307,14 +324,14 @@ hold against the design as specified, and the fix column says why.
        occur with a converter and noise.
      - ``tracking_cordic`` (zero vector)
 
-Fourth review
--------------
+Readout record storage
+----------------------
 
-The readout was changed so that records waiting for first-path answers no longer hold its 16
-bus-side record entries, and the estimator no longer refuses codes of captures under 200
-chips. The changed plan (wait entries, done queue, header buffers, give-up of the oldest
-waiting record) was reviewed in the same way while its RTL was being written. Finding 37 did
-not hold against the design, and the fix column says why.
+Records that wait for first-path answers do not hold the readout's 16 bus-side record
+entries, and the estimator takes codes of captures under 200 chips. This part of the plan
+(wait entries, done queue, header buffers, give-up of the oldest waiting record) was read in the
+same way while its RTL was being written. Finding 37 does not hold against the design, and the
+fix column says why.
 
 .. list-table::
    :header-rows: 1
@@ -330,7 +347,7 @@ not hold against the design, and the fix column says why.
        the run. Each waiting record keeps its ring slot for about 1,230 cycles, so 16 slots
        fill in 240 cycles and about 73 of every 89 records are discarded at the ring.
      - major
-     - Not changed in the RTL. The specification now gives the ring size that keeps every
+     - Not changed in the RTL. The specification gives the ring size that keeps every
        record at the run's shortest captures (as many slots as captures finish in 1,500
        cycles, 100 at N = 15, P = 2) and says that a smaller ring discards records. A give-up
        driven by ring occupancy would hang on the cycle in which software moves the consumer,
@@ -352,7 +369,7 @@ not hold against the design, and the fix column says why.
      - major
      - No fault in the block. Control also refuses RING_INIT while any capture context is
        allocated, and a capture holds its context across its first beat. The readout never
-       decides a slot in a RING_INIT cycle, and the checker now asserts it.
+       decides a slot in a RING_INIT cycle, and the checker asserts it.
      - ``readout`` (``reset_mid_burst``, with the checker), ``top_ring_init_refused``
    * - 38
      - A refused capture frees its wait entry as soon as its answers are in, ahead of an
@@ -374,14 +391,14 @@ not hold against the design, and the fix column says why.
        answers come later than the estimator's bound. Tests hold answers back.
      - ``readout`` (``wait_store_overflow``, ``wait_store_overflow_four_codes``)
 
-Fifth review
-------------
+First-path snapshots
+--------------------
 
-To answer every code of a capture that arrives alone, the estimator was given four snapshots,
-of which codes of earlier captures may hold two, and it refuses a code only for want of room.
-That changed plan (the specification's first-path section and the internal contract of the
-first-path results) was reviewed in the same way after its RTL was written. Findings 40 and 44
-did not hold against the design, and the fix column says why.
+To answer every code of a capture that arrives alone, the estimator has four snapshots, of
+which codes of earlier captures may hold two, and it refuses a code only for want of room. This
+part of the plan (the specification's first-path section and the internal contract of the
+first-path results) was read in the same way after its RTL was written. Findings 40, 41 and
+44 show no fault in the block, and the fix column says why.
 
 .. list-table::
    :header-rows: 1
@@ -419,11 +436,12 @@ did not hold against the design, and the fix column says why.
        have not left"), so a verifier could not model which codes are refused, and it counted
        answers where the design counts held snapshots.
      - major
-     - The specification now gives the exact rule: a code is refused exactly when, as its first
+     - The specification gives the exact rule: a code is refused exactly when, as its first
        tap pair leaves the intake, no snapshot is free or two snapshots are held by codes of
        earlier captures, with a snapshot held from its first tap until the search back has
        read it.
-     - ``firstpath`` (every entry, with the bench's refusal check), ``top_firstpath_spaced*``
+     - ``firstpath`` and the other ``firstpath_*`` entries (with the bench's refusal check),
+       ``top_firstpath_spaced`` and ``top_firstpath_spaced_four_codes``
    * - 43
      - The plan gave the estimator's time per code only as "at least 130 cycles", so neither
        the N thresholds nor the 1,200-cycle answer bound could be recomputed, and a stall of
@@ -432,7 +450,7 @@ did not hold against the design, and the fix column says why.
      - The specification gives the measured latency of a lone two-path code (555 cycles at
        N = 15, 447 from N = 24) and the bound that follows from it, and states the N thresholds
        for an unstalled tap stream.
-     - ``firstpath`` (``firstpath_latency``, ``firstpath_limit_short``, ``firstpath_backlog``)
+     - ``firstpath_latency``, ``firstpath_limit_short`` and ``firstpath_backlog``
    * - 44
      - Refused codes' answers wait in code order behind a held code. With four codes of one
        capture ahead of a run at the limit, 50 to 150 refused answers can wait, and storage that
@@ -440,7 +458,7 @@ did not hold against the design, and the fix column says why.
      - major
      - No fault in the block. The answer order queue holds 160 codes, refused ones included,
        and the checker asserts that it never fills.
-     - ``firstpath`` (``firstpath_backlog``: 73 codes waiting, worst answer 1,088 cycles)
+     - ``firstpath_backlog`` (73 codes waiting, worst answer 1,088 cycles)
    * - 45
      - Waiting records keep their ring slots, so at N = 15, P = 2 a 16- or 32-slot ring
        discards records even when software keeps up.
@@ -463,13 +481,13 @@ did not hold against the design, and the fix column says why.
        the study, listed in the README.
      - none
 
-Sixth review
-------------
+Code memory banks
+-----------------
 
-When the code memory was split into an even-word and an odd-word bank, the split was reviewed
-from the plan and the documents alone: the word-to-bank mapping, the reads needed from any
-base, the per-bank load of four engines, the arbitration and the register-read bound. No fault
-was found in the split itself. The three findings concern the rules around it.
+The code memory is split into an even-word and an odd-word bank. The split was read from the
+plan and the documents alone, covering the word-to-bank mapping, the reads needed from any
+base, the load of four engines on each bank, the arbitration and the register-read bound. It
+holds no fault of its own, and the three findings concern the rules around it.
 
 .. list-table::
    :header-rows: 1
@@ -499,7 +517,7 @@ was found in the split itself. The three findings concern the rules around it.
        fill times a switch at N = 15 to 18 or 20 costs 2 cycles if the engine restarts at the
        swap, and 10 if both engines restart there as a group.
      - minor
-     - The specification now says which engine restarts (the one that fed code k - 1, alone and
+     - The specification says which engine restarts (the one that fed code k - 1, alone and
        before the swap to code k), gives the cost of code 1 and of later switches at small N,
        and adds it to the slack. At N = 15 and K = 4 the switches cost at most 6 cycles
        against 24.
