@@ -16,7 +16,7 @@ function in parentheses where only part of an entry covers the finding. They run
 Capture chain
 -------------
 
-Findings 1 to 20 concern the capture chain from the elastic buffer to the readout. Each was
+Findings 1 to 20 concern the capture chain from the ingress to the readout. Each was
 fixed in the plan before the RTL was written.
 
 .. list-table::
