@@ -2,9 +2,9 @@
 //
 // Chips are registered in s0, where the ownership logic decides which capture and buffer each
 // belongs to, and then run through the read-modify-write pipelines into four banks per buffer
-// (on-time and mid-chip, even and odd bins) or into the wrap register that holds bin N-1 of an
-// odd N. The post-correlator reads a buffer it owns through a three-cycle read port and may ask
-// for each pair to be zeroed behind the read. After reset both buffers are cleared word by word.
+// (on-time and mid-chip, even and odd bins) or into the wrap register for bin N-1 of an odd N.
+// The post-correlator reads a buffer it owns and may ask for each pair to be zeroed behind the
+// read.
 module tbs_accumulator
   import tbs_pkg::*;
 #(

@@ -1,10 +1,8 @@
 // Read-modify-write pipelines of the accumulator
 //
-// Accepted chips are steered in s0 to the even lane, the odd lane or the wrap lane by their bin,
-// and each lane registers its valid, buffer and word for s1. A RAM lane reads its word in s1,
-// adds the chip in s2 and writes the sum in s3, and s4 keeps the sum one more cycle. A read in
-// s1 misses the sums still in s2 and s3, so s2 takes the younger of those two from the
-// forwarding registers instead of the RAM word. The wrap lane adds into its register in s2.
+// Each chip is steered by its bin to the even, odd or wrap lane. A RAM lane reads its word in s1,
+// adds the chip in s2 and writes the sum in s3. A read in s1 misses the sums still in s2 and s3,
+// so s2 takes the younger of those from the forwarding registers instead of the RAM word.
 module tbs_accumulator_rmw
   import tbs_pkg::*;
 #(

@@ -1,11 +1,10 @@
 // Segment correlators of the acquisition
 //
 // Each valid beat carries two chip windows, A and B, that the 32 lanes correlate with one
-// replica chip each. Lane h of window w reads sample 2w + h, so we keep the last eight beats
-// and wire every lane to its fixed samples in that history. A window's samples are all present
-// once the beat holding sample 2w + 31 has arrived, and the lanes run that many slots behind
-// the ingress. Every lane ends a segment on the same window, and its sum goes to the hold bank
-// for squaring while the next segment runs.
+// replica chip each. Lane h of window w reads sample 2w + h, so we keep the last eight beats and
+// wire every lane to its fixed samples in that history, and the lanes run behind the ingress
+// until the beat holding sample 2w + 31 has arrived. A segment's sums go to the hold bank for
+// squaring while the next segment runs.
 module tbs_acquisition_lanes
   import tbs_pkg::*;
 #(

@@ -1,11 +1,10 @@
 // Code generator
 //
 // Four stream engines (tracking, acquisition, correlator main and shadow window) each give a
-// sequential run of one slot's chips. The 1024-chip code memory is split into even-word and
-// odd-word banks with a read port each, so two words are read every cycle. Each bank is shared
-// round-robin by the engines whose next word it holds and by control's register reads. An
-// engine holding less than a word goes first, then a control read that has waited a few
-// cycles, then the other engines, with a control read that has waited much longer ahead of all.
+// sequential run of one slot's chips. The code memory is split into even-word and odd-word banks
+// with a read port each, and each bank is shared round-robin by the engines whose next word it
+// holds and by control's register reads. An engine holding less than a word goes first, and a
+// control read that has waited long enough overtakes the engines.
 module tbs_codegen
   import tbs_pkg::*;
 #(

@@ -1,11 +1,10 @@
 // Compressor: record payload beats from the post-correlator's on-time taps
 //
 // Two taps a cycle enter, and the front finds each tap's exponent and, for block floats, the
-// exponent of every 16-tap block while the block waits in a delay line. The back pipeline then
-// rounds every mantissa exactly once and packs the pairs into 128-bit beats. The statistics run
-// beside it on the input handshake without stalling, so the first-path estimator gets each code's
-// noise mean at a fixed latency, and the float32 results wait for the code's last pair at the
-// packer. Raw output needs more than a beat a cycle and holds the taps back through ready.
+// exponent of every 16-tap block while the block waits in a delay line. The back pipeline rounds
+// every mantissa exactly once and packs the pairs into 128-bit beats. The statistics watch the
+// input handshake without stalling, so the first-path estimator gets each code's noise mean at a
+// fixed latency. Raw output needs more than a beat a cycle and holds the taps back through ready.
 module tbs_compressor
   import tbs_pkg::*;
   import tbs_compressor_pkg::*;

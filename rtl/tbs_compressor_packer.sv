@@ -1,10 +1,9 @@
 // Record beats from formatted tap pairs
 //
 // Raw pairs are 144 bits, so a hold register collects what does not fit the current beat and
-// every ninth beat of a group is sent from it alone. Per-tap floats fill a beat from two pairs.
-// Block floats collect a block in an assembly register and move it whole into an emit register,
-// which sends four beats while the next block assembles. At most one beat leaves per cycle,
-// and a code's last beat carries its statistics.
+// every ninth beat of a group is sent from it alone. Block floats are assembled whole and sent
+// as four beats from an emit register while the next block assembles. A code's last beat carries
+// its statistics.
 module tbs_compressor_packer
   import tbs_pkg::*;
   import tbs_compressor_pkg::*;

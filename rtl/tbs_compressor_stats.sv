@@ -1,10 +1,9 @@
 // Noise-floor statistics of the on-time taps, per code
 //
-// The statistics watch the compressor's input handshake and never stall, so a code's integer
-// noise mean reaches the first-path estimator a fixed six cycles after its last pair is taken.
-// Tap powers I^2 + Q^2 are exact, each square built from short products of 9-bit parts so that
-// no stage holds more than one small multiply. The float32 mean and peak of each code then wait in a small queue
-// until the back pipeline hands the code's last pair to the packer.
+// The statistics never stall the input, so a code's integer noise mean reaches the first-path
+// estimator a fixed six cycles after its last pair is taken. Each exact square is built from
+// short products of 9-bit parts, so no stage holds more than one small multiply. The float32 mean
+// and peak wait in a small queue until the code's last pair reaches the packer.
 module tbs_compressor_stats
   import tbs_pkg::*;
   import tbs_compressor_pkg::*;

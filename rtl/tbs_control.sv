@@ -1,12 +1,10 @@
 // Control unit: registers, capture sequencer, capture contexts, timestamp and trigger
 //
 // Software reaches the block through the AXI4-Lite front end and the register file, which keeps
-// the shadow, committed and in-force configuration sets. The sequencer turns START, STOP, ABORT,
-// trigger edges, run-level commits and the lock flags of acquisition and tracking into run starts,
-// loop enables, capture enable and end requests for the chip numberer, and the context table
-// follows every capture from its start to the release of its record. The accumulator's drop marks,
-// the resampler's clip counts and the acquisition's period decisions are registered here, because
-// each feeds a wide add.
+// the shadow, committed and in-force configuration sets. The sequencer turns commands, trigger
+// edges, commits and lock flags into run starts, loop enables and capture control, and the
+// context table follows every capture until its record is released. Drop marks, clip counts and
+// period decisions are registered here first, because each feeds a wide add.
 module tbs_control
   import tbs_pkg::*;
   import tbs_control_pkg::*;

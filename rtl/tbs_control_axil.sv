@@ -1,10 +1,9 @@
 // AXI4-Lite front end of the control unit
 //
-// Each channel has a one-entry buffer. A write is served once both its address and its data are
-// held and the previous response has been taken, and a read once its address is held, so writes
-// are served one at a time in order of arrival and reads likewise. Register accesses complete in
-// one cycle. The code-memory window goes to the code generator, whose single port serves one
-// access at a time, and a write with partial strobes there is done as read, merge and write.
+// Each channel has a one-entry buffer, and writes and reads are each served one at a time in
+// order of arrival. Register accesses complete in one cycle. Code-memory accesses go to the code
+// generator one at a time, and a write with partial strobes there is done as read, merge and
+// write.
 module tbs_control_axil
   import tbs_pkg::*;
   import tbs_control_pkg::*;

@@ -1,13 +1,10 @@
 // Capture context table
 //
-// Eight contexts, indexed by the capture tag, hold the configuration and the running status of
-// every capture between its start at the chip numberer and the moment the readout has copied its
-// header fields. We offer the lowest free tag to the resampler, load the capture set in force at
-// a start, fold slip, gap, clip, lock-loss and end events into the status, and free a context on
-// release or when the resampler reports that an abort closed its capture. A capture the
-// accumulator drops keeps its context, deaf to events, until the numberer ends or aborts it and a
-// short cooling time has passed, so its tag is never offered while the numberer still numbers
-// chips under it or a period decision for it may still arrive. The capture counters live here too.
+// Eight contexts, indexed by the capture tag, hold the configuration and running status of every
+// capture from its start until the readout has copied its header fields. We offer the lowest
+// free tag, load the capture set in force at a start and fold each capture's events into its
+// status. A dropped capture keeps its context until the numberer ends it and a short cooling time
+// has passed, so its tag is never offered while chips or a period decision may still arrive.
 module tbs_control_contexts
   import tbs_pkg::*;
 (

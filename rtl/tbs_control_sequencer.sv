@@ -1,12 +1,10 @@
 // Capture sequencer
 //
-// A start (a CTRL write, or a trigger edge while armed) waits in PENDING until the accumulator
-// is ready, a clean buffer and a free context exist and the chain has been quiet for a while, and
-// then starts the run with one run-start cycle. In shared-reference mode that cycle also raises
-// capture enable, and in tracking mode it raises the acquisition enable and the run waits in ACQUIRE
-// and PULL_IN for the locks. Single and counted runs count the captures that took a context and
-// give one back when the accumulator drops it, so a dropped capture is retaken. STOP, ABORT and a
-// committed run-level change end the run, and a lost lock sends it back through PENDING.
+// A start waits in PENDING until the accumulator is ready, a clean buffer and a free context
+// exist and the chain has been quiet for a while, and then starts the run with one run-start
+// cycle. In tracking mode the run then waits in ACQUIRE and PULL_IN for the locks. Single and
+// counted runs give back a capture the accumulator drops, so it is retaken, and STOP, ABORT, a
+// committed run-level change or a lost lock end the run.
 module tbs_control_sequencer
   import tbs_pkg::*;
   import tbs_control_pkg::*;

@@ -1,11 +1,10 @@
 // Carrier NCO and derotator
 //
 // A 32-bit phase accumulator gives each of the four lanes its own phase, which indexes a
-// quarter-wave sine table. The table is read at the angle and at its mirror, each rail is
-// multiplied by both values, and the quadrant then sorts the products into the sine and cosine
-// terms of the rotation. The result is rounded, clamped to the chip range and counted if the
-// clamp changed it. The pipeline is six stages deep and never stalls, and the phase restarts on
-// run_start beats and advances only on valid beats.
+// quarter-wave sine table read at the angle and at its mirror. The quadrant sorts the products
+// of each rail into the sine and cosine terms of the rotation, and the result is rounded, clamped
+// to the chip range and counted if the clamp changed it. The phase restarts on run_start beats
+// and advances only on valid beats.
 module tbs_derotator
   import tbs_pkg::*;
   import tbs_sine_table_pkg::*;

@@ -1,10 +1,4 @@
 // Synchronous FIFO on a one-read one-write RAM with a show-ahead output stage
-//
-// Words are stored in tbs_ram_1r1w and prefetched into a two-entry output stage (head and skid),
-// so pop_data is valid whenever pop_valid is, and a push and a pop can both complete every cycle.
-// A push that finds the RAM empty bypasses it and is visible on the next cycle, so pop_valid is
-// high whenever count is not zero. count covers every word held, and push_ready is high while
-// count is below DEPTH and the FIFO is out of reset.
 module tbs_fifo #(
     parameter  int unsigned WIDTH   = 32,
     parameter  int unsigned DEPTH   = 16,

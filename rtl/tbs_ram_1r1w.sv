@@ -1,9 +1,6 @@
-// One-read one-write synchronous RAM
+// One-read one-write synchronous RAM, on fakeregfile_128x64 macros above 4,096 bits
 //
-// read_data is valid the cycle after read_enable and holds until the next read. A read and a
-// write of the same address in one cycle return the old word. Arrays over 4,096 bits are tiled
-// onto fakeregfile_128x64 macros, 128 words deep and 64 bits wide, with the unused bits of the
-// last column masked off on writes. Smaller arrays are built from flops.
+// A read and a write of the same address in one cycle return the old word.
 module tbs_ram_1r1w #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 128,

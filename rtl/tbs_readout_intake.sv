@@ -1,12 +1,10 @@
 // Readout intake: payload beats into the FIFO, header fields into the wait store
 //
 // Every capture takes a wait entry on its first beat, and an accepted one also asks the tracker
-// for a slot and streams its beats into the payload FIFO. The wait entry keeps the context's
-// header fields, each code's statistics and TOA until the header is built into one of the
-// tracker's header buffers, so only the header waits for first-path answers. Answers are matched
-// by order, never by tag. When the store runs nearly full, the oldest record still missing
-// answers is given up, its missing codes go out as not computed, and their late answers are
-// dropped by count.
+// for a slot and streams its beats into the payload FIFO. The wait entry keeps the header fields,
+// statistics and TOAs until the header is built, and answers are matched by order, never by tag.
+// When the store runs nearly full, the oldest record still missing answers is given up and its
+// late answers are dropped by count.
 module tbs_readout_intake
   import tbs_pkg::*;
   import tbs_readout_pkg::*;

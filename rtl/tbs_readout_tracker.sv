@@ -1,12 +1,10 @@
 // Readout ring and publication tracker
 //
 // A payload entry is held from a capture's first beat until every payload burst of it has its B
-// response, and then the record's slot address and payload error move on, in order, through the
-// done queue. The intake builds headers into header buffers, in the same order, once their
-// first-path answers are in. The header scheduler pairs each built header with its done-queue
-// entry and writes it, as a stub when a payload burst failed, and header entries retire strictly
-// in order once their B responses are back. The first failed header halts the ring until
-// RING_INIT, and every record retired while it is halted is discarded.
+// response, and the record then moves on, in order, through the done queue. The header scheduler
+// pairs each header built by the intake with its done-queue entry and writes it, as a stub when a
+// payload burst failed, and header entries retire strictly in order. The first failed header
+// halts the ring until RING_INIT, and records retired while it is halted are discarded.
 module tbs_readout_tracker
   import tbs_pkg::*;
   import tbs_readout_pkg::*;

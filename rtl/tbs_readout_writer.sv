@@ -1,13 +1,9 @@
 // Readout AXI4 write channels
 //
-// The tracker hands over each burst twice, first as a descriptor for the W side as soon as the
-// burst is planned, and later as an AW command once its ID is free. W data can therefore run
-// ahead of AW, as AXI4 allows, and a busy ID never starves W. Payload beats come from the
-// payload FIFO and header beats from the header store, whose read takes a cycle, so every beat
-// passes one fetch register into a small output queue. A stub header is the stored header with
-// the bus error and TOA flags set and the per-code words cleared. AW has an output and a skid
-// register, the W queue is flops with a registered count, and B is registered, so awready and
-// wready only enable registers and bvalid only loads one.
+// Each burst comes from the tracker twice, first as a W descriptor as soon as it is planned and
+// later as an AW command once its ID is free, so W data can run ahead of AW and a busy ID never
+// starves W. Every beat passes one fetch register into a small output queue, because the header
+// store's read takes a cycle. awready and wready only enable registers and bvalid only loads one.
 module tbs_readout_writer
   import tbs_pkg::*;
   import tbs_readout_pkg::*;

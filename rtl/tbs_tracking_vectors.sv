@@ -1,10 +1,9 @@
-// Period sums to CORDIC vectors: prompt power, FLL vector, update blocks and their normalization
+// Period sums to CORDIC vectors
 //
-// Every period's prompt power goes to acquisition, and in the FLL stage its prompt is
-// normalized alone into the FLL vector. Periods also wait in a queue until their stage is
-// known, because the FLL decision of one period lands after the next periods have ended. In
-// the PLL stage they add into update blocks of 2^U periods, and each block's P, E and L share
-// one shift into the three update vectors. One vector a cycle goes to the CORDIC.
+// In the FLL stage each period's prompt is normalized alone into the FLL vector, and in the PLL
+// stage periods add into update blocks of 2^U periods whose P, E and L share one shift. Periods
+// wait in a queue until their stage is known, because the FLL decision of one period lands after
+// the next periods have ended. Every period's prompt power also goes to acquisition.
 module tbs_tracking_vectors
   import tbs_pkg::*;
   import tbs_tracking_pkg::*;
