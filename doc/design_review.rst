@@ -110,8 +110,8 @@ fixed in the plan before the RTL was written.
      - major
      - Processing gain is specified on the plain correlation of the same code in a second
        slot. Floor removal stays exact for the noise-free error test.
-     - ``top_processing_gain`` and ``top_processing_gain_minus`` (48.01 and 48.42 dB against
-       48.15 dB)
+     - The tracking study, ``top_processing_gain`` and ``top_processing_gain_minus`` (48.01
+       and 48.42 dB against 48.15 dB)
    * - 11
      - Ranging with the first path 20 dB over the noise. Chip-spaced taps alone reach 52 to
        80% within 1/16 chip, not 95%.
@@ -134,8 +134,8 @@ fixed in the plan before the RTL was written.
      - minor
      - Tighter allocations (-50.6 dB in all), a stated peak-energy condition on the model's
        channel, and a -55 dB Farrow.
-     - The Farrow error study, ``top_drift_plus`` and ``top_drift_minus`` (-57.3 and -54.3 dB
-       against the peak tap)
+     - The Farrow error and tracking studies, ``top_drift_plus`` and ``top_drift_minus``
+       (-57.3 and -54.3 dB against the peak tap)
    * - 14
      - A mode change took effect at a tracking bin wrap with mu and carrier phase non-zero,
        so the next shared-reference capture was not exact, and in the other direction a
@@ -352,7 +352,8 @@ fix column says why.
        cycles, 100 at N = 15, P = 2) and says that a smaller ring discards records. A give-up
        driven by ring occupancy would hang on the cycle in which software moves the consumer,
        so no model could tell which records lose their TOA.
-     - ``readout`` (``period_change_in_run``, 200-slot ring)
+     - ``readout`` (``period_change_in_run`` with a 200-slot ring,
+       ``answers_late_beyond_sixteen``)
    * - 36
      - A header write fails at N = 15 while about 80 younger records wait for answers. They
        keep the readout busy until the last of them is answered, about 1,230 cycles, so
