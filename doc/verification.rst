@@ -474,41 +474,96 @@ described above.
 Requirements
 ------------
 
-The run column names the make target. ``make test`` runs the model's own tests and every
-entry of every suite but the long ones, which ``make test-long`` adds. ``make formal`` runs
-the proofs and ``make study`` the first-path, Farrow, acquisition, tracking and lock studies.
+Each requirement below names the entries, proofs, studies and make targets that cover it.
+``make test`` runs the model's own tests and every entry of every suite except the long ones,
+which ``make test-long`` adds. ``make formal`` runs the proofs in ``dv/formal`` and ``make study`` the
+first-path, Farrow, acquisition, tracking and lock studies in ``dv/study``. A name ending in
+``*`` stands for every entry with that prefix, and a test function of an entry is given in
+parentheses.
 
 .. list-table::
    :header-rows: 1
    :widths: 24 30 30 16
 
    * - requirement
-     - unit tests and studies
+     - unit tests, proofs and studies
      - top-level tests
      - run
-   * - 4 samples a cycle, 8-bit I/Q, no ready
+   * - four 8-bit I/Q samples a cycle on a 64-bit interface, with no ready
      - ``ingress``
-     - every capture test
+     - every capture test, ``top_sample_gaps``
      - make test
-   * - average over 1 to 65,536 periods
-     - ``accumulator_*``
-     - ``top_raw_msequences`` (P = 1 to 256), ``top_full_scale_65536``
+   * - DC-offset loop, power and clip statistics
+     - ``ingress`` (``test_dc_loop_tracking``, ``test_statistics_windows``,
+       ``test_statistics_long_windows``, ``test_full_scale_clip_counts``)
+     - ``top_tracking_floor_dc``, the clip count of every record, at full scale in
+       ``top_full_scale_65536``. The statistics registers are not checked at the top level
      - make test, make test-long
+   * - two LFSRs of degree 4 to 10 for m-sequences and Gold codes, checked against
+       ``scipy.signal.max_len_seq`` and the two 15-chip sequences of the reference thesis
+     - ``codegen`` (``test_msequences_against_scipy``, ``test_gold_degree7``,
+       ``test_reference_thesis_sequences``)
+     - ``top_raw_msequences``, ``top_two_transmitters``
+     - make test
+   * - 1024-entry code memory in two banks, binary and ternary codes, four code slots
+     - ``codegen`` (``test_memory_codes``, ``test_write_meets_stream``), ``codegen_bandwidth``,
+       ``codegen_contention`` (fails as a known issue)
+     - ``top_raw_gold_memory``, ``top_four_codes_floor``, ``top_code_1024``,
+       ``top_limit_*_memory``, ``top_code_memory_*``
+     - make test
+   * - acquisition over 32 half-chip phases with noncoherent 31-chip segments, detect and bit
+       thresholds against measured noise, lock and loss counts
+     - ``acquisition_*``, the acquisition and lock studies
+     - ``top_acquisition_cold``, ``top_acquisition_sequencer``, ``top_lock_lost``
+     - make test, make study
+   * - carrier NCO with a 32-bit phase, and derotator
+     - ``derotator``
+     - ``top_drift_plus``, ``top_drift_minus``, ``top_derotator_scaling``
+     - make test
+   * - Farrow cubic resampler, timing NCO, elastic buffer that records every slip
+     - ``resampler_*``, ``resampler_elastic.sby``, the Farrow error study
+     - ``top_drift_plus``, ``top_drift_minus``, ``top_tracking_slips``
+     - make test, make test-long, make formal, make study
+   * - early, prompt and late fingers, second-order DLL and PLL, lock monitor
+     - ``tracking_*``, the tracking study
+     - ``top_drift_plus``, ``top_drift_minus``, ``top_pull_in_1023``, ``top_lock_lost``
+     - make test, make study
    * - tracking of 40 ppm clock and carrier offset
      - ``resampler_arithmetic``, ``resampler_slips``, ``derotator``, ``tracking_*``
      - ``top_drift_plus``, ``top_drift_minus``, ``top_pull_in_1023``
      - make test
-   * - CIR at one tap a chip, up to four codes
+   * - two accumulator buffers of 1024 complex 26-bit bins in even and odd banks on macros,
+       with read-modify-write forwarding
+     - ``accumulator_*`` (``accumulator_forwarding``), ``ram_macro_bank``, ``ram_macro_tiles``
+     - ``top_code_1024``, ``top_full_scale_65536``
+     - make test, make test-long
+   * - average over 1 to 65,536 periods
+     - ``accumulator_*``
+     - ``top_raw_msequences`` (P = 1 to 256), ``top_full_scale_65536``
+     - make test, make test-long
+   * - 128 correlator lanes of 36-bit sums, one pass per code, up to four codes, CIR at one
+       tap a chip
      - ``postcorr_*``
-     - every capture test
+     - every capture test, ``top_four_codes_floor``, ``top_two_transmitters``
      - make test
-   * - raw, per-tap float and block float
-     - ``compressor``
-     - ``top_float_formats``, ``top_code_1024``
+   * - exact m-sequence floor removal
+     - ``postcorr_floor``
+     - ``top_single_path_floor``, ``top_four_codes_floor``
      - make test
-   * - first-path time of arrival
+   * - raw, per-tap float and block float, rounded to nearest even
+     - ``compressor`` (``raw_packing``, ``directed_carry_boundaries``,
+       ``random_floats_bit_exact``, ``mixed_formats_back_to_back``)
+     - ``top_float_formats``, ``top_float_sweep``, ``top_code_1024``
+     - make test
+   * - noise-floor statistics of the compressor
+     - ``compressor`` (``statistics_windows``)
+     - the noise mean and peak in every record header, byte for byte
+     - make test
+   * - first-path time of arrival: threshold, search-back window, interpolation to 1/64 chip,
+       64-bit timestamp
      - ``firstpath``, ``firstpath_array``, ``firstpath_limit``, ``firstpath_limit_short``,
-       ``firstpath_latency``, the first-path study
+       ``firstpath_latency``, ``firstpath_backlog``, ``firstpath_lone_captures``,
+       ``firstpath_limit_every_code`` (fails as a known issue), the first-path study
      - every capture test, TOA against the model's estimator (see Time of arrival),
        ``top_firstpath_spaced``, ``top_firstpath_spaced_four_codes``, the answer shares of
        ``top_limit_*``
@@ -517,34 +572,27 @@ the proofs and ``make study`` the first-path, Farrow, acquisition, tracking and 
      - ``postcorr_*``, ``accumulator_*``
      - raw records bit for bit in every capture test
      - make test
-   * - gap-free at P >= 2 K ceil(N/128) under AXI backpressure
-     - ``postcorr_throughput``, ``postcorr_throughput_1023``
+   * - gap-free capture at P >= 2 K ceil(N/128) under AXI backpressure
+     - ``postcorr_throughput``, ``postcorr_throughput_1023``, ``postcorr_joint_*``
      - ``top_limit_*``
      - make test
-   * - m-sequences against scipy, the two 15-chip sequences of the reference thesis
-     - ``codegen`` (``test_msequences_against_scipy``, ``test_reference_thesis_sequences``)
-     -
+   * - codes of 15 to 255 chips and 8 to 256 periods, and one 1023-chip case
+     - ``postcorr_joint_1023``, ``accumulator_long_codes``
+     - ``top_code_1023``, ``top_limit_1023``, the other capture tests
      - make test
-   * - code memory, binary and ternary codes, four slots
-     - ``codegen``
-     - ``top_raw_gold_memory``, ``top_four_codes_floor``
-     - make test
-   * - exact m-sequence floor removal
-     - ``postcorr_floor``
-     - ``top_single_path_floor``, ``top_four_codes_floor``
-     - make test
-   * - record ring, in-order publication, overrun flagged, no torn record
-     - ``readout``, the ``readout_publication`` proof
+   * - 128-bit AXI4 master, headed records in a descriptor ring, in-order publication,
+       overrun flagged, no torn record
+     - ``readout``, ``readout_publication.sby`` (slot rules bounded to 36 cycles)
      - ``top_ring_full``, ``top_payload_bus_errors``, ``top_header_*``,
        ``top_readout_stall_drops``
      - make test, make formal
-   * - shadowed registers taking effect at capture boundaries, commit checks (tracking mode
-       included)
+   * - AXI4-Lite registers with shadow copies taking effect at capture boundaries, commit
+       checks (tracking mode included)
      - ``control_registers``
      - ``top_back_end_change``, ``top_run_level_change``, ``top_commit_checks``,
        ``top_tracking_commit_checks``, ``top_ctrl_bit_priorities``
      - make test
-   * - sequencer runs: single, counted, continuous, stop, abort
+   * - capture sequencer: single, counted and continuous runs, stop and abort
      - ``control_sequencer``
      - ``top_counted_and_stop``, ``top_abort_*``
      - make test
@@ -557,19 +605,58 @@ the proofs and ``make study`` the first-path, Farrow, acquisition, tracking and 
        ``control_registers`` (``time_counter_wrap``, ``read_pairs_across_update``)
      - none
      - make test
-   * - DC loop, power and clip statistics
-     - ``ingress``
-     - clip counts in every record, at full scale in ``top_full_scale_65536``. The
-       statistics registers are not checked at the top level yet
-     - make test
-   * - each reset alone in mid-traffic, an access in the first cycle after it
-     - the units' ``reset_in_traffic`` tests
-     - ``top_reset_*``
-     - make test
    * - register reset values and access rules
      - ``control_registers``
      - ``top_register_*``, ``top_interrupt_w1c``
      - make test
+   * - the reset alone in mid-traffic, and an access in the first cycle after it ends
+     - the units' reset tests (such as ``accumulator_reset_in_traffic``, ``readout``
+       (``reset_mid_burst``), ``compressor`` (``reset_in_mid_traffic``))
+     - ``top_reset_accumulation``, ``top_reset_correlation``, ``top_reset_bursts``
+     - make test
+   * - tests from a random initial state, with assertions on
+     - every entry of ``make test`` under Verilator
+     - every entry of ``make test`` under Verilator
+     - ``python3 dv/run_tests.py --sim verilator --seed S``, make coverage
+   * - lint with Verilator -Wall and slang on each shipped build, every waiver with a reason
+     - ``rtl/lint/rtl.vlt``, ``rtl/lint/sim.vlt``
+     -
+     - make lint
+   * - whole design read by synthesis with no latch, loop, undriven or multiply driven net
+     -
+     -
+     - make elab
+   * - 90% of lines and branches, and the cover points
+     - every entry of ``make test`` under Verilator (see Line and branch coverage)
+     - the cover points of ``dv/top/top_coverage.py``
+     - make coverage
+   * - proofs of ownership, of the elastic buffer and of publication order
+     - ``accumulator_ownership.sby``, ``resampler_elastic.sby``, ``readout_publication.sby``,
+       ``tbs_fifo.sby`` (see Formal proofs)
+     -
+     - make formal
+   * - one-line RTL faults caught by a named test
+     - ``dv/mutants/mutants.tsv`` (see Mutation testing)
+     -
+     - make mutants
+   * - full-size synthesis and timing at 360 MHz
+     -
+     -
+     - make synth. The clock is missed before placement (README, Known issues)
+   * - layout with every net routed, no DRC violation and no negative slack at both corners
+     -
+     -
+     - make pnr, unit by unit. The whole block has not been laid out (README, Known issues)
+   * - routed netlists equal to the RTL
+     -
+     -
+     - make pnr (equivalence of each unit). Not proven for the compressor, the
+       post-correlator and the first-path estimator (README, Known issues)
+   * - netlist passes one top-level test and leaves reset from X with every control output
+       known
+     -
+     - ``gate_bring_up``, ``gate_reset_from_unknown`` (``dv/tests/gate``)
+     - make gate. ``gate_bring_up`` last passed on an earlier netlist (README, Known issues)
 
 Use cases
 ---------
@@ -582,25 +669,26 @@ Use cases
      - unit tests and studies
      - top-level tests
      - run
-   * - 1, long coherent average under drift
+   * - 1, long coherent average under drift (error energy, peak loss, processing gain)
      - the Farrow error study, the tracking study, ``tracking_*``
      - ``top_drift_plus``, ``top_drift_minus``, ``top_processing_gain``,
        ``top_processing_gain_minus``
      - make study, make test
-   * - 2, exact capture with a shared reference
-     -
-     - ``top_raw_*``, ``top_float_formats``, ``top_single_path_floor``,
-       ``top_full_scale_65536``
+   * - 2, exact capture with a shared reference (raw bit-exact, floats bit for bit, single
+       path with every other tap zero, full scale for 65,536 periods)
+     - ``compressor``, ``postcorr_floor``
+     - ``top_raw_*``, ``top_bring_up``, ``top_float_formats``, ``top_float_sweep``,
+       ``top_single_path_floor``, ``top_full_scale_65536``
      - make test, make test-long
-   * - 3, ranging
-     - the first-path study, ``firstpath`` (``test_ranging``)
+   * - 3, ranging over 200 two-path channels, with misses printed
+     - the first-path study, ``firstpath`` (``test_ranging``, the 200 channels)
      - ``top_ranging_two_paths`` (20 channels, TOA bit-exact against the model)
      - make study, make test
-   * - 4, several transmitters
-     -
+   * - 4, two degree-7 Gold codes from separate transmitters
+     - ``codegen`` (``test_gold_degree7``)
      - ``top_two_transmitters``
      - make test
-   * - 5, cold acquisition
+   * - 5, cold acquisition (no false lock in 200 noise-only trials, 98% lock at -5 dB)
      - the acquisition and lock studies, ``acquisition_*``
      - ``top_acquisition_cold`` (20 trials), ``top_acquisition_full`` (400 trials),
        ``top_acquisition_sequencer``, ``top_lock_short_code`` (N = 15 at -5 dB, the lock study's
@@ -619,7 +707,7 @@ Corner cases and invariants
      - top-level tests
      - run
    * - slip exactly at a period boundary
-     - ``resampler_slips`` (``test_slips_every_bin``), the ``resampler_elastic`` proof
+     - ``resampler_slips`` (``test_slips_every_bin``), ``resampler_elastic.sby``
      - ``top_tracking_slips`` (slips in a long capture at -40 ppm)
      - make test, make formal, make test-long
    * - carrier offset near 1/(2T) for the longest code
@@ -638,137 +726,30 @@ Corner cases and invariants
        ``top_period_change_31``, ``top_period_change_15``
      - make test
    * - readout stalled while the next buffer completes
-     -
+     - ``accumulator_drop_when_busy``
      - ``top_readout_stall_drops``, ``top_ring_init_refused``, ``top_tracking_readout_stall``
      - make test
    * - integer path exact up to compression
      - ``postcorr_*``, ``accumulator_*``
      - every raw record
      - make test
-   * - each buffer owned by one of accumulation, correlation or readout
-     - the ``accumulator_ownership`` proof and checker, ``accumulator_handover_race``
+   * - each buffer owned by exactly one of accumulation, correlation or readout
+     - ``accumulator_ownership.sby``, the accumulator checker, ``accumulator_handover_race``
      - the limit tests, with the checker bound
      - make formal, make test
-   * - every resampled chip accumulated once, except recorded slips
-     - the ``resampler_elastic`` proof, ``resampler_elastic``, ``resampler_slips``
-     -
-     - make formal, make test
+   * - every resampled chip accumulated exactly once, except recorded slips
+     - ``resampler_elastic.sby``, ``resampler_elastic``, ``resampler_slips``,
+       ``accumulator_gaps_and_slips``
+     - every bit-exact shared-reference record, ``top_tracking_slips`` (every slip in its
+       record)
+     - make formal, make test, make test-long
 
 Design-review findings
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 5 40 39 16
-
-   * - #
-     - unit tests, proofs and studies
-     - top-level tests
-     - run
-   * - 1
-     - ``postcorr_throughput_1023``, the ``accumulator_ownership`` proof
-     - ``top_limit_1023``, ``top_limit_255``, ``top_limit_127``
-     - make test, make formal
-   * - 2
-     - ``resampler_slips``
-     - ``top_tracking_slips``
-     - make test, make test-long
-   * - 3
-     - ``resampler_captures`` (``test_shared_reference_long``)
-     - the resampler checker in every continuous run
-     - make test
-   * - 4
-     - ``readout``, the ``readout_publication`` proof
-     - ``top_payload_bus_errors``, ``top_header_slverr``, ``top_header_decerr``
-     - make test, make formal
-   * - 5
-     - ``resampler_slips`` (``test_slips_every_bin``), the ``resampler_elastic`` proof
-     -
-     - make test, make formal
-   * - 6
-     - ``control_sequencer`` (``eight_contexts``)
-     - ``top_limit_15``
-     - make test
-   * - 7
-     - ``readout`` (``sustained_rate``, ``sustained_rate_window``, ``header_bursts_at_rate``)
-     - ``top_limit_127``, ``top_limit_15``, ``top_limit_15_long``, ``top_limit_15_four_codes``
-     - make test
-   * - 8
-     - ``postcorr_throughput``, ``codegen`` (``test_correlator_engines_take_three``),
-       ``codegen_bandwidth``
-     - ``top_limit_31_two_codes``, ``top_limit_31_four_codes``, ``top_limit_15_memory``,
-       ``top_limit_31_memory``, ``top_limit_127_memory``, ``top_limit_1024_memory``
-     - make test
-   * - 9
-     - ``compressor`` (``directed_carry_boundaries``, ``random_floats_bit_exact``)
-     - ``top_float_formats``
-     - make test
-   * - 10
-     - the tracking study
-     - ``top_processing_gain``, ``top_processing_gain_minus``
-     - make study, make test
-   * - 11
-     - the first-path study, ``firstpath`` (``test_ranging``)
-     -
-     - make study, make test
-   * - 12
-     - ``firstpath`` (``test_single_paths``)
-     -
-     - make test
-   * - 13
-     - the Farrow error study, the tracking study
-     - ``top_drift_plus``, ``top_drift_minus``
-     - make study, make test
-   * - 14
-     - ``control_sequencer`` (``restart_on_commit``)
-     - ``top_back_end_change``, ``top_run_level_change`` (a change of N within shared-
-       reference mode), ``top_tracking_mode_change`` (tracking to shared reference)
-     - make test
-   * - 15
-     - ``derotator`` (``test_full_scale_offset_clamps``)
-     - ``top_full_scale_65536``
-     - make test, make test-long
-   * - 16
-     - ``ingress`` (``test_dc_loop_tracking``)
-     -
-     - make test
-   * - 17
-     - ``derotator`` (``test_tracking_mode_corrections``), ``ingress``
-       (``test_clip_rule_cases``)
-     -
-     - make test
-   * - 18
-     - ``control_sequencer`` (``single_after_abort``)
-     - ``top_abort_accumulation``, ``top_abort_correlation``
-     - make test
-   * - 19
-     - ``readout`` (``payload_errors_two_in_flight``)
-     - ``top_payload_bus_errors``, with the original header answered late and out of order
-     - make test
-   * - 20
-     - ``resampler_elastic`` (``test_elastic_whole_capture_slipped``)
-     -
-     - make test
-   * - 35
-     - ``readout`` (``period_change_in_run``, ``answers_late_beyond_sixteen``)
-     -
-     - make test
-   * - 36
-     - ``readout`` (``halt_gives_up_waiting``)
-     -
-     - make test
-   * - 37
-     - ``readout`` (``reset_mid_burst``, with the checker)
-     - ``top_ring_init_refused``
-     - make test
-   * - 38
-     - ``readout`` (``random_backpressure``, ``ring_full_discards``, with the checker)
-     -
-     - make test
-   * - 39
-     - ``readout`` (``wait_store_overflow``, ``wait_store_overflow_four_codes``)
-     -
-     - make test
+The Design review document gives every finding with the entries, proofs and studies that
+cover it, in the same terms as the tables above. Findings 24 and 47 are rules for
+software's settings and have no test.
 
 Formal proofs
 -------------
