@@ -113,12 +113,12 @@ clip count.
 Clip counting
 ~~~~~~~~~~~~~
 
-A beat's clips count in the capture that owns the beat's first chip, or in the open capture
-for a beat that makes no chip. A rail value counts as clipped once at the ingress when it is -128 or +127 at the
-converter or the ingress clamp changes it, once more when the derotator's clamp changes it,
-and once more for each resampler output whose clamp changes it. The counts of every stage add into the capture's clip count in its record.
-``CLIP_TOTAL`` is free-running and counts the converter and ingress clips of every valid
-sample since reset, inside captures or not.
+A beat's clips count in the capture that owns the beat's first chip, or in the open capture for
+a beat that makes no chip. A rail value counts as clipped once at the ingress when it is -128 or
++127 at the converter or the ingress clamp changes it, once more when the derotator's clamp
+changes it, and once more for each resampler output whose clamp changes it. The counts of every
+stage add into the capture's clip count in its record. ``CLIP_TOTAL`` is free-running and counts
+the converter and ingress clips of every valid sample since reset, inside captures or not.
 
 Carrier NCO and derotator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -390,13 +390,14 @@ update, so U must keep that well under an eighth of a turn (8192). A prompt sum 
 gives the CORDIC angle 18,182 (the sum of the A[i]), which the PLL and FLL take as an error.
 
 Pull-in runs in stages. With ``TRACK_CONTROL.FLL`` set the FLL runs first, once per period,
-until ``|df|`` has stayed at or below ``LOCK_THRESHOLD.CARRIER`` for 4 consecutive periods.
-The PLL and DLL then run, once per update, and the first update block starts with the first
-period after the FLL stage ends (or with the first period when the FLL is off). Carrier lock is set after 4 consecutive updates
-with ``|dp| <= LOCK_THRESHOLD.CARRIER`` and cleared after 4 consecutive updates above it. Code
-lock is set after 4 consecutive updates with ``|dd| <= LOCK_THRESHOLD.CODE`` and cleared
-likewise. The run moves from PULL_IN to RUN when both are set. The PLL and DLL keep running
-through every capture, and the FLL does not run again in the run.
+until ``|df|`` has stayed at or below ``LOCK_THRESHOLD.CARRIER`` for 4 consecutive periods. The
+PLL and DLL then run, once per update, and the first update block starts with the first period
+after the FLL stage ends (or with the first period when the FLL is off). Carrier lock is set
+after 4 consecutive updates with ``|dp| <= LOCK_THRESHOLD.CARRIER`` and cleared after 4
+consecutive updates above it. Code lock is set after 4 consecutive updates with
+``|dd| <= LOCK_THRESHOLD.CODE`` and cleared likewise. The run moves from PULL_IN to RUN when
+both are set. The PLL and DLL keep running through every capture, and the FLL does not run again
+in the run.
 
 The prompt power of every period, ``Re(P1)^2 + Im(P1)^2``, goes to acquisition for its loss
 count from the first period on. A run start clears F, R, the finger sums and the lock flags, and
@@ -553,8 +554,8 @@ A code is answered as not computed (TOA word 0, flag 6 set in the header) in thr
 * a path amplitude, after normalization, falls outside the 18-bit signed range,
 * it finds no room in the estimator.
 
-The estimator holds the taps of up to four codes in snapshots and answers codes in code order.
-A code is refused for want of room exactly when, as its first tap pair leaves the estimator's
+The estimator holds the taps of up to four codes in snapshots and answers codes in code order. A
+code is refused for want of room exactly when, as its first tap pair leaves the estimator's
 8-stage intake (8 cycles after the port), no snapshot is free or at least two snapshots are held
 by codes of earlier captures. A snapshot is held from its code's first tap until the search back
 has read it, which comes before the code's answer leaves, and a refused code holds none. The
@@ -563,30 +564,31 @@ codes of the current capture are those that arrived since the last tap pair with
 the answers of at least two codes of earlier captures, or of four codes in all, not yet left,
 while a code that finds fewer answers outstanding is always given room. The later codes of a
 capture can wait behind the earlier ones of the same capture, while codes of other captures keep
-the estimator to two codes as before. For example, a capture of K = 4 at N = 15 whose first tap
+the estimator to two codes. For example, a capture of K = 4 at N = 15 whose first tap
 finds no earlier answer outstanding has all four codes answered, although they leave the
 correlator only eight cycles apart. Locating both paths of a two-path code takes at least 130
-micro-ops on the estimator's one multiplier array, which issues one a cycle, and a lone
-two-path code with a 64-chip window and its noise mean 64 cycles late is answered at most 555
-cycles after its last tap for N up to 17, 501 cycles up to N = 23 and 447 cycles from N = 24. Every code is
-answered at the gap-free limit for N of 129 and more, and back to back at the correlator's
-rate for N of 200 and more, both with an unstalled tap stream. A holding-bank stall that
-brings the codes of two captures closer together can leave a code without room under the rule
-above. Below N = 129 the gap-free limit leaves N cycles a code, fewer than a two-path code
-needs, so some codes are refused there. A refused code is never given a wrong TOA. When
-captures come one trigger at a time, the estimator is idle when each arrives, so every code of every capture is answered whatever K, P and N are.
+micro-ops on the estimator's one multiplier array, which issues one a cycle, and a lone two-path
+code with a 64-chip window and its noise mean 64 cycles late is answered at most 555 cycles
+after its last tap for N up to 17, 501 cycles up to N = 23 and 447 cycles from N = 24. Every
+code is answered at the gap-free limit for N of 129 and more, and back to back at the
+correlator's rate for N of 200 and more, both with an unstalled tap stream. A holding-bank stall
+that brings the codes of two captures closer together can leave a code without room under the
+rule above. Below N = 129 the gap-free limit leaves N cycles a code, fewer than a two-path code
+needs, so some codes are refused there. A refused code is never given a wrong TOA. When captures
+come one trigger at a time, the estimator is idle when each arrives, so every code of every
+capture is answered whatever K, P and N are.
 
-A computed code of a one-code capture is answered at most 1,200 cycles after its last tap,
-which happens when it arrives while another code of an earlier capture is a two-path code still
-in the estimator. The older code has the array and the search back first, so the bound is the
-64-cycle noise wait plus two lone latencies (64 + 2 x 555 = 1,174 cycles). A later code of
-a capture can also wait for the earlier codes of its own capture. No bound is given for that
-case, but a capture of K codes at the gap-free limit lasts K times as long, so fewer records wait behind it. Because answers leave in code order,
-the answers of later codes wait as well. The readout keeps the headers of records that wait
-for answers apart from their payload (see Records and the ring), so a late answer delays only
-the publication of records and never holds the correlator. The readout also gives a code up
-when too many records wait (see Waiting for first-path answers), and it then carries flag 6
-and TOA word 0 like a refused code.
+A computed code of a one-code capture is answered at most 1,200 cycles after its last tap, which
+happens when it arrives while another code of an earlier capture is a two-path code still in the
+estimator. The older code has the array and the search back first, so the bound is the 64-cycle
+noise wait plus two lone latencies (64 + 2 x 555 = 1,174 cycles). A later code of a capture can
+also wait for the earlier codes of its own capture. No bound is given for that case, but a
+capture of K codes at the gap-free limit lasts K times as long, so fewer records wait behind it.
+Because answers leave in code order, the answers of later codes wait as well. The readout keeps
+the headers of records that wait for answers apart from their payload (see Records and the
+ring), so a late answer delays only the publication of records and never holds the correlator.
+The readout also gives a code up when too many records wait (see Waiting for first-path
+answers), and it then carries flag 6 and TOA word 0 like a refused code.
 
 A code with no path over the threshold before its strongest one gets the strongest path's
 TOA. A header-only stub carries flag 6, since it holds no TOA.
@@ -730,14 +732,14 @@ of a capture waits while all 128 are held. Answers are matched to captures by or
 code in capture and code order, and never by tag.
 
 When 120 or more captures are held and the oldest of them has had its last payload beat but
-still misses answers, that capture is given up. Its codes that have no answer yet are reported as not computed
-(TOA word 0, flag 6 set), its codes answered before keep their TOA, and its record goes on to
-its header and publication in turn. The answers of the given-up codes, which still come later,
-are dropped, and they change nothing whatever tag they carry by then. For example, if the
-estimator holds the answer of capture 0 while captures 1 to 159 arrive one every 15 cycles,
-the first beat of capture 119 makes 120 held and capture 0 is given up, capture 120 gives up
-capture 1, and so on. Captures 0 to 40 are published with flag 6, and captures 41 to 159 with
-their answers once the held answer comes.
+still misses answers, that capture is given up. Its codes that have no answer yet are reported
+as not computed (TOA word 0, flag 6 set), its codes answered before keep their TOA, and its
+record goes on to its header and publication in turn. The answers of the given-up codes, which
+still come later, are dropped, and they change nothing whatever tag they carry by then. For
+example, if the estimator holds the answer of capture 0 while captures 1 to 159 arrive one every
+15 cycles, the first beat of capture 119 makes 120 held and capture 0 is given up, capture 120
+gives up capture 1, and so on. Captures 0 to 40 are published with flag 6, and captures 41 to
+159 with their answers once the held answer comes.
 
 A capture is held for at most about 1,220 cycles when the estimator keeps up with its own
 limits (8 cycles of correlation at N = 15, the 1,200 cycles of the latest answer, and the
@@ -882,21 +884,20 @@ already correlating still produce their records, and the sequencer goes to IDLE.
 Configuration and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Configuration registers are shadowed. Software writes the shadow set, then
-``CTRL.COMMIT``, which checks it and copies it into the committed set in one cycle. A
-capture start loads the committed set atomically into a new capture context, so a capture
-never sees half a configuration. A commit that fails its checks is refused whole: the
-committed set is unchanged and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_ERROR`` are
-set. The checks are 15 <= N <= 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots
-0..K-1 defined with LFSR degrees 4..10, and a ring stride in force (the one loaded by the
-last RING_INIT) of at least the record size. In tracking mode the commit also requires
-``TIMING_STEP`` = 2.0 exactly (``TIMING_STEP_HI`` = 2 and ``TIMING_STEP_LO`` = 0) and
-``BIN_OFFSET`` < N, because the acquired alignment counts two samples a chip and the tracked
-path must sit on a bin of the code. Shared-reference mode checks neither. A RING_INIT whose new stride is below the
-committed record size is refused with SLVERR. Before the first accepted commit the committed
-record size counts as zero. A write with both COMMIT and RING_INIT checks the commit against
-the new stride and the RING_INIT against the newly committed record, so both can change in
-one write.
+Configuration registers are shadowed. Software writes the shadow set, then ``CTRL.COMMIT``,
+which checks it and copies it into the committed set in one cycle. A capture start loads the
+committed set atomically into a new capture context, so a capture never sees half a
+configuration. A commit that fails its checks is refused whole: the committed set is unchanged
+and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_ERROR`` are set. The checks are 15 <= N <=
+1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots 0..K-1 defined with LFSR degrees
+4..10, and a ring stride in force (the one loaded by the last RING_INIT) of at least the record
+size. In tracking mode the commit also requires ``TIMING_STEP`` = 2.0 exactly
+(``TIMING_STEP_HI`` = 2 and ``TIMING_STEP_LO`` = 0) and ``BIN_OFFSET`` < N, because the acquired
+alignment counts two samples a chip and the tracked path must sit on a bin of the code.
+Shared-reference mode checks neither. A RING_INIT whose new stride is below the committed record
+size is refused with SLVERR. Before the first accepted commit the committed record size counts
+as zero. A write with both COMMIT and RING_INIT checks the commit against the new stride and the
+RING_INIT against the newly committed record, so both can change in one write.
 
 Registers marked C below are capture-level: a committed change takes effect at the next
 capture start with no gap. Registers marked R are run-level: a committed change ends the
@@ -999,8 +1000,9 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
      - RO
      - 0
      - 0 READY, 1 COMMIT_PENDING, 2 COMMIT_ERROR, 3 ARMED, 4 RING_HALTED, 5 READOUT_BUSY,
-       6 CODE_LOCK (acquisition's code lock), 7 CARRIER_LOCK (the loops' carrier lock), 8 CORRELATING, [14:12] state (0 CLEAR, 1 IDLE,
-       2 PENDING, 3 ACQUIRE, 4 PULL_IN, 5 RUN, 6 STOPPING, 7 RESTART)
+       6 CODE_LOCK (acquisition's code lock), 7 CARRIER_LOCK (the loops' carrier lock),
+       8 CORRELATING, [14:12] state (0 CLEAR, 1 IDLE, 2 PENDING, 3 ACQUIRE, 4 PULL_IN, 5 RUN,
+       6 STOPPING, 7 RESTART)
    * - 0x010
      - IRQ_STATUS
      - W1C
