@@ -2,17 +2,17 @@ First-path study
 ================
 
 The model's transmit pulse is a raised cosine at 720 Mchip/s with a roll-off of 0.25,
-truncated to +/-8 chips. This study chose that roll-off, fixed the first-path algorithm that
-the estimator will implement, and measured both against the ranging target of the
-requirements (95% of TOA estimates within 1/16 chip on two-path channels, the first path
-20 dB above the noise floor). It also designed the Farrow coefficient table for the same
-pulse. ``make study`` runs both measurements (``dv/study/firstpath_study.py`` and
-``dv/study/farrow_error.py``) on fixed seeds in about a minute.
+truncated to +/-8 chips. This study picks that roll-off and the first-path algorithm that the
+estimator implements, and measures both against the ranging target of the requirements (95%
+of TOA estimates within 1/16 chip on two-path channels, the first path 20 dB above the noise
+floor). It also designs the Farrow coefficient table for the same pulse. ``make study`` runs
+both measurements (``dv/study/firstpath_study.py`` and ``dv/study/farrow_error.py``) on fixed
+seeds in about a minute.
 
-The result in one line: roll-off 0.25 gives 94.7% within 1/16 chip, which misses the 95%
-target by a small margin, and a two-path least-squares fit started at the true delays does
-only 0.2% better. At 20 dB with independent noise on every half-chip tap the target sits
-at the estimation limit, so no choice of algorithm will meet it with margin.
+Roll-off 0.25 gives 94.7% within 1/16 chip, just short of the 95% target, and a two-path
+least-squares fit started at the true delays does only 0.2% better. At 20 dB with independent
+noise on every half-chip tap the target sits at the estimation limit, so no choice of
+algorithm will meet it with margin.
 
 Channel and noise
 -----------------
@@ -257,9 +257,9 @@ Hardware cost
 -------------
 
 The estimator runs the algorithm on one array of 35 lanes, each a 38 x 19-bit product made of
-two multipliers, that takes one micro-op a cycle. A micro-op is one of: 17 phase-referenced
-taps, two slope or correlation sums of the delay search, one rail of an amplitude, or one rail
-of a removal. A location takes 11 micro-ops (one for the phase-referenced taps, eight for the
+two multipliers, that takes one micro-op a cycle. A micro-op forms 17 phase-referenced taps,
+two slope or correlation sums of the delay search, one rail of an amplitude or one rail of a
+removal. A location takes 11 micro-ops (one for the phase-referenced taps, eight for the
 bisection and two for the amplitude) and each removal two more. A code with an earlier path
 takes ten locations and ten removals, 130 micro-ops, and a code without one takes 13. Two
 engine contexts share the array, and four snapshots hold the taps around each code's peak.
@@ -273,8 +273,8 @@ codes. At N = 15 the limit leaves 15 cycles a code, so answering every code woul
 the array and the algorithm, and codes that find no room are answered as not computed.
 
 Answers leave in code order, so a slow answer also holds up the answers behind it. The unit
-bench measured the answer latency from a code's last tap
-with the noise mean 64 cycles late, the longest search back (64 chips) and two-path codes whose
+bench (entry ``firstpath_latency``) measures the answer latency from a code's last tap with the
+noise mean 64 cycles late, the longest search back (64 chips) and two-path codes whose
 earlier path is found, once with each code alone and once with codes arriving while the other
 snapshot is busy:
 
@@ -285,38 +285,39 @@ snapshot is busy:
      - alone
      - behind another code
    * - 15
-     - 551
+     - 555
      - 1,061
    * - 20
-     - 493
-     - 892
+     - 501
+     - 894
    * - 31
-     - 439
-     - 789
-   * - 63
-     - 439
-     - 734
-   * - 127
-     - 439
-     - 666
-   * - 255
-     - 439
      - 447
+     - 781
+   * - 63
+     - 447
+     - 742
+   * - 127
+     - 447
+     - 674
+   * - 255
+     - 447
+     - 455
 
 The older code has the array and the scan first, so a code behind another waits at most for
 the other code's noise mean and work and then its own work. Twice the worst lone latency plus
-the 64-cycle noise wait bounds that at 64 + 2 x 551 = 1,166 cycles, and we budget 1,200. The
+the 64-cycle noise wait bounds that at 64 + 2 x 555 = 1,174 cycles, and we budget 1,200. The
 readout keeps the headers that wait for answers apart from the records on the bus, so a slow
 answer costs no capture, and the estimator refuses a code only when two codes of earlier
 captures, or four codes in all, are held as the code's first tap arrives. A capture that finds
 the estimator idle has every code answered, whatever K, P and N are. The bound above is for a
 code behind one code of another capture. A later code of a capture can also wait for the
 earlier codes of its own capture, and we give no bound for that. Captures of four two-path
-codes, each alone, were answered at most 767 cycles after a code's taps in the unit bench
-(N = 15 to 255).
+codes, each alone, are answered at most 767 cycles after a code's taps in the unit bench
+(entry ``firstpath_lone_captures``, N = 15 to 255).
 
-The unit tests measured the outcome at the limit with K = 1 to 4 (30 codes of each length,
-random one- and two-path channels), with P = 2K x ceil(N/128):
+The entries ``firstpath_limit_short`` (N = 15, 31 and 127) and ``firstpath_limit`` (N = 129
+and 255) measure the outcome at the limit with K = 1 to 4 (30 codes of each length, random
+one- and two-path channels), with P = 2K x ceil(N/128):
 
 .. list-table:: Codes at the gap-free limit
    :header-rows: 1
@@ -328,15 +329,15 @@ random one- and two-path channels), with P = 2K x ceil(N/128):
    * - 15
      - 15
      - 10 of 30
-     - 103
+     - 141
    * - 31
      - 31
-     - 13 of 30
-     - 421
+     - 12 of 30
+     - 752
    * - 127
      - 127
-     - 24 of 30
-     - 615
+     - 26 of 30
+     - 699
    * - 129
      - 258
      - 30 of 30
@@ -390,7 +391,7 @@ at n + mu.
    * - total (exact arithmetic on the rounded input)
      - -54.8
 
-The integer figure is the filter's: it contains the table's error and the rounding of
+The integer figure is the filter's own, which contains the table's error and the rounding of
 every output to a chip sample. It meets the -55 dB target at every mu. At this level the
 output rounding alone is -58.8 dB, so a smaller signal will show a larger figure. The total
 also contains the converter-side rounding of the input (-58.8 dB at mu = 0), which the error
