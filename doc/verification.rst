@@ -512,7 +512,7 @@ parentheses.
      - make test
    * - 1024-entry code memory in two banks, binary and ternary codes, four code slots
      - ``codegen`` (``test_memory_codes``, ``test_write_meets_stream``), ``codegen_bandwidth``,
-       ``codegen_contention`` (fails as a known issue)
+       ``codegen_contention``
      - ``top_raw_gold_memory``, ``top_four_codes_floor``, ``top_code_1024``,
        ``top_limit_*_memory``, ``top_code_memory_*``
      - make test
