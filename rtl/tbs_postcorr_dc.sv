@@ -35,52 +35,52 @@ module tbs_postcorr_dc
 
   // On-time sum
   tbs_postcorr_mac u_ontime_i (
-      .clk       (clk),
-      .enable    (enable),
-      .restart   (restart),
-      .chip_even (CHIP_PLUS),
-      .chip_odd  (CHIP_PLUS),
-      .value_even(lanes_dc_ontime[0].i),
-      .value_odd (lanes_dc_ontime[1].i),
-      .sum       (ontime_sum.i),
-      .carry     (ontime_carry.i)
+      .clk           (clk),
+      .enable        (enable),
+      .restart       (restart),
+      .chip_even_next(CHIP_PLUS),
+      .chip_odd_next (CHIP_PLUS),
+      .value_even    (lanes_dc_ontime[0].i),
+      .value_odd     (lanes_dc_ontime[1].i),
+      .sum           (ontime_sum.i),
+      .carry         (ontime_carry.i)
   );
 
   tbs_postcorr_mac u_ontime_q (
-      .clk       (clk),
-      .enable    (enable),
-      .restart   (restart),
-      .chip_even (CHIP_PLUS),
-      .chip_odd  (CHIP_PLUS),
-      .value_even(lanes_dc_ontime[0].q),
-      .value_odd (lanes_dc_ontime[1].q),
-      .sum       (ontime_sum.q),
-      .carry     (ontime_carry.q)
+      .clk           (clk),
+      .enable        (enable),
+      .restart       (restart),
+      .chip_even_next(CHIP_PLUS),
+      .chip_odd_next (CHIP_PLUS),
+      .value_even    (lanes_dc_ontime[0].q),
+      .value_odd     (lanes_dc_ontime[1].q),
+      .sum           (ontime_sum.q),
+      .carry         (ontime_carry.q)
   );
 
   // Mid-chip sum
   tbs_postcorr_mac u_midchip_i (
-      .clk       (clk),
-      .enable    (enable),
-      .restart   (restart),
-      .chip_even (CHIP_PLUS),
-      .chip_odd  (CHIP_PLUS),
-      .value_even(lanes_dc_midchip[0].i),
-      .value_odd (lanes_dc_midchip[1].i),
-      .sum       (midchip_sum.i),
-      .carry     (midchip_carry.i)
+      .clk           (clk),
+      .enable        (enable),
+      .restart       (restart),
+      .chip_even_next(CHIP_PLUS),
+      .chip_odd_next (CHIP_PLUS),
+      .value_even    (lanes_dc_midchip[0].i),
+      .value_odd     (lanes_dc_midchip[1].i),
+      .sum           (midchip_sum.i),
+      .carry         (midchip_carry.i)
   );
 
   tbs_postcorr_mac u_midchip_q (
-      .clk       (clk),
-      .enable    (enable),
-      .restart   (restart),
-      .chip_even (CHIP_PLUS),
-      .chip_odd  (CHIP_PLUS),
-      .value_even(lanes_dc_midchip[0].q),
-      .value_odd (lanes_dc_midchip[1].q),
-      .sum       (midchip_sum.q),
-      .carry     (midchip_carry.q)
+      .clk           (clk),
+      .enable        (enable),
+      .restart       (restart),
+      .chip_even_next(CHIP_PLUS),
+      .chip_odd_next (CHIP_PLUS),
+      .value_even    (lanes_dc_midchip[0].q),
+      .value_odd     (lanes_dc_midchip[1].q),
+      .sum           (midchip_sum.q),
+      .carry         (midchip_carry.q)
   );
 
   // Copy for the capture's floor removal

@@ -11,18 +11,18 @@ module tbs_postcorr_holding
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              lanes_holding_capture,
-    input  pass_desc_t        lanes_holding_desc,
-    input  hold_entry_t [1:0] lanes_holding_head,
-    output logic              holding_lanes_shift_next,
-    input  tap_t              dc_holding_ontime,
-    input  tap_t              dc_holding_midchip,
-    output logic              postcorr_compressor_valid,
-    input  logic              compressor_postcorr_ready,
-    output tap_pair_t         postcorr_compressor_taps,
-    output logic              holding_sequencer_tap_fire
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             lanes_holding_capture,
+    input  pass_desc_t                       lanes_holding_desc,
+    input  hold_entry_t [               1:0] lanes_holding_head,
+    output logic        [CONTROL_COPIES-1:0] holding_lanes_shift_next,
+    input  tap_t                             dc_holding_ontime,
+    input  tap_t                             dc_holding_midchip,
+    output logic                             postcorr_compressor_valid,
+    input  logic                             compressor_postcorr_ready,
+    output tap_pair_t                        postcorr_compressor_taps,
+    output logic                             holding_sequencer_tap_fire
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -111,7 +111,17 @@ module tbs_postcorr_holding
   // stage counts as queued too
   assign queue_count_next = queue_count + QUEUE_COUNT_W'(push_valid_q) + QUEUE_COUNT_W'(pop)
       - QUEUE_COUNT_W'(holding_sequencer_tap_fire);
-  assign pop_next = (remaining_next != '0) && (queue_count_next < QUEUE_COUNT_W'(OUT_DEPTH));
+  // Each lane registers the pop for itself, so one net would reach 129 register pins. Every
+  // eight lanes and pop_q get a copy of the pop with gates of its own instead.
+  (* dont_touch *)
+  logic [CONTROL_COPIES:0] pop_copy;
+
+  for (genvar copy = 0; copy <= CONTROL_COPIES; copy++) begin : g_pop_copy
+    assign pop_copy[copy] = (remaining_next != '0)
+        && (queue_count_next < QUEUE_COUNT_W'(OUT_DEPTH));
+  end
+
+  assign pop_next = pop_copy[CONTROL_COPIES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,6 +194,6 @@ module tbs_postcorr_holding
   );
 
   assign holding_sequencer_tap_fire = postcorr_compressor_valid && compressor_postcorr_ready;
-  assign holding_lanes_shift_next   = pop_next;
+  assign holding_lanes_shift_next   = pop_copy[CONTROL_COPIES-1:0];
 
 endmodule

@@ -3,7 +3,8 @@
 // The lane builds the on-time and mid-chip complex sums of one tap. At the end of a pass they
 // are copied into the lane's own holding register, which then shifts down the lane array by two
 // lanes a cycle while the next pass accumulates. The lane registers its own enable, restart,
-// capture and shift one cycle ahead, so each of these drives only the lane's 144 sum bits.
+// capture and shift one cycle ahead, so each of these drives only the lane's 144 sum bits. Its
+// two window chips come a cycle ahead as well, and every sum keeps a decoded copy of them.
 module tbs_postcorr_lane
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -12,8 +13,8 @@ module tbs_postcorr_lane
     input  logic              rst_n,
     input  logic              enable_next,
     input  logic              restart_next,
-    input  code_chip_e        chip_even,
-    input  code_chip_e        chip_odd,
+    input  code_chip_e        chip_even_next,
+    input  code_chip_e        chip_odd_next,
     input  bin_t        [1:0] ontime,
     input  bin_t        [1:0] midchip,
     input  logic              capture_next,
@@ -51,51 +52,51 @@ module tbs_postcorr_lane
   end
 
   tbs_postcorr_mac u_ontime_i (
-      .clk       (clk),
-      .enable    (enable_q),
-      .restart   (restart_q),
-      .chip_even (chip_even),
-      .chip_odd  (chip_odd),
-      .value_even(ontime[0].i),
-      .value_odd (ontime[1].i),
-      .sum       (ontime_sum.i),
-      .carry     (ontime_carry.i)
+      .clk           (clk),
+      .enable        (enable_q),
+      .restart       (restart_q),
+      .chip_even_next(chip_even_next),
+      .chip_odd_next (chip_odd_next),
+      .value_even    (ontime[0].i),
+      .value_odd     (ontime[1].i),
+      .sum           (ontime_sum.i),
+      .carry         (ontime_carry.i)
   );
 
   tbs_postcorr_mac u_ontime_q (
-      .clk       (clk),
-      .enable    (enable_q),
-      .restart   (restart_q),
-      .chip_even (chip_even),
-      .chip_odd  (chip_odd),
-      .value_even(ontime[0].q),
-      .value_odd (ontime[1].q),
-      .sum       (ontime_sum.q),
-      .carry     (ontime_carry.q)
+      .clk           (clk),
+      .enable        (enable_q),
+      .restart       (restart_q),
+      .chip_even_next(chip_even_next),
+      .chip_odd_next (chip_odd_next),
+      .value_even    (ontime[0].q),
+      .value_odd     (ontime[1].q),
+      .sum           (ontime_sum.q),
+      .carry         (ontime_carry.q)
   );
 
   tbs_postcorr_mac u_midchip_i (
-      .clk       (clk),
-      .enable    (enable_q),
-      .restart   (restart_q),
-      .chip_even (chip_even),
-      .chip_odd  (chip_odd),
-      .value_even(midchip[0].i),
-      .value_odd (midchip[1].i),
-      .sum       (midchip_sum.i),
-      .carry     (midchip_carry.i)
+      .clk           (clk),
+      .enable        (enable_q),
+      .restart       (restart_q),
+      .chip_even_next(chip_even_next),
+      .chip_odd_next (chip_odd_next),
+      .value_even    (midchip[0].i),
+      .value_odd     (midchip[1].i),
+      .sum           (midchip_sum.i),
+      .carry         (midchip_carry.i)
   );
 
   tbs_postcorr_mac u_midchip_q (
-      .clk       (clk),
-      .enable    (enable_q),
-      .restart   (restart_q),
-      .chip_even (chip_even),
-      .chip_odd  (chip_odd),
-      .value_even(midchip[0].q),
-      .value_odd (midchip[1].q),
-      .sum       (midchip_sum.q),
-      .carry     (midchip_carry.q)
+      .clk           (clk),
+      .enable        (enable_q),
+      .restart       (restart_q),
+      .chip_even_next(chip_even_next),
+      .chip_odd_next (chip_odd_next),
+      .value_even    (midchip[0].q),
+      .value_odd     (midchip[1].q),
+      .sum           (midchip_sum.q),
+      .carry         (midchip_carry.q)
   );
 
   // Holding register

@@ -4,44 +4,51 @@
 // root register. A registered fan-out tree then copies bins and control into eight groups of
 // sixteen lanes. The code window sits beside the lanes and holds the chips that the lanes use
 // in this cycle. It shifts under the group control, so it stays aligned with the bins, and
-// one cycle ahead of a code start it loads the handover copy of the shadow window. The sums of
+// one cycle ahead of a code start it loads the handover copy of the shadow window. The lanes
+// get the window's next content and keep their own copies of their two entries. The sums of
 // a pass move into the holding bank, one register per lane, in the cycle after its last update,
 // and the bank drains through lanes 0 and 1.
 module tbs_postcorr_lane_array
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  lane_ctrl_t               sequencer_lanes_ctrl,
-    input  bin_t        [       1:0] accumulator_postcorr_read_ontime,
-    input  bin_t        [       1:0] accumulator_postcorr_read_midchip,
-    input  code_chip_e  [WINDOW-1:0] loader_lanes_handover,
-    output lane_ctrl_t               lanes_dc_ctrl,
-    output bin_t        [       1:0] lanes_dc_ontime,
-    output bin_t        [       1:0] lanes_dc_midchip,
-    input  logic                     holding_lanes_shift_next,
-    output logic                     lanes_holding_capture,
-    output pass_desc_t               lanes_holding_desc,
-    output hold_entry_t [       1:0] lanes_holding_head
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  lane_ctrl_t                       sequencer_lanes_ctrl,
+    input  bin_t        [               1:0] accumulator_postcorr_read_ontime,
+    input  bin_t        [               1:0] accumulator_postcorr_read_midchip,
+    input  code_chip_e  [        WINDOW-1:0] loader_lanes_handover,
+    output lane_ctrl_t                       lanes_dc_ctrl,
+    output bin_t        [               1:0] lanes_dc_ontime,
+    output bin_t        [               1:0] lanes_dc_midchip,
+    input  logic        [CONTROL_COPIES-1:0] holding_lanes_shift_next,
+    output logic                             lanes_holding_capture,
+    output pass_desc_t                       lanes_holding_desc,
+    output hold_entry_t [               1:0] lanes_holding_head
 );
 
   localparam int unsigned ARRIVE = ACC_READ_LATENCY - 1;
 
-  lane_ctrl_t [ACC_READ_LATENCY-1:0]      delay_ctrl_q;
-  bin_t       [                 1:0]      arrive_ontime;
-  bin_t       [                 1:0]      arrive_midchip;
-  lane_ctrl_t                             root_ctrl_q;
-  bin_t       [                 1:0]      root_ontime_q;
-  bin_t       [                 1:0]      root_midchip_q;
-  lane_ctrl_t [          GROUPS-1:0]      group_ctrl_q;
-  bin_t       [          GROUPS-1:0][1:0] group_ontime_q;
-  bin_t       [          GROUPS-1:0][1:0] group_midchip_q;
-  logic       [          GROUPS-1:0]      group_handover_q;
-  code_chip_e [          WINDOW-1:0]      window_q;
-  code_chip_e [          WINDOW-1:0]      window_next;
-  logic                                   capture_q;
-  pass_desc_t                             capture_desc_q;
+  lane_ctrl_t  [ACC_READ_LATENCY-1:0]      delay_ctrl_q;
+  bin_t        [                 1:0]      arrive_ontime;
+  bin_t        [                 1:0]      arrive_midchip;
+  lane_ctrl_t                              root_ctrl_q;
+  bin_t        [                 1:0]      root_ontime_q;
+  bin_t        [                 1:0]      root_midchip_q;
+  lane_ctrl_t  [          GROUPS-1:0]      group_ctrl_q;
+  bin_t        [          GROUPS-1:0][1:0] group_ontime_q;
+  bin_t        [          GROUPS-1:0][1:0] group_midchip_q;
+  logic        [          GROUPS-1:0]      group_handover_q;
+  code_chip_e  [          WINDOW-1:0]      window_q;
+  code_chip_e  [          WINDOW-1:0]      window_next;
+  code_chip_e  [          WINDOW-1:0]      window_ahead;
+  logic                                    capture_q;
+  // Copies of the lane control flags, a tree of registers along the read latency. Synthesis
+  // must not join them, or a single flop drives every lane again.
+  (* keep *)lane_flags_t [     FEED_COPIES-1:0]      feed_flags_q;
+  (* keep *)lane_flags_t [  CONTROL_COPIES-1:0]      root_flags_q;
+  (* keep *)lane_flags_t [  CONTROL_COPIES-1:0]      group_flags_q;
+  pass_desc_t                              capture_desc_q;
 
   // Read latency
   always_ff @(posedge clk or negedge rst_n) begin
@@ -51,6 +58,27 @@ module tbs_postcorr_lane_array
       delay_ctrl_q[0] <= sequencer_lanes_ctrl;
       for (int stage = 1; stage < ACC_READ_LATENCY; stage++) begin
         delay_ctrl_q[stage] <= delay_ctrl_q[stage-1];
+      end
+    end
+  end
+
+  // Lane control copies
+  // Four copies sit beside the last read latency stage, sixteen beside the root register and
+  // sixteen beside the group registers, so no flop drives more than eight lane registers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_flags_q  <= '0;
+      root_flags_q  <= '0;
+      group_flags_q <= '0;
+    end else begin
+      for (int copy = 0; copy < FEED_COPIES; copy++) begin
+        feed_flags_q[copy].valid <= delay_ctrl_q[ARRIVE-1].valid;
+        feed_flags_q[copy].first <= delay_ctrl_q[ARRIVE-1].first;
+        feed_flags_q[copy].last  <= delay_ctrl_q[ARRIVE-1].last;
+      end
+      for (int copy = 0; copy < CONTROL_COPIES; copy++) begin
+        root_flags_q[copy]  <= feed_flags_q[copy*FEED_COPIES/CONTROL_COPIES];
+        group_flags_q[copy] <= root_flags_q[copy];
       end
     end
   end
@@ -145,12 +173,24 @@ module tbs_postcorr_lane_array
         window_q[entry] <= window_next[entry];
       end
     end
+
+    // Entry as it reads in the next cycle, for the lanes' copies
+    always_comb begin
+      if (group_handover_q[GROUP]) begin
+        window_ahead[entry] = loader_lanes_handover[entry];
+      end else if (group_ctrl_q[GROUP].valid) begin
+        window_ahead[entry] = window_next[entry];
+      end else begin
+        window_ahead[entry] = window_q[entry];
+      end
+    end
   end
 
   // Lanes and holding bank
   // Each lane's holding register takes the one two lanes up as the bank drains.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned GROUP = lane / GROUP_LANES;
+    localparam int unsigned COPY = lane / COPY_LANES;
     hold_entry_t hold_in;
     hold_entry_t hold_out;
 
@@ -161,18 +201,18 @@ module tbs_postcorr_lane_array
     end
 
     tbs_postcorr_lane u_lane (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .enable_next (root_ctrl_q.valid),
-        .restart_next(root_ctrl_q.first),
-        .chip_even   (window_q[lane+1]),
-        .chip_odd    (window_q[lane]),
-        .ontime      (group_ontime_q[GROUP]),
-        .midchip     (group_midchip_q[GROUP]),
-        .capture_next(group_ctrl_q[GROUP].valid && group_ctrl_q[GROUP].last),
-        .shift_next  (holding_lanes_shift_next),
-        .hold_in     (hold_in),
-        .hold_out    (hold_out)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .enable_next   (root_flags_q[COPY].valid),
+        .restart_next  (root_flags_q[COPY].first),
+        .chip_even_next(window_ahead[lane+1]),
+        .chip_odd_next (window_ahead[lane]),
+        .ontime        (group_ontime_q[GROUP]),
+        .midchip       (group_midchip_q[GROUP]),
+        .capture_next  (group_flags_q[COPY].valid && group_flags_q[COPY].last),
+        .shift_next    (holding_lanes_shift_next[COPY]),
+        .hold_in       (hold_in),
+        .hold_out      (hold_out)
     );
   end
 

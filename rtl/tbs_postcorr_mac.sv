@@ -4,7 +4,8 @@
 // are added in two 18-bit halves. The carry out of the low half is held in a flop and enters
 // the high half one cycle later, so the stored sum is short of that pending carry, which the
 // reader adds at bit 18. A minus chip enters as the inverted bin, and its +1 goes into the
-// free low bit of the carry row or into the low adder's carry-in.
+// free low bit of the carry row or into the low adder's carry-in. The two chips arrive a cycle
+// early and are kept here, decoded, in flops of this sum's own.
 module tbs_postcorr_mac
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -12,13 +13,22 @@ module tbs_postcorr_mac
     input  logic                    clk,
     input  logic                    enable,
     input  logic                    restart,
-    input  code_chip_e              chip_even,
-    input  code_chip_e              chip_odd,
+    input  code_chip_e              chip_even_next,
+    input  code_chip_e              chip_odd_next,
     input  logic signed [BIN_W-1:0] value_even,
     input  logic signed [BIN_W-1:0] value_odd,
     output logic signed [TAP_W-1:0] sum,
     output logic                    carry
 );
+
+  // Chip copies
+  // Each sum keeps its own decoded copy of the two window entries, so a window flop never
+  // fans out to the product terms of the eight sums that read it. Synthesis must not join the
+  // copies again.
+  (* keep *)logic                  use_even_q;
+  (* keep *)logic                  negate_even_q;
+  (* keep *)logic                  use_odd_q;
+  (* keep *)logic                  negate_odd_q;
 
   logic [     TAP_W-1:0] sum_q;
   logic                  carry_q;
@@ -41,32 +51,19 @@ module tbs_postcorr_mac
   logic [TAP_HALF_W+1:0] high_total;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Product terms
-  always_comb begin
-    term_even = '0;
-    carry_in_even = 1'b0;
-    case (chip_even)
-      CHIP_PLUS: term_even = TAP_W'(value_even);
-      CHIP_MINUS: begin
-        term_even = ~TAP_W'(value_even);
-        carry_in_even = 1'b1;
-      end
-      default:   term_even = '0;
-    endcase
+  // Chip decode
+  always_ff @(posedge clk) begin
+    use_even_q    <= (chip_even_next == CHIP_PLUS) || (chip_even_next == CHIP_MINUS);
+    negate_even_q <= (chip_even_next == CHIP_MINUS);
+    use_odd_q     <= (chip_odd_next == CHIP_PLUS) || (chip_odd_next == CHIP_MINUS);
+    negate_odd_q  <= (chip_odd_next == CHIP_MINUS);
   end
 
-  always_comb begin
-    term_odd = '0;
-    carry_in_odd = 1'b0;
-    case (chip_odd)
-      CHIP_PLUS: term_odd = TAP_W'(value_odd);
-      CHIP_MINUS: begin
-        term_odd = ~TAP_W'(value_odd);
-        carry_in_odd = 1'b1;
-      end
-      default:   term_odd = '0;
-    endcase
-  end
+  // Product terms
+  assign term_even = (TAP_W'(value_even) & {TAP_W{use_even_q}}) ^ {TAP_W{negate_even_q}};
+  assign carry_in_even = negate_even_q;
+  assign term_odd = (TAP_W'(value_odd) & {TAP_W{use_odd_q}}) ^ {TAP_W{negate_odd_q}};
+  assign carry_in_odd = negate_odd_q;
 
   // Carry-save row
   assign base = restart ? '0 : sum_q;

@@ -9,6 +9,11 @@ package tbs_postcorr_pkg;
   localparam int unsigned LANE_SHIFT = 7;
   localparam int unsigned TAP_HALF_W = TAP_W / 2;
 
+  // Registered copies of the lane control, each of which reaches at most eight lanes
+  localparam int unsigned CONTROL_COPIES = 16;
+  localparam int unsigned COPY_LANES = LANES / CONTROL_COPIES;
+  localparam int unsigned FEED_COPIES = 4;
+
   // Pass sequencing
   localparam int unsigned PASS_W = 3;
   localparam int unsigned PASS_COUNT_W = PASS_W + 1;
@@ -41,6 +46,13 @@ package tbs_postcorr_pkg;
     logic floor_applied;
     logic floor_negative;
   } pass_desc_t;
+
+  // Lane control flags, as the copies carry them
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+  } lane_flags_t;
 
   // Control word that travels with every pair request to the lanes
   typedef struct packed {
