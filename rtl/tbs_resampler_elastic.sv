@@ -26,6 +26,7 @@ module tbs_resampler_elastic
   localparam int unsigned LOG_PTR_W = $clog2(LOG_DEPTH);
   localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
   localparam int unsigned WRITES_W = $clog2(CHIP_LANES + 1);
+  localparam int unsigned LANE_W = $clog2(CHIP_LANES);
   // Three lanes use at most six entries and need three at the last lane, so admission sees at
   // most seven free entries and works on narrow counts
   localparam int unsigned FREE_SEEN = 7;
@@ -43,6 +44,15 @@ module tbs_resampler_elastic
     logic [BIN_IDX_W-1:0] bin;
   } slip_record_t;
 
+  // One admitted chip in the stage: the lane it came from and the marks it leaves with
+  typedef struct packed {
+    logic [LANE_W-1:0] lane;
+    logic period_start;
+    logic capture_start;
+    logic capture_end;
+    logic mark_only;
+  } stage_slot_t;
+
   // Buffer
   elastic_entry_t entry_q[ENTRIES];
   logic [PTR_W-1:0] write_ptr_q;
@@ -55,7 +65,10 @@ module tbs_resampler_elastic
   logic [PTR_W-1:0] write_ptr_step[CHIP_LANES+1];
 
   // Admitted chips, one cycle before they land in the buffer
-  elastic_entry_t stage_data_q[CHIP_LANES];
+  chip_t stage_chip_q[CHIP_LANES];
+  storage_e stage_storage_q[CHIP_LANES];
+  stage_slot_t stage_slot_q[CHIP_LANES];
+  elastic_entry_t stage_data[CHIP_LANES];
   logic [WRITES_W-1:0] stage_writes_q;
   logic [PTR_W-1:0] stage_ptr_q[CHIP_LANES];
   logic [1:0] landed_q;
@@ -80,7 +93,8 @@ module tbs_resampler_elastic
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Admission
-  elastic_entry_t write_data[CHIP_LANES];
+  stage_slot_t write_slot[CHIP_LANES];
+  storage_e write_storage[CHIP_LANES];
   logic [WRITES_W-1:0] writes;
   logic mark_youngest;
   logic [CHIP_LANES-1:0] slip_valid;
@@ -130,10 +144,10 @@ module tbs_resampler_elastic
     head_first  = (read_ptr_q < PTR_W'(ENTRIES)) ? entry_q[read_ptr_q] : '0;
     head_second = (read_next_ptr < PTR_W'(ENTRIES)) ? entry_q[read_next_ptr] : '0;
     if (landed_q == 2'd0) begin
-      head_first  = stage_data_q[0];
-      head_second = stage_data_q[1];
+      head_first  = stage_data[0];
+      head_second = stage_data[1];
     end else if (landed_q == 2'd1) begin
-      head_second = stage_data_q[0];
+      head_second = stage_data[0];
     end
   end
 
@@ -167,8 +181,9 @@ module tbs_resampler_elastic
     pend_period_next = pend_period_q;
     pend_capture_next = pend_capture_q;
     for (int index = 0; index < CHIP_LANES; index++) begin
-      write_data[index] = '0;
-      slip_data[index]  = '0;
+      write_slot[index] = '0;
+      write_storage[index] = STORE_EVEN;
+      slip_data[index] = '0;
     end
 
     for (int index = 0; index < CHIP_LANES; index++) begin
@@ -189,10 +204,11 @@ module tbs_resampler_elastic
               pend_capture_next = 1'b0;
             end
             if (free >= need) begin
-              write_data[writes].chip = lane.chip;
-              write_data[writes].chip.period_start = lane.chip.period_start || pend_period_next;
-              write_data[writes].chip.capture_start = lane.chip.capture_start || pend_capture_next;
-              write_data[writes].storage = lane.storage;
+              write_slot[writes].lane = LANE_W'(index);
+              write_slot[writes].period_start = lane.chip.period_start || pend_period_next;
+              write_slot[writes].capture_start = lane.chip.capture_start || pend_capture_next;
+              write_slot[writes].capture_end = lane.chip.capture_end;
+              write_storage[writes] = lane.storage;
               writes = writes + 1'b1;
               free = free - need + 1'b1;
               has_chip_next = 1'b1;
@@ -213,8 +229,11 @@ module tbs_resampler_elastic
         end else begin
           if (partner_next == PARTNER_ADMIT) begin
             if (lane.keep) begin
-              write_data[writes].chip = lane.chip;
-              write_data[writes].storage = lane.storage;
+              write_slot[writes].lane = LANE_W'(index);
+              write_slot[writes].period_start = lane.chip.period_start;
+              write_slot[writes].capture_start = lane.chip.capture_start;
+              write_slot[writes].capture_end = lane.chip.capture_end;
+              write_storage[writes] = lane.storage;
               writes = writes + 1'b1;
             end else begin
               free = free + 1'b1;
@@ -229,7 +248,7 @@ module tbs_resampler_elastic
         if (end_slipped) begin
           if (has_chip_next && (writes != '0 || youngest_stays)) begin
             if (writes != '0) begin
-              write_data[writes-1].chip.capture_end = 1'b1;
+              write_slot[writes-1].capture_end = 1'b1;
             end else begin
               mark_youngest = 1'b1;
             end
@@ -237,13 +256,12 @@ module tbs_resampler_elastic
             if (free == '0) begin
               spare_short = 1'b1;
             end
-            write_data[writes].chip.bin = lane.chip.bin;
-            write_data[writes].chip.tag = lane.chip.tag;
-            write_data[writes].chip.period_start = pend_period_next;
-            write_data[writes].chip.capture_start = pend_capture_next;
-            write_data[writes].chip.capture_end = 1'b1;
-            write_data[writes].storage = lane.storage;
-            write_data[writes].mark_only = 1'b1;
+            write_slot[writes].lane = LANE_W'(index);
+            write_slot[writes].period_start = pend_period_next;
+            write_slot[writes].capture_start = pend_capture_next;
+            write_slot[writes].capture_end = 1'b1;
+            write_slot[writes].mark_only = 1'b1;
+            write_storage[writes] = lane.storage;
             writes = writes + 1'b1;
             free = free - 1'b1;
           end
@@ -255,23 +273,59 @@ module tbs_resampler_elastic
     end
   end
 
-  // Buffer entries
+  // Stage
   // Admitted chips wait a cycle in the stage, because the admission count arrives too late to
-  // steer their data into any of the 33 entries. The departure reads them from there. An end
-  // mark on the youngest chip is set as that chip lands, if it is still in the stage.
+  // steer their data into any of the 33 entries. The admission decides too late even to pick
+  // the lane of each stage slot, so the stage keeps every lane's chip as it came, with only the
+  // lane and marks of each slot from admission, and builds the slots in the next cycle.
+  for (genvar index = 0; index < CHIP_LANES; index++) begin : g_stage_lane
+    always_ff @(posedge clk) begin
+      if (numberer_elastic_chip[index].valid && numberer_elastic_chip[index].keep) begin
+        stage_chip_q[index] <= numberer_elastic_chip[index].chip;
+        stage_storage_q[index] <= numberer_elastic_chip[index].storage;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (writes != '0) begin
-      stage_data_q <= write_data;
+      stage_slot_q <= write_slot;
       for (int index = 0; index < CHIP_LANES; index++) begin
         stage_ptr_q[index] <= write_ptr_step[index];
       end
     end
   end
 
+  // Stage slots
+  // A spare end entry takes only the bin, tag and storage of its lane
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      stage_data[index].chip = stage_chip_q[0];
+      stage_data[index].storage = stage_storage_q[0];
+      for (int lane = 1; lane < CHIP_LANES; lane++) begin
+        if (stage_slot_q[index].lane == LANE_W'(lane)) begin
+          stage_data[index].chip = stage_chip_q[lane];
+          stage_data[index].storage = stage_storage_q[lane];
+        end
+      end
+      stage_data[index].chip.period_start  = stage_slot_q[index].period_start;
+      stage_data[index].chip.capture_start = stage_slot_q[index].capture_start;
+      stage_data[index].chip.capture_end   = stage_slot_q[index].capture_end;
+      if (stage_slot_q[index].mark_only) begin
+        stage_data[index].chip.ontime  = '0;
+        stage_data[index].chip.midchip = '0;
+      end
+      stage_data[index].mark_only = stage_slot_q[index].mark_only;
+    end
+  end
+
+  // Buffer entries
+  // The departure reads the chips still in the stage from there. An end mark on the youngest
+  // chip is set as that chip lands, if it is still in the stage.
   always_ff @(posedge clk) begin
     for (int index = 0; index < CHIP_LANES; index++) begin
       if (WRITES_W'(index) < stage_writes_q) begin
-        entry_q[stage_ptr_q[index]] <= stage_data_q[index];
+        entry_q[stage_ptr_q[index]] <= stage_data[index];
       end
     end
     if (mark_youngest) begin
@@ -316,16 +370,16 @@ module tbs_resampler_elastic
     end else begin
       case (writes)
         WRITES_W'(1): begin
-          tail_storage_q <= write_data[0].storage;
-          tail_split_q   <= write_data[0].storage != tail_storage_q;
+          tail_storage_q <= write_storage[0];
+          tail_split_q   <= write_storage[0] != tail_storage_q;
         end
         WRITES_W'(2): begin
-          tail_storage_q <= write_data[1].storage;
-          tail_split_q   <= write_data[1].storage != write_data[0].storage;
+          tail_storage_q <= write_storage[1];
+          tail_split_q   <= write_storage[1] != write_storage[0];
         end
         WRITES_W'(3): begin
-          tail_storage_q <= write_data[2].storage;
-          tail_split_q   <= write_data[2].storage != write_data[1].storage;
+          tail_storage_q <= write_storage[2];
+          tail_split_q   <= write_storage[2] != write_storage[1];
         end
         default: ;
       endcase

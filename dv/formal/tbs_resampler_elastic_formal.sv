@@ -416,7 +416,7 @@ module tbs_resampler_elastic_formal
       if (COUNT_W'(position) < landed) begin
         queue[position] = u_elastic.entry_q[queue_index[position]];
       end else if (position - int'(landed) < CHIP_LANES) begin
-        queue[position] = u_elastic.stage_data_q[position-int'(landed)];
+        queue[position] = u_elastic.stage_data[position-int'(landed)];
       end else begin
         queue[position] = '0;
       end
