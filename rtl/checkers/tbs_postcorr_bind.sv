@@ -40,5 +40,10 @@ bind tbs_postcorr tbs_postcorr_checker u_postcorr_checker (
     .feed_push                          (u_codeload.feed_take),
     .spec                               (u_sequencer.spec_q),
     .flush                              (sequencer_loader_flush),
-    .load_accept                        (loader_sequencer_accept)
+    .load_accept                        (loader_sequencer_accept),
+    .root_ctrl                          (u_lane_array.root_ctrl_q),
+    .group_ctrl                         (u_lane_array.group_ctrl_q[0]),
+    .root_flags                         (u_lane_array.root_flags_q),
+    .group_flags                        (u_lane_array.group_flags_q),
+    .shift_copies                       (holding_lanes_shift_next)
 );

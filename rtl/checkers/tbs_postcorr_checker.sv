@@ -30,24 +30,32 @@ module tbs_postcorr_checker
     input tap_pair_t                  postcorr_compressor_taps,
 
     // Internals
-    input logic                                    queue_push_valid,
-    input logic                                    queue_push_ready,
-    input logic                                    hold_capture,
-    input logic                                    hold_pop,
-    input logic [TRANSFER_W-1:0]                   hold_remaining,
-    input logic [    OWED_W-1:0]                   owed,
-    input logic                                    job_pop,
-    input logic                                    load_advance,
-    input logic [           1:0]                   load_slot,
-    input logic                                    shadow_full,
-    input logic                                    swap,
-    input logic                                    filling,
-    input logic [   ENGINES-1:0][FEED_COUNT_W-1:0] feed_count,
-    input logic [   ENGINES-1:0][             1:0] feed_pop,
-    input logic [   ENGINES-1:0][             1:0] feed_push,
-    input logic                                    spec,
-    input logic                                    flush,
-    input logic                                    load_accept
+    input logic                                               queue_push_valid,
+    input logic                                               queue_push_ready,
+    input logic                                               hold_capture,
+    input logic                                               hold_pop,
+    input logic        [    TRANSFER_W-1:0]                   hold_remaining,
+    input logic        [        OWED_W-1:0]                   owed,
+    input logic                                               job_pop,
+    input logic                                               load_advance,
+    input logic        [               1:0]                   load_slot,
+    input logic                                               shadow_full,
+    input logic                                               swap,
+    input logic                                               filling,
+    input logic        [       ENGINES-1:0][FEED_COUNT_W-1:0] feed_count,
+    input logic        [       ENGINES-1:0][             1:0] feed_pop,
+    input logic        [       ENGINES-1:0][             1:0] feed_push,
+    input logic                                               spec,
+    input logic                                               flush,
+    input logic                                               load_accept,
+    // Only the flags of the control words matter to the copies
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lane_ctrl_t                                         root_ctrl,
+    input lane_ctrl_t                                         group_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input lane_flags_t [CONTROL_COPIES-1:0]                   root_flags,
+    input lane_flags_t [CONTROL_COPIES-1:0]                   group_flags,
+    input logic        [CONTROL_COPIES-1:0]                   shift_copies
 );
 
   // Checks begin at the first reset
@@ -226,6 +234,29 @@ module tbs_postcorr_checker
   assert property (@(posedge clk) disable iff (!armed)
       postcorr_codegen_shadow_restart |-> (postcorr_codegen_shadow_take == '0))
   else $error("tbs_postcorr: shadow engine take in its restart cycle");
+
+  // Copies of the lane control
+  for (genvar copy = 0; copy < CONTROL_COPIES; copy++) begin : g_copy
+    root_copy_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        root_flags[copy].valid == root_ctrl.valid && root_flags[copy].first == root_ctrl.first
+        && root_flags[copy].last == root_ctrl.last)
+    else $error("tbs_postcorr: lane control copy %0d differs from the root register", copy);
+
+    group_copy_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        group_flags[copy].valid == group_ctrl.valid && group_flags[copy].first == group_ctrl.first
+        && group_flags[copy].last == group_ctrl.last)
+    else $error("tbs_postcorr: lane control copy %0d differs from the group register", copy);
+  end
+
+  shift_copies_a :
+  assert property (@(posedge clk) disable iff (!armed) (shift_copies == '0) || (shift_copies == '1))
+  else $error("tbs_postcorr: the holding bank's pop copies disagree");
+
+  shift_copies_pop_a :
+  assert property (@(posedge clk) disable iff (!armed) shift_copies[0] |=> hold_pop)
+  else $error("tbs_postcorr: the lanes shifted without the holding bank's pop");
 
   // Code windows and chip queues
   swap_needs_full_a :
