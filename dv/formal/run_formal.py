@@ -7,6 +7,9 @@ still run to a verdict, and a pass is reported so that the line can be removed.
 
 A header line "# time limit: SECONDS s" sets the wall-clock limit of each task of that file, and
 "# time limit (TASK): SECONDS s" that of one task. A task that runs past its limit fails.
+
+A passing task counts by its mode: "prove" as proved, "bmc" as bounded to its depth and "cover"
+as covered, so the summary never counts a bounded task among the proofs.
 """
 
 import argparse
@@ -27,6 +30,8 @@ DEFAULT_LIMIT_S = 3600
 KNOWN_ISSUE = re.compile(r"^#\s*known issue \((\w+)\):\s*(.+)$")
 TIME_LIMIT = re.compile(r"^#\s*time limit(?: \((\w+)\))?:\s*(\d+)\s*s\s*$")
 TASK_LINE = re.compile(r"^\s*(\w+)\s*$")
+OPTION_LINE = re.compile(r"^(?:([~\w ]+):)?\s*(\w+)\s+(\S+)\s*$")
+COUNTED_AS = {"prove": "proved", "bmc": "bounded", "cover": "covered"}
 
 
 def header(job):
@@ -60,9 +65,50 @@ def tasks_of(job):
     return tasks or [None]
 
 
+def options_of(job, task):
+    """Options of the [options] section that apply to one task (every task for None)."""
+    options = {}
+    section = None
+    for line in job.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith("["):
+            section = stripped
+            continue
+        if section != "[options]" or not stripped or stripped.startswith("#"):
+            continue
+        match = OPTION_LINE.match(stripped)
+        if not match:
+            raise ValueError(f"{job.name}: unsupported option line '{stripped}'")
+        names, key, value = match.groups()
+        if names is not None:
+            names = names.split()
+            wanted = [name for name in names if not name.startswith("~")]
+            unwanted = [name[1:] for name in names if name.startswith("~")]
+            if wanted and task not in wanted:
+                continue
+            if task in unwanted:
+                continue
+        options[key] = value
+    return options
+
+
+def kind_of(job, task):
+    """How a passing task counts ("proved", "bounded" or "covered") and its depth."""
+    options = options_of(job, task)
+    mode = options.get("mode")
+    if mode not in COUNTED_AS:
+        raise ValueError(f"{job.name} {task or ''}: mode '{mode}' is not one the summary counts")
+    depth = options.get("depth")
+    if mode == "bmc" and depth is None:
+        raise ValueError(f"{job.name} {task or ''}: a bmc task must state its depth")
+    return COUNTED_AS[mode], depth
+
+
 def run_task(build, job, task):
-    """Run one task of one .sby file; returns its status line, verdict and known-issue flag."""
+    """Run one task of one .sby file; returns its status line, verdict, known-issue flag and
+    how it counts."""
     issues, limits = header(job)
+    kind = kind_of(job, task)
     limit = limits.get(task, limits.get(None, DEFAULT_LIMIT_S))
     name = f"{job.stem} {task}" if task else job.stem
     folder = build / job.stem
@@ -97,13 +143,16 @@ def run_task(build, job, task):
         status = verdict
 
     shown = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
-    line = f"{status:<8} {name:<36}{seconds:7.0f} s  (limit {limit} s, {shown})"
+    counted = f"bounded to {kind[1]} cycles" if kind[0] == "bounded" else kind[0]
+    if status != "PASS":
+        counted = "failed"
+    line = f"{status:<8} {name:<36}{seconds:7.0f} s  {counted} (limit {limit} s, {shown})"
     if known and status == "FAIL":
         line = f"KNOWN    {name:<36}{seconds:7.0f} s  FAIL: {issues[task]}"
-        return line, True, True
+        return line, True, True, kind
     if known and status == "PASS":
         line += f"\nCLEARED {name} passes now: remove its known-issue line"
-    return line, status == "PASS", False
+    return line, status == "PASS", False, kind
 
 
 def main():
@@ -136,17 +185,39 @@ def main():
 
     # Every task runs as its own job, so that -j counts solver processes
     work = [(job, task) for job in jobs for task in tasks_of(job)]
+    # A mode the summary cannot count stops the run before any solver starts
+    try:
+        for job, task in work:
+            kind_of(job, task)
+    except ValueError as error:
+        print(f"formal: {error}")
+        return 1
     start = time.monotonic()
     failed = 0
     known = 0
+    proved = 0
+    covered = 0
+    bounded = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = pool.map(lambda item: run_task(build, *item), work)
-        for line, passed, known_here in results:
+        for line, passed, known_here, (kind, depth) in results:
             print(line, flush=True)
             failed += not passed
             known += known_here
+            if passed and not known_here:
+                if kind == "proved":
+                    proved += 1
+                elif kind == "covered":
+                    covered += 1
+                else:
+                    bounded.append(depth)
     minutes = (time.monotonic() - start) / 60
-    print(f"{len(work) - failed - known} proved, {failed} failed or undecided, "
+    depths = sorted(set(bounded), key=int)
+    if len(depths) > 1:
+        bounds = f"{len(bounded)} bounded (to {', '.join(depths)} cycles)"
+    else:
+        bounds = f"{len(bounded)} bounded" + (f" to {depths[0]} cycles" if depths else "")
+    print(f"{proved} proved, {bounds}, {covered} covered, {failed} failed or undecided, "
           f"{known} known-issue tasks failed, {minutes:.1f} min")
     return 1 if failed else 0
 
