@@ -7,12 +7,13 @@
 // first-path results, a consumer that never passes the producer, AW and W backpressure, and
 // B responses in any order and code, two cycles or more after the burst is complete), so there
 // are no assumptions. SLOT_RULES low leaves only the producer's rules, which close by
-// induction on their own.
+// induction on their own, and INVARIANTS low leaves out what the slot rules need for theirs.
 module tbs_readout_publication_formal
   import tbs_pkg::*;
 #(
     parameter bit BACKPRESSURE = 1'b1,
-    parameter bit SLOT_RULES   = 1'b1
+    parameter bit SLOT_RULES   = 1'b1,
+    parameter bit INVARIANTS   = 1'b1
 ) (
     input logic                clk,
     // Free variables
@@ -156,6 +157,7 @@ module tbs_readout_publication_formal
   // earliest, one cycle later than AXI allows, and responses are a cycle apart. Letting them
   // come sooner and back to back made the bounded run several times slower.
   localparam int unsigned QUEUE = 4;
+  localparam int unsigned OUTSTANDING = 4;
 
   logic [AXI_ID_W-1:0] awid;
   logic [AXI_ADDR_W-1:0] awaddr;
@@ -249,7 +251,7 @@ module tbs_readout_publication_formal
       .FIFO_DEPTH (4),
       .RECORDS    (2),
       .WAITING    (4),
-      .OUTSTANDING(4),
+      .OUTSTANDING(OUTSTANDING),
       .MAX_BURST  (4)
   ) u_readout (
       .clk                      (clk),
@@ -360,6 +362,411 @@ module tbs_readout_publication_formal
       // One slot per publication, in ring order
       assert (producer[15:2] == '0);
       assert (producer[1:0] == (published ? producer_q + 2'd1 : producer_q));
+    end
+  end
+
+  // Invariants that make the slot rules inductive
+  localparam bit CHECK_INVARIANTS = SLOT_RULES && INVARIANTS;
+  localparam int unsigned ENTRIES = 2;
+  localparam int unsigned DONE_DEPTH = 6;
+  localparam int unsigned AW_QUEUE = 4;
+  // A payload starts after the three header beats of its slot
+  localparam logic [AXI_ADDR_W-1:0] PAYLOAD_OFFSET = AXI_ADDR_W'(48);
+  localparam logic [2:0] HEADER_BEATS = 3'd3;
+
+  function automatic logic [AXI_ADDR_W-1:0] slot_base(input logic [1:0] slot);
+    return AXI_ADDR_W'(slot) << 10;
+  endfunction
+
+  logic settled;
+
+  // Slot of the oldest record not yet retired
+  logic [1:0] oldest_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_init) begin
+      oldest_q <= '0;
+    end else if (u_readout.u_tracker.retire) begin
+      oldest_q <= oldest_q + 1'b1;
+    end
+  end
+
+  // Queue contents
+  // The done and AW queue words are the tracker's own structs, taken apart by bit position.
+  localparam int unsigned DONE_CODES_LOW = 1;
+  localparam int unsigned DONE_ADDR_LOW = CODE_COUNT_W + 1;
+  localparam int unsigned DONE_W = AXI_ADDR_W + DONE_ADDR_LOW;
+  localparam int unsigned AW_RECORD_BIT = 0;
+  localparam int unsigned AW_HEADER_BIT = 1;
+  localparam int unsigned AW_ADDR_LOW = tbs_readout_pkg::BURST_LEN_W + 2;
+  localparam int unsigned AW_ENTRY_W = AXI_ADDR_W + AW_ADDR_LOW;
+  logic [DONE_DEPTH+2:0][DONE_W-1:0] done_element;
+  logic [AW_QUEUE+2:0][AW_ENTRY_W-1:0] aw_element;
+
+  tbs_fifo_view_formal #(
+      .WIDTH(DONE_W),
+      .DEPTH(DONE_DEPTH)
+  ) u_done_view (
+      .clk         (clk),
+      .check       (CHECK_INVARIANTS && settled),
+      .fresh       (CHECK_INVARIANTS && ring_init),
+      .active      (u_readout.u_tracker.u_done.active_q),
+      .head_valid  (u_readout.u_tracker.u_done.head_valid_q),
+      .skid_valid  (u_readout.u_tracker.u_done.skid_valid_q),
+      .read_pending(u_readout.u_tracker.u_done.read_pending_q),
+      .head_data   (u_readout.u_tracker.u_done.head_data_q),
+      .skid_data   (u_readout.u_tracker.u_done.skid_data_q),
+      .read_data   (u_readout.u_tracker.u_done.u_ram.read_data),
+      .storage     (u_readout.u_tracker.u_done.u_ram.g_flops.storage),
+      .read_addr   (u_readout.u_tracker.u_done.read_addr_q),
+      .write_addr  (u_readout.u_tracker.u_done.write_addr_q),
+      .stored      (u_readout.u_tracker.u_done.stored_q),
+      .count       (u_readout.u_tracker.u_done.count_q),
+      .element     (done_element)
+  );
+
+  tbs_fifo_view_formal #(
+      .WIDTH(AW_ENTRY_W),
+      .DEPTH(AW_QUEUE)
+  ) u_aw_view (
+      .clk         (clk),
+      .check       (CHECK_INVARIANTS && settled),
+      .fresh       (CHECK_INVARIANTS && ring_init),
+      .active      (u_readout.u_tracker.u_aw_queue.active_q),
+      .head_valid  (u_readout.u_tracker.u_aw_queue.head_valid_q),
+      .skid_valid  (u_readout.u_tracker.u_aw_queue.skid_valid_q),
+      .read_pending(u_readout.u_tracker.u_aw_queue.read_pending_q),
+      .head_data   (u_readout.u_tracker.u_aw_queue.head_data_q),
+      .skid_data   (u_readout.u_tracker.u_aw_queue.skid_data_q),
+      .read_data   (u_readout.u_tracker.u_aw_queue.u_ram.read_data),
+      .storage     (u_readout.u_tracker.u_aw_queue.u_ram.g_flops.storage),
+      .read_addr   (u_readout.u_tracker.u_aw_queue.read_addr_q),
+      .write_addr  (u_readout.u_tracker.u_aw_queue.write_addr_q),
+      .stored      (u_readout.u_tracker.u_aw_queue.stored_q),
+      .count       (u_readout.u_tracker.u_aw_queue.count_q),
+      .element     (aw_element)
+  );
+
+  // Record order: finished headers, the active header, the held done entry, the done queue,
+  // then the payload entries, each one slot after the one before
+  logic [ENTRIES-1:0] header_valid;
+  logic [ENTRIES-1:0] header_popped;
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0] entry_issued;
+  logic pub_ptr;
+  logic hdr_ptr;
+  logic build_ptr;
+  logic done_ptr;
+  logic aw_ptr;
+  logic alloc_ptr;
+  logic [3:0] popped_count;
+  logic [3:0] issued_count;
+  logic [3:0] header_count;
+  logic [3:0] entry_count;
+  logic [3:0] entry_issued_count;
+  logic [3:0] done_count;
+  logic [3:0] before_queue;
+  logic [3:0] before_entries;
+  logic [3:0] in_flight;
+  logic [1:0] alloc_slot;
+  logic [3:0] owned_count;
+  logic [1:0] owned_slots;
+  logic [1:0] discarded_slots;
+  logic [3:0] discarded_count;
+  logic [ENTRIES-1:0][1:0] header_slot;
+  logic [ENTRIES-1:0][1:0] entry_slot;
+  logic [IDS-1:0] in_writer;
+  logic [IDS-1:0] at_writer_b;
+  logic [IDS-1:0][AXI_ADDR_W-1:0] id_addr;
+  logic [ENTRIES-1:0][3:0] payload_due;
+  logic [ENTRIES-1:0][3:0] header_due;
+  logic [SLOTS_IN_RING-1:0][2:0] slot_due;
+  logic [4:0] busy_count;
+  logic [ENTRIES-1:0] header_answered;
+  logic [ENTRIES-1:0] header_finished;
+  logic [AXI_ADDR_W-1:0] aw_cmd_addr;
+  logic [AXI_ADDR_W-1:0] skid_cmd_addr;
+  logic [AXI_ID_W-1:0] aw_cmd_id;
+  logic [AXI_ID_W-1:0] skid_cmd_id;
+  logic writer_b_record;
+  logic next_id_busy;
+
+  assign settled = rst_n && !ring_init;
+  assign header_valid = u_readout.u_tracker.header_valid_q;
+  assign header_popped = header_valid & u_readout.u_tracker.header_issued_q;
+  assign entry_valid = u_readout.u_tracker.entry_valid_q;
+  assign entry_issued = entry_valid & u_readout.u_tracker.payload_issued_q;
+  assign pub_ptr = u_readout.u_tracker.pub_ptr_q;
+  assign hdr_ptr = u_readout.u_tracker.hdr_ptr_q;
+  assign build_ptr = u_readout.u_tracker.build_ptr_q;
+  assign done_ptr = u_readout.u_tracker.done_ptr_q;
+  assign aw_ptr = u_readout.u_tracker.aw_ptr_q;
+  assign alloc_ptr = u_readout.u_tracker.alloc_ptr_q;
+  assign aw_cmd_addr = u_readout.u_writer.aw_q.addr;
+  assign skid_cmd_addr = u_readout.u_writer.aw_skid_q.addr;
+  assign aw_cmd_id = u_readout.u_writer.aw_q.id;
+  assign skid_cmd_id = u_readout.u_writer.aw_skid_q.id;
+  assign writer_b_record = u_readout.u_tracker.id_record_q[u_readout.u_writer.b_id_q];
+  assign next_id_busy = u_readout.u_tracker.id_busy_q[u_readout.u_tracker.next_id_q];
+
+  always_comb begin
+    issued_count = 4'(header_popped[0]) + 4'(header_popped[1]);
+    header_count = 4'(header_valid[0]) + 4'(header_valid[1]);
+    popped_count = issued_count + 4'(u_readout.u_tracker.hdr_active_q);
+    entry_count = 4'(entry_valid[0]) + 4'(entry_valid[1]);
+    entry_issued_count = 4'(entry_issued[0]) + 4'(entry_issued[1]);
+    done_count = 4'(u_readout.u_tracker.u_done.count_q);
+    before_queue = popped_count + 4'(u_readout.u_tracker.done_hold_q);
+    before_entries = before_queue + done_count;
+    in_flight = before_entries + entry_count;
+    alloc_slot = u_readout.u_tracker.next_slot_q[1:0] - 2'd1;
+    owned_slots = producer[1:0] - consumer_q;
+    discarded_slots = oldest_q - producer[1:0];
+    owned_count = {2'b00, owned_slots};
+    discarded_count = {2'b00, discarded_slots};
+    for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+      header_slot[entry] = oldest_q + {1'b0, 1'(entry) ^ pub_ptr};
+      entry_slot[entry]  = oldest_q + 2'(before_entries) + {1'b0, 1'(entry) ^ done_ptr};
+    end
+
+    // Where each ID is: on the bus, waiting in the writer's AW registers, or answered
+    for (int id = 0; id < int'(IDS); id++) begin
+      in_writer[id] = (u_readout.u_writer.aw_valid_q && aw_cmd_id == AXI_ID_W'(id))
+          || (u_readout.u_writer.aw_skid_valid_q && skid_cmd_id == AXI_ID_W'(id));
+      at_writer_b[id] = u_readout.u_writer.b_valid_q && u_readout.u_writer.b_id_q == AXI_ID_W'(id);
+      if (u_readout.u_tracker.id_header_q[id]) begin
+        id_addr[id] = slot_base(header_slot[u_readout.u_tracker.id_record_q[id]]);
+      end else begin
+        id_addr[id] = u_readout.u_tracker.slot_addr_q[u_readout.u_tracker.id_record_q[id]]
+            + PAYLOAD_OFFSET;
+      end
+    end
+
+    // Bursts due per record and per slot
+    payload_due = '0;
+    header_due  = '0;
+    busy_count  = '0;
+    for (int position = 0; position < int'(AW_QUEUE); position++) begin
+      if (4'(position) < 4'(u_readout.u_tracker.u_aw_queue.count_q)) begin
+        if (aw_element[position][AW_HEADER_BIT]) begin
+          header_due[aw_element[position][AW_RECORD_BIT]] += 4'd1;
+        end else begin
+          payload_due[aw_element[position][AW_RECORD_BIT]] += 4'd1;
+        end
+      end
+    end
+    for (int id = 0; id < int'(IDS); id++) begin
+      if (u_readout.u_tracker.id_busy_q[id]) begin
+        busy_count += 5'd1;
+        if (u_readout.u_tracker.id_header_q[id]) begin
+          header_due[u_readout.u_tracker.id_record_q[id]] += 4'd1;
+        end else begin
+          payload_due[u_readout.u_tracker.id_record_q[id]] += 4'd1;
+        end
+      end
+    end
+    for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+      header_answered[entry] = u_readout.u_writer.b_valid_q && !u_readout.u_writer.b_error_q
+          && u_readout.u_tracker.id_header_q[u_readout.u_writer.b_id_q]
+          && u_readout.u_tracker.id_record_q[u_readout.u_writer.b_id_q] == 1'(entry);
+      header_finished[entry] = header_popped[entry] && (header_answered[entry]
+          || (header_due[entry] == '0 && !u_readout.u_tracker.header_error_q[entry]));
+    end
+    slot_due = '0;
+    for (int id = 0; id < int'(IDS); id++) begin
+      if (id_open_q[id]) begin
+        slot_due[id_slot_q[id]] += 3'd1;
+      end
+    end
+  end
+
+  // The cycle after reset, when RING_INIT is high, everything is empty
+  always_ff @(posedge clk) begin
+    if (CHECK_INVARIANTS && ring_init) begin
+      assert (u_readout.u_tracker.count_q == '0 && u_readout.u_tracker.halted_q == 1'b0);
+      assert (u_readout.u_tracker.producer_q == '0 && oldest_q == '0 && consumer_q == '0);
+      assert (entry_valid == '0 && header_valid == '0 && u_readout.u_tracker.id_busy_q == '0);
+      assert (pub_ptr == 1'b0 && hdr_ptr == 1'b0 && build_ptr == 1'b0);
+      assert (done_ptr == 1'b0 && aw_ptr == 1'b0 && alloc_ptr == 1'b0);
+      assert (u_readout.u_tracker.outstanding_q == '0 && !u_readout.u_tracker.id_free_q);
+      assert (u_readout.u_tracker.payload_outstanding_q == '0);
+      assert (u_readout.u_tracker.header_outstanding_q == '0);
+      assert (!u_readout.u_tracker.hdr_active_q && !u_readout.u_tracker.hdr_sized_q);
+      assert (!u_readout.u_tracker.hdr_sized_plan_q && !u_readout.u_tracker.done_hold_q);
+      assert (!u_readout.u_tracker.aw_loaded_q && !u_readout.u_tracker.aw_sized_q);
+      assert (!u_readout.u_writer.aw_valid_q && !u_readout.u_writer.aw_skid_valid_q);
+      assert (!u_readout.u_writer.b_valid_q && !u_readout.u_writer.active_q);
+      assert (!u_readout.u_intake.writer_busy_q && !u_readout.u_intake.header_done_q);
+      assert (u_readout.u_intake.size_valid_q == '0 && !u_readout.u_intake.size_out_valid_q);
+      assert (id_open_q == '0 && !b_valid_q && slot_open_q == '0 && header_ok_q == '0);
+      assert (!offer_q && !u_readout.u_tracker.readout_control_published);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (CHECK_INVARIANTS && settled) begin
+      // Ring registers
+      assert (u_readout.u_tracker.base_q == '0);
+      assert (u_readout.u_tracker.stride_q == 24'h400);
+      assert (u_readout.u_tracker.base_high_next_q == 16'd1);
+      assert (u_readout.u_tracker.alloc_high_next_q == 16'd1);
+      assert (u_readout.u_tracker.next_slot_q < 16'(SLOTS_IN_RING));
+      assert (u_readout.u_tracker.next_slot_wraps_q == (u_readout.u_tracker.next_slot_q == '0));
+      assert (u_readout.u_tracker.alloc_addr_q == slot_base(alloc_slot));
+
+      // Ring order and ownership
+      assert (u_readout.u_tracker.halted_q || oldest_q == producer[1:0]);
+      assert (u_readout.u_tracker.halted_q || discarded_count == '0);
+      assert (in_flight <= 4'd3);
+      assert (5'(owned_count) + 5'(discarded_count) + 5'(in_flight) <= 5'd3);
+      assert (alloc_slot == oldest_q + 2'(in_flight));
+
+      // Payload entries
+      assert (!entry_valid[!done_ptr] || entry_valid[done_ptr]);
+      assert (alloc_ptr == done_ptr + 1'(entry_count));
+      assert (!entry_issued[!done_ptr] || entry_issued[done_ptr]);
+      assert (aw_ptr == done_ptr + 1'(entry_issued_count));
+      for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+        if (entry_valid[entry]) begin
+          assert (u_readout.u_tracker.slot_addr_q[entry] == slot_base(entry_slot[entry]));
+          assert (u_readout.u_tracker.codes_q[entry] == CODE_COUNT_W'(1));
+          assert (!u_readout.u_tracker.sized_q[entry]
+                  || u_readout.u_tracker.payload_beats_q[entry] == 12'd1);
+        end
+        assert (u_readout.u_tracker.payload_outstanding_q[entry] == 3'(payload_due[entry]));
+        assert (u_readout.u_tracker.header_outstanding_q[entry] == 3'(header_due[entry]));
+        assert (payload_due[entry] <= 4'd1);
+        assert (header_due[entry] <= 4'd1);
+        assert (payload_due[entry] == '0 || entry_issued[entry]);
+        assert (header_due[entry] == '0 || header_popped[entry]);
+        assert (!header_valid[entry] || !u_readout.u_tracker.header_error_q[entry]
+                || (header_popped[entry] && header_due[entry] == '0));
+      end
+      if (u_readout.u_tracker.aw_loaded_q) begin
+        assert (entry_valid[aw_ptr] && !entry_issued[aw_ptr]);
+        assert (u_readout.u_tracker.sized_q[aw_ptr]);
+        assert (u_readout.u_tracker.aw_left_q == 12'd1);
+        assert (!u_readout.u_tracker.aw_load_carry_q);
+        assert (u_readout.u_tracker.aw_addr_q
+                == u_readout.u_tracker.slot_addr_q[aw_ptr] + PAYLOAD_OFFSET);
+      end
+      assert (!u_readout.u_tracker.aw_sized_q || (u_readout.u_tracker.aw_loaded_q
+                                                 && u_readout.u_tracker.aw_len_q == 5'd1));
+
+      // Done queue
+      for (int position = 0; position < int'(DONE_DEPTH); position++) begin
+        if (4'(position) < done_count) begin
+          assert (done_element[position][DONE_W-1:DONE_ADDR_LOW] == slot_base(
+              oldest_q + 2'(before_queue) + 2'(position)
+          ));
+          assert (done_element[position][DONE_ADDR_LOW-1:DONE_CODES_LOW] == CODE_COUNT_W'(1));
+        end
+      end
+      if (u_readout.u_tracker.done_hold_q) begin
+        assert (u_readout.u_tracker.done_head.slot_addr == slot_base(oldest_q + 2'(popped_count)));
+        assert (u_readout.u_tracker.done_head.codes == CODE_COUNT_W'(1));
+      end
+
+      // Header entries
+      assert (!header_valid[!pub_ptr] || header_valid[pub_ptr]);
+      assert (build_ptr == pub_ptr + 1'(header_count));
+      assert (!header_popped[!pub_ptr] || header_popped[pub_ptr]);
+      assert (hdr_ptr == pub_ptr + 1'(issued_count));
+      assert (!(u_readout.u_tracker.hdr_active_q && issued_count == 4'd2));
+      if (u_readout.u_tracker.hdr_active_q) begin
+        assert (header_valid[hdr_ptr] && !header_popped[hdr_ptr]);
+        assert (u_readout.u_tracker.hdr_left_q == HEADER_BEATS);
+        assert (u_readout.u_tracker.hdr_offset_q == '0);
+        assert (u_readout.u_tracker.hdr_addr_q == slot_base(oldest_q + 2'(issued_count)));
+      end
+      assert (u_readout.u_tracker.hdr_sized_plan_q == u_readout.u_tracker.hdr_sized_q);
+      assert (!u_readout.u_tracker.hdr_sized_q || (u_readout.u_tracker.hdr_active_q
+                                                  && u_readout.u_tracker.hdr_len_q == 5'd3));
+      for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+        if (!u_readout.u_tracker.halted_q && header_popped[entry] && header_due[entry] == '0
+            && !u_readout.u_tracker.header_error_q[entry]) begin
+          assert (header_ok_q[header_slot[entry]]);
+        end
+      end
+      // An OKAY header response on its way to the tracker has already set its slot's flag
+      if (!u_readout.u_tracker.halted_q && u_readout.u_writer.b_valid_q
+          && !u_readout.u_writer.b_error_q
+          && u_readout.u_tracker.id_header_q[u_readout.u_writer.b_id_q]) begin
+        assert (header_ok_q[header_slot[writer_b_record]]);
+      end
+      // A set flag belongs to a finished header or to the record published last cycle
+      for (int slot = 0; slot < int'(SLOTS_IN_RING); slot++) begin
+        if (!u_readout.u_tracker.halted_q && header_ok_q[slot]) begin
+          assert ((published && published_slot == 2'(slot))
+                  || (header_finished[0] && header_slot[0] == 2'(slot))
+                  || (header_finished[1] && header_slot[1] == 2'(slot)));
+        end
+      end
+      // A header still due leaves its slot's flag clear
+      for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+        if (!u_readout.u_tracker.halted_q && header_popped[entry] && header_due[entry] != '0
+            && !(u_readout.u_writer.b_valid_q && !u_readout.u_writer.b_error_q
+                 && u_readout.u_tracker.id_header_q[u_readout.u_writer.b_id_q]
+                 && u_readout.u_tracker.id_record_q[u_readout.u_writer.b_id_q] == 1'(entry))) begin
+          assert (!header_ok_q[header_slot[entry]]);
+        end
+      end
+
+      // Header writer of the intake
+      assert (!(u_readout.u_intake.writer_busy_q && u_readout.u_intake.header_done_q));
+      if (u_readout.u_intake.writer_busy_q) begin
+        assert (1'(u_readout.u_intake.writer_header_q) == build_ptr);
+        assert (u_readout.u_intake.writer_header_q[tbs_readout_pkg::RECORD_W-1:1] == '0);
+        assert (!header_valid[build_ptr]);
+      end
+      if (u_readout.u_intake.header_done_q) begin
+        assert (1'(u_readout.u_intake.header_record_q) == build_ptr);
+        assert (u_readout.u_intake.header_record_q[tbs_readout_pkg::RECORD_W-1:1] == '0);
+        assert (!header_valid[build_ptr]);
+      end
+
+      // AW queue
+      for (int position = 0; position < int'(AW_QUEUE); position++) begin
+        if (4'(position) < 4'(u_readout.u_tracker.u_aw_queue.count_q)) begin
+          if (aw_element[position][AW_HEADER_BIT]) begin
+            assert (aw_element[position][AW_ENTRY_W-1:AW_ADDR_LOW] ==
+                    slot_base(header_slot[aw_element[position][AW_RECORD_BIT]]));
+          end else begin
+            assert (aw_element[position][AW_ENTRY_W-1:AW_ADDR_LOW]
+                    == u_readout.u_tracker.slot_addr_q[aw_element[position][AW_RECORD_BIT]]
+                    + PAYLOAD_OFFSET);
+          end
+        end
+      end
+
+      // IDs
+      assert (5'(u_readout.u_tracker.outstanding_q) == busy_count);
+      assert (busy_count <= 5'(OUTSTANDING));
+      assert (u_readout.u_tracker.id_free_q == (!next_id_busy && busy_count < 5'(OUTSTANDING)));
+      assert (!u_readout.u_writer.aw_skid_valid_q || u_readout.u_writer.aw_valid_q);
+      assert (!(u_readout.u_writer.aw_skid_valid_q && aw_cmd_id == skid_cmd_id));
+      assert (u_readout.u_writer.active_q);
+      assert (!b_valid_q || id_open_q[b_id_q]);
+      for (int id = 0; id < int'(IDS); id++) begin
+        assert (u_readout.u_tracker.id_busy_q[id]
+                == (id_open_q[id] || in_writer[id] || at_writer_b[id]));
+        assert (2'(id_open_q[id]) + 2'(in_writer[id]) + 2'(at_writer_b[id]) <= 2'd1);
+        if (id_open_q[id]) begin
+          assert (id_header_q[id] == u_readout.u_tracker.id_header_q[id]);
+          assert (slot_base(
+              id_slot_q[id]
+          ) + (id_header_q[id] ? '0 : PAYLOAD_OFFSET) == id_addr[id]);
+        end
+      end
+      if (u_readout.u_writer.aw_valid_q) begin
+        assert (aw_cmd_addr == id_addr[aw_cmd_id]);
+      end
+      if (u_readout.u_writer.aw_skid_valid_q) begin
+        assert (skid_cmd_addr == id_addr[skid_cmd_id]);
+      end
+      for (int slot = 0; slot < int'(SLOTS_IN_RING); slot++) begin
+        assert (slot_open_q[slot] == slot_due[slot]);
+      end
     end
   end
 
