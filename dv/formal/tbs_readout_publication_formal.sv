@@ -154,8 +154,7 @@ module tbs_readout_publication_formal
   // W bursts complete in AW order, and a W burst may finish before its AW is taken. A burst may
   // get its B response once its AW and all its W beats have been taken; which one, when, and
   // with which response is free. A response comes two cycles after the later of the two at the
-  // earliest, one cycle later than AXI allows, and responses are a cycle apart. Letting them
-  // come sooner and back to back made the bounded run several times slower.
+  // earliest, one cycle later than AXI allows, and responses may come back to back.
   localparam int unsigned QUEUE = 4;
   localparam int unsigned OUTSTANDING = 4;
 
@@ -226,13 +225,15 @@ module tbs_readout_publication_formal
         wait_count_q <= wait_count_q + 3'(aw_fire) - 3'(wlast_fire && wait_count_q != '0);
       end
       if (b_fire) begin
-        b_valid_q <= 1'b0;
         id_open_q[b_id_q] <= 1'b0;
-      end else if (!b_valid_q && free_b_start && id_open_q[free_b_id] && id_written_q[free_b_id])
-      begin
+      end
+      if ((!b_valid_q || b_fire) && free_b_start && id_open_q[free_b_id]
+          && id_written_q[free_b_id] && !(b_fire && free_b_id == b_id_q)) begin
         b_valid_q <= 1'b1;
         b_id_q <= free_b_id;
         b_resp_q <= free_b_resp;
+      end else if (b_fire) begin
+        b_valid_q <= 1'b0;
       end
     end
   end
