@@ -4,7 +4,7 @@
 # size as the one auxiliary invariant.
 # slots: every assertion of the harness, the slot rules included, by k-induction at depth 2,
 # with free captures and first-path results, free AW and W backpressure, and free B order,
-# latency and response codes.
+# latency (two cycles at least) and response codes.
 # cover: a second publication and a stub published after a good record at step 35, a ring halt
 # at 32, and a B response of the second record while the first still has a burst open at 19.
 #
@@ -21,6 +21,8 @@
 # Every task maps the model to single bits and keeps only the cone of its properties, because
 # smtbmc would otherwise carry every payload and header word. Words past a RAM's depth then
 # read as free values, which no pointer reaches. The cover task leaves out the invariants.
+#
+# time limit: 1800 s
 [tasks]
 producer
 slots
