@@ -51,7 +51,7 @@ First review
      - critical
      - Records are published in order. A failed record becomes a header-only stub flagged as
        a bus error, and a failed header write halts the ring with a sticky fatal error.
-     - ``readout`` (payload errors with two records in flight, header error halting the ring), the readout publication proof (bounded), ``top_payload_bus_errors``, ``top_header_slverr``, ``top_header_decerr``
+     - ``readout`` (payload errors with two records in flight, header error halting the ring), the readout publication proof (unbounded), ``top_payload_bus_errors``, ``top_header_slverr``, ``top_header_decerr``
    * - 5
      - Chip 101 of N = 256 slips and the elastic buffer sends bins 100 and 102 together, two
        accesses to the even bank in one cycle.

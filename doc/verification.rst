@@ -752,10 +752,12 @@ where requests collide. Each proof drives the unit from a harness in ``dv/formal
 inputs make every legal input sequence, and every property it proves is also written as a
 concurrent assertion in the unit's bound checker, so that it runs in every simulation as well.
 ``make formal`` runs every task of the proofs as its own job, three at a time, each with a time
-limit (900 s for the elastic-buffer tasks, about ten times their time beside the CI targets, and
-an hour for the others), and a task that
-fails, errs, times out or is left undecided fails the target. The harnesses, engines and the
-reasoning behind each depth are described in ``dv/formal/README.rst``.
+limit (900 s for the elastic-buffer tasks, about ten times their time beside the CI targets,
+1,800 s for the readout's, and an hour for the others), and a task that fails, errs, times out
+or is left undecided fails the target. Its summary line counts passing
+tasks by mode (proved, bounded with the depth, covered), so a bounded task is never counted as a
+proof. The harnesses, engines and the reasoning behind each depth are described in
+``dv/formal/README.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -798,8 +800,8 @@ reasoning behind each depth are described in ``dv/formal/README.rst``.
    * -
      - the producer index passes a record only after every B response of it and of all
        earlier records, headers only after their payload responses, no write into a slot
-       that software owns, with two records in flight
-     - bounded, 36 cycles
+       that software owns, with up to three records in flight
+     - unbounded (k-induction at 2)
      - ``publish_after_responses_a``, ``header_after_payload_a``,
        ``no_write_to_owned_slot_a``
 
@@ -812,19 +814,18 @@ last-written bank, which read the buffer's entry array, or the slip log's bound 
 which was only shown at the proof's size. On a loaded machine (load average 19 to 28 on 8 cores)
 its three tasks took 14 to 46 s (``prove``), 46 to 80 s (``ages``) and 47 to 65 s (``cover``).
 
-One proof is bounded after two attempts at an unbounded one. The readout's slot rules did not
-converge under PDR in 45 minutes on the whole harness, nor in 17 minutes on a cone with the W
-channel and the first-path answers cut free, and k-induction fails its step from states where
-the harness's view of the bus and the tracker disagree. Closing them needs invariants that tie
-every open burst to its entry, its place in the queues and its ID. The 36 cycles are the least
-that hold two whole records, since the second is published at step 35 at the earliest. They
-cover every order in which the two records' bursts and B responses can finish, and either
-record failing its payload or its header. The bounded task took 20 minutes on a loaded machine,
-and its last four steps took about 1, 3, 5 and 8 minutes, so a deeper bound is out of reach.
-Later records meet in the same ways with the pointers, IDs and slots shifted, and the ID and
-ring wrap-around are left to the readout tests. The producer's own rules need only the ring
-size as an extra invariant and are proven without a bound. The cover task reaches a second
-publication, a bus-error stub published after a good record and a ring halt.
+The readout's slot rules close by k-induction at depth two with the harness's invariants, which
+place every record in flight in its ring slot, in order from the oldest, and tie every burst to
+its record, its place in the AW queue or the writer, its ID and the harness's view of the bus.
+Without them, PDR gave no answer in 45 minutes, interpolation none in ten, and k-induction
+failed its step, so the rules had been checked for 36 cycles from reset only. The harness
+answers a burst two cycles after it completes at the earliest, one cycle later than AXI allows,
+and the proof holds for that traffic. The producer's own rules need only the ring size as an
+extra invariant. The cover task reaches a second publication, a bus-error stub published after
+a good record and a ring halt. The invariants are tied to the proof's sizes and read the
+readout's internals, so they have no checker copy. On a loaded machine (load average 15 to 20)
+the slot rules took 246 to 265 s, and the whole target 4.2 minutes, three tasks at a time,
+against 20 minutes with the bounded task.
 
 Two timing arguments are asserted in simulation only. The readout takes the next 4 KB page
 from a register formed a cycle earlier, which is safe because a payload's page crossings are
