@@ -64,7 +64,7 @@ fixed in the plan before the RTL was written.
        a bus error, and a failed header write halts the ring with a sticky fatal error.
      - ``readout`` (``payload_errors_two_in_flight``, ``header_error_halts_ring``),
        ``top_payload_bus_errors``, ``top_header_slverr``, ``top_header_decerr`` and
-       ``readout_publication.sby`` (slot rules bounded to 36 cycles)
+       ``readout_publication.sby`` (slot rules proven without a bound)
    * - 5
      - Chip 101 of N = 256 slips and the elastic buffer sends bins 100 and 102 together, two
        accesses to the even bank in one cycle.
