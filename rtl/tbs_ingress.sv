@@ -186,8 +186,14 @@ module tbs_ingress
   // The loop's target T is the sum of the four values 4*s of a rail, scaled to 12 fraction bits.
   // Its shifted part and its low bits depend only on the sums and the shift, so they are formed
   // here, a cycle ahead of the update, with the shift of the same cycle. The update then shifts
-  // only E. Each rail keeps its own copy of the shift and the mask to halve their fanout.
+  // only E. Each rail keeps its own copy of the mask, and three copies of the shift, one for
+  // each byte of the shifted E. A single shift register fed the whole barrel shifter through a
+  // minimum-size inverter with 25 loads, which missed the clock in the whole block.
+  localparam int unsigned DC_SHIFT_COPIES = 3;
+  localparam int unsigned DC_SLICE_W = DC_ACC_W / DC_SHIFT_COPIES;
+
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
+  typedef logic [DC_SHIFT_COPIES-1:0][DC_SHIFT_W-1:0] dc_shift_copies_t;
 
   logic                         dc_update_q;
   logic signed [  DC_SUM_W-1:0] dc_sum_i;
@@ -195,8 +201,8 @@ module tbs_ingress
   dc_acc_t                      dc_target_i;
   dc_acc_t                      dc_target_q;
   logic        [  DC_ACC_W-1:0] dc_mask;
-  logic        [DC_SHIFT_W-1:0] dc_shift_i_q;
-  logic        [DC_SHIFT_W-1:0] dc_shift_q_q;
+  (* keep *) dc_shift_copies_t dc_shift_i_q;
+  (* keep *) dc_shift_copies_t dc_shift_q_q;
   logic        [  DC_ACC_W-1:0] dc_mask_i_q;
   logic        [  DC_ACC_W-1:0] dc_mask_q_q;
   dc_acc_t                      dc_target_high_i_q;
@@ -227,8 +233,8 @@ module tbs_ingress
 
   always_ff @(posedge clk) begin
     if (valid_s0 && measure_s0) begin
-      dc_shift_i_q       <= control_run_cfg.dc_shift;
-      dc_shift_q_q       <= control_run_cfg.dc_shift;
+      dc_shift_i_q       <= {DC_SHIFT_COPIES{control_run_cfg.dc_shift}};
+      dc_shift_q_q       <= {DC_SHIFT_COPIES{control_run_cfg.dc_shift}};
       dc_mask_i_q        <= dc_mask;
       dc_mask_q_q        <= dc_mask;
       dc_target_high_i_q <= dc_target_i >>> control_run_cfg.dc_shift;
@@ -294,12 +300,16 @@ module tbs_ingress
   // carry-save stage and one add with the borrow's complement as carry in
   function automatic dc_acc_t dc_next(
       input dc_acc_t acc, input dc_acc_t target_high, input logic [DC_ACC_W-1:0] target_low,
-      input logic [DC_ACC_W-1:0] mask, input logic [DC_SHIFT_W-1:0] shift);
+      input logic [DC_ACC_W-1:0] mask, input dc_shift_copies_t shift);
     logic [DC_ACC_W-1:0] acc_high_inverse;
     logic [DC_ACC_W-1:0] sum_word;
     logic [DC_ACC_W-1:0] carry_word;
     logic                borrow;
-    acc_high_inverse = ~(acc >>> shift);
+    dc_acc_t             acc_high;
+    for (int copy = 0; copy < DC_SHIFT_COPIES; copy++) begin
+      acc_high = acc >>> shift[copy];
+      acc_high_inverse[copy*DC_SLICE_W+:DC_SLICE_W] = ~acc_high[copy*DC_SLICE_W+:DC_SLICE_W];
+    end
     sum_word = acc ^ acc_high_inverse ^ target_high;
     carry_word = {
       (acc[DC_ACC_W-2:0] & acc_high_inverse[DC_ACC_W-2:0]) |
