@@ -15,7 +15,8 @@ export TBS_SIM_DRIVER := $(abspath $(TOOLS_DIR)/sim/driver.py)
 ELAB_LINT = gatesyn lint --rules chip --no-latches --ours $(MACRO_MODEL)
 
 # Synthesis (make synth, and each unit of make pnr)
-# synth_run TOP: netlist, stages, log and summary in $(BUILD_DIR)/synth/TOP
+# synth_run TOP[,KEPT MODULES]: netlist, stages, register record, log and summary in
+# $(BUILD_DIR)/synth/TOP. Kept modules stay as hierarchy with their registers one to one.
 SYNTH_THREADS ?= 4
 SYNTH_SCRIPT := $(TOOLS_DIR)/synth/synth.tcl
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -31,7 +32,7 @@ define synth_run
 	@echo "synth: $(1)"
 	@TBS_TOP=$(1) TBS_FILELIST=$(abspath $(RTL_LIST)) TBS_SDC=$(abspath $(SDC)) \
 	  TBS_LIBS="$(SYNTH_LIBS)" TBS_OUT=$(abspath $(BUILD_DIR)/synth/$(1)) TBS_THREADS=$(SYNTH_THREADS) \
-	  gatesyn $(SYNTH_SCRIPT) > $(BUILD_DIR)/synth/$(1)/synth.log 2>&1 \
+	  TBS_KEEP_MODULES="$(2)" gatesyn $(SYNTH_SCRIPT) > $(BUILD_DIR)/synth/$(1)/synth.log 2>&1 \
 	  || { tail -30 $(BUILD_DIR)/synth/$(1)/synth.log; echo "synth: $(1) failed"; exit 1; }
 	@$(PYTHON) $(TOOLS_DIR)/synth/summary.py $(BUILD_DIR)/synth/$(1) $(1)
 endef
@@ -44,7 +45,7 @@ ROUTER_EXE ?= $(shell command -v laypnr)
 PNR_CORES ?= 3
 
 define layout_run
-	$(call synth_run,$(1))
+	$(call synth_run,$(1),$(EQUIV_PARTS_$(1)))
 	@test -n "$(ROUTER_EXE)" || { echo "pnr: the router is not on PATH"; exit 1; }
 	@rm -rf $(BUILD_DIR)/pnr/$(1) && mkdir -p $(BUILD_DIR)/pnr/$(1)
 	@echo "pnr: $(1)"
@@ -58,12 +59,27 @@ define layout_run
 endef
 
 # equiv_run DESIGN: the routed netlist of layout_run against the RTL
+# The compressor, post-correlator and first-path estimator are proven part by part: each
+# part of EQUIV_PARTS_<unit> against its RTL, the unit's top with those parts as boxes, and the
+# routed netlist against the synthesized one with registers paired. EQUIV_BUDGET is the wall
+# limit of each checker run and EQUIV_RUN_BUDGET that of the whole unit, both in seconds.
+EQUIV_PARTS_tbs_compressor := tbs_compressor_front tbs_compressor_stats tbs_compressor_round \
+  tbs_compressor_packer
+EQUIV_PARTS_tbs_postcorr := tbs_postcorr_sequencer tbs_postcorr_codeload tbs_postcorr_lane_array \
+  tbs_postcorr_dc tbs_postcorr_holding
+EQUIV_BUDGET ?= 1800
+EQUIV_RUN_BUDGET ?= 5400
+EQUIV_THREADS ?= 3
+EQUIV_ROUTED = $(BUILD_DIR)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
+
 define equiv_run
-	@test -f $(BUILD_DIR)/pnr/$(1)/results/asap7/$(1)/base/6_final.v \
-	  || { echo "equivalence: no routed netlist of $(1)"; exit 1; }
-	@$(TOOLS_DIR)/equiv/run_equiv.sh $(1) \
-	  $(BUILD_DIR)/pnr/$(1)/results/asap7/$(1)/base/6_final.v $(BUILD_DIR)/synth/$(1)/stages \
-	  $(BUILD_DIR)/equiv/$(1) $(abspath $(RTL_LIST)) "$(SYNTH_LIBS)"
+	@test -f $(EQUIV_ROUTED) || { echo "equivalence: no routed netlist of $(1)"; exit 1; }
+	$(if $(EQUIV_PARTS_$(1)),@$(PYTHON) $(TOOLS_DIR)/equiv/prove_parts.py --top $(1) \
+	  --netlist $(BUILD_DIR)/synth/$(1)/$(1).v --routed $(EQUIV_ROUTED) \
+	  --parts "$(EQUIV_PARTS_$(1))" --filelist $(abspath $(RTL_LIST)) --libs "$(SYNTH_LIBS)" \
+	  --work $(BUILD_DIR)/equiv/$(1) --budget $(EQUIV_BUDGET) --run-budget $(EQUIV_RUN_BUDGET) \
+	  --threads $(EQUIV_THREADS),@$(TOOLS_DIR)/equiv/run_equiv.sh $(1) $(EQUIV_ROUTED) \
+	  $(BUILD_DIR)/synth/$(1)/stages $(BUILD_DIR)/equiv/$(1) $(abspath $(RTL_LIST)) "$(SYNTH_LIBS)")
 endef
 
 # Gate-level tests (make gate): the synthesized whole block under the cocotb entries of

@@ -32,6 +32,18 @@ foreach library $::env(TBS_LIBS) {
 }
 
 set_design_rules -same_polarity
+
+# Units that are proven part by part
+# Their parts keep the ports of the RTL and nothing crosses their borders, so each part's
+# netlist can be proven against its own RTL. Equal and constant registers stay apart, so with
+# -same_polarity every register of the netlist has exactly one partner in the RTL, under the
+# RTL's name. The register policy keep would do the same, but cost the first-path estimator a
+# fifth more area.
+if {[info exists ::env(TBS_KEEP_MODULES)] && $::env(TBS_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(TBS_KEEP_MODULES)
+  set_keep_registers
+}
+
 set parameters {}
 if {[info exists ::env(TBS_PARAMETERS)]} {
   foreach assignment $::env(TBS_PARAMETERS) {
@@ -54,6 +66,7 @@ set_max_fanout 16 [current_design]
 # Hold is left to the layout, where the clock tree exists
 synthesize -stages $out/stages
 write_verilog $out/$top.v
+write_register_record -stored $out/registers.tsv
 
 puts "==== area"
 report_design_area
