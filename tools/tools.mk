@@ -15,8 +15,9 @@ export TBS_SIM_DRIVER := $(abspath $(TOOLS_DIR)/sim/driver.py)
 ELAB_LINT = gatesyn lint --rules chip --no-latches --ours $(MACRO_MODEL)
 
 # Synthesis (make synth, and each unit of make pnr)
-# synth_run TOP[,KEPT MODULES]: netlist, stages, register record, log and summary in
-# $(BUILD_DIR)/synth/TOP. Kept modules stay as hierarchy with their registers one to one.
+# synth_run TOP[,KEPT MODULES[,KEEP REGISTERS]]: netlist, stages, register record, log and
+# summary in $(BUILD_DIR)/synth/TOP. Kept modules stay as hierarchy, and with KEEP REGISTERS
+# at 1 equal and constant registers stay apart.
 SYNTH_THREADS ?= 4
 SYNTH_SCRIPT := $(TOOLS_DIR)/synth/synth.tcl
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -32,7 +33,7 @@ define synth_run
 	@echo "synth: $(1)"
 	@TBS_TOP=$(1) TBS_FILELIST=$(abspath $(RTL_LIST)) TBS_SDC=$(abspath $(SDC)) \
 	  TBS_LIBS="$(SYNTH_LIBS)" TBS_OUT=$(abspath $(BUILD_DIR)/synth/$(1)) TBS_THREADS=$(SYNTH_THREADS) \
-	  TBS_KEEP_MODULES="$(2)" gatesyn $(SYNTH_SCRIPT) > $(BUILD_DIR)/synth/$(1)/synth.log 2>&1 \
+	  TBS_KEEP_MODULES="$(2)" TBS_KEEP_REGISTERS=$(if $(3),1,0) gatesyn $(SYNTH_SCRIPT) > $(BUILD_DIR)/synth/$(1)/synth.log 2>&1 \
 	  || { tail -30 $(BUILD_DIR)/synth/$(1)/synth.log; echo "synth: $(1) failed"; exit 1; }
 	@$(PYTHON) $(TOOLS_DIR)/synth/summary.py $(BUILD_DIR)/synth/$(1) $(1)
 endef
@@ -45,7 +46,7 @@ ROUTER_EXE ?= $(shell command -v laypnr)
 PNR_CORES ?= 3
 
 define layout_run
-	$(call synth_run,$(1),$(EQUIV_PARTS_$(1)))
+	$(call synth_run,$(1),$(EQUIV_PARTS_$(1)),$(filter $(1),$(EQUIV_SEPARATE_REGISTERS)))
 	@test -n "$(ROUTER_EXE)" || { echo "pnr: the router is not on PATH"; exit 1; }
 	@rm -rf $(BUILD_DIR)/pnr/$(1) && mkdir -p $(BUILD_DIR)/pnr/$(1)
 	@echo "pnr: $(1)"
@@ -67,6 +68,10 @@ EQUIV_PARTS_tbs_compressor := tbs_compressor_front tbs_compressor_stats tbs_comp
   tbs_compressor_packer
 EQUIV_PARTS_tbs_postcorr := tbs_postcorr_sequencer tbs_postcorr_codeload tbs_postcorr_lane_array \
   tbs_postcorr_dc tbs_postcorr_holding
+EQUIV_PARTS_tbs_firstpath := tbs_firstpath_intake tbs_firstpath_snapshot tbs_firstpath_context \
+  tbs_firstpath_array tbs_firstpath_scan
+# Units whose registers all stay apart in synthesis, one to one with the RTL's
+EQUIV_SEPARATE_REGISTERS := tbs_compressor tbs_postcorr
 EQUIV_BUDGET ?= 1800
 EQUIV_RUN_BUDGET ?= 5400
 EQUIV_THREADS ?= 3

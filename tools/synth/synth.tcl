@@ -35,13 +35,16 @@ set_design_rules -same_polarity
 
 # Units that are proven part by part
 # Their parts keep the ports of the RTL and nothing crosses their borders, so each part's
-# netlist can be proven against its own RTL. Equal and constant registers stay apart, so with
-# -same_polarity every register of the netlist has exactly one partner in the RTL, under the
-# RTL's name. The register policy keep would do the same, but cost the first-path estimator a
+# netlist can be proven against its own RTL. Where TBS_KEEP_REGISTERS is 1, equal and constant
+# registers also stay apart, so with -same_polarity every register of the netlist has exactly
+# one partner in the RTL, under the RTL's name. The first-path estimator goes without, because
+# the constant registers it keeps block the pruning of the logic behind them and cost it a
 # fifth more area.
 if {[info exists ::env(TBS_KEEP_MODULES)] && $::env(TBS_KEEP_MODULES) ne ""} {
   set_keep_hierarchy -ports {*}$::env(TBS_KEEP_MODULES)
-  set_keep_registers
+  if {$::env(TBS_KEEP_REGISTERS)} {
+    set_keep_registers
+  }
 }
 
 set parameters {}
