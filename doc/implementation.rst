@@ -82,9 +82,80 @@ on any of the following:
   with a minimum not below its maximum,
 * a missing report or section, or a line of the sign-off report it cannot read.
 
-The routed netlist (``6_final.v``) is then proven equal to the unit's RTL by the equivalence
-checker, with the register-file macros compared at their pins. Only a proof counts, so an
-undecided run fails like a counterexample.
+Equivalence
+-----------
+
+The routed netlist (``6_final.v``) of each unit is proven equal to the unit's RTL by the
+equivalence checker, with the register-file macros compared at their pins. The run starts from
+two clocks of ``rst_n``, and only a proof counts, so an undecided run fails like a
+counterexample. ``make equiv-<unit>`` repeats the proof of a unit that is already laid out.
+
+Nine units are proven whole in one run. The compressor, the post-correlator and the first-path
+estimator gave no answer within an hour that way, and in the post-correlator 990 registers of
+the netlist found no partner in the RTL. Flat synthesis joins equal registers (824 in the
+post-correlator), drops constant ones and optimizes across the submodules, so the checker has
+to find the state mapping of a large unit by itself. We therefore prove these three part by
+part. Their layout is synthesized with the unit's main submodules kept as
+hierarchy, with the ports of the RTL and no logic moved across them. ``make synth-<unit>``
+stays flat, because the synthesis table gives its figures. The proof then takes three kinds of
+run, each with a wall limit of its own (``EQUIV_BUDGET``, 1,800 s, and ``EQUIV_RUN_BUDGET``,
+5,400 s, for the whole unit):
+
+* Each kept part's netlist against the part's RTL. A part with parameters is built once for
+  each set of them, so the estimator's context is proven twice, once with ``CTX_ID`` 0 and
+  once with 1.
+* The unit's top against its RTL, with the proven parts as black boxes that are compared at
+  their pins.
+* The routed netlist, which the layout flattens, against the synthesized netlist, register by
+  register. The layout only buffers, resizes and adds the clock tree, so every register keeps
+  its name and this run takes seconds.
+
+Together these prove the routed netlist equal to the RTL. Every part takes the unit's own
+``rst_n``, so a reset of the unit is a reset of each part. In the compressor and the
+post-correlator synthesis also keeps equal and constant registers apart, so every register of
+the netlist has exactly one partner in the RTL under the RTL's name. In a flat synthesis of
+the estimator that took the area from 59,115 um2 to 71,104 um2, so there synthesis may still
+join or drop registers, and the checker proves those from reset.
+
+Where the RTL leaves a value open, the netlist may give any value there. Mostly that is a read
+past the last entry of a flop RAM whose depth is not a power of two (the compressor's
+nine-entry pair queue, the post-correlator's ten-entry holding queue and the estimator's
+160-entry order queue), which the pointers never reach from reset. The reference of the
+estimator's snapshot, context and scan also holds open constants, and that of its scan an
+index that can pass an end. We have not yet traced these to their lines. The summary of each
+run (``build/equiv/<unit>/summary.txt``) marks such parts as ``x open``.
+
+Keeping the parts costs area, because synthesis can no longer prune or share logic across
+their borders or join registers. The compressor grows from 4,794 um2 flat to 5,026 um2 and the
+post-correlator from 33,101 um2 to 33,777 um2, and both layouts still meet the clock with room
+to spare. The estimator grows from 59,115 um2 to 72,887 um2 (660,824 cells), and the synthesis
+estimate then misses the clock by 67 ps, so its layout with the parts kept has not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 38 16 30
+
+   * - unit
+     - parts proven alone
+     - netlist proven
+     - result (``make pnr-<unit>``)
+   * - ``tbs_compressor``
+     - front, statistics, rounding (four instances, one module), packer
+     - routed
+     - every run exit 0, 63 s in all (statistics 38 s). Layout of 38,427 cells, setup
+       slack 463 ps at WC, hold slack 11.8 ps at BC, no router DRC
+   * - ``tbs_postcorr``
+     - sequencer, code loader, lane array (128 lanes), DC lane, holding buffer
+     - routed
+     - every run exit 0, 188 s in all (lane array 122 s, routed netlist 31 s). Layout of
+       249,513 cells, setup slack 427 ps at WC, hold slack 13.6 ps at BC, no router DRC
+   * - ``tbs_firstpath``
+     - intake, snapshot (four instances, one module), context (two variants), multiplier
+       array, scan
+     - synthesized only
+     - top, intake (966 s), snapshot, both contexts and scan exit 0, by the proof script
+       run alone on a netlist that also kept every register by name. The multiplier array
+       gave no answer within 1,203 s. Not laid out with its parts kept
 
 Macros
 ------
