@@ -110,7 +110,10 @@ run, each with a wall limit of its own (``EQUIV_BUDGET``, 1,800 s, and ``EQUIV_R
   register. The layout only buffers, resizes and adds the clock tree, so every register keeps
   its name and this run takes seconds.
 
-Together these prove the routed netlist equal to the RTL. Every part takes the unit's own
+Together these prove the routed netlist equal to the RTL. As a check that the runs can fail,
+we changed one AND gate of the compressor's statistics to an OR in a copy of its synthesized
+netlist. The statistics run and the run against the routed netlist both ended not equivalent
+(exit 1), and the other parts still passed. Every part takes the unit's own
 ``rst_n``, so a reset of the unit is a reset of each part. In the compressor and the
 post-correlator synthesis also keeps equal and constant registers apart, so every register of
 the netlist has exactly one partner in the RTL under the RTL's name. In a flat synthesis of
