@@ -156,9 +156,12 @@ estimate then misses the clock by 67 ps, so its layout with the parts kept has n
      - intake, snapshot (four instances, one module), context (two variants), multiplier
        array, scan
      - synthesized only
-     - top, intake (966 s), snapshot, both contexts and scan exit 0, by the proof script
-       run alone on a netlist that also kept every register by name. The multiplier array
-       gave no answer within 1,203 s. Not laid out with its parts kept
+     - by the proof script run alone on the netlist that ``make layout-tbs_firstpath``
+       synthesizes: top 66 s, intake 1,186 s, snapshot 21 s, contexts 21 s and 19 s, scan
+       306 s, each exit 0. The multiplier array gave no answer in two attempts: within
+       1,789 s there (3,144 points open, 1,067 registers without a partner), and within
+       1,203 s on a netlist that also kept every register by name. Not laid out with its parts
+       kept
 
 Macros
 ------
