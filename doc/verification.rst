@@ -171,6 +171,39 @@ RUN and give two records of 64 periods with no lock-lost flag and no ``IRQ_STATU
 The model on the same words locks without a loss, and with the reset values it loses lock
 within a few periods of pull-in.
 
+Use case 1 at the gap-free limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_tracking_limit_memory`` runs use case 1 in a continuous tracking run at the gap-free
+limit with four code-memory slots, N = 255, K = 4 and P = 16. Every slot holds the
+transmitted m-sequence, advanced by 0, 64, 129 and 200 chips and written from chips 15, 270,
+525 and 780 of the code memory, so the starts sit at four different word alignments and the
+last code wraps past chip 1023. A slot whose code is advanced by r chips gives the channel's CIR
+turned by r taps, and floor removal is on for every slot. The four CIRs of each record must
+therefore agree exactly once turned back, which any wrong chip from an engine would break. W,
+AW and B are held back as in the shared-reference limit tests, with W at the rate of the
+Gap-free capture section of the specification and B anywhere up to 64 cycles.
+
+No capture may be dropped. Sequence numbers must run from 0 without a gap, ``CAPTURES_DROPPED``,
+``RECORDS_DISCARDED`` and the drop counts in the headers must stay at zero, ``IRQ_STATUS.DROP``
+must stay clear, and the started and published counts must equal the records read. Every record
+must carry 16 periods with no lock-lost, sample-gap, drop, discard, bus-error or floor flag and
+no missed period. Every record must keep the use-case-1 peak loss of 0.3 dB against a zero-offset
+capture of 16 periods, and its error is held to the -35 dB bound of short captures. Every 16
+consecutive records add up to a capture of the use case's 256 periods, because no period is
+dropped between them, and each such sum must meet both use-case-1 figures against a zero-offset
+capture of 256 periods. The record slip counts must match the model's on the same words within
+one in total.
+
+The use-case-1 error is judged on 256 periods because a 16-period capture cannot meet it. The
+model on the same words gives -41.1 to -49.0 dB per capture, and 256 periods of it give -57 dB.
+``top_tracking_limit_memory_minus`` (long) runs the same at -40 ppm and -250 kHz for 160
+captures, long enough for the elastic buffer to fill and slip at the limit.
+``top_tracking_limit_memory_1023`` (long) runs N = 1023, K = 4, P = 64, where every record alone
+must meet -45 dB. The code memory then holds the 1023-chip m-sequence with chip 0 again at chip
+1023, so bases 0 and 1 give the code and the code advanced by one chip, and the four slots use
+bases 0, 1, 1 and 0.
+
 Lock at short codes
 ~~~~~~~~~~~~~~~~~~~
 
@@ -234,8 +267,9 @@ amplitude in the zero-offset capture and ``sigma_c^2`` the noise per chip in the
 The model measures ``sigma_c^2`` on the same words against a noise-free twin, so it includes
 the Farrow's noise gain (0.882 averaged over mu) and the derotator's scaling. The model's
 six-path channel puts 50.6% of the CIR energy in the peak tap, above the 28% that the error
-budget needs. Short captures of 16 periods (the 1023-chip pull-in and the stalled readout) are
-held to a -35 dB sanity bound, because the model itself gives -44 to -50 dB there.
+budget needs. Short captures of 16 periods (the 1023-chip pull-in, the stalled readout and the
+records of ``top_tracking_limit_memory``) are held to a -35 dB sanity bound, because the model
+itself gives -41 to -50 dB there.
 
 Unit testbenches of acquisition and tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -524,7 +558,7 @@ the proofs and ``make study`` the first-path, Farrow, acquisition, tracking and 
      - make test
    * - gap-free at P >= 2 K ceil(N/128) under AXI backpressure
      - ``postcorr_throughput``, ``postcorr_throughput_1023``
-     - ``top_limit_*``
+     - ``top_limit_*``, ``top_tracking_limit_memory*`` (tracking mode)
      - make test
    * - m-sequences against scipy, the two 15-chip sequences of the reference thesis
      - ``codegen`` (``test_msequences_against_scipy``, ``test_reference_thesis_sequences``)
@@ -532,8 +566,8 @@ the proofs and ``make study`` the first-path, Farrow, acquisition, tracking and 
      - make test
    * - code memory, binary and ternary codes, four slots
      - ``codegen``
-     - ``top_raw_gold_memory``, ``top_four_codes_floor``
-     - make test
+     - ``top_raw_gold_memory``, ``top_four_codes_floor``, ``top_tracking_limit_memory*``
+     - make test, make test-long
    * - exact m-sequence floor removal
      - ``postcorr_floor``
      - ``top_single_path_floor``, ``top_four_codes_floor``
@@ -590,8 +624,10 @@ Use cases
    * - 1, long coherent average under drift
      - the Farrow error study, the tracking study, ``tracking_*``
      - ``top_drift_plus``, ``top_drift_minus``, ``top_processing_gain``,
-       ``top_processing_gain_minus``
-     - make study, make test
+       ``top_processing_gain_minus``, ``top_tracking_limit_memory`` (at the gap-free limit,
+       K = 4 memory codes), ``top_tracking_limit_memory_minus``,
+       ``top_tracking_limit_memory_1023``
+     - make study, make test, make test-long
    * - 2, exact capture with a shared reference
      -
      - ``top_raw_*``, ``top_float_formats``, ``top_single_path_floor``,
@@ -676,7 +712,7 @@ Design-review findings
      - make test, make formal
    * - 2
      - ``resampler_slips``
-     - ``top_tracking_slips``
+     - ``top_tracking_slips``, ``top_tracking_limit_memory_minus``
      - make test, make test-long
    * - 3
      - ``resampler_captures`` (``test_shared_reference_long``)
