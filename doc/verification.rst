@@ -198,7 +198,8 @@ one in total.
 The use-case-1 error is judged on 256 periods because a 16-period capture cannot meet it. The
 model on the same words gives -41.1 to -49.0 dB per capture, and 256 periods of it give -57 dB.
 ``top_tracking_limit_memory_minus`` (long) runs the same at -40 ppm and -250 kHz for 160
-captures, long enough for the elastic buffer to fill and slip at the limit.
+captures. Chips then arrive faster than they are taken, but 160 captures (about 340,000 cycles)
+end before the elastic buffer fills, so neither the block nor the model slips in it.
 ``top_tracking_limit_memory_1023`` (long) runs N = 1023, K = 4, P = 64, where every record alone
 must meet -45 dB. The code memory then holds the 1023-chip m-sequence with chip 0 again at chip
 1023, so bases 0 and 1 give the code and the code advanced by one chip, and the four slots use
@@ -712,7 +713,7 @@ Design-review findings
      - make test, make formal
    * - 2
      - ``resampler_slips``
-     - ``top_tracking_slips``, ``top_tracking_limit_memory_minus``
+     - ``top_tracking_slips``
      - make test, make test-long
    * - 3
      - ``resampler_captures`` (``test_shared_reference_long``)

@@ -489,8 +489,7 @@ class TrackingLimit255Memory(TrackingLimitMemory):
 
 @pyuvm.test(**watchdog(900_000))
 class TrackingLimit255MemoryMinus(TrackingLimitMemory):
-    """The same at -40 ppm and -250 kHz for 160 captures, long enough for the elastic buffer to
-    fill and slip at the limit."""
+    """The same at -40 ppm and -250 kHz for 160 captures."""
 
     captures = 160
     clock_ppm = -40.0
