@@ -145,3 +145,33 @@ def test_toa_window_rules(length, window, computed):
         assert code.toa == 128 * 1000 + int(path.delay)
     else:
         assert code.toa == 0
+
+
+@pytest.mark.parametrize("rotation", [1, 64, 200])
+def test_advanced_memory_code_turns_the_cir(rotation):
+    # The tracking limit test reads each slot's CIR turned back by the slot's rotation
+    from tbs_model.tracking import floor_removed_taps
+
+    code = np.asarray(programs.mseq(8).chips(255))
+    placed = np.zeros(1024, dtype=int)
+    placed[(780 + np.arange(255)) % 1024] = np.roll(code, -rotation)
+    values = programs.code_memory_registers(placed)
+    [chips] = programs.codes_of([programs.memory(780)], 255, values)
+    rng = np.random.default_rng(rotation)
+    bins = tuple(rng.integers(-5000, 5000, 255) for _ in range(4))
+    assert np.array_equal(floor_removed_taps(bins, chips), np.roll(floor_removed_taps(bins, code), rotation))
+
+
+def test_back_to_back_captures_add_up_to_one_long_capture():
+    # The tracking limit test judges use case 1 on sums of consecutive records
+    from dataclasses import replace
+
+    from track_env import Drift
+
+    drift = Drift(40.0, 250e3, length=63, periods=4, captures=8, pull_in_periods=400)
+    words, _ = drift.words()
+    short = drift.run_model(words)
+    [long] = replace(drift, periods=32, captures=1).run_model(words).captures
+    assert [capture.first_period for capture in short.captures] == [long.first_period + 4 * k for k in range(8)]
+    for rail in range(4):
+        assert np.array_equal(sum(capture.bins[rail] for capture in short.captures), long.bins[rail])
