@@ -198,8 +198,12 @@ one in total.
 The use-case-1 error is judged on 256 periods because a 16-period capture cannot meet it. The
 model on the same words gives -41.1 to -49.0 dB per capture, and 256 periods of it give -57 dB.
 ``top_tracking_limit_memory_minus`` (long) runs the same at -40 ppm and -250 kHz for 160
-captures. Chips then arrive faster than they are taken, but 160 captures (about 340,000 cycles)
-end before the elastic buffer fills, so neither the block nor the model slips in it.
+captures, and ``top_tracking_limit_memory_minus_short`` runs its first 32. Chips then arrive
+faster than they are taken, but 160 captures (about 340,000 cycles) end before the elastic
+buffer fills, so neither the block nor the model slips in it. Both entries are known issues,
+because the control checker finds a period decision that reaches control in or after the copy
+cycle of its capture's context (see the README). The records themselves pass every check
+above.
 ``top_tracking_limit_memory_1023`` (long) runs N = 1023, K = 4, P = 64, where every record alone
 must meet -45 dB. The code memory then holds the 1023-chip m-sequence with chip 0 again at chip
 1023, so bases 0 and 1 give the code and the code advanced by one chip, and the four slots use
