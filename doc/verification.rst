@@ -197,10 +197,11 @@ one in total.
 
 The use-case-1 error is judged on 256 periods because a 16-period capture cannot meet it. The
 model on the same words gives -41.1 to -49.0 dB per capture, and 256 periods of it give -57 dB.
-``top_tracking_limit_memory_minus`` (long) runs the same at -40 ppm and -250 kHz for 160
+``top_tracking_limit_memory_minus`` (long) runs the same at -40 ppm and -250 kHz for 330
 captures, and ``top_tracking_limit_memory_minus_short`` runs its first 32. Chips then arrive
-faster than they are taken, but 160 captures (about 340,000 cycles) end before the elastic
-buffer fills, so neither the block nor the model slips in it. Both entries are known issues,
+faster than they are taken, and once the elastic buffer has filled, after about 160 captures,
+it slips about once every 12 captures. Each slip shortens a capture at the limit, and no
+capture may be dropped for it. Both entries are known issues,
 because the control checker finds a period decision that reaches control in or after the copy
 cycle of its capture's context (see the README). The records themselves pass every check
 above.
@@ -717,7 +718,7 @@ Design-review findings
      - make test, make formal
    * - 2
      - ``resampler_slips``
-     - ``top_tracking_slips``
+     - ``top_tracking_slips``, ``top_tracking_limit_memory_minus`` (K = 4 at the limit)
      - make test, make test-long
    * - 3
      - ``resampler_captures`` (``test_shared_reference_long``)

@@ -489,9 +489,10 @@ class TrackingLimit255Memory(TrackingLimitMemory):
 
 @pyuvm.test(**watchdog(900_000))
 class TrackingLimit255MemoryMinus(TrackingLimitMemory):
-    """The same at -40 ppm and -250 kHz for 160 captures."""
+    """The same at -40 ppm and -250 kHz for 330 captures, long enough for the elastic buffer to
+    fill and slip at the limit."""
 
-    captures = 160
+    captures = 330
     clock_ppm = -40.0
     carrier_hz = -250e3
 
