@@ -189,7 +189,9 @@ No capture may be dropped. Sequence numbers must run from 0 without a gap, ``CAP
 must stay clear, and the started and published counts must equal the records read. Every record
 must carry 16 periods with no lock-lost, sample-gap, drop, discard, bus-error or floor flag and
 no missed period. Every record must keep the use-case-1 peak loss of 0.3 dB against a zero-offset
-capture of 16 periods, and its error is held to the -35 dB bound of short captures. Every 16
+capture of 16 periods, and the error of a record without a slip is held to the -35 dB bound of
+short captures. A slip costs a 16-period capture several dB (the model's slipped captures give
+-35.3 to -41.0 dB), so records with a slip are judged by the sums below alone. Every 16
 consecutive records add up to a capture of the use case's 256 periods, because no period is
 dropped between them, and each such sum must meet both use-case-1 figures against a zero-offset
 capture of 256 periods. The record slip counts must match the model's on the same words within

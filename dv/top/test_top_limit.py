@@ -411,7 +411,9 @@ class TrackingLimitMemory(TrackingTest):
             if worst_loss > PEAK_LOSS_LIMIT_DB:
                 problems.append(f"record {header.sequence}: peak loss {worst_loss:.3f} dB, limit "
                                 f"{PEAK_LOSS_LIMIT_DB} dB")
-            if errors[-1] > self.record_limit_db:
+            # A slip unit missing from one period costs a short capture several dB, which the
+            # model's slipped captures show too, so those records are judged by the sums alone
+            if errors[-1] > self.record_limit_db and not header.slips:
                 problems.append(f"record {header.sequence}: error {errors[-1]} dB")
             aligned_records.append(aligned)
         self.logger.info(f"{len(received)} records of {periods} periods, worst code's error {errors} dB")
