@@ -93,7 +93,7 @@ endef
 ASAP7_CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) \
   $(ASAP7_CELL_MODEL_DIR)/empty.v
-# One at a time: the whole block takes about 8 GB in the simulator
+# One at a time: the whole block takes about 18 GB in the simulator
 GATE_JOBS ?= 1
 
 define gate_run
