@@ -94,9 +94,9 @@ Nine units are proven whole in one run. The compressor, the post-correlator and 
 estimator gave no answer within an hour that way, and in the post-correlator 990 registers of
 the netlist found no partner in the RTL. Flat synthesis joins equal registers (824 in the
 post-correlator), drops constant ones and optimizes across the submodules, so the checker has
-to find the state mapping of a large unit by itself. We therefore prove these three part by
-part. Their layout is synthesized with the unit's main submodules kept as
-hierarchy, with the ports of the RTL and no logic moved across them. ``make synth-<unit>``
+to find the state mapping of a large unit by itself. We therefore prove the compressor and the
+post-correlator part by part. Their layout is synthesized with the unit's main submodules kept
+as hierarchy, with the ports of the RTL and no logic moved across them. ``make synth-<unit>``
 stays flat, because the synthesis table gives its figures. The proof then takes three kinds of
 run, each with a wall limit of its own (``EQUIV_BUDGET``, 1,800 s, and ``EQUIV_RUN_BUDGET``,
 5,400 s, for the whole unit):
@@ -132,7 +132,8 @@ Keeping the parts costs area, because synthesis can no longer prune or share log
 their borders or join registers. The compressor grows from 4,794 um2 flat to 5,026 um2 and the
 post-correlator from 33,101 um2 to 33,777 um2, and both layouts still meet the clock with room
 to spare. The estimator grows from 59,115 um2 to 72,887 um2 (660,824 cells), and the synthesis
-estimate then misses the clock by 67 ps, so its layout with the parts kept has not been run.
+estimate then misses the clock by 67 ps. Its multiplier array gave no answer as a part either,
+so the estimator is laid out from its flat netlist and its equivalence is not proven.
 
 .. list-table::
    :header-rows: 1
@@ -145,23 +146,22 @@ estimate then misses the clock by 67 ps, so its layout with the parts kept has n
    * - ``tbs_compressor``
      - front, statistics, rounding (four instances, one module), packer
      - routed
-     - every run exit 0, 63 s in all (statistics 38 s). Layout of 38,427 cells, setup
+     - every run exit 0, 16 s in all (statistics 10 s). Layout of 38,427 cells, setup
        slack 463 ps at WC, hold slack 11.8 ps at BC, no router DRC
    * - ``tbs_postcorr``
      - sequencer, code loader, lane array (128 lanes), DC lane, holding buffer
      - routed
-     - every run exit 0, 188 s in all (lane array 122 s, routed netlist 31 s). Layout of
-       249,513 cells, setup slack 427 ps at WC, hold slack 13.6 ps at BC, no router DRC
+     - every run exit 0, 48 s in all (lane array 28 s, routed netlist 9 s). Layout of
+       263,960 cells, setup slack 288 ps at WC, hold slack 13.9 ps at BC, no router DRC
    * - ``tbs_firstpath``
      - intake, snapshot (four instances, one module), context (two variants), multiplier
        array, scan
      - synthesized only
-     - by the proof script run alone on the netlist that ``make layout-tbs_firstpath``
-       synthesizes: top 66 s, intake 1,186 s, snapshot 21 s, contexts 21 s and 19 s, scan
-       306 s, each exit 0. The multiplier array gave no answer in two attempts: within
-       1,789 s there (3,144 points open, 1,067 registers without a partner), and within
-       1,203 s on a netlist that also kept every register by name. Not laid out with its parts
-       kept
+     - by the proof script run alone on a netlist synthesized with these parts kept: top
+       66 s, intake 1,186 s, snapshot 21 s, contexts 21 s and 19 s, scan 306 s, each exit 0.
+       The multiplier array gave no answer in two attempts: within 1,789 s there (3,144 points
+       open, 1,067 registers without a partner), and within 1,203 s on a netlist that also kept
+       every register by name. The unit is laid out from its flat netlist, which is not proven
 
 Macros
 ------
@@ -242,6 +242,7 @@ Every register and memory starts unknown.
 * ``gate_bring_up`` is the top-level ``BringUp`` test unchanged: a raw shared-reference capture
   of a 15-chip m-sequence through a two-path channel, checked bit for bit against the model.
 
-The netlist has about 1,055,000 cells. The simulator then needs up to 18 GB (17.7 GB for
-``gate_reset_from_unknown``) and runs about 5 ns of simulated time a second, so each entry
-takes 10 to 15 minutes and they run one at a time.
+The netlist has about 1,075,000 cells. The simulator then needs up to 18.3 GB and runs about
+5.7 ns of simulated time a second with four threads (``TBS_SIM_THREADS=4``), so the two entries
+took 22 minutes in all, one at a time. ``gate_bring_up`` alone simulates 4,688 ns in
+828 s.
