@@ -440,13 +440,27 @@ module tbs_control_checker
         since_end_q[readout_control_release_tag]
     );
 
+  // The decision of the copy cycle is held here and compared with the tag of the release that
+  // follows it. A $past of the whole comparison would test the release tag of the copy cycle,
+  // which holds the previous release while its valid is low.
+  logic             copy_period_valid_q;
+  logic [TAG_W-1:0] copy_period_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_period_valid_q <= 1'b0;
+      copy_period_tag_q   <= '0;
+    end else begin
+      copy_period_valid_q <= period_valid;
+      copy_period_tag_q   <= period_tag;
+    end
+  end
+
   period_before_copy_a :
   assert property (@(posedge clk) disable iff (!armed)
       readout_control_release_valid |->
       !(period_valid && period_tag == readout_control_release_tag) &&
-      !$past(
-      period_valid && period_tag == readout_control_release_tag
-  ))
+      !(copy_period_valid_q && copy_period_tag_q == readout_control_release_tag))
   else
     $error(
         "tbs_control: period decision for context %0d in or after its copy",
