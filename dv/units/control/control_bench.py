@@ -684,6 +684,7 @@ class ControlBench:
         self.keep_trace = True
         self.hooks = []
         self._driven = {}
+        self._held_tags = {}
         self.cycle_event = Event()
         self.axil = None
 
@@ -733,6 +734,7 @@ class ControlBench:
 
     def clear_stand_ins(self):
         self.stride_in_force = 0
+        self._held_tags.clear()
         self.resampler.reset()
         self.periods.reset()
         self.accumulator.reset()
@@ -748,6 +750,13 @@ class ControlBench:
         if self._driven.get(name) != word:
             getattr(self.dut, name).value = word
             self._driven[name] = word
+
+    def _held_tag(self, name, tag):
+        """Tag field of a decision or release bus. Like the acquisition's and the readout's registers,
+        it keeps the last valid tag while valid is low."""
+        if tag is not None:
+            self._held_tags[name] = tag
+        return self._held_tags.get(name, 0)
 
     def _drive(self, inputs):
         dut = self.dut
@@ -771,11 +780,12 @@ class ControlBench:
             valid=int(clip is not None), tag=clip[0] if clip else 0, count=clip[1] if clip else 0))
         period = inputs.period
         self._set("acquisition_control_period", spec.PERIOD_DECISION.pack(
-            valid=int(period is not None), tag=period[0] if period else 0, miss=period[1] if period else 0))
+            valid=int(period is not None), tag=self._held_tag("period", period[0] if period else None),
+            miss=period[1] if period else 0))
         self._set("accumulator_control_dropped", spec.CAPTURE_MARK.pack(
             valid=int(inputs.acc_dropped is not None), tag=inputs.acc_dropped or 0))
         self._set("readout_control_release", spec.CAPTURE_MARK.pack(
-            valid=int(inputs.release is not None), tag=inputs.release or 0))
+            valid=int(inputs.release is not None), tag=self._held_tag("release", inputs.release)))
         self._set("readout_control_published", inputs.published)
         self._set("readout_control_discarded", inputs.discarded)
         self._set("readout_control_bus_error", inputs.bus_error)

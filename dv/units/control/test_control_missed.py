@@ -86,9 +86,11 @@ def compare_records(bench, copies, expected):
     return checked
 
 
-async def missed_run(dut, seed, offset, miss, periods=4, captures=12):
-    bench = await start_bench(dut, seed=seed)
+async def missed_run(dut, seed, offset, miss, periods=4, captures=12, period=8, latency=20, hooks=()):
+    bench = await start_bench(dut, seed=seed, period=period)
     bench.periods.offset = offset
+    bench.periods.latency = latency
+    bench.hooks.extend(hooks)
     bench.periods.miss = miss
     locks_follow_enables(bench)
     await bench.configure(n=31, k=1, periods=periods, mode=1, stride=0x10000)
@@ -134,6 +136,33 @@ async def missed_with_bin_offset(dut):
     rng = random.Random(72)
     pattern = [rng.random() < 0.4 for _ in range(400)]
     await missed_run(dut, 72, 3, lambda index: pattern[index % len(pattern)])
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def missed_decision_before_other_release(dut):
+    """A decision of the running capture is counted in the copy cycle of the capture before it, the cycle
+    before that capture's release, while the release bus still holds the tag of the previous release,
+    which is the running capture's tag. The decision must neither count in the released record nor trip
+    the checker. With 16-cycle periods and a latency of 16 the first decision of every capture arrives
+    32 cycles after the end report of the one before and is counted a cycle later, the cycle before the
+    earliest release."""
+    events = []
+
+    def hook(cycle, out, inputs):
+        if inputs.period is not None:
+            events.append((cycle, "period", inputs.period[0]))
+        if inputs.release is not None:
+            events.append((cycle, "release", inputs.release))
+
+    rng = random.Random(77)
+    pattern = [rng.random() < 0.5 for _ in range(400)]
+    bench, copies, expected = await missed_run(dut, 77, 0, lambda index: pattern[index % len(pattern)],
+                                               periods=4, captures=12, period=16, latency=16, hooks=[hook])
+    decisions = {cycle: tag for cycle, kind, tag in events if kind == "period"}
+    releases = [(cycle, tag) for cycle, kind, tag in events if kind == "release"]
+    cases = [(cycle, tag) for (cycle, tag), (_, previous) in zip(releases[1:], releases)
+             if decisions.get(cycle - 2) == previous and previous != tag]
+    assert len(cases) >= 3, f"decisions {sorted(decisions.items())}, releases {releases}"
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
