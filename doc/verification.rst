@@ -203,10 +203,7 @@ model on the same words gives -41.1 to -49.0 dB per capture, and 256 periods of 
 captures, and ``top_tracking_limit_memory_minus_short`` runs its first 32. Chips then arrive
 faster than they are taken, and once the elastic buffer has filled, after about 160 captures,
 it slips about once every 12 captures. Each slip shortens a capture at the limit, and no
-capture may be dropped for it. Both entries are known issues,
-because the control checker finds a period decision that reaches control in or after the copy
-cycle of its capture's context (see the README). The records themselves pass every check
-above.
+capture may be dropped for it.
 ``top_tracking_limit_memory_1023`` (long) runs N = 1023, K = 4, P = 64, where every record alone
 must meet -45 dB. The code memory then holds the 1023-chip m-sequence with chip 0 again at chip
 1023, so bases 0 and 1 give the code and the code advanced by one chip, and the four slots use
