@@ -15,7 +15,7 @@ module tbs_ram_1r1w_checker #(
 
   // Shadow array
   // The RAM has no reset, so the shadow keeps a written flag per word and we only compare
-  // words that were written since time zero. The flags start from an initial block, which is
+  // words written once checking has begun. The flags start from an initial block, which is
   // fine here because checkers never reach synthesis.
   logic [WIDTH-1:0] shadow[DEPTH];
   bit written[DEPTH];
@@ -32,7 +32,10 @@ module tbs_ram_1r1w_checker #(
   // Checks begin once the RAM has been idle
   // The RAM has no reset, and a reset that is already low when the simulation starts makes no
   // falling edge, so the logic that drives the RAM may only take it at a clock edge, with random
-  // enables before. Nothing is checked until an edge after time zero has seen both enables low.
+  // enables before. Nothing is checked or recorded until an edge after time zero has seen both
+  // enables low. We skip writes before that because a random start can give this block a clock
+  // edge at time zero that the RAM's flops never see, so the shadow would hold a word the RAM
+  // did not take.
   bit idle_seen = 1'b0;
 
   always @(posedge clk) begin
@@ -42,7 +45,7 @@ module tbs_ram_1r1w_checker #(
   end
 
   always @(posedge clk) begin
-    if (write_enable === 1'b1 && 32'(write_addr) < DEPTH) begin
+    if (idle_seen && write_enable === 1'b1 && 32'(write_addr) < DEPTH) begin
       shadow[write_addr]  <= write_data;
       written[write_addr] <= 1'b1;
     end
