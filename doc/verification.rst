@@ -1183,3 +1183,12 @@ runs used the RTL as it stood when the synchronizer checker was added, before th
 changes to the resampler, estimator, post-correlator, readout and ingress. ``make coverage``
 runs every entry the same way at each entry's own seed, so the timing changes were run once from
 a random initial state there.
+
+After the code memory was split into two banks, ``top_register_reset_values`` at seed 12 made
+the RAM checker of one bank fire, although every register read its reset value. The model gave
+the checker's clock process a rising edge at time zero that the RAM's flops did not take, with a
+random write enable from before reset, so the shadow held a word the RAM never stored. The
+checker now records writes only once it has seen both enables low after time zero. That entry
+then passed at seeds 11 to 14 (``python3 dv/run_tests.py --sim verilator --seed S --test
+top_register_reset_values``), and a planted wrong read in a copy of the RAM still made the
+checker fire in 8 of the 11 cases of ``codegen``.
