@@ -53,10 +53,10 @@ Synthesis
 
 Synthesis aims at 90% of the period and buffers every net of more than 16 readers. Left to
 itself, the synthesis tool spends on area whatever time its own estimate of the layout leaves,
-and that estimate already counts the buffers and repair that layout adds. The unplaced netlist
-then missed the period by up to a tenth of it, on long carry chains and on wide nets that had
-no buffers yet. Both settings belong to synthesis alone. The constraints, and the clock that
-every report times against, are the ones above.
+and that estimate already counts the buffers and repair that layout adds. Aimed at the full
+period, the unplaced netlist misses it by up to a tenth, on long carry chains and on wide nets
+that have no buffers yet. Both settings belong to synthesis alone. The constraints, and the
+clock that every report times against, are the ones above.
 
 Corners
 -------
@@ -91,8 +91,8 @@ two clocks of ``rst_n``, and only a proof counts, so an undecided run fails like
 counterexample. ``make equiv-<unit>`` repeats the proof of a unit that is already laid out.
 
 Nine units are proven whole in one run. The compressor, the post-correlator and the first-path
-estimator gave no answer within an hour that way, and in the post-correlator 990 registers of
-the netlist found no partner in the RTL. Flat synthesis joins equal registers (824 in the
+estimator give no answer within an hour that way, and in the post-correlator 990 registers of
+the netlist find no partner in the RTL. Flat synthesis joins equal registers (824 in the
 post-correlator), drops constant ones and optimizes across the submodules, so the checker has
 to find the state mapping of a large unit by itself. We therefore prove the compressor and the
 post-correlator part by part. Their layout is synthesized with the unit's main submodules kept
@@ -110,11 +110,11 @@ run, each with a wall limit of its own (``EQUIV_BUDGET``, 1,800 s, and ``EQUIV_R
   register. The layout only buffers, resizes and adds the clock tree, so every register keeps
   its name and this run takes seconds.
 
-Together these prove the routed netlist equal to the RTL. As a check that the runs can fail,
-we changed one AND gate of the compressor's statistics to an OR in a copy of its synthesized
-netlist. The statistics run and the run against the routed netlist both ended not equivalent
-(exit 1), and the other parts still passed. Every part takes the unit's own
-``rst_n``, so a reset of the unit is a reset of each part. In the compressor and the
+Together these prove the routed netlist equal to the RTL. The runs can fail. With one AND gate
+of the compressor's statistics changed to an OR in a copy of its synthesized netlist, the
+statistics run and the run against the routed netlist both end not equivalent (exit 1), and the
+other parts still pass. Every part takes the unit's own ``rst_n``, so a reset of the unit is a
+reset of each part. In the compressor and the
 post-correlator synthesis also keeps equal and constant registers apart, so every register of
 the netlist has exactly one partner in the RTL under the RTL's name. In a flat synthesis of
 the estimator that took the area from 59,115 um2 to 71,104 um2, so there synthesis may still
@@ -125,14 +125,14 @@ past the last entry of a flop RAM whose depth is not a power of two (the compres
 nine-entry pair queue, the post-correlator's ten-entry holding queue and the estimator's
 160-entry order queue), which the pointers never reach from reset. The reference of the
 estimator's snapshot, context and scan also holds open constants, and that of its scan an
-index that can pass an end. We have not yet traced these to their lines. The summary of each
+index that can pass an end. These have not been traced to their lines. The summary of each
 run (``build/equiv/<unit>/summary.txt``) marks such parts as ``x open``.
 
 Keeping the parts costs area, because synthesis can no longer prune or share logic across
 their borders or join registers. The compressor grows from 4,794 um2 flat to 5,026 um2 and the
 post-correlator from 33,101 um2 to 33,777 um2, and both layouts still meet the clock with room
 to spare. The estimator grows from 59,115 um2 to 72,887 um2 (660,824 cells), and the synthesis
-estimate then misses the clock by 67 ps. Its multiplier array gave no answer as a part either,
+estimate then misses the clock by 67 ps. Its multiplier array gives no answer as a part either,
 so the estimator is laid out from its flat netlist and its equivalence is not proven.
 
 .. list-table::
@@ -159,9 +159,9 @@ so the estimator is laid out from its flat netlist and its equivalence is not pr
      - synthesized only
      - by the proof script run alone on a netlist synthesized with these parts kept: top
        66 s, intake 1,186 s, snapshot 21 s, contexts 21 s and 19 s, scan 306 s, each exit 0.
-       The multiplier array gave no answer in two attempts: within 1,789 s there (3,144 points
-       open, 1,067 registers without a partner), and within 1,203 s on a netlist that also kept
-       every register by name. The unit is laid out from its flat netlist, which is not proven
+       The multiplier array is undecided, after 1,789 s on that netlist (3,144 points open,
+       1,067 registers without a partner) and after 1,203 s on a netlist that also keeps every
+       register by name. The unit is laid out from its flat netlist, which is not proven
 
 Macros
 ------
@@ -176,25 +176,26 @@ stripes to the M5 straps.
 A stripe that wide needs 72 nm of space on M4, so the pins already sit closer to the stripes
 than the rules allow. The router's checker does not count that, but it does count any metal
 the router adds there. A V4 via has an M4 pad 46 nm long, and the router likes to drop one on
-the pin from the nearest M5 track. In our runs every via on a track less than 11 nm outside
-the macro brought spacing, end-of-line or short faults against the nearest stripe, and on a
-track inside the macro the pad reaches past the pin itself. So the count depended on where
-the placer happened to put each macro against the M5 tracks. In a single routing iteration of
-the readout, the six macros whose nearest outside track was 23 nm to 46 nm from the pin
-centres had two faults or fewer each, while eleven of the other thirteen had 32 to 443 each.
+the pin from the nearest M5 track. Every via on a track less than 11 nm outside the macro
+brings spacing, end-of-line or short faults against the nearest stripe, and on a track inside
+the macro the pad reaches past the pin itself. Without a remedy the fault count therefore
+depends on where the placer happens to put each macro against the M5 tracks. In one routing
+iteration of the readout, the six macros whose nearest outside track was 23 nm to 46 nm from
+the pin centres had two faults or fewer each, while eleven of the other thirteen had 32 to 443
+each.
 
-Wider halos and a sparser core did not help, because the faults sit on the pins themselves.
-Nor did asking the router to keep vias inside M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
-``VIA_IN_PIN_MAX_LAYER`` at M4), which gave the readout the same fault counts as before in each
-of its first five iterations. What cleared them is an M5 keep-out over every pin column. Before global routing,
-``syn/macro_pin_keepout.tcl`` adds an M5 routing obstruction from each macro's pin edge
-0.1 um inwards, running 0.1 um past the first and last pin. No via can then land on a pin,
-so the router runs each pin out on M4 along its own track and goes up outside the macro,
-where the pad is clear of the stripes. Where an M5 supply strap already crosses the column,
-the keep-out stops short of it, since the strap keeps vias off those pins itself and a
-keep-out drawn over it would show up as a short in a full DRC check. The keep-out costs two M5
-tracks along each pin edge and leaves M5 over the rest of the macro free. It acts on every
-macro of every unit, and units without macros are unchanged.
+Wider halos and a sparser core do not help, because the faults sit on the pins themselves. Nor
+does asking the router to keep vias inside M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
+``VIA_IN_PIN_MAX_LAYER`` at M4), which leaves the readout's fault counts unchanged in each of
+its first five iterations. What clears them is an M5 keep-out over every pin column. Before
+global routing, ``syn/macro_pin_keepout.tcl`` adds an M5 routing obstruction from each macro's
+pin edge 0.1 um inwards, running 0.1 um past the first and last pin. No via can then land on a
+pin, so the router runs each pin out on M4 along its own track and goes up outside the macro,
+where the pad is clear of the stripes. Where an M5 supply strap already crosses the column, the
+keep-out stops short of it, since the strap keeps vias off those pins itself and a keep-out
+drawn over it would show up as a short in a full DRC check. The keep-out costs two M5 tracks
+along each pin edge and leaves M5 over the rest of the macro free. It acts on every macro of
+every unit, and units without macros are unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -215,17 +216,17 @@ macro of every unit, and units without macros are unchanged.
      - no router fault, every net routed, setup slack 954 ps at WC, hold slack 4.7 ps at BC
        (19 macros)
 
-The first two readout rows were laid out on an earlier readout with four register files. On
-the current one, with 19, the first row's settings still left 1,857 router faults after eight
-iterations, every one within 0.6 um of a pin edge, and we stopped that run there.
+The first two readout rows come from a readout with four register files. With the 19 of the
+readout as it stands, the first row's settings leave 1,857 router faults after eight
+iterations, every one within 0.6 um of a pin edge, and that run was stopped there. The last
+row's layouts were made from an earlier version of the RTL, and a full DRC check of each with
+the router's own checker found no violation.
 
-Both units now pass the layout check, and a full DRC check of each final layout with the
-router's own checker finds no violation either. Both routed netlists are proven equal to
-their RTL (``make equiv-tbs_accumulator``, ``make equiv-tbs_readout``). On the final RTL, with
-synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator`` and ``make pnr-tbs_readout``
-again route both units with no router fault and prove them equal to their RTL. The accumulator
-then keeps 664 ps of setup slack at WC and 17.0 ps of hold slack at BC, and the readout 775 ps
-and 11.3 ps. The full DRC check was not repeated on these layouts.
+On the RTL as it stands, with synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator``
+and ``make pnr-tbs_readout`` route both units with no router fault, pass the layout check and
+prove both routed netlists equal to their RTL. The accumulator keeps 664 ps of setup slack at WC
+and 17.0 ps of hold slack at BC, and the readout 775 ps and 11.3 ps. The full DRC check has not
+been run on these layouts.
 
 Gate-level tests
 ----------------
@@ -243,6 +244,6 @@ Every register and memory starts unknown.
   of a 15-chip m-sequence through a two-path channel, checked bit for bit against the model.
 
 The netlist has about 1,075,000 cells. The simulator then needs up to 18.3 GB and runs about
-5.7 ns of simulated time a second with four threads (``TBS_SIM_THREADS=4``), so the two entries
-took 22 minutes in all, one at a time. ``gate_bring_up`` alone simulates 4,688 ns in
-828 s.
+5.7 ns of simulated time a second with four threads (``TBS_SIM_THREADS=4``), and the two
+entries take about 22 minutes in all, run one at a time. ``gate_bring_up`` alone simulates
+4,688 ns in 828 s.
