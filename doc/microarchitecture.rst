@@ -2,10 +2,10 @@ Tabernas-UWB microarchitecture
 ==============================
 
 The block is a chain of units on one clock. Their boundaries, the nets between them and the
-shared types are fixed in ``rtl/tbs_top.sv`` and ``rtl/tbs_pkg.sv``. This page gives the
-rules of each internal interface, which both sides of it must keep. Every stream handshake
-is valid/ready: a transfer happens in a cycle with both high, and valid, once high, stays
-high with its payload unchanged until the transfer.
+shared types are fixed in ``rtl/tbs_top.sv`` and ``rtl/tbs_pkg.sv``, and both sides of each
+internal interface must keep the rules given below. Every stream handshake is valid/ready. A
+transfer happens in a cycle with both high, and valid, once high, stays high with its payload
+unchanged until the transfer.
 
 Sample chain
 ------------
@@ -23,10 +23,9 @@ run start that finds a capture open closes it and reports it as aborted.
 
 ``tracking_derotator_freq`` is a signed correction in ``CARRIER_FREQ`` units, held from an
 update on, and ``tracking_derotator_phase`` is added once to the first valid beat after an
-update.
-``tracking_resampler_rate`` and ``tracking_resampler_phase`` are signed, in units of 2^-32
-sample, the rate held and added to the step, the phase added once. The resampler clears its
-corrections at a run start, and the derotator leaves that to the loop.
+update. ``tracking_resampler_rate`` and ``tracking_resampler_phase`` are signed, in units of
+2^-32 sample. The rate is held and added to the step, and the phase is added once. The resampler
+clears its corrections at a run start, and the derotator leaves that to the loop.
 
 Acquisition and tracking
 ------------------------
@@ -68,9 +67,10 @@ chip FIFO waits for it.
 lies in a capture: the capture's tag and whether the period missed. It is valid for one cycle,
 exactly 11 cycles after the prompt, and the period that declares a loss is the last one before
 ``acquisition_control_lock`` falls. Control registers it and counts it into the context of that
-tag (see the specification, Missed periods). ``tracking_control_carrier_lock`` and ``tracking_control_code_lock`` are the lock
-monitor's flags, and the sequencer moves from PULL_IN to RUN in the first cycle both are high.
-``acquisition_control_status`` and ``tracking_control_status`` feed the status registers.
+tag (see the specification, Missed periods). ``tracking_control_carrier_lock`` and
+``tracking_control_code_lock`` are the lock monitor's flags, and the sequencer moves from
+PULL_IN to RUN in the first cycle both are high. ``acquisition_control_status`` and
+``tracking_control_status`` feed the status registers.
 
 On ``control_ingress_run_start`` in tracking mode the tracking unit clears its state and sends
 one update with zero frequency, rate and phase corrections, which reaches the derotator before
@@ -87,15 +87,13 @@ run-start pulse arrives, and waits for the engine's ``valid`` before it pairs ch
 Chip numberer and control
 -------------------------
 
-``control_resampler_capture_enable`` is high while the sequencer wants captures. A run is
-armed by its run-start beat and disarmed when enable falls, and captures start only in an
-armed run, so chips of an old run still in the chain when control starts a new one never open
-a capture. A capture
-can start only on a chip with bin 0, and only while enable is high. On the ``run_start``
-beat with enable high, capture 0 starts on chip 0. At every later period boundary the
-running capture either continues, ends (P periods done, or
-``control_resampler_end_request`` high) or gives way to the next one, which starts on the
-same boundary when enable is still high.
+``control_resampler_capture_enable`` is high while the sequencer wants captures. A run is armed
+by its run-start beat and disarmed when enable falls, and captures start only in an armed run,
+so chips of an old run still in the chain when control starts a new one never open a capture. A
+capture can start only on a chip with bin 0, and only while enable is high. On the ``run_start``
+beat with enable high, capture 0 starts on chip 0. At every later period boundary the running
+capture either continues, ends (P periods done, or ``control_resampler_end_request`` high) or
+gives way to the next one, which starts on the same boundary when enable is still high.
 
 At a capture start the resampler takes ``control_resampler_tag`` if
 ``control_resampler_tag_valid`` is high and signals ``resampler_control_start`` with that
@@ -131,15 +129,15 @@ owns them. Control adds them into the context's status. Slip and gap events may 
 the same cycle as a start or an end of another capture.
 
 A period decision is counted into its context one cycle after it arrives, so it is in the status
-22 cycles after the last chip of its period reached the tracking unit, which for a capture's last
-period with D = 0 is 22 cycles after the end report. The readout copies the status on the
+22 cycles after the last chip of its period reached the tracking unit, which for a capture's
+last period with D = 0 is 22 cycles after the end report. The readout copies the status on the
 capture's last payload beat, which needs the capture's chips to pass the elastic buffer and the
-accumulator and the correlator to finish its last pass. In the limit test at N = 15, K = 1 that
-came 42 cycles after the end report at the earliest, and at N = 15, K = 4 69 cycles. The control
-checker asserts both sides in every test: a decision for an ended capture arrives within 32 cycles
-of its end report, a context is released no sooner than 34 cycles after it, and no decision names
-a context in its release cycle or the cycle before, which is the copy cycle. The 10 cycles
-between 22 and 32 allow for the fingers' FIFO waiting on the replica.
+accumulator and the correlator to finish its last pass. In the limit test at N = 15 that copy
+comes at the earliest 42 cycles after the end report for K = 1 and 69 cycles after it for K = 4.
+The control checker asserts both sides in every test: a decision for an ended capture arrives
+within 32 cycles of its end report, a context is released no sooner than 34 cycles after it, and
+no decision names a context in its release cycle or the cycle before, which is the copy cycle.
+The 10 cycles between 22 and 32 allow for the fingers' FIFO waiting on the replica.
 
 A context is freed when the readout releases it, when an abort report names it, or, for a capture
 the accumulator dropped, 40 cycles after the numberer ended it. The wait keeps the tag from being
@@ -427,19 +425,19 @@ earlier than the cycle after the code's last tap transfer and no later than 64 c
 The estimator matches a mean to the code with its tag and slot whose last tap transfer came
 before it, so the mean must also arrive before the last tap transfer of the next code with the
 same tag and slot. A snapshot keeps the first such mean and ignores later ones, so the mean of a
-refused code with the tag and slot of a held code, which always comes after the held code's
-own, is dropped. The compressor's mean follows the last tap by 7 cycles, and two codes with
-one tag are at least a whole capture apart, so this always holds. The estimator answers every
-code of every capture with one ``toa_result_t``, in code order, with ``computed`` low when it had no
-room for the code (see First path in the specification), the noise mean did
-not come or an amplitude was out of range. The estimator reads the code length from the context
-at the code's first tap. It answers captures the readout discards as well, so the readout matches results to captures by
-order and not by tag: each result goes to the oldest capture still missing results, and the
-results of codes the readout gave up are dropped by count. The readout releases the context on
-the capture's last payload beat and holds the header until all K results have arrived or the
-capture is given up. The estimator must therefore take every context setting it needs before
-that beat, and it must answer every code exactly once, because one missing or extra result
-would shift every later match.
+refused code with the tag and slot of a held code, which always comes after the held code's own,
+is dropped. The compressor's mean follows the last tap by 7 cycles, and two codes with one tag
+are at least a whole capture apart, so this always holds. The estimator answers every code of
+every capture with one ``toa_result_t``, in code order. ``computed`` is low when it had no room
+for the code (see the specification, First path), when the noise mean did not come or when an
+amplitude was out of range. The estimator reads the code length from the context at the code's
+first tap. It answers captures the readout discards as well, so the readout matches results to
+captures by order and not by tag. Each result goes to the oldest capture still missing results,
+and the results of codes the readout has given up are dropped by count. The readout releases the
+context on the capture's last payload beat and holds the header until all K results have arrived
+or the capture is given up. The estimator must therefore take every context setting it needs
+before that beat, and it must answer every code exactly once, because one missing or extra
+result would shift every later match.
 
 Inside the readout
 ------------------
@@ -468,11 +466,12 @@ burst's descriptor to the writer's W side and its address into a four-entry AW q
 cycle, without waiting for an ID. Only the AW queue's head waits for the next ID to be free and
 for fewer than 16 bursts to be outstanding. W can therefore play planned bursts while an older
 burst still holds the next ID, and the fetch pipeline is already full when a run of short header
-bursts comes in. We added this because at the specified W share (f = 0.8 at N = 15) the margin is
-0.2 beats per 256 cycles, so each cycle of W left idle with beats waiting stays in the payload
-FIFO for good. W leads AW by at most six bursts (the AW queue, the skid and the output register).
+bursts comes in. This matters because at the specified W share (f = 0.8 at N = 15) the margin is
+0.2 beats per 256 cycles, so every cycle in which W idles with beats waiting leaves a beat in
+the payload FIFO for good. W leads AW by at most six bursts (the AW queue, the skid and the
+output register).
 
 The AXI inputs each meet a register first. AW has an output and a skid register, and the AW
-queue sees only whether the skid register is empty. The W queue is four flops with a registered count
-and read pointer, so ``wready`` only steps the pointer. B responses are registered before the
-tracker counts them, which adds one cycle to publication.
+queue sees only whether the skid register is empty. The W queue is four flops with a registered
+count and read pointer, so ``wready`` only steps the pointer. B responses are registered before
+the tracker counts them, which adds one cycle to publication.
