@@ -2,12 +2,12 @@
 //
 // A code's window must start as c[1], c[0], c[N-1], ..., so an engine restarted at chip 0 runs
 // through N+2 chips into the shadow window and then stands at c[2], exactly where the window
-// continues. We therefore let the two stream engines take turns: the engine that filled the
-// shadow window for a code keeps feeding that code's chips, through its own chip queue, for
-// all its passes, while the other engine is restarted and fills the shadow window for the next
-// code. The sequencer swaps the shadow window into the handover register when the code's first
-// request issues. Engine 0 is the main port and engine 1 the shadow port of the code generator.
-// A flush takes back the youngest load, the speculative one, with its engine, fill and queue.
+// continues. The two stream engines (engine 0 on the code generator's main port, engine 1 on
+// its shadow port) therefore take turns. The engine that filled the shadow window for a code
+// feeds that code's chips through its own chip queue for all its passes, while the other is
+// restarted and fills the shadow window for the next code, which the sequencer swaps into the
+// handover register at that code's first request. A flush takes back the youngest load, the
+// speculative one, with its engine, fill and queue.
 module tbs_postcorr_codeload
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
