@@ -1,12 +1,11 @@
 // Post-correlator holding bank drain and tap stream
 //
-// At the end of a pass all 128 lane sums move into the holding bank, which sits in the lanes.
-// We then shift the bank down by two taps a cycle into a small output queue, adding the floor
-// term and the carries the lane sums still owe in a stage of their own on the way, and the
-// queue feeds the valid/ready tap stream. The shift enable is only raised when the queue is
-// sure to have room, so the consumer's ready never fans out to the bank. The bank is told a
-// cycle ahead, because each lane registers its own copy of the enable. The sequencer keeps the
-// queue from being overrun by its own count of taps owed.
+// At the end of a pass all 128 lane sums move into the holding bank, which sits in the lanes,
+// and we shift the bank down by two taps a cycle into a small output queue that feeds the tap
+// stream. On the way a stage of its own adds the floor term and the carries the lane sums still
+// owe. The shift enable is raised only when the queue is sure to have room, so the consumer's
+// ready never fans out to the bank, and it is sent a cycle ahead because each lane registers
+// its own copy. The sequencer keeps the queue from being overrun by its own count of taps owed.
 module tbs_postcorr_holding
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
