@@ -1,13 +1,12 @@
 // Post-correlator lane array
 //
-// The control word of each pair request waits out the read latency and meets its bins in the
-// root register. A registered fan-out tree then copies bins and control into eight groups of
-// sixteen lanes. The code window sits beside the lanes and holds the chips that the lanes use
-// in this cycle. It shifts under the group control, so it stays aligned with the bins, and
-// one cycle ahead of a code start it loads the handover copy of the shadow window. The lanes
-// get the window's next content and keep their own copies of their two entries. The sums of
-// a pass move into the holding bank, one register per lane, in the cycle after its last update,
-// and the bank drains through lanes 0 and 1.
+// The control word of each pair request waits out the read latency, meets its bins in the root
+// register and is copied with them by a registered fan-out tree into eight groups of sixteen
+// lanes. The code window beside the lanes shifts under the group control, so it stays aligned
+// with the bins, and loads the handover copy of the shadow window one cycle ahead of a code
+// start. Each lane gets the window's next content and keeps its own copy of its two entries.
+// The sums of a pass move into the holding bank, one register per lane, in the cycle after its
+// last update, and the bank drains through lanes 0 and 1.
 module tbs_postcorr_lane_array
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
