@@ -1,11 +1,11 @@
 // One 36-bit correlator sum that adds two bins times ternary chips a cycle
 //
-// The running sum and the two products are reduced by one carry-save row, and the two rows
-// are added in two 18-bit halves. The carry out of the low half is held in a flop and enters
-// the high half one cycle later, so the stored sum is short of that pending carry, which the
-// reader adds at bit 18. A minus chip enters as the inverted bin, and its +1 goes into the
-// free low bit of the carry row or into the low adder's carry-in. The two chips arrive a cycle
-// early and are kept here, decoded, in flops of this sum's own.
+// The running sum and the two products are reduced by one carry-save row, and the two rows are
+// added in two 18-bit halves. The carry out of the low half is held in a flop and enters the
+// high half one cycle later, so the stored sum is short of that pending carry, which the reader
+// adds at bit 18. A minus chip enters as the inverted bin, and its +1 goes into the free low
+// bit of the carry row or into the low adder's carry-in. The two chips arrive a cycle early and
+// are kept here, decoded, in this sum's own flops.
 module tbs_postcorr_mac
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
