@@ -1,16 +1,15 @@
 // Post-correlator job queue and pass sequencer
 //
-// A job offer is registered as it is taken, its fields are worked out from the context of its
-// tag in the next cycle, and it joins the queue in the cycle after. Jobs queue up two deep,
-// the two intake stages counted. The head job is walked code by code and pass by pass with one
-// pair request a cycle, pass p starting at pair 64p and wrapping, while the loader is pointed at
-// the next code to fill, which may already belong to the next job. Once every queued code is
-// loaded, the loader fills code 0 of the job that has not arrived yet, with the run's N and
-// slot 0, and that job takes the fill over if it is still good when it arrives. The fill stands
-// through idle time and goes on a run change or, for a code memory slot, on a code memory
-// write. A request waits only for the shadow window at a code start, for feed chips, and, on the
-// last cycle of a pass, for room behind the holding bank. The last pass of a capture clears what
-// it reads, and a clear-only job clears pairs 0..511.
+// A taken job offer is registered, looked up in the context of its tag in the next cycle and
+// queued in the cycle after, up to two jobs deep counting those two stages. The head job is
+// walked code by code and pass by pass with one pair request a cycle, pass p starting at pair
+// 64p and wrapping, while the loader is pointed at the next code to fill, which may already
+// belong to the next job. Once every queued code is loaded, the loader fills code 0 of the next
+// job ahead of time with the run's N and slot 0, and the fill stands through idle time until a
+// job takes it over or it is thrown away on a run change or, for a code memory slot, on a code
+// memory write. A request waits only for the shadow window at a code start, for feed chips and,
+// on the last cycle of a pass, for room behind the holding bank, and the last pass of a capture
+// clears what it reads (a clear-only job clears pairs 0..511).
 module tbs_postcorr_sequencer
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
