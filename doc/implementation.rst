@@ -114,11 +114,11 @@ Together these prove the routed netlist equal to the RTL. The runs can fail. Wit
 of the compressor's statistics changed to an OR in a copy of its synthesized netlist, the
 statistics run and the run against the routed netlist both end not equivalent (exit 1), and the
 other parts still pass. Every part takes the unit's own ``rst_n``, so a reset of the unit is a
-reset of each part. In the compressor and the
-post-correlator synthesis also keeps equal and constant registers apart, so every register of
-the netlist has exactly one partner in the RTL under the RTL's name. In a flat synthesis of
-the estimator that took the area from 59,115 um2 to 71,104 um2, so there synthesis may still
-join or drop registers, and the checker proves those from reset.
+reset of each part. In the compressor and the post-correlator synthesis also keeps equal and
+constant registers apart, so every register of the netlist has exactly one partner in the RTL
+under the RTL's name. In a flat synthesis of the estimator this raises the area from 59,115 um2
+to 71,104 um2, so there synthesis may still join or drop registers, and the checker proves those
+from reset.
 
 Where the RTL leaves a value open, the netlist may give any value there. Mostly that is a read
 past the last entry of a flop RAM whose depth is not a power of two (the compressor's
