@@ -201,8 +201,7 @@ module tbs_acquisition_energy
     if (square_s2_q.valid) begin
       for (int lane = 0; lane < GROUP_LANES; lane++) begin
         power_s3_q_value[lane] <= POWER_W'(square_i_s2_q[lane]) + POWER_W'(square_q_s2_q[lane]);
-        earlier_s3_q[lane] <= square_s2_q.first ? '0
-            : energy_q[GROUP_LANES*square_s2_q.group+lane];
+        earlier_s3_q[lane] <= square_s2_q.first ? '0 : energy_q[GROUP_LANES*square_s2_q.group+lane];
       end
     end
   end

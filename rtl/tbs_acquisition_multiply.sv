@@ -80,7 +80,7 @@ module tbs_acquisition_multiply #(
   // column, x(k) * y0 in the low queue and x(k-1) * y1 in the high queue.
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      running_q[0] <= RUNNING_W'(PART_W'(x_s0_q[BYTE_W-1:0]) * PART_W'(y_s0_q[BYTE_W-1:0]));
+      running_q[0]   <= RUNNING_W'(PART_W'(x_s0_q[BYTE_W-1:0]) * PART_W'(y_s0_q[BYTE_W-1:0]));
       low_queue_q[0] <= '0;
       for (int chunk = 1; chunk < CHUNKS; chunk++) begin
         low_queue_q[0][(chunk-1)*PART_W+:PART_W] <=

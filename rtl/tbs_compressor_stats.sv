@@ -230,7 +230,7 @@ module tbs_compressor_stats
   end
 
   // Pair sum and pair peak
-  logic [POWER_W:0] pair_sum_q;
+  logic [  POWER_W:0] pair_sum_q;
   logic [POWER_W-1:0] pair_peak_q;
 
   always_ff @(posedge clk) begin

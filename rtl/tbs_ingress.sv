@@ -195,20 +195,20 @@ module tbs_ingress
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
   typedef logic [DC_SHIFT_COPIES-1:0][DC_SHIFT_W-1:0] dc_shift_copies_t;
 
-  logic                         dc_update_q;
-  logic signed [  DC_SUM_W-1:0] dc_sum_i;
-  logic signed [  DC_SUM_W-1:0] dc_sum_q;
-  dc_acc_t                      dc_target_i;
-  dc_acc_t                      dc_target_q;
-  logic        [  DC_ACC_W-1:0] dc_mask;
-  (* keep *) dc_shift_copies_t dc_shift_i_q;
-  (* keep *) dc_shift_copies_t dc_shift_q_q;
-  logic        [  DC_ACC_W-1:0] dc_mask_i_q;
-  logic        [  DC_ACC_W-1:0] dc_mask_q_q;
-  dc_acc_t                      dc_target_high_i_q;
-  dc_acc_t                      dc_target_high_q_q;
-  logic        [  DC_ACC_W-1:0] dc_target_low_i_q;
-  logic        [  DC_ACC_W-1:0] dc_target_low_q_q;
+  logic                            dc_update_q;
+  logic signed      [DC_SUM_W-1:0] dc_sum_i;
+  logic signed      [DC_SUM_W-1:0] dc_sum_q;
+  dc_acc_t                         dc_target_i;
+  dc_acc_t                         dc_target_q;
+  logic             [DC_ACC_W-1:0] dc_mask;
+  (* keep *)dc_shift_copies_t                dc_shift_i_q;
+  (* keep *)dc_shift_copies_t                dc_shift_q_q;
+  logic             [DC_ACC_W-1:0] dc_mask_i_q;
+  logic             [DC_ACC_W-1:0] dc_mask_q_q;
+  dc_acc_t                         dc_target_high_i_q;
+  dc_acc_t                         dc_target_high_q_q;
+  logic             [DC_ACC_W-1:0] dc_target_low_i_q;
+  logic             [DC_ACC_W-1:0] dc_target_low_q_q;
 
   always_comb begin
     dc_sum_i = '0;
@@ -301,11 +301,11 @@ module tbs_ingress
   function automatic dc_acc_t dc_next(
       input dc_acc_t acc, input dc_acc_t target_high, input logic [DC_ACC_W-1:0] target_low,
       input logic [DC_ACC_W-1:0] mask, input dc_shift_copies_t shift);
-    logic [DC_ACC_W-1:0] acc_high_inverse;
-    logic [DC_ACC_W-1:0] sum_word;
-    logic [DC_ACC_W-1:0] carry_word;
-    logic                borrow;
-    dc_acc_t             acc_high;
+    logic    [DC_ACC_W-1:0] acc_high_inverse;
+    logic    [DC_ACC_W-1:0] sum_word;
+    logic    [DC_ACC_W-1:0] carry_word;
+    logic                   borrow;
+    dc_acc_t                acc_high;
     for (int copy = 0; copy < DC_SHIFT_COPIES; copy++) begin
       acc_high = acc >>> shift[copy];
       acc_high_inverse[copy*DC_SLICE_W+:DC_SLICE_W] = ~acc_high[copy*DC_SLICE_W+:DC_SLICE_W];

@@ -62,8 +62,8 @@ package tbs_pkg;
   } code_chip_e;
 
   typedef enum logic [1:0] {
-    SLOT_MSEQ = 2'd0,
-    SLOT_GOLD = 2'd1,
+    SLOT_MSEQ   = 2'd0,
+    SLOT_GOLD   = 2'd1,
     SLOT_MEMORY = 2'd2,
     SLOT_UNUSED = 2'd3
   } slot_kind_e;
@@ -77,7 +77,7 @@ package tbs_pkg;
 
   typedef enum logic {
     MODE_SHARED_REF = 1'b0,
-    MODE_TRACKING = 1'b1
+    MODE_TRACKING   = 1'b1
   } mode_e;
 
   typedef enum logic [1:0] {
@@ -286,7 +286,7 @@ package tbs_pkg;
   localparam int unsigned TRACK_LOCK_UPDATES = 4;
 
   typedef enum logic [1:0] {
-    ACQ_IDLE = 2'd0,
+    ACQ_IDLE   = 2'd0,
     ACQ_SEARCH = 2'd1,
     ACQ_VERIFY = 2'd2,
     ACQ_LOCKED = 2'd3
@@ -301,12 +301,12 @@ package tbs_pkg;
 
   // Acquisition settings (ACQ_CONTROL, ACQ_DETECT, ACQ_BIT, ACQ_COUNTS), run level
   typedef struct packed {
-    logic [3:0] segments;
+    logic [3:0]  segments;
     logic [15:0] detect_factor;
     logic [15:0] bit_factor;
-    logic [7:0] lock_count;
-    logic [7:0] loss_count;
-    logic [3:0] noise_shift;
+    logic [7:0]  lock_count;
+    logic [7:0]  loss_count;
+    logic [3:0]  noise_shift;
   } acq_cfg_t;
 
   // Loop settings (TRACK_CONTROL, PLL_GAINS, DLL_GAINS, FLL_GAIN, LOCK_THRESHOLD), run level
@@ -323,7 +323,7 @@ package tbs_pkg;
   } track_cfg_t;
 
   typedef struct packed {
-    acq_cfg_t acq;
+    acq_cfg_t   acq;
     track_cfg_t track;
   } loop_cfg_t;
 

@@ -136,21 +136,33 @@ module tbs_postcorr_holding
   assign pass_end = (remaining_q == TRANSFER_W'(1));
 
   always_comb begin
-    push_taps.ontime[0] = add_taps(lanes_holding_head[0].ontime,
-                                   lanes_holding_head[0].ontime_carry, floor_ontime_q,
-                                   floor_carry_q);
-    push_taps.midchip[0] = add_taps(lanes_holding_head[0].midchip,
-                                    lanes_holding_head[0].midchip_carry, floor_midchip_q,
-                                    floor_carry_q);
+    push_taps.ontime[0] = add_taps(
+      lanes_holding_head[0].ontime,
+      lanes_holding_head[0].ontime_carry,
+      floor_ontime_q,
+      floor_carry_q
+    );
+    push_taps.midchip[0] = add_taps(
+      lanes_holding_head[0].midchip,
+      lanes_holding_head[0].midchip_carry,
+      floor_midchip_q,
+      floor_carry_q
+    );
     push_taps.ontime[1] = '0;
     push_taps.midchip[1] = '0;
     if (upper_valid) begin
-      push_taps.ontime[1] = add_taps(lanes_holding_head[1].ontime,
-                                     lanes_holding_head[1].ontime_carry, floor_ontime_q,
-                                     floor_carry_q);
-      push_taps.midchip[1] = add_taps(lanes_holding_head[1].midchip,
-                                      lanes_holding_head[1].midchip_carry, floor_midchip_q,
-                                      floor_carry_q);
+      push_taps.ontime[1] = add_taps(
+        lanes_holding_head[1].ontime,
+        lanes_holding_head[1].ontime_carry,
+        floor_ontime_q,
+        floor_carry_q
+      );
+      push_taps.midchip[1] = add_taps(
+        lanes_holding_head[1].midchip,
+        lanes_holding_head[1].midchip_carry,
+        floor_midchip_q,
+        floor_carry_q
+      );
     end
     push_taps.index = desc_q.base + BIN_IDX_W'({transfer_q, 1'b0});
     push_taps.upper_valid = upper_valid;
