@@ -127,7 +127,7 @@ ACQUIRE otherwise. ``top_acquisition_cold`` runs 10 noise-only and 10 signal tri
 correct locks in time, judged on the block's own registers. Both print their misses and false
 locks. The settings are the register reset values (M = 4, ``ACQ_DETECT`` = 4.0, lock count 3,
 noise shift 4). The acquisition study (``dv/study/acquisition_study.py``) found that they give
-no false lock in 2,000 noise-only trials and 99.8% correct locks in time in 2,000 trials at
+no false lock in 2,000 noise-only trials and 99.9% correct locks in time in 2,000 trials at
 -5 dB, with a clip rate of 1e-8 of rail values. At -7 dB the rate falls to 86%.
 
 Tracking tests
@@ -1142,49 +1142,44 @@ Run time and results
 --------------------
 
 cocotb on the simulator runs ``tbs_top`` at a few hundred cycles a second while the
-correlator is busy and a few thousand while it is idle. On 8 cores ``make test`` takes about
-five minutes. The longest entries are ``postcorr_throughput_1023`` (about three minutes) and
-``top_limit_1023``, the tracking tests and ``top_acquisition_cold`` (about a minute each).
-The three long entries run only in ``make test-long``: ``top_full_scale_65536`` (about seven
-minutes, 497,000 cycles), ``top_acquisition_full`` (about 15 minutes) and
-``top_tracking_slips`` (about 16 minutes).
+correlator is busy and a few thousand while it is idle. In the last CI run ``make test``
+took 831 s on 8 cores. The longest entries are ``postcorr_throughput_1023`` (about three minutes),
+``top_tracking_limit_memory`` (two to three minutes) and ``top_limit_1023``, the tracking tests
+and ``top_acquisition_cold`` (about a minute each). The five long entries run only in
+``make test-long``, and on a loaded machine they took 16 minutes (``top_full_scale_65536``,
+497,000 cycles), 17 minutes (``top_tracking_limit_memory_1023``), 24 minutes
+(``top_acquisition_full``), 30 minutes (``top_tracking_slips``) and 36 minutes
+(``top_tracking_limit_memory_minus``).
 
-The last run of ``bash .ci/run`` on a clean clone passed 299 test cases, failed none and
-skipped 4 (the three long entries, and a trace replay that only runs at the elastic buffer's
-formal size), after 197 passing tests of the model and of the testbench's pieces. Two entries
-failed as known issues: ``firstpath_limit_every_code``, because short codes at the gap-free
-limit are not all given a TOA, and ``codegen_contention``, because a memory engine restarting
-beside three streaming ones can miss the specified restart latency. The same run passed
-``make coverage`` (every entry of ``make test`` under Verilator, see Line and branch coverage),
-``make mutants`` and ``make formal``, in 36 minutes in all, with the long entries and unit
-synthesis running beside it. The long entries were run on the final RTL, the three side by side
-(``top_acquisition_full`` with no false lock and 200 of 200 locks, every trial equal
-to the model, ``top_tracking_slips`` with 8 and 21 slips against the model's 7 and 21, and
-``top_full_scale_65536`` bit-exact).
+The last run of ``bash .ci/run`` on a clean clone, in 36 minutes with the random-state runs
+beside it, passed 317 test cases, failed none and skipped 6 (the five long entries, and a trace
+replay that only runs at the elastic buffer's formal size), after 202 passing tests of the model
+and of the testbench's pieces. One entry failed as a known issue,
+``firstpath_limit_every_code``, because short codes at the gap-free limit are not all given a
+TOA. The same run passed ``make coverage`` (every entry of ``make test`` under Verilator, see
+Line and branch coverage), ``make mutants`` and ``make formal``. The long entries were run on
+the release RTL side by side: ``top_full_scale_65536`` bit-exact, ``top_acquisition_full`` with
+no false lock and 200 of 200 locks, every trial equal to the model, ``top_tracking_slips`` with
+8 and 21 slips against the model's 7 and 21, ``top_tracking_limit_memory_1023`` with every
+record between -48.8 and -53.5 dB, and ``top_tracking_limit_memory_minus`` with 332 records,
+none dropped, and 14 slips against the model's 13.
 
 Every suite was also run under Verilator from a random initial state with the checkers bound,
-at seeds 11, 12 and 13 (``python3 dv/run_tests.py --sim verilator --seed S -j 3``, which runs
-every entry of ``make test`` and leaves out the long ones). The
-driver starts each model with ``+verilator+rand+reset+2`` and ``+verilator+seed+S``, so every
-register and input starts from a value drawn from the seed, and a 32-bit register of the
-synchronizer wrapper read before reset gave a different value at seeds 11 and 12 and the same
-value again at a repeated seed 11. A flop with an asynchronous reset starts at its reset value
-instead when the seed gives ``rst_n`` a low starting value (in the wrapper's model seeds 2, 13
-and 14 do), because the model takes that as a falling edge at time zero. At every seed all test
-cases passed except the two known issues (``codegen_contention`` and
-``firstpath_limit_every_code``), and no checker fired at time zero or before reset: 292 passed
-at seed 11 and 294 at seeds 12 and 13, with 4 skipped at each (the three long entries and a
-trace replay that only runs at the elastic buffer's formal size). Seed 11 ran before the two
-N = 15 memory-code limit entries were added, and those passed at seed 11 on their own. The
-runs used the RTL as it stood when the synchronizer checker was added, before the latest timing
-changes to the resampler, estimator, post-correlator, readout and ingress. ``make coverage``
-runs every entry the same way at each entry's own seed, so the timing changes were run once from
-a random initial state there.
+at seeds 11, 12 and 13 (``python3 dv/run_tests.py --sim verilator --seed S -j 2``, which runs
+every entry of ``make test`` and leaves out the long ones). The driver starts each model with
+``+verilator+rand+reset+2`` and ``+verilator+seed+S``, so every register and input starts from a
+value drawn from the seed. A flop with an asynchronous reset starts at its reset value instead
+when the seed gives ``rst_n`` a low starting value, because the model takes that as a falling
+edge at time zero. On the release RTL seeds 11 and 12 passed 317 test cases each, with none
+failed, 6 skipped and ``firstpath_limit_every_code`` as the one known issue, and no checker
+fired at time zero or before reset. Seed 13 ran on the same RTL before the two checker fixes
+described here and in the control checker's copy-cycle assertion, and passed 316 (the control
+test added with that fix did not exist yet).
 
-After the code memory was split into two banks, ``top_register_reset_values`` at seed 12 made
-the RAM checker of one bank fire, although every register read its reset value. The model gave
-the checker's clock process a rising edge at time zero that the RAM's flops did not take, with a
-random write enable from before reset, so the shadow held a word the RAM never stored. The
+At seed 12 the first run made the RAM checker of one code-memory bank fire in
+``top_register_reset_values``, although every register read its reset value. The model gave
+the checker's clock process a rising edge at time zero that the RAM's flops did not take, with
+a random write enable from before reset, so the shadow held a word the RAM never stored. The
 checker now records writes only once it has seen both enables low after time zero. That entry
 then passed at seeds 11 to 14 (``python3 dv/run_tests.py --sim verilator --seed S --test
 top_register_reset_values``), and a planted wrong read in a copy of the RAM still made the
