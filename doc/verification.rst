@@ -1172,9 +1172,9 @@ value drawn from the seed. A flop with an asynchronous reset starts at its reset
 when the seed gives ``rst_n`` a low starting value, because the model takes that as a falling
 edge at time zero. On the release RTL seeds 11 and 12 passed 317 test cases each, with none
 failed, 6 skipped and ``firstpath_limit_every_code`` as the one known issue, and no checker
-fired at time zero or before reset. Seed 13 ran on the same RTL before the two checker fixes
-described here and in the control checker's copy-cycle assertion, and passed 316 (the control
-test added with that fix did not exist yet).
+fired at time zero or before reset. Seed 13 ran on the same RTL before the RAM checker below and the
+control checker's copy-cycle assertion were fixed, and passed 316 (the control test added with
+the second fix did not exist yet).
 
 At seed 12 the first run made the RAM checker of one code-memory bank fire in
 ``top_register_reset_values``, although every register read its reset value. The model gave
