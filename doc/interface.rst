@@ -499,8 +499,11 @@ bits.
 Compression
 ~~~~~~~~~~~
 
-The on-time taps of each code are written in the capture's format. ``rne(v / 2^e)`` rounds
-to the nearest integer with ties to even.
+Each code's taps are written in the capture's format and tap spacing. In chip spacing
+(``TAP_SPACING`` = 0) a code has N taps, tap t being R[t]. In half-chip spacing (1) it has 2N
+taps in tap order, tap 2t being R[t] and tap 2t+1 being M[t], so a record shows the CIR at
+every half chip. Floor removal applies to both kinds of tap as given under Correlation.
+``rne(v / 2^e)`` rounds to the nearest integer with ties to even.
 
 .. list-table::
    :header-rows: 1
@@ -516,15 +519,19 @@ to the nearest integer with ties to even.
        ``rne(v / 2^e)``, rounded once. The decoded value is m * 2^e and lies within half
        an ulp (2^(e-1)) of the tap.
    * - block float (2)
-     - One exponent for each block of 16 taps (16g..16g+15 of a code, a last partial
-       block counting only its taps), chosen by the same rule over all its values.
+     - One exponent for each block of 16 taps (16g..16g+15 of a code, counted in the tap
+       order of the spacing, a last partial block counting only its taps), chosen by the
+       same rule over all its values. In half-chip spacing a block holds eight on-time and
+       eight mid-chip taps, and the last block of a code holds 2N mod 16 taps when that is
+       not zero (14 at N = 15, 12 at N = 31, 14 at N = 127).
 
 The exponent is always chosen from the unrounded values. Rounding first and renormalizing
 on a carry would round twice, for example I = 16382, Q = 21, where the carry moves e from
 2 to 3 and a twice-rounded Q decodes to 16.
 
-Statistics are gathered per code on the on-time taps as they leave the correlator: the
-tap power ``p[t] = I^2 + Q^2``, the noise mean
+Statistics are gathered per code on the on-time taps alone, in both spacings, as they leave
+the correlator, so a capture gives the same noise mean, peak and first-path answer in either
+spacing. They are the tap power ``p[t] = I^2 + Q^2``, the noise mean
 ``(sum of p[t] for t = NOISE_START .. NOISE_START + 2^NOISE_LOG2 - 1, stopping at N-1) >> NOISE_LOG2``,
 and the peak ``max p[t]``. The header carries both as IEEE 754 single precision rounded
 toward zero: 0 stays 0, otherwise the exponent is 127 + floor(log2 v) and the mantissa is
@@ -599,7 +606,9 @@ Records and the ring
 Records are written into a ring of ``RING_COUNT`` slots of ``RING_STRIDE`` bytes from
 ``RING_BASE``. Slot i starts at ``RING_BASE + i * RING_STRIDE``. A record is a header of
 2 + K beats at the slot start followed by the payload, code after code. Beats are 16
-bytes, little-endian (byte 0 holds bits 7:0).
+bytes, little-endian (byte 0 holds bits 7:0). In the table below T is the number of taps of a
+code, N in chip spacing and 2N in half-chip spacing, and tap i is the i-th tap in the tap order
+given under Compression.
 
 .. list-table:: Payload beats per code
    :header-rows: 1
@@ -608,21 +617,23 @@ bytes, little-endian (byte 0 holds bits 7:0).
      - beats
      - packing
    * - raw
-     - 9 * ceil(N/16)
+     - 9 * ceil(T/16)
      - 16 taps in 9 beats. Tap i of a group is at bits [72i+35:72i] (I) and [72i+71:72i+36]
        (Q) of the group's 1152 bits. The last group is padded with zeros.
    * - per-tap float
-     - ceil(N/4)
+     - ceil(T/4)
      - Four taps a beat. Tap 4j+i is word i (bits [32i+31:32i]) of beat j, laid out as
        mI in bits 12:0, mQ in 25:13, e in 30:26, bit 31 zero. The last beat is padded with
        zeros.
    * - block float
-     - 4 * ceil(N/16)
+     - 4 * ceil(T/16)
      - 16 taps in 4 beats. Tap i is at bits [26i+12:26i] (mI) and [26i+25:26i+13] (mQ) of
        the group's 512 bits, the exponent at bits [420:416], the rest zero.
 
 A record therefore takes ``16 * (2 + K + K * beats)`` bytes, and ``RING_STRIDE`` must be at
-least that and a multiple of 16.
+least that and a multiple of 16. For example, a per-tap float record of N = 255 and K = 1 takes
+1,072 bytes in chip spacing and 2,096 bytes in half-chip spacing, and a raw record of N = 1023
+and K = 4 takes 37,008 and 73,824 bytes.
 
 .. list-table:: Header
    :header-rows: 1
@@ -647,6 +658,9 @@ least that and a multiple of 16.
    * - 0
      - 56
      - mode
+   * - 0
+     - 57
+     - tap spacing: 0 chip, 1 half chip
    * - 0
      - 80:64
      - periods done (1..65,536)
@@ -760,16 +774,101 @@ Gap-free capture
 
 Capture has no gaps, so no period is dropped, whenever all of the following hold:
 
-* ``P >= 2 * K * ceil(N/128)``,
+* ``P >= P_min``, the larger of the correlator bound ``2 * K * ceil(N/128)`` and the bus bound
+  ``ceil(5 * B / (2 * N))``, where ``B = 2 + K + K * beats`` is the number of beats of the
+  record in its format and tap spacing (see Records and the ring),
 * ``wready`` is high in at least ``ceil(256 * f)`` cycles of every window of 256 consecutive
-  cycles, where ``f = (payload beats + header beats) / (K * N * ceil(N/128))``,
+  cycles, where ``f = B / (P_min * N / 2)``,
 * every B response returns within 64 cycles of its burst's last W beat, and
 * software keeps at least one slot free.
 
-A capture at the limit lasts ``K * N * ceil(N/128)`` cycles and leaves one record, so f is the
-share of cycles the W channel must take on average. For example, raw output at N = 127, K = 1
-needs 75 beats in 127 cycles (f = 0.59), and raw at N = 15, K = 1 needs 12 beats in 15 cycles
-(f = 0.8). The correlator spends ``ceil(N/2) * ceil(N/128)`` cycles on each code.
+A capture at the limit lasts ``P_min * N / 2`` cycles and leaves one record, so f is the share
+of cycles the W channel must take on average. For example, raw output at N = 127, K = 1 in chip
+spacing needs 75 beats in 127 cycles (f = 0.59), and raw at N = 15, K = 1 needs 12 beats in 15
+cycles (f = 0.8). The correlator spends ``ceil(N/2) * ceil(N/128)`` cycles on each code.
+
+The bus bound keeps f at or below 0.8, the share that raw output at N = 15 asks for at the
+correlator bound. Float formats never reach it in chip spacing, and in half-chip spacing only
+block float at N = 17 and 18 does, so the float formats keep the chip-spacing limit. Raw
+output in chip spacing is bus-bound only at N = 17 to 26 and 33 to 37, where a record at the
+correlator bound would need more than 0.8 of the W cycles (more than all of them at N = 17 to
+20). Raw output in half-chip spacing is bus-bound up to N = 128. Its compressor takes four taps a cycle but packs 16 taps into 9 beats, which would
+need 2.25 beats a cycle, so it holds the taps back, the holding bank fills and the correlator
+slows to the bus. The table gives ``P_min`` and f for both spacings. The per-tap and block
+float formats take the same number of beats at these N, so one column serves both.
+
+.. list-table:: Gap-free limit, P_min and f
+   :header-rows: 1
+
+   * - N
+     - K
+     - raw, chip
+     - float, chip
+     - raw, half chip
+     - float, half chip
+   * - 15
+     - 1
+     - 2, 0.80
+     - 2, 0.47
+     - 4, 0.70
+     - 2, 0.73
+   * - 15
+     - 4
+     - 8, 0.70
+     - 8, 0.37
+     - 13, 0.80
+     - 8, 0.63
+   * - 31
+     - 1
+     - 2, 0.68
+     - 2, 0.35
+     - 4, 0.63
+     - 2, 0.61
+   * - 31
+     - 4
+     - 8, 0.63
+     - 8, 0.31
+     - 13, 0.74
+     - 8, 0.56
+   * - 127
+     - 1
+     - 2, 0.59
+     - 2, 0.28
+     - 3, 0.77
+     - 2, 0.53
+   * - 127
+     - 4
+     - 8, 0.58
+     - 8, 0.26
+     - 12, 0.76
+     - 8, 0.52
+   * - 255
+     - 1
+     - 4, 0.29
+     - 4, 0.13
+     - 4, 0.57
+     - 4, 0.26
+   * - 255
+     - 4
+     - 16, 0.29
+     - 16, 0.13
+     - 16, 0.57
+     - 16, 0.25
+   * - 1023
+     - 1
+     - 16, 0.07
+     - 16, 0.03
+     - 16, 0.14
+     - 16, 0.06
+   * - 1023
+     - 4
+     - 64, 0.07
+     - 64, 0.03
+     - 64, 0.14
+     - 64, 0.06
+
+A change of ``TAP_SPACING`` during a run takes effect at the next capture start with no gap when
+P meets the limit of both spacings.
 
 The window is what gives the readout its margin. The rule allows W to be refused for at most
 ``(1 - f) * 256`` cycles in one stretch, and in that time at most ``f * (1 - f) * 256`` beats,
@@ -890,14 +989,24 @@ committed set atomically into a new capture context, so a capture never sees hal
 configuration. A commit that fails its checks is refused whole: the committed set is unchanged
 and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_ERROR`` are set. The checks are 15 <= N <=
 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots 0..K-1 defined with LFSR degrees
-4..10, and a ring stride in force (the one loaded by the last RING_INIT) of at least the record
-size. In tracking mode the commit also requires ``TIMING_STEP`` = 2.0 exactly
+4..10, and a ring stride in force (the one loaded by the last RING_INIT) of at least the new
+set's record size, which counts its tap spacing. In tracking mode the commit also requires ``TIMING_STEP`` = 2.0 exactly
 (``TIMING_STEP_HI`` = 2 and ``TIMING_STEP_LO`` = 0) and ``BIN_OFFSET`` < N, because the acquired
 alignment counts two samples a chip and the tracked path must sit on a bin of the code.
-Shared-reference mode checks neither. A RING_INIT whose new stride is below the committed record
-size is refused with SLVERR. Before the first accepted commit the committed record size counts
-as zero. A write with both COMMIT and RING_INIT checks the commit against the new stride and the
-RING_INIT against the newly committed record, so both can change in one write.
+Shared-reference mode checks neither.
+
+A RING_INIT whose new stride is below the largest record that the block can still write is
+refused with SLVERR. That is the largest of the committed set's record size and the record
+size of every live capture context, from its capture start until the readout has taken its
+header fields, when the record is in flight and a RING_INIT is refused anyway. A capture that
+was committed with a larger record (raw, more codes, a longer code or half-chip spacing) and is
+still accumulating or correlating therefore keeps the stride it needs, although the committed
+set has since shrunk. Before the first accepted commit the committed record size counts as
+zero. A write with both COMMIT and RING_INIT checks the commit against the new stride and the
+RING_INIT against the newly committed record and every live context, so both can change in one
+write. Because every accepted commit and every accepted RING_INIT keeps the stride at or above
+every record that a live context or the committed set can produce, no record is ever written
+outside its slot.
 
 Registers marked C below are capture-level: a committed change takes effect at the next
 capture start with no gap. Registers marked R are run-level: a committed change ends the
@@ -938,6 +1047,10 @@ Requests that meet
      - Only the capture being accumulated is discarded. Correlating captures finish.
    * - RING_INIT while a record is in flight
      - Refused with SLVERR.
+   * - RING_INIT with a smaller stride while a capture with a larger record is live
+     - Refused with SLVERR, as given under Configuration and commit. The RING_INIT is checked
+       against the contexts live in the cycle of the write, and a capture start in that cycle
+       counts, because its record size is that of the committed set.
    * - several CTRL bits in one write
      - COMMIT acts before START, so a write of both starts with the new set. ABORT or STOP
        in the same write cancels START, and DISARM wins over ARM. A refused RING_INIT
@@ -988,8 +1101,8 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
-     - major [31:16], minor [15:0], version 1.0
+     - 0x00010001
+     - major [31:16], minor [15:0], version 1.1
    * - 0x008
      - CTRL
      - WO, I
@@ -1190,6 +1303,11 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
      - 0x00201800
      - [15:0] threshold factor, unsigned 8.8; [22:16] search-back window in chips, values
        above 64 acting as 64
+   * - 0x144
+     - TAP_SPACING
+     - RW, C
+     - 0
+     - 0 spacing: 0 chip, 1 half chip
    * - 0x160
      - ACQ_CONTROL
      - RW, R

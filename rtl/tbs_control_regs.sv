@@ -608,6 +608,7 @@ module tbs_control_regs
     control_capture_cfg.noise_log2 = capture_force_q.noise_log2;
     control_capture_cfg.fp_threshold = capture_force_q.fp_threshold;
     control_capture_cfg.fp_window = capture_force_q.fp_window;
+    control_capture_cfg.tap_spacing = SPACING_CHIP;
   end
 
   // Registers that act at once, and the ring

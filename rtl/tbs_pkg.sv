@@ -80,6 +80,12 @@ package tbs_pkg;
     MODE_TRACKING   = 1'b1
   } mode_e;
 
+  // Tap spacing of a record: chip-spaced on-time taps, or on-time and mid-chip taps interleaved
+  typedef enum logic {
+    SPACING_CHIP = 1'b0,
+    SPACING_HALF = 1'b1
+  } tap_spacing_e;
+
   typedef enum logic [1:0] {
     RUN_SINGLE = 2'd0,
     RUN_COUNTED = 2'd1,
@@ -156,6 +162,7 @@ package tbs_pkg;
     logic [3:0] noise_log2;
     logic [15:0] fp_threshold;
     logic [6:0] fp_window;
+    tap_spacing_e tap_spacing;
   } capture_cfg_t;
 
   // Run configuration: a committed change of any of these ends the run and restarts it

@@ -257,7 +257,8 @@ class Struct:
 
 CAPTURE_CFG = Struct([("mode", 1), ("code_length", 11), ("code_count", 3), ("periods", 17),
                       ("format", 2), ("floor_removal", 4), ("bin_offset", 10), ("noise_start", 10),
-                      ("noise_log2", 4), ("fp_threshold", 16), ("fp_window", 7)])
+                      ("noise_log2", 4), ("fp_threshold", 16), ("fp_window", 7),
+                      ("tap_spacing", 1)])
 CAPTURE_STATUS = Struct([("sequence_number", 32), ("timestamp", 64), ("periods_done", 17),
                          ("slip_count", 16), ("clip_count", 32), ("dropped_before", 16),
                          ("missed_periods", 15), ("miss_run", 1), ("lock_lost", 1), ("sample_gap", 1), ("ended", 1)])

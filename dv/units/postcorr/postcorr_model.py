@@ -111,7 +111,7 @@ def expected_code(bank, chips, floor_flag):
 CAPTURE_CFG_FIELDS = [
     ("mode", 1), ("code_length", 11), ("code_count", 3), ("periods", 17), ("format", 2),
     ("floor_removal", 4), ("bin_offset", 10), ("noise_start", 10), ("noise_log2", 4),
-    ("fp_threshold", 16), ("fp_window", 7),
+    ("fp_threshold", 16), ("fp_window", 7), ("tap_spacing", 1),
 ]
 CAPTURE_CFG_W = sum(width for _, width in CAPTURE_CFG_FIELDS)
 

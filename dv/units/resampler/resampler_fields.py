@@ -29,7 +29,7 @@ CAPTURE_CFG = [
     ("mode", 1, False), ("code_length", 11, False), ("code_count", 3, False),
     ("periods", 17, False), ("format", 2, False), ("floor_removal", 4, False),
     ("bin_offset", 10, False), ("noise_start", 10, False), ("noise_log2", 4, False),
-    ("fp_threshold", 16, False), ("fp_window", 7, False),
+    ("fp_threshold", 16, False), ("fp_window", 7, False), ("tap_spacing", 1, False),
 ]
 
 ALIGN = [("valid", 1, False), ("half_sample", 1, False), ("bin_delta", 10, False)]
