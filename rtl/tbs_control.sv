@@ -119,6 +119,9 @@ module tbs_control
   logic contexts_sequencer_running;
   logic contexts_sequencer_counted_drop;
   logic contexts_regs_busy;
+  logic [RECORD_SIZE_W-1:0] contexts_regs_live_beats;
+  logic [RECORD_SIZE_W-1:0] contexts_regs_recent_beats;
+  logic [RECORD_SIZE_W-1:0] regs_contexts_force_beats;
   logic contexts_regs_memory_live;
   logic contexts_regs_drop_event;
   logic [31:0] contexts_regs_captures_started;
@@ -237,6 +240,9 @@ module tbs_control
       .sequencer_regs_run_done        (sequencer_regs_run_done),
       .sequencer_regs_lock_lost       (sequencer_regs_lock_lost),
       .contexts_regs_busy             (contexts_regs_busy),
+      .contexts_regs_live_beats       (contexts_regs_live_beats),
+      .contexts_regs_recent_beats     (contexts_regs_recent_beats),
+      .regs_contexts_force_beats      (regs_contexts_force_beats),
       .contexts_regs_memory_live      (contexts_regs_memory_live),
       .contexts_regs_drop_event       (contexts_regs_drop_event),
       .contexts_regs_captures_started (contexts_regs_captures_started),
@@ -319,6 +325,7 @@ module tbs_control
       .rst_n                            (rst_n),
       .control_capture_cfg              (control_capture_cfg),
       .regs_contexts_slot_kind          (regs_contexts_slot_kind),
+      .regs_contexts_force_beats        (regs_contexts_force_beats),
       .resampler_control_start          (resampler_control_start),
       .resampler_control_end            (resampler_control_end),
       .resampler_control_dropped_valid  (resampler_control_dropped.valid),
@@ -341,6 +348,8 @@ module tbs_control
       .contexts_sequencer_running       (contexts_sequencer_running),
       .contexts_sequencer_counted_drop  (contexts_sequencer_counted_drop),
       .contexts_regs_busy               (contexts_regs_busy),
+      .contexts_regs_live_beats         (contexts_regs_live_beats),
+      .contexts_regs_recent_beats       (contexts_regs_recent_beats),
       .contexts_regs_memory_live        (contexts_regs_memory_live),
       .contexts_regs_drop_event         (contexts_regs_drop_event),
       .contexts_regs_captures_started   (contexts_regs_captures_started),

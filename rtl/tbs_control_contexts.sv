@@ -7,11 +7,13 @@
 // has passed, so its tag is never offered while chips or a period decision may still arrive.
 module tbs_control_contexts
   import tbs_pkg::*;
+  import tbs_control_pkg::*;
 (
     input  logic                            clk,
     input  logic                            rst_n,
     input  capture_cfg_t                    control_capture_cfg,
     input  slot_kind_e       [   SLOTS-1:0] regs_contexts_slot_kind,
+    input  logic        [RECORD_SIZE_W-1:0] regs_contexts_force_beats,
     input  capture_start_t                  resampler_control_start,
     input  capture_end_t                    resampler_control_end,
     input  logic                            resampler_control_dropped_valid,
@@ -34,6 +36,8 @@ module tbs_control_contexts
     output logic                            contexts_sequencer_running,
     output logic                            contexts_sequencer_counted_drop,
     output logic                            contexts_regs_busy,
+    output logic        [RECORD_SIZE_W-1:0] contexts_regs_live_beats,
+    output logic        [RECORD_SIZE_W-1:0] contexts_regs_recent_beats,
     output logic                            contexts_regs_memory_live,
     output logic                            contexts_regs_drop_event,
     output logic             [        31:0] contexts_regs_captures_started,
@@ -62,6 +66,13 @@ module tbs_control_contexts
   logic [CONTEXTS-1:0] counted_q;
   logic [CONTEXTS-1:0] uses_memory_q;
   capture_cfg_t [CONTEXTS-1:0] cfg_q;
+  logic [CONTEXTS-1:0][RECORD_SIZE_W-1:0] record_beats_q;
+  logic [CONTEXTS-1:0][RECORD_SIZE_W-1:0] live_beats;
+  logic [CONTEXTS/2-1:0][RECORD_SIZE_W-1:0] pair_beats;
+  logic [CONTEXTS/4-1:0][RECORD_SIZE_W-1:0] quad_beats;
+  logic [RECORD_SIZE_W-1:0] live_beats_q;
+  logic [RECORD_SIZE_W-1:0] recent_beats_q;
+  logic [CONTEXTS-1:0] ended;
   capture_status_t [CONTEXTS-1:0] status_q;
 
   logic running_valid_q;
@@ -357,6 +368,7 @@ module tbs_control_contexts
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cfg_q[i] <= '0;
+        record_beats_q[i] <= '0;
         counted_q[i] <= 1'b0;
         uses_memory_q[i] <= 1'b0;
         status_q[i] <= '0;
@@ -365,6 +377,7 @@ module tbs_control_contexts
       end else begin
         if (start_hit) begin
           cfg_q[i] <= control_capture_cfg;
+          record_beats_q[i] <= regs_contexts_force_beats;
           counted_q[i] <= sequencer_contexts_counted;
           uses_memory_q[i] <= start_uses_memory;
         end
@@ -374,6 +387,33 @@ module tbs_control_contexts
         clip_high_next_q <= status_q[i].clip_count[31:CLIP_LOW_W] + 1'b1;
         clip_high_full_q <= &status_q[i].clip_count[31:CLIP_LOW_W];
       end
+    end
+  end
+
+  // Largest record of the live contexts
+  // A context counts from its start until it is freed. The maximum is a registered tree over the
+  // stored sizes, so it takes in a start two cycles late, and the start of the cycle before is kept
+  // apart for the ring-stride check.
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      live_beats[c] = allocated_q[c] ? record_beats_q[c] : '0;
+      ended[c] = status_q[c].ended;
+    end
+    for (int c = 0; c < CONTEXTS / 2; c++) begin
+      pair_beats[c] = (live_beats[2*c] > live_beats[2*c+1]) ? live_beats[2*c] : live_beats[2*c+1];
+    end
+    for (int c = 0; c < CONTEXTS / 4; c++) begin
+      quad_beats[c] = (pair_beats[2*c] > pair_beats[2*c+1]) ? pair_beats[2*c] : pair_beats[2*c+1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_beats_q   <= '0;
+      recent_beats_q <= '0;
+    end else begin
+      live_beats_q   <= (quad_beats[0] > quad_beats[1]) ? quad_beats[0] : quad_beats[1];
+      recent_beats_q <= resampler_control_start.valid ? regs_contexts_force_beats : '0;
     end
   end
 
@@ -462,7 +502,11 @@ module tbs_control_contexts
   assign control_accumulator_abort = abort_q;
   assign contexts_sequencer_running = running_valid_q;
   assign contexts_sequencer_counted_drop = counted_drop_q;
-  assign contexts_regs_busy = |(allocated_q & ~cooling_q);
+  // A record counts as in flight from the end of its capture. The readout shows a record as busy
+  // only from the cycle after its first beat, which a RING_INIT must never meet.
+  assign contexts_regs_busy = |(allocated_q & ~dropped_q & ended);
+  assign contexts_regs_live_beats = live_beats_q;
+  assign contexts_regs_recent_beats = recent_beats_q;
   assign contexts_regs_memory_live = |(allocated_q & ~cooling_q & uses_memory_q);
   assign contexts_regs_drop_event = (drops_now != 2'd0);
   assign contexts_regs_captures_started = captures_started;

@@ -6,7 +6,7 @@ package tbs_control_pkg;
   // Identification
   localparam logic [31:0] BLOCK_ID = 32'h5442_5355;
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
-  localparam logic [15:0] VERSION_MINOR = 16'd0;
+  localparam logic [15:0] VERSION_MINOR = 16'd1;
   localparam logic [31:0] BLOCK_VERSION = {VERSION_MAJOR, VERSION_MINOR};
 
   // Register offsets
@@ -51,6 +51,7 @@ package tbs_control_pkg;
   localparam logic [15:0] ADDR_DC_SHIFT = 16'h0134;
   localparam logic [15:0] ADDR_DC_OFFSET = 16'h0138;
   localparam logic [15:0] ADDR_FP_CONTROL = 16'h0140;
+  localparam logic [15:0] ADDR_TAP_SPACING = 16'h0144;
   localparam logic [15:0] ADDR_ACQ_CONTROL = 16'h0160;
   localparam logic [15:0] ADDR_ACQ_DETECT = 16'h0164;
   localparam logic [15:0] ADDR_ACQ_BIT = 16'h0168;
@@ -105,6 +106,9 @@ package tbs_control_pkg;
   localparam int unsigned IRQ_COMMIT_ERROR = 7;
   localparam int unsigned IRQ_TRIGGER = 8;
   localparam int unsigned IRQ_RUN_DONE = 9;
+
+  // Record size in 16-byte beats, wide enough for any shadow set
+  localparam int unsigned RECORD_SIZE_W = 14;
 
   // AXI responses
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -163,6 +167,7 @@ package tbs_control_pkg;
     logic [3:0] noise_log2;
     logic [15:0] fp_threshold;
     logic [6:0] fp_window;
+    tap_spacing_e tap_spacing;
   } capture_regs_t;
 
   function automatic run_regs_t run_regs_reset();

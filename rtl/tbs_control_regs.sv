@@ -38,6 +38,9 @@ module tbs_control_regs
     input  logic                             sequencer_regs_run_done,
     input  logic                             sequencer_regs_lock_lost,
     input  logic                             contexts_regs_busy,
+    input  logic           [RECORD_SIZE_W-1:0] contexts_regs_live_beats,
+    input  logic           [RECORD_SIZE_W-1:0] contexts_regs_recent_beats,
+    output logic           [RECORD_SIZE_W-1:0] regs_contexts_force_beats,
     input  logic                             contexts_regs_memory_live,
     input  logic                             contexts_regs_drop_event,
     input  logic           [           31:0] contexts_regs_captures_started,
@@ -165,6 +168,7 @@ module tbs_control_regs
   logic run_differs;
   logic shadow_valid;
   logic record_fits;
+  logic live_fits;
   logic committed_has_memory;
   logic force_has_memory;
   logic [23:4] commit_stride;
@@ -269,6 +273,7 @@ module tbs_control_regs
         port_view[port] = {4'd0, run_shadow_q.dc_offset_q, 4'd0, run_shadow_q.dc_offset_i};
         ADDR_FP_CONTROL:
         port_view[port] = {9'd0, capture_shadow_q.fp_window, capture_shadow_q.fp_threshold};
+        ADDR_TAP_SPACING: port_view[port] = 32'(capture_shadow_q.tap_spacing);
         ADDR_ACQ_CONTROL: port_view[port] = 32'(run_shadow_q.acq_segments);
         ADDR_ACQ_DETECT: port_view[port] = 32'(run_shadow_q.acq_detect);
         ADDR_ACQ_BIT: port_view[port] = 32'(run_shadow_q.acq_bit);
@@ -348,10 +353,11 @@ module tbs_control_regs
   assign readout_busy = contexts_regs_busy || readout_control_busy;
 
   // A COMMIT checks the stride in force, which in a write that also carries RING_INIT is the new
-  // one. A RING_INIT checks its new stride against the record the write leaves committed.
+  // one. A RING_INIT checks its new stride against the record the write leaves committed and
+  // against every live capture context, a start in this cycle included.
   assign commit_stride = ring_init_request ? ring_stride_q : ring_force_stride_q[23:4];
   assign ring_init_refused = ring_init_request &&
-      (readout_busy || !(record_fits || (commit_request && shadow_valid)));
+      (readout_busy || !live_fits || !(record_fits || (commit_request && shadow_valid)));
   assign write_ok = axil_regs_write_valid && port_mapped[PORT_WRITE] && !ring_init_refused;
 
   always_comb begin
@@ -417,6 +423,7 @@ module tbs_control_regs
           capture_shadow_next.fp_threshold = write_merged[15:0];
           capture_shadow_next.fp_window = write_merged[22:16];
         end
+        ADDR_TAP_SPACING: capture_shadow_next.tap_spacing = tap_spacing_e'(write_merged[0]);
         ADDR_ACQ_CONTROL: run_shadow_next.acq_segments = write_merged[3:0];
         ADDR_ACQ_DETECT: run_shadow_next.acq_detect = write_merged[15:0];
         ADDR_ACQ_BIT: run_shadow_next.acq_bit = write_merged[15:0];
@@ -474,15 +481,23 @@ module tbs_control_regs
       .regs_commit_code_count          (capture_shadow_q.code_count),
       .regs_commit_periods             (capture_shadow_q.periods),
       .regs_commit_format              (capture_shadow_q.format),
+      .regs_commit_tap_spacing         (capture_shadow_q.tap_spacing),
       .regs_commit_run_committed       (run_committed_q),
       .regs_commit_committed_code_count(capture_committed_q.code_count),
       .regs_commit_stride              (commit_stride),
       .regs_commit_ring_stride         (ring_stride_q),
       .regs_commit_accept              (commit_accept),
+      .regs_commit_force_take_shadow   (capture_take_shadow),
+      .regs_commit_force_take_committed(sequencer_regs_run_load),
+      .regs_commit_start_valid         (resampler_control_start_valid),
+      .contexts_commit_live_beats      (contexts_regs_live_beats),
+      .contexts_commit_recent_beats    (contexts_regs_recent_beats),
       .commit_regs_shadow_valid        (shadow_valid),
       .commit_regs_record_fits         (record_fits),
+      .commit_regs_live_fits           (live_fits),
       .commit_regs_run_differs         (run_differs),
-      .commit_regs_has_memory          (committed_has_memory)
+      .commit_regs_has_memory          (committed_has_memory),
+      .commit_contexts_force_beats     (regs_contexts_force_beats)
   );
 
   // Code-memory write refusal
@@ -608,7 +623,7 @@ module tbs_control_regs
     control_capture_cfg.noise_log2 = capture_force_q.noise_log2;
     control_capture_cfg.fp_threshold = capture_force_q.fp_threshold;
     control_capture_cfg.fp_window = capture_force_q.fp_window;
-    control_capture_cfg.tap_spacing = SPACING_CHIP;
+    control_capture_cfg.tap_spacing = capture_force_q.tap_spacing;
   end
 
   // Registers that act at once, and the ring

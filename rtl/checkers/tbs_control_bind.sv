@@ -61,7 +61,13 @@ bind tbs_control tbs_control_checker u_control_checker (
     .committed_slot                  (u_regs.run_committed_q.slot),
     .committed_code_count            (u_regs.capture_committed_q.code_count),
     .force_slot                      (control_run_cfg.slot),
-    .force_code_count                (control_capture_cfg.code_count)
+    .force_code_count                (control_capture_cfg.code_count),
+    .ring_init                       (control_readout_ring_init),
+    .ring_stride                     (control_readout_ring.stride),
+    .force_take_shadow               (u_regs.capture_take_shadow),
+    .run_load                        (sequencer_regs_run_load),
+    .ctx_cfg                         (control_ctx_cfg),
+    .ctx_record_beats                (u_contexts.record_beats_q)
 );
 
 bind tbs_control_counter tbs_control_counter_checker #(

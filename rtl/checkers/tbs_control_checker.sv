@@ -72,7 +72,14 @@ module tbs_control_checker
     input slot_cfg_t  [       SLOTS-1:0] committed_slot,
     input logic       [CODE_COUNT_W-1:0] committed_code_count,
     input slot_cfg_t  [       SLOTS-1:0] force_slot,
-    input logic       [CODE_COUNT_W-1:0] force_code_count
+    input logic       [CODE_COUNT_W-1:0] force_code_count,
+    // Ring stride
+    input logic                          ring_init,
+    input logic       [            23:0] ring_stride,
+    input logic                          force_take_shadow,
+    input logic                          run_load,
+    input capture_cfg_t [   CONTEXTS-1:0] ctx_cfg,
+    input logic       [CONTEXTS-1:0][RECORD_SIZE_W-1:0] ctx_record_beats
 );
 
   // Checks begin at the first reset
@@ -466,5 +473,81 @@ module tbs_control_checker
         "tbs_control: period decision for context %0d in or after its copy",
         readout_control_release_tag
     );
+
+  // Ring stride against live records
+  // Sizes are worked out here from each context's configuration. A context loaded from the reset
+  // set, before any commit reached the set in force, is exempt at its load, because no stride is
+  // checked against the reset configuration.
+  function automatic int unsigned record_bytes(input logic [CODE_LEN_W-1:0] code_length,
+                                               input logic [CODE_COUNT_W-1:0] code_count,
+                                               input format_e format,
+                                               input tap_spacing_e spacing);
+    int unsigned taps;
+    int unsigned beats;
+    taps = (spacing == SPACING_HALF) ? 2 * int'(code_length) : int'(code_length);
+    unique case (format)
+      FORMAT_TAP_FLOAT: beats = (taps + 3) / 4;
+      FORMAT_BLOCK_FLOAT: beats = 4 * ((taps + 15) / 16);
+      default: beats = 9 * ((taps + 15) / 16);
+    endcase
+    return 16 * (2 + int'(code_count) * (1 + beats));
+  endfunction
+
+  logic commit_seen_q;
+  logic force_committed_q;
+  logic loaded_q;
+  logic [TAG_W-1:0] loaded_tag_q;
+  logic loaded_checked_q;
+  logic live_records_fit;
+  int unsigned loaded_bytes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_seen_q <= 1'b0;
+      force_committed_q <= 1'b0;
+      loaded_q <= 1'b0;
+      loaded_tag_q <= '0;
+      loaded_checked_q <= 1'b0;
+    end else begin
+      if (commit_accept) begin
+        commit_seen_q <= 1'b1;
+      end
+      if (force_take_shadow || (run_load && commit_seen_q)) begin
+        force_committed_q <= 1'b1;
+      end
+      loaded_q <= resampler_control_start_valid;
+      loaded_tag_q <= resampler_control_start_tag;
+      loaded_checked_q <= force_committed_q;
+    end
+  end
+
+  always_comb begin
+    live_records_fit = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (allocated[c] && record_bytes(ctx_cfg[c].code_length, ctx_cfg[c].code_count,
+                                       ctx_cfg[c].format, ctx_cfg[c].tap_spacing) >
+          int'(ring_stride)) begin
+        live_records_fit = 1'b0;
+      end
+    end
+    loaded_bytes = record_bytes(ctx_cfg[loaded_tag_q].code_length,
+                                ctx_cfg[loaded_tag_q].code_count, ctx_cfg[loaded_tag_q].format,
+                                ctx_cfg[loaded_tag_q].tap_spacing);
+  end
+
+  ring_init_live_fit_a :
+  assert property (@(posedge clk) disable iff (!armed) ring_init |-> live_records_fit)
+  else $error("tbs_control: RING_INIT accepted below the record of a live context");
+
+  load_fits_stride_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      loaded_q && loaded_checked_q |-> loaded_bytes <= int'(ring_stride))
+  else $error("tbs_control: context %0d loaded with a record above the stride", loaded_tag_q);
+
+  load_size_stored_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      loaded_q |-> 16 * int'(ctx_record_beats[loaded_tag_q]) == loaded_bytes)
+  else $error("tbs_control: context %0d stored a record size unlike its configuration",
+              loaded_tag_q);
 
 endmodule

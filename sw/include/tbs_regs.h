@@ -5,9 +5,9 @@
 #include <stdint.h>
 
 #define TBS_BLOCK_ID      0x54425355u
-#define TBS_BLOCK_VERSION 0x00010000u
+#define TBS_BLOCK_VERSION 0x00010001u
 
-/* VERSION fields: version 1.0 */
+/* VERSION fields: version 1.1 */
 #define TBS_VERSION_MAJOR_SHIFT   16u
 #define TBS_VERSION_MAJOR_MASK    0xFFFF0000u
 #define TBS_VERSION_MINOR_SHIFT   0u
@@ -55,6 +55,7 @@
 #define TBS_REG_DC_SHIFT          0x134u
 #define TBS_REG_DC_OFFSET         0x138u
 #define TBS_REG_FP_CONTROL        0x140u
+#define TBS_REG_TAP_SPACING       0x144u
 #define TBS_REG_ACQ_CONTROL       0x160u
 #define TBS_REG_ACQ_DETECT        0x164u
 #define TBS_REG_ACQ_BIT           0x168u
@@ -211,6 +212,11 @@
 #define TBS_FP_WINDOW_SHIFT       16u
 #define TBS_FP_WINDOW_MASK        0x007F0000u
 
+/* TAP_SPACING */
+#define TBS_TAP_SPACING_MASK      0x00000001u
+#define TBS_TAP_SPACING_CHIP      0u
+#define TBS_TAP_SPACING_HALF      1u
+
 /* Acquisition and tracking */
 #define TBS_ACQ_SEGMENTS_MASK       0x0000000Fu
 #define TBS_ACQ_DETECT_MASK         0x0000FFFFu
@@ -289,12 +295,13 @@
 #define TBS_RING_COUNT_MASK       0x0000FFFFu
 #define TBS_RING_INDEX_MASK       0x0000FFFFu
 
-/* Record size in 16-byte beats */
+/* Record size in 16-byte beats, for a code of t taps: N in chip spacing, 2N in half-chip spacing */
 #define TBS_BEAT_BYTES            16u
 #define TBS_HEADER_BEATS(k)       (2u + (k))
-#define TBS_RAW_BEATS(n)          (9u * (((n) + 15u) / 16u))
-#define TBS_TAP_FLOAT_BEATS(n)    (((n) + 3u) / 4u)
-#define TBS_BLOCK_FLOAT_BEATS(n)  (4u * (((n) + 15u) / 16u))
+#define TBS_CODE_TAPS(n, spacing) ((n) << (spacing))
+#define TBS_RAW_BEATS(t)          (9u * (((t) + 15u) / 16u))
+#define TBS_TAP_FLOAT_BEATS(t)    (((t) + 3u) / 4u)
+#define TBS_BLOCK_FLOAT_BEATS(t)  (4u * (((t) + 15u) / 16u))
 
 /* Record header, as 32-bit words from the start of the slot */
 #define TBS_HDR_SEQUENCE_WORD          0u
@@ -310,6 +317,9 @@
 #define TBS_HDR_MODE_WORD              1u
 #define TBS_HDR_MODE_SHIFT             24u
 #define TBS_HDR_MODE_MASK              0x01000000u
+#define TBS_HDR_SPACING_WORD           1u
+#define TBS_HDR_SPACING_SHIFT          25u
+#define TBS_HDR_SPACING_MASK           0x02000000u
 #define TBS_HDR_PERIODS_WORD           2u
 #define TBS_HDR_PERIODS_MASK           0x0001FFFFu
 #define TBS_HDR_MISSED_WORD            2u

@@ -4,7 +4,7 @@ import dataclasses
 
 ID_VALUE = 0x54425355
 VERSION_MAJOR = 1
-VERSION_MINOR = 0
+VERSION_MINOR = 1
 VERSION_VALUE = VERSION_MAJOR << 16 | VERSION_MINOR
 
 OKAY, SLVERR, DECERR = 0, 2, 3
@@ -74,6 +74,7 @@ REGISTERS = [
     Register("DC_SHIFT", 0x134, "RW", 8, 0xF),
     Register("DC_OFFSET", 0x138, "RW", 0, 0x0FFF0FFF),
     Register("FP_CONTROL", 0x140, "RW", 0x00201800, 0x007FFFFF),
+    Register("TAP_SPACING", 0x144, "RW", 0, 0x1),
     Register("ACQ_CONTROL", 0x160, "RW", 0x4, 0xF),
     Register("ACQ_DETECT", 0x164, "RW", 0x400, 0xFFFF),
     Register("ACQ_BIT", 0x168, "RW", 0x200, 0xFFFF),
@@ -138,6 +139,7 @@ IRQ = {name: 1 << bit for bit, name in enumerate(IRQ_NAMES)}
 SINGLE, COUNTED, CONTINUOUS = 0, 1, 2
 MSEQ, GOLD, MEMORY, UNUSED = 0, 1, 2, 3
 RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
+CHIP_SPACING, HALF_CHIP_SPACING = 0, 1
 SHARED_REF, TRACKING = 0, 1
 
 # Header flags and layout (32-bit words within the header)
@@ -145,17 +147,19 @@ FLAGS = ["LOCK_LOST", "SAMPLE_GAP", "SLIPS", "CAPTURES_DROPPED", "RECORDS_DISCAR
          "TOA_NOT_COMPUTED", "FLOOR_NOT_APPLIED"]
 
 
-def payload_beats(n, fmt):
-    groups = (n + 15) // 16
+def payload_beats(taps, fmt):
+    """Payload beats of one code of `taps` taps: N in chip spacing, 2N in half-chip spacing."""
+    groups = -(-taps // 16)
     if fmt == RAW:
         return 9 * groups
     if fmt == TAP_FLOAT:
-        return (n + 3) // 4
+        return -(-taps // 4)
     return 4 * groups
 
 
-def record_bytes(n, k, fmt):
-    return 16 * (2 + k + k * payload_beats(n, fmt))
+def record_bytes(n, k, fmt, spacing=CHIP_SPACING):
+    taps = 2 * n if spacing == HALF_CHIP_SPACING else n
+    return 16 * (2 + k + k * payload_beats(taps, fmt))
 
 
 def lfsr_word(taps, seed, degree):
@@ -188,7 +192,8 @@ def shadow_fields_ok(config):
 
 
 def shadow_record_bytes(config):
-    return record_bytes(config["CODE_LENGTH"] & 0x7FF, config["CODE_COUNT"] & 0x7, config["FORMAT"] & 0x3)
+    return record_bytes(config["CODE_LENGTH"] & 0x7FF, config["CODE_COUNT"] & 0x7, config["FORMAT"] & 0x3,
+                        config.get("TAP_SPACING", 0) & 1)
 
 
 def commit_ok(config, stride):
@@ -196,16 +201,19 @@ def commit_ok(config, stride):
     return shadow_fields_ok(config) and (stride & 0x00FFFFF0) >= shadow_record_bytes(config)
 
 
-def ctrl_outcome(bits, config, stride_in_force, committed_record):
-    """Outcome of a CTRL write that may carry COMMIT and RING_INIT, with the ring idle: (response,
-    commit accepted, commit refused, new stride in force, new committed record size). A COMMIT in the
-    same write as RING_INIT checks the new stride, and the RING_INIT checks the new stride against
-    the record the write leaves committed. committed_record is 0 until a COMMIT has been accepted."""
+def ctrl_outcome(bits, config, stride_in_force, committed_record, live_records=()):
+    """Outcome of a CTRL write that may carry COMMIT and RING_INIT, with no record in flight:
+    (response, commit accepted, commit refused, new stride in force, new committed record size). A
+    COMMIT in the same write as RING_INIT checks the new stride, and the RING_INIT checks the new
+    stride against the record the write leaves committed and against the records of the live
+    capture contexts, `live_records`, a capture starting in the cycle of the write included.
+    committed_record is 0 until a COMMIT has been accepted."""
     new_stride = config["RING_STRIDE"] & 0x00FFFFF0
     ring_init = bool(bits & RING_INIT)
     commit = bool(bits & COMMIT)
     accept = commit and commit_ok(config, new_stride if ring_init else stride_in_force)
-    if ring_init and not (committed_record <= new_stride or accept):
+    left_committed = shadow_record_bytes(config) if accept else committed_record
+    if ring_init and max([left_committed, *live_records]) > new_stride:
         return SLVERR, False, False, stride_in_force, committed_record
     stride = new_stride if ring_init else stride_in_force
     record = shadow_record_bytes(config) if accept else committed_record

@@ -1094,6 +1094,7 @@ def header_checks():
         "TBS_CODE_CHIP_PLUS": 0x1, "TBS_CODE_CHIP_MINUS": 0x3, "TBS_CODE_CHIP_ZERO": 0x0,
         "TBS_LFSR_SEED_SHIFT": 10, "TBS_LFSR_DEGREE_SHIFT": 24, "TBS_NOISE_LOG2_SHIFT": 16,
         "TBS_FP_WINDOW_SHIFT": 16, "TBS_SLIP_LAST_PERIOD_SHIFT": 10, "TBS_GAIN_INTEGRAL_SHIFT": 8,
+        "TBS_TAP_SPACING_MASK": 0x1, "TBS_TAP_SPACING_CHIP": 0, "TBS_TAP_SPACING_HALF": 1,
     }
     for name, mask in masks.items():
         equal(name, mask)
@@ -1102,7 +1103,8 @@ def header_checks():
         "TBS_HDR_SEQUENCE_WORD": 0, "TBS_HDR_N_WORD": 1, "TBS_HDR_N_MASK": 0x7FF, "TBS_HDR_K_WORD": 1,
         "TBS_HDR_K_MASK": 0x7 << 16, "TBS_HDR_K_SHIFT": 16, "TBS_HDR_FORMAT_WORD": 1,
         "TBS_HDR_FORMAT_MASK": 0x3 << 20, "TBS_HDR_FORMAT_SHIFT": 20, "TBS_HDR_MODE_WORD": 1,
-        "TBS_HDR_MODE_MASK": 1 << 24, "TBS_HDR_MODE_SHIFT": 24, "TBS_HDR_PERIODS_WORD": 2,
+        "TBS_HDR_MODE_MASK": 1 << 24, "TBS_HDR_MODE_SHIFT": 24, "TBS_HDR_SPACING_WORD": 1,
+        "TBS_HDR_SPACING_MASK": 1 << 25, "TBS_HDR_SPACING_SHIFT": 25, "TBS_HDR_PERIODS_WORD": 2,
         "TBS_HDR_PERIODS_MASK": 0x1FFFF, "TBS_HDR_FLAGS_WORD": 3, "TBS_HDR_FLAGS_MASK": 0x1FF,
         "TBS_HDR_MISSED_WORD": 2, "TBS_HDR_MISSED_MASK": 0x7FFF << 17, "TBS_HDR_MISSED_SHIFT": 17,
         "TBS_HDR_DROPPED_WORD": 3, "TBS_HDR_DROPPED_MASK": 0xFFFF0000, "TBS_HDR_DROPPED_SHIFT": 16,
@@ -1118,9 +1120,10 @@ def header_checks():
     for name, word in header.items():
         equal(name, word)
     for n in (15, 16, 17, 255, 1023, 1024):
-        equal(f"TBS_RAW_BEATS({n}u)", spec.payload_beats(n, spec.RAW))
-        equal(f"TBS_TAP_FLOAT_BEATS({n}u)", spec.payload_beats(n, spec.TAP_FLOAT))
-        equal(f"TBS_BLOCK_FLOAT_BEATS({n}u)", spec.payload_beats(n, spec.BLOCK_FLOAT))
+        for spacing in (spec.CHIP_SPACING, spec.HALF_CHIP_SPACING):
+            taps = f"TBS_CODE_TAPS({n}u, {spacing}u)"
+            for name, fmt in (("RAW", spec.RAW), ("TAP_FLOAT", spec.TAP_FLOAT), ("BLOCK_FLOAT", spec.BLOCK_FLOAT)):
+                equal(f"TBS_{name}_BEATS({taps})", spec.payload_beats(n * (1 + spacing), fmt))
     equal("TBS_HEADER_BEATS(4u)", 6)
     equal("TBS_BEAT_BYTES", 16)
     # Payload layouts
