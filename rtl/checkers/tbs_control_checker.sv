@@ -7,79 +7,79 @@ module tbs_control_checker
     // holds its last chip reaches control, and before which its record is never copied
     parameter int unsigned DECISION_WINDOW = 32
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          s_axil_awready,
-    input logic                          s_axil_wready,
-    input logic                          s_axil_arready,
-    input logic                          s_axil_bvalid,
-    input logic                          s_axil_bready,
-    input logic       [             1:0] s_axil_bresp,
-    input logic                          s_axil_rvalid,
-    input logic                          s_axil_rready,
-    input logic       [ AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic       [             1:0] s_axil_rresp,
-    input logic                          irq,
-    input logic                          axil_regs_write_valid,
-    input logic                          regs_axil_mem_write_allowed,
-    input logic                          control_codegen_mem_write,
-    input logic                          control_codegen_mem_read,
-    input logic                          codegen_control_mem_rvalid,
-    input logic                          mem_busy,
-    input logic       [    IRQ_BITS-1:0] irq_status,
-    input logic       [    IRQ_BITS-1:0] irq_enable,
-    input seq_state_e                    sequencer_state,
-    input logic                          control_ingress_run_start,
-    input logic                          control_resampler_capture_enable,
-    input logic                          control_resampler_abort,
-    input logic                          control_resampler_tag_valid,
-    input logic       [       TAG_W-1:0] control_resampler_tag,
-    input logic                          control_accumulator_abort_valid,
-    input logic       [       TAG_W-1:0] control_accumulator_abort_tag,
-    input logic       [    CONTEXTS-1:0] allocated,
-    input logic                          contexts_running,
-    input logic       [       TAG_W-1:0] running_tag,
-    input logic                          resampler_control_start_valid,
-    input logic       [       TAG_W-1:0] resampler_control_start_tag,
-    input logic                          resampler_control_dropped_valid,
-    input logic                          resampler_control_end_valid,
-    input logic       [       TAG_W-1:0] resampler_control_end_tag,
-    input logic                          resampler_control_aborted_valid,
-    input logic       [       TAG_W-1:0] resampler_control_aborted_tag,
-    input logic                          run_commit,
-    input logic       [      TIME_W-1:0] control_time,
-    input logic                          commit_accept,
-    input logic                          commit_pending,
-    input mode_e                         run_mode,
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               s_axil_awready,
+    input logic                                               s_axil_wready,
+    input logic                                               s_axil_arready,
+    input logic                                               s_axil_bvalid,
+    input logic                                               s_axil_bready,
+    input logic         [             1:0]                    s_axil_bresp,
+    input logic                                               s_axil_rvalid,
+    input logic                                               s_axil_rready,
+    input logic         [ AXIL_DATA_W-1:0]                    s_axil_rdata,
+    input logic         [             1:0]                    s_axil_rresp,
+    input logic                                               irq,
+    input logic                                               axil_regs_write_valid,
+    input logic                                               regs_axil_mem_write_allowed,
+    input logic                                               control_codegen_mem_write,
+    input logic                                               control_codegen_mem_read,
+    input logic                                               codegen_control_mem_rvalid,
+    input logic                                               mem_busy,
+    input logic         [    IRQ_BITS-1:0]                    irq_status,
+    input logic         [    IRQ_BITS-1:0]                    irq_enable,
+    input seq_state_e                                         sequencer_state,
+    input logic                                               control_ingress_run_start,
+    input logic                                               control_resampler_capture_enable,
+    input logic                                               control_resampler_abort,
+    input logic                                               control_resampler_tag_valid,
+    input logic         [       TAG_W-1:0]                    control_resampler_tag,
+    input logic                                               control_accumulator_abort_valid,
+    input logic         [       TAG_W-1:0]                    control_accumulator_abort_tag,
+    input logic         [    CONTEXTS-1:0]                    allocated,
+    input logic                                               contexts_running,
+    input logic         [       TAG_W-1:0]                    running_tag,
+    input logic                                               resampler_control_start_valid,
+    input logic         [       TAG_W-1:0]                    resampler_control_start_tag,
+    input logic                                               resampler_control_dropped_valid,
+    input logic                                               resampler_control_end_valid,
+    input logic         [       TAG_W-1:0]                    resampler_control_end_tag,
+    input logic                                               resampler_control_aborted_valid,
+    input logic         [       TAG_W-1:0]                    resampler_control_aborted_tag,
+    input logic                                               run_commit,
+    input logic         [      TIME_W-1:0]                    control_time,
+    input logic                                               commit_accept,
+    input logic                                               commit_pending,
+    input mode_e                                              run_mode,
     // Tracking runs
-    input logic                          control_acquisition_enable,
-    input logic                          control_tracking_enable,
-    input logic                          control_resampler_end_request,
-    input logic                          acquisition_control_lock,
-    input logic                          tracking_control_carrier_lock,
-    input logic                          tracking_control_code_lock,
+    input logic                                               control_acquisition_enable,
+    input logic                                               control_tracking_enable,
+    input logic                                               control_resampler_end_request,
+    input logic                                               acquisition_control_lock,
+    input logic                                               tracking_control_carrier_lock,
+    input logic                                               tracking_control_code_lock,
     // Missed periods
-    input logic                          period_valid,
-    input logic       [       TAG_W-1:0] period_tag,
-    input logic                          readout_control_release_valid,
-    input logic       [       TAG_W-1:0] readout_control_release_tag,
+    input logic                                               period_valid,
+    input logic         [       TAG_W-1:0]                    period_tag,
+    input logic                                               readout_control_release_valid,
+    input logic         [       TAG_W-1:0]                    readout_control_release_tag,
     // Drop counts
-    input logic                          accumulator_drop_hit,
+    input logic                                               accumulator_drop_hit,
     // Code-memory refusal
-    input logic                          run_active,
-    input logic                          sequencer_armed,
-    input logic                          memory_live,
-    input slot_cfg_t  [       SLOTS-1:0] committed_slot,
-    input logic       [CODE_COUNT_W-1:0] committed_code_count,
-    input slot_cfg_t  [       SLOTS-1:0] force_slot,
-    input logic       [CODE_COUNT_W-1:0] force_code_count,
+    input logic                                               run_active,
+    input logic                                               sequencer_armed,
+    input logic                                               memory_live,
+    input slot_cfg_t    [       SLOTS-1:0]                    committed_slot,
+    input logic         [CODE_COUNT_W-1:0]                    committed_code_count,
+    input slot_cfg_t    [       SLOTS-1:0]                    force_slot,
+    input logic         [CODE_COUNT_W-1:0]                    force_code_count,
     // Ring stride
-    input logic                          ring_init,
-    input logic       [            23:0] ring_stride,
-    input logic                          force_take_shadow,
-    input logic                          run_load,
-    input capture_cfg_t [   CONTEXTS-1:0] ctx_cfg,
-    input logic       [CONTEXTS-1:0][RECORD_SIZE_W-1:0] ctx_record_beats
+    input logic                                               ring_init,
+    input logic         [            23:0]                    ring_stride,
+    input logic                                               force_take_shadow,
+    input logic                                               run_load,
+    input capture_cfg_t [    CONTEXTS-1:0]                    ctx_cfg,
+    input logic         [    CONTEXTS-1:0][RECORD_SIZE_W-1:0] ctx_record_beats
 );
 
   // Checks begin at the first reset
@@ -480,8 +480,7 @@ module tbs_control_checker
   // checked against the reset configuration.
   function automatic int unsigned record_bytes(input logic [CODE_LEN_W-1:0] code_length,
                                                input logic [CODE_COUNT_W-1:0] code_count,
-                                               input format_e format,
-                                               input tap_spacing_e spacing);
+                                               input format_e format, input tap_spacing_e spacing);
     int unsigned taps;
     int unsigned beats;
     taps = (spacing == SPACING_HALF) ? 2 * int'(code_length) : int'(code_length);
@@ -524,15 +523,21 @@ module tbs_control_checker
   always_comb begin
     live_records_fit = 1'b1;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (allocated[c] && record_bytes(ctx_cfg[c].code_length, ctx_cfg[c].code_count,
-                                       ctx_cfg[c].format, ctx_cfg[c].tap_spacing) >
-          int'(ring_stride)) begin
+      if (allocated[c] && record_bytes(
+              ctx_cfg[c].code_length,
+              ctx_cfg[c].code_count,
+              ctx_cfg[c].format,
+              ctx_cfg[c].tap_spacing
+          ) > int'(ring_stride)) begin
         live_records_fit = 1'b0;
       end
     end
-    loaded_bytes = record_bytes(ctx_cfg[loaded_tag_q].code_length,
-                                ctx_cfg[loaded_tag_q].code_count, ctx_cfg[loaded_tag_q].format,
-                                ctx_cfg[loaded_tag_q].tap_spacing);
+    loaded_bytes = record_bytes(
+      ctx_cfg[loaded_tag_q].code_length,
+      ctx_cfg[loaded_tag_q].code_count,
+      ctx_cfg[loaded_tag_q].format,
+      ctx_cfg[loaded_tag_q].tap_spacing
+    );
   end
 
   ring_init_live_fit_a :
@@ -547,7 +552,7 @@ module tbs_control_checker
   load_size_stored_a :
   assert property (@(posedge clk) disable iff (!armed)
       loaded_q |-> 16 * int'(ctx_record_beats[loaded_tag_q]) == loaded_bytes)
-  else $error("tbs_control: context %0d stored a record size unlike its configuration",
-              loaded_tag_q);
+  else
+    $error("tbs_control: context %0d stored a record size unlike its configuration", loaded_tag_q);
 
 endmodule

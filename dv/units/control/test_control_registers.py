@@ -14,7 +14,7 @@ import control_spec as spec
 from control_bench import CLOCK_PERIOD_NS, TIME_PER_CYCLE, ControlBench, Inputs, Outputs, value
 
 LIVE = {"TIME_LO", "TIME_HI", "STATUS"}
-UNMAPPED_EDGES = [0x04C, 0x068, 0x0FC, 0x13C, 0x144, 0x15C, 0x1A8, 0x1AC, 0x1FC, 0x240, 0x2FC, 0x318,
+UNMAPPED_EDGES = [0x04C, 0x068, 0x0FC, 0x13C, 0x148, 0x15C, 0x1A8, 0x1AC, 0x1FC, 0x240, 0x2FC, 0x318,
                   0x31C, 0xFFC, 0x1100, 0x1104, 0x2000, 0x8000, 0xFFFC]
 
 
@@ -204,13 +204,16 @@ def boundary_cases():
                           (1024, 1023), (255, 300)):
             cases.append({"MODE": mode, "CODE_LENGTH": n, "BIN_OFFSET": offset, "RING_STRIDE": 0x00FFFFF0})
         cases.append({"MODE": mode, "BIN_OFFSET": 63, "TIMING_STEP_LO": 1})
+    # Record sizes of both spacings, at the stride that just holds them and 16 bytes below
     for n in (15, 16, 17, 127, 1024):
         for k in (1, 4):
             for fmt in (spec.RAW, spec.TAP_FLOAT, spec.BLOCK_FLOAT):
-                size = spec.record_bytes(n, k, fmt)
-                slots = {f"SLOT{s}_KIND": spec.MEMORY for s in range(k)}
-                cases.append({"CODE_LENGTH": n, "CODE_COUNT": k, "FORMAT": fmt, "RING_STRIDE": size, **slots})
-                cases.append({"CODE_LENGTH": n, "CODE_COUNT": k, "FORMAT": fmt, "RING_STRIDE": size - 16, **slots})
+                for spacing in (spec.CHIP_SPACING, spec.HALF_CHIP_SPACING):
+                    size = spec.record_bytes(n, k, fmt, spacing)
+                    slots = {f"SLOT{s}_KIND": spec.MEMORY for s in range(k)}
+                    shape = {"CODE_LENGTH": n, "CODE_COUNT": k, "FORMAT": fmt, "TAP_SPACING": spacing, **slots}
+                    cases.append({**shape, "RING_STRIDE": size})
+                    cases.append({**shape, "RING_STRIDE": size - 16})
     return cases
 
 
@@ -223,7 +226,7 @@ def expected_capture_cfg(config):
         "code_count": config["CODE_COUNT"], "periods": config["PERIODS"], "format": config["FORMAT"],
         "floor_removal": config["FLOOR_REMOVAL"], "noise_start": config["NOISE_WINDOW"] & 0x3FF,
         "noise_log2": config["NOISE_WINDOW"] >> 16 & 0xF, "fp_threshold": config["FP_CONTROL"] & 0xFFFF,
-        "fp_window": config["FP_CONTROL"] >> 16 & 0x7F,
+        "fp_window": config["FP_CONTROL"] >> 16 & 0x7F, "tap_spacing": config["TAP_SPACING"] & 1,
     }
 
 
@@ -248,7 +251,7 @@ async def commit_checks(dut):
         change = {}
         for name in rng.sample(["CODE_LENGTH", "CODE_COUNT", "PERIODS", "FORMAT", "SLOT0_KIND", "SLOT1_KIND",
                                 "SLOT2_KIND", "SLOT3_KIND", "RING_STRIDE", "FLOOR_REMOVAL", "NOISE_WINDOW",
-                                "FP_CONTROL", "CARRIER_FREQ"], 4):
+                                "FP_CONTROL", "CARRIER_FREQ", "TAP_SPACING"], 4):
             register = spec.BY_NAME[name]
             change[name] = rng.getrandbits(32) & register.mask
         change["CODE_LENGTH"] = rng.choice([14, 15, 31, 255, 1024, 1025])
@@ -399,7 +402,8 @@ async def ring_stride_checks(dut):
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def commit_meets_capture_start(dut):
-    """A start in the cycle of COMMIT takes the old set, a start one cycle later the new one."""
+    """A start in the cycle of COMMIT takes the old set, a start one cycle later the new one. P and the
+    tap spacing change at every commit, and the run goes on without a restart."""
     bench = ControlBench(dut, seed=16, use_master=False)
     await bench.start()
     await bench.wait_ready()
@@ -423,9 +427,11 @@ async def commit_meets_capture_start(dut):
 
     running = None
     periods = 4
+    run_starts = sum(moment.run_start for moment in bench.history)
     for same_cycle in (True, False, True, False):
         periods += 1
         await write("PERIODS", periods)
+        await write("TAP_SPACING", periods & 1)
         await bench.cycles(3)
         operation = axil.submit("write", spec.addr("CTRL"), spec.COMMIT)
         dispatch = bench.cycle + 2
@@ -445,9 +451,178 @@ async def commit_meets_capture_start(dut):
         taken = out.ctx_cfg[running]["periods"]
         expected = periods - 1 if same_cycle else periods
         assert taken == expected, f"start {'with' if same_cycle else 'after'} COMMIT took P = {taken}, expected {expected}"
+        spacing = out.ctx_cfg[running]["tap_spacing"]
+        assert spacing == expected & 1, f"start {'with' if same_cycle else 'after'} COMMIT took spacing {spacing}"
+        assert out.capture_cfg["tap_spacing"] == periods & 1, "committed spacing not in force"
         status = (await axil.read(spec.addr("STATUS")))["rdata"]
         assert bool(status & spec.COMMIT_PENDING) == same_cycle, (
             f"COMMIT_PENDING {bool(status & spec.COMMIT_PENDING)} after a start {'with' if same_cycle else 'after'} COMMIT")
+    assert sum(moment.run_start for moment in bench.history) == run_starts, "a capture-level commit restarted the run"
+    assert spec.state_of((await axil.read(spec.addr("STATUS")))["rdata"]) == spec.RUN
+
+
+def test_record_sizes():
+    """The record sizes the tests use reproduce the specification's examples."""
+    assert spec.record_bytes(255, 1, spec.TAP_FLOAT) == 1072
+    assert spec.record_bytes(255, 1, spec.TAP_FLOAT, spec.HALF_CHIP_SPACING) == 2096
+    assert spec.record_bytes(1023, 4, spec.RAW) == 16 * (2 + 4 + 4 * 9 * 64)
+    assert spec.record_bytes(1023, 4, spec.RAW, spec.HALF_CHIP_SPACING) == 73824
+
+
+def context_record(cfg):
+    return spec.record_bytes(cfg["code_length"], cfg["code_count"], cfg["format"], cfg["tap_spacing"])
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def ring_init_against_live_contexts(dut):
+    """RING_INIT is refused while a live capture context holds a record above the new stride,
+    although the committed set has shrunk and no record is in flight, and is taken once that context
+    is freed. A stride that holds every live record is taken while captures accumulate."""
+    test_record_sizes()
+    bench = ControlBench(dut, seed=24)
+    await bench.start()
+    await bench.wait_ready()
+    pulses = []
+    bench.hooks.append(lambda cycle, out, inputs: pulses.append(cycle) if out.ring_init else None)
+    bench.accumulator.correlate = 30
+    n = 63
+    large = {"CODE_COUNT": 4, "FORMAT": spec.RAW, "TAP_SPACING": spec.HALF_CHIP_SPACING}
+    small = {"CODE_COUNT": 1, "FORMAT": spec.TAP_FLOAT, "TAP_SPACING": spec.CHIP_SPACING}
+    large_size = spec.record_bytes(n, 4, spec.RAW, spec.HALF_CHIP_SPACING)
+    small_size = spec.record_bytes(n, 1, spec.TAP_FLOAT)
+    assert (large_size, small_size) == (16 * (2 + 4 + 4 * 9 * 8), 16 * (2 + 1 + 16))
+
+    await bench.write("TAP_SPACING", spec.HALF_CHIP_SPACING)
+    await bench.configure(n=n, k=4, periods=40, fmt=spec.RAW, stride=large_size)
+    config = {register.name: register.reset for register in rw_registers()}
+    config.update(CODE_LENGTH=n, PERIODS=40, **large, RING_STRIDE=large_size)
+    for slot in range(4):
+        config[f"SLOT{slot}_KIND"] = spec.MSEQ
+        config[f"SLOT{slot}_LFSR_A"] = spec.lfsr_word(0x9, 1, 5)
+    stride_in_force, committed_record = large_size, large_size
+
+    async def ctrl(bits, what):
+        nonlocal stride_in_force, committed_record
+        live = [context_record(bench.trace[-1][1].ctx_cfg[tag]) for tag in bench.model.allocated]
+        status = await bench.status()
+        assert not status & spec.READOUT_BUSY, f"{what}: a record is in flight, STATUS {status:#x}"
+        resp, accept, _, stride, record = spec.ctrl_outcome(bits, config, stride_in_force, committed_record, live)
+        count = len(pulses)
+        await bench.write("CTRL", bits, expect=resp)
+        await bench.cycles(2)
+        assert len(pulses) == count + (resp == spec.OKAY and bool(bits & spec.RING_INIT)), f"{what}: RING_INIT pulses"
+        assert bench.trace[-1][1].ring["stride"] == stride, f"{what}: stride in force"
+        stride_in_force, committed_record = stride, record
+        return resp, accept
+
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: bench.resampler.starts, 300, "first capture")
+    await bench.cycles(3)
+    first = bench.resampler.starts[0][1]
+    assert context_record(bench.trace[-1][1].ctx_cfg[first]) == large_size
+
+    # The whole stride of the live record is taken while it accumulates
+    assert (await ctrl(spec.RING_INIT, "stride of the live record")) == (spec.OKAY, False)
+
+    # A smaller set and its stride in one write: refused whole, the set stays as it was
+    for name, data in small.items():
+        await bench.write(name, data)
+    await bench.write("RING_STRIDE", small_size)
+    config.update(small, RING_STRIDE=small_size)
+    assert (await ctrl(spec.COMMIT | spec.RING_INIT, "shrink in one write")) == (spec.SLVERR, False)
+    assert not (await bench.status()) & spec.COMMIT_PENDING
+
+    # The smaller set alone is committed against the stride in force, and RING_INIT is still refused
+    assert (await ctrl(spec.COMMIT, "smaller set")) == (spec.OKAY, True)
+    assert (await ctrl(spec.RING_INIT, "smaller stride, large capture live")) == (spec.SLVERR, False)
+
+    # Once the large capture's context is freed and its record published, the next capture, which
+    # took the smaller set, no longer holds the stride
+    await bench.until(lambda: any(tag == first for _, tag in bench.readout.published), 1500,
+                      "first record published")
+    await bench.cycles(3)
+    assert first not in bench.model.allocated
+    live = [context_record(bench.trace[-1][1].ctx_cfg[tag]) for tag in bench.model.allocated]
+    assert live and max(live) == small_size, f"live records {live}"
+    assert (await ctrl(spec.RING_INIT, "smaller stride, large capture freed")) == (spec.OKAY, False)
+    await bench.ctrl(spec.ABORT)
+    await bench.cycles(100)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def ring_init_meets_capture_start(dut):
+    """A write of COMMIT and RING_INIT that shrinks both is refused when a capture that takes the
+    larger set in force starts in the cycle of the write or any cycle before it and is still live,
+    and taken when the capture starts one cycle later with the new set."""
+    bench = ControlBench(dut, seed=25, use_master=False)
+    await bench.start()
+    await bench.wait_ready()
+    axil = bench.cycle_axil
+    bench.resampler.auto = False
+    rng = random.Random(25)
+    pulses = []
+    bench.hooks.append(lambda cycle, out, inputs: pulses.append(cycle) if out.ring_init else None)
+
+    async def write(name, data, expect=spec.OKAY):
+        operation = await axil.write(spec.addr(name), data)
+        assert operation["resp"] == expect, f"write {name}: response {operation['resp']}"
+
+    n = 31
+    large = {"CODE_COUNT": 2, "FORMAT": spec.RAW, "TAP_SPACING": spec.HALF_CHIP_SPACING}
+    small = {"CODE_COUNT": 2, "FORMAT": spec.RAW, "TAP_SPACING": spec.CHIP_SPACING}
+    large_size = spec.record_bytes(n, 2, spec.RAW, spec.HALF_CHIP_SPACING)
+    small_size = spec.record_bytes(n, 2, spec.RAW)
+    config = {register.name: register.reset for register in rw_registers()}
+    config.update(CODE_LENGTH=n, PERIODS=2)
+    for slot in range(2):
+        config[f"SLOT{slot}_KIND"] = spec.MSEQ
+        config[f"SLOT{slot}_LFSR_A"] = spec.lfsr_word(0x9, 1, 5)
+    for name in ("CODE_LENGTH", "PERIODS", "SLOT0_KIND", "SLOT0_LFSR_A", "SLOT1_KIND", "SLOT1_LFSR_A"):
+        await write(name, config[name])
+    await write("RING_STRIDE", large_size)
+    await write("CTRL", spec.COMMIT | spec.RING_INIT)
+    await write("RUN_CONTROL", spec.CONTINUOUS)
+    await write("CTRL", spec.START)
+    await bench.until(lambda: bench.trace[-1][1].enable, 200, "capture enable")
+
+    for offset in (-4, -3, -2, -1, 0, 1, 2):
+        # Large set committed and in force, with its stride
+        config.update(large, RING_STRIDE=large_size)
+        for name in large:
+            await write(name, config[name])
+        await write("RING_STRIDE", large_size)
+        await write("CTRL", spec.COMMIT | spec.RING_INIT)
+        await bench.cycles(4)
+        assert bench.trace[-1][1].capture_cfg["tap_spacing"] == spec.HALF_CHIP_SPACING
+        config.update(small, RING_STRIDE=small_size)
+        for name in small:
+            await write(name, config[name])
+        await write("RING_STRIDE", small_size)
+
+        # A capture starts `offset` cycles from the write's cycle
+        dispatch = bench.cycle + 12
+        start_cycle = dispatch + offset
+        bench.resampler.forced[start_cycle] = {"start": lambda out: (out.tag, rng.getrandbits(64))}
+        live = [large_size] if offset <= 0 else []
+        resp, accept, _, stride, _ = spec.ctrl_outcome(spec.COMMIT | spec.RING_INIT, config, large_size,
+                                                       large_size, live)
+        assert (resp == spec.OKAY) == (offset > 0) and accept == (offset > 0)
+        count = len(pulses)
+        await bench.write_at("CTRL", spec.COMMIT | spec.RING_INIT, dispatch, expect=resp)
+        await bench.until(lambda: bench.cycle > max(start_cycle, dispatch) + 3, 20, "start and write")
+        out = bench.trace[-1][1]
+        tag = [t for c, t in bench.resampler.starts if c == start_cycle][0]
+        taken = context_record(out.ctx_cfg[tag])
+        assert taken == (large_size if offset <= 0 else small_size), f"offset {offset}: capture took {taken}"
+        assert out.ring["stride"] == stride, f"offset {offset}: stride in force {out.ring['stride']}"
+        assert len(pulses) == count + (resp == spec.OKAY), f"offset {offset}: RING_INIT pulses"
+
+        # End the capture and let its record go
+        bench.resampler.forced[bench.cycle + 3] = {"end": (tag, 2)}
+        await bench.until(lambda: not bench.model.allocated and not bench.readout.unpublished
+                          and not bench.readout.queue, 400, "record published")
+        await bench.cycles(4)
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
