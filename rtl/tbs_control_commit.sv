@@ -135,8 +135,8 @@ module tbs_control_commit
       20'(committed_beats_q) <= regs_commit_ring_stride;
 
   // Records that a new ring stride must hold besides the committed one
-  // A start in this cycle loads the set in force, the start of the cycle before is not yet in
-  // the registered maximum, and every earlier live context is.
+  // A start in this cycle loads the set in force. The starts of the two cycles before are held
+  // apart from the maximum over the live contexts, which covers every earlier one.
   assign commit_regs_live_fits = 20'(contexts_commit_live_beats) <= regs_commit_ring_stride &&
       20'(contexts_commit_recent_beats) <= regs_commit_ring_stride &&
       !(regs_commit_start_valid && 20'(force_beats_q) > regs_commit_ring_stride);

@@ -69,9 +69,11 @@ module tbs_control_contexts
   logic [CONTEXTS-1:0][RECORD_SIZE_W-1:0] record_beats_q;
   logic [CONTEXTS-1:0][RECORD_SIZE_W-1:0] live_beats;
   logic [CONTEXTS/2-1:0][RECORD_SIZE_W-1:0] pair_beats;
+  logic [CONTEXTS/2-1:0][RECORD_SIZE_W-1:0] pair_beats_q;
   logic [CONTEXTS/4-1:0][RECORD_SIZE_W-1:0] quad_beats;
   logic [RECORD_SIZE_W-1:0] live_beats_q;
   logic [RECORD_SIZE_W-1:0] recent_beats_q;
+  logic recent_hold_q;
   logic [CONTEXTS-1:0] ended;
   capture_status_t [CONTEXTS-1:0] status_q;
 
@@ -391,9 +393,10 @@ module tbs_control_contexts
   end
 
   // Largest record of the live contexts
-  // A context counts from its start until it is freed. The maximum is a registered tree over the
-  // stored sizes, so it takes in a start two cycles late, and the start of the cycle before is kept
-  // apart for the ring-stride check.
+  // A context counts from its start until it is freed. The maximum is a tree over the stored
+  // sizes with a register after its first level, so it takes in a start three cycles late. The
+  // size of a start is therefore held apart for the two cycles after it, which is enough because
+  // two starts are at least seven cycles apart.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       live_beats[c] = allocated_q[c] ? record_beats_q[c] : '0;
@@ -403,17 +406,26 @@ module tbs_control_contexts
       pair_beats[c] = (live_beats[2*c] > live_beats[2*c+1]) ? live_beats[2*c] : live_beats[2*c+1];
     end
     for (int c = 0; c < CONTEXTS / 4; c++) begin
-      quad_beats[c] = (pair_beats[2*c] > pair_beats[2*c+1]) ? pair_beats[2*c] : pair_beats[2*c+1];
+      quad_beats[c] = (pair_beats_q[2*c] > pair_beats_q[2*c+1]) ?
+          pair_beats_q[2*c] : pair_beats_q[2*c+1];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pair_beats_q   <= '0;
       live_beats_q   <= '0;
       recent_beats_q <= '0;
+      recent_hold_q  <= 1'b0;
     end else begin
-      live_beats_q   <= (quad_beats[0] > quad_beats[1]) ? quad_beats[0] : quad_beats[1];
-      recent_beats_q <= resampler_control_start.valid ? regs_contexts_force_beats : '0;
+      pair_beats_q <= pair_beats;
+      live_beats_q <= (quad_beats[0] > quad_beats[1]) ? quad_beats[0] : quad_beats[1];
+      if (resampler_control_start.valid) begin
+        recent_beats_q <= regs_contexts_force_beats;
+      end else if (!recent_hold_q) begin
+        recent_beats_q <= '0;
+      end
+      recent_hold_q <= resampler_control_start.valid;
     end
   end
 
