@@ -124,6 +124,33 @@ published or discarded, including records whose context it has already released 
 that wait for first-path answers. A capture the readout discarded at the ring does not make it
 busy, even while its answers are still to come.
 
+``STATUS.READOUT_BUSY``, which refuses RING_INIT, is high while ``readout_control_busy`` is high
+or a context whose capture has ended, and was not dropped, is still allocated. A capture that is
+still accumulating therefore leaves it low. The readout raises its busy flag only in the cycle
+after a record's first payload beat, while the RING_INIT pulse reaches it in the cycle after the
+write, so control counts a record as in flight from the end of its capture. That keeps a first
+beat and an accepted RING_INIT from ever meeting.
+
+Control keeps the record size, in 16-byte beats, of the committed set and of the capture set in
+force. The shadow set's size takes two flop stages after a shadow write, which the three cycles
+between register writes cover, and an accepted COMMIT copies it. The size in force follows every
+load of the set in force in the same cycle, and a capture start stores it in the capture's
+context. COMMIT compares the new set's size with the stride in force, or with the new stride when
+the same write carries RING_INIT. It needs no look at the live contexts, because it leaves the
+stride as it is, and a RING_INIT in the same write checks them.
+
+A RING_INIT must hold the committed record and the record of every live context. Comparing
+eight stored sizes in the cycle of the write would put a three-level tree of 14-bit compares in
+front of the write decode, so a tree with a register after its first level keeps the maximum over
+the allocated contexts, two cycles behind the table. The size of a start is held apart for the
+two cycles after it, and a start in the cycle of the write is compared with the size in force,
+so every context that is live in that cycle counts. Two starts are at least seven cycles apart,
+so one held size is enough. A context that has just been freed counts for two more cycles, when
+its record is in flight anyway. The control checker works out every context's record size from
+its configuration and asserts that it matches the stored size at the load, that no context is
+loaded with a record above the stride in force once a commit has reached the set in force, and
+that no accepted RING_INIT leaves a live context's record above the new stride.
+
 ``resampler_control_slip``, ``_gap`` and ``_clip`` report events against the capture that
 owns them. Control adds them into the context's status. Slip and gap events may occur in
 the same cycle as a start or an end of another capture.
