@@ -633,7 +633,7 @@ given under Compression.
 A record therefore takes ``16 * (2 + K + K * beats)`` bytes, and ``RING_STRIDE`` must be at
 least that and a multiple of 16. For example, a per-tap float record of N = 255 and K = 1 takes
 1,072 bytes in chip spacing and 2,096 bytes in half-chip spacing, and a raw record of N = 1023
-and K = 4 takes 37,008 and 73,824 bytes.
+and K = 4 takes 36,960 and 73,824 bytes.
 
 .. list-table:: Header
    :header-rows: 1
@@ -732,8 +732,9 @@ and a discarded record counts itself there too.
 
 ``CTRL.RING_INIT`` loads ``RING_BASE``, ``RING_STRIDE`` and ``RING_COUNT``, sets producer and
 consumer to 0 and clears the halt. It is refused with SLVERR while a record is in flight
-(``STATUS.READOUT_BUSY``). A record that waits for its first-path answers is in flight, and a
-capture discarded at the ring is not, even while its answers are still to come.
+(``STATUS.READOUT_BUSY``). A record is in flight from the end of its capture until it is
+published or discarded at the ring. A record that waits for its first-path answers is in
+flight, and a capture discarded at the ring is not, even while its answers are still to come.
 
 Waiting for first-path answers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -997,11 +998,10 @@ Shared-reference mode checks neither.
 
 A RING_INIT whose new stride is below the largest record that the block can still write is
 refused with SLVERR. That is the largest of the committed set's record size and the record
-size of every live capture context, from its capture start until the readout has taken its
-header fields, when the record is in flight and a RING_INIT is refused anyway. A capture that
-was committed with a larger record (raw, more codes, a longer code or half-chip spacing) and is
-still accumulating or correlating therefore keeps the stride it needs, although the committed
-set has since shrunk. Before the first accepted commit the committed record size counts as
+size of every live capture context, from its capture start until its capture ends, when its
+record is in flight and a RING_INIT is refused anyway. A capture that was committed with a
+larger record (raw, more codes, a longer code or half-chip spacing) and is still accumulating
+therefore keeps the stride it needs, although the committed set has since shrunk. Before the first accepted commit the committed record size counts as
 zero. A write with both COMMIT and RING_INIT checks the commit against the new stride and the
 RING_INIT against the newly committed record and every live context, so both can change in one
 write. Because every accepted commit and every accepted RING_INIT keeps the stride at or above
@@ -1050,7 +1050,7 @@ Requests that meet
    * - RING_INIT with a smaller stride while a capture with a larger record is live
      - Refused with SLVERR, as given under Configuration and commit. The RING_INIT is checked
        against the contexts live in the cycle of the write, and a capture start in that cycle
-       counts, because its record size is that of the committed set.
+       counts, because its record size is that of the set in force.
    * - several CTRL bits in one write
      - COMMIT acts before START, so a write of both starts with the new set. ABORT or STOP
        in the same write cancels START, and DISARM wins over ARM. A refused RING_INIT
