@@ -708,8 +708,11 @@ next slot to allocate is the one before ``RING_CONSUMER``, so it holds at most
 
 The readout decides when a record's first payload beat arrives whether a slot is free. If the
 ring is full the whole record is discarded, never written in part, counted in the next record's
-header and in ``RECORDS_DISCARDED``, and ``IRQ_STATUS.DISCARD`` is set. A consumer write that
-frees a slot is seen by the next record's decision. A slot is held from that beat until the
+header and in ``RECORDS_DISCARDED``, and ``IRQ_STATUS.DISCARD`` is set. A record larger than
+the stride in force is discarded in the same way. The commit and RING_INIT checks keep every
+committed record within the stride, so this happens only to a run on the reset configuration,
+which no commit has checked, after a RING_INIT to a stride below its 2,352 bytes. A consumer
+write that frees a slot is seen by the next record's decision. A slot is held from that beat until the
 record is published, which includes the wait for its first-path answers (up to about 1,200
 cycles), so a ring of a few slots can discard records even when software keeps up with the
 captures. For example, at N = 31, P = 8 a ring of 4 slots keeps about half the records. A ring
