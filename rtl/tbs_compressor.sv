@@ -1,17 +1,19 @@
-// Compressor: record payload beats from the post-correlator's on-time taps
+// Compressor: record payload beats from the post-correlator's taps
 //
-// Two taps a cycle enter, and the front finds each tap's exponent and, for block floats, the
-// exponent of every 16-tap block while the block waits in a delay line. The back pipeline rounds
-// every mantissa exactly once and packs the pairs into 128-bit beats. The statistics watch the
-// input handshake without stalling, so the first-path estimator gets each code's noise mean at a
-// fixed latency. Raw output needs more than a beat a cycle and holds the taps back through ready.
+// A transfer brings two on-time taps in chip spacing, or four taps in tap order in half-chip
+// spacing, and the front finds each tap's exponent and, for block floats, the exponent of every
+// 16-tap block while the block waits in a delay line. The back pipeline rounds every mantissa
+// exactly once and packs the transfers into 128-bit beats. The statistics watch the on-time taps
+// at the input handshake without stalling, so the first-path estimator gets each code's noise
+// mean at a fixed latency. Raw output needs more than a beat a cycle and holds the taps back
+// through ready.
 module tbs_compressor
   import tbs_pkg::*;
   import tbs_compressor_pkg::*;
 (
     input  logic                         clk,
     input  logic                         rst_n,
-    // Only the format and the noise window are read here
+    // Only the format, the spacing and the noise window are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  capture_cfg_t  [CONTEXTS-1:0] control_ctx_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,10 +35,12 @@ module tbs_compressor
 
   // Context fields
   format_e [CONTEXTS-1:0] context_format;
+  tap_spacing_e [CONTEXTS-1:0] context_spacing;
   noise_window_t [CONTEXTS-1:0] context_window;
 
   for (genvar context_index = 0; context_index < int'(CONTEXTS); context_index++) begin : g_context
     assign context_format[context_index] = control_ctx_cfg[context_index].format;
+    assign context_spacing[context_index] = control_ctx_cfg[context_index].tap_spacing;
     assign context_window[context_index].start = control_ctx_cfg[context_index].noise_start;
     assign context_window[context_index].log2 = control_ctx_cfg[context_index].noise_log2;
   end
@@ -54,6 +58,7 @@ module tbs_compressor
       .clk                      (clk),
       .rst_n                    (rst_n),
       .control_front_format     (context_format),
+      .control_front_spacing    (context_spacing),
       .stats_front_full         (stats_full),
       .postcorr_compressor_valid(postcorr_compressor_valid),
       .compressor_postcorr_ready(compressor_postcorr_ready),
@@ -119,9 +124,10 @@ module tbs_compressor
 
   always_comb begin
     head_mark.format = head.format;
-    head_mark.exp = head_block ? {block_exp, block_exp} : head.tap_exp;
+    head_mark.spacing = head.spacing;
+    head_mark.exp = head_block ? {TAP_LANES{block_exp}} : head.tap_exp;
+    head_mark.block_last = head.block_last;
     head_mark.index = head.index;
-    head_mark.upper_valid = head.upper_valid;
     head_mark.code = head.code;
     head_mark.code_last = head.code_last;
     head_mark.capture_last = head.capture_last;
@@ -144,7 +150,7 @@ module tbs_compressor
   end
 
   // Stage 0 values
-  tap_t [1:0] tap_q;
+  tap_t [TAP_LANES-1:0] tap_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -153,10 +159,10 @@ module tbs_compressor
   end
 
   // Rounding
-  logic signed [1:0][1:0][MANT_W-1:0] mantissa;
-  tap_t [ROUND_STAGE:1][1:0] raw_q;
+  logic signed [TAP_LANES-1:0][1:0][MANT_W-1:0] mantissa;
+  tap_t [ROUND_STAGE:1][TAP_LANES-1:0] raw_q;
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_round
+  for (genvar lane = 0; lane < int'(TAP_LANES); lane++) begin : g_round
     tbs_compressor_round u_round_i (
         .clk                (clk),
         .back_round_advance (advance),
@@ -181,27 +187,22 @@ module tbs_compressor
   end
 
   // Formatting
-  // tap_t already holds I in its low half and Q above, which is the raw layout.
+  // tap_t already holds I in its low half and Q above, which is the raw layout. Absent taps
+  // arrive as zero with exponent zero, so their words are zero as well.
   logic [PAIR_DATA_W-1:0] formatted;
-  logic [1:0][FLOAT_W-1:0] float_word;
-  logic [1:0][BLOCK_PAIR_W/2-1:0] block_tap;
+  logic [TAP_LANES-1:0][FLOAT_W-1:0] float_word;
+  logic [TAP_LANES-1:0][2*MANT_W-1:0] block_tap;
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_words
-    logic present;
-    assign present = (lane == 0) || mark_q[ROUND_STAGE].upper_valid;
-    assign float_word[lane] = present
-        ? {1'b0, mark_q[ROUND_STAGE].exp[lane], mantissa[lane][1], mantissa[lane][0]} : '0;
-    assign block_tap[lane] = present ? {mantissa[lane][1], mantissa[lane][0]} : '0;
+  for (genvar lane = 0; lane < int'(TAP_LANES); lane++) begin : g_words
+    assign float_word[lane] = {
+      1'b0, mark_q[ROUND_STAGE].exp[lane], mantissa[lane][1], mantissa[lane][0]
+    };
+    assign block_tap[lane] = {mantissa[lane][1], mantissa[lane][0]};
   end
 
   always_comb begin
     unique case (mark_q[ROUND_STAGE].format)
-      FORMAT_RAW: begin
-        formatted = {
-          mark_q[ROUND_STAGE].upper_valid ? raw_q[ROUND_STAGE][1] : tap_t'('0),
-          raw_q[ROUND_STAGE][0]
-        };
-      end
+      FORMAT_RAW: formatted = raw_q[ROUND_STAGE];
       FORMAT_TAP_FLOAT: formatted = PAIR_DATA_W'(float_word);
       default: formatted = PAIR_DATA_W'(block_tap);
     endcase

@@ -5,8 +5,12 @@ package tbs_compressor_pkg;
 
   // Exponent search: a value needs e > s when its mantissa does not fit at step s
   localparam int unsigned EXP_STEPS = 24;
-  localparam int unsigned PAIR_DATA_W = 2 * 2 * TAP_W;
+
+  // A transfer carries up to four taps in tap order, two in chip spacing
+  localparam int unsigned TAP_LANES = 4;
+  localparam int unsigned PAIR_DATA_W = TAP_LANES * 2 * TAP_W;
   localparam int unsigned BLOCK_PAIRS = BLOCK_TAPS / 2;
+  localparam int unsigned BLOCK_PAIRS_HALF = BLOCK_TAPS / TAP_LANES;
   localparam int unsigned BLOCK_PAIR_W = 4 * MANT_W;
   localparam int unsigned BLOCK_W = BLOCK_TAPS * 2 * MANT_W;
   localparam int unsigned FLOAT_W = 32;
@@ -24,14 +28,27 @@ package tbs_compressor_pkg;
     logic [TAG_W-1:0] tag;
   } ontime_pair_t;
 
-  // One tap pair in the delay line, with the exponent of each tap
+  // A transfer in tap order: R[t], R[t+1] in chip spacing, R[t], M[t], R[t+1], M[t+1] in
+  // half-chip spacing, absent taps zero
   typedef struct packed {
-    tap_t [1:0] tap;
-    logic [1:0][EXP_W-1:0] tap_exp;
+    tap_t [TAP_LANES-1:0] tap;
+    tap_spacing_e spacing;
+    logic [BIN_IDX_W-1:0] index;
+    logic [SLOT_IDX_W-1:0] code;
+    logic code_last;
+    logic capture_last;
+    logic floor_applied;
+    logic [TAG_W-1:0] tag;
+  } lane_pair_t;
+
+  // One transfer leaving the delay line, with the exponent of each tap
+  typedef struct packed {
+    tap_t [TAP_LANES-1:0] tap;
+    logic [TAP_LANES-1:0][EXP_W-1:0] tap_exp;
     logic block_last;
     format_e format;
+    tap_spacing_e spacing;
     logic [BIN_IDX_W-1:0] index;
-    logic upper_valid;
     logic [SLOT_IDX_W-1:0] code;
     logic code_last;
     logic capture_last;
@@ -42,9 +59,10 @@ package tbs_compressor_pkg;
   // Pair position and marks that travel beside the data through the back pipeline
   typedef struct packed {
     format_e format;
-    logic [1:0][EXP_W-1:0] exp;
+    tap_spacing_e spacing;
+    logic [TAP_LANES-1:0][EXP_W-1:0] exp;
+    logic block_last;
     logic [BIN_IDX_W-1:0] index;
-    logic upper_valid;
     logic [SLOT_IDX_W-1:0] code;
     logic code_last;
     logic capture_last;

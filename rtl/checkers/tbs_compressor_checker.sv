@@ -1,28 +1,41 @@
 // Assertions for tbs_compressor
 module tbs_compressor_checker
   import tbs_pkg::*;
+  import tbs_compressor_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input capture_cfg_t  [CONTEXTS-1:0] control_ctx_cfg,
-    input logic                         postcorr_compressor_valid,
-    input logic                         compressor_postcorr_ready,
-    input tap_pair_t                    postcorr_compressor_taps,
-    input logic                         compressor_readout_valid,
-    input logic                         readout_compressor_ready,
-    input payload_beat_t                compressor_readout_beat,
-    input logic                         compressor_firstpath_noise_valid,
-    input noise_result_t                compressor_firstpath_noise,
-    input logic          [         3:0] raw_fill,
-    input logic          [         2:0] emit_left,
-    input logic                         back_advance,
-    input logic                         pair_pop,
-    input logic                         pair_block,
-    input logic                         exp_valid,
-    input logic                         stats_push,
-    input logic                         stats_push_ready,
-    input logic                         packer_code_last,
-    input logic                         stats_valid
+    input logic                            clk,
+    input logic                            rst_n,
+    input capture_cfg_t     [CONTEXTS-1:0] control_ctx_cfg,
+    input logic                            postcorr_compressor_valid,
+    input logic                            compressor_postcorr_ready,
+    input tap_pair_t                       postcorr_compressor_taps,
+    input logic                            compressor_readout_valid,
+    input logic                            readout_compressor_ready,
+    input payload_beat_t                   compressor_readout_beat,
+    input logic                            compressor_firstpath_noise_valid,
+    input noise_result_t                   compressor_firstpath_noise,
+    input logic             [         4:0] raw_fill,
+    input logic                            raw_pad,
+    input logic             [         2:0] emit_left,
+    input logic                            back_advance,
+    input logic                            pair_pop,
+    // The head pair comes whole, and only its marks and lanes 2 and 3 are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input compressor_pair_t                pair_head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                            pair_block,
+    input logic                            exp_valid,
+    input logic                            delay_valid,
+    input logic                            delay_half,
+    input logic                            half_valid,
+    input logic                            front_active,
+    input logic                            front_empty,
+    input logic             [         3:0] delay_count,
+    input logic                            back_valid,
+    input logic                            stats_push,
+    input logic                            stats_push_ready,
+    input logic                            packer_code_last,
+    input logic                            stats_valid
 );
 
   // Checks begin at the first reset
@@ -96,9 +109,10 @@ module tbs_compressor_checker
   else $error("tbs_compressor: capture_last without code_last");
 
   // Packer state in range
+  // Pairs and pads enter while the hold keeps at most one beat, so it never passes 18 slices
   raw_fill_bounded_a :
-  assert property (@(posedge clk) disable iff (!armed) raw_fill <= 4'(RAW_GROUP_BEATS - 1))
-  else $error("tbs_compressor: raw hold past a full beat");
+  assert property (@(posedge clk) disable iff (!armed) raw_fill <= 5'(PAIR_DATA_W / 16))
+  else $error("tbs_compressor: raw hold past a half-chip pair");
 
   emit_bounded_a :
   assert property (@(posedge clk) disable iff (!armed) emit_left <= 3'(BLOCK_GROUP_BEATS))
@@ -109,6 +123,86 @@ module tbs_compressor_checker
   assert property (@(posedge clk) disable iff (!armed)
       pair_pop && pair_block |-> exp_valid && back_advance)
   else $error("tbs_compressor: block pair released without its exponent");
+
+  // Tap spacing
+  // Every pair keeps the spacing of its context, and chip spacing leaves lanes 2 and 3 empty.
+  spacing_of_context_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      pair_pop |-> pair_head.spacing == control_ctx_cfg[pair_head.tag].tap_spacing)
+  else $error("tbs_compressor: pair spacing differs from its context");
+
+  chip_lanes_empty_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      pair_pop && pair_head.spacing == SPACING_CHIP |-> pair_head.tap[3:2] == '0
+      && pair_head.tap_exp[3:2] == '0)
+  else $error("tbs_compressor: taps in lanes 2 or 3 of a chip-spacing pair");
+
+  // The shorter delay line of lanes 2 and 3 never holds a half-chip pair back
+  half_line_in_step_a :
+  assert property (@(posedge clk) disable iff (!armed) delay_valid && delay_half |-> half_valid)
+  else $error("tbs_compressor: half-chip lanes behind their pair");
+
+  // Block tap counts
+  // Pairs of a block are counted as they leave the delay line: eight in chip spacing and four
+  // in half-chip spacing make a whole block of 16 taps, and only a code's last block is shorter.
+  int unsigned block_pairs;
+  int unsigned block_limit;
+
+  assign block_limit = (pair_head.spacing == SPACING_HALF) ? BLOCK_PAIRS_HALF : BLOCK_PAIRS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_pairs <= 0;
+    end else if (pair_pop && pair_block) begin
+      block_pairs <= pair_head.block_last ? 0 : block_pairs + 1;
+    end
+  end
+
+  block_length_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      pair_pop && pair_block |-> block_pairs < block_limit
+      && pair_head.block_last == (pair_head.code_last || block_pairs + 1 == block_limit))
+  else
+    $error(
+        "tbs_compressor: block pair %0d of %0d, block_last %0d",
+        block_pairs + 1,
+        block_limit,
+        pair_head.block_last
+    );
+
+  block_starts_code_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      pair_pop && pair_block && pair_head.index == '0 |-> block_pairs == 0)
+  else $error("tbs_compressor: a code's first block does not start with the code");
+
+  // Input ready
+  // The compressor holds the taps back only for raw output or after the readout has refused a
+  // beat, until it has drained. Float formats otherwise take a pair every cycle.
+  logic backlog_q;
+  logic raw_entering;
+  logic empty;
+
+  assign empty = front_empty && delay_count == '0 && !back_valid && emit_left == '0
+      && raw_fill == '0 && !raw_pad && !compressor_readout_valid;
+
+  assign raw_entering = postcorr_compressor_valid && compressor_postcorr_ready
+      && control_ctx_cfg[postcorr_compressor_taps.tag].format == FORMAT_RAW;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlog_q <= 1'b0;
+    end else if (raw_entering || (compressor_readout_valid && !readout_compressor_ready)
+                 || raw_fill != '0 || raw_pad) begin
+      backlog_q <= 1'b1;
+    end else if (empty) begin
+      backlog_q <= 1'b0;
+    end
+  end
+
+  ready_held_only_for_cause_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      front_active && !compressor_postcorr_ready |-> backlog_q)
+  else $error("tbs_compressor: taps held back with no raw output and no readout stall");
 
   // Statistics queue
   stats_queue_room_a :
@@ -187,8 +281,8 @@ module tbs_compressor_checker
   else $error("tbs_compressor: noise mean more than 64 cycles after the code's last tap pair");
 
   // Beats per code
-  // Every code of the capture must leave as exactly the beats its format and N call for, and
-  // codes must follow each other in order.
+  // Every code of the capture must leave as exactly the beats its format, N and spacing call
+  // for, and codes must follow each other in order.
   int unsigned beats_seen;
   logic [SLOT_IDX_W-1:0] next_code;
   logic beat_fire;
@@ -197,7 +291,9 @@ module tbs_compressor_checker
   format_e format;
 
   assign beat_fire = compressor_readout_valid && readout_compressor_ready;
-  assign length = 32'(control_ctx_cfg[compressor_readout_beat.tag].code_length);
+  assign length = (control_ctx_cfg[compressor_readout_beat.tag].tap_spacing == SPACING_HALF)
+      ? 2 * 32'(control_ctx_cfg[compressor_readout_beat.tag].code_length)
+      : 32'(control_ctx_cfg[compressor_readout_beat.tag].code_length);
   assign format = control_ctx_cfg[compressor_readout_beat.tag].format;
 
   always_comb begin

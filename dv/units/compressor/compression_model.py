@@ -1,6 +1,7 @@
 """Payload and statistics of one code, written from the specification (Compression)."""
 
 RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
+CHIP_SPACING, HALF_SPACING = 0, 1
 MANT_MIN, MANT_MAX = -4096, 4095
 
 
@@ -37,6 +38,21 @@ def decode_float_word(word):
     return mant(word & 0x1FFF) << exponent, mant((word >> 13) & 0x1FFF) << exponent, exponent
 
 
+def record_taps(ontime, midchip, spacing):
+    """A code's taps in tap order: R[t] in chip spacing, R[t] then M[t] in half-chip spacing."""
+    if spacing == CHIP_SPACING:
+        return list(ontime)
+    assert len(midchip) == len(ontime)
+    taps = []
+    for on_tap, mid_tap in zip(ontime, midchip):
+        taps += [on_tap, mid_tap]
+    return taps
+
+
+def taps_per_code(length, spacing):
+    return 2 * length if spacing == HALF_SPACING else length
+
+
 def beats_per_code(fmt, length):
     if fmt == RAW:
         return 9 * ((length + 15) // 16)
@@ -50,7 +66,7 @@ def split_beats(bits, count):
 
 
 def code_payload(fmt, taps):
-    """Beats of one code; taps is a list of (I, Q) integers."""
+    """Beats of one code; taps is a list of (I, Q) integers in tap order."""
     length = len(taps)
     beats = []
     if fmt == RAW:
@@ -89,7 +105,7 @@ def float32_toward_zero(value):
 
 
 def noise_mean(taps, noise_start, noise_log2):
-    """Integer noise mean of one code: the window's tap powers summed and shifted right."""
+    """Integer noise mean of one code's on-time taps: the window's powers summed and shifted."""
     powers = [i * i + q * q for i, q in taps]
     last = min(noise_start + (1 << noise_log2) - 1, len(taps) - 1)
     window = powers[noise_start:last + 1] if noise_start < len(taps) else []
@@ -97,7 +113,7 @@ def noise_mean(taps, noise_start, noise_log2):
 
 
 def code_statistics(taps, noise_start, noise_log2):
-    """(noise mean, peak power) of one code as float32 bit patterns."""
+    """(noise mean, peak power) of one code's on-time taps as float32 bit patterns."""
     powers = [i * i + q * q for i, q in taps]
     return (float32_toward_zero(noise_mean(taps, noise_start, noise_log2)),
             float32_toward_zero(max(powers)))

@@ -17,42 +17,53 @@ NOISE_LATENCY_MAX = 64
 
 
 class Capture:
-    """One capture as the post-correlator would send it."""
+    """One capture as the post-correlator would send it: on-time and mid-chip taps per code."""
 
     def __init__(self, tag, fmt, length, codes, noise_start=0, noise_log2=4, floor=None,
-                 taps=None, rng=None):
-        self.tag, self.fmt, self.length = tag, fmt, length
+                 taps=None, rng=None, spacing=model.CHIP_SPACING, midchip=None):
+        self.tag, self.fmt, self.length, self.spacing = tag, fmt, length, spacing
         self.noise_start, self.noise_log2 = noise_start, noise_log2
         self.taps = taps or [[random_tap(rng) for _ in range(length)] for _ in range(codes)]
-        self.floor = floor or [rng.random() < 0.5 if rng else False for _ in range(codes)]
+        self.midchip = midchip or [[random_tap(rng) if rng else (0, 0) for _ in range(length)]
+                                   for _ in self.taps]
+        self.floor = floor or [rng.random() < 0.5 if rng else False for _ in self.taps]
+        for code_taps in self.taps + self.midchip:
+            assert len(code_taps) == length
+            assert all(TAP_MIN <= v <= TAP_MAX for tap in code_taps for v in tap), "tap out of range"
 
     def cfg(self):
         return {"code_length": self.length, "code_count": len(self.taps), "format": self.fmt,
-                "noise_start": self.noise_start, "noise_log2": self.noise_log2, "periods": 2}
+                "noise_start": self.noise_start, "noise_log2": self.noise_log2, "periods": 2,
+                "tap_spacing": self.spacing}
 
     def pairs(self, rng):
-        """Flat tap_pair_t words in order."""
+        """Flat tap_pair_t words in order. Taps past the code's end carry noise."""
         words = []
-        for code, taps in enumerate(self.taps):
+        for code, (taps, mid) in enumerate(zip(self.taps, self.midchip)):
             for index in range(0, self.length, 2):
                 upper = index + 1 < self.length
-                low, high = taps[index], taps[index + 1] if upper else (0, 0)
-                if not upper and rng is not None:
-                    high = (rng.randint(TAP_MIN, TAP_MAX), rng.randint(TAP_MIN, TAP_MAX))
+                if upper:
+                    high, mid_high = taps[index + 1], mid[index + 1]
+                elif rng is not None:
+                    high, mid_high = random_tap(rng), random_tap(rng)
+                else:
+                    high, mid_high = (0, 0), (0, 0)
                 code_last = index + 2 >= self.length
                 fields = {
-                    "ontime0_i": low[0], "ontime0_q": low[1],
+                    "ontime0_i": taps[index][0], "ontime0_q": taps[index][1],
                     "ontime1_i": high[0], "ontime1_q": high[1],
+                    "midchip0_i": mid[index][0], "midchip0_q": mid[index][1],
+                    "midchip1_i": mid_high[0], "midchip1_q": mid_high[1],
                     "index": index, "upper_valid": int(upper), "code": code,
                     "code_last": int(code_last),
                     "capture_last": int(code_last and code == len(self.taps) - 1),
                     "floor_applied": int(self.floor[code]), "tag": self.tag,
                 }
-                if rng is not None:
-                    for name in ("midchip0_i", "midchip0_q", "midchip1_i", "midchip1_q"):
-                        fields[name] = rng.randint(TAP_MIN, TAP_MAX)
                 words.append(pack(TAP_PAIR_FIELDS, fields))
         return words
+
+    def record_taps(self, code):
+        return model.record_taps(self.taps[code], self.midchip[code], self.spacing)
 
     def expected_noise(self):
         """(tag, code, integer noise mean) of every code, in order."""
@@ -63,7 +74,7 @@ class Capture:
         beats = []
         for code, taps in enumerate(self.taps):
             noise, peak = model.code_statistics(taps, self.noise_start, self.noise_log2)
-            payload = model.code_payload(self.fmt, taps)
+            payload = model.code_payload(self.fmt, self.record_taps(code))
             for position, data in enumerate(payload):
                 last = position == len(payload) - 1
                 beats.append({
@@ -109,7 +120,9 @@ class Bench:
         self.stall_out = 0.0
         self.input_blocked = 0
         self.cycle = 0
+        self.first_beat_cycle = None
         self.last_beat_cycle = 0
+        self.beat_gaps = 0
         self.noise_expected = []
         self.noise_received = 0
         self.code_ends = []
@@ -202,6 +215,10 @@ class Bench:
                 assert got == want, self.describe(got, want)
                 self.got.append(got)
                 self.received += 1
+                if self.first_beat_cycle is None:
+                    self.first_beat_cycle = self.cycle
+                elif self.cycle != self.last_beat_cycle + 1:
+                    self.beat_gaps += 1
                 self.last_beat_cycle = self.cycle
         await FallingEdge(self.dut.clk)
         self.dut.readout_compressor_ready.value = 1
@@ -237,7 +254,8 @@ def check_half_ulp(captures):
     for capture in captures:
         if capture.fmt == model.RAW:
             continue
-        for taps in capture.taps:
+        for code in range(len(capture.taps)):
+            taps = capture.record_taps(code)
             for group in range(0, len(taps), 16):
                 block = taps[group:group + 16]
                 for i_value, q_value in block:
@@ -256,8 +274,9 @@ def decode_and_check(beats, captures):
     index = 0
     checked = 0
     for capture in captures:
-        for taps in capture.taps:
-            count = model.beats_per_code(capture.fmt, capture.length)
+        for code in range(len(capture.taps)):
+            taps = capture.record_taps(code)
+            count = model.beats_per_code(capture.fmt, len(taps))
             code_beats = beats[index:index + count]
             index += count
             if capture.fmt == model.RAW:
@@ -280,9 +299,30 @@ def decode_and_check(beats, captures):
     return checked
 
 
+CHIP, HALF = model.CHIP_SPACING, model.HALF_SPACING
+FORMATS = (model.RAW, model.TAP_FLOAT, model.BLOCK_FLOAT)
+
+
+def carry_blocks():
+    """Half-chip blocks in which one tap rounds up across an exponent step (the carry cases of
+    the design review's finding 9), at every position of the block, the other taps small."""
+    ontime, midchip = [], []
+    for exponent in range(1, 24):
+        scale = 1 << exponent
+        big = 4095 * scale + scale // 2 + (1 if exponent > 1 else 0)
+        small = 21 * max(1, scale // 4)
+        for position in range(16):
+            block = [(small, -small + 1), (3, -small)] * 8
+            block[position] = (big, small) if position % 3 else (-small, max(TAP_MIN, -big - scale))
+            ontime += block[0::2]
+            midchip += block[1::2]
+    return ontime, midchip
+
+
 @cocotb.test()
 async def directed_carry_boundaries(dut):
-    """Every exponent step and rounding tie, in all three formats, including I = 16382, Q = 21."""
+    """Every exponent step and rounding tie in all three formats and both spacings, including
+    I = 16382, Q = 21 as an on-time and as a mid-chip tap."""
     bench = Bench(dut, 11)
     await bench.start()
     rng = bench.rng
@@ -291,46 +331,63 @@ async def directed_carry_boundaries(dut):
     for value in values:
         taps.append((value, rng.choice(values)))
         taps.append((rng.randint(-5, 5), value))
+    # The mid-chip taps are the same values in another order, so every value meets other
+    # neighbours in a half-chip block
+    midchip = taps[3:] + taps[:3]
     check_half_ulp([Capture(0, model.TAP_FLOAT, len(taps), 1, taps=[taps])])
     # The model itself: e = 3 with I = 2048 and Q = 3, and -8193 fits at e = 1 through the tie
     assert model.decode_float_word(model.float_word(16382, 21)) == (16384, 24, 3)
     assert model.decode_float_word(model.float_word(-8193, 0)) == (-8192, 0, 1)
+    carry_ontime, carry_midchip = carry_blocks()
+    # A twice-rounded block would decode the small taps wrongly: 21 at e = 3 is 24, not 16
+    assert model.rne(21, 3) == 3 and model.rne(model.rne(21, 2), 1) == 2
     captures = []
     tag = 0
-    for fmt in (model.TAP_FLOAT, model.BLOCK_FLOAT, model.RAW):
-        for start in range(0, len(taps), 255):
-            chunk = taps[start:start + 255]
-            if len(chunk) < 15:
-                chunk += [(0, 0)] * (15 - len(chunk))
-            captures.append(Capture(tag, fmt, len(chunk), 1, noise_start=0, noise_log2=8,
-                                    taps=[chunk], floor=[tag % 2 == 0]))
-            tag = (tag + 1) % CONTEXTS
+    for spacing in (CHIP, HALF):
+        for fmt in (model.TAP_FLOAT, model.BLOCK_FLOAT, model.RAW):
+            sources = [(taps, midchip)]
+            if spacing == HALF:
+                sources.append((carry_ontime, carry_midchip))
+            for on_source, mid_source in sources:
+                for start in range(0, len(on_source), 255):
+                    chunk = on_source[start:start + 255]
+                    mid_chunk = mid_source[start:start + 255]
+                    if len(chunk) < 15:
+                        chunk += [(0, 0)] * (15 - len(chunk))
+                        mid_chunk += [(0, 0)] * (15 - len(mid_chunk))
+                    captures.append(Capture(tag, fmt, len(chunk), 1, noise_start=0, noise_log2=8,
+                                            taps=[chunk], midchip=[mid_chunk],
+                                            floor=[tag % 2 == 0], spacing=spacing))
+                    tag = (tag + 1) % CONTEXTS
+    check_half_ulp(captures)
     bench.stall_out = 0.2
     bench.idle_in = 0.1
     for capture in captures:
         await bench.run([capture])
     checked = decode_and_check(bench.got, captures)
     assert checked > 0
-    dut._log.info(f"{len(taps)} boundary taps in {len(captures)} captures, {bench.received} beats, "
-                  f"{checked} float taps decoded within half an ulp")
+    dut._log.info(f"{len(taps)} boundary taps and {len(carry_ontime)} carry-block taps in "
+                  f"{len(captures)} captures, {bench.received} beats, {checked} float taps "
+                  f"decoded within half an ulp")
 
 
 @cocotb.test()
 async def random_floats_bit_exact(dut):
-    """Random taps over every magnitude, per-tap and block float, random lengths and K."""
+    """Random taps over every magnitude, per-tap and block float, both spacings, random N and K."""
     bench = Bench(dut, 23)
     await bench.start()
     rng = bench.rng
     bench.stall_out = 0.3
     bench.idle_in = 0.2
     captures = []
-    for number in range(16):
+    for number in range(24):
         fmt = model.TAP_FLOAT if number % 2 == 0 else model.BLOCK_FLOAT
+        spacing = HALF if number % 4 >= 2 else CHIP
         length = rng.choice([15, 16, 17, 31, 32, 33, 63, 127, 128, rng.randint(15, 255)])
         codes = rng.randint(1, 4)
         captures.append(Capture(number % CONTEXTS, fmt, length, codes,
                                 noise_start=rng.randint(0, length), noise_log2=rng.randint(0, 9),
-                                rng=rng))
+                                rng=rng, spacing=spacing))
     check_half_ulp(captures)
     for group in range(0, len(captures), 4):
         await bench.run(captures[group:group + 4])
@@ -340,20 +397,48 @@ async def random_floats_bit_exact(dut):
 
 @cocotb.test()
 async def raw_packing(dut):
-    """Raw groups of 16 taps in 9 beats, padded last group, odd N with upper_valid low."""
+    """Raw groups of 16 taps in 9 beats in both spacings, padded last group, odd N with
+    upper_valid low."""
     bench = Bench(dut, 37)
     await bench.start()
     rng = bench.rng
     bench.stall_out = 0.25
     bench.idle_in = 0.1
     captures = []
-    for number, length in enumerate([15, 16, 17, 18, 31, 33, 47, 100, 129, 255]):
-        captures.append(Capture(number % CONTEXTS, model.RAW, length, rng.randint(1, 3),
-                                noise_start=rng.randint(0, 20), noise_log2=rng.randint(0, 6),
-                                rng=rng))
-    for group in range(0, len(captures), 3):
-        await bench.run(captures[group:group + 3])
+    for spacing in (CHIP, HALF):
+        for length in [15, 16, 17, 18, 31, 33, 47, 100, 129, 255]:
+            captures.append(Capture(len(captures) % CONTEXTS, model.RAW, length,
+                                    rng.randint(1, 3), noise_start=rng.randint(0, 20),
+                                    noise_log2=rng.randint(0, 6), rng=rng, spacing=spacing))
+    for group in range(0, len(captures), 4):
+        await bench.run(captures[group:group + 4])
     dut._log.info(f"{len(captures)} captures, {bench.received} beats")
+
+
+@cocotb.test()
+async def half_chip_partial_blocks(dut):
+    """Every last-block length that odd N gives in half-chip spacing (2, 6, 10 and 14 taps),
+    in all formats, with noise in the absent taps of the last pair."""
+    bench = Bench(dut, 43)
+    await bench.start()
+    rng = bench.rng
+    bench.stall_out = 0.2
+    bench.idle_in = 0.1
+    lengths = [15, 17, 19, 21, 23, 25, 31, 127, 1023]
+    assert {(2 * n) % 16 for n in lengths} == {2, 6, 10, 14}
+    for length in lengths:
+        captures = []
+        for fmt in FORMATS:
+            codes = 1 if length > 200 else rng.randint(1, 4)
+            captures.append(Capture(len(captures), fmt, length, codes,
+                                    noise_start=rng.randint(0, 10), noise_log2=rng.randint(0, 10),
+                                    rng=rng, spacing=HALF))
+        check_half_ulp(captures)
+        start = len(bench.got)
+        await bench.run(captures)
+        checked = decode_and_check(bench.got[start:], captures)
+        dut._log.info(f"N = {length}: last block {(2 * length) % 16} taps, {checked} float "
+                      f"taps decoded")
 
 
 @cocotb.test()
@@ -364,54 +449,143 @@ async def mixed_formats_back_to_back(dut):
     rng = bench.rng
     captures = []
     for number in range(12):
-        captures.append(Capture(number % CONTEXTS, rng.choice([0, 1, 2]), rng.randint(15, 70),
+        captures.append(Capture(number % CONTEXTS, rng.choice(FORMATS), rng.randint(15, 70),
                                 rng.randint(1, 2), noise_start=rng.randint(0, 10),
-                                noise_log2=rng.randint(0, 5), rng=rng))
-    # All captures at once: the contexts in use differ, since there are 8 tags and 12 captures
-    # the first four are sent and drained before their tags are reused
+                                noise_log2=rng.randint(0, 5), rng=rng,
+                                spacing=rng.choice([CHIP, HALF])))
+    # Eight contexts at a time: the second call reuses four tags once their captures are drained
     await bench.run(captures[:8])
     await bench.run(captures[8:])
     bench.stall_out = 0.5
     bench.idle_in = 0.3
-    await bench.run([Capture(rng.randint(0, 7), rng.choice([0, 1, 2]), rng.randint(15, 40), 2,
-                             rng=rng) for _ in range(3)])
+    await bench.run([Capture(tag, rng.choice(FORMATS), rng.randint(15, 40), 2, rng=rng,
+                             spacing=rng.choice([CHIP, HALF])) for tag in rng.sample(range(8), 3)])
+
+
+@cocotb.test()
+async def spacing_changes_between_captures(dut):
+    """Back-to-back captures of different contexts whose spacing alternates, every format
+    pairing, first with no stall and then under backpressure, then the tags reused with the
+    other spacing."""
+    bench = Bench(dut, 47)
+    await bench.start()
+    rng = bench.rng
+    for stall_out, idle_in in ((0.0, 0.0), (0.4, 0.2)):
+        bench.stall_out, bench.idle_in = stall_out, idle_in
+        for first_spacing in (CHIP, HALF):
+            captures = []
+            for tag in range(CONTEXTS):
+                spacing = first_spacing if tag % 2 == 0 else 1 - first_spacing
+                fmt = FORMATS[(tag + first_spacing) % 3]
+                length = rng.choice([15, 16, 17, 31, 33, rng.randint(15, 64)])
+                captures.append(Capture(tag, fmt, length, rng.randint(1, 3),
+                                        noise_start=rng.randint(0, 8),
+                                        noise_log2=rng.randint(0, 5), rng=rng, spacing=spacing))
+            await bench.run(captures)
+    dut._log.info(f"{bench.received} beats, input held {bench.input_blocked} cycles")
+
+
+@cocotb.test()
+async def half_chip_backpressure(dut):
+    """Half-chip captures of every format under heavy readout stalls and input gaps."""
+    bench = Bench(dut, 59)
+    await bench.start()
+    rng = bench.rng
+    for stall_out, idle_in in ((0.7, 0.0), (0.5, 0.5), (0.9, 0.1)):
+        bench.stall_out, bench.idle_in = stall_out, idle_in
+        captures = [Capture(tag, FORMATS[tag % 3], rng.randint(15, 90), rng.randint(1, 4),
+                            noise_start=rng.randint(0, 8), noise_log2=rng.randint(0, 6),
+                            rng=rng, spacing=HALF) for tag in range(6)]
+        await bench.run(captures)
+    dut._log.info(f"{bench.received} beats")
+
+
+@cocotb.test()
+async def statistics_same_in_both_spacings(dut):
+    """The same on-time taps in chip and half-chip spacing give the same noise means, peaks and
+    noise results, whatever the mid-chip taps hold."""
+    bench = Bench(dut, 61)
+    await bench.start()
+    rng = bench.rng
+    bench.stall_out = 0.2
+    results = {}
+    for spacing in (CHIP, HALF):
+        local = random.Random(5)
+        captures = []
+        for tag, fmt in enumerate(FORMATS):
+            capture = Capture(tag, fmt, 63, 3, noise_start=4, noise_log2=5, rng=local,
+                              spacing=spacing)
+            # Mid-chip taps far larger than the on-time ones, so any leak shows in the peak
+            capture.midchip = [[(TAP_MAX - rng.randint(0, 9), TAP_MIN + rng.randint(0, 9))
+                                for _ in range(63)] for _ in capture.taps]
+            captures.append(capture)
+        start, noise_start = len(bench.got), bench.noise_received
+        await bench.run(captures)
+        results[spacing] = (
+            [(beat["tag"], beat["code"], beat["noise_mean"], beat["peak_power"])
+             for beat in bench.got[start:] if beat["code_last"]],
+            bench.noise_received - noise_start)
+    assert results[CHIP] == results[HALF], "statistics differ between the spacings"
+    assert results[CHIP][1] == 9
 
 
 @cocotb.test()
 async def throughput(dut):
-    """With a ready readout, float formats take two taps every cycle and raw sends a beat a cycle."""
+    """With a ready readout, float formats take a pair every cycle in both spacings, and raw
+    sends a beat every cycle, holding the taps back in half-chip spacing."""
     bench = Bench(dut, 53)
     await bench.start()
     rng = bench.rng
-    for fmt in (model.TAP_FLOAT, model.BLOCK_FLOAT, model.RAW):
-        capture = Capture(fmt, fmt, 255, 4, rng=rng)
-        bench.input_blocked = 0
-        start = bench.cycle
-        await bench.run([capture])
-        elapsed = bench.last_beat_cycle - start
-        pairs = 4 * 128
-        beats = len(capture.expected_beats())
-        dut._log.info(f"format {fmt}: {pairs} pairs, {beats} beats in {elapsed} cycles, "
-                      f"input held {bench.input_blocked} cycles")
-        if fmt == model.RAW:
-            assert elapsed <= beats + 32, f"raw took {elapsed} cycles for {beats} beats"
-        else:
-            assert bench.input_blocked == 0, f"input held {bench.input_blocked} cycles"
-            assert elapsed <= pairs + 32, f"{elapsed} cycles for {pairs} pairs"
+    for spacing in (CHIP, HALF):
+        for fmt in (model.TAP_FLOAT, model.BLOCK_FLOAT, model.RAW):
+            capture = Capture(fmt, fmt, 255, 4, rng=rng, spacing=spacing)
+            bench.input_blocked = 0
+            bench.first_beat_cycle = None
+            bench.beat_gaps = 0
+            start = bench.cycle
+            await bench.run([capture])
+            elapsed = bench.last_beat_cycle - start
+            span = bench.last_beat_cycle - bench.first_beat_cycle + 1
+            pairs = 4 * 128
+            beats = len(capture.expected_beats())
+            dut._log.info(f"spacing {spacing} format {fmt}: {pairs} pairs, {beats} beats in "
+                          f"{elapsed} cycles, first to last beat {span} cycles, input held "
+                          f"{bench.input_blocked} cycles")
+            if fmt == model.RAW:
+                assert bench.beat_gaps == 0 and span == beats, (
+                    f"raw sent {beats} beats over {span} cycles with {bench.beat_gaps} gaps")
+                if spacing == HALF:
+                    assert bench.input_blocked > 0, "raw half-chip output never held the taps"
+            else:
+                assert bench.input_blocked == 0, f"input held {bench.input_blocked} cycles"
+                assert elapsed <= pairs + 32, f"{elapsed} cycles for {pairs} pairs"
     # The shortest codes back to back, where a code's last pair reaches the packer soonest after
     # its statistics are queued
-    for fmt in (model.TAP_FLOAT, model.BLOCK_FLOAT):
-        captures = [Capture(4 + number, fmt, 15, 4, rng=rng) for number in range(4)]
-        bench.input_blocked = 0
-        start = bench.cycle
-        await bench.run(captures)
-        elapsed = bench.last_beat_cycle - start
-        pairs = 4 * 4 * 8
-        dut._log.info(f"format {fmt}, N = 15: {pairs} pairs in {elapsed} cycles, input held "
-                      f"{bench.input_blocked} cycles, noise means after at most "
-                      f"{bench.noise_latency_max} cycles")
-        assert bench.input_blocked == 0, f"input held {bench.input_blocked} cycles"
-        assert elapsed <= pairs + 32, f"{elapsed} cycles for {pairs} pairs"
+    for spacing in (CHIP, HALF):
+        for fmt in (model.TAP_FLOAT, model.BLOCK_FLOAT):
+            captures = [Capture(4 + number, fmt, 15, 4, rng=rng, spacing=spacing)
+                        for number in range(4)]
+            bench.input_blocked = 0
+            start = bench.cycle
+            await bench.run(captures)
+            elapsed = bench.last_beat_cycle - start
+            pairs = 4 * 4 * 8
+            dut._log.info(f"spacing {spacing} format {fmt}, N = 15: {pairs} pairs in {elapsed} "
+                          f"cycles, input held {bench.input_blocked} cycles, noise means after at "
+                          f"most {bench.noise_latency_max} cycles")
+            assert bench.input_blocked == 0, f"input held {bench.input_blocked} cycles"
+            assert elapsed <= pairs + 32, f"{elapsed} cycles for {pairs} pairs"
+    # Raw half-chip captures of short odd codes back to back, padded groups included
+    captures = [Capture(number, model.RAW, length, 4, rng=rng, spacing=HALF)
+                for number, length in enumerate([15, 17, 19, 21])]
+    bench.first_beat_cycle = None
+    bench.beat_gaps = 0
+    await bench.run(captures)
+    beats = sum(len(capture.expected_beats()) for capture in captures)
+    span = bench.last_beat_cycle - bench.first_beat_cycle + 1
+    dut._log.info(f"raw half-chip N = 15 to 21: {beats} beats over {span} cycles")
+    assert bench.beat_gaps == 0 and span == beats, (
+        f"raw sent {beats} beats over {span} cycles with {bench.beat_gaps} gaps")
 
 
 @cocotb.test()
@@ -423,31 +597,30 @@ async def statistics_windows(dut):
     full = [(TAP_MIN, TAP_MIN)] * 20
     cases = [
         Capture(0, model.TAP_FLOAT, 20, 1, noise_start=0, noise_log2=0, taps=[full]),
-        Capture(1, model.BLOCK_FLOAT, 20, 1, noise_start=5, noise_log2=15, taps=[full]),
+        Capture(1, model.BLOCK_FLOAT, 20, 1, noise_start=5, noise_log2=15, taps=[full],
+                spacing=HALF),
         Capture(2, model.RAW, 33, 1, noise_start=40, noise_log2=3, rng=rng),
-        Capture(3, model.TAP_FLOAT, 33, 2, noise_start=32, noise_log2=4, rng=rng),
+        Capture(3, model.TAP_FLOAT, 33, 2, noise_start=32, noise_log2=4, rng=rng, spacing=HALF),
         Capture(4, model.BLOCK_FLOAT, 15, 1, noise_start=0, noise_log2=4,
                 taps=[[(0, 0)] * 15]),
         Capture(5, model.TAP_FLOAT, 64, 1, noise_start=1, noise_log2=5,
                 taps=[[(TAP_MAX, TAP_MIN)] * 64]),
-        Capture(6, model.RAW, 255, 1, noise_start=200, noise_log2=7, rng=rng),
+        Capture(6, model.RAW, 255, 1, noise_start=200, noise_log2=7, rng=rng, spacing=HALF),
     ]
     bench.stall_out = 0.2
     await bench.run(cases)
 
 
-@cocotb.test()
-async def reset_in_mid_traffic(dut):
-    """A reset while pairs and beats are in flight, then a capture from the first cycle after it."""
-    bench = Bench(dut, 79)
-    await bench.start()
+async def reset_during(bench, capture, cycles):
+    """Send a capture with a ready readout and reset the compressor after some cycles."""
+    dut = bench.dut
     rng = bench.rng
-    capture = Capture(2, model.BLOCK_FLOAT, 200, 4, rng=rng)
+    bench.forget()
     bench.configure(capture)
     bench.noise_expected = capture.expected_noise()
     driver = cocotb.start_soon(bench.drive(capture.pairs(rng)))
     dut.readout_compressor_ready.value = 1
-    await ClockCycles(dut.clk, 150)
+    await ClockCycles(dut.clk, cycles)
     driver.cancel()
     assert bench.noise_received > 0, "no noise mean before the reset"
     await FallingEdge(dut.clk)
@@ -460,10 +633,25 @@ async def reset_in_mid_traffic(dut):
     await ClockCycles(dut.clk, 2)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
-    # The next capture is offered in the first cycle after reset
-    after = Capture(5, model.TAP_FLOAT, 33, 2, rng=rng)
     bench.forget()
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    """A reset while pairs and beats are in flight, in either spacing, then a capture offered
+    in the first cycle after it."""
+    bench = Bench(dut, 79)
+    await bench.start()
+    rng = bench.rng
+    await reset_during(bench, Capture(2, model.BLOCK_FLOAT, 200, 4, rng=rng), 150)
     bench.stall_out = 0.1
-    await bench.run([after])
-    after_raw = Capture(6, model.RAW, 40, 1, rng=rng)
-    await bench.run([after_raw])
+    await bench.run([Capture(5, model.TAP_FLOAT, 33, 2, rng=rng)])
+    await bench.run([Capture(6, model.RAW, 40, 1, rng=rng)])
+    # Raw half-chip output holds the taps back, so the reset meets a full pipeline
+    bench.stall_out = 0.0
+    await reset_during(bench, Capture(3, model.RAW, 200, 4, rng=rng, spacing=HALF), 400)
+    bench.stall_out = 0.1
+    await bench.run([Capture(3, model.BLOCK_FLOAT, 31, 2, rng=rng, spacing=HALF)])
+    await reset_during(bench, Capture(1, model.BLOCK_FLOAT, 120, 4, rng=rng, spacing=HALF), 100)
+    await bench.run([Capture(1, model.RAW, 17, 3, rng=rng, spacing=HALF),
+                     Capture(4, model.TAP_FLOAT, 17, 1, rng=rng)])
