@@ -439,6 +439,64 @@ or the capture is given up. The estimator must therefore take every context sett
 before that beat, and it must answer every code exactly once, because one missing or extra
 result would shift every later match.
 
+Inside the compressor
+---------------------
+
+The compressor lays each transfer of the tap stream out as four lanes in tap order. In chip
+spacing these are R[t] and R[t+1] with lanes 2 and 3 empty, and in half-chip spacing R[t], M[t],
+R[t+1] and M[t+1]. The spacing is read from the context of the transfer's tag as it enters, and
+the format at the exponent search. A tap past the code's end (``upper_valid`` low) enters as zero, so it
+needs no exponent, and it packs as zero in every format. The mid-chip taps of a chip-spacing
+capture are never read.
+
+Each value is compared with the 24 bounds at which its mantissa, rounded once to nearest even,
+still fits 13 bits. The OR of these comparisons over a tap, or over a block, is a thermometer
+whose length is the exponent, so the exponent always comes from the unrounded values. A block
+is eight transfers in chip spacing and four in half-chip spacing, and a block-float transfer
+waits in a delay line until the last transfer of its block has passed the search. The first
+two lanes wait in a line of nine entries. Lanes 2 and 3 are used in half-chip spacing only, so
+they wait in a line of five entries of their own, which is enough for a block of four. Each
+mantissa is then rounded once, in two stages, by a shift that keeps the guard and sticky bits
+and then the increment. Because the exponent makes the result fit, the increment never carries
+out of the mantissa.
+
+The packer makes one beat a cycle at most. The table gives its rates with the readout always
+ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format
+     - chip spacing
+     - half-chip spacing
+   * - raw
+     - 9 beats per 8 transfers
+     - 9 beats per 4 transfers
+   * - per-tap float
+     - 1 beat per 2 transfers
+     - 1 beat per transfer
+   * - block float
+     - 4 beats per 8 transfers
+     - 4 beats per 4 transfers
+
+A raw transfer is 9 slices of 16 bits in chip spacing and 18 in half-chip spacing. The hold
+register keeps up to 18 slices and is zero above its fill. A transfer, or a zero pad that
+completes a code's last group of 16 taps, is taken only while the hold keeps at most one beat,
+and a beat leaves in every cycle in which the hold and the taken transfer make one. Raw output
+therefore runs at one beat a cycle and holds the tap stream back through
+``compressor_postcorr_ready`` (for 5 cycles in 9 in half-chip spacing). Every group fills
+exactly 9 beats, so a beat never carries taps of two codes. Block floats are assembled in a
+16-tap register and leave as four beats from an emit register while the next block assembles,
+so both float formats take a transfer every cycle in either spacing.
+
+The statistics watch the on-time taps at the input handshake and never stall it, so a code's
+noise mean, peak and first-path noise result are the same in both spacings and come at the
+same latency. The float32 results wait in a queue of four codes until the code's last beat is
+made, and the input is held while four codes have ended and not yet been packed. Raw output is
+the only reason the compressor holds the tap stream back on its own. Otherwise it does so only
+after the readout has refused a beat, until the backlog has drained, and the checker asserts
+this.
+
 Inside the readout
 ------------------
 
