@@ -161,7 +161,9 @@ module tbs_compressor_packer
   // The hold also carries the first half of a float beat, which an empty raw fill hides
   assign raw_base = (raw_fill_q == '0) ? '0 : hold_q;
   assign raw_incoming = (source == SOURCE_RAW_PAIR) ? back_packer_pair.data : '0;
-  assign raw_combined = COMBINED_W'(raw_base) | (COMBINED_W'(raw_incoming) << (raw_fill_q * SLICE_W));
+  // A pair enters at a fill of eight slices at most, so the low four bits place it
+  assign raw_combined = COMBINED_W'(raw_base)
+      | (COMBINED_W'(raw_incoming) << (raw_fill_q[FILL_W-2:0] * SLICE_W));
 
   // Beat contents
   logic beat_valid;
@@ -255,7 +257,8 @@ module tbs_compressor_packer
 
   assign raw_step = out_free && (raw_accept || (source == SOURCE_RAW_HOLD));
   assign raw_group_done = ((source == SOURCE_RAW_PAIR) && back_packer_pair.mark.code_last
-      && (pair_pos == pair_last_pos)) || ((source == SOURCE_RAW_PAD) && (raw_pad_pos_q == pad_last_pos));
+      && (pair_pos == pair_last_pos))
+      || ((source == SOURCE_RAW_PAD) && (raw_pad_pos_q == pad_last_pos));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,6 +286,13 @@ module tbs_compressor_packer
   always_ff @(posedge clk) begin
     if (packer_back_pair_take && pair_raw) begin
       raw_mark_q <= pair_mark;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_half_q <= 1'b0;
+    end else if (packer_back_pair_take && pair_raw) begin
       raw_half_q <= pair_half;
     end
   end

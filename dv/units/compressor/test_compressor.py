@@ -29,7 +29,7 @@ class Capture:
         self.floor = floor or [rng.random() < 0.5 if rng else False for _ in self.taps]
         for code_taps in self.taps + self.midchip:
             assert len(code_taps) == length
-            assert all(TAP_MIN <= v <= TAP_MAX for tap in code_taps for v in tap), "tap out of range"
+            assert all(TAP_MIN <= v <= TAP_MAX for tap in code_taps for v in tap), "tap range"
 
     def cfg(self):
         return {"code_length": self.length, "code_count": len(self.taps), "format": self.fmt,
