@@ -359,6 +359,17 @@ correlation job arrives that cannot take it. Run settings and the write strobe a
 on the way in and act two cycles later, and a fill started in that gap is thrown away too, so
 a fill never uses old chips.
 
+Each of the four sums of a lane (on-time and mid-chip, I and Q) adds its two products in one
+update through a carry-save row and three 12-bit adders. The carry out of the low and the middle
+part is registered and enters the next part at the following update, so the decoded chip copy
+drives at most a 12-bit ripple in its cycle. The sum register is therefore short of up to two
+owed carries, of weight 2^12 and 2^24, and the owed carries travel with the sum. At the end of a
+pass the lane's holding register takes the three parts and both carries in one cycle, and the
+holding bank's add stage adds the carries together with the floor term, so every tap leaves
+exact and no extra cycle is spent at a pass end. A restart drops the carries owed to the old
+sum, and a cycle without an update keeps them. The DC lanes add their owed carries when they
+copy their sums aside for the floor removal.
+
 Code streams
 ------------
 

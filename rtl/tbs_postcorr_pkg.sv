@@ -7,7 +7,10 @@ package tbs_postcorr_pkg;
   localparam int unsigned GROUPS = 8;
   localparam int unsigned GROUP_LANES = LANES / GROUPS;
   localparam int unsigned LANE_SHIFT = 7;
-  localparam int unsigned TAP_HALF_W = TAP_W / 2;
+
+  // Lane sums add in three parts, and each part's carry out enters the next part a cycle later
+  localparam int unsigned SUM_PARTS = 3;
+  localparam int unsigned SUM_PART_W = TAP_W / SUM_PARTS;
 
   // Registered copies of the lane control, each of which reaches at most eight lanes
   localparam int unsigned CONTROL_COPIES = 16;
@@ -80,10 +83,10 @@ package tbs_postcorr_pkg;
     logic [LANE_COUNT_W-1:0] tail_count;
   } job_t;
 
-  // Lane sums as the lanes keep them, with the carry that the low half still owes the high half
+  // Lane sums as the lanes keep them, with the carries that each part still owes the next
   typedef struct packed {
-    logic i;
-    logic q;
+    logic [SUM_PARTS-2:0] i;
+    logic [SUM_PARTS-2:0] q;
   } tap_carry_t;
 
   typedef struct packed {
@@ -93,16 +96,24 @@ package tbs_postcorr_pkg;
     tap_carry_t midchip_carry;
   } hold_entry_t;
 
-  // Lane sum with its owed carry at bit 18, plus the floor term
+  // Owed carries at the low bits of the parts they enter, with a free bit 0
+  function automatic logic [TAP_W-1:0] owed_carries(logic [SUM_PARTS-2:0] carry, logic carry_in);
+    owed_carries = TAP_W'(carry_in);
+    for (int part = 1; part < SUM_PARTS; part++) begin
+      owed_carries[part*SUM_PART_W] = carry[part-1];
+    end
+  endfunction
+
+  // Lane sum with its owed carries, plus the floor term
   // The low carry-in completes a floor term kept in ones' complement
   function automatic tap_t add_taps(tap_t left, tap_carry_t carry, tap_t right, logic carry_in);
-    add_taps.i = left.i + right.i + TAP_W'({carry.i, {(TAP_HALF_W - 1) {1'b0}}, carry_in});
-    add_taps.q = left.q + right.q + TAP_W'({carry.q, {(TAP_HALF_W - 1) {1'b0}}, carry_in});
+    add_taps.i = left.i + right.i + owed_carries(carry.i, carry_in);
+    add_taps.q = left.q + right.q + owed_carries(carry.q, carry_in);
   endfunction
 
   function automatic tap_t settle_tap(tap_t sum, tap_carry_t carry);
-    settle_tap.i = sum.i + TAP_W'({carry.i, {TAP_HALF_W{1'b0}}});
-    settle_tap.q = sum.q + TAP_W'({carry.q, {TAP_HALF_W{1'b0}}});
+    settle_tap.i = sum.i + owed_carries(carry.i, 1'b0);
+    settle_tap.q = sum.q + owed_carries(carry.q, 1'b0);
   endfunction
 
   // Floor term of a pass, S times the DC sum with S = +1 or -1. For S = -1 it is the ones'

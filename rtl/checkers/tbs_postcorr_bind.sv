@@ -1,4 +1,4 @@
-// Checker bind for the post-correlator
+// Checker binds for the post-correlator, its lanes and its DC lanes
 bind tbs_postcorr tbs_postcorr_checker u_postcorr_checker (
     .clk                                (clk),
     .rst_n                              (rst_n),
@@ -46,4 +46,34 @@ bind tbs_postcorr tbs_postcorr_checker u_postcorr_checker (
     .root_flags                         (u_lane_array.root_flags_q),
     .group_flags                        (u_lane_array.group_flags_q),
     .shift_copies                       (holding_lanes_shift_next)
+);
+
+bind tbs_postcorr_lane tbs_postcorr_sums_checker u_sums_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (enable_q),
+    .restart       (restart_q),
+    .chip_even_next(chip_even_next),
+    .chip_odd_next (chip_odd_next),
+    .ontime        (ontime),
+    .midchip       (midchip),
+    .ontime_sum    (ontime_sum),
+    .midchip_sum   (midchip_sum),
+    .ontime_carry  (ontime_carry),
+    .midchip_carry (midchip_carry)
+);
+
+bind tbs_postcorr_dc tbs_postcorr_sums_checker u_sums_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (enable),
+    .restart       (restart),
+    .chip_even_next(CHIP_PLUS),
+    .chip_odd_next (CHIP_PLUS),
+    .ontime        (lanes_dc_ontime),
+    .midchip       (lanes_dc_midchip),
+    .ontime_sum    (ontime_sum),
+    .midchip_sum   (midchip_sum),
+    .ontime_carry  (ontime_carry),
+    .midchip_carry (midchip_carry)
 );
