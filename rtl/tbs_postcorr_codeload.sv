@@ -7,7 +7,8 @@
 // feeds that code's chips through its own chip queue for all its passes, while the other is
 // restarted and fills the shadow window for the next code, which the sequencer swaps into the
 // handover register at that code's first request. A flush takes back the youngest load, the
-// speculative one, with its engine, fill and queue.
+// speculative one, with its engine and fill, and with its queue only once that fill is done,
+// because until then the queue may still feed the engine's previous code.
 module tbs_postcorr_codeload
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -49,6 +50,7 @@ module tbs_postcorr_codeload
   logic       [   ENGINES-1:0][  SLOT_IDX_W-1:0] slot_q;
   logic       [   ENGINES-1:0]                   engine_free;
   logic       [   ENGINES-1:0]                   awaiting_q;
+  logic       [   ENGINES-1:0]                   swap_owed_q;
   logic                                          accept;
   logic       [    FILL_W-1:0]                   fill_left;
   logic                                          filling;
@@ -77,7 +79,21 @@ module tbs_postcorr_codeload
   // has handed over every chip of its previous code, even while the other engine is still
   // filling, so the restart latency is spent while the queues drain.
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    assign engine_free[engine] = !loaded_q[engine] && (feed_passes_q[engine] == '0);
+    assign engine_free[engine] = !loaded_q[engine] && (feed_passes_q[engine] == '0)
+        && !swap_owed_q[engine];
+
+    // An engine whose fill stands in the shadow window is not restarted before the swap, so no
+    // more than two loads are ever outstanding. At N = 16 or less, with the lanes held by the
+    // holding bank, an engine can otherwise queue every chip of its code before the swap.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        swap_owed_q[engine] <= 1'b0;
+      end else if (fill_done_kept && (fill_engine_q == engine[0])) begin
+        swap_owed_q[engine] <= 1'b1;
+      end else if (sequencer_loader_swap || (flush_filled && (flush_engine == engine[0]))) begin
+        swap_owed_q[engine] <= 1'b0;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -273,7 +289,7 @@ module tbs_postcorr_codeload
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .flush     (sequencer_loader_flush && (flush_engine == engine[0])),
+        .flush     (flush_filled && (flush_engine == engine[0])),
         .push_count(feed_take[engine]),
         .push_chip (codegen_loader_chip[engine]),
         .pop_count (sequencer_loader_feed_pop[engine]),
