@@ -166,6 +166,8 @@ class Bench:
         self.cycle = 0
         self.engines = [Engine("main", self.rng), Engine("shadow", self.rng)]
         self.ready_probability = 1.0
+        # Cycles in which the tap sink may be ready at all, repeating, or None for every cycle
+        self.ready_pattern = None
         self.contexts = [0] * CONTEXTS
         self.pending = collections.deque()  # jobs not yet offered
         self.offered = None
@@ -328,6 +330,8 @@ class Bench:
             chip_handle.value = word
 
         self.ready = int(self.rng.random() < self.ready_probability)
+        if self.ready_pattern is not None:
+            self.ready &= self.ready_pattern[self.cycle % len(self.ready_pattern)]
         dut.compressor_postcorr_ready.value = self.ready
 
     def _sample(self):

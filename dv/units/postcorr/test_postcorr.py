@@ -385,6 +385,79 @@ async def speculative_fill(dut):
                       f"first job, {FILLED_START} with a fill taken over")
 
 
+# Half-chip tap spacing
+
+# Raw taps at half-chip spacing pack 16 taps (four tap pairs) into 9 beats of one a cycle, so
+# the compressor is ready in at most 4 cycles of every 9, bunched or spread
+HALF_CHIP_READY = {
+    "bunched": (1, 1, 1, 1, 0, 0, 0, 0, 0),
+    "spread": (1, 0, 1, 0, 1, 0, 1, 0, 0),
+}
+
+
+@cocotb.test()
+async def half_chip_ready(dut):
+    """Exact taps, none lost or repeated, with the tap stream's ready following the raw
+    half-chip pattern of 4 cycles in 9 and random stalls on top, for N = 15, 31, 127 and 255
+    and K = 1 and 4. From N = 127 on, the holding bank must hold the correlator."""
+    bench = await new_bench(dut, ready=0.8)
+    rng = bench.rng
+    for length in (15, 31, 127, 255):
+        for codes in (1, 4):
+            for name, pattern in HALF_CHIP_READY.items():
+                phase = rng.randrange(len(pattern))
+                bench.ready_pattern = pattern[phase:] + pattern[:phase]
+                slots = [mseq(length), gold(length, 0, 1), memory_slot(rng),
+                         mseq(length, 1)][:codes]
+                floor = [rng.random() < 0.5 for _ in range(codes)]
+                bench.set_slots(slots, length)
+                jobs = [make_job(bench, length, slots, floor=floor, buffer=index % 2)
+                        for index in range(2)]
+                taps_before = bench.taps_seen
+                await run_jobs(bench, jobs)
+
+                expected = sum(len(job.expected) for job in jobs)
+                assert bench.taps_seen - taps_before == expected, (
+                    f"N = {length}, K = {codes}, {name}: {bench.taps_seen - taps_before} tap "
+                    f"pairs taken, {expected} expected")
+                assert all(job in bench.done for job in jobs)
+                idle = [code_timing(job)[1] for job in jobs]
+                if length >= 127:
+                    assert sum(idle), (
+                        f"N = {length}, K = {codes}, {name}: no read waited on the holding "
+                        f"bank ({idle})")
+                dut._log.info(f"N = {length}, K = {codes}, {name} ready: {expected} tap pairs "
+                              f"checked, read cycles held {idle}")
+    bench.ready_pattern = None
+
+
+@cocotb.test()
+async def flush_while_held(dut):
+    """With the tap stream held to the half-chip pattern at N = 15 and 16, K = 4, the run's N
+    changes while the speculative fill stands and a job still has reads to make. The fill is
+    thrown away, and every job in flight still completes with exact taps."""
+    bench = await new_bench(dut, ready=0.8)
+    bench.ready_pattern = HALF_CHIP_READY["bunched"]
+    for length in (15, 16):
+        slots = [mseq(length), gold(length, 0, 1), mseq(length, 1), mseq(length, 0, 3)]
+        bench.set_slots(slots, length)
+        await bench.wait_cycles(10)
+        jobs = [make_job(bench, length, slots, buffer=index % 2) for index in range(4)]
+        for job in jobs:
+            bench.add_job(job)
+        flushes = bench.flushes
+        await until(bench, lambda: int(dut.u_sequencer.spec_q.value)
+                    and not reads_done(jobs[-1]) and jobs[-1].take_cycle is not None,
+                    budget(jobs), "speculative fill standing behind a job in flight")
+        bench.set_slots(slots, length, run_length=length + 2)
+        await bench.run_until_idle(budget(jobs))
+        assert bench.flushes > flushes, f"N = {length}: the fill was not thrown away"
+        assert all(job in bench.done for job in jobs)
+        dut._log.info(f"N = {length}: fill thrown away behind a held job, "
+                      f"{sum(len(job.expected) for job in jobs)} tap pairs checked")
+    bench.ready_pattern = None
+
+
 # Job handling
 
 @cocotb.test()
@@ -465,3 +538,4 @@ async def reset_in_traffic(dut):
         await reset
         await bench.run_until_idle(budget([job]))
         assert job in bench.done
+
