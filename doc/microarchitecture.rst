@@ -337,7 +337,9 @@ Code windows are filled by two engines of the code generator that take turns. Th
 filled the shadow window for code k goes on feeding code k's chips through its own 16-chip
 queue for all of the code's passes, while the other engine fills the window for code k + 1. An
 engine is restarted for its next code as soon as it has put the last chip of its previous code
-into its queue, which comes before that code's last pass ends. So at a swap to code k, only the
+into its queue and that code has been swapped in, which comes before the code's last pass ends.
+So at most two loads are outstanding, even when the holding bank holds the lanes at N of 16 or
+less and an engine could queue a whole code before its swap. So at a swap to code k, only the
 engine that fed code k - 1 restarts, for code k + 1, and it has done so before the swap. It
 starts the fill at the swap, or when its first chips come if that is later (the switch costs
 above). A restart is also held until the other engine shows its first chips, so the
@@ -357,7 +359,8 @@ fill is thrown away when N or slot 0 in ``control_run_cfg`` changes, when a code
 (``control_codegen_mem_write``) could have changed a memory slot's chips, and when a
 correlation job arrives that cannot take it. Run settings and the write strobe are registered
 on the way in and act two cycles later, and a fill started in that gap is thrown away too, so
-a fill never uses old chips.
+a fill never uses old chips. A fill thrown away before it has finished leaves its engine's queue
+alone, because that queue may still feed the engine's previous code.
 
 Each of the four sums of a lane (on-time and mid-chip, I and Q) adds its two products in one
 update through a carry-save row and three 12-bit adders. The carry out of the low and the middle
