@@ -17,7 +17,7 @@ Typical use::
 from .acquisition import (AcqResult, AcqSettings, Dwell, acquire, alignment, allowed_dwells, ingress_chips,
                           loss_period)
 from .capture import (MODE_SHARED_REF, MODE_TRACKING, Capture, Config, capture, capture_chips,
-                      code_memory_write_refused)
+                      code_memory_write_refused, commit_refused_by_stride, ring_init_refused)
 from .channel import Channel, Path, converter_samples, converter_words, pack_words, unpack_words
 from .codes import (GOLD7_TAPS, MSEQ_TAPS, SLOT_GOLD, SLOT_MEMORY, SLOT_MSEQ, SLOT_UNUSED, Lfsr, Slot,
                     gold_slot, memory_slot, memory_words, mseq, mseq_slot)
@@ -28,7 +28,7 @@ from .firstpath import FirstPath, FirstPathEstimator
 from .frontend import RunSettings, derotate, farrow, front_end, load_farrow_table, sin_cos
 from .loops import CORDIC_ANGLES, TrackingLoops, TrackSettings, cordic, fingers, normalize
 from .pulse import ROLL_OFF, raised_cosine
-from .record import (Header, pack_record, pack_stub, parse_header, parse_payload, parse_record,
-                     payload_beats, record_bytes)
+from .record import (SPACING_CHIP, SPACING_HALF, Header, code_taps_count, gap_free_limit, interleave, pack_record, pack_stub,
+                     parse_header, parse_payload, parse_record, payload_beats, record_bytes)
 
 __all__ = [name for name in dir() if not name.startswith("_")]

@@ -9,8 +9,8 @@ from .compress import FORMAT_RAW, statistics
 from .core import accumulate, code_taps
 from .firstpath import FirstPathEstimator
 from .frontend import RunSettings, capture_timestamp, front_end
-from .record import (FLAG_FLOOR_NOT_APPLIED, FLAG_SAMPLE_GAP, FLAG_TOA_NOT_COMPUTED, CodeResult,
-                     Header, pack_record)
+from .record import (FLAG_FLOOR_NOT_APPLIED, FLAG_SAMPLE_GAP, FLAG_TOA_NOT_COMPUTED, SPACING_CHIP, CodeResult,
+                     Header, pack_record, record_bytes)
 
 MODE_SHARED_REF = 0
 MODE_TRACKING = 1
@@ -39,6 +39,7 @@ class Config:
     noise_log2: int = 0
     fp_factor: float = 24.0
     fp_window: int = 32
+    tap_spacing: int = SPACING_CHIP
     slots: list = field(default_factory=lambda: [codes_module.Slot() for _ in range(SLOTS)])
     code_memory: list = field(default_factory=lambda: [0] * codes_module.CODE_MEMORY_WORDS)
     run: RunSettings = field(default_factory=RunSettings)
@@ -65,7 +66,8 @@ class Config:
             periods=reg(0x10C, 1) & 0x1FFFF, fmt=reg(0x110) & 0x3, floor_removal=reg(0x114) & 0xF,
             bin_offset=reg(0x118) & 0x3FF, noise_start=reg(0x11C) & 0x3FF,
             noise_log2=(reg(0x11C) >> 16) & 0xF,
-            fp_factor=(fp & 0xFFFF) / 256.0, fp_window=(fp >> 16) & 0x7F, slots=slots,
+            fp_factor=(fp & 0xFFFF) / 256.0, fp_window=(fp >> 16) & 0x7F, tap_spacing=reg(0x144) & 0x1,
+            slots=slots,
             code_memory=[reg(0x1000 + 4 * w) for w in range(codes_module.CODE_MEMORY_WORDS)],
             run=RunSettings(
                 tracking=bool(reg(0x100) & 1), dc_offset_i=_signed12(dc), dc_offset_q=_signed12(dc >> 16),
@@ -76,6 +78,26 @@ class Config:
         """One period of the code in slot k."""
         return self.slots[k].chips(self.code_length, self.code_memory)
 
+    def record_size(self):
+        """Bytes of this set's record, in its format and tap spacing."""
+        return record_bytes(self.fmt, self.code_length, self.code_count, self.tap_spacing)
+
+
+def commit_refused_by_stride(config, stride_in_force):
+    """Whether a commit of `config` fails the stride check against the stride loaded by the last RING_INIT."""
+    return stride_in_force < config.record_size()
+
+
+def ring_init_refused(stride, committed=None, live=()):
+    """Whether a RING_INIT to `stride` is refused for a record that the block can still write.
+
+    committed is the committed Config (None before the first accepted commit, which counts as
+    a record of zero bytes) and live the Config of every live capture context.
+    """
+    sizes = [config.record_size() for config in live]
+    if committed is not None:
+        sizes.append(committed.record_size())
+    return stride < max(sizes, default=0)
 
 
 def code_memory_write_refused(committed, in_force, run_active, armed, live=()):
@@ -103,7 +125,12 @@ class Capture:
 
 
 def correlate_capture(config, bins, header, estimate_toa=False):
-    """Correlate, compress and pack the record of one capture from its bins."""
+    """Correlate, compress and pack the record of one capture from its bins.
+
+    Statistics and the first path come from the on-time and mid-chip taps as in chip spacing, and
+    the header takes the configuration's tap spacing.
+    """
+    header.spacing = config.tap_spacing
     results, taps, applied = [], [], []
     for k in range(config.code_count):
         floor = bool(config.floor_removal >> k & 1)
@@ -111,7 +138,8 @@ def correlate_capture(config, bins, header, estimate_toa=False):
         taps.append((r_i, r_q, m_i, m_q))
         applied.append(ok)
         noise, peak = statistics(r_i, r_q, config.noise_start, config.noise_log2)
-        result = CodeResult(tap_i=[int(v) for v in r_i], tap_q=[int(v) for v in r_q], noise_mean=noise, peak=peak)
+        result = CodeResult(tap_i=[int(v) for v in r_i], tap_q=[int(v) for v in r_q], noise_mean=noise, peak=peak,
+                            mid_i=[int(v) for v in m_i], mid_q=[int(v) for v in m_q])
 
         # Window values above 64 act as 64. A window longer than the code wraps round the CIR.
         window = min(config.fp_window, FP_WINDOW_MAX)

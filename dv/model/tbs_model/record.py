@@ -12,6 +12,9 @@ RAW_GROUP_BEATS = 9
 TAP_FLOAT_PER_BEAT = 4
 BLOCK_GROUP_BEATS = 4
 
+SPACING_CHIP = 0
+SPACING_HALF = 1
+
 FLAG_LOCK_LOST = 0
 FLAG_SAMPLE_GAP = 1
 FLAG_SLIPS = 2
@@ -28,19 +31,43 @@ def ceil_div(a, b):
     return -(-a // b)
 
 
-def payload_beats(fmt, length):
-    """Payload beats of one code of N taps."""
+def code_taps_count(length, spacing=SPACING_CHIP):
+    """Taps of one code in a record: N in chip spacing, 2N in half-chip spacing."""
+    return 2 * length if spacing == SPACING_HALF else length
+
+
+def payload_beats(fmt, length, spacing=SPACING_CHIP):
+    """Payload beats of one code of N chips."""
+    taps = code_taps_count(length, spacing)
     if fmt == FORMAT_RAW:
-        return RAW_GROUP_BEATS * ceil_div(length, RAW_GROUP_TAPS)
+        return RAW_GROUP_BEATS * ceil_div(taps, RAW_GROUP_TAPS)
     if fmt == FORMAT_TAP_FLOAT:
-        return ceil_div(length, TAP_FLOAT_PER_BEAT)
+        return ceil_div(taps, TAP_FLOAT_PER_BEAT)
     if fmt == FORMAT_BLOCK_FLOAT:
-        return BLOCK_GROUP_BEATS * ceil_div(length, RAW_GROUP_TAPS)
+        return BLOCK_GROUP_BEATS * ceil_div(taps, RAW_GROUP_TAPS)
     raise ValueError(f"format {fmt} is not defined")
 
 
-def record_bytes(fmt, length, codes):
-    return BEAT_BYTES * (HEADER_FIXED_BEATS + codes + codes * payload_beats(fmt, length))
+def record_bytes(fmt, length, codes, spacing=SPACING_CHIP):
+    return BEAT_BYTES * (HEADER_FIXED_BEATS + codes + codes * payload_beats(fmt, length, spacing))
+
+
+def gap_free_limit(fmt, length, codes, spacing=SPACING_CHIP):
+    """(P_min, f) of the gap-free condition: the larger of the correlator and bus bounds, and the
+    share of cycles in which W must be accepted at that P."""
+    record_beats = HEADER_FIXED_BEATS + codes + codes * payload_beats(fmt, length, spacing)
+    correlator = 2 * codes * ceil_div(length, 128)
+    bus = ceil_div(5 * record_beats, 2 * length)
+    periods = max(correlator, bus)
+    return periods, record_beats / (periods * length / 2)
+
+
+def interleave(ontime, midchip):
+    """Half-chip tap order: R[0], M[0], R[1], M[1], ..."""
+    out = [0] * (2 * len(ontime))
+    out[0::2] = [int(v) for v in ontime]
+    out[1::2] = [int(v) for v in midchip]
+    return out
 
 
 def saturate(value, bits):
@@ -65,6 +92,16 @@ class CodeResult:
     noise_mean: int = 0
     peak: int = 0
     toa_computed: bool = False
+    mid_i: list = None
+    mid_q: list = None
+
+    def payload_taps(self, spacing=SPACING_CHIP):
+        """(I, Q) of the code's taps in the record's tap order."""
+        if spacing != SPACING_HALF:
+            return self.tap_i, self.tap_q
+        if self.mid_i is None or self.mid_q is None:
+            raise ValueError("a half-chip record needs the mid-chip taps")
+        return interleave(self.tap_i, self.mid_i), interleave(self.tap_q, self.mid_q)
 
 
 @dataclass
@@ -85,6 +122,7 @@ class Header:
     toa: list = field(default_factory=list)
     noise_mean: list = field(default_factory=list)
     peak: list = field(default_factory=list)
+    spacing: int = SPACING_CHIP
 
 
 def pack_payload(fmt, tap_i, tap_q):
@@ -129,6 +167,7 @@ def pack_header(header):
              | (header.codes & 0x7) << 48
              | (header.fmt & 0x3) << 52
              | (header.mode & 0x1) << 56
+             | (header.spacing & 0x1) << 57
              | (header.periods_done & 0x1FFFF) << 64
              | saturate(header.missed, MISSED_BITS) << 81
              | (header.flags & 0x1FF) << 96
@@ -154,7 +193,7 @@ def pack_record(header, codes):
     header.peak = [c.peak for c in codes]
     out = pack_header(header)
     for code in codes:
-        out += pack_payload(header.fmt, code.tap_i, code.tap_q)
+        out += pack_payload(header.fmt, *code.payload_taps(header.spacing))
     return out
 
 
@@ -188,7 +227,7 @@ def parse_header(data):
     codes = field_bits(beat0, 48, 3)
     header = Header(
         sequence=field_bits(beat0, 0, 32), length=field_bits(beat0, 32, 11), codes=codes,
-        fmt=field_bits(beat0, 52, 2), mode=field_bits(beat0, 56, 1),
+        fmt=field_bits(beat0, 52, 2), mode=field_bits(beat0, 56, 1), spacing=field_bits(beat0, 57, 1),
         periods_done=field_bits(beat0, 64, 17), missed=field_bits(beat0, 81, MISSED_BITS),
         flags=field_bits(beat0, 96, 9),
         dropped_before=field_bits(beat0, 112, 16), timestamp=field_bits(beat1, 0, 64),
@@ -203,7 +242,7 @@ def parse_header(data):
 
 
 def parse_payload(fmt, data, length):
-    """Decode one code's payload to (values_i, values_q, exponents) with decoded values m * 2^e."""
+    """Decode one code's payload of `length` taps to (values_i, values_q, exponents), values m * 2^e."""
     tap_i, tap_q, exponents = [], [], []
     if fmt == FORMAT_RAW:
         for group in range(ceil_div(length, RAW_GROUP_TAPS)):
@@ -238,10 +277,11 @@ def parse_record(data):
     """Parse record bytes into (Header, [(values_i, values_q, exponents) per code])."""
     header = parse_header(data)
     offset = BEAT_BYTES * (HEADER_FIXED_BEATS + header.codes)
-    size = BEAT_BYTES * payload_beats(header.fmt, header.length)
+    size = BEAT_BYTES * payload_beats(header.fmt, header.length, header.spacing)
+    taps = code_taps_count(header.length, header.spacing)
     codes = []
     if not header.flags & (1 << FLAG_BUS_ERROR):
         for k in range(header.codes):
             start = offset + k * size
-            codes.append(parse_payload(header.fmt, data[start:start + size], header.length))
+            codes.append(parse_payload(header.fmt, data[start:start + size], taps))
     return header, codes
