@@ -602,6 +602,9 @@ class Scoreboard(uvm_subscriber):
                                             for code in range(config.code_count)])
         if header.dropped:
             top_coverage.sample_drops(header.dropped)
+        if not header.stub:
+            floor = config.floor_removal & ((1 << config.code_count) - 1)
+            top_coverage.sample_spacing(header.spacing, header.fmt, floor)
 
         stub = self.stub_slots.pop(record.slot, False)
         expected = None if sequence in self.loose_sequences else self.expected_bytes(capture, missing, stub, header)
@@ -632,7 +635,7 @@ class Scoreboard(uvm_subscriber):
     def _compare_loose(self, record, header, expected_header, reference):
         """Everything but the dropped and discarded counts and flags must match."""
         mask = ~(records.FLAG_DROPPED | records.FLAG_DISCARDED) & 0xFF
-        fields = ("sequence", "length", "codes", "fmt", "mode", "periods", "timestamp", "slips", "clips")
+        fields = ("sequence", "length", "codes", "fmt", "mode", "spacing", "periods", "timestamp", "slips", "clips")
         for name in fields:
             if getattr(header, name) != getattr(expected_header, name):
                 self.fail(f"record {header.sequence}: {name} {getattr(header, name)}, "
@@ -651,8 +654,13 @@ class Scoreboard(uvm_subscriber):
         _, codes = records.parse(data)
         for code, (payload, result) in enumerate(zip(codes, capture.codes)):
             decoded_i, decoded_q = payload.decoded()
+            raw_taps_i, raw_taps_q = result.payload_taps(header.spacing)
+            if len(payload.exponent) != len(raw_taps_i):
+                self.fail(f"record {header.sequence} code {code}: {len(payload.exponent)} taps, the model has "
+                          f"{len(raw_taps_i)}")
+                return
             for tap, (exponent, got_i, got_q, raw_i, raw_q) in enumerate(
-                    zip(payload.exponent, decoded_i, decoded_q, result.tap_i, result.tap_q)):
+                    zip(payload.exponent, decoded_i, decoded_q, raw_taps_i, raw_taps_q)):
                 half = (1 << exponent) // 2
                 if abs(got_i - raw_i) > half or abs(got_q - raw_q) > half:
                     self.fail(f"record {header.sequence} code {code} tap {tap}: decodes to ({got_i}, {got_q}), "
@@ -666,7 +674,7 @@ class Scoreboard(uvm_subscriber):
         got = records.parse_header(record.data)
         want = records.parse_header(expected)
         lines = [f"record {got.sequence} in slot {record.slot} differs from the model"]
-        for name in ("sequence", "length", "codes", "fmt", "mode", "periods", "flags", "dropped", "timestamp",
+        for name in ("sequence", "length", "codes", "fmt", "mode", "spacing", "periods", "flags", "dropped", "timestamp",
                      "slips", "discarded", "clips", "reserved"):
             if getattr(got, name) != getattr(want, name):
                 lines.append(f"  {name}: {getattr(got, name)} expected {getattr(want, name)}")
@@ -919,5 +927,5 @@ class TopTest(uvm_test):
             raise self.env.ticker.failure
 
 
-def stride_for(fmt, length, codes):
-    return records.record_size(fmt, length, codes)
+def stride_for(fmt, length, codes, spacing=records.CHIP):
+    return records.record_size(fmt, length, codes, spacing=spacing)

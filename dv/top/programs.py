@@ -59,8 +59,10 @@ def code_memory_registers(chips, base=0):
     return {0x1000 + 4 * word: value for word, value in enumerate(memory_words(placed))}
 
 
-def capture_registers(length, slots, periods=1, fmt=0, floor=0, noise_start=0, noise_log2=0, extra=None):
-    """Every register of a shared-reference capture, by offset."""
+def capture_registers(length, slots, periods=1, fmt=0, floor=0, noise_start=0, noise_log2=0, extra=None,
+                      spacing=None):
+    """Every register of a shared-reference capture, by offset. TAP_SPACING is written only when
+    spacing is given, so that a test that leaves it alone never touches the register."""
     values = {
         reg.offset("MODE"): 0,
         reg.offset("CODE_LENGTH"): length,
@@ -76,6 +78,8 @@ def capture_registers(length, slots, periods=1, fmt=0, floor=0, noise_start=0, n
         reg.offset("TIMING_PHASE"): 0,
         reg.offset("DC_OFFSET"): 0,
     }
+    if spacing is not None:
+        values[reg.offset("TAP_SPACING")] = spacing
     for slot in range(4):
         program = slots[slot] if slot < len(slots) else SlotProgram(3)
         values.update(program.registers(slot))

@@ -8,6 +8,7 @@ FLAG_NAMES = ("lock_lost", "sample_gap", "slips", "captures_dropped", "records_d
 FLAG_LOCK_LOST, FLAG_SAMPLE_GAP, FLAG_SLIPS, FLAG_DROPPED, FLAG_DISCARDED, FLAG_BUS_ERROR, FLAG_NO_TOA, \
     FLAG_NO_FLOOR, FLAG_MISS_RUN = (1 << bit for bit in range(9))
 RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
+CHIP, HALF_CHIP = 0, 1
 
 
 def bits(value, low, width):
@@ -22,19 +23,41 @@ def ceil_div(a, b):
     return -(-a // b)
 
 
-def payload_beats(fmt, length):
+def taps_per_code(length, spacing=CHIP):
+    return 2 * length if spacing == HALF_CHIP else length
+
+
+def payload_beats(fmt, length, spacing=CHIP):
+    taps = taps_per_code(length, spacing)
     if fmt == RAW:
-        return 9 * ceil_div(length, 16)
+        return 9 * ceil_div(taps, 16)
     if fmt == TAP_FLOAT:
-        return ceil_div(length, 4)
+        return ceil_div(taps, 4)
     if fmt == BLOCK_FLOAT:
-        return 4 * ceil_div(length, 16)
+        return 4 * ceil_div(taps, 16)
     raise ValueError(f"undefined format {fmt}")
 
 
-def record_size(fmt, length, codes, stub=False):
-    beats = 2 + codes + (0 if stub else codes * payload_beats(fmt, length))
+def record_size(fmt, length, codes, stub=False, spacing=CHIP):
+    beats = 2 + codes + (0 if stub else codes * payload_beats(fmt, length, spacing))
     return BEAT * beats
+
+
+def gap_free_periods(fmt, length, codes, spacing=CHIP):
+    """P_min of the gap-free condition: the larger of the correlator bound and the bus bound."""
+    record_beats = record_size(fmt, length, codes, spacing=spacing) // BEAT
+    return max(2 * codes * ceil_div(length, 128), ceil_div(5 * record_beats, 2 * length))
+
+
+def gap_free_share(fmt, length, codes, spacing=CHIP):
+    """f, the share of cycles in which W must be accepted, at P_min."""
+    record_beats = record_size(fmt, length, codes, spacing=spacing) // BEAT
+    return record_beats / (gap_free_periods(fmt, length, codes, spacing) * length / 2)
+
+
+def largest_record(sizes):
+    """The record size a RING_INIT must cover: the committed set's and every live capture's, 0 when none."""
+    return max(sizes, default=0)
 
 
 @dataclass
@@ -61,13 +84,18 @@ class RecordHeader:
     code_words: list = field(default_factory=list)
     reserved: int = 0
     missed: int = 0
+    spacing: int = CHIP
 
     @property
     def stub(self):
         return bool(self.flags & FLAG_BUS_ERROR)
 
+    @property
+    def taps(self):
+        return taps_per_code(self.length, self.spacing)
+
     def size(self):
-        return record_size(self.fmt, self.length, self.codes, self.stub)
+        return record_size(self.fmt, self.length, self.codes, self.stub, self.spacing)
 
     def flag_names(self):
         return [name for bit, name in enumerate(FLAG_NAMES) if self.flags >> bit & 1]
@@ -75,7 +103,7 @@ class RecordHeader:
 
 # Bits of beat 0 that hold no field
 BEAT0_RESERVED = ((1 << 128) - 1) ^ (
-    (0xFFFFFFFF) | (0x7FF << 32) | (0x7 << 48) | (0x3 << 52) | (1 << 56) | (0x1FFFF << 64)
+    (0xFFFFFFFF) | (0x7FF << 32) | (0x7 << 48) | (0x3 << 52) | (1 << 56) | (1 << 57) | (0x1FFFF << 64)
     | (0x7FFF << 81) | (0x1FF << 96) | (0xFFFF << 112))
 
 
@@ -84,7 +112,7 @@ def parse_header(data):
     beat1 = int.from_bytes(data[BEAT:2 * BEAT], "little")
     header = RecordHeader(
         sequence=bits(beat0, 0, 32), length=bits(beat0, 32, 11), codes=bits(beat0, 48, 3),
-        fmt=bits(beat0, 52, 2), mode=bits(beat0, 56, 1), periods=bits(beat0, 64, 17),
+        fmt=bits(beat0, 52, 2), mode=bits(beat0, 56, 1), spacing=bits(beat0, 57, 1), periods=bits(beat0, 64, 17),
         missed=bits(beat0, 81, 15), flags=bits(beat0, 96, 9), dropped=bits(beat0, 112, 16), timestamp=bits(beat1, 0, 64),
         slips=bits(beat1, 64, 16), discarded=bits(beat1, 80, 16), clips=bits(beat1, 96, 32),
         reserved=beat0 & BEAT0_RESERVED)
@@ -108,7 +136,7 @@ class CodePayload:
 
 
 def parse_code(fmt, data, length):
-    """One code's payload: mantissas and exponents per tap, and whether padding is zero."""
+    """One code's payload of `length` taps: mantissas and exponents per tap, and whether padding is zero."""
     taps_i, taps_q, exponents = [], [], []
     clean = True
     if fmt == RAW:
@@ -160,12 +188,17 @@ def parse(data):
     header = parse_header(data)
     codes = []
     if not header.stub and header.fmt in (RAW, TAP_FLOAT, BLOCK_FLOAT):
-        size = BEAT * payload_beats(header.fmt, header.length)
+        size = BEAT * payload_beats(header.fmt, header.length, header.spacing)
         offset = BEAT * (2 + header.codes)
         for code in range(header.codes):
             start = offset + code * size
-            codes.append(parse_code(header.fmt, data[start:start + size], header.length))
+            codes.append(parse_code(header.fmt, data[start:start + size], header.taps))
     return header, codes
+
+
+def split_half_chip(values):
+    """On-time and mid-chip taps of a half-chip code, from its taps in record order."""
+    return values[0::2], values[1::2]
 
 
 def float32_value(word):

@@ -17,7 +17,7 @@ class Register:
 def _registers():
     table = [
         ("ID", 0x000, "RO", 0x54425355, 0xFFFFFFFF),
-        ("VERSION", 0x004, "RO", 0x00010000, 0xFFFFFFFF),
+        ("VERSION", 0x004, "RO", 0x00010001, 0xFFFFFFFF),
         ("CTRL", 0x008, "WO", 0, 0x7F),
         ("STATUS", 0x00C, "RO", 0, 0x71FF),
         ("IRQ_STATUS", 0x010, "W1C", 0, 0x3FF),
@@ -57,6 +57,7 @@ def _registers():
         ("DC_SHIFT", 0x134, "RW", 8, 0xF),
         ("DC_OFFSET", 0x138, "RW", 0, 0x0FFF0FFF),
         ("FP_CONTROL", 0x140, "RW", 0x00201800, 0x007FFFFF),
+        ("TAP_SPACING", 0x144, "RW", 0, 0x1),
         ("ACQ_CONTROL", 0x160, "RW", 0x4, 0xF),
         ("ACQ_DETECT", 0x164, "RW", 0x400, 0xFFFF),
         ("ACQ_BIT", 0x168, "RW", 0x200, 0xFFFF),
@@ -130,7 +131,7 @@ IRQ_RECORD, IRQ_DISCARD, IRQ_DROP, IRQ_BUS_ERROR, IRQ_FATAL, IRQ_LOCK_LOST, IRQ_
 RUN_SINGLE, RUN_COUNTED, RUN_CONTINUOUS = 0, 1, 2
 
 # Configuration registers by how a committed change acts
-CAPTURE_LEVEL = {"CODE_COUNT", "PERIODS", "FORMAT", "FLOOR_REMOVAL", "NOISE_WINDOW", "FP_CONTROL"}
+CAPTURE_LEVEL = {"CODE_COUNT", "PERIODS", "FORMAT", "FLOOR_REMOVAL", "NOISE_WINDOW", "FP_CONTROL", "TAP_SPACING"}
 RUN_LEVEL = {"MODE", "CODE_LENGTH", "BIN_OFFSET", "CARRIER_FREQ", "CARRIER_PHASE", "TIMING_STEP_LO",
              "TIMING_STEP_HI", "TIMING_PHASE", "DC_SHIFT", "DC_OFFSET", "ACQ_CONTROL", "ACQ_DETECT",
              "ACQ_BIT", "ACQ_COUNTS", "TRACK_CONTROL", "PLL_GAINS", "DLL_GAINS", "FLL_GAIN",

@@ -10,11 +10,15 @@ from pathlib import Path
 
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
+import records
+
 COVERAGE_FILE = "top_coverage.xml"
 LENGTH_BINS = ["15", "16..127 even", "17..127 odd", "128..255", "256..1022", "1023", "1024"]
 PERIOD_BINS = ["1", "2..15", "16..255", "256..65535", "65536"]
 LOAD_BINS = ["under the gap-free limit", "at the gap-free limit", "over the gap-free limit"]
 FORMATS = ["raw", "tap float", "block float"]
+SPACINGS = ["chip", "half chip"]
+FLOOR_BINS = ["floor removal off", "floor removal on"]
 MODES = ["shared reference", "acquisition", "tracking"]
 CODE_SOURCES = ["m-sequence", "Gold", "memory binary", "memory ternary"]
 SLOT_KIND_NAMES = {0: "m-sequence", 1: "Gold"}
@@ -26,6 +30,8 @@ COVER_POINTS = [
     "top.record.mode", "top.record.format", "top.record.codes", "top.record.format_by_codes",
     "top.record.length", "top.record.format_by_length", "top.record.periods", "top.record.load",
     "top.record.code_source",
+    "top.record.spacing", "top.record.spacing_format", "top.record.spacing_floor",
+    "top.record.spacing_by_format_by_floor",
     "top.record.lock_lost", "top.record.sample_gap", "top.record.slips", "top.record.captures_dropped",
     "top.record.records_discarded", "top.record.bus_error", "top.record.floor_not_applied",
     "top.event.abort", "top.event.reset", "top.event.bus_error", "top.event.config_change", "top.event.run",
@@ -60,12 +66,14 @@ def period_bin(periods):
     return "65536"
 
 
-def gap_free_limit(length, codes):
-    return 2 * codes * math.ceil(length / 128)
+def gap_free_limit(length, codes, fmt=records.RAW, spacing=records.CHIP):
+    if fmt not in (records.RAW, records.TAP_FLOAT, records.BLOCK_FLOAT):
+        return 2 * codes * math.ceil(length / 128)
+    return records.gap_free_periods(fmt, length, codes, spacing)
 
 
 def load_bin(header):
-    limit = gap_free_limit(header.length, max(header.codes, 1))
+    limit = gap_free_limit(header.length, max(header.codes, 1), header.fmt, header.spacing)
     if header.periods < limit:
         return LOAD_BINS[0]
     return LOAD_BINS[1] if header.periods == limit else LOAD_BINS[2]
@@ -120,6 +128,17 @@ def sample_record(header, sources=()):
 
 @CoverPoint("top.record.code_source", xf=lambda source: source, bins=CODE_SOURCES)
 def sample_code_source(source):
+    pass
+
+
+# Tap spacing of a record with a payload, by format and by floor removal on any of its codes
+@CoverPoint("top.record.spacing", xf=lambda spacing, fmt, floor: SPACINGS[spacing & 1], bins=SPACINGS)
+@CoverPoint("top.record.spacing_format", xf=lambda spacing, fmt, floor: FORMATS[fmt] if fmt < 3 else "undefined",
+            bins=FORMATS)
+@CoverPoint("top.record.spacing_floor", xf=lambda spacing, fmt, floor: FLOOR_BINS[bool(floor)], bins=FLOOR_BINS)
+@CoverCross("top.record.spacing_by_format_by_floor",
+            items=["top.record.spacing", "top.record.spacing_format", "top.record.spacing_floor"])
+def sample_spacing(spacing, fmt, floor):
     pass
 
 
