@@ -348,11 +348,24 @@ def plain_taps(bins, code):
     return r_i + 1j * r_q
 
 
+def half_chip_taps(bins, code, floor_removal=True):
+    """The half-chip CIR R[0], M[0], R[1], M[1], ... of one code."""
+    r_i, r_q, m_i, m_q, _ = code_taps(bins, code, floor_removal)
+    out = np.empty(2 * r_i.size, dtype=complex)
+    out[0::2] = r_i + 1j * r_q
+    out[1::2] = m_i + 1j * m_q
+    return out
+
+
 # Error metric
-def ideal_cir(paths, code_length, delay, roll_off=None):
-    """Noise-free channel on the chip grid, circular over the period, tap t at t + delay chips."""
-    taps = np.arange(code_length, dtype=float)
-    out = np.zeros(code_length, dtype=complex)
+def ideal_cir(paths, code_length, delay, roll_off=None, step=1.0):
+    """Noise-free channel, circular over the period, tap t at t * step + delay chips.
+
+    step is 1 for the chip grid, giving code_length taps, and 0.5 for the half-chip grid,
+    giving twice as many.
+    """
+    taps = np.arange(round(code_length / step), dtype=float) * step
+    out = np.zeros(taps.size, dtype=complex)
     for path in paths:
         local = taps - path.delay - delay
         local = (local + code_length / 2) % code_length - code_length / 2
@@ -365,21 +378,24 @@ def plain_cir(ideal):
     return (ideal.size + 1) * ideal - ideal.sum()
 
 
-def fit_cir(taps, paths, plain=False, search=(-1.0, 1.0)):
+def fit_cir(taps, paths, plain=False, search=(-1.0, 1.0), spacing=1.0):
     """Least-squares fit of one common delay and one complex gain to the ideal CIR.
 
     Returns (delay, gain, error ratio, residual energy). The error ratio is the residual
     energy over the peak tap power of the measured CIR. With plain set the ideal is taken
-    through the correlation without floor removal.
+    through the correlation without floor removal. spacing is the tap spacing in chips (0.5
+    for a half-chip CIR).
     """
+    if plain and spacing != 1.0:
+        raise ValueError("the plain correlation is modelled on the chip grid only")
     taps = np.asarray(taps, dtype=complex)
-    length = taps.size
+    length = round(taps.size * spacing)
     peak = np.max(np.abs(taps) ** 2)
     strongest = max(paths, key=lambda path: abs(path.amplitude))
-    centre = int(np.argmax(np.abs(taps))) - strongest.delay
+    centre = int(np.argmax(np.abs(taps))) * spacing - strongest.delay
 
     def residual(delay):
-        model = ideal_cir(paths, length, delay)
+        model = ideal_cir(paths, length, delay, step=spacing)
         if plain:
             model = plain_cir(model)
         gain = np.vdot(model, taps) / np.vdot(model, model)

@@ -3,8 +3,9 @@ import numpy as np
 from tbs_model.channel import Channel, Path
 from tbs_model.codes import mseq
 from tbs_model.loops import TrackSettings
-from tbs_model.tracking import (SIX_PATHS, converter_stream, fit_cir, floor_removed_taps, ideal_cir, peak_tap_share,
-                                period_at, plain_cir, processing_gain, run_tracking, six_path_channel)
+from tbs_model.core import accumulate
+from tbs_model.tracking import (SIX_PATHS, converter_stream, fit_cir, floor_removed_taps, half_chip_taps, ideal_cir,
+                                peak_tap_share, period_at, plain_cir, processing_gain, run_tracking, six_path_channel)
 
 LOOPS = TrackSettings(log2_periods=1, fll_enable=1, fll_shift=1, pll_proportional=1, pll_integral=14,
                       dll_proportional=1, dll_integral=13)
@@ -20,6 +21,31 @@ def test_fit_recovers_delay_and_gain():
     assert abs(delay - 17.3) < 1e-6
     assert abs(gain - (3000 - 1200j)) < 1e-3
     assert ratio < 1e-12
+
+
+def test_half_chip_ideal_and_fit():
+    chip = ideal_cir(SIX_PATHS, 255, 17.3)
+    half = ideal_cir(SIX_PATHS, 255, 17.3, step=0.5)
+    assert half.size == 510 and np.allclose(half[0::2], chip)
+    assert np.allclose(half[1::2], ideal_cir(SIX_PATHS, 255, 16.8))
+    delay, gain, ratio, _ = fit_cir((700 + 90j) * half, SIX_PATHS, spacing=0.5)
+    assert abs(delay - 17.3) < 1e-6 and abs(gain - (700 + 90j)) < 1e-3 and ratio < 1e-12
+
+    # A stray half-chip tap counts against the peak as on the chip grid
+    taps = 1000 * half
+    taps[301] += np.max(np.abs(taps)) * 10 ** (-40 / 20)
+    assert -41.0 < 10 * np.log10(fit_cir(taps, SIX_PATHS, spacing=0.5)[2]) < -39.0
+
+
+def test_half_chip_taps_interleave_both_rails():
+    code = mseq(5)
+    rng = np.random.default_rng(4)
+    chips = rng.integers(-300, 300, size=(4, 31 * 3))
+    bins = accumulate(np.arange(31 * 3) % 31, *chips, 31)
+    half = half_chip_taps(bins, code)
+    assert np.array_equal(half[0::2], floor_removed_taps(bins, code))
+    midchip = floor_removed_taps((bins[2], bins[3], bins[0], bins[1]), code)
+    assert np.array_equal(half[1::2], midchip)
 
 
 def test_fit_counts_a_stray_tap():
