@@ -160,7 +160,7 @@ def sample_bus_error(response, place):
 
 
 @CoverPoint("top.event.config_change", xf=lambda kind: kind,
-            bins=["FORMAT", "PERIODS", "CODE_COUNT", "FLOOR_REMOVAL", "CODE_LENGTH", "MODE"])
+            bins=["FORMAT", "PERIODS", "CODE_COUNT", "FLOOR_REMOVAL", "CODE_LENGTH", "MODE", "TAP_SPACING"])
 def sample_config_change(kind):
     pass
 
