@@ -58,6 +58,7 @@ module tbs_readout_intake
   localparam int unsigned CODE_ENTRIES = WAITING * SLOTS;
   localparam int unsigned SUM_W = COUNT_W + 2;
   localparam int unsigned RECORD_ADDR_W = (RECORDS > 1) ? $clog2(RECORDS) : 1;
+  localparam int unsigned TAP_COUNT_W = CODE_LEN_W + 1;
 
   function automatic logic [COUNT_W-1:0] saturate(input logic [SUM_W-1:0] sum);
     saturate = (sum > SUM_W'({COUNT_W{1'b1}})) ? '1 : COUNT_W'(sum);
@@ -97,6 +98,7 @@ module tbs_readout_intake
     logic [CODE_LEN_W-1:0] code_length;
     format_e format;
     mode_e mode;
+    tap_spacing_e tap_spacing;
   } header_fields_t;
 
   // Counts that a record carries, kept until it is published or lost
@@ -190,14 +192,15 @@ module tbs_readout_intake
   end
 
   // Record size
-  // The context fields are registered first, and the beat count follows in three short steps.
-  // The tracker waits for it before it cuts the record's first payload burst.
+  // The context fields are registered first, with the code's tap count (2N in half-chip
+  // spacing), and the beat count follows in three short steps. The tracker waits for it before
+  // it cuts the record's first payload burst.
   logic [3:1] size_valid_q;
   logic [3:1][RECORD_W-1:0] size_record_q;
   logic [3:1][CODE_COUNT_W-1:0] size_codes_q;
   logic [2:1] size_raw_q;
   logic [2:1] size_tap_float_q;
-  logic [CODE_LEN_W-1:0] size_length_q;
+  logic [TAP_COUNT_W-1:0] size_taps_q;
   logic [RECORD_BEATS_W-1:0] size_groups_q;
   logic [RECORD_BEATS_W-1:0] size_quads_q;
   logic [RECORD_BEATS_W-1:0] size_per_code_q;
@@ -219,17 +222,18 @@ module tbs_readout_intake
       size_codes_q[1] <= beat_cfg.code_count;
       size_raw_q[1] <= (beat_cfg.format == FORMAT_RAW);
       size_tap_float_q[1] <= (beat_cfg.format == FORMAT_TAP_FLOAT);
-      size_length_q <= beat_cfg.code_length;
+      size_taps_q <= (beat_cfg.tap_spacing == SPACING_HALF) ? {beat_cfg.code_length, 1'b0}
+          : TAP_COUNT_W'(beat_cfg.code_length);
     end
     if (size_valid_q[1]) begin
       size_record_q[2] <= size_record_q[1];
       size_codes_q[2] <= size_codes_q[1];
       size_raw_q[2] <= size_raw_q[1];
       size_tap_float_q[2] <= size_tap_float_q[1];
-      size_groups_q <= RECORD_BEATS_W'(size_length_q[CODE_LEN_W-1:4])
-          + RECORD_BEATS_W'(size_length_q[3:0] != '0);
-      size_quads_q <= RECORD_BEATS_W'(size_length_q[CODE_LEN_W-1:2])
-          + RECORD_BEATS_W'(size_length_q[1:0] != '0);
+      size_groups_q <= RECORD_BEATS_W'(size_taps_q[TAP_COUNT_W-1:4])
+          + RECORD_BEATS_W'(size_taps_q[3:0] != '0);
+      size_quads_q <= RECORD_BEATS_W'(size_taps_q[TAP_COUNT_W-1:2])
+          + RECORD_BEATS_W'(size_taps_q[1:0] != '0);
     end
     if (size_valid_q[2]) begin
       size_record_q[3] <= size_record_q[2];
@@ -445,6 +449,7 @@ module tbs_readout_intake
       close_fields_q.code_length <= beat_cfg.code_length;
       close_fields_q.format <= beat_cfg.format;
       close_fields_q.mode <= beat_cfg.mode;
+      close_fields_q.tap_spacing <= beat_cfg.tap_spacing;
     end
   end
 
@@ -547,6 +552,7 @@ module tbs_readout_intake
     beat_zero.code_count = writer_q.capture.codes;
     beat_zero.format = writer_fields.format;
     beat_zero.mode = writer_fields.mode;
+    beat_zero.tap_spacing = writer_fields.tap_spacing;
     beat_zero.periods_done = writer_fields.periods_done;
     beat_zero.missed_periods = writer_fields.missed_periods;
     beat_zero.flags[FLAG_MISS_RUN] = writer_fields.miss_run;

@@ -6,7 +6,8 @@ package tbs_readout_pkg;
   // Record table and header store
   localparam int unsigned RECORD_W = 4;
   localparam int unsigned HEADER_BEAT_W = 3;
-  localparam int unsigned RECORD_BEATS_W = 12;
+  // The largest record, raw in half-chip spacing at N = 1024 and K = 4, has 4,608 payload beats
+  localparam int unsigned RECORD_BEATS_W = 13;
   localparam int unsigned COUNT_W = 16;
 
   // Bursts
@@ -26,7 +27,8 @@ package tbs_readout_pkg;
     logic [8:0] flags;
     logic [MISSED_COUNT_W-1:0] missed_periods;
     logic [PERIOD_W-1:0] periods_done;
-    logic [6:0] reserved_57;
+    logic [5:0] reserved_58;
+    tap_spacing_e tap_spacing;
     mode_e mode;
     logic [1:0] reserved_54;
     format_e format;

@@ -3,30 +3,53 @@
 import random
 
 RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
+CHIP, HALF_CHIP = 0, 1
 FLAG_LOCK_LOST, FLAG_SAMPLE_GAP, FLAG_SLIPS, FLAG_DROPPED = 0, 1, 2, 3
 FLAG_DISCARDED, FLAG_BUS_ERROR, FLAG_TOA, FLAG_FLOOR, FLAG_MISS_RUN = 4, 5, 6, 7, 8
 MASK16 = (1 << 16) - 1
 ADDRESS_SPACE = 1 << 40
 
 
-def beats_per_code(fmt, length):
+def taps_per_code(length, spacing):
+    """T: N taps in chip spacing, 2N in half-chip spacing."""
+    return 2 * length if spacing == HALF_CHIP else length
+
+
+def beats_per_code(fmt, length, spacing=CHIP):
+    taps = taps_per_code(length, spacing)
     if fmt == RAW:
-        return 9 * ((length + 15) // 16)
+        return 9 * ((taps + 15) // 16)
     if fmt == TAP_FLOAT:
-        return (length + 3) // 4
-    return 4 * ((length + 15) // 16)
+        return (taps + 3) // 4
+    return 4 * ((taps + 15) // 16)
+
+
+def record_beats(fmt, length, codes, spacing=CHIP):
+    """B, the beats of a whole record: 2 + K header beats and K payloads."""
+    return 2 + codes + codes * beats_per_code(fmt, length, spacing)
+
+
+def gap_free_limit(fmt, length, codes, spacing=CHIP):
+    """P_min and f of the gap-free condition: the larger of the correlator bound and the bus
+    bound, and the share of cycles W must take in a capture of P_min periods."""
+    beats = record_beats(fmt, length, codes, spacing)
+    correlator = 2 * codes * ((length + 127) // 128)
+    bus = -(-5 * beats // (2 * length))
+    periods = max(correlator, bus)
+    return periods, beats / (periods * length / 2)
 
 
 class Capture:
     """One capture: its context fields, its payload beats and what became of it."""
 
     def __init__(self, rng, sequence, tag, length=None, codes=None, fmt=None, dropped=0,
-                 computed=0.8):
+                 computed=0.8, spacing=CHIP):
         self.sequence = sequence
         self.tag = tag
         self.length = length or rng.choice([15, 16, 17, 31, 33, 64, rng.randint(15, 200)])
         self.codes = codes or rng.randint(1, 4)
         self.fmt = rng.choice([RAW, TAP_FLOAT, BLOCK_FLOAT]) if fmt is None else fmt
+        self.spacing = spacing
         self.mode = rng.randint(0, 1)
         self.periods_done = rng.randint(1, 65536)
         self.timestamp = rng.getrandbits(64)
@@ -39,7 +62,7 @@ class Capture:
         self.floor_applied = [rng.randint(0, 1) for _ in range(self.codes)]
         self.noise = [rng.getrandbits(32) for _ in range(self.codes)]
         self.peak = [rng.getrandbits(32) for _ in range(self.codes)]
-        self.per_code = beats_per_code(self.fmt, self.length)
+        self.per_code = beats_per_code(self.fmt, self.length, self.spacing)
         self.data = [[rng.getrandbits(128) for _ in range(self.per_code)] for _ in range(self.codes)]
         # One first-path result per code: (computed, TOA)
         self.results = [(int(rng.random() < computed), rng.getrandbits(64))
@@ -79,7 +102,8 @@ class Capture:
     def cfg(self):
         return {"mode": self.mode, "code_length": self.length, "code_count": self.codes,
                 "periods": 2, "format": self.fmt, "floor_removal": self.floor_removal,
-                "noise_start": 0, "noise_log2": 4, "fp_threshold": 0x400, "fp_window": 32}
+                "noise_start": 0, "noise_log2": 4, "fp_threshold": 0x400, "fp_window": 32,
+                "tap_spacing": self.spacing}
 
     def status(self):
         return {"sequence_number": self.sequence, "timestamp": self.timestamp,
@@ -119,7 +143,8 @@ class Capture:
         if self.stub:
             flags |= (1 << FLAG_BUS_ERROR) | (1 << FLAG_TOA)
         beat0 = (self.sequence | (self.length << 32) | (self.codes << 48) | (self.fmt << 52)
-                 | (self.mode << 56) | (self.periods_done << 64) | (self.missed << 81) | (flags << 96) | (dropped << 112))
+                 | (self.mode << 56) | (self.spacing << 57) | (self.periods_done << 64)
+                 | (self.missed << 81) | (flags << 96) | (dropped << 112))
         beat1 = (self.timestamp | (self.slips << 64) | (discarded << 80) | (self.clip << 96))
         beats = [beat0, beat1]
         for code in range(self.codes):

@@ -7,13 +7,15 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, SimTimeoutError, Timer
 
 from axi_write_slave import DECERR, OKAY, SLVERR, AxiWriteSlave
-from record_model import ADDRESS_SPACE, BLOCK_FLOAT, GIVE_UP_AT, RAW, TAP_FLOAT, Capture, Ring
+from record_model import (ADDRESS_SPACE, BLOCK_FLOAT, CHIP, GIVE_UP_AT, HALF_CHIP, RAW, TAP_FLOAT,
+                          Capture, Ring, gap_free_limit, record_beats)
 from tbs_structs import (CAPTURE_CFG_FIELDS, CAPTURE_STATUS_FIELDS, CONTEXTS, PAYLOAD_BEAT_FIELDS,
                          RING_CFG_FIELDS, TOA_RESULT_FIELDS, pack, pack_array)
 
 CLOCK_NS = 2.778
 SETTLE_NS = 0.2
 MAX_BURST_BEATS = 16
+PAYLOAD_FIFO_BEATS = 64
 
 
 class RecordAssertionError(AssertionError):
@@ -72,6 +74,7 @@ class Bench:
         self.pace = 0
         self.started_at = {}
         self.held = 0
+        self.held_with_room = 0
         self.w_idle_with_beats = 0
         self.w_idle_with_burst_held = 0
         self.error_cycles = 0
@@ -253,6 +256,8 @@ class Bench:
         if self.presenting and not int(dut.readout_compressor_ready.value):
             self.held += 1
             self.held_cycles.append(self.cycle)
+            if int(dut.payload_count.value) < PAYLOAD_FIFO_BEATS:
+                self.held_with_room += 1
         if self.presenting and int(dut.readout_compressor_ready.value):
             capture = self.current
             beat = self.beats[self.beat_index]
@@ -411,14 +416,14 @@ class Bench:
         assert self.events == expected, f"events {self.events}, expected {expected}"
 
 
-async def limit_rate_bench(dut, seed, base):
-    """A started bench whose W is ready in ceil(256 x 0.8) cycles of every 256, refused in one
+async def limit_rate_bench(dut, seed, base, share=0.8, stride=0x100):
+    """A started bench whose W is ready in ceil(256 x share) cycles of every 256, refused in one
     stretch for the rest, with B responses reordered within 64 cycles."""
     bench = Bench(dut, seed)
     await bench.start()
-    bench.ring_init(base, 0x100, 64)
+    bench.ring_init(base, stride, 64)
     window = 256
-    ready_cycles = -(-window * 12 // 15)
+    ready_cycles = -(-round(window * share * 1e6) // 1000000)
     phase = bench.rng.randrange(window)
     bench.slave.w_ready_pattern = lambda cycle: (cycle + phase) % window < ready_cycles
     bench.slave.b_delay = (1, 64)
@@ -1245,3 +1250,221 @@ async def halt_gives_up_waiting(dut):
                   f"old ring still to come at RING_INIT")
     assert [c.sequence for c in bench.published] == list(range(40, 50))
     assert bench.captures[0].fatal and bench.events["discarded"] == 39
+
+
+def spacing_bits(bench):
+    """Captures whose published header shows a tap spacing other than their own."""
+    return [c.sequence for c in bench.published if ((c.header_seen[0] >> 57) & 1) != c.spacing]
+
+
+@cocotb.test()
+async def half_chip_records_all_formats(dut):
+    """Half-chip records of every format and K, at code lengths whose 2N taps fill their last
+    raw group, per-tap beat or block exactly and at lengths that leave them partial."""
+    bench = Bench(dut, 1919)
+    await bench.start()
+    bench.ring_init(0x15_0000_0f00, 0x2500, 64)
+    lengths = [15, 16, 17, 24, 31, 33, 64, 127]
+    for fmt in (RAW, TAP_FLOAT, BLOCK_FLOAT):
+        for codes in (1, 2, 3, 4):
+            length = lengths[(len(bench.captures) * 5) % len(lengths)]
+            bench.add(Capture(bench.rng, len(bench.captures), len(bench.captures) % CONTEXTS,
+                              fmt=fmt, codes=codes, length=length, spacing=HALF_CHIP,
+                              dropped=bench.rng.randint(0, 3)))
+    await bench.run_until_idle(30000)
+    bench.final_checks()
+    sizes = sorted({c.record_bytes for c in bench.captures})
+    dut._log.info(f"{len(bench.published)} half-chip records checked, {len(sizes)} record sizes "
+                  f"from {sizes[0]} to {sizes[-1]} bytes")
+    assert len(bench.published) == 12 and not spacing_bits(bench)
+    assert all(c.per_code == {RAW: 9 * -(-2 * c.length // 16), TAP_FLOAT: -(-2 * c.length // 4),
+                              BLOCK_FLOAT: 4 * -(-2 * c.length // 16)}[c.fmt]
+               for c in bench.captures)
+
+
+@cocotb.test()
+async def largest_records(dut):
+    """Raw records at N = 1024 and 1023 with K = 4 in both spacings, the largest of each. In
+    half-chip spacing a record has 4,608 payload beats and takes 73,824 bytes, so the beat count
+    needs 13 bits. The ring's stride is exactly that, and its slots cross 4 KB boundaries at
+    every offset the stride gives."""
+    bench = Bench(dut, 2020)
+    await bench.start()
+    largest = 16 * record_beats(RAW, 1024, 4, HALF_CHIP)
+    assert largest == 73824
+    bench.ring_init(0x16_0000_0000 - 0x30, largest, 3)
+    bench.slave.w_ready_prob = 0.9
+    bench.slave.b_delay = (0, 40)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 30)
+    for number, (length, spacing) in enumerate([(1024, HALF_CHIP), (1024, CHIP), (1023, HALF_CHIP),
+                                                 (1023, CHIP), (1024, HALF_CHIP)]):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=RAW, codes=4, length=length,
+                          spacing=spacing))
+    await bench.run_until_idle(60000)
+    bench.final_checks()
+    dut._log.info(f"{len(bench.published)} records of up to {largest} bytes, "
+                  f"{bench.page_cuts} payload bursts cut at a 4 KB boundary")
+    assert [c.sequence for c in bench.published] == list(range(5)) and not spacing_bits(bench)
+    assert bench.captures[3].record_bytes == 16 * (2 + 4 + 4 * 9 * 64)
+
+
+@cocotb.test()
+async def mixed_spacings_in_flight(dut):
+    """Chip and half-chip records of random format, K and N interleaved, with random AW, W and
+    B backpressure, reordered responses, some very slow ones and a small ring that software
+    drains late. Each record's size, payload and header follow its own spacing."""
+    bench = Bench(dut, 2121)
+    await bench.start()
+    bench.ring_init(0x17_0000_0000, 0xE00, 8)
+    bench.slave.aw_ready_prob = 0.7
+    bench.slave.w_ready_prob = 0.7
+    bench.slave.b_delay = (0, 60)
+    bench.slave.slow_prob = 0.05
+    bench.slave.reorder = True
+    bench.in_idle = 0.2
+    bench.consume_delay = (0, 200)
+    bench.result_from_start = 0.2
+    for number in range(60):
+        spacing = bench.rng.choice([CHIP, HALF_CHIP])
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, length=bench.rng.randint(15, 48),
+                          codes=bench.rng.randint(1, 4), spacing=spacing,
+                          dropped=bench.rng.randint(0, 2)))
+    in_flight_mixed = 0
+    start = bench.cycle
+    while bench.queue or bench.current is not None:
+        await bench.step()
+        spacings = {c.spacing for c in bench.captures if c.fate == "allocated"
+                    and not c.published and not c.retired}
+        in_flight_mixed += int(len(spacings) == 2)
+        assert bench.cycle - start < 60000, "watchdog: captures not taken"
+    await bench.run_until_idle(60000)
+    bench.final_checks()
+    discarded = sum(1 for c in bench.captures if c.fate == "discarded")
+    dut._log.info(f"{len(bench.published)} published, {discarded} discarded at the ring, "
+                  f"both spacings in flight in {in_flight_mixed} cycles")
+    assert len(bench.published) >= 30 and discarded > 0 and not spacing_bits(bench)
+    assert {c.spacing for c in bench.published} == {CHIP, HALF_CHIP}
+    assert in_flight_mixed > 500
+
+
+@cocotb.test()
+async def half_chip_bus_errors(dut):
+    """SLVERR and DECERR on payload bursts of half-chip records of every format, with chip
+    records in flight beside them: the stubs keep the spacing bit, promise no payload and are
+    published in turn. Then a header DECERR on a half-chip record halts the ring."""
+    bench = Bench(dut, 2222)
+    await bench.start()
+    bench.ring_init(0x18_0000_0000, 0x1000, 16)
+    bench.slave.b_delay = (5, 80)
+    bench.slave.reorder = True
+    bench.slave.aw_ready_prob = 0.9
+    formats = [RAW, TAP_FLOAT, BLOCK_FLOAT]
+    for number in range(12):
+        spacing = HALF_CHIP if number % 3 else CHIP
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=formats[number % 3],
+                          codes=1 + number % 4, length=bench.rng.randint(40, 70), spacing=spacing))
+    bench.inject = {(1, "payload", 0): SLVERR, (2, "payload", 3): DECERR,
+                    (3, "payload", 1): SLVERR, (5, "payload", 2): DECERR,
+                    (7, "payload", 0): SLVERR, (10, "header", 0): DECERR}
+    await bench.run_until_idle(40000)
+    assert bench.ring.halted and bench.events["fatal"] == 1
+    stubs = [c for c in bench.published if c.stub]
+    dut._log.info(f"{len(bench.published)} published, stubs {[c.sequence for c in stubs]} with "
+                  f"spacings {[c.spacing for c in stubs]}")
+    assert [c.sequence for c in bench.published] == list(range(10))
+    assert [c.sequence for c in stubs] == [1, 2, 3, 5, 7] and not spacing_bits(bench)
+    assert all(((c.header_seen[0] >> 101) & 1) for c in stubs)
+    assert bench.captures[10].fatal and bench.events["discarded"] == 1
+    bench.ring_init(0x18_0000_0000, 0x8100, 16)
+    bench.add(Capture(bench.rng, 12, 4, fmt=BLOCK_FLOAT, codes=4, length=1023, spacing=HALF_CHIP))
+    bench.inject[(12, "payload", 40)] = SLVERR
+    await bench.run_until_idle(40000)
+    bench.final_checks()
+    assert bench.published[-1].sequence == 12 and bench.published[-1].stub
+
+
+async def run_at_limit(dut, seed, base, fmt, length, codes, spacing, captures):
+    """Captures of one record shape at the gap-free limit of the specification, each lasting
+    P_min x N / 2 cycles and offering its payload beats one a cycle from its start, as the
+    compressor sends them in half-chip spacing, with W ready in ceil(256 x f) cycles of every 256
+    and refused in one stretch for the rest, and B within 64 cycles. While W is refused the
+    payload FIFO fills and the stream is held, which the correlator's margin absorbs. The
+    readout must never hold the stream with room in its FIFO, must never leave W idle while the
+    writer has a beat queued, and must take every record within its capture's time."""
+    periods, share = gap_free_limit(fmt, length, codes, spacing)
+    stride = 16 * record_beats(fmt, length, codes, spacing)
+    bench = await limit_rate_bench(dut, seed, base, share=share, stride=stride)
+    pace = periods * length // 2
+    for number in range(captures):
+        capture = Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, codes=codes,
+                          length=length, spacing=spacing)
+        capture.pace = pace
+        bench.add(capture)
+    bench.not_before = 3
+    await stream_at_pace(bench, limit=captures * pace + 4000)
+    await bench.run_until_idle(40000)
+    bench.final_checks()
+    late = late_starts(bench, list(range(captures)))
+    dut._log.info(f"format {fmt}, N = {length}, K = {codes}, spacing {spacing}: P_min {periods}, "
+                  f"f = {share:.2f}, {captures} captures of {pace} cycles, stream held "
+                  f"{bench.held} cycles ({bench.held_with_room} with room), {len(late)} late, W "
+                  f"idle with a beat queued {bench.w_idle_with_beats} cycles")
+    assert len(bench.published) == captures and not spacing_bits(bench)
+    assert bench.held_with_room == 0 and bench.w_idle_with_beats == 0
+    assert not late, f"readout fell behind: late {late}"
+
+
+@cocotb.test()
+@cocotb.parametrize(shape=[(TAP_FLOAT, 15, 1, 60), (BLOCK_FLOAT, 15, 4, 24),
+                           (TAP_FLOAT, 31, 4, 16), (BLOCK_FLOAT, 31, 1, 40),
+                           (TAP_FLOAT, 127, 1, 12), (BLOCK_FLOAT, 127, 4, 4)])
+async def half_chip_float_at_limit(dut, shape):
+    """Per-tap and block float in half-chip spacing at the chip-spacing limit, where the payload
+    comes one beat a cycle."""
+    fmt, length, codes, captures = shape
+    periods, _ = gap_free_limit(fmt, length, codes, HALF_CHIP)
+    assert periods == 2 * codes * ((length + 127) // 128)
+    await run_at_limit(dut, 2300 + length + codes, 0x19_0000_0000 + (length << 24), fmt, length,
+                       codes, HALF_CHIP, captures)
+
+
+@cocotb.test()
+@cocotb.parametrize(shape=[(15, 1, 40), (15, 4, 12), (31, 1, 30), (31, 4, 8)])
+async def half_chip_raw_at_limit(dut, shape):
+    """Raw in half-chip spacing at its bus-bound limit."""
+    length, codes, captures = shape
+    await run_at_limit(dut, 2400 + length + codes, 0x1A_0000_0000 + (length << 24), RAW, length,
+                       codes, HALF_CHIP, captures)
+
+
+@cocotb.test()
+async def one_beat_a_cycle(dut):
+    """Captures of both spacings and every format back to back, with no idle cycle between
+    them, a ready W channel and B within 64 cycles: every beat is taken in the cycle it is
+    offered, across capture boundaries too, until the header beats have filled the FIFO's
+    slack. The run is sized to stay below that."""
+    bench = Bench(dut, 2525)
+    await bench.start()
+    bench.ring_init(0x1B_0000_0000, 0x400, 64)
+    bench.slave.b_delay = (0, 64)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 10)
+    shapes = [(TAP_FLOAT, HALF_CHIP, 4), (BLOCK_FLOAT, HALF_CHIP, 1), (RAW, CHIP, 1),
+              (TAP_FLOAT, CHIP, 2), (BLOCK_FLOAT, HALF_CHIP, 3), (RAW, HALF_CHIP, 1)]
+    for number in range(12):
+        fmt, spacing, codes = shapes[number % len(shapes)]
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, codes=codes, length=15,
+                          spacing=spacing))
+    bench.not_before = 3
+    while bench.queue or bench.current is not None:
+        await bench.step()
+        assert bench.cycle < 5000, "watchdog: captures not taken"
+    beats = sum(c.payload_beats for c in bench.captures)
+    taken = bench.captures[-1].last_beat_at - bench.started_at[0] + 1
+    await bench.run_until_idle(20000)
+    bench.final_checks()
+    dut._log.info(f"{beats} payload beats of 12 records taken in {taken} cycles, stream held "
+                  f"{bench.held} cycles")
+    assert len(bench.published) == 12 and not spacing_bits(bench)
+    assert bench.held == 0 and taken == beats
