@@ -3,10 +3,10 @@
 The sample chain is the exact integer arithmetic of the front end, but the NCO words change
 as the loops update them, so chips are produced period by period. Timing between the loops
 and the chain is behavioural: an update takes effect a fixed number of beats after the beat
-of the period's last chip. The elastic buffer is an occupancy count.
+of the period's last chip. The elastic buffer counts its entries cycle by cycle.
 """
 
-from collections import deque
+from collections import defaultdict, deque
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -18,9 +18,6 @@ from .frontend import PHASE_MASK, RunSettings, clamp, farrow, ingress, load_farr
 from .loops import STAGE_LOCKED, TrackingLoops, TrackSettings, fingers
 from .pulse import raised_cosine
 
-ELASTIC_ENTRIES = 32
-DRAIN_IN_CAPTURE = 2
-DRAIN_OUTSIDE = 3
 PAD = 16
 LOOKAHEAD_BEATS = 3
 FARROW_REACH = 5
@@ -39,6 +36,68 @@ SIX_PATHS = (
 
 def six_path_channel(**changes):
     return Channel(paths=list(SIX_PATHS), **changes)
+
+
+class ElasticBuffer:
+    """Entry counts of the elastic buffer under its registered admission rule.
+
+    A chip offered in cycle c has its unit judged in cycle c + 1, is written in c + 2 and can
+    leave from c + 3, at most two chips a cycle. Units that start in cycle c are judged in lane
+    order against the free count at the start of c + 1, which does not yet hold the units
+    judged a cycle earlier. Only the chips of open captures are offered.
+    """
+
+    ENTRIES = 39
+    HELD_BACK = 7
+    DEPARTURES = 2
+
+    def __init__(self):
+        self.cycle = None
+        self.held = 0
+        self.writes = defaultdict(int)
+        self.split = set()
+        self.offer_cycle = None
+        self.offered = 0
+        self.peak = 0
+
+    def _advance(self, cycle):
+        """Bring the held count to the start of `cycle`."""
+        if self.cycle is None:
+            self.cycle = cycle
+        while self.cycle < cycle:
+            written = self.writes.pop(self.cycle, 0)
+            self.held -= min(self.DEPARTURES, self.held)
+            self.held += written
+            self.split.discard(self.cycle)
+            self.cycle += 1
+            self.peak = max(self.peak, self.held + self.writes.get(self.cycle, 0))
+
+    def free(self, cycle):
+        """F of the cycle: 39 less the held entries, less one while a pair waits for its second chip."""
+        self._advance(cycle)
+        return self.ENTRIES - self.held - (1 if cycle in self.split else 0)
+
+    def offer(self, beats, length):
+        """Judge one period of chips from bin 0, offered in cycles `beats`; returns the admitted mask."""
+        admitted = np.zeros(length, dtype=bool)
+        index = 0
+        while index < length:
+            size = 1 if index == length - 1 else 2
+            cycle = int(beats[index])
+            if cycle != self.offer_cycle:
+                self.offer_cycle = cycle
+                self.offered = 0
+
+            # A slipped unit still counts in the sum of its cycle
+            self.offered += size
+            if self.free(cycle + 1) - self.HELD_BACK >= self.offered:
+                admitted[index:index + size] = True
+                for chip in range(index, index + size):
+                    self.writes[int(beats[chip]) + 2] += 1
+                if size == 2 and int(beats[index + 1]) != cycle:
+                    self.split.add(cycle + 3)
+            index += size
+        return admitted
 
 
 @dataclass
@@ -232,9 +291,8 @@ def run_tracking(words, code, track=None, run=None, acq_settings=None, periods=2
         previous = chain.next_instant()
     previous_mid = chain.values([previous[2], previous[3]])[0][1]
 
-    elastic = 0
+    elastic = ElasticBuffer()
     misses = 0
-    last_beat = chain.beat
     open_capture = None
     period = 0
     try:
@@ -255,21 +313,13 @@ def run_tracking(words, code, track=None, run=None, acq_settings=None, periods=2
                                     carrier_lock=loops.carrier_lock, code_lock=loops.code_lock,
                                     first_beat=int(beat[0]), last_beat=int(beat[-1])))
 
-            # Elastic buffer, one unit per bin pair
+            # Elastic buffer, one unit per bin pair, for the chips of an open capture
             admitted = np.ones(length, dtype=bool)
-            drain = DRAIN_IN_CAPTURE if open_capture is not None else DRAIN_OUTSIDE
-            for index in range(length):
-                if beat[index] != last_beat:
-                    elastic = max(0, elastic - drain * int(beat[index] - last_beat))
-                    last_beat = int(beat[index])
-                if index % 2 == 0:
-                    unit = 1 if index == length - 1 else 2
-                    if ELASTIC_ENTRIES - elastic < unit:
-                        admitted[index:index + unit] = False
-                        if open_capture is not None:
-                            open_capture['slips'].append((period - open_capture['first'], index))
-                if admitted[index]:
-                    elastic += 1
+            if open_capture is not None:
+                admitted = elastic.offer(beat, length)
+                for index in range(0, length, 2):
+                    if not admitted[index]:
+                        open_capture['slips'].append((period - open_capture['first'], index))
 
             if open_capture is not None:
                 for key, stream in zip(('sums', 'clean'), values):

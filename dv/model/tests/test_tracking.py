@@ -4,7 +4,7 @@ from tbs_model.channel import Channel, Path
 from tbs_model.codes import mseq
 from tbs_model.loops import TrackSettings
 from tbs_model.core import accumulate
-from tbs_model.tracking import (SIX_PATHS, converter_stream, fit_cir, floor_removed_taps, half_chip_taps, ideal_cir,
+from tbs_model.tracking import (SIX_PATHS, ElasticBuffer, converter_stream, fit_cir, floor_removed_taps, half_chip_taps, ideal_cir,
                                 peak_tap_share, period_at, plain_cir, processing_gain, run_tracking, six_path_channel)
 
 LOOPS = TrackSettings(log2_periods=1, fll_enable=1, fll_shift=1, pll_proportional=1, pll_integral=14,
@@ -123,3 +123,54 @@ def test_missed_periods_are_counted_per_capture():
     assert [capture.missed for capture in run.captures] == [0, 2, 1, 0]
     assert [capture.miss_run for capture in run.captures] == [False, False, True, False]
     assert sum(entry.get('missed', False) for entry in run.periods) == 3
+
+
+# Elastic buffer
+def test_elastic_example_of_the_slip_rule():
+    # F = 10 in the judging cycle: the first pair needs 2 of 3 and is admitted, the second needs 4
+    buffer = ElasticBuffer()
+    buffer.cycle, buffer.held = 101, 29
+    assert buffer.free(101) == 10
+    admitted = buffer.offer(np.array([100, 100, 100, 101]), 4)
+    assert list(admitted) == [True, True, False, False]
+
+
+def test_elastic_slipped_unit_still_counts_in_its_cycle():
+    # N = 3: a pair and the single-chip unit of bin N - 1 in one cycle
+    cases = {29: [True, True, True], 30: [True, True, False], 31: [False, False, False]}
+    for held, expected in cases.items():
+        buffer = ElasticBuffer()
+        buffer.cycle, buffer.held = 51, held
+        assert list(buffer.offer(np.array([50, 50, 50]), 3)) == expected, held
+
+
+def test_elastic_never_slips_at_two_chips_a_cycle():
+    buffer = ElasticBuffer()
+    for period in range(200):
+        beats = 1000 + period * 64 + np.arange(128) // 2
+        assert buffer.offer(beats, 128).all()
+    assert buffer.peak <= 6
+
+
+def test_elastic_absorbs_32_chips_of_drift_and_stays_in_its_entries():
+    # Three chips a cycle against two departures: the buffer fills by one chip a cycle
+    buffer = ElasticBuffer()
+    length = 255
+    cycle = 0
+    admitted_total = 0
+    first_slip = None
+    for period in range(6):
+        beats = cycle + np.arange(length) // 3
+        cycle = int(beats[-1]) + 1
+        admitted = buffer.offer(beats, length)
+        if first_slip is None and not admitted.all():
+            first = int(np.argmin(admitted))
+            first_slip = admitted_total + first, int(beats[first])
+        admitted_total += int(admitted.sum())
+    assert first_slip is not None
+    chips, slip_cycle = first_slip
+
+    # Before the first slip the held chips, less the chips of the cycle before, reach 32
+    departed = 2 * max(0, slip_cycle - 3 + 1)
+    assert 32 <= chips - departed <= 32 + 6
+    assert buffer.peak <= ElasticBuffer.ENTRIES - 1
