@@ -289,7 +289,7 @@ class SpacingChangeMidRun(CaptureTest):
         await env.ring.configure(self.ring_base, stride_for(records.RAW, length, 1, HALF), self.ring_slots)
         env.ring.run()
         await env.program(spec.registers())
-        run = await env.start_run(spec.stream_factory(14), kind=reg.RUN_CONTINUOUS, captures=10, configs=configs)
+        run = await env.start_run(spec.stream_factory(20), kind=reg.RUN_CONTINUOUS, captures=20, configs=configs)
         span = periods * length
 
         for index, value in zip(change_at, (HALF, CHIP)):
