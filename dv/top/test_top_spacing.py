@@ -222,7 +222,7 @@ class SpacingsAgree(SpacingTest):
                  noise_rms=3.0, noise_start=40, noise_log2=6, seed=3),
             dict(length=31, slots=[programs.mseq(5, seed=4)], periods=16, floor=1, fmt=records.TAP_FLOAT,
                  paths=[[(2.0, 20 + 5j), (6.6, 30 - 8j)]], noise_rms=2.0, noise_start=12, noise_log2=4, seed=4),
-            dict(length=255, slots=[programs.mseq(8, seed=33)], periods=2, fmt=records.BLOCK_FLOAT,
+            dict(length=255, slots=[programs.mseq(8, seed=33)], periods=2, fmt=records.BLOCK_FLOAT, floor=1,
                  paths=[stimulus.random_paths(rng, 4, 100, 40)], noise_rms=2.0, noise_start=150, noise_log2=6, seed=5),
         ]
         specs = []
