@@ -9,41 +9,41 @@ module tbs_control_contexts
   import tbs_pkg::*;
   import tbs_control_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  capture_cfg_t                    control_capture_cfg,
-    input  slot_kind_e       [   SLOTS-1:0] regs_contexts_slot_kind,
-    input  logic        [RECORD_SIZE_W-1:0] regs_contexts_force_beats,
-    input  capture_start_t                  resampler_control_start,
-    input  capture_end_t                    resampler_control_end,
-    input  logic                            resampler_control_dropped_valid,
-    input  logic                            resampler_control_dropped_valid_q,
-    input  capture_mark_t                   resampler_control_aborted,
-    input  capture_slip_t                   resampler_control_slip,
-    input  capture_mark_t                   resampler_control_gap,
-    input  capture_clip_t                   resampler_control_clip_q,
-    input  period_decision_t                acquisition_control_period_q,
-    input  logic             [   TAG_W-1:0] accumulator_control_dropped_tag_q,
-    input  logic             [CONTEXTS-1:0] accumulator_control_dropped_hot_q,
-    input  capture_mark_t                   readout_control_release,
-    input  logic                            sequencer_contexts_counted,
-    input  logic                            sequencer_contexts_lock_lost,
-    output capture_cfg_t     [CONTEXTS-1:0] control_ctx_cfg,
-    output capture_status_t  [CONTEXTS-1:0] control_ctx_status,
-    output logic             [   TAG_W-1:0] control_resampler_tag,
-    output logic                            control_resampler_tag_valid,
-    output capture_mark_t                   control_accumulator_abort,
-    output logic                            contexts_sequencer_running,
-    output logic                            contexts_sequencer_counted_drop,
-    output logic                            contexts_regs_busy,
-    output logic        [RECORD_SIZE_W-1:0] contexts_regs_live_beats,
-    output logic        [RECORD_SIZE_W-1:0] contexts_regs_recent_beats,
-    output logic                            contexts_regs_memory_live,
-    output logic                            contexts_regs_drop_event,
-    output logic             [        31:0] contexts_regs_captures_started,
-    output logic             [        31:0] contexts_regs_captures_dropped,
-    output logic             [        31:0] contexts_regs_slip_total,
-    output logic             [        31:0] contexts_regs_slip_last
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  capture_cfg_t                         control_capture_cfg,
+    input  slot_kind_e       [        SLOTS-1:0] regs_contexts_slot_kind,
+    input  logic             [RECORD_SIZE_W-1:0] regs_contexts_force_beats,
+    input  capture_start_t                       resampler_control_start,
+    input  capture_end_t                         resampler_control_end,
+    input  logic                                 resampler_control_dropped_valid,
+    input  logic                                 resampler_control_dropped_valid_q,
+    input  capture_mark_t                        resampler_control_aborted,
+    input  capture_slip_t                        resampler_control_slip,
+    input  capture_mark_t                        resampler_control_gap,
+    input  capture_clip_t                        resampler_control_clip_q,
+    input  period_decision_t                     acquisition_control_period_q,
+    input  logic             [        TAG_W-1:0] accumulator_control_dropped_tag_q,
+    input  logic             [     CONTEXTS-1:0] accumulator_control_dropped_hot_q,
+    input  capture_mark_t                        readout_control_release,
+    input  logic                                 sequencer_contexts_counted,
+    input  logic                                 sequencer_contexts_lock_lost,
+    output capture_cfg_t     [     CONTEXTS-1:0] control_ctx_cfg,
+    output capture_status_t  [     CONTEXTS-1:0] control_ctx_status,
+    output logic             [        TAG_W-1:0] control_resampler_tag,
+    output logic                                 control_resampler_tag_valid,
+    output capture_mark_t                        control_accumulator_abort,
+    output logic                                 contexts_sequencer_running,
+    output logic                                 contexts_sequencer_counted_drop,
+    output logic                                 contexts_regs_busy,
+    output logic             [RECORD_SIZE_W-1:0] contexts_regs_live_beats,
+    output logic             [RECORD_SIZE_W-1:0] contexts_regs_recent_beats,
+    output logic                                 contexts_regs_memory_live,
+    output logic                                 contexts_regs_drop_event,
+    output logic             [             31:0] contexts_regs_captures_started,
+    output logic             [             31:0] contexts_regs_captures_dropped,
+    output logic             [             31:0] contexts_regs_slip_total,
+    output logic             [             31:0] contexts_regs_slip_last
 );
 
   localparam logic [15:0] COUNT16_MAX = '1;
@@ -69,9 +69,11 @@ module tbs_control_contexts
   logic [CONTEXTS-1:0][RECORD_SIZE_W-1:0] record_beats_q;
   logic [CONTEXTS-1:0][RECORD_SIZE_W-1:0] live_beats;
   logic [CONTEXTS/2-1:0][RECORD_SIZE_W-1:0] pair_beats;
+  logic [CONTEXTS/2-1:0][RECORD_SIZE_W-1:0] pair_beats_q;
   logic [CONTEXTS/4-1:0][RECORD_SIZE_W-1:0] quad_beats;
   logic [RECORD_SIZE_W-1:0] live_beats_q;
   logic [RECORD_SIZE_W-1:0] recent_beats_q;
+  logic recent_hold_q;
   logic [CONTEXTS-1:0] ended;
   capture_status_t [CONTEXTS-1:0] status_q;
 
@@ -391,9 +393,10 @@ module tbs_control_contexts
   end
 
   // Largest record of the live contexts
-  // A context counts from its start until it is freed. The maximum is a registered tree over the
-  // stored sizes, so it takes in a start two cycles late, and the start of the cycle before is kept
-  // apart for the ring-stride check.
+  // A context counts from its start until it is freed. The maximum is a tree over the stored
+  // sizes with a register after its first level, so it takes in a start three cycles late. The
+  // size of a start is therefore held apart for the two cycles after it, which is enough because
+  // two starts are at least seven cycles apart.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       live_beats[c] = allocated_q[c] ? record_beats_q[c] : '0;
@@ -403,17 +406,26 @@ module tbs_control_contexts
       pair_beats[c] = (live_beats[2*c] > live_beats[2*c+1]) ? live_beats[2*c] : live_beats[2*c+1];
     end
     for (int c = 0; c < CONTEXTS / 4; c++) begin
-      quad_beats[c] = (pair_beats[2*c] > pair_beats[2*c+1]) ? pair_beats[2*c] : pair_beats[2*c+1];
+      quad_beats[c] = (pair_beats_q[2*c] > pair_beats_q[2*c+1]) ?
+          pair_beats_q[2*c] : pair_beats_q[2*c+1];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pair_beats_q   <= '0;
       live_beats_q   <= '0;
       recent_beats_q <= '0;
+      recent_hold_q  <= 1'b0;
     end else begin
-      live_beats_q   <= (quad_beats[0] > quad_beats[1]) ? quad_beats[0] : quad_beats[1];
-      recent_beats_q <= resampler_control_start.valid ? regs_contexts_force_beats : '0;
+      pair_beats_q <= pair_beats;
+      live_beats_q <= (quad_beats[0] > quad_beats[1]) ? quad_beats[0] : quad_beats[1];
+      if (resampler_control_start.valid) begin
+        recent_beats_q <= regs_contexts_force_beats;
+      end else if (!recent_hold_q) begin
+        recent_beats_q <= '0;
+      end
+      recent_hold_q <= resampler_control_start.valid;
     end
   end
 
