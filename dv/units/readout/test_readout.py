@@ -1418,7 +1418,9 @@ async def run_at_limit(dut, seed, base, fmt, length, codes, spacing, captures):
 @cocotb.test()
 @cocotb.parametrize(shape=[(TAP_FLOAT, 15, 1, 60), (BLOCK_FLOAT, 15, 4, 24),
                            (TAP_FLOAT, 31, 4, 16), (BLOCK_FLOAT, 31, 1, 40),
-                           (TAP_FLOAT, 127, 1, 12), (BLOCK_FLOAT, 127, 4, 4)])
+                           (TAP_FLOAT, 127, 1, 12), (BLOCK_FLOAT, 127, 4, 4),
+                           (BLOCK_FLOAT, 255, 1, 6), (TAP_FLOAT, 255, 4, 2),
+                           (TAP_FLOAT, 1023, 1, 2)])
 async def half_chip_float_at_limit(dut, shape):
     """Per-tap and block float in half-chip spacing at the chip-spacing limit, where the payload
     comes one beat a cycle."""
@@ -1430,7 +1432,8 @@ async def half_chip_float_at_limit(dut, shape):
 
 
 @cocotb.test()
-@cocotb.parametrize(shape=[(15, 1, 40), (15, 4, 12), (31, 1, 30), (31, 4, 8)])
+@cocotb.parametrize(shape=[(15, 1, 40), (15, 4, 12), (31, 1, 30), (31, 4, 8), (127, 1, 10),
+                           (127, 4, 3), (255, 1, 6), (255, 4, 2), (1023, 1, 2)])
 async def half_chip_raw_at_limit(dut, shape):
     """Raw in half-chip spacing at its bus-bound limit."""
     length, codes, captures = shape
