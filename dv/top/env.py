@@ -674,8 +674,8 @@ class Scoreboard(uvm_subscriber):
         got = records.parse_header(record.data)
         want = records.parse_header(expected)
         lines = [f"record {got.sequence} in slot {record.slot} differs from the model"]
-        for name in ("sequence", "length", "codes", "fmt", "mode", "spacing", "periods", "flags", "dropped", "timestamp",
-                     "slips", "discarded", "clips", "reserved"):
+        for name in ("sequence", "length", "codes", "fmt", "mode", "spacing", "periods", "flags", "dropped",
+                     "timestamp", "slips", "discarded", "clips", "reserved"):
             if getattr(got, name) != getattr(want, name):
                 lines.append(f"  {name}: {getattr(got, name)} expected {getattr(want, name)}")
         for code, (a, b) in enumerate(zip(got.code_words, want.code_words)):

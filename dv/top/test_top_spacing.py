@@ -243,8 +243,9 @@ class SpacingsAgree(SpacingTest):
                 if a.toa == 0 or b.toa == 0:
                     raise TestFailure(f"{label} code {code}: TOA not computed for a single capture")
                 if (chip_toa, a.noise_mean, a.peak) != (half_toa, b.noise_mean, b.peak):
-                    raise TestFailure(f"{label} code {code}: chip spacing gives TOA {chip_toa}, noise {a.noise_mean:#x}, "
-                                      f"peak {a.peak:#x}; half-chip gives {half_toa}, {b.noise_mean:#x}, {b.peak:#x}")
+                    raise TestFailure(f"{label} code {code}: chip spacing gives TOA {chip_toa}, noise "
+                                      f"{a.noise_mean:#x}, peak {a.peak:#x}; half-chip gives {half_toa}, "
+                                      f"{b.noise_mean:#x}, {b.peak:#x}")
                 self.logger.info(f"{label} code {code}: TOA {chip_toa / 64:.3f} chips after the capture start, "
                                  f"noise mean {records.float32_value(a.noise_mean):.4g}, "
                                  f"peak {records.float32_value(a.peak):.4g} in both spacings")
@@ -369,8 +370,8 @@ class HalfChipDrift(TrackingTest):
         loss = 20 * np.log10(reference_peak / float(np.max(np.abs(cir))))
         model_error = 10 * np.log10(fit_cir(model_cir, drift.paths, spacing=0.5)[2])
         model_loss = 20 * np.log10(reference_peak / float(np.max(np.abs(model_cir))))
-        self.logger.info(f"N = {length}, P = {drift.periods}, {self.clock_ppm:+} ppm, {self.carrier_hz:+} Hz, half-chip "
-                         f"spacing: error {error:.1f} dB against the peak tap, peak loss {loss:.3f} dB, "
+        self.logger.info(f"N = {length}, P = {drift.periods}, {self.clock_ppm:+} ppm, {self.carrier_hz:+} Hz, "
+                         f"half-chip spacing: error {error:.1f} dB against the peak tap, peak loss {loss:.3f} dB, "
                          f"{header.slips} slips; model {model_error:.1f} dB, {model_loss:.3f} dB, "
                          f"{len(run.captures[0].slips)} slips")
         top_coverage.sample_spacing(header.spacing, header.fmt, 1)

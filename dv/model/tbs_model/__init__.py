@@ -28,7 +28,7 @@ from .firstpath import FirstPath, FirstPathEstimator
 from .frontend import RunSettings, derotate, farrow, front_end, load_farrow_table, sin_cos
 from .loops import CORDIC_ANGLES, TrackingLoops, TrackSettings, cordic, fingers, normalize
 from .pulse import ROLL_OFF, raised_cosine
-from .record import (SPACING_CHIP, SPACING_HALF, Header, code_taps_count, gap_free_limit, interleave, pack_record, pack_stub,
-                     parse_header, parse_payload, parse_record, payload_beats, record_bytes)
+from .record import (SPACING_CHIP, SPACING_HALF, Header, code_taps_count, gap_free_limit, interleave, pack_record,
+                     pack_stub, parse_header, parse_payload, parse_record, payload_beats, record_bytes)
 
 __all__ = [name for name in dir() if not name.startswith("_")]

@@ -4,8 +4,9 @@ from tbs_model.channel import Channel, Path
 from tbs_model.codes import mseq
 from tbs_model.loops import TrackSettings
 from tbs_model.core import accumulate
-from tbs_model.tracking import (SIX_PATHS, ElasticBuffer, converter_stream, fit_cir, floor_removed_taps, half_chip_taps, ideal_cir,
-                                peak_tap_share, period_at, plain_cir, processing_gain, run_tracking, six_path_channel)
+from tbs_model.tracking import (SIX_PATHS, ElasticBuffer, converter_stream, fit_cir, floor_removed_taps, half_chip_taps,
+                                ideal_cir, peak_tap_share, period_at, plain_cir, processing_gain, run_tracking,
+                                six_path_channel)
 
 LOOPS = TrackSettings(log2_periods=1, fll_enable=1, fll_shift=1, pll_proportional=1, pll_integral=14,
                       dll_proportional=1, dll_integral=13)
