@@ -523,7 +523,7 @@ every half chip. Floor removal applies to both kinds of tap as given under Corre
        order of the spacing, a last partial block counting only its taps), chosen by the
        same rule over all its values. In half-chip spacing a block holds eight on-time and
        eight mid-chip taps, and the last block of a code holds 2N mod 16 taps when that is
-       not zero (14 at N = 15, 12 at N = 31, 14 at N = 127).
+       not zero (14 at N = 15, 31 and 127, and 2 at N = 17).
 
 The exponent is always chosen from the unrounded values. Rounding first and renormalizing
 on a carry would round twice, for example I = 16382, Q = 21, where the carry moves e from
