@@ -4,18 +4,18 @@
 # size as the one auxiliary invariant.
 # slots: every assertion of the harness, the slot rules included, by k-induction at depth 2,
 # with free captures and first-path results, free AW and W backpressure, and free B order,
-# latency (two cycles at least) and response codes.
-# cover: a second publication and a stub published after a good record at step 35, a ring halt
-# at 32, and a B response of the second record while the first still has a burst open at 19.
+# latency (from the cycle after a burst completes) and response codes.
+# cover: a second publication and a stub published after a good record at step 33, a ring halt
+# at 30, and a B response of the second record while the first still has a burst open at 18.
 #
 # The harness has two payload entries, two header buffers and four wait entries, the smallest
 # store the readout takes, and a ring of four slots, so up to three records are in flight and
 # their bursts and B responses can still finish in any order. A record is one payload beat and a
 # three-beat header, the shortest there is. The slot rules close only with the harness's
-# invariants, which tie every record in flight to its slot in ring order and every burst to its
-# record, its place in the AW queue or the writer's AW registers, its ID and the bus shadow
-# (dv/formal/README.rst). The ID count of 16 is the package's, so the ID wrap is inside the
-# proof. Only the ring's wrap past the top of the address space is left to simulation
+# invariants, which tie every record in flight to its slot in ring order, every burst to its
+# record, its place in the AW queue or the writer's AW registers, its ID and the bus shadow, and
+# the W side of every burst to the shadow's bursts waiting for data (dv/formal/README.rst). The
+# ID count of 16 is the package's, so the ID wrap is inside the proof. Only the ring's wrap past the top of the address space is left to simulation
 # (readout test ring_wraps_address_space).
 #
 # Every task maps the model to single bits and keeps only the cone of its properties, because

@@ -5,7 +5,7 @@
 // 11:10. Every capture is one code with a one-beat payload, so a record is a single payload
 // burst and a three-beat header burst. Free variables are shaped into legal traffic (captures,
 // first-path results, a consumer that never passes the producer, AW and W backpressure, and
-// B responses in any order and code, two cycles or more after the burst is complete), so there
+// B responses in any order and code, from the cycle after the burst is complete), so there
 // are no assumptions. SLOT_RULES low leaves only the producer's rules, which close by
 // induction on their own, and INVARIANTS low leaves out what the slot rules need for theirs.
 module tbs_readout_publication_formal
@@ -153,8 +153,8 @@ module tbs_readout_publication_formal
   // Memory side
   // W bursts complete in AW order, and a W burst may finish before its AW is taken. A burst may
   // get its B response once its AW and all its W beats have been taken; which one, when, and
-  // with which response is free. A response comes two cycles after the later of the two at the
-  // earliest, one cycle later than AXI allows, and responses may come back to back.
+  // with which response is free. A response can come in the cycle after the later of the two,
+  // as AXI allows, and responses may come back to back.
   localparam int unsigned QUEUE = 4;
   localparam int unsigned OUTSTANDING = 4;
 
@@ -190,6 +190,31 @@ module tbs_readout_publication_formal
   assign wlast_fire = w_fire && wlast;
   assign b_fire = b_valid_q && bready;
 
+  // Next state of the burst shadow. A finished W burst belongs to the oldest AW still waiting
+  // for its data, and an AW whose data came ahead of it is complete at once.
+  logic w_to_waiting;
+  logic aw_written;
+  logic [IDS-1:0] id_open_next;
+  logic [IDS-1:0] id_written_next;
+
+  assign w_to_waiting = wlast_fire && wait_count_q != '0;
+  assign aw_written   = aw_fire && (w_ahead_q != '0 || (wlast_fire && wait_count_q == '0));
+
+  always_comb begin
+    id_open_next = id_open_q;
+    id_written_next = id_written_q;
+    if (w_to_waiting) begin
+      id_written_next[wait_w_q[0]] = 1'b1;
+    end
+    if (aw_fire) begin
+      id_open_next[awid] = 1'b1;
+      id_written_next[awid] = aw_written;
+    end
+    if (b_fire) begin
+      id_open_next[b_id_q] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wait_count_q <= '0;
@@ -198,37 +223,31 @@ module tbs_readout_publication_formal
       id_written_q <= '0;
       b_valid_q <= 1'b0;
     end else begin
-      // A finished W burst belongs to the oldest AW still waiting for its data
-      if (wlast_fire && wait_count_q != '0) begin
-        id_written_q[wait_w_q[0]] <= 1'b1;
+      if (w_to_waiting) begin
         for (int entry = 0; entry < int'(QUEUE) - 1; entry++) begin
           wait_w_q[entry] <= wait_w_q[entry+1];
         end
       end
+      if (aw_fire && !aw_written) begin
+        wait_w_q[3'(wait_count_q)-3'(w_to_waiting)] <= awid;
+      end
       if (aw_fire) begin
-        id_open_q[awid]   <= 1'b1;
         id_slot_q[awid]   <= awaddr[11:10];
         id_header_q[awid] <= (awaddr[9:0] == '0);
-        if (w_ahead_q != '0 || (wlast_fire && wait_count_q == '0)) begin
-          id_written_q[awid] <= 1'b1;
-        end else begin
-          id_written_q[awid] <= 1'b0;
-          wait_w_q[3'(wait_count_q)-3'(wlast_fire)] <= awid;
-        end
       end
-      if (aw_fire && (w_ahead_q != '0 || (wlast_fire && wait_count_q == '0))) begin
+      id_open_q <= id_open_next;
+      id_written_q <= id_written_next;
+      if (aw_written) begin
         w_ahead_q <= w_ahead_q - 3'(w_ahead_q != '0) + 3'(wlast_fire && wait_count_q == '0
                                                             && w_ahead_q != '0);
-        wait_count_q <= wait_count_q - 3'(wlast_fire && wait_count_q != '0);
+        wait_count_q <= wait_count_q - 3'(w_to_waiting);
       end else begin
         w_ahead_q <= w_ahead_q + 3'(wlast_fire && wait_count_q == '0);
-        wait_count_q <= wait_count_q + 3'(aw_fire) - 3'(wlast_fire && wait_count_q != '0);
+        wait_count_q <= wait_count_q + 3'(aw_fire) - 3'(w_to_waiting);
       end
-      if (b_fire) begin
-        id_open_q[b_id_q] <= 1'b0;
-      end
-      if ((!b_valid_q || b_fire) && free_b_start && id_open_q[free_b_id]
-          && id_written_q[free_b_id] && !(b_fire && free_b_id == b_id_q)) begin
+      // A response may start in the cycle after the later of the burst's AW and last W beat
+      if ((!b_valid_q || b_fire) && free_b_start && id_open_next[free_b_id]
+          && id_written_next[free_b_id] && !(b_fire && free_b_id == b_id_q)) begin
         b_valid_q <= 1'b1;
         b_id_q <= free_b_id;
         b_resp_q <= free_b_resp;
@@ -448,6 +467,103 @@ module tbs_readout_publication_formal
       .element     (aw_element)
   );
 
+  localparam int unsigned BURST_W = $bits(tbs_readout_pkg::burst_data_t);
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [OUTSTANDING+2:0][BURST_W-1:0] burst_element;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tbs_fifo_view_formal #(
+      .WIDTH(BURST_W),
+      .DEPTH(OUTSTANDING)
+  ) u_burst_view (
+      .clk         (clk),
+      .check       (CHECK_INVARIANTS && settled),
+      .fresh       (CHECK_INVARIANTS && ring_init),
+      .active      (u_readout.u_writer.u_burst_fifo.active_q),
+      .head_valid  (u_readout.u_writer.u_burst_fifo.head_valid_q),
+      .skid_valid  (u_readout.u_writer.u_burst_fifo.skid_valid_q),
+      .read_pending(u_readout.u_writer.u_burst_fifo.read_pending_q),
+      .head_data   (u_readout.u_writer.u_burst_fifo.head_data_q),
+      .skid_data   (u_readout.u_writer.u_burst_fifo.skid_data_q),
+      .read_data   (u_readout.u_writer.u_burst_fifo.u_ram.read_data),
+      .storage     (u_readout.u_writer.u_burst_fifo.u_ram.g_flops.storage),
+      .read_addr   (u_readout.u_writer.u_burst_fifo.read_addr_q),
+      .write_addr  (u_readout.u_writer.u_burst_fifo.write_addr_q),
+      .stored      (u_readout.u_writer.u_burst_fifo.stored_q),
+      .count       (u_readout.u_writer.u_burst_fifo.count_q),
+      .element     (burst_element)
+  );
+
+  // Bursts on the W side and the AW side
+  // A planned burst enters the writer's burst FIFO and the AW queue together. Its W side is
+  // pending until its last beat leaves the writer (burst FIFO, fetch register or W queue) and
+  // its AW side until its AW is taken. The shadow's bursts waiting for data and W bursts ahead
+  // of their AW make up the difference, and only one of the two can be nonzero.
+  localparam int unsigned W_QUEUE = 4;
+  logic [3:0] w_queue_lasts;
+  logic [3:0] w_pending;
+  logic [3:0] aw_pending;
+  logic [AXI_ID_W-1:0] next_bus_id;
+
+  always_comb begin
+    w_queue_lasts = '0;
+    for (int position = 0; position < int'(W_QUEUE); position++) begin
+      if (3'(position) < u_readout.u_writer.queue_count_q) begin
+        w_queue_lasts += 4'(u_readout.u_writer.queue_q[2'(u_readout.u_writer.queue_read_q
+                                                          + 2'(position))][AXI_DATA_W]);
+      end
+    end
+    w_pending = 4'(u_readout.u_writer.u_burst_fifo.count_q)
+        + 4'(u_readout.u_writer.fetch_valid_q && u_readout.u_writer.fetch_last_q) + w_queue_lasts;
+    aw_pending = 4'(u_readout.u_tracker.u_aw_queue.count_q) + 4'(u_readout.u_writer.aw_valid_q)
+        + 4'(u_readout.u_writer.aw_skid_valid_q);
+    next_bus_id = u_readout.u_tracker.next_id_q - AXI_ID_W'(u_readout.u_writer.aw_valid_q)
+        - AXI_ID_W'(u_readout.u_writer.aw_skid_valid_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (CHECK_INVARIANTS && ring_init) begin
+      assert (wait_count_q == '0 && w_ahead_q == '0);
+      assert (u_readout.u_writer.queue_count_q == '0 && !u_readout.u_writer.queue_valid_q);
+      assert (u_readout.u_writer.queue_read_q == '0 && u_readout.u_writer.queue_write_q == '0);
+      assert (!u_readout.u_writer.fetch_valid_q && u_readout.u_writer.beat_q == '0);
+    end
+    if (CHECK_INVARIANTS && settled) begin
+      assert (wait_count_q == '0 || w_ahead_q == '0);
+      assert (wait_count_q <= 3'(QUEUE));
+      assert (w_pending + 4'(w_ahead_q) == aw_pending + 4'(wait_count_q));
+      for (int entry = 1; entry < int'(QUEUE); entry++) begin
+        if (3'(entry) < wait_count_q) begin
+          assert (wait_w_q[entry] == wait_w_q[0] + AXI_ID_W'(entry));
+        end
+      end
+      if (wait_count_q != '0) begin
+        assert (wait_w_q[0] + AXI_ID_W'(wait_count_q) == next_bus_id);
+      end
+      // A response on the bus is for a burst whose data has all been taken
+      assert (!b_valid_q || id_written_q[b_id_q]);
+      // IDs go out in order, so the writer's AW registers hold the IDs just before the
+      // tracker's next one
+      if (u_readout.u_writer.aw_valid_q) begin
+        assert (u_readout.u_writer.aw_q.id == next_bus_id);
+      end
+      if (u_readout.u_writer.aw_skid_valid_q) begin
+        assert (u_readout.u_writer.aw_skid_q.id == next_bus_id + 1'b1);
+      end
+      for (int id = 0; id < int'(IDS); id++) begin
+        assert ((id_open_q[id] && !id_written_q[id]) == (wait_count_q != '0
+                && 3'(AXI_ID_W'(id) - wait_w_q[0]) < wait_count_q
+                && (AXI_ID_W'(id) - wait_w_q[0]) < AXI_ID_W'(QUEUE)));
+      end
+      assert (u_readout.u_writer.queue_count_q <= 3'(W_QUEUE));
+      assert (u_readout.u_writer.queue_valid_q == (u_readout.u_writer.queue_count_q != '0));
+      assert (u_readout.u_writer.queue_write_q
+              == u_readout.u_writer.queue_read_q + 2'(u_readout.u_writer.queue_count_q));
+      assert (4'(u_readout.u_writer.queue_count_q) + 4'(u_readout.u_writer.fetch_valid_q)
+              <= 4'(W_QUEUE));
+    end
+  end
+
   // Record order: finished headers, the active header, the held done entry, the done queue,
   // then the payload entries, each one slot after the one before
   logic [ENTRIES-1:0] header_valid;
@@ -632,7 +748,7 @@ module tbs_readout_publication_formal
           assert (u_readout.u_tracker.slot_addr_q[entry] == slot_base(entry_slot[entry]));
           assert (u_readout.u_tracker.codes_q[entry] == CODE_COUNT_W'(1));
           assert (!u_readout.u_tracker.sized_q[entry]
-                  || u_readout.u_tracker.payload_beats_q[entry] == 12'd1);
+                  || u_readout.u_tracker.payload_beats_q[entry] == tbs_readout_pkg::RECORD_BEATS_W'(1));
         end
         assert (u_readout.u_tracker.payload_outstanding_q[entry] == 3'(payload_due[entry]));
         assert (u_readout.u_tracker.header_outstanding_q[entry] == 3'(header_due[entry]));
@@ -646,7 +762,7 @@ module tbs_readout_publication_formal
       if (u_readout.u_tracker.aw_loaded_q) begin
         assert (entry_valid[aw_ptr] && !entry_issued[aw_ptr]);
         assert (u_readout.u_tracker.sized_q[aw_ptr]);
-        assert (u_readout.u_tracker.aw_left_q == 12'd1);
+        assert (u_readout.u_tracker.aw_left_q == tbs_readout_pkg::RECORD_BEATS_W'(1));
         assert (!u_readout.u_tracker.aw_load_carry_q);
         assert (u_readout.u_tracker.aw_addr_q
                 == u_readout.u_tracker.slot_addr_q[aw_ptr] + PAYLOAD_OFFSET);

@@ -1,65 +1,77 @@
 // Assertions for tbs_readout, publication rules included
 module tbs_readout_checker
   import tbs_pkg::*;
-(
-    input logic                             clk,
-    input logic                             rst_n,
-    input ring_cfg_t                        control_readout_ring,
-    input logic                             control_readout_ring_init,
-    input logic                             compressor_readout_valid,
-    input logic                             readout_compressor_ready,
-    input payload_beat_t                    compressor_readout_beat,
-    input logic                             firstpath_readout_valid,
-    input toa_result_t                      firstpath_readout_toa,
-    input capture_mark_t                    readout_control_release,
-    input logic          [            15:0] readout_control_producer,
-    input logic                             readout_control_published,
-    input logic                             readout_control_discarded,
-    input logic                             readout_control_bus_error,
-    input logic                             readout_control_fatal,
-    input logic                             readout_control_busy,
-    input logic          [    AXI_ID_W-1:0] m_axi_awid,
-    input logic          [  AXI_ADDR_W-1:0] m_axi_awaddr,
-    input logic          [             7:0] m_axi_awlen,
-    input logic          [             2:0] m_axi_awsize,
-    input logic          [             1:0] m_axi_awburst,
-    input logic                             m_axi_awlock,
-    input logic          [             3:0] m_axi_awcache,
-    input logic          [             2:0] m_axi_awprot,
-    input logic          [             3:0] m_axi_awqos,
-    input logic                             m_axi_awvalid,
-    input logic                             m_axi_awready,
-    input logic          [  AXI_DATA_W-1:0] m_axi_wdata,
-    input logic          [AXI_DATA_W/8-1:0] m_axi_wstrb,
-    input logic                             m_axi_wlast,
-    input logic                             m_axi_wvalid,
-    input logic                             m_axi_wready,
-    input logic          [    AXI_ID_W-1:0] m_axi_bid,
-    input logic          [             1:0] m_axi_bresp,
-    input logic                             m_axi_bvalid,
-    input logic                             m_axi_bready,
-    input logic                             fetch_valid,
-    input logic                             queue_push_ready,
-    input logic          [             6:0] unclaimed,
-    input logic          [             6:0] payload_count,
-    input logic                             pending_push,
-    input logic                             pending_push_ready,
-    input logic                             result_push_ready,
-    input logic                             result_match,
-    input logic          [       TAG_W-1:0] result_tag,
-    input logic          [  SLOT_IDX_W-1:0] result_code,
-    input logic          [       TAG_W-1:0] awaiting_tag,
-    input logic          [  SLOT_IDX_W-1:0] awaiting_code,
-    input logic                             awaiting_push,
-    input logic                             wait_room,
-    input logic                             result_skip,
-    input logic                             give_up,
-    input logic          [CODE_COUNT_W-1:0] given_up_codes,
-    input logic          [            15:0] skip_count,
-    input logic                             done_push,
-    input logic                             done_push_ready,
-    input logic                             header_built,
-    input logic                             header_room
+#(
+    parameter int unsigned W_QUEUE = 4
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input ring_cfg_t                                      control_readout_ring,
+    input logic                                           control_readout_ring_init,
+    input logic                                           compressor_readout_valid,
+    input logic                                           readout_compressor_ready,
+    input payload_beat_t                                  compressor_readout_beat,
+    input logic                                           firstpath_readout_valid,
+    input toa_result_t                                    firstpath_readout_toa,
+    input capture_mark_t                                  readout_control_release,
+    input logic          [            15:0]               readout_control_producer,
+    input logic                                           readout_control_published,
+    input logic                                           readout_control_discarded,
+    input logic                                           readout_control_bus_error,
+    input logic                                           readout_control_fatal,
+    input logic                                           readout_control_busy,
+    input logic          [    AXI_ID_W-1:0]               m_axi_awid,
+    input logic          [  AXI_ADDR_W-1:0]               m_axi_awaddr,
+    input logic          [             7:0]               m_axi_awlen,
+    input logic          [             2:0]               m_axi_awsize,
+    input logic          [             1:0]               m_axi_awburst,
+    input logic                                           m_axi_awlock,
+    input logic          [             3:0]               m_axi_awcache,
+    input logic          [             2:0]               m_axi_awprot,
+    input logic          [             3:0]               m_axi_awqos,
+    input logic                                           m_axi_awvalid,
+    input logic                                           m_axi_awready,
+    input logic          [  AXI_DATA_W-1:0]               m_axi_wdata,
+    input logic          [AXI_DATA_W/8-1:0]               m_axi_wstrb,
+    input logic                                           m_axi_wlast,
+    input logic                                           m_axi_wvalid,
+    input logic                                           m_axi_wready,
+    input logic          [    AXI_ID_W-1:0]               m_axi_bid,
+    input logic          [             1:0]               m_axi_bresp,
+    input logic                                           m_axi_bvalid,
+    input logic                                           m_axi_bready,
+    input logic                                           fetch_valid,
+    input logic                                           fetch_last,
+    input logic                                           queue_push_ready,
+    input logic          [     W_QUEUE-1:0][AXI_DATA_W:0] queue_entries,
+    input logic          [             2:0]               queue_count,
+    input logic          [             1:0]               queue_read,
+    input logic                                           queue_valid,
+    input logic          [             4:0]               burst_count,
+    input logic          [             2:0]               aw_queue_count,
+    input logic                                           aw_valid,
+    input logic                                           aw_skid_valid,
+    input logic                                           plan_fire,
+    input logic          [             6:0]               unclaimed,
+    input logic          [             6:0]               payload_count,
+    input logic                                           pending_push,
+    input logic                                           pending_push_ready,
+    input logic                                           result_push_ready,
+    input logic                                           result_match,
+    input logic          [       TAG_W-1:0]               result_tag,
+    input logic          [  SLOT_IDX_W-1:0]               result_code,
+    input logic          [       TAG_W-1:0]               awaiting_tag,
+    input logic          [  SLOT_IDX_W-1:0]               awaiting_code,
+    input logic                                           awaiting_push,
+    input logic                                           wait_room,
+    input logic                                           result_skip,
+    input logic                                           give_up,
+    input logic          [CODE_COUNT_W-1:0]               given_up_codes,
+    input logic          [            15:0]               skip_count,
+    input logic                                           done_push,
+    input logic                                           done_push_ready,
+    input logic                                           header_built,
+    input logic                                           header_room
 );
 
   // Checks begin at the first reset
@@ -157,6 +169,54 @@ module tbs_readout_checker
   assert property (@(posedge clk) disable iff (!armed) unclaimed <= payload_count)
   else $error("tbs_readout: %0d beats unclaimed, %0d in the FIFO", unclaimed, payload_count);
 
+  // W and AW sides of every planned burst
+  // A planned burst enters the writer's burst FIFO and the tracker's AW queue in one cycle. Its
+  // W side is held until its last beat leaves (burst FIFO, fetch register or W queue), and its
+  // AW side until the AW transfer. Both counts must follow the handshakes, so the bursts whose
+  // W came ahead of AW and the AWs waiting for W make up exactly the difference. The readout
+  // proof uses these with B answered in the cycle after a burst completes.
+  logic [7:0] w_held_count;
+  logic [7:0] aw_held_count;
+  logic [7:0] w_planned_q;
+  logic [7:0] aw_planned_q;
+  logic [2:0] queue_lasts_held;
+
+  always_comb begin
+    queue_lasts_held = '0;
+    for (int position = 0; position < int'(W_QUEUE); position++) begin
+      if (3'(position) < queue_count) begin
+        queue_lasts_held += 3'(queue_entries[2'(queue_read+2'(position))][AXI_DATA_W]);
+      end
+    end
+    w_held_count  = 8'(burst_count) + 8'(fetch_valid && fetch_last) + 8'(queue_lasts_held);
+    aw_held_count = 8'(aw_queue_count) + 8'(aw_valid) + 8'(aw_skid_valid);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_planned_q  <= '0;
+      aw_planned_q <= '0;
+    end else begin
+      w_planned_q  <= w_planned_q + 8'(plan_fire) - 8'(w_fire && m_axi_wlast);
+      aw_planned_q <= aw_planned_q + 8'(plan_fire) - 8'(aw_fire);
+    end
+  end
+
+  w_side_held_a :
+  assert property (@(posedge clk) disable iff (!armed) w_held_count == w_planned_q)
+  else
+    $error("tbs_readout: %0d W bursts held, %0d planned and not sent", w_held_count, w_planned_q);
+
+  aw_side_held_a :
+  assert property (@(posedge clk) disable iff (!armed) aw_held_count == aw_planned_q)
+  else $error("tbs_readout: %0d AWs held, %0d planned and not sent", aw_held_count, aw_planned_q);
+
+  w_queue_count_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      queue_count <= 3'(W_QUEUE) && queue_valid == (queue_count != '0)
+      && 32'(queue_count) + 32'(fetch_valid) <= W_QUEUE)
+  else $error("tbs_readout: W queue count %0d, valid %0b", queue_count, queue_valid);
+
   // Inputs known when they count
   beat_known_a :
   assert property (@(posedge clk) disable iff (!armed) compressor_readout_valid |-> !$isunknown(
@@ -196,6 +256,8 @@ module tbs_readout_checker
   int unsigned aw_lengths[$];
   int unsigned w_lengths[$];
   int unsigned w_beats;
+  int unsigned w_ahead_count;
+  int unsigned aw_waiting_count;
   logic [AXI_ADDR_W-1:0] ring_base;
   longint unsigned ring_stride;
   int unsigned ring_count;
@@ -251,6 +313,8 @@ module tbs_readout_checker
       aw_lengths.delete();
       w_lengths.delete();
       w_beats = 0;
+      w_ahead_count = 0;
+      aw_waiting_count = 0;
       last_producer = 0;
       ring_count = 0;
       ring_stride = 0;
@@ -329,6 +393,8 @@ module tbs_readout_checker
         void'(w_lengths.pop_front());
       end
       w_far_ahead = w_lengths.size() > W_LEAD_MAX;
+      w_ahead_count = w_lengths.size();
+      aw_waiting_count = aw_lengths.size();
     end
   end
   /* verilator lint_on BLKSEQ */
@@ -338,6 +404,21 @@ module tbs_readout_checker
   w_lead_a :
   assert property (@(posedge clk) disable iff (!armed) !w_far_ahead)
   else $error("tbs_readout: W more than %0d bursts ahead of AW", W_LEAD_MAX);
+
+  // Bursts whose W is complete ahead of their AW, or AWs still waiting for W, never both, and
+  // together with what the readout holds they balance
+  w_aw_balance_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      (w_ahead_count == 0 || aw_waiting_count == 0)
+      && int'(w_held_count) + w_ahead_count == int'(aw_held_count) + aw_waiting_count)
+  else
+    $error(
+        "tbs_readout: %0d W bursts held and %0d ahead, %0d AWs held and %0d waiting",
+        w_held_count,
+        w_ahead_count,
+        aw_held_count,
+        aw_waiting_count
+    );
 
   burst_length_a :
   assert property (@(posedge clk) disable iff (!armed) !length_mismatch)
