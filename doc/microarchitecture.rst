@@ -454,6 +454,29 @@ always follows every B response of its own payload, and header entries retire st
 order after their own B responses. A record in the done queue still holds either a wait entry
 or a header buffer, so the queue (144 entries) never fills.
 
+The record's size follows its own format and tap spacing, which the intake reads from the
+context on the first beat. It registers the code's tap count T (N, or 2N in half-chip spacing)
+with K and the format, and forms the payload beat count in three more steps: 9 x ceil(T/16),
+ceil(T/4) or 4 x ceil(T/16) beats a code, times K. The tracker cuts no payload burst of the
+record until that count has arrived, four cycles after the first beat, and the payload FIFO
+covers the wait. The largest record, raw in half-chip spacing at N = 1024 and K = 4, has 4,608
+payload beats and 73,824 bytes, so the count and the burst scheduler's beats-left register
+have 13 bits. Slot addresses add the 24-bit stride to the low 24 address bits, which holds every
+stride the specification allows. The spacing goes into the wait entry on the last beat like the
+format and lands in bit 57 of header beat 0. A stub keeps it, because the stub rewrite changes
+only the flags and the code words.
+
+The intake takes one beat a cycle whenever the payload FIFO has room, across capture boundaries
+as well. A first beat waits only for a payload entry, a wait entry or the end of a RING_INIT
+cycle. In half-chip spacing the compressor sends a float payload at one beat a cycle for the
+whole of a code's correlation, and raw payloads come as fast, so while W is refused the FIFO
+fills and the readout holds the stream. The hold reaches the holding bank and slows the
+correlator, and it must end within the correlator's margin at the gap-free limit. The unit tests
+run the half-chip shapes of the specification's gap-free table (N = 15 to 1023, K = 1 and 4, all
+but N = 1023 with K = 4) at their limit and W share. They check that no beat is held while the
+FIFO has room, that W never idles with a beat queued, and that every record is taken within its
+capture's time. At N = 1023 and K = 1 the stream is held for about three quarters of the run.
+
 We count held wait entries, and when 120 or more are held, the builder is idle and the oldest
 held capture is closed and still misses results, that capture is given up. Its unanswered codes
 are added to a skip count, and that many results are dropped from the head of the result queue
