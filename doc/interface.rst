@@ -876,9 +876,13 @@ P meets the limit of both spacings.
 
 The window is what gives the readout its margin. The rule allows W to be refused for at most
 ``(1 - f) * 256`` cycles in one stretch, and in that time at most ``f * (1 - f) * 256`` beats,
-never more than 64, reach the readout, whose payload FIFO holds 64 beats. The same average over
-a window of 1,024 cycles would allow a refusal of 205 cycles at N = 15, in which 164 beats
-arrive, and captures are then dropped.
+never more than 64, reach the readout, whose payload FIFO holds 64 beats, when the beats come
+at the average rate. The same average over a window of 1,024 cycles would allow a refusal of
+205 cycles at N = 15, in which 164 beats arrive, and captures are then dropped. Beats can also
+come faster than the average, up to one a cycle for a float record in half-chip spacing. A long
+refusal then fills the FIFO and holds the tap stream, and the correlator catches up later
+within the same window, because it needs only the share of the capture that the correlator
+bound leaves it.
 
 The first-path answers set no further condition. A record waits for them in a wait entry
 that holds no bus resource, and 83 of the 120 entries cover the latest answers at N = 15,
