@@ -578,7 +578,9 @@ micro-ops on the estimator's one multiplier array, which issues one a cycle, and
 code with a 64-chip window and its noise mean 64 cycles late is answered at most 555 cycles
 after its last tap for N up to 17, 501 cycles up to N = 23 and 447 cycles from N = 24. Every
 code is answered at the gap-free limit for N of 129 and more, and back to back at the
-correlator's rate for N of 200 and more, both with an unstalled tap stream. A holding-bank stall
+correlator's rate for N of 200 and more, both with an unstalled tap stream. Raw output in
+half-chip spacing stalls the tap stream by design, so these two figures do not hold for it. A
+holding-bank stall
 that brings the codes of two captures closer together can leave a code without room under the
 rule above. Below N = 129 the gap-free limit leaves N cycles a code, fewer than a two-path code
 needs, so some codes are refused there. A refused code is never given a wrong TOA. When captures
@@ -736,8 +738,9 @@ and a discarded record counts itself there too.
 ``CTRL.RING_INIT`` loads ``RING_BASE``, ``RING_STRIDE`` and ``RING_COUNT``, sets producer and
 consumer to 0 and clears the halt. It is refused with SLVERR while a record is in flight
 (``STATUS.READOUT_BUSY``). A record is in flight from the end of its capture until it is
-published or discarded at the ring. A record that waits for its first-path answers is in
-flight, and a capture discarded at the ring is not, even while its answers are still to come.
+published, or, when it is discarded at the ring, until its last payload beat has reached the
+readout. A record that waits for its first-path answers is in flight, and a capture discarded
+at the ring is not once its beats have passed, even while its answers are still to come.
 
 Waiting for first-path answers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -778,28 +781,31 @@ Gap-free capture
 
 Capture has no gaps, so no period is dropped, whenever all of the following hold:
 
-* ``P >= P_min``, the larger of the correlator bound ``2 * K * ceil(N/128)`` and the bus bound
-  ``ceil(5 * B / (2 * N))``, where ``B = 2 + K + K * beats`` is the number of beats of the
-  record in its format and tap spacing (see Records and the ring),
+* ``P >= P_min``. In chip spacing ``P_min`` is the correlator bound ``2 * K * ceil(N/128)``. In
+  half-chip spacing it is the larger of the correlator bound and the bus bound
+  ``ceil(5 * B / (2 * N))``. Here ``B = 2 + K + K * beats`` is the number of beats of the
+  record in its format and tap spacing (see Records and the ring).
 * ``wready`` is high in at least ``ceil(256 * f)`` cycles of every window of 256 consecutive
-  cycles, where ``f = B / (P_min * N / 2)``,
-* every B response returns within 64 cycles of its burst's last W beat, and
-* software keeps at least one slot free.
+  cycles, where ``f = B / (P_min * N / 2)``.
+* Every B response returns within 64 cycles of its burst's last W beat.
+* Software keeps at least one slot free.
 
 A capture at the limit lasts ``P_min * N / 2`` cycles and leaves one record, so f is the share
 of cycles the W channel must take on average. For example, raw output at N = 127, K = 1 in chip
 spacing needs 75 beats in 127 cycles (f = 0.59), and raw at N = 15, K = 1 needs 12 beats in 15
-cycles (f = 0.8). The correlator spends ``ceil(N/2) * ceil(N/128)`` cycles on each code.
+cycles (f = 0.8). The correlator spends ``ceil(N/2) * ceil(N/128)`` cycles on each code. Where f
+comes out above 1, no bus can carry the records and nothing is guaranteed at that P. In chip
+spacing that is raw output at N = 17 to 20 with K = 1 and N = 17 to 19 with K = 2 to 4.
 
-The bus bound keeps f at or below 0.8, the share that raw output at N = 15 asks for at the
-correlator bound. Float formats never reach it in chip spacing, and in half-chip spacing only
-block float at N = 17 and 18 does, so the float formats keep the chip-spacing limit. Raw
-output in chip spacing is bus-bound only at N = 17 to 26 and 33 to 37, where a record at the
-correlator bound would need more than 0.8 of the W cycles (more than all of them at N = 17 to
-20). Raw output in half-chip spacing is bus-bound up to N = 128. Its compressor takes four taps a cycle but packs 16 taps into 9 beats, which would
-need 2.25 beats a cycle, so it holds the taps back, the holding bank fills and the correlator
-slows to the bus. The table gives ``P_min`` and f for both spacings. The per-tap and block
-float formats take the same number of beats at these N, so one column serves both.
+In half-chip spacing the bus bound keeps f at or below 0.8, the share that raw output at N = 15
+asks for in chip spacing. Raw output is bus-bound there up to N = 128 for every K. Its
+compressor takes four taps a cycle but packs 16 taps into 9 beats, which would need 2.25 beats
+a cycle, so it holds the taps back, the holding bank fills and the correlator slows to the bus.
+The float formats take one beat a cycle and keep the chip-spacing limit, except block float at
+N = 17 and 18 with K = 1 and at N = 17 with K = 2 and 3, where the bus bound is one period
+above the correlator bound.
+The table gives ``P_min`` and f. The per-tap and block float formats take the same number of
+beats at these N, so one column serves both.
 
 .. list-table:: Gap-free limit, P_min and f
    :header-rows: 1
@@ -872,7 +878,10 @@ float formats take the same number of beats at these N, so one column serves bot
      - 64, 0.06
 
 A change of ``TAP_SPACING`` during a run takes effect at the next capture start with no gap when
-P meets the limit of both spacings.
+P meets the limit of both spacings, wready meets the larger of the two values of f, and the
+stride in force already holds the half-chip record. The commit of half-chip spacing is refused
+otherwise, and during a run at the limit a record is always in flight, so the stride cannot be
+enlarged there without stopping the run.
 
 The window is what gives the readout its margin. The rule allows W to be refused for at most
 ``(1 - f) * 256`` cycles in one stretch, and in that time at most ``f * (1 - f) * 256`` beats,
@@ -998,9 +1007,10 @@ configuration. A commit that fails its checks is refused whole: the committed se
 and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_ERROR`` are set. The checks are 15 <= N <=
 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots 0..K-1 defined with LFSR degrees
 4..10, and a ring stride in force (the one loaded by the last RING_INIT) of at least the new
-set's record size, which counts its tap spacing. In tracking mode the commit also requires ``TIMING_STEP`` = 2.0 exactly
-(``TIMING_STEP_HI`` = 2 and ``TIMING_STEP_LO`` = 0) and ``BIN_OFFSET`` < N, because the acquired
-alignment counts two samples a chip and the tracked path must sit on a bin of the code.
+set's record size, which counts its tap spacing. In tracking mode the commit also requires
+``TIMING_STEP`` = 2.0 exactly (``TIMING_STEP_HI`` = 2 and ``TIMING_STEP_LO`` = 0) and
+``BIN_OFFSET`` < N, because the acquired alignment counts two samples a chip and the tracked
+path must sit on a bin of the code.
 Shared-reference mode checks neither.
 
 A RING_INIT whose new stride is below the largest record that the block can still write is
@@ -1008,10 +1018,16 @@ refused with SLVERR. That is the largest of the committed set's record size and 
 size of every live capture context, from its capture start until its capture ends, when its
 record is in flight and a RING_INIT is refused anyway. A capture that was committed with a
 larger record (raw, more codes, a longer code or half-chip spacing) and is still accumulating
-therefore keeps the stride it needs, although the committed set has since shrunk. Before the first accepted commit the committed record size counts as
-zero. A write with both COMMIT and RING_INIT checks the commit against the new stride and the
-RING_INIT against the newly committed record and every live context, so both can change in one
-write. Because every accepted commit and every accepted RING_INIT keeps the stride at or above
+therefore keeps the stride it needs, although the committed set has since shrunk. Before the
+first accepted commit the committed record size counts as zero.
+
+A write with both COMMIT and RING_INIT checks the commit against the new stride, and the
+RING_INIT against the record sizes of both the set committed before the write and the new set,
+and against every live context. The set committed before counts because a capture start in the
+same cycle takes it, and because it stays committed if the COMMIT is refused. A refused
+RING_INIT refuses the whole write, so the COMMIT is refused with it and sets COMMIT_ERROR. To
+shrink both the committed record and the stride, software therefore commits first and writes
+RING_INIT once no live capture has the larger record. Because every accepted commit and every accepted RING_INIT keeps the stride at or above
 every record that a live context or the committed set can produce, no record is ever written
 outside its slot.
 
@@ -1058,6 +1074,14 @@ Requests that meet
      - Refused with SLVERR, as given under Configuration and commit. The RING_INIT is checked
        against the contexts live in the cycle of the write, and a capture start in that cycle
        counts, because its record size is that of the set in force.
+   * - COMMIT and RING_INIT in one write, with a capture start in the same cycle
+     - The start takes the set committed before the write, whose record size the RING_INIT is
+       checked against, so the new stride holds that capture's record or the whole write is
+       refused.
+   * - RING_INIT in the cycle a capture ends
+     - The capture's context is still live and its record size counts, so a stride below it is
+       refused. A stride that holds it may be accepted or refused as in flight, and the order
+       is free.
    * - several CTRL bits in one write
      - COMMIT acts before START, so a write of both starts with the new set. ABORT or STOP
        in the same write cancels START, and DISARM wins over ARM. A refused RING_INIT
