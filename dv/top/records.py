@@ -44,9 +44,13 @@ def record_size(fmt, length, codes, stub=False, spacing=CHIP):
 
 
 def gap_free_periods(fmt, length, codes, spacing=CHIP):
-    """P_min of the gap-free condition: the larger of the correlator bound and the bus bound."""
+    """P_min of the gap-free condition: the correlator bound, and in half-chip spacing the larger
+    of it and the bus bound."""
     record_beats = record_size(fmt, length, codes, spacing=spacing) // BEAT
-    return max(2 * codes * ceil_div(length, 128), ceil_div(5 * record_beats, 2 * length))
+    correlator = 2 * codes * ceil_div(length, 128)
+    if spacing == CHIP:
+        return correlator
+    return max(correlator, ceil_div(5 * record_beats, 2 * length))
 
 
 def gap_free_share(fmt, length, codes, spacing=CHIP):

@@ -53,11 +53,11 @@ def record_bytes(fmt, length, codes, spacing=SPACING_CHIP):
 
 
 def gap_free_limit(fmt, length, codes, spacing=SPACING_CHIP):
-    """(P_min, f) of the gap-free condition: the larger of the correlator and bus bounds, and the
-    share of cycles in which W must be accepted at that P."""
+    """(P_min, f) of the gap-free condition: the correlator bound, and in half-chip spacing the
+    larger of it and the bus bound, and the share of cycles in which W must be accepted at that P."""
     record_beats = HEADER_FIXED_BEATS + codes + codes * payload_beats(fmt, length, spacing)
     correlator = 2 * codes * ceil_div(length, 128)
-    bus = ceil_div(5 * record_beats, 2 * length)
+    bus = ceil_div(5 * record_beats, 2 * length) if spacing == SPACING_HALF else 0
     periods = max(correlator, bus)
     return periods, record_beats / (periods * length / 2)
 

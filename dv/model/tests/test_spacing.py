@@ -250,3 +250,14 @@ def test_tap_spacing_register():
     assert Config.from_registers({0x144: 1}).tap_spacing == SPACING_HALF
     assert Config.from_registers({0x144: 0xFFFFFFFE}).tap_spacing == SPACING_CHIP
     assert Config.from_registers({}).tap_spacing == SPACING_CHIP
+
+
+def test_gap_free_bus_bound_only_in_half_chip_spacing():
+    # Raw chip records at N = 17 need more beats than cycles at the correlator bound, and no
+    # bound is added for them, while the same code in half-chip spacing is bus-bound
+    periods, share = gap_free_limit(FORMAT_RAW, 17, 1, SPACING_CHIP)
+    assert periods == 2 and share == 21 / 17
+    periods, share = gap_free_limit(FORMAT_RAW, 17, 1, SPACING_HALF)
+    assert periods == 5 and share <= 0.8
+    assert gap_free_limit(FORMAT_BLOCK_FLOAT, 17, 1, SPACING_HALF)[0] == 3
+    assert gap_free_limit(FORMAT_BLOCK_FLOAT, 17, 2, SPACING_HALF)[0] == 5

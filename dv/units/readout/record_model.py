@@ -30,11 +30,12 @@ def record_beats(fmt, length, codes, spacing=CHIP):
 
 
 def gap_free_limit(fmt, length, codes, spacing=CHIP):
-    """P_min and f of the gap-free condition: the larger of the correlator bound and the bus
-    bound, and the share of cycles W must take in a capture of P_min periods."""
+    """P_min and f of the gap-free condition: the correlator bound, and in half-chip spacing the
+    larger of it and the bus bound, and the share of cycles W must take in a capture of P_min
+    periods."""
     beats = record_beats(fmt, length, codes, spacing)
     correlator = 2 * codes * ((length + 127) // 128)
-    bus = -(-5 * beats // (2 * length))
+    bus = -(-5 * beats // (2 * length)) if spacing != CHIP else 0
     periods = max(correlator, bus)
     return periods, beats / (periods * length / 2)
 
