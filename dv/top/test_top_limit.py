@@ -200,6 +200,28 @@ class Limit31(LimitTest):
         await self.limit_run(spec, 100, b_latency=B_LATENCY_FULL)
 
 
+@pyuvm.test(**watchdog(120_000))
+class Limit21(LimitTest):
+    """N = 21, P = 2, raw: 21 beats every 21 cycles, so W must take every cycle."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(34)
+        spec = CaptureSpec(21, [programs.mseq(5, seed=11)], periods=2, paths=[stimulus.random_paths(rng, 2, 12, 40)],
+                           noise_rms=4.0)
+        await self.limit_run(spec, 100, b_latency=B_LATENCY_FULL)
+
+
+@pyuvm.test(**watchdog(120_000))
+class Limit33(LimitTest):
+    """N = 33, P = 2, raw: 30 beats every 33 cycles."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(35)
+        spec = CaptureSpec(33, [programs.mseq(6, seed=13)], periods=2, paths=[stimulus.random_paths(rng, 2, 20, 40)],
+                           noise_rms=4.0)
+        await self.limit_run(spec, 100, b_latency=B_LATENCY_FULL)
+
+
 @pyuvm.test(**watchdog(150_000))
 class Limit63(LimitTest):
     """N = 63, P = 2, raw: codes long enough for first-path answers, records every 63 cycles."""
