@@ -151,6 +151,14 @@ its configuration and asserts that it matches the stored size at the load, that 
 loaded with a record above the stride in force once a commit has reached the set in force, and
 that no accepted RING_INIT leaves a live context's record above the new stride.
 
+A RING_INIT that travels with a COMMIT must also hold the shadow set's record, so the shadow size
+is compared with the new stride apart from the field checks. The committed size in that check is
+still the one from before the write, because a capture start in the same cycle takes that set and
+it stays committed when the COMMIT fails. A refused RING_INIT refuses the whole write, and the
+COMMIT in it counts as refused and sets ``COMMIT_ERROR``. The checker needs no extra property
+for the combined write, because a capture that takes the old set is checked against the stride in
+force at its load.
+
 ``resampler_control_slip``, ``_gap`` and ``_clip`` report events against the capture that
 owns them. Control adds them into the context's status. Slip and gap events may occur in
 the same cycle as a start or an end of another capture.

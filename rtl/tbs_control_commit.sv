@@ -5,7 +5,9 @@
 // time, at least three cycles apart, so a shadow write has always reached record_beats_q before a
 // COMMIT that follows it is served. We keep the record size of the committed set and of the
 // capture set in force, which is the one a capture start loads, and check a new ring stride
-// against both and against the largest record of the live capture contexts.
+// against both and against the largest record of the live capture contexts. The shadow set's size
+// is checked against the stride apart from its fields, because a RING_INIT that travels with a
+// COMMIT must hold it whether or not the fields pass.
 module tbs_control_commit
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -28,6 +30,7 @@ module tbs_control_commit
     input  logic         [RECORD_SIZE_W-1:0] contexts_commit_live_beats,
     input  logic         [RECORD_SIZE_W-1:0] contexts_commit_recent_beats,
     output logic                             commit_regs_shadow_valid,
+    output logic                             commit_regs_shadow_fits,
     output logic                             commit_regs_record_fits,
     output logic                             commit_regs_live_fits,
     output logic                             commit_regs_run_differs,
@@ -178,9 +181,10 @@ module tbs_control_commit
         regs_commit_code_count <= CODE_COUNT_W'(SLOTS) &&
         regs_commit_periods >= PERIOD_W'(1) &&
         regs_commit_periods <= PERIOD_W'(PERIODS_MAX) &&
-        regs_commit_format != 2'(FORMAT_RESERVED) &&
-        20'(record_beats_q) <= regs_commit_stride;
+        regs_commit_format != 2'(FORMAT_RESERVED);
   end
+
+  assign commit_regs_shadow_fits = 20'(record_beats_q) <= regs_commit_stride;
 
   always_comb begin
     commit_regs_has_memory = 1'b0;

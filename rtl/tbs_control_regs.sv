@@ -167,6 +167,7 @@ module tbs_control_regs
   // Commit checks
   logic run_differs;
   logic shadow_valid;
+  logic shadow_fits;
   logic record_fits;
   logic live_fits;
   logic committed_has_memory;
@@ -353,11 +354,12 @@ module tbs_control_regs
   assign readout_busy = contexts_regs_busy || readout_control_busy;
 
   // A COMMIT checks the stride in force, which in a write that also carries RING_INIT is the new
-  // one. A RING_INIT checks its new stride against the record the write leaves committed and
-  // against every live capture context, a start in this cycle included.
+  // one. A RING_INIT checks its new stride against the set committed before the write, every live
+  // capture context with a start in this cycle, and the shadow set when it travels with a COMMIT.
+  // A refused RING_INIT refuses the whole write, and a COMMIT in it counts as refused.
   assign commit_stride = ring_init_request ? ring_stride_q : ring_force_stride_q[23:4];
   assign ring_init_refused = ring_init_request &&
-      (readout_busy || !live_fits || !(record_fits || (commit_request && shadow_valid)));
+      (readout_busy || !live_fits || !record_fits || (commit_request && !shadow_fits));
   assign write_ok = axil_regs_write_valid && port_mapped[PORT_WRITE] && !ring_init_refused;
 
   always_comb begin
@@ -382,8 +384,8 @@ module tbs_control_regs
   assign regs_sequencer_abort = write_ok && ctrl_write && axil_regs_write_data[CTRL_ABORT];
   assign regs_sequencer_arm = write_ok && ctrl_write && axil_regs_write_data[CTRL_ARM];
   assign regs_sequencer_disarm = write_ok && ctrl_write && axil_regs_write_data[CTRL_DISARM];
-  assign commit_accept = write_ok && commit_request && shadow_valid;
-  assign commit_refuse = write_ok && commit_request && !shadow_valid;
+  assign commit_accept = write_ok && commit_request && shadow_valid && shadow_fits;
+  assign commit_refuse = commit_request && !(write_ok && shadow_valid && shadow_fits);
   assign regs_sequencer_run_kind = run_kind_q;
   assign regs_sequencer_capture_count = capture_count_q;
   assign regs_sequencer_mode = run_committed_q.mode;
@@ -493,6 +495,7 @@ module tbs_control_regs
       .contexts_commit_live_beats      (contexts_regs_live_beats),
       .contexts_commit_recent_beats    (contexts_regs_recent_beats),
       .commit_regs_shadow_valid        (shadow_valid),
+      .commit_regs_shadow_fits         (shadow_fits),
       .commit_regs_record_fits         (record_fits),
       .commit_regs_live_fits           (live_fits),
       .commit_regs_run_differs         (run_differs),
