@@ -930,13 +930,16 @@ class ControlBench:
         stride = stride if stride is not None else spec.record_bytes(n, k, fmt)
         await self.write("RING_STRIDE", stride)
         if commit:
-            # The commit checks the stride in force, so a new stride goes in with the same write
-            bits = spec.COMMIT
-            if stride != self.stride_in_force:
-                bits |= spec.RING_INIT
-            await self.ctrl(bits)
-            if bits & spec.RING_INIT:
-                self.stride_in_force = stride
+            # The commit checks the stride in force, so a larger stride goes in with the same write.
+            # A smaller one follows the commit, because a combined write is also checked against
+            # the record committed before it, which the stride in force holds.
+            if stride > self.stride_in_force:
+                await self.ctrl(spec.COMMIT | spec.RING_INIT)
+            else:
+                await self.ctrl(spec.COMMIT)
+                if stride < self.stride_in_force:
+                    await self.ctrl(spec.RING_INIT)
+            self.stride_in_force = stride
             status = await self.status()
             assert not status & spec.COMMIT_ERROR, f"valid configuration refused, STATUS {status:#x}"
 

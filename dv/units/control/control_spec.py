@@ -203,22 +203,25 @@ def commit_ok(config, stride):
 
 def ctrl_outcome(bits, config, stride_in_force, committed_record, live_records=()):
     """Outcome of a CTRL write that may carry COMMIT and RING_INIT, with no record in flight:
-    (response, commit accepted, commit refused, new stride in force, new committed record size). A
-    COMMIT in the same write as RING_INIT checks the new stride, and the RING_INIT checks the new
-    stride against the record the write leaves committed and against the records of the live
-    capture contexts, `live_records`, a capture starting in the cycle of the write included.
-    committed_record is 0 until a COMMIT has been accepted."""
+    (response, commit accepted, commit refused, new stride in force, new committed record size).
+    A RING_INIT checks its new stride against the record committed before the write and the
+    records of the live capture contexts, `live_records`, a capture starting in the cycle of the
+    write included. With COMMIT in the same write it also checks the shadow set's record, and the
+    COMMIT checks the new stride. A refused RING_INIT refuses the whole write, and the COMMIT in it
+    counts as refused. committed_record is 0 until a COMMIT has been accepted."""
     new_stride = config["RING_STRIDE"] & 0x00FFFFF0
     ring_init = bool(bits & RING_INIT)
     commit = bool(bits & COMMIT)
-    accept = commit and commit_ok(config, new_stride if ring_init else stride_in_force)
-    left_committed = shadow_record_bytes(config) if accept else committed_record
-    if ring_init and max([left_committed, *live_records]) > new_stride:
-        return SLVERR, False, False, stride_in_force, committed_record
+    if ring_init:
+        needed = [committed_record, *live_records]
+        if commit:
+            needed.append(shadow_record_bytes(config))
+        if max(needed) > new_stride:
+            return SLVERR, False, commit, stride_in_force, committed_record
     stride = new_stride if ring_init else stride_in_force
+    accept = commit and commit_ok(config, stride)
     record = shadow_record_bytes(config) if accept else committed_record
     return OKAY, accept, commit and not accept, stride, record
-
 
 
 def code_memory_write_response(committed, in_force, run_active, armed, memory_live):

@@ -232,7 +232,8 @@ def expected_capture_cfg(config):
 
 @cocotb.test(timeout_time=6000, timeout_unit="us")
 async def commit_checks(dut):
-    """COMMIT copies a shadow set that passes every check and refuses one that fails any, whole."""
+    """COMMIT copies a shadow set that passes every check and refuses one that fails any, whole. A
+    COMMIT in a write whose RING_INIT is refused is refused with it."""
     bench = ControlBench(dut, seed=15)
     await bench.start()
     await bench.wait_ready()
@@ -262,7 +263,7 @@ async def commit_checks(dut):
         change["TIMING_STEP_LO"] = rng.choice([0, 0, 1])
         cases.append(change)
 
-    accepted = refused = ring_refused = 0
+    accepted = refused = ring_refused = whole_refused = 0
     stride_in_force = 0
     committed_record = 0
     modes = ["combined", "combined", "commit", "init_first"]
@@ -281,6 +282,7 @@ async def commit_checks(dut):
                 bits, config, stride_in_force, committed_record)
             await bench.write("CTRL", bits, expect=resp)
             ring_refused += resp == spec.SLVERR
+            whole_refused += resp == spec.SLVERR and bool(bits & spec.COMMIT)
             commit_accepted |= accept
             commit_refused |= refuse
         status = await bench.status()
@@ -297,7 +299,7 @@ async def commit_checks(dut):
             assert status & spec.COMMIT_ERROR, f"{case} ({mode}): invalid set accepted, STATUS {status:#x}"
             assert irq & spec.IRQ["COMMIT_ERROR"], f"{case}: no COMMIT_ERROR interrupt"
         else:
-            assert not irq & spec.IRQ["COMMIT_ERROR"], f"{case}: COMMIT_ERROR from a refused write"
+            assert not irq & spec.IRQ["COMMIT_ERROR"], f"{case}: COMMIT_ERROR with no COMMIT"
         # With no run, the committed set is in force once the chain is quiet
         await bench.cycles(40)
         out = bench.trace[-1][1]
@@ -313,12 +315,15 @@ async def commit_checks(dut):
         assert kinds == [committed[f"SLOT{s}_KIND"] for s in range(4)], f"{case}: slot kinds {kinds}"
     assert accepted > 20 and refused > 20, f"only {accepted} accepted and {refused} refused cases"
     assert ring_refused > 3, f"only {ring_refused} RING_INIT writes refused"
+    assert whole_refused > 1, f"only {whole_refused} writes of COMMIT and RING_INIT refused whole"
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def ring_stride_checks(dut):
     """COMMIT checks the ring stride in force, not the RING_STRIDE register, and RING_INIT refuses a
-    stride below the committed record with SLVERR and no effect on the ring or on the rest of CTRL."""
+    stride below the committed record with SLVERR and no effect on the ring or on the rest of CTRL.
+    Beside a COMMIT it is checked against the sets committed before and after, and a COMMIT in a
+    refused write is refused with it."""
     bench = ControlBench(dut, seed=23)
     await bench.start()
     await bench.wait_ready()
@@ -376,28 +381,84 @@ async def ring_stride_checks(dut):
     await bench.write("CODE_LENGTH", 241)
     await commit(True)
 
-    # COMMIT and RING_INIT in one write shrink both at once
+    async def refused_whole(stride, code_length):
+        await bench.cycles(40)
+        assert len(pulses) == count, "a refused RING_INIT reached the readout"
+        assert bench.trace[-1][1].ring["stride"] == stride, "a refused RING_INIT changed the stride"
+        assert bench.trace[-1][1].run_cfg["code_length"] == code_length, "a refused COMMIT changed the set"
+        assert (await bench.status()) & spec.COMMIT_ERROR, "COMMIT refused with its RING_INIT sets no STATUS error"
+        irq = await bench.read("IRQ_STATUS")
+        assert irq & spec.IRQ["COMMIT_ERROR"], "COMMIT refused with its RING_INIT raises no interrupt"
+
+    # COMMIT and RING_INIT in one write cannot shrink both, because the RING_INIT is also checked
+    # against the record committed before the write. The whole write is refused, COMMIT included.
     await write_set(small)
     await bench.write("RING_STRIDE", small_size)
     await bench.write("IRQ_STATUS", spec.IRQ["COMMIT_ERROR"])
-    await bench.ctrl(spec.COMMIT | spec.RING_INIT)
-    status = await bench.status()
-    assert not status & spec.COMMIT_ERROR and bench.trace[-1][1].ring["stride"] == small_size
+    count = len(pulses)
+    await bench.write("CTRL", spec.COMMIT | spec.RING_INIT, expect=spec.SLVERR)
+    await refused_whole(large_size, 241)
 
-    # and grow both at once
+    # Committing first and then loading the stride shrinks both
+    await commit(True)
+    count = len(pulses)
+    await bench.ctrl(spec.RING_INIT)
+    await bench.cycles(40)
+    assert len(pulses) == count + 1 and bench.trace[-1][1].ring["stride"] == small_size
+    assert bench.trace[-1][1].run_cfg["code_length"] == small["CODE_LENGTH"]
+
+    # Growing both in one write is taken
     await write_set(large)
     await bench.write("RING_STRIDE", large_size)
     await bench.ctrl(spec.COMMIT | spec.RING_INIT)
     assert not (await bench.status()) & spec.COMMIT_ERROR
     assert bench.trace[-1][1].ring["stride"] == large_size
 
-    # An invalid set with a stride below the committed record: the whole write is refused
-    await bench.write("CODE_COUNT", 0)
-    await bench.write("RING_STRIDE", small_size)
+    # The raw, K = 4, half-chip set at N = 1023 is 73,824 bytes, and a per-tap float set of one code
+    # in chip spacing is 4,144 bytes. A shadow set of that size whose slot 0 has LFSR degree 3
+    # fails the commit. The RING_INIT beside it is refused, as the committed record is larger.
+    huge = {"CODE_LENGTH": 1023, "CODE_COUNT": 4, "FORMAT": spec.RAW, "TAP_SPACING": spec.HALF_CHIP_SPACING}
+    for slot in range(4):
+        huge[f"SLOT{slot}_KIND"] = spec.MSEQ
+        huge[f"SLOT{slot}_LFSR_A"] = spec.lfsr_word(0x204, 1, 10)
+    huge_size = 73824
+    tiny_size = 4144
+    assert spec.record_bytes(1023, 4, spec.RAW, spec.HALF_CHIP_SPACING) == huge_size
+    assert spec.record_bytes(1023, 1, spec.TAP_FLOAT) == tiny_size
+    for name, data in huge.items():
+        await bench.write(name, data)
+    await bench.write("RING_STRIDE", huge_size)
+    await bench.ctrl(spec.COMMIT | spec.RING_INIT)
+    assert not (await bench.status()) & spec.COMMIT_ERROR
+    assert bench.trace[-1][1].ring["stride"] == huge_size
+    await bench.write("CODE_COUNT", 1)
+    await bench.write("FORMAT", spec.TAP_FLOAT)
+    await bench.write("TAP_SPACING", spec.CHIP_SPACING)
+    await bench.write("SLOT0_LFSR_A", spec.lfsr_word(0x6, 1, 3))
+    await bench.write("RING_STRIDE", tiny_size)
     await bench.write("IRQ_STATUS", spec.IRQ["COMMIT_ERROR"])
+    count = len(pulses)
     await bench.write("CTRL", spec.COMMIT | spec.RING_INIT, expect=spec.SLVERR)
-    assert not (await bench.read("IRQ_STATUS")) & spec.IRQ["COMMIT_ERROR"]
-    assert bench.trace[-1][1].ring["stride"] == large_size
+    await refused_whole(huge_size, 1023)
+    out = bench.trace[-1][1]
+    assert (out.capture_cfg["code_count"], out.capture_cfg["format"], out.capture_cfg["tap_spacing"]) == (
+        4, spec.RAW, spec.HALF_CHIP_SPACING), f"committed set changed: {out.capture_cfg}"
+
+    # The same shrink with a valid slot 0 is refused whole as well
+    await bench.write("SLOT0_LFSR_A", spec.lfsr_word(0x204, 1, 10))
+    await bench.write("IRQ_STATUS", spec.IRQ["COMMIT_ERROR"])
+    count = len(pulses)
+    await bench.write("CTRL", spec.COMMIT | spec.RING_INIT, expect=spec.SLVERR)
+    await refused_whole(huge_size, 1023)
+
+    # In two writes it is taken
+    await commit(True)
+    count = len(pulses)
+    await bench.ctrl(spec.RING_INIT)
+    await bench.cycles(40)
+    assert len(pulses) == count + 1 and bench.trace[-1][1].ring["stride"] == tiny_size
+    out = bench.trace[-1][1]
+    assert (out.capture_cfg["code_count"], out.capture_cfg["format"]) == (1, spec.TAP_FLOAT)
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
@@ -531,7 +592,8 @@ async def ring_init_against_live_contexts(dut):
     await bench.write("RING_STRIDE", small_size)
     config.update(small, RING_STRIDE=small_size)
     assert (await ctrl(spec.COMMIT | spec.RING_INIT, "shrink in one write")) == (spec.SLVERR, False)
-    assert not (await bench.status()) & spec.COMMIT_PENDING
+    status = await bench.status()
+    assert not status & spec.COMMIT_PENDING and status & spec.COMMIT_ERROR, f"STATUS {status:#x}"
 
     # The smaller set alone is committed against the stride in force, and RING_INIT is still refused
     assert (await ctrl(spec.COMMIT, "smaller set")) == (spec.OKAY, True)
@@ -552,9 +614,10 @@ async def ring_init_against_live_contexts(dut):
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def ring_init_meets_capture_start(dut):
-    """A write of COMMIT and RING_INIT that shrinks both is refused when a capture that takes the
-    larger set in force starts in the cycle of the write or any cycle before it and is still live,
-    and taken when the capture starts one cycle later with the new set."""
+    """A write of COMMIT and RING_INIT that shrinks both is refused whole, COMMIT included, wherever a
+    capture starts around it, because its RING_INIT is checked against the set committed before the
+    write, which a start in the write's cycle takes. A write that shrinks the set and keeps a stride
+    that holds both is taken, and a start in its cycle takes the old set, one a cycle later the new."""
     bench = ControlBench(dut, seed=25, use_master=False)
     await bench.start()
     await bench.wait_ready()
@@ -567,6 +630,9 @@ async def ring_init_meets_capture_start(dut):
     async def write(name, data, expect=spec.OKAY):
         operation = await axil.write(spec.addr(name), data)
         assert operation["resp"] == expect, f"write {name}: response {operation['resp']}"
+
+    async def read(name):
+        return (await axil.read(spec.addr(name)))["rdata"]
 
     n = 31
     large = {"CODE_COUNT": 2, "FORMAT": spec.RAW, "TAP_SPACING": spec.HALF_CHIP_SPACING}
@@ -586,7 +652,9 @@ async def ring_init_meets_capture_start(dut):
     await write("CTRL", spec.START)
     await bench.until(lambda: bench.trace[-1][1].enable, 200, "capture enable")
 
-    for offset in (-4, -3, -2, -1, 0, 1, 2):
+    cases = [(offset, small_size) for offset in (-4, -3, -2, -1, 0, 1, 2)] + [(0, large_size), (1, large_size)]
+    refused = taken = 0
+    for offset, new_stride in cases:
         # Large set committed and in force, with its stride
         config.update(large, RING_STRIDE=large_size)
         for name in large:
@@ -595,34 +663,115 @@ async def ring_init_meets_capture_start(dut):
         await write("CTRL", spec.COMMIT | spec.RING_INIT)
         await bench.cycles(4)
         assert bench.trace[-1][1].capture_cfg["tap_spacing"] == spec.HALF_CHIP_SPACING
-        config.update(small, RING_STRIDE=small_size)
+        config.update(small, RING_STRIDE=new_stride)
         for name in small:
             await write(name, config[name])
-        await write("RING_STRIDE", small_size)
+        await write("RING_STRIDE", new_stride)
+        await write("IRQ_STATUS", spec.IRQ["COMMIT_ERROR"])
 
         # A capture starts `offset` cycles from the write's cycle
         dispatch = bench.cycle + 12
         start_cycle = dispatch + offset
         bench.resampler.forced[start_cycle] = {"start": lambda out: (out.tag, rng.getrandbits(64))}
         live = [large_size] if offset <= 0 else []
-        resp, accept, _, stride, _ = spec.ctrl_outcome(spec.COMMIT | spec.RING_INIT, config, large_size,
-                                                       large_size, live)
-        assert (resp == spec.OKAY) == (offset > 0) and accept == (offset > 0)
+        resp, accept, refuse, stride, _ = spec.ctrl_outcome(spec.COMMIT | spec.RING_INIT, config, large_size,
+                                                            large_size, live)
+        what = f"offset {offset}, stride {new_stride}"
         count = len(pulses)
         await bench.write_at("CTRL", spec.COMMIT | spec.RING_INIT, dispatch, expect=resp)
         await bench.until(lambda: bench.cycle > max(start_cycle, dispatch) + 3, 20, "start and write")
         out = bench.trace[-1][1]
         tag = [t for c, t in bench.resampler.starts if c == start_cycle][0]
-        taken = context_record(out.ctx_cfg[tag])
-        assert taken == (large_size if offset <= 0 else small_size), f"offset {offset}: capture took {taken}"
-        assert out.ring["stride"] == stride, f"offset {offset}: stride in force {out.ring['stride']}"
-        assert len(pulses) == count + (resp == spec.OKAY), f"offset {offset}: RING_INIT pulses"
+        taken_size = context_record(out.ctx_cfg[tag])
+        expected = small_size if accept and offset > 0 else large_size
+        assert taken_size == expected, f"{what}: capture took {taken_size}, expected {expected}"
+        assert out.ring["stride"] == stride, f"{what}: stride in force {out.ring['stride']}"
+        assert len(pulses) == count + (resp == spec.OKAY), f"{what}: RING_INIT pulses"
+        status = await read("STATUS")
+        irq = await read("IRQ_STATUS")
+        assert bool(status & spec.COMMIT_ERROR) == refuse, f"{what}: STATUS {status:#x}"
+        assert bool(irq & spec.IRQ["COMMIT_ERROR"]) == refuse, f"{what}: IRQ_STATUS {irq:#x}"
+        refused += resp == spec.SLVERR
+        taken += accept
 
         # End the capture and let its record go
         bench.resampler.forced[bench.cycle + 3] = {"end": (tag, 2)}
         await bench.until(lambda: not bench.model.allocated and not bench.readout.unpublished
                           and not bench.readout.queue, 400, "record published")
         await bench.cycles(4)
+    assert (refused, taken) == (7, 2), f"{refused} writes refused and {taken} taken"
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def trigger_start_meets_combined_write(dut):
+    """An armed trigger starts capture 0 in the cycle of a write of COMMIT and RING_INIT that would
+    shrink the 73,824-byte set and its stride to 4,144 bytes. Capture 0 takes the set committed
+    before the write, and the whole write is refused, so the stride still holds that record."""
+    bench = ControlBench(dut, seed=26, use_master=False)
+    await bench.start()
+    await bench.wait_ready()
+    axil = bench.cycle_axil
+    bench.resampler.auto = False
+    rng = random.Random(26)
+    pulses = []
+    bench.hooks.append(lambda cycle, out, inputs: pulses.append(cycle) if out.ring_init else None)
+
+    async def write(name, data, expect=spec.OKAY):
+        operation = await axil.write(spec.addr(name), data)
+        assert operation["resp"] == expect, f"write {name}: response {operation['resp']}"
+
+    async def read(name):
+        return (await axil.read(spec.addr(name)))["rdata"]
+
+    large_size, small_size = 73824, 4144
+    assert spec.record_bytes(1023, 4, spec.RAW, spec.HALF_CHIP_SPACING) == large_size
+    assert spec.record_bytes(1023, 1, spec.TAP_FLOAT) == small_size
+    config = {register.name: register.reset for register in rw_registers()}
+    config.update(CODE_LENGTH=1023, CODE_COUNT=4, PERIODS=2, FORMAT=spec.RAW, TAP_SPACING=spec.HALF_CHIP_SPACING,
+                  RING_STRIDE=large_size)
+    for slot in range(4):
+        config[f"SLOT{slot}_KIND"] = spec.MSEQ
+        config[f"SLOT{slot}_LFSR_A"] = spec.lfsr_word(0x204, 1 + slot, 10)
+    for name in ("CODE_LENGTH", "CODE_COUNT", "PERIODS", "FORMAT", "TAP_SPACING", "RING_STRIDE",
+                 *(f"SLOT{slot}_{field}" for slot in range(4) for field in ("KIND", "LFSR_A"))):
+        await write(name, config[name])
+    await write("CTRL", spec.COMMIT | spec.RING_INIT)
+    await write("RUN_CONTROL", spec.SINGLE)
+    await write("CTRL", spec.ARM)
+    assert (await read("STATUS")) & spec.ARMED
+
+    config.update(CODE_COUNT=1, FORMAT=spec.TAP_FLOAT, TAP_SPACING=spec.CHIP_SPACING, RING_STRIDE=small_size)
+    for name in ("CODE_COUNT", "FORMAT", "TAP_SPACING", "RING_STRIDE"):
+        await write(name, config[name])
+    await write("IRQ_STATUS", spec.IRQ["COMMIT_ERROR"])
+    await bench.cycles(40)
+
+    # Trigger, then capture 0 reported in the cycle the write is served
+    await FallingEdge(dut.clk)
+    dut.trigger_in.value = 1
+    await bench.until(lambda: bench.trace[-1][1].enable, 100, "capture enable after the trigger")
+    dut.trigger_in.value = 0
+    dispatch = bench.cycle + 12
+    bench.resampler.forced[dispatch] = {"start": lambda out: (out.tag, rng.getrandbits(64))}
+    resp, accept, refuse, stride, _ = spec.ctrl_outcome(spec.COMMIT | spec.RING_INIT, config, large_size,
+                                                        large_size, [large_size])
+    assert (resp, accept, refuse, stride) == (spec.SLVERR, False, True, large_size)
+    count = len(pulses)
+    await bench.write_at("CTRL", spec.COMMIT | spec.RING_INIT, dispatch, expect=resp)
+    await bench.cycles(4)
+    out = bench.trace[-1][1]
+    tags = [t for c, t in bench.resampler.starts if c == dispatch]
+    assert len(tags) == 1, "capture 0 did not start in the cycle of the write"
+    assert context_record(out.ctx_cfg[tags[0]]) == large_size, f"capture 0 took {out.ctx_cfg[tags[0]]}"
+    assert out.ring["stride"] == large_size, f"stride in force {out.ring['stride']}"
+    assert len(pulses) == count, "the refused RING_INIT reached the readout"
+    assert (await read("STATUS")) & spec.COMMIT_ERROR, "COMMIT beside a refused RING_INIT sets no error"
+    assert (await read("IRQ_STATUS")) & spec.IRQ["COMMIT_ERROR"]
+    await bench.cycles(40)
+    out = bench.trace[-1][1]
+    assert (out.capture_cfg["code_count"], out.capture_cfg["format"]) == (4, spec.RAW), "committed set changed"
+    await write("CTRL", spec.ABORT)
+    await bench.cycles(100)
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
