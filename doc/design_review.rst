@@ -532,3 +532,104 @@ holds no fault of its own, and the three findings concern the rules around it.
        in force, so a code is always whole when a run starts on it. Software disarms before it
        rewrites a code.
      - ``control_registers`` (``code_memory_armed``), ``top_code_memory_armed``
+
+Half-chip spacing and the ring stride
+-------------------------------------
+
+Half-chip tap spacing was read by an engineer who had no part in it, from the requirements,
+the plan and the specification's new rules alone, without the RTL. The review recomputed every
+record size and the gap-free table, and ran a cycle model of the bus side for raw half-chip
+records at N = 15, 31, 127 and 255 with K = 1 and 4 at their limits, in which every buffer was
+released 17 to 314 cycles before the next capture but one started. Finding 51 is a fault of
+release 1.0 that the review of the plan for later work pointed out, and finding 52 turned up
+while it was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 28 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 51
+     - Software writes COMMIT of a small record together with RING_INIT to a small stride in the
+       cycle that a capture starts on a larger committed record. The start takes the old set,
+       the write was accepted, and the capture's record ran into the next slot. A RING_INIT
+       during accumulation was already refused, because every allocated context counted as
+       busy, so the start cycle was the hole.
+     - major
+     - RING_INIT is checked against the largest record of the committed set and of every live
+       capture context, a start in the same cycle included. ``STATUS.READOUT_BUSY`` now covers
+       only records in flight, from the end of their capture, so a RING_INIT during
+       accumulation is accepted when its stride holds the live records.
+     - ``control_registers`` (``ring_init_against_live_contexts``,
+       ``ring_init_meets_capture_start``), ``top_ring_stride_guard_bands``,
+       ``top_ring_init_accumulating_chip``, ``top_ring_init_accumulating_half``,
+       ``top_ring_init_correlating_half``
+   * - 52
+     - RING_INIT to a 192-byte stride after reset and START with no commit. The reset set's
+       record (N = 255, raw, 2,352 bytes) was never checked against the stride and was
+       written past its slot.
+     - major
+     - A record larger than the stride in force is discarded at the ring and counted like a
+       record that finds the ring full.
+     - ``readout`` (oversize records), ``top_oversize``
+   * - 53
+     - COMMIT and RING_INIT in one write, the committed set raw, K = 4, half chip at N = 1023
+       (73,824 bytes), the new set valid and 4,144 bytes, the stride 4,144. The write shrank
+       both and was accepted while a capture of the old set could still start in its cycle,
+       and a refused COMMIT in such a write did not set COMMIT_ERROR.
+     - major
+     - A RING_INIT that travels with a COMMIT is checked against the sets committed before
+       and after the write, a refused RING_INIT refuses the whole write and the COMMIT sets
+       COMMIT_ERROR. Software shrinks both in two writes.
+     - ``control_registers`` (``ring_stride_checks``, ``ring_init_meets_capture_start``,
+       ``trigger_start_meets_combined_write``)
+   * - 54
+     - Raw output in chip spacing at N = 33, K = 1. The first draft applied the bus bound
+       (f at most 0.8) in both spacings, so P = 2 with W ready in 233 of 256 cycles, which
+       release 1.0 guaranteed, needed P = 3. At N = 17 to 20 no bus can carry the records at
+       P = 2 (21 beats in 17 cycles), which nothing said.
+     - major
+     - Chip spacing keeps the release 1.0 condition and the bus bound applies in half-chip
+       spacing only. The specification names the shapes where f exceeds 1.
+     - ``top_limit_21`` (W taking every cycle), ``top_limit_33``, model test
+       ``test_gap_free_bus_bound_only_in_half_chip_spacing``
+   * - 55
+     - Block float, half chip, N = 17, K = 1: 15 beats in 17 cycles at P = 2. The draft said
+       the float formats never reach the bus bound in half-chip spacing.
+     - minor
+     - The specification names the block-float shapes where the bus bound is one period above
+       the correlator bound.
+     - model test ``test_gap_free_bus_bound_only_in_half_chip_spacing``
+   * - 56
+     - Raw, half chip, N = 255, K = 4, P = 16, f = 0.57. W may be refused for 110 cycles in a
+       row while the packer sends a beat a cycle, so 110 beats reach the 64-beat FIFO, against
+       the argument that the W window alone keeps it from filling.
+     - minor
+     - The specification says that the FIFO can fill, the tap stream is then held and the
+       correlator's margin absorbs the hold, and that the first-path timing claims for an
+       unstalled tap stream do not cover raw half-chip records.
+     - ``top_spacing_limit_raw_255_k4_long``, ``top_spacing_limit_raw_31_k4``,
+       ``readout`` (``half_chip_raw_at_limit``), ``postcorr_half_chip_ready``
+   * - 57
+     - N = 15, K = 4, raw, P = 13 meets both spacings' limits, but W at the chip-spacing share
+       (0.70) carries 68.6 beats per capture where half-chip records need 78. A spacing change
+       under that W drops captures after about ten. Raising the stride for half-chip records
+       during a run at the limit is impossible, because a record is always in flight.
+     - minor
+     - A spacing change needs P at both limits, W at the larger share and a stride that
+       already holds the half-chip record.
+     - ``top_spacing_change_raw_31``, ``top_spacing_change_tap_float_31_k4``,
+       ``top_spacing_change_block_float_127``, ``top_spacing_commit_refused``
+   * - 58
+     - The ring is full and a raw half-chip record of N = 1023, K = 4 is discarded on its first
+       beat. Its context stays allocated until its last payload beat, 4,608 cycles later, so
+       ``READOUT_BUSY`` stays high and a RING_INIT is refused where the draft said a discarded
+       capture is not in flight.
+     - minor
+     - The specification keeps a discarded record in flight until its last payload beat has
+       reached the readout, as the design does.
+     - ``top_ring_init_correlating_half``
