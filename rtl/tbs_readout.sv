@@ -71,6 +71,7 @@ module tbs_readout
   // Intake
   logic intake_start;
   logic [CODE_COUNT_W-1:0] intake_codes;
+  logic intake_fits;
   logic tracker_room;
   logic tracker_accept;
   logic [RECORD_W-1:0] tracker_record;
@@ -103,6 +104,7 @@ module tbs_readout
       .control_ctx_cfg             (control_ctx_cfg),
       .control_ctx_status          (control_ctx_status),
       .control_readout_ring_init   (control_readout_ring_init),
+      .control_readout_stride_beats(control_readout_ring.stride[STRIDE_W-1:BEAT_BYTES_LOG2]),
       .compressor_readout_valid    (compressor_readout_valid),
       .readout_compressor_ready    (readout_compressor_ready),
       .compressor_readout_beat     (compressor_readout_beat),
@@ -111,6 +113,7 @@ module tbs_readout
       .readout_control_release     (readout_control_release),
       .intake_tracker_start        (intake_start),
       .intake_tracker_codes        (intake_codes),
+      .intake_tracker_fits         (intake_fits),
       .tracker_intake_room         (tracker_room),
       .tracker_intake_accept       (tracker_accept),
       .tracker_intake_record       (tracker_record),
@@ -199,6 +202,7 @@ module tbs_readout
       .control_readout_ring_init   (control_readout_ring_init),
       .intake_tracker_start        (intake_start),
       .intake_tracker_codes        (intake_codes),
+      .intake_tracker_fits         (intake_fits),
       .tracker_intake_room         (tracker_room),
       .tracker_intake_accept       (tracker_accept),
       .tracker_intake_record       (tracker_record),

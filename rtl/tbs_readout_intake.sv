@@ -18,6 +18,7 @@ module tbs_readout_intake
     input  capture_cfg_t    [              CONTEXTS-1:0] control_ctx_cfg,
     input  capture_status_t [              CONTEXTS-1:0] control_ctx_status,
     input  logic                                         control_readout_ring_init,
+    input  logic            [        STRIDE_BEATS_W-1:0] control_readout_stride_beats,
     input  logic                                         compressor_readout_valid,
     output logic                                         readout_compressor_ready,
     input  payload_beat_t                                compressor_readout_beat,
@@ -27,6 +28,7 @@ module tbs_readout_intake
     // Slot decision and record size
     output logic                                         intake_tracker_start,
     output logic            [          CODE_COUNT_W-1:0] intake_tracker_codes,
+    output logic                                         intake_tracker_fits,
     input  logic                                         tracker_intake_room,
     input  logic                                         tracker_intake_accept,
     input  logic            [              RECORD_W-1:0] tracker_intake_record,
@@ -121,8 +123,94 @@ module tbs_readout_intake
   logic wait_room;
   logic entry_release;
 
+  // Record size by context
+  // Every context keeps its whole record size in beats, formed in two steps from its
+  // configuration, and a flag that the record fits the stride in force, so the slot decision
+  // only selects a flag by tag. A context is loaded at its capture start, long before its first
+  // beat; the checker asserts that three cycles pass. The flags take a new stride in the
+  // RING_INIT cycle itself, because a first beat can follow in the next one. After reset no
+  // first beat is taken until the flags have settled.
+  localparam int unsigned SETTLE_CYCLES = 3;
+
+  logic [1:0] settle_q;
+  logic sizes_settled;
+  logic [STRIDE_BEATS_W-1:0] stride_beats_q;
+  logic [STRIDE_BEATS_W-1:0] stride_beats_next;
+  logic [CONTEXTS-1:0][RECORD_BEATS_W-1:0] context_per_code_q;
+  logic [CONTEXTS-1:0][RECORD_BEATS_W-1:0] context_beats_q;
+  logic [CONTEXTS-1:0] context_fits_q;
+
+  assign stride_beats_next = control_readout_ring_init ? control_readout_stride_beats
+      : stride_beats_q;
+
+  assign sizes_settled = (settle_q == 2'(SETTLE_CYCLES));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (!sizes_settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stride_beats_q <= '0;
+    end else if (control_readout_ring_init) begin
+      stride_beats_q <= stride_beats_next;
+    end
+  end
+
+  for (
+      genvar context_index = 0; context_index < int'(CONTEXTS); context_index++
+  ) begin : g_context_size
+    // The size reads only some fields of the context
+    /* verilator lint_off UNUSEDSIGNAL */
+    capture_cfg_t cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [TAP_COUNT_W-1:0] taps;
+    logic [RECORD_BEATS_W-1:0] groups;
+    logic [RECORD_BEATS_W-1:0] quads;
+    logic [RECORD_BEATS_W-1:0] per_code;
+    logic [RECORD_BEATS_W-1:0] per_code_q;
+    logic [RECORD_BEATS_W-1:0] record;
+
+    assign cfg = control_ctx_cfg[context_index];
+    assign per_code_q = context_per_code_q[context_index];
+    assign taps = (cfg.tap_spacing == SPACING_HALF) ? {cfg.code_length, 1'b0}
+        : TAP_COUNT_W'(cfg.code_length);
+    assign groups = RECORD_BEATS_W'(taps[TAP_COUNT_W-1:4]) + RECORD_BEATS_W'(taps[3:0] != '0);
+    assign quads = RECORD_BEATS_W'(taps[TAP_COUNT_W-1:2]) + RECORD_BEATS_W'(taps[1:0] != '0);
+    assign per_code = (cfg.format == FORMAT_RAW) ? (groups << 3) + groups
+        : (cfg.format == FORMAT_TAP_FLOAT) ? quads : groups << 2;
+
+    // K payloads and the 2 + K header beats
+    always_comb begin
+      unique case (cfg.code_count)
+        CODE_COUNT_W'(2): record = (per_code_q << 1) + RECORD_BEATS_W'(4);
+        CODE_COUNT_W'(3): record = (per_code_q << 1) + per_code_q + RECORD_BEATS_W'(5);
+        CODE_COUNT_W'(4): record = (per_code_q << 2) + RECORD_BEATS_W'(6);
+        default: record = per_code_q + RECORD_BEATS_W'(3);
+      endcase
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        context_per_code_q[context_index] <= '0;
+        context_beats_q[context_index] <= '0;
+        context_fits_q[context_index] <= 1'b0;
+      end else begin
+        context_per_code_q[context_index] <= per_code;
+        context_beats_q[context_index] <= record;
+        context_fits_q[context_index] <=
+            (STRIDE_BEATS_W'(context_beats_q[context_index]) <= stride_beats_next);
+      end
+    end
+  end
+
   // Acceptance
-  // A first beat waits for a free payload entry and wait entry and never meets RING_INIT. The
+  // A first beat waits for a free payload entry and wait entry, never meets RING_INIT and comes
+  // no earlier than three cycles after reset. The
   // header queue holds only captures that own a wait entry, so a last beat always finds room.
   payload_beat_t beat;
   // A record reads only some fields of its context
@@ -139,7 +227,8 @@ module tbs_readout_intake
   assign beat = compressor_readout_beat;
   assign beat_cfg = control_ctx_cfg[beat.tag];
   assign readout_compressor_ready = payload_push_ready
-      && (in_capture_q || (tracker_intake_room && wait_room && !control_readout_ring_init));
+      && (in_capture_q || (tracker_intake_room && wait_room && !control_readout_ring_init
+      && sizes_settled));
   assign beat_fire = compressor_readout_valid && readout_compressor_ready;
   assign first_beat = !in_capture_q;
   assign accepted_now = first_beat ? tracker_intake_accept : accepted_q;
@@ -148,6 +237,7 @@ module tbs_readout_intake
 
   assign intake_tracker_start = beat_fire && first_beat;
   assign intake_tracker_codes = beat_cfg.code_count;
+  assign intake_tracker_fits = context_fits_q[beat.tag];
 
   assign payload_push_valid = beat_fire && accepted_now;
   assign payload_push_data = beat.data;

@@ -12,6 +12,8 @@ package tbs_readout_pkg;
 
   // Bursts
   localparam int unsigned BEAT_BYTES_LOG2 = 4;
+  localparam int unsigned STRIDE_W = 24;
+  localparam int unsigned STRIDE_BEATS_W = STRIDE_W - BEAT_BYTES_LOG2;
   localparam int unsigned PAGE_BEATS_LOG2 = 8;
   localparam int unsigned PAGE_ROOM_W = PAGE_BEATS_LOG2 + 1;
   localparam int unsigned BURST_LEN_W = 5;

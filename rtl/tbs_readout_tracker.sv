@@ -22,6 +22,7 @@ module tbs_readout_tracker
     // Intake
     input  logic                             intake_tracker_start,
     input  logic        [  CODE_COUNT_W-1:0] intake_tracker_codes,
+    input  logic                             intake_tracker_fits,
     output logic                             tracker_intake_room,
     output logic                             tracker_intake_accept,
     output logic        [      RECORD_W-1:0] tracker_intake_record,
@@ -59,7 +60,6 @@ module tbs_readout_tracker
   localparam int unsigned UNCLAIMED_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned SLOT_W = 16;
-  localparam int unsigned STRIDE_W = 24;
   localparam int unsigned HIGH_W = AXI_ADDR_W - STRIDE_W;
   localparam int unsigned PAGE_LOW_W = BEAT_BYTES_LOG2 + PAGE_BEATS_LOG2;
   localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_LOW_W;
@@ -109,7 +109,8 @@ module tbs_readout_tracker
 
   // Slot decision
   // The ring is full when the next slot to allocate is the one before the consumer, so every
-  // record in flight already owns its slot. A ring of zero slots takes nothing.
+  // record in flight already owns its slot. A ring of zero slots takes nothing, and neither does
+  // a slot smaller than the record.
   // The slot after the current one is kept in next_slot_q, so that the full test is a compare
   // of registers and the slot increment stays off the allocation path.
   logic [SLOT_W-1:0] next_slot_q;
@@ -123,7 +124,7 @@ module tbs_readout_tracker
   assign following_wraps = (next_slot_q + 1'b1 == count_q);
   assign following_slot = following_wraps ? '0 : next_slot_q + 1'b1;
   assign ring_full = (count_q == '0) || (next_slot_q == control_readout_ring.consumer);
-  assign tracker_intake_accept = !halted_q && !ring_full;
+  assign tracker_intake_accept = !halted_q && !ring_full && intake_tracker_fits;
   assign tracker_intake_room = !entry_valid_q[alloc_ptr_q];
   assign tracker_intake_record = RECORD_W'(alloc_ptr_q);
   assign allocate = intake_tracker_start && tracker_intake_accept;

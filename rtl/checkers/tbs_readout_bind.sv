@@ -67,7 +67,12 @@ bind tbs_readout tbs_readout_checker u_readout_checker (
     .done_push                (u_tracker.done_ready),
     .done_push_ready          (u_tracker.done_push_ready),
     .header_built             (u_intake.intake_tracker_header_done),
-    .header_room              (u_tracker.tracker_intake_header_room)
+    .header_room              (u_tracker.tracker_intake_header_room),
+    .control_ctx_cfg          (control_ctx_cfg),
+    .slot_accept              (u_tracker.tracker_intake_accept),
+    .slot_ring_full           (u_tracker.ring_full),
+    .slot_halted              (u_tracker.halted_q),
+    .stride_in_force          (u_tracker.stride_q)
 );
 
 bind tbs_readout_tracker tbs_readout_page_checker #(

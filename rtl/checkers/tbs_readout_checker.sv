@@ -71,7 +71,12 @@ module tbs_readout_checker
     input logic                                           done_push,
     input logic                                           done_push_ready,
     input logic                                           header_built,
-    input logic                                           header_room
+    input logic                                           header_room,
+    input capture_cfg_t  [    CONTEXTS-1:0]               control_ctx_cfg,
+    input logic                                           slot_accept,
+    input logic                                           slot_ring_full,
+    input logic                                           slot_halted,
+    input logic          [            23:0]               stride_in_force
 );
 
   // Checks begin at the first reset
@@ -525,6 +530,82 @@ module tbs_readout_checker
   first_beat_not_on_ring_init_a :
   assert property (@(posedge clk) disable iff (!armed) awaiting_push |-> !control_readout_ring_init)
   else $error("tbs_readout: slot decided in a RING_INIT cycle");
+
+  // Record size against the stride in force
+  // The size is worked out here from the context of the first beat, apart from the readout's
+  // own registered sizes, which trail a context change by three cycles.
+  localparam int unsigned CONTEXT_SETTLE = 3;
+
+  // The size reads only some fields of the context
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned record_bytes(capture_cfg_t cfg);
+    int unsigned taps;
+    int unsigned per_code;
+    taps = int'(cfg.code_length) * ((cfg.tap_spacing == SPACING_HALF) ? 2 : 1);
+    case (cfg.format)
+      FORMAT_RAW: per_code = 9 * ((taps + 15) / 16);
+      FORMAT_TAP_FLOAT: per_code = (taps + 3) / 4;
+      default: per_code = 4 * ((taps + 15) / 16);
+    endcase
+    return 16 * (2 + int'(cfg.code_count) * (1 + per_code));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  capture_cfg_t [CONTEXTS-1:0] context_before_q;
+  logic [CONTEXTS-1:0][1:0] context_age_q;
+  int unsigned first_record_bytes;
+  logic first_context_settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_before_q <= '0;
+      context_age_q <= '0;
+    end else begin
+      context_before_q <= control_ctx_cfg;
+      for (int index = 0; index < int'(CONTEXTS); index++) begin
+        if (control_ctx_cfg[index] != context_before_q[index]) begin
+          context_age_q[index] <= 2'd1;
+        end else if (context_age_q[index] != 2'(CONTEXT_SETTLE)) begin
+          context_age_q[index] <= context_age_q[index] + 2'd1;
+        end
+      end
+    end
+  end
+
+  assign first_record_bytes = record_bytes(control_ctx_cfg[compressor_readout_beat.tag]);
+  assign first_context_settled =
+      (control_ctx_cfg[compressor_readout_beat.tag] == context_before_q[compressor_readout_beat.tag])
+      && (context_age_q[compressor_readout_beat.tag] == 2'(CONTEXT_SETTLE));
+
+  context_settled_a :
+  assert property (@(posedge clk) disable iff (!armed) awaiting_push |-> first_context_settled)
+  else
+    $error(
+        "tbs_readout: first beat of tag %0d within %0d cycles of a context change",
+        compressor_readout_beat.tag,
+        CONTEXT_SETTLE
+    );
+
+  record_within_stride_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      awaiting_push && slot_accept |-> first_record_bytes <= int'(stride_in_force))
+  else
+    $error(
+        "tbs_readout: record of %0d bytes accepted into a stride of %0d",
+        first_record_bytes,
+        stride_in_force
+    );
+
+  oversize_discard_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      awaiting_push && !slot_accept && !slot_ring_full && !slot_halted
+      |-> first_record_bytes > int'(stride_in_force))
+  else
+    $error(
+        "tbs_readout: record of %0d bytes discarded with a free slot of %0d bytes",
+        first_record_bytes,
+        stride_in_force
+    );
 
   done_room_a :
   assert property (@(posedge clk) disable iff (!armed) done_push |-> done_push_ready)

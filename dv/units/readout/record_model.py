@@ -193,9 +193,12 @@ class Ring:
         self.epoch = []        # records allocated since this RING_INIT, in retirement order
 
     def first_beat(self, capture, consumer):
+        """A record is discarded whole when the ring is halted or full, or when it is larger than
+        the stride in force."""
         full = self.count == 0 or (self.alloc + 1) % self.count == consumer
+        too_large = capture.record_bytes > self.stride
         self.pending.append(capture)
-        if self.halted or full:
+        if self.halted or full or too_large:
             capture.fate = "discarded"
             return
         capture.fate = "allocated"

@@ -16,6 +16,9 @@ CLOCK_NS = 2.778
 SETTLE_NS = 0.2
 MAX_BURST_BEATS = 16
 PAYLOAD_FIFO_BEATS = 64
+# Control loads a context at its capture start, and the readout's size flags need three cycles
+# to follow it, so the stand-in loads each context at least that long before its first beat
+CONTEXT_LEAD = 3
 
 
 class RecordAssertionError(AssertionError):
@@ -173,6 +176,7 @@ class Bench:
                 if not capture.published:
                     capture.retired = True
             self.ring.init(base, stride, count)
+            self.ring_init_cycle = self.cycle
             dut.control_readout_ring_init.value = 1
             self.ring_cfg = (base, stride, count)
         elif (self.consume_at and self.consume_at[0] <= self.cycle and not self.consume_hold
@@ -185,37 +189,49 @@ class Bench:
         dut.control_readout_ring.value = pack(RING_CFG_FIELDS, {
             "base": base, "stride": stride, "count": count, "consumer": self.consumer})
 
+    def _load_next(self):
+        """Load the next capture's context once its tag is free, as control does at capture
+        start. A wait counts only in cycles in which the capture could otherwise start."""
+        if not self.queue or getattr(self.queue[0], "loaded_at", None) is not None:
+            return
+        capture = self.queue[0]
+        if self.assign_tags:
+            # Next free tag after the last one given out
+            for step in range(1, CONTEXTS + 1):
+                tag = (self.last_tag + step) % CONTEXTS
+                if self.tag_busy[tag] is None:
+                    capture.tag = self.last_tag = tag
+                    break
+        if self.tag_busy[capture.tag] is not None:
+            if self.current is None and self.cycle >= self.not_before:
+                self.tag_waits += 1
+            return
+        earlier = self.tag_owner.get(capture.tag)
+        if earlier is not None:
+            earlier.tag_reused = True
+        self.tag_owner[capture.tag] = capture
+        self.tag_busy[capture.tag] = capture
+        capture.loaded_at = self.cycle
+        self.contexts[capture.tag] = capture.cfg()
+        self.statuses[capture.tag] = capture.status()
+        self.dut.control_ctx_cfg.value = pack_array(CAPTURE_CFG_FIELDS, self.contexts)
+        self.dut.control_ctx_status.value = pack_array(CAPTURE_STATUS_FIELDS, self.statuses)
+
     def _drive_stream(self):
         dut = self.dut
         if not self.presenting:
-            if self.current is None and self.queue and self.cycle >= self.not_before:
-                capture = self.queue[0]
-                if self.assign_tags:
-                    # Next free tag after the last one given out
-                    for step in range(1, CONTEXTS + 1):
-                        tag = (self.last_tag + step) % CONTEXTS
-                        if self.tag_busy[tag] is None:
-                            capture.tag = self.last_tag = tag
-                            break
-                if self.tag_busy[capture.tag] is not None:
-                    self.tag_waits += 1
-                else:
-                    self.queue.pop(0)
-                    earlier = self.tag_owner.get(capture.tag)
-                    if earlier is not None:
-                        earlier.tag_reused = True
-                    self.tag_owner[capture.tag] = capture
-                    self.started_at[capture.sequence] = self.cycle
-                    self.not_before = self.cycle + getattr(capture, "pace", self.pace)
-                    self.current = capture
-                    self.beats = capture.beats()
-                    self.beat_index = 0
-                    self.tag_busy[capture.tag] = capture
-                    self.contexts[capture.tag] = capture.cfg()
-                    self.statuses[capture.tag] = capture.status()
-                    dut.control_ctx_cfg.value = pack_array(CAPTURE_CFG_FIELDS, self.contexts)
-                    dut.control_ctx_status.value = pack_array(CAPTURE_STATUS_FIELDS, self.statuses)
-                    self._schedule_results(capture)
+            self._load_next()
+            if (self.current is None and self.queue and self.cycle >= self.not_before
+                    and getattr(self.queue[0], "loaded_at", None) is not None
+                    and self.cycle >= self.queue[0].loaded_at + CONTEXT_LEAD):
+                capture = self.queue.pop(0)
+                self.started_at[capture.sequence] = self.cycle
+                self.not_before = self.cycle + getattr(capture, "pace", self.pace)
+                self.current = capture
+                self.beats = capture.beats()
+                self.beat_index = 0
+                self._schedule_results(capture)
+                self._load_next()
             if self.current is not None and self.rng.random() >= self.in_idle:
                 dut.compressor_readout_beat.value = pack(PAYLOAD_BEAT_FIELDS,
                                                          self.beats[self.beat_index])
@@ -262,6 +278,7 @@ class Bench:
             capture = self.current
             beat = self.beats[self.beat_index]
             if self.beat_index == 0:
+                capture.first_beat_at = self.cycle
                 self.ring.first_beat(capture, self.consumer)
                 self._first_beat_waits(capture)
             if beat["code_last"]:
@@ -806,13 +823,15 @@ async def reset_mid_burst(dut):
             break
     assert started, "no burst in flight to reset under"
     await reset_under_traffic(dut, bench)
-    await FallingEdge(dut.clk)
+    # The contexts are loaded in reset, so that the first beat can come in the first cycle after it
+    bench.add(Capture(bench.rng, 100, 3, fmt=TAP_FLOAT, codes=1, length=15))
+    bench.add(Capture(bench.rng, 101, 4, fmt=RAW, codes=2, length=17))
+    for _ in range(CONTEXT_LEAD):
+        await bench.step()
     await FallingEdge(dut.clk)
     # First cycle after reset: RING_INIT and the first beat of a new capture together
     dut.rst_n.value = 1
     bench.ring_init(0x06_0000_0000, 0x800, 4)
-    bench.add(Capture(bench.rng, 100, 3, fmt=TAP_FLOAT, codes=1, length=15))
-    bench.add(Capture(bench.rng, 101, 4, fmt=RAW, codes=2, length=17))
     bench.slave.w_ready_prob = 1.0
     await bench.cycle_work()
     assert int(dut.compressor_readout_valid.value) == 1, "first beat not offered after reset"
@@ -1194,13 +1213,14 @@ async def reset_with_records_waiting(dut):
     assert len(bench.waiting) >= 35 and bench.slave.outstanding, "no records waiting with bursts out"
     assert [c.sequence for c in bench.published] == [0]
     await reset_under_traffic(dut, bench)
-    await FallingEdge(dut.clk)
+    bench.add(Capture(bench.rng, 200, 5, fmt=RAW, codes=1, length=15))
+    bench.add(Capture(bench.rng, 201, 6, fmt=TAP_FLOAT, codes=3, length=20))
+    for _ in range(CONTEXT_LEAD):
+        await bench.step()
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     bench.ring_init(0x12_0000_0000, 0x800, 4)
     bench.slave.w_ready_prob = 1.0
-    bench.add(Capture(bench.rng, 200, 5, fmt=RAW, codes=1, length=15))
-    bench.add(Capture(bench.rng, 201, 6, fmt=TAP_FLOAT, codes=3, length=20))
     await bench.cycle_work()
     assert int(dut.compressor_readout_valid.value) == 1, "first beat not offered after reset"
     await bench.run_until_idle(10000)
@@ -1471,3 +1491,127 @@ async def one_beat_a_cycle(dut):
                   f"{bench.held} cycles")
     assert len(bench.published) == 12 and not spacing_bits(bench)
     assert bench.held == 0 and taken == beats
+
+
+def oversize_shapes(stride):
+    """Directed shapes (format, N, K, spacing) around a stride of 256 bytes: exactly the stride,
+    one beat over, and sizes that only the half-chip spacing pushes over."""
+    assert stride == 0x100
+    return [
+        (RAW, 15, 1, HALF_CHIP),         # 336 bytes, over through its spacing
+        (TAP_FLOAT, 52, 1, CHIP),        # 256, exactly the stride
+        (TAP_FLOAT, 53, 1, CHIP),        # 272, one beat over
+        (BLOCK_FLOAT, 64, 1, CHIP),      # 304
+        (RAW, 16, 1, CHIP),              # 192
+        (TAP_FLOAT, 26, 1, HALF_CHIP),   # 256
+        (TAP_FLOAT, 27, 1, HALF_CHIP),   # 272
+        (TAP_FLOAT, 17, 2, CHIP),        # 224
+        (RAW, 15, 4, CHIP),              # 672
+        (BLOCK_FLOAT, 48, 1, CHIP),      # 240
+    ]
+
+
+@cocotb.test()
+async def oversize_records_discarded(dut):
+    """Records larger than the stride in force, alone and between records that fit, directed
+    around the stride and then random, with backpressure. Every oversize record is discarded
+    whole, nothing of it reaches memory, it is reported like a ring-full discard, its first-path
+    answers are matched and dropped, and the next published header counts it."""
+    bench = Bench(dut, 2626)
+    await bench.start()
+    stride = 0x100
+    bench.ring_init(0x1C_0000_0000, stride, 8)
+    bench.slave.aw_ready_prob = 0.8
+    bench.slave.w_ready_prob = 0.8
+    bench.slave.b_delay = (0, 40)
+    bench.slave.reorder = True
+    bench.consume_delay = (0, 30)
+    bench.result_from_start = 0.3
+    shapes = oversize_shapes(stride)
+    for number, (fmt, length, codes, spacing) in enumerate(shapes):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, length=length,
+                          codes=codes, spacing=spacing, dropped=bench.rng.randint(0, 2)))
+    for number in range(len(shapes), len(shapes) + 50):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, length=bench.rng.randint(15, 36),
+                          codes=bench.rng.randint(1, 2),
+                          spacing=bench.rng.choice([CHIP, HALF_CHIP]),
+                          dropped=bench.rng.randint(0, 2)))
+    await bench.run_until_idle(60000)
+    bench.final_checks()
+    oversize = [c.sequence for c in bench.captures if c.record_bytes > stride]
+    fitting = [c.sequence for c in bench.captures if c.record_bytes <= stride]
+    dut._log.info(f"{len(oversize)} records over the stride, {len(fitting)} within it, "
+                  f"{len(bench.published)} published")
+    assert [c.fate for c in bench.captures[:len(shapes)]] == [
+        "discarded" if 16 * record_beats(fmt, length, codes, spacing) > stride else "allocated"
+        for fmt, length, codes, spacing in shapes]
+    assert all(bench.captures[number].fate == "discarded" for number in oversize)
+    assert [c.sequence for c in bench.published] == fitting
+    assert len(oversize) >= 20 and len(fitting) >= 20
+    # The first published record counts the oversize record before it
+    assert (bench.published[0].header_seen[1] >> 80) & 0xFFFF == 1
+
+
+@cocotb.test()
+async def oversize_records_ring_full(dut):
+    """Software holds the consumer, so the ring fills, and records over the stride arrive both
+    while it is full and after it drains. Each is discarded once, whichever rule refuses it, and
+    the next published header counts every discard in between."""
+    bench = Bench(dut, 2727)
+    await bench.start()
+    stride = 0x100
+    bench.ring_init(0x1D_0000_0000, stride, 4)
+    bench.consume_hold = True
+    fits = (TAP_FLOAT, 30, 1, CHIP)
+    over = (BLOCK_FLOAT, 40, 1, HALF_CHIP)
+    plan = [fits, fits, fits, over, fits, over, over, fits]
+    for number, (fmt, length, codes, spacing) in enumerate(plan):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, length=length,
+                          codes=codes, spacing=spacing, dropped=number % 3))
+    await bench.run_until_idle(20000)
+    assert [c.sequence for c in bench.published] == [0, 1, 2]
+    assert [c.fate for c in bench.captures] == ["allocated"] * 3 + ["discarded"] * 5
+    assert bench.events["discarded"] == 5
+    bench.consume_hold = False
+    bench.consume_delay = (0, 0)
+    for _ in range(20):
+        await bench.step()
+    for number, (fmt, length, codes, spacing) in enumerate([over, fits, over, over, fits], start=8):
+        bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, length=length,
+                          codes=codes, spacing=spacing, dropped=1))
+    await bench.run_until_idle(20000)
+    bench.final_checks()
+    assert [c.sequence for c in bench.published] == [0, 1, 2, 9, 12]
+    discarded = [(c.header_seen[1] >> 80) & 0xFFFF for c in bench.published[3:]]
+    assert discarded == [6, 2], f"discard counts {discarded}"
+
+
+@cocotb.test()
+async def oversize_after_ring_init(dut):
+    """A RING_INIT changes the stride with a first beat waiting, which the readout takes in the
+    next cycle. The record is judged against the new stride: discarded at 256 bytes, written at
+    272, and a smaller record fits again after the stride goes back to 256."""
+    bench = Bench(dut, 2828)
+    await bench.start()
+    bench.ring_init(0x1E_0000_0000, 0x400, 8)
+    for _ in range(10):
+        await bench.step()
+    shape = (TAP_FLOAT, 53, 1, CHIP)
+    assert 16 * record_beats(*shape[:3], shape[3]) == 0x110
+    plan = [(0x100, shape), (0x110, shape), (0x100, (TAP_FLOAT, 52, 1, CHIP)), (0x100, shape)]
+    for number, (stride, (fmt, length, codes, spacing)) in enumerate(plan):
+        capture = Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, length=length,
+                          codes=codes, spacing=spacing)
+        bench.add(capture)
+        while getattr(capture, "loaded_at", None) is None:
+            await bench.step()
+        while bench.cycle < capture.loaded_at + CONTEXT_LEAD - 1:
+            await bench.step()
+        bench.ring_init(0x1E_0000_0000 + (number << 16), stride, 8)
+        await bench.run_until_idle(10000)
+        assert capture.first_beat_at == bench.ring_init_cycle + 1, (
+            f"first beat in cycle {capture.first_beat_at}, RING_INIT in {bench.ring_init_cycle}")
+    bench.final_checks()
+    assert [c.fate for c in bench.captures] == ["discarded", "allocated", "allocated", "discarded"]
+    assert [c.sequence for c in bench.published] == [1, 2]
+    assert (bench.published[0].header_seen[1] >> 80) & 0xFFFF == 1
