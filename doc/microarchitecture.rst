@@ -565,10 +565,19 @@ stride the specification allows. The spacing goes into the wait entry on the las
 format and lands in bit 57 of header beat 0. A stub keeps it, because the stub rewrite changes
 only the flags and the code words.
 
+A record larger than the stride in force is refused on its first beat like one that finds the
+ring full. The intake keeps, for each of the eight contexts, the record size in beats (formed
+from the context in two registered steps) and a registered flag that it fits the stride of the
+last RING_INIT, so the slot decision only picks a flag by tag. The flags take a new stride in
+the RING_INIT cycle itself and follow a context change three cycles later. Control loads a
+context at its capture start, long before its first beat, and the checker asserts the three
+cycles.
+
 The intake takes one beat a cycle whenever the payload FIFO has room, across capture boundaries
-as well. A first beat waits only for a payload entry, a wait entry or the end of a RING_INIT
-cycle. In half-chip spacing the compressor sends a float payload at one beat a cycle for the
-whole of a code's correlation, and raw payloads come as fast, so while W is refused the FIFO
+as well. A first beat waits only for a payload entry, a wait entry, the end of a RING_INIT
+cycle, or the three cycles after reset in which the size flags settle. In half-chip spacing the
+compressor sends a float payload at one beat a cycle for the whole of a code's correlation, and
+raw payloads come as fast, so while W is refused the FIFO
 fills and the readout holds the stream. The hold reaches the holding bank and slows the
 correlator, and it must end within the correlator's margin at the gap-free limit. The unit tests
 run the half-chip shapes of the specification's gap-free table (N = 15 to 1023, K = 1 and 4, all
