@@ -5,8 +5,8 @@
 # slots: every assertion of the harness, the slot rules included, by k-induction at depth 2,
 # with free captures and first-path results, free AW and W backpressure, and free B order,
 # latency (from the cycle after a burst completes) and response codes.
-# cover: a second publication and a stub published after a good record at step 33, a ring halt
-# at 30, and a B response of the second record while the first still has a burst open at 18.
+# cover: a second publication and a stub published after a good record at step 34, a ring halt
+# at 31, and a B response of the second record while the first still has a burst open at 19.
 #
 # The harness has two payload entries, two header buffers and four wait entries, the smallest
 # store the readout takes, and a ring of four slots, so up to three records are in flight and
