@@ -461,16 +461,67 @@ whatever the readout's timing.
 Elastic buffer and slips
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The elastic buffer holds 32 chips and hands the accumulator up to two consecutive chips a
-cycle. It admits or drops whole slip units, which are the bin pairs {2i, 2i+1} and, for odd
-N, the single bin N-1. A unit that finds too few free entries is dropped whole, counted in
-the capture that owns its period, and logged (``SLIP_LAST`` holds the period within the
-capture and the bin of the unit's first chip). Its period-start and capture-start marks move
-to the next admitted chip, and a capture-end mark moves to the youngest chip still in the
-buffer, so a capture always ends. Outside captures the buffer drains at up to three chips a
-cycle. In shared-reference mode with ``TIMING_STEP`` = 2.0 the buffer never slips. When
-a capture's last unit is dropped and none of its chips is still buffered, the end mark
-travels on a spare entry as a chip of zero value, which adds nothing.
+The elastic buffer sits between the chip numberer and the accumulator. It takes the chips of
+accepted captures, up to three a cycle, and hands the accumulator up to two consecutive chips
+a cycle. Chips outside a capture never enter it, and between captures it keeps draining. It
+has 39 entries: 32 for chips, six held back for the chips of one cycle that are not yet
+counted, and one spare entry for a capture end. It admits or slips whole slip units, which
+are the bin pairs {2i, 2i+1} and, for odd N, the single bin N-1.
+
+A chip goes through the buffer in fixed steps, counted from the cycle c in which the
+numberer offers it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - cycle
+     - step
+   * - c
+     - offered, together with up to two further chips of the same cycle
+   * - c + 1
+     - its unit is judged, admitted or slipped
+   * - c + 2
+     - the admitted chip or a spare end entry is written, a slipped unit is logged, and marks
+       move
+   * - c + 3
+     - earliest cycle in which it leaves; it appears on the accumulator port one cycle after
+       it leaves
+
+In every cycle the oldest held chip leaves, and the next oldest leaves with it when it lies in
+different storage (even bank, odd bank or wrap register). A chip counts as held from the
+cycle after it is written until the cycle in which it leaves, that one included.
+
+The free count F(j) is 39 less the held entries at the start of cycle j, and less one more
+while the youngest written chip is the first chip of an admitted pair whose second chip is
+not yet written. In cycle j the units offered in cycle j - 1 are judged against F(j). That
+count does not yet include the units judged in cycle j - 1, which are written during cycle j,
+and that is why six entries are held back for them. Take the kept units that start in cycle
+j - 1 in lane order. The unit that starts in lane i is admitted when
+
+  F(j) - 7 >= the sum of the sizes of the units that start in lanes 0 to i of that cycle
+
+and slipped otherwise. A unit's own size counts in the sum, and so does the size of an
+earlier unit of the cycle that slipped, so once a unit slips, every later unit that starts in
+the same cycle slips too. The second chip of a pair that arrives in the next cycle follows
+its first chip. For example, with F(j) = 10 and a cycle that offers a pair in lanes 0 and 1
+and the first chip of the next pair in lane 2, the first pair needs 2 and is admitted, and the
+second pair needs 4, more than 3, so it slips whole, its second chip in the next cycle too.
+
+With these counts a unit slips when the held chips, less those of the cycle before, and the
+units ahead of it in its cycle would pass 32, so the buffer absorbs the same drift as 32
+entries with an exact count. In shared-reference mode with ``TIMING_STEP`` = 2.0 the buffer
+never slips.
+
+A slipped unit is counted in the capture that owns its period and logged (``SLIP_LAST``
+holds the period within the capture and the bin of the unit's first chip). Its period-start
+and capture-start marks move to the next admitted chip of the capture. A capture-end mark on
+a slipped unit moves, in the unit's write cycle c + 2, to the last chip of the capture
+written in that cycle. When no chip of the capture is written in that cycle, it moves to the
+capture's youngest held chip if that chip does not leave in the same cycle. Otherwise the
+spare entry is written with the end unit's bin and tag, zero on-time and mid-chip values and
+the end mark, so a capture always ends. It carries the capture-start and period-start marks
+too when they have not yet found an admitted chip, and it adds nothing to the accumulator.
 
 Accumulation
 ~~~~~~~~~~~~
