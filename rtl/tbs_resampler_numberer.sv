@@ -94,6 +94,8 @@ module tbs_resampler_numberer
   logic [BIN_IDX_W-1:0] distance_next;
   logic [BIN_IDX_W-1:0] distance_held;
   logic [BIN_IDX_W-1:0] distance_q;
+  logic [BIN_IDX_W:0] aligned_distance_plain;
+  logic [BIN_IDX_W-1:0] aligned_distance_wrap;
   logic [BIN_IDX_W-1:0] aligned_distance;
   logic [BIN_IDX_W-1:0] aligned_distance_q;
   logic final_period;
@@ -368,10 +370,14 @@ module tbs_resampler_numberer
   assign aligned_bin = aligned_wrap[CODE_LEN_W-1] ? aligned_sum : BIN_IDX_W'(aligned_wrap);
 
   // Distance of the aligned beat, from the distance this cycle leaves behind
+  // The bin left behind lies that distance short of N-1, so the delta wraps past N-1 exactly
+  // when it exceeds the distance. Both differences are formed at once and the borrow of the
+  // first one picks, so the bin sum above stays off this path.
   assign distance_held = farrow_numberer_valid_copy ? distance_next : distance_q;
-  assign aligned_distance = aligned_wrap[CODE_LEN_W-1] ?
-      distance_held - farrow_numberer_next_delta :
-      distance_held - BIN_IDX_W'(farrow_numberer_next_delta_wrap);
+  assign aligned_distance_plain = {1'b0, distance_held} - {1'b0, farrow_numberer_next_delta};
+  assign aligned_distance_wrap = distance_held - BIN_IDX_W'(farrow_numberer_next_delta_wrap);
+  assign aligned_distance = aligned_distance_plain[BIN_IDX_W] ? aligned_distance_wrap :
+      aligned_distance_plain[BIN_IDX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
