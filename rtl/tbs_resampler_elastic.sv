@@ -1,10 +1,11 @@
 // Elastic buffer and slip log of the resampler
 //
 // Chips of accepted captures enter in whole slip units, up to three chips a cycle, and leave
-// to the accumulator two at a time in order. A unit that would use up the one spare entry is
-// slipped whole and logged. Its period and capture start marks go to the next admitted chip,
-// and a capture end moves to the youngest chip of its capture still held. When no such chip is
-// left, the spare entry takes the end chip itself with zero values.
+// to the accumulator two at a time in order. Each unit is judged a cycle after it arrives,
+// against the free count of that cycle less six entries for the units judged just before it,
+// and a unit that does not fit with one spare entry left over is slipped whole and logged. Its
+// period and capture start marks go to the next admitted chip, and a capture end moves to the
+// youngest chip of its capture still held, or to the spare entry with zero values.
 module tbs_resampler_elastic
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -20,17 +21,17 @@ module tbs_resampler_elastic
     output capture_slip_t                   resampler_control_slip
 );
 
-  localparam int unsigned ENTRIES = DEPTH + 1;
+  // Six entries cover the units judged in the cycle before, whose writes the free count does
+  // not hold yet, and one more is the spare for a capture end
+  localparam int unsigned RESERVE = 2 * CHIP_LANES;
+  localparam int unsigned ENTRIES = DEPTH + RESERVE + 1;
   localparam int unsigned PTR_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned LOG_PTR_W = $clog2(LOG_DEPTH);
   localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
   localparam int unsigned WRITES_W = $clog2(CHIP_LANES + 1);
   localparam int unsigned LANE_W = $clog2(CHIP_LANES);
-  // Three lanes use at most six entries and need three at the last lane, so admission sees at
-  // most seven free entries and works on narrow counts
-  localparam int unsigned FREE_SEEN = 7;
-  localparam int unsigned ADMIT_W = 4;
+  localparam int unsigned NEED_W = $clog2(RESERVE + 1 + 2 * CHIP_LANES + 1);
 
   typedef enum logic [1:0] {
     PARTNER_NONE  = 2'd0,
@@ -52,6 +53,28 @@ module tbs_resampler_elastic
     logic capture_end;
     logic mark_only;
   } stage_slot_t;
+
+  // Intake, per-lane facts ahead of the judgement
+  logic [CHIP_LANES-1:0] intake_valid_q;
+  numbered_chip_t intake_chip_q[CHIP_LANES];
+  logic [CHIP_LANES-1:0] intake_start_q;
+  logic [NEED_W-1:0] intake_need_q[CHIP_LANES];
+  logic intake_open_q;
+  logic [CHIP_LANES-1:0] lane_start;
+  logic [NEED_W-1:0] lane_need[CHIP_LANES];
+  logic open_next;
+
+  // Judged lanes, with the verdict on each unit that starts in them
+  logic [CHIP_LANES-1:0] judged_valid_q;
+  numbered_chip_t intake_lane[CHIP_LANES];
+  numbered_chip_t judged_chip_q[CHIP_LANES];
+  numbered_chip_t [CHIP_LANES-1:0] judged_lane;
+  logic [CHIP_LANES-1:0] judged_admit_q;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CHIP_LANES-1:0] judged_start_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CHIP_LANES-1:0] verdict;
 
   // Buffer
   elastic_entry_t entry_q[ENTRIES];
@@ -105,7 +128,7 @@ module tbs_resampler_elastic
   logic pend_capture_next;
   // Observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic spare_short;
+  logic [CHIP_LANES-1:0] unit_start;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Departure
@@ -165,17 +188,104 @@ module tbs_resampler_elastic
     assign write_ptr_step[step] = ring_add(write_ptr_q, WRITES_W'(step));
   end
 
-  // Admission, lane by lane in chip order
+  // Intake
+  // Which lanes start a unit, and the entries that the kept units of the cycle need up to and
+  // including each lane, reserve and spare added. None of it depends on the free count.
   always_comb begin
-    logic [ADMIT_W-1:0] free;
-    logic [ADMIT_W-1:0] need;
+    logic open;
+    logic [NEED_W-1:0] need;
+    open = intake_open_q;
+    need = NEED_W'(RESERVE + 1);
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      lane_start[index] = 1'b0;
+      if (numberer_elastic_chip[index].valid) begin
+        if (numberer_elastic_chip[index].unit_first || !open) begin
+          lane_start[index] = 1'b1;
+          open = numberer_elastic_chip[index].keep && numberer_elastic_chip[index].unit_pair;
+          if (numberer_elastic_chip[index].keep) begin
+            need = need + (numberer_elastic_chip[index].unit_pair ? NEED_W'(2) : NEED_W'(1));
+          end
+        end else begin
+          open = 1'b0;
+        end
+      end
+      lane_need[index] = need;
+    end
+    open_next = open;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_valid_q <= '0;
+      intake_start_q <= '0;
+      intake_open_q  <= 1'b0;
+    end else begin
+      for (int index = 0; index < CHIP_LANES; index++) begin
+        intake_valid_q[index] <= numberer_elastic_chip[index].valid;
+      end
+      intake_start_q <= lane_start;
+      intake_open_q  <= open_next;
+    end
+  end
+
+  for (genvar index = 0; index < CHIP_LANES; index++) begin : g_intake_lane
+    always_ff @(posedge clk) begin
+      if (numberer_elastic_chip[index].valid) begin
+        intake_chip_q[index] <= numberer_elastic_chip[index];
+        intake_need_q[index] <= lane_need[index];
+      end
+    end
+
+    always_comb begin
+      intake_lane[index] = intake_chip_q[index];
+      intake_lane[index].valid = intake_valid_q[index];
+    end
+  end
+
+  // Judgement
+  // Every unit of the cycle is held against the same registered free count, so the verdicts
+  // form no chain. A unit admitted in the previous cycle is not in that count yet, and the
+  // reserve in the needs covers it.
+  always_comb begin
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      verdict[index] = intake_valid_q[index] && intake_start_q[index] &&
+          intake_chip_q[index].keep && (free_q >= COUNT_W'(intake_need_q[index]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judged_valid_q <= '0;
+      judged_start_q <= '0;
+      judged_admit_q <= '0;
+    end else begin
+      judged_valid_q <= intake_valid_q;
+      judged_start_q <= intake_start_q;
+      judged_admit_q <= verdict;
+    end
+  end
+
+  for (genvar index = 0; index < CHIP_LANES; index++) begin : g_judged_lane
+    always_ff @(posedge clk) begin
+      if (intake_valid_q[index]) begin
+        judged_chip_q[index] <= intake_lane[index];
+      end
+    end
+
+    always_comb begin
+      judged_lane[index] = judged_chip_q[index];
+      judged_lane[index].valid = judged_valid_q[index];
+    end
+  end
+
+  // Admission, lane by lane in chip order, from the verdicts
+  always_comb begin
     numbered_chip_t lane;
     logic end_slipped;
-    free = (free_q >= COUNT_W'(FREE_SEEN)) ? ADMIT_W'(FREE_SEEN) : ADMIT_W'(free_q);
     writes = '0;
     mark_youngest = 1'b0;
     slip_valid = '0;
-    spare_short = 1'b0;
+    unit_start = '0;
     partner_next = partner_q;
     has_chip_next = has_chip_q;
     pend_period_next = pend_period_q;
@@ -187,15 +297,11 @@ module tbs_resampler_elastic
     end
 
     for (int index = 0; index < CHIP_LANES; index++) begin
-      lane = numberer_elastic_chip[index];
+      lane = judged_lane[index];
       end_slipped = 1'b0;
-      need = lane.unit_pair ? ADMIT_W'(3) : ADMIT_W'(2);
       if (lane.valid) begin
         if (lane.unit_first || partner_next == PARTNER_NONE) begin
-          // A new unit gives up any reservation its predecessor left unused
-          if (partner_next == PARTNER_ADMIT) begin
-            free = free + 1'b1;
-          end
+          unit_start[index] = 1'b1;
           partner_next = PARTNER_NONE;
           if (lane.keep) begin
             if (lane.chip.capture_start) begin
@@ -203,14 +309,13 @@ module tbs_resampler_elastic
               pend_period_next = 1'b0;
               pend_capture_next = 1'b0;
             end
-            if (free >= need) begin
+            if (judged_admit_q[index]) begin
               write_slot[writes].lane = LANE_W'(index);
               write_slot[writes].period_start = lane.chip.period_start || pend_period_next;
               write_slot[writes].capture_start = lane.chip.capture_start || pend_capture_next;
               write_slot[writes].capture_end = lane.chip.capture_end;
               write_storage[writes] = lane.storage;
               writes = writes + 1'b1;
-              free = free - need + 1'b1;
               has_chip_next = 1'b1;
               pend_period_next = 1'b0;
               pend_capture_next = 1'b0;
@@ -227,18 +332,14 @@ module tbs_resampler_elastic
             end
           end
         end else begin
-          if (partner_next == PARTNER_ADMIT) begin
-            if (lane.keep) begin
-              write_slot[writes].lane = LANE_W'(index);
-              write_slot[writes].period_start = lane.chip.period_start;
-              write_slot[writes].capture_start = lane.chip.capture_start;
-              write_slot[writes].capture_end = lane.chip.capture_end;
-              write_storage[writes] = lane.storage;
-              writes = writes + 1'b1;
-            end else begin
-              free = free + 1'b1;
-            end
-          end else begin
+          if (partner_next == PARTNER_ADMIT && lane.keep) begin
+            write_slot[writes].lane = LANE_W'(index);
+            write_slot[writes].period_start = lane.chip.period_start;
+            write_slot[writes].capture_start = lane.chip.capture_start;
+            write_slot[writes].capture_end = lane.chip.capture_end;
+            write_storage[writes] = lane.storage;
+            writes = writes + 1'b1;
+          end else if (partner_next != PARTNER_ADMIT) begin
             end_slipped = lane.keep && lane.chip.capture_end;
           end
           partner_next = PARTNER_NONE;
@@ -253,9 +354,6 @@ module tbs_resampler_elastic
               mark_youngest = 1'b1;
             end
           end else begin
-            if (free == '0) begin
-              spare_short = 1'b1;
-            end
             write_slot[writes].lane = LANE_W'(index);
             write_slot[writes].period_start = pend_period_next;
             write_slot[writes].capture_start = pend_capture_next;
@@ -263,7 +361,6 @@ module tbs_resampler_elastic
             write_slot[writes].mark_only = 1'b1;
             write_storage[writes] = lane.storage;
             writes = writes + 1'b1;
-            free = free - 1'b1;
           end
           has_chip_next = 1'b0;
           pend_period_next = 1'b0;
@@ -274,15 +371,15 @@ module tbs_resampler_elastic
   end
 
   // Stage
-  // Admitted chips wait a cycle in the stage, because the admission count arrives too late to
-  // steer their data into any of the 33 entries. The admission decides too late even to pick
-  // the lane of each stage slot, so the stage keeps every lane's chip as it came, with only the
-  // lane and marks of each slot from admission, and builds the slots in the next cycle.
+  // Admitted chips wait a cycle in the stage, so that the write count and the lane of each
+  // slot need not steer data into the entries in the admission cycle. The stage keeps every
+  // lane's chip as it came, with only the lane and marks of each slot from admission, and
+  // builds the slots in the next cycle.
   for (genvar index = 0; index < CHIP_LANES; index++) begin : g_stage_lane
     always_ff @(posedge clk) begin
-      if (numberer_elastic_chip[index].valid && numberer_elastic_chip[index].keep) begin
-        stage_chip_q[index] <= numberer_elastic_chip[index].chip;
-        stage_storage_q[index] <= numberer_elastic_chip[index].storage;
+      if (judged_lane[index].valid && judged_lane[index].keep) begin
+        stage_chip_q[index] <= judged_lane[index].chip;
+        stage_storage_q[index] <= judged_lane[index].storage;
       end
     end
   end

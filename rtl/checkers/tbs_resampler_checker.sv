@@ -28,7 +28,14 @@ module tbs_resampler_checker
     input logic                            instant_search,
     input logic                            fourth_instant,
     input logic           [CODE_LEN_W-1:0] code_length,
+    input logic           [ BIN_IDX_W-1:0] numberer_bin,
+    input logic           [ BIN_IDX_W-1:0] numberer_last_bin,
+    input logic           [ BIN_IDX_W-1:0] numberer_distance,
     input numbered_chip_t [CHIP_LANES-1:0] lanes,
+    input numbered_chip_t [CHIP_LANES-1:0] judged_lanes,
+    input logic           [CHIP_LANES-1:0] unit_start,
+    input logic           [CHIP_LANES-1:0] judged_start,
+    input logic           [CHIP_LANES-1:0] judged_admit,
     input logic           [CHIP_LANES-1:0] slip_valid,
     input logic           [           7:0] count,
     input logic                            reserved,
@@ -36,7 +43,6 @@ module tbs_resampler_checker
     input logic           [           1:0] pops,
     input logic                            youngest_stays,
     input logic                            log_overflow,
-    input logic                            spare_short,
     input logic           [           1:0] out_mark_only,
     input storage_e       [           1:0] out_storage,
     input logic           [           7:0] read_ptr,
@@ -64,7 +70,7 @@ module tbs_resampler_checker
       .armed     (armed)
   );
 
-  localparam int unsigned ENTRIES = DEPTH + 1;
+  localparam int unsigned ENTRIES = DEPTH + 2 * CHIP_LANES + 1;
   localparam int unsigned EXPECT_DEPTH = 64;
   localparam int unsigned EXPECT_W = $clog2(EXPECT_DEPTH);
   localparam int unsigned LOG_EXPECT_DEPTH = 16;
@@ -149,17 +155,17 @@ module tbs_resampler_checker
       held   = expect_count_q - (EXPECT_W + 1)'(expect_taken);
       logged = unit_logged_q;
       for (int index = 0; index < CHIP_LANES; index++) begin
-        if (lanes[index].valid && lanes[index].keep) begin
-          if (lanes[index].unit_first) begin
+        if (judged_lanes[index].valid && judged_lanes[index].keep) begin
+          if (judged_lanes[index].unit_first) begin
             logged = slip_valid[index];
           end
           if (!logged) begin
             expect_q[EXPECT_W'(expect_head_q+EXPECT_W'(expect_taken)+EXPECT_W'(held))] <= identity(
-                lanes[index].chip, lanes[index].storage
+                judged_lanes[index].chip, judged_lanes[index].storage
             );
             held = held + 1'b1;
           end
-        end else if (lanes[index].valid && lanes[index].unit_first) begin
+        end else if (judged_lanes[index].valid && judged_lanes[index].unit_first) begin
           logged = 1'b0;
         end
       end
@@ -180,9 +186,9 @@ module tbs_resampler_checker
         if (slip_valid[index]) begin
           log_expect_q[LOG_EXPECT_W'(log_head_q + LOG_EXPECT_W'(resampler_control_slip.valid) +
               LOG_EXPECT_W'(held))] <= '{
-              lanes[index].chip.tag,
-              lanes[index].period,
-              lanes[index].chip.bin
+              judged_lanes[index].chip.tag,
+              judged_lanes[index].period,
+              judged_lanes[index].chip.bin
           };
           held = held + 1'b1;
         end
@@ -217,8 +223,8 @@ module tbs_resampler_checker
   always_comb begin
     lane_ends = '0;
     for (int index = 0; index < CHIP_LANES; index++) begin
-      lane_ends = lane_ends + 2'(lanes[index].valid && lanes[index].keep &&
-                                  lanes[index].chip.capture_end);
+      lane_ends = lane_ends + 2'(judged_lanes[index].valid && judged_lanes[index].keep &&
+                                  judged_lanes[index].chip.capture_end);
     end
     out_ends = 2'(resampler_accumulator_valid[0] && resampler_accumulator_chip[0].capture_end) +
         2'(resampler_accumulator_valid[1] && resampler_accumulator_chip[1].capture_end);
@@ -369,9 +375,9 @@ module tbs_resampler_checker
   // Slip log
   slip_on_unit_a :
   assert property (@(posedge clk) disable iff (!armed)
-      (!slip_valid[0] || (lanes[0].valid && lanes[0].keep && lanes[0].unit_first)) &&
-      (!slip_valid[1] || (lanes[1].valid && lanes[1].keep && lanes[1].unit_first)) &&
-      (!slip_valid[2] || (lanes[2].valid && lanes[2].keep && lanes[2].unit_first)))
+      (!slip_valid[0] || (judged_lanes[0].valid && judged_lanes[0].keep && judged_lanes[0].unit_first)) &&
+      (!slip_valid[1] || (judged_lanes[1].valid && judged_lanes[1].keep && judged_lanes[1].unit_first)) &&
+      (!slip_valid[2] || (judged_lanes[2].valid && judged_lanes[2].keep && judged_lanes[2].unit_first)))
   else $error("tbs_resampler: slip logged on a chip that starts no kept unit");
 
   slip_logged_in_order_a :
@@ -407,9 +413,30 @@ module tbs_resampler_checker
   assert property (@(posedge clk) disable iff (!armed) youngest_stays == (count > 8'(pops)))
   else $error("tbs_resampler: youngest chip outlasts the departures wrongly");
 
-  spare_available_a :
-  assert property (@(posedge clk) disable iff (!armed) !spare_short)
-  else $error("tbs_resampler: spare end entry needed with no room");
+  // Units judged a cycle ago fit beside what the buffer holds, with the spare entry left over,
+  // whatever the cycle before them wrote
+  logic [7:0] judged_take;
+
+  always_comb begin
+    judged_take = '0;
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      if (judged_admit[index]) begin
+        judged_take = judged_take + (judged_lanes[index].unit_pair ? 8'd2 : 8'd1);
+      end
+    end
+  end
+
+  judged_units_fit_a :
+  assert property (@(posedge clk) disable iff (!armed) judged_take < free)
+  else $error("tbs_resampler: %0d entries admitted with %0d free", judged_take, free);
+
+  unit_start_agrees_a :
+  assert property (@(posedge clk) disable iff (!armed) unit_start == judged_start)
+  else $error("tbs_resampler: elastic buffer judged units on other lanes than it admits");
+
+  admit_on_unit_a :
+  assert property (@(posedge clk) disable iff (!armed) (judged_admit & ~unit_start) == '0)
+  else $error("tbs_resampler: elastic buffer admitted a lane that starts no unit");
 
   // Ring pointers, the admission stage and the unit state
   function automatic logic [7:0] ring_offset(input logic [7:0] pointer, input logic [7:0] offset);
@@ -501,6 +528,18 @@ module tbs_resampler_checker
       run_start_s0 && control_run_cfg.mode == MODE_TRACKING |->
       CODE_LEN_W'(control_capture_cfg.bin_offset) < control_run_cfg.code_length)
   else $error("tbs_resampler: bin offset %0d not below N", control_capture_cfg.bin_offset);
+
+  // The numberer's aligned distance takes its wrap from this, not from the bin
+  distance_to_last_bin_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      numberer_distance == numberer_last_bin - numberer_bin)
+  else
+    $error(
+        "tbs_resampler: numberer distance %0d with bin %0d and last bin %0d",
+        numberer_distance,
+        numberer_bin,
+        numberer_last_bin
+    );
 
   one_start_a :
   assert property (@(posedge clk) disable iff (!armed)
