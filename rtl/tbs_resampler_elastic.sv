@@ -81,7 +81,7 @@ module tbs_resampler_elastic
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
   logic [COUNT_W-1:0] count_q;
-  logic [COUNT_W-1:0] free_q;
+  logic [COUNT_W-1:0] free;
   storage_e tail_storage_q;
   logic tail_split_q;
   (* keep *)
@@ -243,13 +243,13 @@ module tbs_resampler_elastic
   end
 
   // Judgement
-  // Every unit of the cycle is held against the same registered free count, so the verdicts
-  // form no chain. A unit admitted in the previous cycle is not in that count yet, and the
+  // Every unit of the cycle is held against the same free count, taken from the registered count
+  // and reservation, so the verdicts form no chain. A unit admitted in the previous cycle is not in that count yet, and the
   // reserve in the needs covers it.
   always_comb begin
     for (int index = 0; index < CHIP_LANES; index++) begin
       verdict[index] = intake_valid_q[index] && intake_start_q[index] &&
-          intake_chip_q[index].keep && (free_q >= COUNT_W'(intake_need_q[index]));
+          intake_chip_q[index].keep && (free >= COUNT_W'(intake_need_q[index]));
     end
   end
 
@@ -431,18 +431,17 @@ module tbs_resampler_elastic
   end
 
   // The free count leaves out the entry that an admitted pair holds for its second chip
+  assign free = COUNT_W'(ENTRIES) - count_q - COUNT_W'(partner_q == PARTNER_ADMIT);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       count_q <= '0;
-      free_q <= COUNT_W'(ENTRIES);
     end else begin
       write_ptr_q <= write_ptr_step[writes];
       read_ptr_q <= ring_add(read_ptr_q, WRITES_W'(pops));
       count_q <= count_q + COUNT_W'(writes) - COUNT_W'(pops);
-      free_q <= free_q + COUNT_W'(pops) + COUNT_W'(partner_q == PARTNER_ADMIT) - COUNT_W'(writes)
-          - COUNT_W'(partner_next == PARTNER_ADMIT);
     end
   end
 

@@ -27,7 +27,7 @@ package tbs_resampler_pkg;
 
   // Elastic buffer and slip log
   localparam int unsigned ELASTIC_DEPTH = 32;
-  localparam int unsigned SLIP_LOG_DEPTH = 4;
+  localparam int unsigned SLIP_LOG_DEPTH = 8;
 
   // Where a bin is accumulated, so that two chips of one cycle never meet on one bank
   typedef enum logic [1:0] {

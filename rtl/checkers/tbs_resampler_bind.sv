@@ -34,7 +34,7 @@ bind tbs_resampler tbs_resampler_checker #(
     .slip_valid                 (u_elastic.slip_valid),
     .count                      (8'(u_elastic.count_q)),
     .reserved                   (u_elastic.partner_q == 2'd1),
-    .free                       (8'(u_elastic.free_q)),
+    .free                       (8'(u_elastic.free)),
     .pops                       (u_elastic.pops),
     .youngest_stays             (u_elastic.youngest_stays),
     .log_overflow               (u_elastic.log_overflow),

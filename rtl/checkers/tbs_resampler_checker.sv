@@ -405,10 +405,6 @@ module tbs_resampler_checker
   assert property (@(posedge clk) disable iff (!armed) count + 8'(reserved) < 8'(ENTRIES))
   else $error("tbs_resampler: elastic buffer holds %0d entries, no spare left", count);
 
-  free_count_a :
-  assert property (@(posedge clk) disable iff (!armed) free == 8'(ENTRIES) - count - 8'(reserved))
-  else $error("tbs_resampler: elastic buffer free count %0d, %0d entries held", free, count);
-
   youngest_stays_a :
   assert property (@(posedge clk) disable iff (!armed) youngest_stays == (count > 8'(pops)))
   else $error("tbs_resampler: youngest chip outlasts the departures wrongly");
