@@ -519,7 +519,7 @@ and capture-start marks move to the next admitted chip of the capture. A capture
 a slipped unit moves, in the unit's write cycle c + 2, to the last chip of the capture
 written in that cycle. When no chip of the capture is written in that cycle, it moves to the
 capture's youngest held chip if that chip does not leave in the same cycle. Otherwise the
-spare entry is written with the end unit's bin and tag, zero on-time and mid-chip values and
+spare entry is written with the end chip's bin and tag, zero on-time and mid-chip values and
 the end mark, so a capture always ends. It carries the capture-start and period-start marks
 too when they have not yet found an admitted chip, and it adds nothing to the accumulator.
 

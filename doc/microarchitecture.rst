@@ -184,6 +184,20 @@ accumulator. An end mark may sit on a zero-valued chip (see the specification, E
 and slips). Slip events of a capture can follow its end event by a few cycles, because the
 slip log drains one entry a cycle.
 
+The buffer takes its admission decision through registers, in four steps. The intake
+registers the numberer's lanes together with the lanes that start a unit and, for each lane,
+the entries that the kept units of its cycle need up to and including it, with the six
+reserve entries and the spare added. None of this depends on the free count. In the next
+cycle each lane's unit is judged by one compare of the registered free count against its
+registered need, and the verdicts are registered. Admission then walks the three lanes with
+those verdicts, moves the pointers and the count, logs the slips and moves the
+marks. The admitted chips wait one more cycle in a stage that keeps every lane's chip as it
+came and builds the slots, and the departure reads them from there until they land in one of
+the 39 entries. A chip therefore reaches the accumulator port four cycles after the numberer
+offers it, at the earliest, two cycles later than when admission read the free count
+directly. The free count the judgement reads does not yet hold the units judged in the
+cycle before, and the six reserve entries stand for them.
+
 Accumulator and post-correlator
 -------------------------------
 

@@ -340,6 +340,106 @@ def storage_of(bin_index, code_length):
     return bin_index & 1
 
 
+class ElasticRule:
+    """Cycle model of the elastic buffer, from the specification's section Elastic buffer and slips.
+
+    Lanes are dicts with valid, keep, unit_first, unit_pair, storage, period, id, bin, tag and
+    the marks start, period_start and end. step() takes the lanes offered in a cycle and
+    returns the entries that leave in that cycle, which reach the accumulator port one cycle
+    later. Spare end entries have id 0.
+    """
+
+    RESERVE = 6
+    SPARE = 1
+
+    def __init__(self, depth):
+        self.entries = depth + self.RESERVE + self.SPARE
+        self.held = []
+        self.partner = None
+        self.intake = []
+        self.judged = []
+        self.open = False
+        self.has_chip = False
+        self.pend_period = False
+        self.pend_capture = False
+        self.slips = []
+
+    def step(self, offered):
+        free = self.entries - len(self.held) - (self.partner == "admit")
+        leaving = self.held[:1]
+        if len(self.held) >= 2 and self.held[1]["storage"] != self.held[0]["storage"]:
+            leaving = self.held[:2]
+        written = self._write(len(self.held) > len(leaving))
+        self.held = self.held[len(leaving):] + written
+        self.judged = self._judge(self.intake, free)
+        self.intake = [lane for lane in offered if lane["valid"]]
+        return leaving
+
+    def _judge(self, lanes, free):
+        """Verdicts of the units that start in one cycle's lanes, all against one free count."""
+        need = self.RESERVE + self.SPARE
+        verdicts = []
+        for lane in lanes:
+            if lane["unit_first"] or not self.open:
+                self.open = lane["keep"] and lane["unit_pair"]
+                if lane["keep"]:
+                    need += 2 if lane["unit_pair"] else 1
+                verdicts.append((lane, lane["keep"] and free >= need))
+            else:
+                self.open = False
+                verdicts.append((lane, False))
+        return verdicts
+
+    def _entry(self, lane, **marks):
+        entry = {"id": lane["id"], "storage": lane["storage"], "bin": lane["bin"],
+                 "tag": lane["tag"], "start": lane["start"],
+                 "period_start": lane["period_start"], "end": lane["end"]}
+        entry.update(marks)
+        return entry
+
+    def _write(self, youngest_stays):
+        """Admitted chips, slip records and moved marks of the units judged a cycle before."""
+        written = []
+        for lane, admitted in self.judged:
+            end_slipped = False
+            if lane["unit_first"] or self.partner is None:
+                self.partner = None
+                if lane["keep"]:
+                    if lane["start"]:
+                        self.has_chip = self.pend_period = self.pend_capture = False
+                    if admitted:
+                        written.append(self._entry(
+                            lane, start=lane["start"] or self.pend_capture,
+                            period_start=lane["period_start"] or self.pend_period))
+                        self.has_chip = True
+                        self.pend_period = self.pend_capture = False
+                        self.partner = "admit" if lane["unit_pair"] else None
+                    else:
+                        self.slips.append((lane["tag"], lane["period"], lane["bin"]))
+                        self.pend_period = self.pend_period or lane["period_start"]
+                        self.pend_capture = self.pend_capture or lane["start"]
+                        self.partner = "slip" if lane["unit_pair"] else None
+                        end_slipped = lane["end"]
+            else:
+                if self.partner == "admit" and lane["keep"]:
+                    written.append(self._entry(lane))
+                elif self.partner != "admit":
+                    end_slipped = lane["keep"] and lane["end"]
+                self.partner = None
+
+            # A slipped capture end moves to the capture's youngest chip, or to a spare entry
+            if end_slipped:
+                if self.has_chip and written:
+                    written[-1]["end"] = True
+                elif self.has_chip and youngest_stays:
+                    self.held[-1]["end"] = True
+                else:
+                    written.append(self._entry(lane, id=0, end=True, start=self.pend_capture,
+                                               period_start=self.pend_period))
+                self.has_chip = self.pend_period = self.pend_capture = False
+        return written
+
+
 @dataclass
 class Capture:
     tag: int

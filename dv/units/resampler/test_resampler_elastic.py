@@ -2,7 +2,8 @@
 
 The stream follows the numberer's rules (consecutive bins, captures from bin 0 to bin N-1,
 aborts that cut a capture anywhere) at up to three chips a cycle, so the buffer fills and
-slips at every position, and at a small depth whole captures slip.
+slips at every position, and at a small depth whole captures slip. One test also holds every
+cycle's departures and every slip against a cycle model of the specification's slip rule.
 """
 
 import random
@@ -13,7 +14,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 import resampler_fields as fields
 from resampler_bench import CLOCK_PERIOD_NS, parameters
-from resampler_reference import storage_of, unit_of
+from resampler_reference import ElasticRule, storage_of, unit_of
 
 LANE_BITS = fields.width(fields.NUMBERED_CHIP)
 CHIP_BITS = fields.width(fields.CHIP)
@@ -245,6 +246,80 @@ async def test_elastic_random(dut):
     assert total_slipped > 100, f"only {total_slipped} chips slipped"
     if depth < 10:
         assert total_marks > 0, "no capture slipped whole, so the spare end entry never ran"
+
+
+def rule_lane(record):
+    """A stream record as the cycle model of the slip rule takes it."""
+    return {"valid": True, "keep": record["keep"], "unit_first": record["unit_first"],
+            "unit_pair": record["unit_pair"], "storage": record["storage"],
+            "period": record["period"], "id": record["id"], "bin": record["bin"],
+            "tag": record["capture"]["tag"] if record["capture"] else 0,
+            "start": record["start"], "period_start": record["period_start"],
+            "end": record["end"]}
+
+
+def delivered_view(chip):
+    return (chip_identity(chip), chip["bin"], chip["tag"], chip["capture_start"],
+            chip["period_start"], chip["capture_end"])
+
+
+def model_view(entry):
+    return (entry["id"], entry["bin"], entry["tag"], int(entry["start"]),
+            int(entry["period_start"]), int(entry["end"]))
+
+
+@cocotb.test()
+async def test_elastic_slip_rule(dut):
+    """Departures and slips cycle by cycle against a model of the specification's slip rule.
+
+    Every cycle's chips leaving for the accumulator, marks and spare end entries included, and
+    the order of the slip records must equal the model's, at chip rates from below two a cycle
+    to three a cycle, so the buffer sits at its slip threshold for most of the run.
+    """
+    depth = parameters().get("DEPTH", 32)
+    rng = random.Random(71 + depth)
+    await start(dut)
+    rule = ElasticRule(depth)
+    lengths = (3, 4, 5, 6) if depth < 10 else (15, 16, 17, 31)
+    slips = []
+    cycle = 0
+    mismatches = []
+    expected_next = []
+    for round_index in range(9):
+        stream = Stream(rng, lengths[round_index % len(lengths)], periods_max=3,
+                        abort_rate=0.004)
+        # The last round offers nothing and drains the buffer and the slip log
+        rate = (0.7, 0.85, 0.95, 1.0)[round_index % 4] if round_index < 8 else 0.0
+        for _ in range(700 if round_index < 8 else 80):
+            await FallingEdge(dut.clk)
+            got = []
+            valid = int(dut.resampler_accumulator_valid.value)
+            if valid:
+                bits = str(dut.resampler_accumulator_chip.value)
+                got = [fields.unpack(fields.CHIP, int(bits[CHIP_BITS:], 2))]
+                if valid & 2:
+                    got.append(fields.unpack(fields.CHIP, int(bits[:CHIP_BITS], 2)))
+            if [delivered_view(chip) for chip in got] != expected_next and len(mismatches) < 5:
+                mismatches.append((cycle, [delivered_view(chip) for chip in got], expected_next))
+            slip = fields.unpack(fields.SLIP, int(dut.resampler_control_slip.value))
+            if slip["valid"]:
+                slips.append((slip["tag"], slip["period"], slip["bin"]))
+            count = min(3, sum(rng.random() < rate for _ in range(3)))
+            if round_index == 8:
+                count = 0
+            records = [stream.chip(cycle) for _ in range(count)]
+            value = 0
+            for lane, record in enumerate(records):
+                value |= lane_value(record) << (LANE_BITS * lane)
+            dut.numberer_elastic_chip.value = value
+            expected_next = [model_view(entry) for entry in rule.step(
+                [rule_lane(record) for record in records])]
+            cycle += 1
+    assert not mismatches, f"departures differ from the slip rule's model: {mismatches}"
+    assert slips == rule.slips, \
+        f"{len(slips)} slips logged, the model has {len(rule.slips)}; first records " \
+        f"{slips[:4]} against {rule.slips[:4]}"
+    assert len(rule.slips) > 100, f"only {len(rule.slips)} slips, the rule was hardly tested"
 
 
 @cocotb.skipif(parameters().get("DEPTH", 32) != 4, reason="the replayed trace is for depth 4")
