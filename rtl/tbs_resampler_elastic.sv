@@ -519,8 +519,9 @@ module tbs_resampler_elastic
   end
 
   // Slip log
-  // At most two units slip in a cycle and the buffer is full while they do, so it drains two
-  // chips every cycle. The log drains one record a cycle, and four entries hold any burst.
+  // At most two units slip in a cycle and the log drains one record a cycle. Judged units slip
+  // in bursts while the buffer sits at its threshold, and eight entries leave room over the
+  // four records that the small-depth tests reach.
   assign log_pop = (log_count_q != '0);
 
   always_comb begin

@@ -9,16 +9,21 @@
 // no chip or period numbers that could wrap. Each real chip has midchip.i set, which tells it
 // apart from a spare end entry.
 //
-// The invariants at the end tie the buffer's pointers, entries and slip log to the followed
-// chips and ends, so that k-induction proves every property at depth two, and at depth six
-// once the slip log's occupancy is included.
+// The buffer judges a unit a cycle after it is offered and admits it in the next, so the
+// followers watch the stream two cycles late, in the cycle of admission, and count ages from
+// the offer. The invariants at the end tie the buffer's pointers, entries, judged lanes and
+// slip log to the followed chips and ends, so that k-induction proves every property but the
+// departure bound and the slip log's at depth four.
 module tbs_resampler_elastic_formal
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
 #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned CODE_LENGTH = 4,
-    parameter int unsigned AGE_LIMIT = DEPTH + 5
+    parameter int unsigned AGE_OVER_DEPTH = 7,
+    parameter int unsigned AGE_LIMIT = DEPTH + AGE_OVER_DEPTH,
+    parameter int unsigned SLOT_AGE = 11,
+    parameter int unsigned RECORD_AGE = 10
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -37,6 +42,8 @@ module tbs_resampler_elastic_formal
 );
 
   localparam int unsigned AGE_W = 5;
+  // Cycles from the offer to the admission
+  localparam int unsigned AHEAD = 2;
   localparam logic [CHIP_W-1:0] MARK_A = CHIP_W'(1);
   localparam logic [CHIP_W-1:0] MARK_B = CHIP_W'(2);
   localparam logic [PERIOD_W-1:0] UNIT_A = PERIOD_W'(1);
@@ -204,6 +211,50 @@ module tbs_resampler_elastic_formal
     end
   end
 
+  // The stream as the admission sees it, two cycles late. A state is the one before the lanes
+  // of the same cycle.
+  typedef struct packed {
+    logic [BIN_IDX_W-1:0] bin;
+    logic bin_started;
+    logic open;
+    logic a_chosen;
+    logic b_chosen;
+    logic a_partner;
+    logic b_partner;
+  } stream_state_t;
+
+  typedef struct packed {
+    numbered_chip_t [CHIP_LANES-1:0] lanes;
+    logic [CHIP_LANES-1:0] lane_end;
+    logic [CHIP_LANES-1:0] lane_a;
+    logic [CHIP_LANES-1:0] lane_b;
+    logic [CHIP_LANES-1:0] unit_a;
+    logic [CHIP_LANES-1:0] unit_b;
+    logic [CHIP_LANES-1:0][BIN_IDX_W-1:0] lane_bin;
+    logic pick_end;
+  } stream_view_t;
+
+  stream_state_t state_now;
+  stream_view_t  view_now;
+  stream_state_t state_intake_q = '0;
+  stream_state_t state_q = '0;
+  stream_view_t  view_intake_q = '0;
+  stream_view_t  view_q = '0;
+
+  always_comb begin
+    state_now = '{bin_q, bin_started_q, open_q, a_chosen_q, b_chosen_q, a_partner_q, b_partner_q};
+    view_now  = '{lanes, lane_end, lane_a, lane_b, unit_a, unit_b, lane_bin, pick_end};
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      state_intake_q <= state_now;
+      state_q <= state_intake_q;
+      view_intake_q <= view_now;
+      view_q <= view_intake_q;
+    end
+  end
+
   // Outputs seen by the followed chips
   logic [1:0] out_real;
   logic [1:0] out_a;
@@ -248,6 +299,7 @@ module tbs_resampler_elastic_formal
       if (arrives[lane]) begin
         next.seen = 1'b1;
         next.kept = stream[lane].keep;
+        next.age  = AGE_W'(AHEAD);
       end
     end
     if (current.picked && !current.left && log_record.valid && log_record.period == mark &&
@@ -265,8 +317,12 @@ module tbs_resampler_elastic_formal
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      a_q <= follow_next(a_q, UNIT_A, unit_a, lane_a, lanes, lane_bin, slip, out_a);
-      b_q <= follow_next(b_q, UNIT_B, unit_b, lane_b, lanes, lane_bin, slip, out_b);
+      a_q <= follow_next(
+          a_q, UNIT_A, view_q.unit_a, view_q.lane_a, view_q.lanes, view_q.lane_bin, slip, out_a
+      );
+      b_q <= follow_next(
+          b_q, UNIT_B, view_q.unit_b, view_q.lane_b, view_q.lanes, view_q.lane_bin, slip, out_b
+      );
     end
   end
 
@@ -287,8 +343,8 @@ module tbs_resampler_elastic_formal
   always_comb begin
     out_ends = 2'(out_valid[0] && out_chip[0].capture_end) +
         2'(out_valid[1] && out_chip[1].capture_end);
-    end_arrives = (lane_end != '0);
-    end_choose = end_arrives && pick_end && !end_chosen_q;
+    end_arrives = (view_q.lane_end != '0);
+    end_choose = end_arrives && view_q.pick_end && !end_chosen_q;
     ends_ahead = ends_held_q - ENDS_W'(out_ends);
     end_leaves = end_chosen_q && !end_left_q && (ENDS_W'(out_ends) > end_ahead_q);
   end
@@ -305,7 +361,9 @@ module tbs_resampler_elastic_formal
       if (end_leaves) begin
         end_left_q <= 1'b1;
       end
-      if (end_chosen_q && !end_left_q && end_age_q != '1) begin
+      if (end_choose) begin
+        end_age_q <= AGE_W'(AHEAD);
+      end else if (end_chosen_q && !end_left_q && end_age_q != '1) begin
         end_age_q <= end_age_q + 1'b1;
       end
     end
@@ -362,7 +420,7 @@ module tbs_resampler_elastic_formal
   // The buffer's queue is read oldest first: landed entries from the read pointer, then the
   // chips admitted in the previous cycle, which still sit in the stage. Slots 0 and 1 are the
   // two output registers, slot 2 onwards the queue.
-  localparam int unsigned ENTRIES = DEPTH + 1;
+  localparam int unsigned ENTRIES = DEPTH + 2 * CHIP_LANES + 1;
   localparam int unsigned SLOTS = ENTRIES + 2;
   localparam int unsigned PTR_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
@@ -400,6 +458,29 @@ module tbs_resampler_elastic_formal
     end
     return PTR_W'(sum);
   endfunction
+
+  logic [COUNT_W-1:0] judged_take;
+
+  always_comb begin
+    judged_take = '0;
+    for (int lane = 0; lane < CHIP_LANES; lane++) begin
+      if (u_elastic.judged_admit_q[lane]) begin
+        judged_take = judged_take + (u_elastic.judged_lane[lane].unit_pair ? 2'd2 : 2'd1);
+      end
+    end
+  end
+
+  logic [1:0] judged_slips;
+
+  always_comb begin
+    judged_slips = '0;
+    for (int lane = 0; lane < CHIP_LANES; lane++) begin
+      if (u_elastic.judged_start_q[lane] && u_elastic.judged_lane[lane].keep &&
+          !u_elastic.judged_admit_q[lane]) begin
+        judged_slips = judged_slips + 1'b1;
+      end
+    end
+  end
 
   assign count = u_elastic.count_q;
   assign stage_writes = u_elastic.stage_writes_q;
@@ -455,7 +536,7 @@ module tbs_resampler_elastic_formal
     record[0] = slip;
     for (int position = 0; position < LOG_DEPTH; position++) begin
       record_slot[position] = u_elastic.log_head_q + LOG_PTR_W'(position);
-      record[position+1].valid = 3'(position) < u_elastic.log_count_q;
+      record[position+1].valid = position < int'(u_elastic.log_count_q);
       record[position+1].tag = u_elastic.log_q[record_slot[position]].tag;
       record[position+1].period = u_elastic.log_q[record_slot[position]].period;
       record[position+1].bin = u_elastic.log_q[record_slot[position]].bin;
@@ -465,6 +546,44 @@ module tbs_resampler_elastic_formal
       record_b[index] = record[index].valid && record[index].period == UNIT_B;
     end
   end
+
+  // Lanes of one cycle as the stream makes them: packed, consecutive bins from the state before
+  // them, each lane's unit and bank from its bin, and the state after them
+  function automatic logic view_ok(input numbered_chip_t [CHIP_LANES-1:0] view,
+                                   input stream_state_t ahead, input stream_state_t behind);
+    logic result;
+    logic [BIN_IDX_W-1:0] bin;
+    logic started;
+    result = 1'b1;
+    bin = ahead.bin;
+    started = ahead.bin_started;
+    for (int lane = 0; lane < CHIP_LANES; lane++) begin
+      if (view[lane].valid) begin
+        if (lane > 0 && !view[lane-1].valid) begin
+          result = 1'b0;
+        end
+        if (started && view[lane].chip.bin != bin) begin
+          result = 1'b0;
+        end
+        if (view[lane].chip.bin >= BIN_IDX_W'(CODE_LENGTH) || view[lane].unit_first != (storage_of(
+                view[lane].chip.bin
+            ) != STORE_ODD) || view[lane].unit_pair != (storage_of(
+                view[lane].chip.bin
+            ) != STORE_WRAP) || view[lane].storage != storage_of(
+                view[lane].chip.bin
+            )) begin
+          result = 1'b0;
+        end
+        started = 1'b1;
+        bin = (view[lane].chip.bin == BIN_IDX_W'(CODE_LENGTH - 1)) ? '0 :
+            view[lane].chip.bin + 1'b1;
+      end
+    end
+    if ((started && !behind.bin_started) || (started && behind.bin != bin)) begin
+      result = 1'b0;
+    end
+    return result;
+  endfunction
 
   function automatic logic at_most_one(input logic [SLOTS-1:0] flags);
     return (flags & (flags - 1'b1)) == '0;
@@ -491,13 +610,21 @@ module tbs_resampler_elastic_formal
       assert (read_ptr < PTR_W'(ENTRIES) && write_ptr < PTR_W'(ENTRIES));
       assert (write_ptr == ring_offset(read_ptr, int'(count)));
       assert (int'(count) + int'(reserved) < ENTRIES);
-      assert (int'(u_elastic.free_q) == ENTRIES - int'(count) - int'(reserved));
       assert (partner != 2'd3);
       assert (COUNT_W'(stage_writes) <= count);
-      assert (u_elastic.log_count_q <= 3'(LOG_DEPTH));
+      assert (int'(u_elastic.log_count_q) <= LOG_DEPTH);
       assert (u_elastic.landed_q == ((landed >= COUNT_W'(2)) ? 2'd2 : landed[1:0]));
       assert (u_elastic.youngest_stays == (count > COUNT_W'(u_elastic.pops)));
-      assert (!u_elastic.spare_short);
+      // The judged units fit, and with the held chips they stay within four entries of the
+      // depth, the most that one cycle of three lanes adds unseen by the judgement
+      assert (judged_take < u_elastic.free);
+      assert (int'(count) + int'(reserved) + int'(judged_take) <= DEPTH + 4);
+`ifndef NO_DEPARTURE_BOUND
+      assert (int'(count) + int'(reserved) + int'(judged_take) <= DEPTH + 3);
+      assert (int'(count) + int'(reserved) <= DEPTH + 1);
+`endif
+      assert (u_elastic.judged_start_q == u_elastic.unit_start);
+      assert ((u_elastic.judged_admit_q & ~u_elastic.unit_start) == '0);
       for (int index = 0; index < CHIP_LANES; index++) begin
         if (2'(index) < stage_writes) begin
           assert (u_elastic.stage_ptr_q[index] == ring_offset(read_ptr, int'(landed) + index));
@@ -524,16 +651,29 @@ module tbs_resampler_elastic_formal
       end
 
       // Units and the youngest chip of an open capture
-      assert (!bin_started_q || bin_q < BIN_IDX_W'(CODE_LENGTH));
-      if (!bin_started_q) begin
+      assert (!state_q.bin_started || state_q.bin < BIN_IDX_W'(CODE_LENGTH));
+      if (!state_q.bin_started) begin
         assert (count == '0 && partner == PARTNER_NONE && !u_elastic.has_chip_q &&
-                u_elastic.log_count_q == '0 && !slip.valid && out_valid == '0 && !open_q);
-      end else if (!bin_q[0]) begin
-        assert (partner == PARTNER_NONE);
-      end else if (open_q) begin
-        assert (partner != PARTNER_NONE);
+                u_elastic.log_count_q == '0 && !slip.valid && out_valid == '0 && !state_q.open);
       end
-      if (open_q && u_elastic.has_chip_q && count != '0) begin
+      assert ((partner != PARTNER_NONE) == (state_q.bin_started && state_q.bin[0] && state_q.open));
+
+      // Judged and intake lanes hold the stream of one and two cycles back, and the intake
+      // knows the pair that the stream has open
+      for (int lane = 0; lane < CHIP_LANES; lane++) begin
+        assert (u_elastic.intake_valid_q[lane] == view_intake_q.lanes[lane].valid);
+        assert (u_elastic.judged_valid_q[lane] == view_q.lanes[lane].valid);
+        if (view_intake_q.lanes[lane].valid) begin
+          assert (u_elastic.intake_lane[lane] == view_intake_q.lanes[lane]);
+        end
+        if (view_q.lanes[lane].valid) begin
+          assert (u_elastic.judged_lane[lane] == view_q.lanes[lane]);
+        end
+      end
+      assert (u_elastic.intake_open_q == (bin_started_q && bin_q[0] && open_q));
+      assert (view_ok(view_q.lanes, state_q, state_intake_q));
+      assert (view_ok(view_intake_q.lanes, state_intake_q, state_now));
+      if (state_q.open && u_elastic.has_chip_q && count != '0) begin
         assert (!queue[count-1'b1].chip.capture_end &&
                 queue[count-1'b1].chip.midchip.i == CHIP_W'(1));
       end
@@ -544,7 +684,7 @@ module tbs_resampler_elastic_formal
         assert (slot_followed_end != '0);
         for (int index = 0; index < SLOTS; index++) begin
           if (slot_followed_end[index]) begin
-            assert (int'(end_age_q) + index <= 5);
+            assert (int'(end_age_q) + index <= SLOT_AGE);
           end
         end
       end
@@ -560,32 +700,32 @@ module tbs_resampler_elastic_formal
       if (slot_b != '0) begin
         assert (b_q.seen && b_q.kept && !b_q.left && !b_q.logged && record_b == '0);
       end
-      if (!a_chosen_q) begin
-        assert (a_q == '0 && !a_partner_q && record_a == '0 && !b_chosen_q);
+      if (!state_q.a_chosen) begin
+        assert (a_q == '0 && !state_q.a_partner && record_a == '0 && !state_q.b_chosen);
       end else begin
         assert (a_q.picked);
       end
-      if (!b_chosen_q) begin
-        assert (b_q == '0 && !b_partner_q && record_b == '0);
+      if (!state_q.b_chosen) begin
+        assert (b_q == '0 && !state_q.b_partner && record_b == '0);
       end else begin
-        assert (b_q.picked && !a_partner_q);
+        assert (b_q.picked && !state_q.a_partner);
       end
-      assert (a_q.picked == (a_q.seen || a_partner_q) && !(a_q.seen && a_partner_q));
-      assert (b_q.picked == (b_q.seen || b_partner_q) && !(b_q.seen && b_partner_q));
+      assert (a_q.picked == (a_q.seen || state_q.a_partner) && !(a_q.seen && state_q.a_partner));
+      assert (b_q.picked == (b_q.seen || state_q.b_partner) && !(b_q.seen && state_q.b_partner));
       assert (a_q.seen || (!a_q.kept && !a_q.left && a_q.age == '0));
       assert (b_q.seen || (!b_q.kept && !b_q.left && b_q.age == '0));
       assert (!a_q.left || (a_q.kept && !a_q.logged));
       assert (!b_q.left || (b_q.kept && !b_q.logged));
-      if (a_partner_q || b_partner_q) begin
-        assert (bin_started_q && bin_q[0] && !(a_partner_q && b_partner_q));
+      if (state_q.a_partner || state_q.b_partner) begin
+        assert (state_q.bin_started && state_q.bin[0] && !(state_q.a_partner && state_q.b_partner));
       end
-      if (a_partner_q) begin
-        assert (!b_chosen_q);
+      if (state_q.a_partner) begin
+        assert (!state_q.b_chosen);
         if (partner == PARTNER_ADMIT) begin
           assert (record_a == '0 && !a_q.logged);
         end
       end
-      if (b_partner_q) begin
+      if (state_q.b_partner) begin
         if (partner == PARTNER_ADMIT) begin
           assert (record_b == '0 && !b_q.logged);
         end
@@ -595,16 +735,14 @@ module tbs_resampler_elastic_formal
       end
 
 `ifndef NO_DEPARTURE_BOUND
-      // The slip log keeps every record. It holds at most two, and with two held and a unit's
-      // first chip next, at most two chips are held, so that unit is admitted and no more than
-      // one slip follows. Induction needs depth six for this (four is not enough).
-      assert (!u_elastic.log_overflow && u_elastic.log_count_q <= 3'd2);
-      if (u_elastic.log_count_q == 3'd2 && !bin_q[0]) begin
-        assert (count <= 3'd2);
-      end
+      // The slip log keeps every record. It holds at most three, and at most four with the
+      // slips of the judged lanes, which is what the small-depth tests reach at N = 4. These two
+      // do not yet close the induction (see the proof notes).
+      assert (!u_elastic.log_overflow && u_elastic.log_count_q <= 3);
+      assert (int'(u_elastic.log_count_q) + int'(judged_slips) <= 4);
 
       // A followed chip is in the buffer, or its unit's record is in the log, and either one
-      // leaves early enough that the chip has gone or been logged by the age of six
+      // leaves early enough that the chip has gone or been logged in time
       assert (record_a == '0 || (at_most_one(SLOTS'(record_a)) && !a_q.logged && !a_q.left));
       assert (record_b == '0 || (at_most_one(SLOTS'(record_b)) && !b_q.logged && !b_q.left));
       if (a_q.seen && a_q.kept && !a_q.left && !a_q.logged) begin
@@ -613,26 +751,26 @@ module tbs_resampler_elastic_formal
       if (b_q.seen && b_q.kept && !b_q.left && !b_q.logged) begin
         assert (slot_b != '0 || record_b != '0);
       end
-      if (a_partner_q && partner == PARTNER_SLIP) begin
+      if (state_q.a_partner && partner == PARTNER_SLIP) begin
         assert (record_a != '0 || a_q.logged);
       end
-      if (b_partner_q && partner == PARTNER_SLIP) begin
+      if (state_q.b_partner && partner == PARTNER_SLIP) begin
         assert (record_b != '0 || b_q.logged);
       end
       for (int index = 0; index < SLOTS; index++) begin
         if (slot_a[index]) begin
-          assert (int'(a_q.age) + index <= 5);
+          assert (int'(a_q.age) + index <= SLOT_AGE);
         end
         if (slot_b[index]) begin
-          assert (int'(b_q.age) + index <= 5);
+          assert (int'(b_q.age) + index <= SLOT_AGE);
         end
       end
       for (int index = 0; index < RECORDS; index++) begin
         if (record_a[index]) begin
-          assert (record[index].bin == a_q.unit_bin && int'(a_q.age) + index <= 4);
+          assert (record[index].bin == a_q.unit_bin && int'(a_q.age) + index <= RECORD_AGE);
         end
         if (record_b[index]) begin
-          assert (record[index].bin == b_q.unit_bin && int'(b_q.age) + index <= 4);
+          assert (record[index].bin == b_q.unit_bin && int'(b_q.age) + index <= RECORD_AGE);
         end
       end
 `endif
