@@ -485,8 +485,8 @@ numberer offers it:
      - the admitted chip or a spare end entry is written, a slipped unit is logged, and marks
        move
    * - c + 3
-     - earliest cycle in which it leaves; it appears on the accumulator port one cycle after
-       it leaves
+     - earliest cycle in which it leaves. It appears on the accumulator port one cycle
+       after it leaves.
 
 In every cycle the oldest held chip leaves, and the next oldest leaves with it when it lies in
 different storage (even bank, odd bank or wrap register). A chip counts as held from the
