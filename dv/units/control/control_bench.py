@@ -13,7 +13,7 @@ import warnings
 import cocotb
 
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 import control_spec as spec
@@ -21,6 +21,9 @@ import control_spec as spec
 warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\..*")
 
 CLOCK_PERIOD_NS = 2.778
+# Cycle watchdog of one register access: no access waits this long in any test, so a hung
+# handshake fails the test in simulated time instead of running into the wall-clock limit
+ACCESS_LIMIT_CYCLES = 20_000
 TIME_PER_CYCLE = 128
 
 
@@ -857,13 +860,20 @@ class ControlBench:
             await self.cycle_event.wait()
         assert condition(), f"{what} not reached within {limit} cycles"
 
+    async def _bounded(self, access, what):
+        try:
+            return await with_timeout(access, ACCESS_LIMIT_CYCLES * CLOCK_PERIOD_NS, "ns")
+        except SimTimeoutError:
+            raise AssertionError(f"watchdog: {what} got no response in {ACCESS_LIMIT_CYCLES} cycles") from None
+
     # Register access through cocotbext-axi, or through the cycle-exact driver without it
     async def write(self, target, data, expect=spec.OKAY):
         offset = spec.addr(target) if isinstance(target, str) else target
+        what = f"write {target}"
         if self.axil is None:
-            resp = (await self.cycle_axil.write(offset, data))["resp"]
+            resp = (await self._bounded(self.cycle_axil.write(offset, data), what))["resp"]
         else:
-            response = await self.axil.write(offset, int(data).to_bytes(4, "little"))
+            response = await self._bounded(self.axil.write(offset, int(data).to_bytes(4, "little")), what)
             resp = int(response.resp)
         assert resp == expect, f"write {target} = {data:#x}: response {resp}, expected {expect}"
         return resp
@@ -883,17 +893,18 @@ class ControlBench:
         """Write byte lanes first..last only, so wstrb covers just those lanes."""
         offset = spec.addr(target) if isinstance(target, str) else target
         payload = bytes((data >> (8 * lane)) & 0xFF for lane in range(first, last + 1))
-        response = await self.axil.write(offset + first, payload)
+        response = await self._bounded(self.axil.write(offset + first, payload), f"write {target}")
         resp = int(response.resp)
         assert resp == expect, f"write {target} lanes {first}..{last}: response {resp}, expected {expect}"
 
     async def read(self, target, expect=spec.OKAY):
         offset = spec.addr(target) if isinstance(target, str) else target
+        what = f"read {target}"
         if self.axil is None:
-            operation = await self.cycle_axil.read(offset)
+            operation = await self._bounded(self.cycle_axil.read(offset), what)
             resp, data = operation["resp"], operation["rdata"]
         else:
-            response = await self.axil.read(offset, 4)
+            response = await self._bounded(self.axil.read(offset, 4), what)
             resp, data = int(response.resp), int.from_bytes(response.data, "little")
         assert resp == expect, f"read {target}: response {resp}, expected {expect}"
         return data
