@@ -1,10 +1,11 @@
 // First-path multiplier array, shared by the engine contexts
 //
-// One micro-op a cycle enters 35 lanes, each a 38 x 19-bit product built from two multipliers.
-// The lanes are then summed or rounded by the kind of the micro-op: pairs of lanes for the
-// phase-referenced taps (Y), two 17-lane sums for the delay search (EVAL), one 35-lane sum
-// divided by the pulse energy for an amplitude (AMP), and per-lane rounding, aligned onto the
-// other path's window, for a path removal (REM). Results go back tagged with their context.
+// One micro-op a cycle enters 35 lanes (tbs_firstpath_array_lane), each a 38 x 19-bit product
+// built from two multipliers. The lanes are then summed or rounded by the kind of the micro-op:
+// pairs of lanes for the phase-referenced taps (Y), two 17-lane sums for the delay search
+// (EVAL), one 35-lane sum divided by the pulse energy for an amplitude (AMP), and per-lane
+// rounding, aligned onto the other path's window, for a path removal (REM). Results go back
+// tagged with their context.
 module tbs_firstpath_array
   import tbs_pkg::*;
   import tbs_firstpath_pkg::*;
@@ -35,12 +36,9 @@ module tbs_firstpath_array
     output logic                                                    array_amp_overflow
 );
 
-  localparam int unsigned HIGH_W = OPERAND_W - OPERAND_LO_W;
-  localparam int unsigned PROD_HI_W = HIGH_W + COEF_W;
-  localparam int unsigned PROD_LO_W = OPERAND_LO_W + 1 + COEF_W;
   localparam int unsigned GROUPS = 5;
-  localparam int unsigned GROUP_HI_W = PROD_HI_W + 4;
-  localparam int unsigned GROUP_LO_W = PROD_LO_W + 4;
+  localparam int unsigned GROUP_HI_W = PRODUCT_HI_W + 4;
+  localparam int unsigned GROUP_LO_W = PRODUCT_LO_W + 4;
   localparam int unsigned ROUND_SHIFT = 14;
   localparam logic [ROUND_SHIFT-1:0] HALF_UNIT = {1'b1, (ROUND_SHIFT - 1)'(0)};
   localparam int unsigned CHUNK_W = 16;
@@ -144,11 +142,11 @@ module tbs_firstpath_array
     end
   end
 
-  // Products, operand = high * 2^20 + low
+  // Lane products, operand = high * 2^20 + low
   logic m_valid_q;
   op_tag_t m_tag_q;
-  logic [AMP_TAPS-1:0][PROD_HI_W-1:0] m_high_q;
-  logic [AMP_TAPS-1:0][PROD_LO_W-1:0] m_low_q;
+  logic [AMP_TAPS-1:0][PRODUCT_HI_W-1:0] m_high;
+  logic [AMP_TAPS-1:0][PRODUCT_LO_W-1:0] m_low;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,21 +159,18 @@ module tbs_firstpath_array
   always_ff @(posedge clk) begin
     if (x_valid_q) begin
       m_tag_q <= x_tag_q;
-      for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
-        logic signed [HIGH_W-1:0] high;
-        logic signed [OPERAND_LO_W:0] low;
-        logic signed [COEF_W-1:0] coef;
-        logic signed [PROD_HI_W-1:0] product_high;
-        logic signed [PROD_LO_W-1:0] product_low;
-        high = $signed(x_operand_q[lane][OPERAND_W-1:OPERAND_LO_W]);
-        low = $signed({1'b0, x_operand_q[lane][OPERAND_LO_W-1:0]});
-        coef = $signed(x_coef_q[lane]);
-        product_high = high * coef;
-        product_low = low * coef;
-        m_high_q[lane] <= product_high;
-        m_low_q[lane]  <= product_low;
-      end
     end
+  end
+
+  for (genvar lane = 0; lane < AMP_TAPS; lane++) begin : g_lane
+    tbs_firstpath_array_lane u_lane (
+        .clk               (clk),
+        .operand_valid     (x_valid_q),
+        .array_lane_operand(x_operand_q[lane]),
+        .array_lane_coef   (x_coef_q[lane]),
+        .lane_array_high   (m_high[lane]),
+        .lane_array_low    (m_low[lane])
+    );
   end
 
   // Lane products and group sums
@@ -202,13 +197,13 @@ module tbs_firstpath_array
       low_sum  = '0;
       for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
         logic signed [LANE_PRODUCT_W-1:0] lane_value;
-        lane_value = ($signed(LANE_PRODUCT_W'($signed(m_high_q[lane]))) <<< OPERAND_LO_W) +
-            LANE_PRODUCT_W'($signed(m_low_q[lane]));
+        lane_value = ($signed(LANE_PRODUCT_W'($signed(m_high[lane]))) <<< OPERAND_LO_W) +
+            LANE_PRODUCT_W'($signed(m_low[lane]));
         t_lane_q[lane] <= lane_value;
         high_sum[group_of(lane)] = $signed(high_sum[group_of(lane)]) +
-            GROUP_HI_W'($signed(m_high_q[lane]));
+            GROUP_HI_W'($signed(m_high[lane]));
         low_sum[group_of(lane)] = $signed(low_sum[group_of(lane)]) +
-            GROUP_LO_W'($signed(m_low_q[lane]));
+            GROUP_LO_W'($signed(m_low[lane]));
       end
       t_high_q <= high_sum;
       t_low_q  <= low_sum;
