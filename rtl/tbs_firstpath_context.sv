@@ -204,7 +204,7 @@ module tbs_firstpath_context
   logic round_complete_q;
   logic round_complete_next;
   logic round_last;
-  logic [2:0] returned_next;
+  logic [2:0] returned_count;
   logic [2:0] round_ops_next;
   logic [1:0] level_pick;
   logic [1:0] round_next;
@@ -438,9 +438,9 @@ module tbs_firstpath_context
   // starts from a flop rather than from the count compare
   assign round_ops_next = ops_of(eff_round);
   assign round_last = round_complete_q && round_q == 2'(ROUNDS - 1);
-  assign returned_next = (round_complete_q ? 3'd0 : returned_q) + 3'(sum_here);
+  assign returned_count = (round_complete_q ? 3'd0 : returned_q) + 3'(sum_here);
   assign round_complete_next = !fail && (state_q == CX_ROUND) && !round_last
-      && (returned_next == round_ops_next);
+      && (returned_count == round_ops_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,6 +497,135 @@ module tbs_firstpath_context
     next_low_q <= low_next + BISECT_W'(level_of(slope_next)) * step_of(round_next);
   end
 
+  // Next state
+  context_state_e state_next;
+  logic [STEP_W-1:0] step_next;
+  logic holds_next;
+  logic [$clog2(FP_SNAPSHOTS)-1:0] snapshot_next;
+  logic [2:0] issued_next;
+  logic [2:0] returned_next;
+  logic [1:0] parts_next;
+  logic found_next;
+
+  always_comb begin
+    state_next = state_q;
+    step_next = step_q;
+    holds_next = holds_q;
+    snapshot_next = snapshot_q;
+    issued_next = issued_q;
+    returned_next = returned_q;
+    parts_next = parts_q;
+    found_next = found_q;
+    if (fail) begin
+      state_next = CX_RESULT;
+      holds_next = 1'b0;
+    end else begin
+      unique case (state_q)
+        CX_IDLE: begin
+          if (engine_take) begin
+            state_next = CX_LOAD;
+            holds_next = 1'b1;
+            snapshot_next = engine_snapshot;
+          end
+        end
+        CX_LOAD: begin
+          state_next  = CX_Y;
+          step_next   = '0;
+          found_next  = 1'b0;
+          issued_next = '0;
+        end
+        CX_ALIGN: begin
+          state_next = CX_REM;
+        end
+        CX_REM: begin
+          if (!image_any) begin
+            state_next  = (step_q == 4'd1) ? CX_SCAN : CX_Y;
+            issued_next = '0;
+          end else begin
+            if (array_context_grant) begin
+              issued_next = issued_q + 1'b1;
+            end
+            if (rem_last) begin
+              issued_next = '0;
+              if (image_pending_q == image_now) begin
+                state_next = (step_q == 4'd1) ? CX_SCAN : CX_Y;
+              end
+            end
+          end
+        end
+        CX_Y: begin
+          if (array_context_grant) begin
+            issued_next = 3'd1;
+          end
+          if (sum_here) begin
+            state_next = CX_ROUND;
+            issued_next = '0;
+            returned_next = '0;
+          end
+        end
+        CX_ROUND: begin
+          if (round_last) begin
+            state_next = CX_PICK;
+          end else begin
+            issued_next   = eff_issued + 3'(array_context_grant);
+            returned_next = returned_count;
+          end
+        end
+        CX_PICK: begin
+          state_next  = CX_AMP;
+          issued_next = '0;
+        end
+        CX_AMP: begin
+          if (array_context_grant) begin
+            issued_next = issued_q + 1'b1;
+          end
+          if (amp_last) begin
+            issued_next = '0;
+            if (step_q == 4'(LAST_STEP)) begin
+              state_next = CX_FINISH;
+            end else begin
+              state_next = CX_ALIGN;
+              step_next  = step_q + 1'b1;
+            end
+          end
+        end
+        CX_SCAN: begin
+          if (scan_context_grant) begin
+            state_next = CX_SCAN_WAIT;
+          end
+        end
+        CX_SCAN_WAIT: begin
+          if (scan_here) begin
+            holds_next = 1'b0;
+            found_next = scan_context_found;
+            if (scan_context_found) begin
+              state_next = CX_ALIGN;
+              step_next  = 4'd2;
+            end else begin
+              state_next = CX_FINISH;
+            end
+          end
+        end
+        CX_FINISH: begin
+          state_next = CX_RESULT;
+        end
+        CX_RESULT: begin
+          if (engine_result_taken) begin
+            state_next = CX_IDLE;
+          end
+        end
+        default: state_next = CX_IDLE;
+      endcase
+
+      // Both parts of an amplitude or a removal must come back
+      if ((state_q == CX_AMP && amp_last) || (state_q == CX_REM && rem_last)) begin
+        parts_next = '0;
+      end else if (amp_here || rem_here) begin
+        parts_next[arrived_part] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CX_IDLE;
@@ -507,129 +636,36 @@ module tbs_firstpath_context
       returned_q <= '0;
       parts_q <= '0;
       found_q <= 1'b0;
-    end else if (fail) begin
-      state_q <= CX_RESULT;
-      holds_q <= 1'b0;
     end else begin
-      unique case (state_q)
-        CX_IDLE: begin
-          if (engine_take) begin
-            state_q <= CX_LOAD;
-            holds_q <= 1'b1;
-            snapshot_q <= engine_snapshot;
-          end
-        end
-        CX_LOAD: begin
-          state_q  <= CX_Y;
-          step_q   <= '0;
-          found_q  <= 1'b0;
-          issued_q <= '0;
-        end
-        CX_ALIGN: begin
-          state_q <= CX_REM;
-        end
-        CX_REM: begin
-          if (!image_any) begin
-            state_q  <= (step_q == 4'd1) ? CX_SCAN : CX_Y;
-            issued_q <= '0;
-          end else begin
-            if (array_context_grant) begin
-              issued_q <= issued_q + 1'b1;
-            end
-            if (rem_last) begin
-              issued_q <= '0;
-              if (image_pending_q == image_now) begin
-                state_q <= (step_q == 4'd1) ? CX_SCAN : CX_Y;
-              end
-            end
-          end
-        end
-        CX_Y: begin
-          if (array_context_grant) begin
-            issued_q <= 3'd1;
-          end
-          if (sum_here) begin
-            state_q <= CX_ROUND;
-            issued_q <= '0;
-            returned_q <= '0;
-          end
-        end
-        CX_ROUND: begin
-          if (round_last) begin
-            state_q <= CX_PICK;
-          end else begin
-            issued_q   <= eff_issued + 3'(array_context_grant);
-            returned_q <= returned_next;
-          end
-        end
-        CX_PICK: begin
-          state_q  <= CX_AMP;
-          issued_q <= '0;
-        end
-        CX_AMP: begin
-          if (array_context_grant) begin
-            issued_q <= issued_q + 1'b1;
-          end
-          if (amp_last) begin
-            issued_q <= '0;
-            if (step_q == 4'(LAST_STEP)) begin
-              state_q <= CX_FINISH;
-            end else begin
-              state_q <= CX_ALIGN;
-              step_q  <= step_q + 1'b1;
-            end
-          end
-        end
-        CX_SCAN: begin
-          if (scan_context_grant) begin
-            state_q <= CX_SCAN_WAIT;
-          end
-        end
-        CX_SCAN_WAIT: begin
-          if (scan_here) begin
-            holds_q <= 1'b0;
-            found_q <= scan_context_found;
-            if (scan_context_found) begin
-              state_q <= CX_ALIGN;
-              step_q  <= 4'd2;
-            end else begin
-              state_q <= CX_FINISH;
-            end
-          end
-        end
-        CX_FINISH: begin
-          state_q <= CX_RESULT;
-        end
-        CX_RESULT: begin
-          if (engine_result_taken) begin
-            state_q <= CX_IDLE;
-          end
-        end
-        default: state_q <= CX_IDLE;
-      endcase
-
-      // Both parts of an amplitude or a removal must come back
-      if ((state_q == CX_AMP && amp_last) || (state_q == CX_REM && rem_last)) begin
-        parts_q <= '0;
-      end else if (amp_here || rem_here) begin
-        parts_q[arrived_part] <= 1'b1;
-      end
+      state_q <= state_next;
+      step_q <= step_next;
+      holds_q <= holds_next;
+      snapshot_q <= snapshot_next;
+      issued_q <= issued_next;
+      returned_q <= returned_next;
+      parts_q <= parts_next;
+      found_q <= found_next;
     end
   end
 
   // Removal images still to apply, and whether the next one starts from the clean window
+  logic image_load;
+  logic image_done;
+
+  assign image_load = (state_q == CX_ALIGN);
+  assign image_done = (state_q == CX_REM) && rem_last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       image_pending_q <= '0;
       image_first_q   <= 1'b0;
-    end else if (fail) begin
-      image_pending_q <= '0;
-    end else if (state_q == CX_ALIGN) begin
-      image_pending_q <= image_hits;
-      image_first_q   <= 1'b1;
-    end else if (state_q == CX_REM && rem_last) begin
-      image_pending_q <= image_pending_q & ~image_now;
-      image_first_q   <= 1'b0;
+    end else begin
+      if (fail || image_load || image_done) begin
+        image_pending_q <= fail ? '0 : image_load ? image_hits : image_pending_q & ~image_now;
+      end
+      if (!fail && (image_load || image_done)) begin
+        image_first_q <= image_load;
+      end
     end
   end
 

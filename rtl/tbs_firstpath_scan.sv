@@ -221,10 +221,9 @@ module tbs_firstpath_scan
   assign circle_next = {1'b0, circle_q} + (SIZE_W + 1)'(SCAN_LANES);
 
   always_ff @(posedge clk) begin
-    if (grant) begin
-      circle_q <= '0;
-    end else if (reading) begin
-      circle_q <= (circle_next >= {1'b0, size_q}) ? SIZE_W'(circle_next - {1'b0, size_q})
+    if (grant || reading) begin
+      circle_q <= grant ? '0
+          : (circle_next >= {1'b0, size_q}) ? SIZE_W'(circle_next - {1'b0, size_q})
           : SIZE_W'(circle_next);
     end
   end
@@ -481,20 +480,42 @@ module tbs_firstpath_scan
     end
   end
 
+  // The window starts 9 - pick + climb taps into the line. Both choices compare against every
+  // value of their index, so that each read of the line has a constant index. A computed start
+  // of 2 to 12 gave the equivalence reference reads past the line's end for starts of 13 to 15,
+  // which never occur.
+  localparam int unsigned PICK_W = $clog2(SCAN_LANES);
+  localparam int unsigned PICKED_TAPS = WIN_TAPS + CLIMBS - 1;
+
   always_ff @(posedge clk) begin
     if (p5_live && (|p5_accept_q)) begin
-      int pick;
-      int offset;
-      pick = 0;
+      logic [PICK_W-1:0] pick;
+      logic [1:0] climb;
+      norm_tap_t [PICKED_TAPS-1:0] picked;
+      pick = '0;
       for (int i = 0; i < int'(SCAN_LANES); i++) begin
         if (p5_accept_q[i]) begin
-          pick = i;
+          pick = PICK_W'(i);
         end
       end
       dist_q <= lane_dist[pick];
-      offset = 9 - pick + int'(p5_climb_q[pick]);
+      climb  = p5_climb_q[pick];
+
+      picked = '0;
+      for (int p = 0; p < int'(SCAN_LANES); p++) begin
+        if (pick == PICK_W'(p)) begin
+          for (int k = 0; k < int'(PICKED_TAPS); k++) begin
+            picked[k] = line[k+9-p];
+          end
+        end
+      end
+
       for (int k = 0; k < int'(WIN_TAPS); k++) begin
-        window_taps_q[k] <= line[k+offset];
+        for (int c = 0; c < int'(CLIMBS); c++) begin
+          if (climb == 2'(c)) begin
+            window_taps_q[k] <= picked[k+c];
+          end
+        end
       end
     end
   end

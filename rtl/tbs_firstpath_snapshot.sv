@@ -76,11 +76,13 @@ module tbs_firstpath_snapshot
       ? (intake_lanes.base + HALF_IDX_W'(SNAP_LEAD) >= record_q.size) : (lead_q >= record_q.size);
 
   // Ownership
+  logic stream_end;
+
+  assign stream_end = (state_q == SNAP_STREAM) && !intake_abandon && intake_end;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= SNAP_FREE;
-      replay_step_q <= '0;
-      fold_step_q <= 1'b0;
     end else begin
       unique case (state_q)
         SNAP_FREE: begin
@@ -93,19 +95,15 @@ module tbs_firstpath_snapshot
             state_q <= SNAP_FREE;
           end else if (intake_end) begin
             state_q <= wraps_late ? SNAP_REPLAY : folds ? SNAP_FOLD : SNAP_READY;
-            replay_step_q <= '0;
-            fold_step_q <= 1'b0;
           end
         end
         SNAP_REPLAY: begin
-          replay_step_q <= replay_step_q + 1'b1;
           if (replay_step_q == STEP_W'(REPLAY_STEPS - 1)) begin
             state_q <= folds ? SNAP_FOLD : SNAP_READY;
           end
         end
         // Two cycles, because the last tap writes land one cycle late
         SNAP_FOLD: begin
-          fold_step_q <= 1'b1;
           if (fold_step_q) begin
             state_q <= SNAP_READY;
           end
@@ -122,6 +120,21 @@ module tbs_firstpath_snapshot
         end
         default: state_q <= SNAP_FREE;
       endcase
+    end
+  end
+
+  // Replay and fold steps, cleared as the code's taps end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_step_q <= '0;
+      fold_step_q   <= 1'b0;
+    end else begin
+      if (stream_end || replaying) begin
+        replay_step_q <= replaying ? replay_step_q + 1'b1 : '0;
+      end
+      if (stream_end || folding) begin
+        fold_step_q <= folding;
+      end
     end
   end
 
