@@ -6,11 +6,12 @@ import cocotb
 import numpy as np
 
 from firstpath_bench import (STUDY_LENGTH, TIME_MASK, Bench, Code, check, clear_earlier_path,
-                             correlator_schedule, label_captures, random_code, study_code)
+                             correlator_schedule, label_captures, random_code, study_code,
+                             wrapped_pulse)
 from tbs_model import Channel, Config, Path, capture_chips, mseq_slot
 from tbs_model.channel import baseband
 from tbs_model.compress import statistics
-from tbs_model.firstpath import TAP_BITS, FirstPathEstimator
+from tbs_model.firstpath import MASK_FIRST, MASK_LAST, RANGE_SHIFT, TAP_BITS, FirstPathEstimator
 from tbs_model.pulse import raised_cosine
 
 TOLERANCE_CHIPS = 1.0 / 16.0
@@ -548,3 +549,82 @@ async def test_short_captures(dut):
     waits = latency_report(dut._log, codes, matched, sent_last)
     dut._log.info(f"{len(codes)} codes of short captures, each alone, all computed, worst "
                   f"latency {max(waits)} cycles")
+
+
+class ClimbCounter(FirstPathEstimator):
+    """The model's estimator, noting how many half-chips its search back climbed from the earliest
+    tap it accepted to the top of that tap's lobe. Used only to pick channels, and the TOAs come
+    from the model's own estimator."""
+
+    def _search_back(self, residual, peak, peak_power, noise_mean):
+        first = super()._search_back(residual, peak, peak_power, noise_mean)
+        self.climb = None
+        if first is not None:
+            size = residual.size
+            power = np.abs(residual) ** 2
+            taps = np.arange(peak - 2 * self.window, peak - 1)
+            level = power[taps % size]
+            later = power[(taps[:, None] + np.arange(MASK_FIRST, MASK_LAST + 1)[None, :]) % size]
+            threshold = max(self.factor * noise_mean, peak_power / 2 ** RANGE_SHIFT)
+            accept = (level > threshold) & np.all(level[:, None] >= self.mask * later, axis=1)
+            self.climb = first - int(taps[np.nonzero(accept)[0][0]])
+        return first
+
+
+def rising_lobe(rng, length):
+    """A weak first path, one or two stronger paths 0.4 to 1 chip apart after it in nearly the same
+    phase, so that the taps rise over several half-chips, and the strongest path 2.5 to 6 chips
+    after them, with no noise or at 40 or 30 dB."""
+    delay = np.arange(2 * length) / 2.0
+    first = float(rng.uniform(20, length - 20))
+    count = int(rng.integers(2, 4))
+    positions = first + np.concatenate([[0.0], np.cumsum(rng.uniform(0.4, 1.0, count - 1))])
+    amplitudes = np.cumprod(np.concatenate([[1.0], rng.uniform(1.1, 1.8, count - 1)]))
+    phase = np.exp(2j * np.pi * rng.uniform()) * np.exp(1j * rng.uniform(-0.5, 0.5, count))
+    cir = sum(a * p * wrapped_pulse(delay, x, length)
+              for a, p, x in zip(amplitudes, phase, positions))
+    strongest = positions[-1] + rng.uniform(2.5, 6.0)
+    cir = cir + rng.uniform(1.5, 4.0) * amplitudes[-1] * np.exp(2j * np.pi * rng.uniform()) * \
+        wrapped_pulse(delay, strongest, length)
+    snr_db = rng.choice([np.inf, 40.0, 30.0])
+    if np.isfinite(snr_db):
+        sigma = np.sqrt(10.0 ** (-snr_db / 10.0) / 2.0)
+        cir = cir + sigma * (rng.standard_normal(2 * length) + 1j * rng.standard_normal(2 * length))
+    cir = np.round(cir.real * 2 ** 20) + 1j * np.round(cir.imag * 2 ** 20)
+    start = min(128, max(0, length - 64))
+    return Code(length, cir[0::2], cir[1::2], factor=6144, window=32, noise_start=start,
+                noise_log2=6 if length >= 64 else 4, truth=first % length,
+                label=f"N={length} rising lobe of {count} paths from {first:.3f}, strongest at "
+                      f"{strongest % length:.3f}, snr {snr_db}")
+
+
+@cocotb.test()
+async def test_lobe_climb_three(dut):
+    """Earlier paths whose first accepted tap lies three half-chips or more below the top of its
+    lobe, so that the search back climbs the most it can. The distance that the scan reports for
+    such a climb places the earlier path, so a distance off by one tap moves every TOA here."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(3303)
+    codes = []
+    for trial in range(2000):
+        code = rising_lobe(rng, [255, 63][trial % 2])
+        tap_i = code.ontime.real.astype(np.int64)
+        tap_q = code.ontime.imag.astype(np.int64)
+        noise_mean, _ = statistics(tap_i, tap_q, code.noise_start, code.noise_log2)
+        counter = ClimbCounter(factor=code.factor / 256.0, window_chips=code.window,
+                               fixed_point=True)
+        result = counter.estimate(code.ontime, code.midchip, noise_mean)
+        if counter.climb == 3 and result.earlier_path:
+            codes.append(code)
+        if len(codes) == 12:
+            break
+    assert len(codes) >= 8, f"only {len(codes)} channels climb three half-chips"
+    label_captures(codes, 2, rng=random.Random(41))
+    assert all(code.earlier for code in codes)
+    await bench.play(codes, rng, gap=600)
+    await bench.drain(800)
+    check(bench, codes, dut._log)
+    lengths = sorted({code.length for code in codes})
+    dut._log.info(f"{len(codes)} earlier paths found by a climb of three half-chips "
+                  f"(N = {lengths}), all bit-exact")
