@@ -60,7 +60,7 @@ define layout_run
 endef
 
 # equiv_run DESIGN: the routed netlist of layout_run against the RTL
-# The compressor and post-correlator are proven part by part: each
+# The compressor, post-correlator and first-path estimator are proven part by part: each
 # part of EQUIV_PARTS_<unit> against its RTL, the unit's top with those parts as boxes, and the
 # routed netlist against the synthesized one with registers paired. EQUIV_BUDGET is the wall
 # limit of each checker run and EQUIV_RUN_BUDGET that of the whole unit, both in seconds.
@@ -68,8 +68,9 @@ EQUIV_PARTS_tbs_compressor := tbs_compressor_front tbs_compressor_stats tbs_comp
   tbs_compressor_packer
 EQUIV_PARTS_tbs_postcorr := tbs_postcorr_sequencer tbs_postcorr_codeload tbs_postcorr_lane_array \
   tbs_postcorr_dc tbs_postcorr_holding
-# The first-path estimator stays flat. Kept parts cost it 23% of its area and the clock, and
-# its multiplier array gave no answer as a part either.
+# The estimator's multiplier array is proven with its lanes as boxes, and one lane alone.
+EQUIV_PARTS_tbs_firstpath := tbs_firstpath_intake tbs_firstpath_snapshot tbs_firstpath_context \
+  tbs_firstpath_array tbs_firstpath_array_lane tbs_firstpath_scan
 
 # Units whose registers all stay apart in synthesis, one to one with the RTL's
 EQUIV_SEPARATE_REGISTERS := tbs_compressor tbs_postcorr
