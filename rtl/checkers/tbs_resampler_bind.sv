@@ -48,5 +48,10 @@ bind tbs_resampler tbs_resampler_checker #(
     .stage_ptr_third            (8'(u_elastic.stage_ptr_q[2])),
     .landed                     (u_elastic.landed_q),
     .partner                    (u_elastic.partner_q),
-    .log_count                  (8'(u_elastic.log_count_q))
+    .log_count                  (8'(u_elastic.log_count_q)),
+    .intake_lanes               (u_elastic.intake_lane),
+    .intake_start               (u_elastic.intake_start_q),
+    .verdict                    (u_elastic.verdict),
+    .entries                    (u_elastic.entry_q),
+    .stage_entries              (u_elastic.stage_data)
 );

@@ -53,7 +53,12 @@ module tbs_resampler_checker
     input logic           [           7:0] stage_ptr_third,
     input logic           [           1:0] landed,
     input logic           [           1:0] partner,
-    input logic           [           7:0] log_count
+    input logic           [           7:0] log_count,
+    input numbered_chip_t                  intake_lanes               [                CHIP_LANES],
+    input logic           [CHIP_LANES-1:0] intake_start,
+    input logic           [CHIP_LANES-1:0] verdict,
+    input elastic_entry_t                  entries                    [DEPTH + 2 * CHIP_LANES + 1],
+    input elastic_entry_t                  stage_entries              [                CHIP_LANES]
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -489,6 +494,108 @@ module tbs_resampler_checker
   slip_log_count_a :
   assert property (@(posedge clk) disable iff (!armed) log_count <= 8'(SLIP_LOG_DEPTH))
   else $error("tbs_resampler: slip log holds %0d records", log_count);
+
+  // Held entries oldest first, landed ones from the read pointer and then the stage
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  elastic_entry_t queue[ENTRIES];
+  logic [ENTRIES-1:0] queue_held;
+  logic [7:0] bank_repeats;
+  logic [ENTRIES-1:0] queue_ok;
+
+  always_comb begin
+    bank_repeats = '0;
+    for (int position = 0; position < ENTRIES; position++) begin
+      queue_held[position] = 8'(position) < count;
+      if (8'(position) < landed_count) begin
+        queue[position] = entries[ENTRY_W'(ring_offset(read_ptr, 8'(position)))];
+      end else if (position - int'(landed_count) < CHIP_LANES) begin
+        queue[position] = stage_entries[position-int'(landed_count)];
+      end else begin
+        queue[position] = '0;
+      end
+    end
+    for (int position = 0; position < ENTRIES; position++) begin
+      queue_ok[position] = 1'b1;
+      if (queue_held[position]) begin
+        if (queue[position].mark_only &&
+            CODE_LEN_W'(queue[position].chip.bin) != code_length - 1'b1) begin
+          queue_ok[position] = 1'b0;
+        end
+        if (queue[position].chip.capture_start && !queue[position].mark_only &&
+            queue[position].storage == STORE_ODD) begin
+          queue_ok[position] = 1'b0;
+        end
+        if (position > 0 && queue[position].storage == queue[position-1].storage) begin
+          bank_repeats = bank_repeats + 1'b1;
+          if (!queue[position].chip.capture_start && !queue[position].mark_only) begin
+            queue_ok[position] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  held_entries_a :
+  assert property (@(posedge clk) disable iff (!armed) queue_ok == '1)
+  else
+    $error(
+        "tbs_resampler: held entries %b break the bank order, a start mark or a spare's bin",
+        ~queue_ok
+    );
+
+  partner_follows_first_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      partner == 2'd1 && count != '0 |-> queue[ENTRY_W'(count-1'b1)].storage == STORE_EVEN &&
+      !queue[ENTRY_W'(count-1'b1)].mark_only)
+  else $error("tbs_resampler: a partner is reserved behind a chip that is not a unit's first");
+
+  // Slip log against the occupancy. The bounds are proven at four entries and N = 4 and are
+  // stated here for any depth at even N. At odd N the single-chip unit at the wrap adds unit
+  // starts, and the log can hold a third record.
+  logic [1:0] judged_slips;
+  logic [1:0] intake_slip_count;
+  logic [7:0] log_next;
+  logic [7:0] log_after;
+  logic [7:0] occupancy;
+
+  always_comb begin
+    judged_slips = '0;
+    intake_slip_count = '0;
+    for (int index = 0; index < CHIP_LANES; index++) begin
+      judged_slips = judged_slips +
+          2'(judged_start[index] && judged_lanes[index].keep && !judged_admit[index]);
+      intake_slip_count = intake_slip_count + 2'(intake_lanes[index].valid &&
+          intake_start[index] && intake_lanes[index].keep && !verdict[index]);
+    end
+    log_next  = log_count - 8'(log_count != '0) + 8'(judged_slips);
+    log_after = log_next - 8'(log_next != '0) + 8'(intake_slip_count);
+    occupancy = count + 8'(reserved) + bank_repeats;
+  end
+
+  slip_log_ahead_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      !code_length[0] |-> log_count <= 8'd2 && log_next <= 8'd2 && log_after <= 8'd2)
+  else
+    $error(
+        "tbs_resampler: slip log holds %0d records, %0d and %0d in the next cycles",
+        log_count,
+        log_next,
+        log_after
+    );
+
+  slip_log_occupancy_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      !code_length[0] |-> occupancy <= 8'(DEPTH + 1) &&
+      8'(2) * log_count + occupancy <= 8'(DEPTH + 2) &&
+      (occupancy + judged_take <= 8'(DEPTH) || log_count <= 8'd1))
+  else
+    $error(
+        "tbs_resampler: slip log holds %0d records at occupancy %0d with %0d judged",
+        log_count,
+        occupancy,
+        judged_take
+    );
 
   // In shared-reference mode at step 2.0 chips come exactly two a cycle, so once the
   // buffer has been empty in the run it must never hold more than the pair in flight.
