@@ -4,16 +4,15 @@
 # that no chip is duplicated, reordered or invented, that spare end entries are empty, and that
 # every capture end leaves within eleven cycles of its offer and none is invented. The
 # harness's invariants make every property inductive at depth four.
-# ages: k-induction for a kept chip outside a logged slip unit leaving within eleven cycles and
-# for the slip log never overflowing, with every property of prove. Its base case passes to
-# depth eight and its induction step does not close yet, because the slip log's bound under
-# the judged admission has no inductive invariant.
+# ages: k-induction proves without a bound that a kept chip outside a logged slip unit leaves
+# within eleven cycles and that the slip log never overflows, with every property of prove.
+# It closes at depth eight once the harness ties the log to the occupancy, counted with the
+# neighbours of one bank in the queue.
 # cover: a slip record, a spare end entry, a logged chip beside one that left, A and B leaving
 # in one cycle and a capture end that waited.
 #
-# prove took 83 to 124 s and cover 70 s on a loaded machine, ages 3 to 6 min to its failed
-# step. The limits leave several times that, because the CI machine runs the proofs beside the
-# tests.
+# prove took 83 to 155 s, ages 130 to 150 s and cover 70 to 90 s on a loaded machine. The
+# limits leave several times that, because the CI machine runs the proofs beside the tests.
 # time limit: 900 s
 [tasks]
 prove

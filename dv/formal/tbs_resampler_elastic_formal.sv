@@ -13,7 +13,7 @@
 // followers watch the stream two cycles late, in the cycle of admission, and count ages from
 // the offer. The invariants at the end tie the buffer's pointers, entries, judged lanes and
 // slip log to the followed chips and ends, so that k-induction proves every property but the
-// departure bound and the slip log's at depth four.
+// departure bound and the slip log's at depth four, and those two at depth eight.
 module tbs_resampler_elastic_formal
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -448,6 +448,7 @@ module tbs_resampler_elastic_formal
   logic [SLOTS-1:0] slot_end;
   logic [SLOTS-1:0] slot_followed_end;
   logic [ENDS_W-1:0] ends_total;
+  logic [COUNT_W-1:0] bank_repeats;
 
   function automatic logic [PTR_W-1:0] ring_offset(input logic [PTR_W-1:0] pointer,
                                                    input int unsigned offset);
@@ -482,6 +483,26 @@ module tbs_resampler_elastic_formal
     end
   end
 
+  // Slip records after the judged lanes' slips and then after the intake lanes' slips, and the
+  // occupancy: held entries, the reservation and the neighbours of one bank
+  logic [1:0] intake_slips;
+  int log_next;
+  int log_after;
+  int occupancy;
+
+  always_comb begin
+    intake_slips = '0;
+    for (int lane = 0; lane < CHIP_LANES; lane++) begin
+      if (u_elastic.intake_valid_q[lane] && u_elastic.intake_start_q[lane] &&
+          u_elastic.intake_chip_q[lane].keep && !u_elastic.verdict[lane]) begin
+        intake_slips = intake_slips + 1'b1;
+      end
+    end
+    log_next  = int'(u_elastic.log_count_q) - int'(u_elastic.log_pop) + int'(judged_slips);
+    log_after = log_next - int'(log_next != 0) + int'(intake_slips);
+    occupancy = int'(count) + int'(reserved) + int'(bank_repeats);
+  end
+
   assign count = u_elastic.count_q;
   assign stage_writes = u_elastic.stage_writes_q;
   assign landed = count - COUNT_W'(stage_writes);
@@ -510,6 +531,13 @@ module tbs_resampler_elastic_formal
     for (int position = 0; position < ENTRIES; position++) begin
       slot_chip[position+2] = queue[position].chip;
       slot_held[position+2] = queue_held[position];
+    end
+
+    bank_repeats = '0;
+    for (int position = 1; position < ENTRIES; position++) begin
+      if (queue_held[position] && queue[position].storage == queue[position-1].storage) begin
+        bank_repeats = bank_repeats + 1'b1;
+      end
     end
 
     ends_total = '0;
@@ -638,7 +666,19 @@ module tbs_resampler_elastic_formal
           assert (queue[position].storage == storage_of(queue[position].chip.bin));
           assert (queue[position].chip.midchip.i == CHIP_W'(1) ||
                   (queue[position].chip.capture_end && queue[position].chip.midchip == '0 &&
-                   queue[position].chip.ontime == '0));
+                   queue[position].chip.ontime == '0 &&
+                   queue[position].chip.bin == BIN_IDX_W'(CODE_LENGTH - 1)));
+        end
+      end
+
+      // Neighbours of one bank leave in separate cycles. They meet only where a capture starts,
+      // on an even chip, or at a spare end entry.
+      for (int position = 0; position < ENTRIES; position++) begin
+        if (queue_held[position] && queue[position].chip.midchip.i == CHIP_W'(1)) begin
+          assert (!queue[position].chip.capture_start || queue[position].storage == STORE_EVEN);
+          if (position > 0 && queue[position].storage == queue[position-1].storage) begin
+            assert (queue[position].chip.capture_start);
+          end
         end
       end
 
@@ -650,7 +690,12 @@ module tbs_resampler_elastic_formal
         assert (u_elastic.tail_split_q == (queue[count-2'd2].storage != queue[count-1].storage));
       end
 
-      // Units and the youngest chip of an open capture
+      // Units and the youngest chip of an open capture. A reserved partner follows the first
+      // chip of its unit, which stays the youngest until it leaves.
+      if (partner == PARTNER_ADMIT && count != '0) begin
+        assert (queue[count-1'b1].storage == STORE_EVEN &&
+                queue[count-1'b1].chip.midchip.i == CHIP_W'(1));
+      end
       assert (!state_q.bin_started || state_q.bin < BIN_IDX_W'(CODE_LENGTH));
       if (!state_q.bin_started) begin
         assert (count == '0 && partner == PARTNER_NONE && !u_elastic.has_chip_q &&
@@ -676,6 +721,7 @@ module tbs_resampler_elastic_formal
       if (state_q.open && u_elastic.has_chip_q && count != '0) begin
         assert (!queue[count-1'b1].chip.capture_end &&
                 queue[count-1'b1].chip.midchip.i == CHIP_W'(1));
+        assert (queue[count-1'b1].storage != STORE_EVEN || partner == PARTNER_ADMIT);
       end
 
       // Capture ends in flight and the followed one
@@ -735,11 +781,17 @@ module tbs_resampler_elastic_formal
       end
 
 `ifndef NO_DEPARTURE_BOUND
-      // The slip log keeps every record. It holds at most three, and at most four with the
-      // slips of the judged lanes, which is what the small-depth tests reach at N = 4. These two
-      // do not yet close the induction (see the proof notes).
+      // The slip log keeps every record
       assert (!u_elastic.log_overflow && u_elastic.log_count_q <= 3);
       assert (int'(u_elastic.log_count_q) + int'(judged_slips) <= 4);
+
+      // A slip burst needs a high occupancy, which drains while the log empties, so the log
+      // holds at most two records and one while the occupancy is high. These close the
+      // induction.
+      assert (bank_repeats <= 1);
+      assert (u_elastic.log_count_q <= 2 && log_next <= 2 && log_after <= 2);
+      assert (occupancy <= 5 && 2 * int'(u_elastic.log_count_q) + occupancy <= 6);
+      assert (occupancy + int'(judged_take) <= 4 || u_elastic.log_count_q <= 1);
 
       // A followed chip is in the buffer, or its unit's record is in the log, and either one
       // leaves early enough that the chip has gone or been logged in time
