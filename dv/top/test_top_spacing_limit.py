@@ -431,7 +431,7 @@ class SpacingChange(SpacingTest):
                               if sequence < run.sequence_start + first}
             board._index(run)
 
-        total = self.chip_before + self.half_captures + self.chip_after + 8
+        total = self.chip_before + self.half_captures + self.chip_after + max(8, 3000 // (spec.periods * spec.length))
         span = spec.periods * spec.length / 2
         monitor = BusMonitor(env)
         run = await env.start_run(spec.stream_factory(total + 4), kind=reg.RUN_CONTINUOUS, captures=total,
@@ -528,7 +528,10 @@ class SpacingCommitRefused(SpacingTest):
         env.ring.poll_cycles = 24
         await env.program(spec.registers())
         committed = dict(regs.committed)
-        run = await env.start_run(spec.stream_factory(40), kind=reg.RUN_CONTINUOUS, captures=36)
+        captures = 30
+        extra = 3000 // (spec.periods * spec.length)
+        run = await env.start_run(spec.stream_factory(captures + extra + 4), kind=reg.RUN_CONTINUOUS,
+                                  captures=captures + extra)
         await env.wait_records(range(run.sequence_start, run.sequence_start + 4), 20_000)
 
         # Refused in the run
@@ -547,7 +550,8 @@ class SpacingCommitRefused(SpacingTest):
         if shadow != HALF:
             problems.append(f"TAP_SPACING reads {shadow} after a write of 1")
 
-        await env.wait_records(range(run.sequence_start, run.sequence_start + 30), int(34 * span) + 20_000)
+        await env.wait_records(range(run.sequence_start, run.sequence_start + captures),
+                               int((captures + 4) * span) + 20_000)
         await self.stop_and_settle(span)
         gap, counters = await self.gap_problems(run)
         problems += gap
