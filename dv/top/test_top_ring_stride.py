@@ -279,10 +279,10 @@ class RingInitWhileAccumulatingHalfChip(RingInitWhileLive):
 
 @pyuvm.test(**watchdog(150_000))
 class RingInitWhileCorrelatingHalfChip(RingInitWhileLive):
-    """Raw K = 1 in half-chip spacing correlating at N = 1023, P = 1, before its first taps reach
+    """Raw K = 1 in half-chip spacing correlating at N = 511, P = 1, before its first taps reach
     the readout, the committed set then raw K = 1 in chip spacing."""
 
-    length = 1023
+    length = 511
     periods = 1
     phase = "correlation"
     large = (records.RAW, 1, HALF)

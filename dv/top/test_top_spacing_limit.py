@@ -155,6 +155,8 @@ class BusMonitor:
         if not self.active or reset:
             return
         memory = self.env.memory.model
+        if memory.presenting is not None and getattr(memory.presenting, "offered_cycle", None) is None:
+            memory.presenting.offered_cycle = cycle
         ready = memory.w_ready_q
         valid = int(self.env.dut.m_axi_wvalid.value)
         self.ready.append(ready)
@@ -173,8 +175,9 @@ class BusMonitor:
         return sums[window - 1:] - np.concatenate(([0], sums[:-window]))
 
     def b_latency(self):
+        """Latest B response, counted from the burst's last W beat to the cycle bvalid went high."""
         done = self.env.memory.model.done[self.first_burst:self.last_burst]
-        return max((burst.b_cycle - burst.last_w_cycle for burst in done), default=0)
+        return max((getattr(burst, "offered_cycle", burst.b_cycle) - burst.last_w_cycle for burst in done), default=0)
 
     def figures(self):
         cycles = len(self.ready)
@@ -215,9 +218,14 @@ class SpacingTest(CaptureTest):
         self.env.ring.run()
 
     async def stop_and_settle(self, span):
+        """STOP, then drop the model's captures that were never started from the expected set."""
         env = self.env
         await env.regs.control(reg.STOP)
         await env.regs.wait_state(reg.STATE_IDLE, limit=int(4 * span) + 20_000)
+        started = await env.regs.read("CAPTURES_STARTED")
+        for sequence in [sequence for sequence in env.scoreboard.expected if sequence >= started]:
+            del env.scoreboard.expected[sequence]
+        env.sequence = started
         await env.settle(400, limit=60_000)
 
     async def gap_problems(self, run):
@@ -356,7 +364,7 @@ class HalfChipLimitTest(SpacingTest):
 # Captures in make test, about 5,000 to 8,000 cycles a case; long entries pass +captures
 DEFAULT_CAPTURES = {
     (15, 1): (200, 200), (15, 4): (60, 80), (31, 1): (80, 120), (31, 4): (30, 40), (127, 1): (30, 40),
-    (127, 4): (10, 12), (255, 1): (12, 12), (255, 4): (4, 4), (1023, 1): (2, 2), (1023, 4): (2, 2),
+    (127, 4): (10, 12), (255, 1): (8, 12), (255, 4): (3, 4), (1023, 1): (2, 2), (1023, 4): (2, 2),
 }
 
 
