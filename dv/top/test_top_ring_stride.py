@@ -1,10 +1,9 @@
-"""Ring slots under guard bands: commits of format, K and spacing in a run, and RING_INIT while a larger capture is live."""
+"""Ring slots under guard bands: commits of format, K and spacing, and RING_INIT while a larger capture is live."""
 
 import numpy as np
 import pyuvm
 from tbs_model import record_bytes
 
-import programs
 import records
 import registers as reg
 import stimulus
@@ -127,10 +126,15 @@ class GuardBandsAcrossCommits(GuardedTest):
 
 class RingInitWhileLive(GuardedTest):
     """A capture committed with a large record, then the committed set shrunk to a small record
-    while that capture is still accumulating or correlating and the readout is idle. A RING_INIT to
-    a stride that holds only the small record must be refused with SLVERR, leave the ring in force,
-    and the large record must land whole in its slot. Once that record is published, the same
-    RING_INIT is taken and the small records use the new stride."""
+    while that capture is still live. A RING_INIT to a stride that holds only the small record must
+    be refused with SLVERR, leave the ring in force, and the large record must land whole in its
+    slot. Once that record is published, the same RING_INIT is taken and the small records use the
+    new stride.
+
+    While the capture accumulates, no record is in flight and READOUT_BUSY must be low, so only
+    the live context can refuse the RING_INIT. Once the capture has ended its record is in flight,
+    so while it correlates READOUT_BUSY must be high and refuses it too.
+    """
 
     length = 255
     periods = 8
@@ -208,14 +212,19 @@ class RingInitWhileLive(GuardedTest):
         top_coverage.sample_ring("init_refused")
         self.logger.info(f"RING_INIT to a stride of {small_stride} at cycle {cycle} answered {answer}; STATUS "
                          f"{before:#x} before and {after:#x} after; the large capture's last beat is at cycle {end}")
-        if (before | after) & reg.READOUT_BUSY:
-            problems.append(f"the readout was busy around the RING_INIT (STATUS {before:#x}, {after:#x}), so the "
-                            f"test did not reach its case")
-        if self.phase == "accumulation" and (cycle >= end or (before | after) & reg.CORRELATING):
-            problems.append(f"the RING_INIT at cycle {cycle} was not inside the large capture's accumulation, which "
-                            f"ends at cycle {end}")
-        if self.phase == "correlation" and not before & after & reg.CORRELATING:
-            problems.append("the large capture was not correlating around the RING_INIT")
+        if self.phase == "accumulation":
+            if cycle >= end or (before | after) & reg.CORRELATING:
+                problems.append(f"the RING_INIT at cycle {cycle} was not inside the large capture's accumulation, "
+                                f"which ends at cycle {end}")
+            if (before | after) & reg.READOUT_BUSY:
+                problems.append(f"READOUT_BUSY set around the RING_INIT (STATUS {before:#x}, {after:#x}) while the "
+                                f"only live capture was accumulating and no record was in flight")
+        else:
+            if not before & after & reg.CORRELATING:
+                problems.append("the large capture was not correlating around the RING_INIT")
+            if not before & after & reg.READOUT_BUSY:
+                problems.append(f"READOUT_BUSY low around the RING_INIT (STATUS {before:#x}, {after:#x}) while an "
+                                f"ended capture's record was in flight")
         if answer != SLVERR:
             problems.append(f"RING_INIT to a stride of {small_stride} bytes answered {answer}, not SLVERR, while a "
                             f"capture with a {large_size}-byte record was live")
@@ -280,7 +289,7 @@ class RingInitWhileAccumulatingHalfChip(RingInitWhileLive):
 @pyuvm.test(**watchdog(150_000))
 class RingInitWhileCorrelatingHalfChip(RingInitWhileLive):
     """Raw K = 1 in half-chip spacing correlating at N = 511, P = 1, before its first taps reach
-    the readout, the committed set then raw K = 1 in chip spacing."""
+    the readout, the committed set then raw K = 1 in chip spacing. Its record is in flight."""
 
     length = 511
     periods = 1
