@@ -124,6 +124,41 @@ published or discarded, including records whose context it has already released 
 that wait for first-path answers. A capture the readout discarded at the ring does not make it
 busy, even while its answers are still to come.
 
+``STATUS.READOUT_BUSY``, which refuses RING_INIT, is high while ``readout_control_busy`` is high
+or a context whose capture has ended, and was not dropped, is still allocated. A capture that is
+still accumulating therefore leaves it low. The readout raises its busy flag only in the cycle
+after a record's first payload beat, while the RING_INIT pulse reaches it in the cycle after the
+write, so control counts a record as in flight from the end of its capture. That keeps a first
+beat and an accepted RING_INIT from ever meeting.
+
+Control keeps the record size, in 16-byte beats, of the committed set and of the capture set in
+force. The shadow set's size takes two flop stages after a shadow write, which the three cycles
+between register writes cover, and an accepted COMMIT copies it. The size in force follows every
+load of the set in force in the same cycle, and a capture start stores it in the capture's
+context. COMMIT compares the new set's size with the stride in force, or with the new stride when
+the same write carries RING_INIT. It needs no look at the live contexts, because it leaves the
+stride as it is, and a RING_INIT in the same write checks them.
+
+A RING_INIT must hold the committed record and the record of every live context. Comparing
+eight stored sizes in the cycle of the write would put a three-level tree of 14-bit compares in
+front of the write decode, so a tree with a register after its first level keeps the maximum over
+the allocated contexts, two cycles behind the table. The size of a start is held apart for the
+two cycles after it, and a start in the cycle of the write is compared with the size in force,
+so every context that is live in that cycle counts. Two starts are at least seven cycles apart,
+so one held size is enough. A context that has just been freed counts for two more cycles, when
+its record is in flight anyway. The control checker works out every context's record size from
+its configuration and asserts that it matches the stored size at the load, that no context is
+loaded with a record above the stride in force once a commit has reached the set in force, and
+that no accepted RING_INIT leaves a live context's record above the new stride.
+
+A RING_INIT that travels with a COMMIT must also hold the shadow set's record, so the shadow size
+is compared with the new stride apart from the field checks. The committed size in that check is
+still the one from before the write, because a capture start in the same cycle takes that set and
+it stays committed when the COMMIT fails. A refused RING_INIT refuses the whole write, and the
+COMMIT in it counts as refused and sets ``COMMIT_ERROR``. The checker needs no extra property
+for the combined write, because a capture that takes the old set is checked against the stride in
+force at its load.
+
 ``resampler_control_slip``, ``_gap`` and ``_clip`` report events against the capture that
 owns them. Control adds them into the context's status. Slip and gap events may occur in
 the same cycle as a start or an end of another capture.
@@ -337,7 +372,9 @@ Code windows are filled by two engines of the code generator that take turns. Th
 filled the shadow window for code k goes on feeding code k's chips through its own 16-chip
 queue for all of the code's passes, while the other engine fills the window for code k + 1. An
 engine is restarted for its next code as soon as it has put the last chip of its previous code
-into its queue, which comes before that code's last pass ends. So at a swap to code k, only the
+into its queue and that code has been swapped in, which comes before the code's last pass ends.
+So at most two loads are outstanding, even when the holding bank holds the lanes at N of 16 or
+less and an engine could queue a whole code before its swap. So at a swap to code k, only the
 engine that fed code k - 1 restarts, for code k + 1, and it has done so before the swap. It
 starts the fill at the swap, or when its first chips come if that is later (the switch costs
 above). A restart is also held until the other engine shows its first chips, so the
@@ -357,7 +394,19 @@ fill is thrown away when N or slot 0 in ``control_run_cfg`` changes, when a code
 (``control_codegen_mem_write``) could have changed a memory slot's chips, and when a
 correlation job arrives that cannot take it. Run settings and the write strobe are registered
 on the way in and act two cycles later, and a fill started in that gap is thrown away too, so
-a fill never uses old chips.
+a fill never uses old chips. A fill thrown away before it has finished leaves its engine's queue
+alone, because that queue may still feed the engine's previous code.
+
+Each of the four sums of a lane (on-time and mid-chip, I and Q) adds its two products in one
+update through a carry-save row and three 12-bit adders. The carry out of the low and the middle
+part is registered and enters the next part at the following update, so the decoded chip copy
+drives at most a 12-bit ripple in its cycle. The sum register is therefore short of up to two
+owed carries, of weight 2^12 and 2^24, and the owed carries travel with the sum. At the end of a
+pass the lane's holding register takes the three parts and both carries in one cycle, and the
+holding bank's add stage adds the carries together with the floor term, so every tap leaves
+exact and no extra cycle is spent at a pass end. A restart drops the carries owed to the old
+sum, and a cycle without an update keeps them. The DC lanes add their owed carries when they
+copy their sums aside for the floor removal.
 
 Code streams
 ------------
@@ -439,6 +488,64 @@ or the capture is given up. The estimator must therefore take every context sett
 before that beat, and it must answer every code exactly once, because one missing or extra
 result would shift every later match.
 
+Inside the compressor
+---------------------
+
+The compressor lays each transfer of the tap stream out as four lanes in tap order. In chip
+spacing these are R[t] and R[t+1] with lanes 2 and 3 empty, and in half-chip spacing R[t], M[t],
+R[t+1] and M[t+1]. The spacing is read from the context of the transfer's tag as it enters, and
+the format at the exponent search. A tap past the code's end (``upper_valid`` low) enters as zero, so it
+needs no exponent, and it packs as zero in every format. The mid-chip taps of a chip-spacing
+capture are never read.
+
+Each value is compared with the 24 bounds at which its mantissa, rounded once to nearest even,
+still fits 13 bits. The OR of these comparisons over a tap, or over a block, is a thermometer
+whose length is the exponent, so the exponent always comes from the unrounded values. A block
+is eight transfers in chip spacing and four in half-chip spacing, and a block-float transfer
+waits in a delay line until the last transfer of its block has passed the search. The first
+two lanes wait in a line of nine entries. Lanes 2 and 3 are used in half-chip spacing only, so
+they wait in a line of five entries of their own, which is enough for a block of four. Each
+mantissa is then rounded once, in two stages, by a shift that keeps the guard and sticky bits
+and then the increment. Because the exponent makes the result fit, the increment never carries
+out of the mantissa.
+
+The packer makes one beat a cycle at most. The table gives its rates with the readout always
+ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format
+     - chip spacing
+     - half-chip spacing
+   * - raw
+     - 9 beats per 8 transfers
+     - 9 beats per 4 transfers
+   * - per-tap float
+     - 1 beat per 2 transfers
+     - 1 beat per transfer
+   * - block float
+     - 4 beats per 8 transfers
+     - 4 beats per 4 transfers
+
+A raw transfer is 9 slices of 16 bits in chip spacing and 18 in half-chip spacing. The hold
+register keeps up to 18 slices and is zero above its fill. A transfer, or a zero pad that
+completes a code's last group of 16 taps, is taken only while the hold keeps at most one beat,
+and a beat leaves in every cycle in which the hold and the taken transfer make one. Raw output
+therefore runs at one beat a cycle and holds the tap stream back through
+``compressor_postcorr_ready`` (for 5 cycles in 9 in half-chip spacing). Every group fills
+exactly 9 beats, so a beat never carries taps of two codes. Block floats are assembled in a
+16-tap register and leave as four beats from an emit register while the next block assembles,
+so both float formats take a transfer every cycle in either spacing.
+
+The statistics watch the on-time taps at the input handshake and never stall it, so a code's
+noise mean, peak and first-path noise result are the same in both spacings and come at the
+same latency. The float32 results wait in a queue of four codes until the code's last beat is
+made, and the input is held while four codes have ended and not yet been packed. Raw output is
+the only reason the compressor holds the tap stream back on its own. Otherwise it does so only
+after the readout has refused a beat, until the backlog has drained, and the checker asserts
+this.
+
 Inside the readout
 ------------------
 
@@ -453,6 +560,38 @@ header scheduler pairs the oldest built header with the head of the done queue, 
 always follows every B response of its own payload, and header entries retire strictly in
 order after their own B responses. A record in the done queue still holds either a wait entry
 or a header buffer, so the queue (144 entries) never fills.
+
+The record's size follows its own format and tap spacing, which the intake reads from the
+context on the first beat. It registers the code's tap count T (N, or 2N in half-chip spacing)
+with K and the format, and forms the payload beat count in three more steps: 9 x ceil(T/16),
+ceil(T/4) or 4 x ceil(T/16) beats a code, times K. The tracker cuts no payload burst of the
+record until that count has arrived, four cycles after the first beat, and the payload FIFO
+covers the wait. The largest record, raw in half-chip spacing at N = 1024 and K = 4, has 4,608
+payload beats and 73,824 bytes, so the count and the burst scheduler's beats-left register
+have 13 bits. Slot addresses add the 24-bit stride to the low 24 address bits, which holds every
+stride the specification allows. The spacing goes into the wait entry on the last beat like the
+format and lands in bit 57 of header beat 0. A stub keeps it, because the stub rewrite changes
+only the flags and the code words.
+
+A record larger than the stride in force is refused on its first beat like one that finds the
+ring full. The intake keeps, for each of the eight contexts, the record size in beats (formed
+from the context in two registered steps) and a registered flag that it fits the stride of the
+last RING_INIT, so the slot decision only picks a flag by tag. The flags take a new stride in
+the RING_INIT cycle itself and follow a context change three cycles later. Control loads a
+context at its capture start, long before its first beat, and the checker asserts the three
+cycles.
+
+The intake takes one beat a cycle whenever the payload FIFO has room, across capture boundaries
+as well. A first beat waits only for a payload entry, a wait entry, the end of a RING_INIT
+cycle, or the three cycles after reset in which the size flags settle. In half-chip spacing the
+compressor sends a float payload at one beat a cycle for the whole of a code's correlation, and
+raw payloads come as fast, so while W is refused the FIFO
+fills and the readout holds the stream. The hold reaches the holding bank and slows the
+correlator, and it must end within the correlator's margin at the gap-free limit. The unit tests
+run the half-chip shapes of the specification's gap-free table (N = 15 to 1023, K = 1 and 4, all
+but N = 1023 with K = 4) at their limit and W share. They check that no beat is held while the
+FIFO has room, that W never idles with a beat queued, and that every record is taken within its
+capture's time. At N = 1023 and K = 1 the stream is held for about three quarters of the run.
 
 We count held wait entries, and when 120 or more are held, the builder is idle and the oldest
 held capture is closed and still misses results, that capture is given up. Its unanswered codes

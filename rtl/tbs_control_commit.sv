@@ -5,34 +5,37 @@
 // time, at least three cycles apart, so a shadow write has always reached record_beats_q before a
 // COMMIT that follows it is served. We keep the record size of the committed set and of the
 // capture set in force, which is the one a capture start loads, and check a new ring stride
-// against both and against the largest record of the live capture contexts.
+// against both and against the largest record of the live capture contexts. The shadow set's size
+// is checked against the stride apart from its fields, because a RING_INIT that travels with a
+// COMMIT must hold it whether or not the fields pass.
 module tbs_control_commit
   import tbs_pkg::*;
   import tbs_control_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  run_regs_t                           regs_commit_run_shadow,
-    input  logic         [  CODE_COUNT_W-1:0]   regs_commit_code_count,
-    input  logic         [      PERIOD_W-1:0]   regs_commit_periods,
-    input  logic         [               1:0]   regs_commit_format,
-    input  tap_spacing_e                        regs_commit_tap_spacing,
-    input  run_regs_t                           regs_commit_run_committed,
-    input  logic         [  CODE_COUNT_W-1:0]   regs_commit_committed_code_count,
-    input  logic         [              23:4]   regs_commit_stride,
-    input  logic         [              23:4]   regs_commit_ring_stride,
-    input  logic                                regs_commit_accept,
-    input  logic                                regs_commit_force_take_shadow,
-    input  logic                                regs_commit_force_take_committed,
-    input  logic                                regs_commit_start_valid,
-    input  logic         [ RECORD_SIZE_W-1:0]   contexts_commit_live_beats,
-    input  logic         [ RECORD_SIZE_W-1:0]   contexts_commit_recent_beats,
-    output logic                                commit_regs_shadow_valid,
-    output logic                                commit_regs_record_fits,
-    output logic                                commit_regs_live_fits,
-    output logic                                commit_regs_run_differs,
-    output logic                                commit_regs_has_memory,
-    output logic         [ RECORD_SIZE_W-1:0]   commit_contexts_force_beats
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  run_regs_t                        regs_commit_run_shadow,
+    input  logic         [ CODE_COUNT_W-1:0] regs_commit_code_count,
+    input  logic         [     PERIOD_W-1:0] regs_commit_periods,
+    input  logic         [              1:0] regs_commit_format,
+    input  tap_spacing_e                     regs_commit_tap_spacing,
+    input  run_regs_t                        regs_commit_run_committed,
+    input  logic         [ CODE_COUNT_W-1:0] regs_commit_committed_code_count,
+    input  logic         [             23:4] regs_commit_stride,
+    input  logic         [             23:4] regs_commit_ring_stride,
+    input  logic                             regs_commit_accept,
+    input  logic                             regs_commit_force_take_shadow,
+    input  logic                             regs_commit_force_take_committed,
+    input  logic                             regs_commit_start_valid,
+    input  logic         [RECORD_SIZE_W-1:0] contexts_commit_live_beats,
+    input  logic         [RECORD_SIZE_W-1:0] contexts_commit_recent_beats,
+    output logic                             commit_regs_shadow_valid,
+    output logic                             commit_regs_shadow_fits,
+    output logic                             commit_regs_record_fits,
+    output logic                             commit_regs_live_fits,
+    output logic                             commit_regs_run_differs,
+    output logic                             commit_regs_has_memory,
+    output logic         [RECORD_SIZE_W-1:0] commit_contexts_force_beats
 );
 
   localparam logic [34:0] TIMING_STEP_NOMINAL = {3'd2, 32'd0};
@@ -135,8 +138,8 @@ module tbs_control_commit
       20'(committed_beats_q) <= regs_commit_ring_stride;
 
   // Records that a new ring stride must hold besides the committed one
-  // A start in this cycle loads the set in force, the start of the cycle before is not yet in
-  // the registered maximum, and every earlier live context is.
+  // A start in this cycle loads the set in force. The starts of the two cycles before are held
+  // apart from the maximum over the live contexts, which covers every earlier one.
   assign commit_regs_live_fits = 20'(contexts_commit_live_beats) <= regs_commit_ring_stride &&
       20'(contexts_commit_recent_beats) <= regs_commit_ring_stride &&
       !(regs_commit_start_valid && 20'(force_beats_q) > regs_commit_ring_stride);
@@ -178,9 +181,10 @@ module tbs_control_commit
         regs_commit_code_count <= CODE_COUNT_W'(SLOTS) &&
         regs_commit_periods >= PERIOD_W'(1) &&
         regs_commit_periods <= PERIOD_W'(PERIODS_MAX) &&
-        regs_commit_format != 2'(FORMAT_RESERVED) &&
-        20'(record_beats_q) <= regs_commit_stride;
+        regs_commit_format != 2'(FORMAT_RESERVED);
   end
+
+  assign commit_regs_shadow_fits = 20'(record_beats_q) <= regs_commit_stride;
 
   always_comb begin
     commit_regs_has_memory = 1'b0;

@@ -9,69 +9,69 @@ module tbs_control_regs
   import tbs_pkg::*;
   import tbs_control_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             axil_regs_write_valid,
-    input  logic           [AXIL_ADDR_W-1:0] axil_regs_write_addr,
-    input  logic           [AXIL_DATA_W-1:0] axil_regs_write_data,
-    input  logic           [            3:0] axil_regs_write_strb,
-    output logic           [            1:0] regs_axil_write_resp,
-    input  logic                             axil_regs_read_valid,
-    input  logic           [AXIL_ADDR_W-1:0] axil_regs_read_addr,
-    output logic           [AXIL_DATA_W-1:0] regs_axil_read_data,
-    output logic           [            1:0] regs_axil_read_resp,
-    output logic                             regs_axil_mem_write_allowed,
-    output logic                             regs_sequencer_start,
-    output logic                             regs_sequencer_stop,
-    output logic                             regs_sequencer_abort,
-    output logic                             regs_sequencer_arm,
-    output logic                             regs_sequencer_disarm,
-    output logic           [            1:0] regs_sequencer_run_kind,
-    output logic           [           31:0] regs_sequencer_capture_count,
-    output mode_e                            regs_sequencer_mode,
-    output logic                             regs_sequencer_run_change,
-    output logic                             regs_sequencer_run_commit,
-    input  seq_state_e                       sequencer_regs_state,
-    input  logic                             sequencer_regs_armed,
-    input  logic                             sequencer_regs_run_active,
-    input  logic                             sequencer_regs_run_load,
-    input  logic                             sequencer_regs_run_done,
-    input  logic                             sequencer_regs_lock_lost,
-    input  logic                             contexts_regs_busy,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               axil_regs_write_valid,
+    input  logic           [  AXIL_ADDR_W-1:0] axil_regs_write_addr,
+    input  logic           [  AXIL_DATA_W-1:0] axil_regs_write_data,
+    input  logic           [              3:0] axil_regs_write_strb,
+    output logic           [              1:0] regs_axil_write_resp,
+    input  logic                               axil_regs_read_valid,
+    input  logic           [  AXIL_ADDR_W-1:0] axil_regs_read_addr,
+    output logic           [  AXIL_DATA_W-1:0] regs_axil_read_data,
+    output logic           [              1:0] regs_axil_read_resp,
+    output logic                               regs_axil_mem_write_allowed,
+    output logic                               regs_sequencer_start,
+    output logic                               regs_sequencer_stop,
+    output logic                               regs_sequencer_abort,
+    output logic                               regs_sequencer_arm,
+    output logic                               regs_sequencer_disarm,
+    output logic           [              1:0] regs_sequencer_run_kind,
+    output logic           [             31:0] regs_sequencer_capture_count,
+    output mode_e                              regs_sequencer_mode,
+    output logic                               regs_sequencer_run_change,
+    output logic                               regs_sequencer_run_commit,
+    input  seq_state_e                         sequencer_regs_state,
+    input  logic                               sequencer_regs_armed,
+    input  logic                               sequencer_regs_run_active,
+    input  logic                               sequencer_regs_run_load,
+    input  logic                               sequencer_regs_run_done,
+    input  logic                               sequencer_regs_lock_lost,
+    input  logic                               contexts_regs_busy,
     input  logic           [RECORD_SIZE_W-1:0] contexts_regs_live_beats,
     input  logic           [RECORD_SIZE_W-1:0] contexts_regs_recent_beats,
     output logic           [RECORD_SIZE_W-1:0] regs_contexts_force_beats,
-    input  logic                             contexts_regs_memory_live,
-    input  logic                             contexts_regs_drop_event,
-    input  logic           [           31:0] contexts_regs_captures_started,
-    input  logic           [           31:0] contexts_regs_captures_dropped,
-    input  logic           [           31:0] contexts_regs_slip_total,
-    input  logic           [           31:0] contexts_regs_slip_last,
-    input  logic                             resampler_control_start_valid,
-    input  logic                             resampler_control_slip_valid,
-    input  logic           [     TIME_W-1:0] control_time,
-    input  logic           [     TIME_W-1:0] time_trigger_time,
-    input  logic                             time_trigger_edge,
-    input  logic                             accumulator_control_ready,
-    input  logic                             accumulator_control_correlating,
-    input  ingress_stats_t                   ingress_control_stats,
-    input  logic                             acquisition_control_lock,
-    input  acq_status_t                      acquisition_control_status,
-    input  logic                             tracking_control_carrier_lock,
-    input  track_status_t                    tracking_control_status,
-    input  logic           [           15:0] readout_control_producer,
-    input  logic                             readout_control_published,
-    input  logic                             readout_control_discarded,
-    input  logic                             readout_control_bus_error,
-    input  logic                             readout_control_fatal,
-    input  logic                             readout_control_busy,
-    output run_cfg_t                         control_run_cfg,
-    output capture_cfg_t                     control_capture_cfg,
-    output loop_cfg_t                        control_loop_cfg,
-    output ring_cfg_t                        control_readout_ring,
-    output logic                             control_readout_ring_init,
-    output logic                             control_ingress_dc_measure,
-    output logic                             irq
+    input  logic                               contexts_regs_memory_live,
+    input  logic                               contexts_regs_drop_event,
+    input  logic           [             31:0] contexts_regs_captures_started,
+    input  logic           [             31:0] contexts_regs_captures_dropped,
+    input  logic           [             31:0] contexts_regs_slip_total,
+    input  logic           [             31:0] contexts_regs_slip_last,
+    input  logic                               resampler_control_start_valid,
+    input  logic                               resampler_control_slip_valid,
+    input  logic           [       TIME_W-1:0] control_time,
+    input  logic           [       TIME_W-1:0] time_trigger_time,
+    input  logic                               time_trigger_edge,
+    input  logic                               accumulator_control_ready,
+    input  logic                               accumulator_control_correlating,
+    input  ingress_stats_t                     ingress_control_stats,
+    input  logic                               acquisition_control_lock,
+    input  acq_status_t                        acquisition_control_status,
+    input  logic                               tracking_control_carrier_lock,
+    input  track_status_t                      tracking_control_status,
+    input  logic           [             15:0] readout_control_producer,
+    input  logic                               readout_control_published,
+    input  logic                               readout_control_discarded,
+    input  logic                               readout_control_bus_error,
+    input  logic                               readout_control_fatal,
+    input  logic                               readout_control_busy,
+    output run_cfg_t                           control_run_cfg,
+    output capture_cfg_t                       control_capture_cfg,
+    output loop_cfg_t                          control_loop_cfg,
+    output ring_cfg_t                          control_readout_ring,
+    output logic                               control_readout_ring_init,
+    output logic                               control_ingress_dc_measure,
+    output logic                               irq
 );
 
   localparam int unsigned PORT_READ = 0;
@@ -167,6 +167,7 @@ module tbs_control_regs
   // Commit checks
   logic run_differs;
   logic shadow_valid;
+  logic shadow_fits;
   logic record_fits;
   logic live_fits;
   logic committed_has_memory;
@@ -353,11 +354,12 @@ module tbs_control_regs
   assign readout_busy = contexts_regs_busy || readout_control_busy;
 
   // A COMMIT checks the stride in force, which in a write that also carries RING_INIT is the new
-  // one. A RING_INIT checks its new stride against the record the write leaves committed and
-  // against every live capture context, a start in this cycle included.
+  // one. A RING_INIT checks its new stride against the set committed before the write, every live
+  // capture context with a start in this cycle, and the shadow set when it travels with a COMMIT.
+  // A refused RING_INIT refuses the whole write, and a COMMIT in it counts as refused.
   assign commit_stride = ring_init_request ? ring_stride_q : ring_force_stride_q[23:4];
   assign ring_init_refused = ring_init_request &&
-      (readout_busy || !live_fits || !(record_fits || (commit_request && shadow_valid)));
+      (readout_busy || !live_fits || !record_fits || (commit_request && !shadow_fits));
   assign write_ok = axil_regs_write_valid && port_mapped[PORT_WRITE] && !ring_init_refused;
 
   always_comb begin
@@ -382,8 +384,8 @@ module tbs_control_regs
   assign regs_sequencer_abort = write_ok && ctrl_write && axil_regs_write_data[CTRL_ABORT];
   assign regs_sequencer_arm = write_ok && ctrl_write && axil_regs_write_data[CTRL_ARM];
   assign regs_sequencer_disarm = write_ok && ctrl_write && axil_regs_write_data[CTRL_DISARM];
-  assign commit_accept = write_ok && commit_request && shadow_valid;
-  assign commit_refuse = write_ok && commit_request && !shadow_valid;
+  assign commit_accept = write_ok && commit_request && shadow_valid && shadow_fits;
+  assign commit_refuse = commit_request && !(write_ok && shadow_valid && shadow_fits);
   assign regs_sequencer_run_kind = run_kind_q;
   assign regs_sequencer_capture_count = capture_count_q;
   assign regs_sequencer_mode = run_committed_q.mode;
@@ -493,6 +495,7 @@ module tbs_control_regs
       .contexts_commit_live_beats      (contexts_regs_live_beats),
       .contexts_commit_recent_beats    (contexts_regs_recent_beats),
       .commit_regs_shadow_valid        (shadow_valid),
+      .commit_regs_shadow_fits         (shadow_fits),
       .commit_regs_record_fits         (record_fits),
       .commit_regs_live_fits           (live_fits),
       .commit_regs_run_differs         (run_differs),

@@ -222,7 +222,7 @@ class SpacingsAgree(SpacingTest):
                  noise_rms=3.0, noise_start=40, noise_log2=6, seed=3),
             dict(length=31, slots=[programs.mseq(5, seed=4)], periods=16, floor=1, fmt=records.TAP_FLOAT,
                  paths=[[(2.0, 20 + 5j), (6.6, 30 - 8j)]], noise_rms=2.0, noise_start=12, noise_log2=4, seed=4),
-            dict(length=255, slots=[programs.mseq(8, seed=33)], periods=2, fmt=records.BLOCK_FLOAT,
+            dict(length=255, slots=[programs.mseq(8, seed=33)], periods=2, fmt=records.BLOCK_FLOAT, floor=1,
                  paths=[stimulus.random_paths(rng, 4, 100, 40)], noise_rms=2.0, noise_start=150, noise_log2=6, seed=5),
         ]
         specs = []
@@ -243,8 +243,9 @@ class SpacingsAgree(SpacingTest):
                 if a.toa == 0 or b.toa == 0:
                     raise TestFailure(f"{label} code {code}: TOA not computed for a single capture")
                 if (chip_toa, a.noise_mean, a.peak) != (half_toa, b.noise_mean, b.peak):
-                    raise TestFailure(f"{label} code {code}: chip spacing gives TOA {chip_toa}, noise {a.noise_mean:#x}, "
-                                      f"peak {a.peak:#x}; half-chip gives {half_toa}, {b.noise_mean:#x}, {b.peak:#x}")
+                    raise TestFailure(f"{label} code {code}: chip spacing gives TOA {chip_toa}, noise "
+                                      f"{a.noise_mean:#x}, peak {a.peak:#x}; half-chip gives {half_toa}, "
+                                      f"{b.noise_mean:#x}, {b.peak:#x}")
                 self.logger.info(f"{label} code {code}: TOA {chip_toa / 64:.3f} chips after the capture start, "
                                  f"noise mean {records.float32_value(a.noise_mean):.4g}, "
                                  f"peak {records.float32_value(a.peak):.4g} in both spacings")
@@ -289,7 +290,7 @@ class SpacingChangeMidRun(CaptureTest):
         await env.ring.configure(self.ring_base, stride_for(records.RAW, length, 1, HALF), self.ring_slots)
         env.ring.run()
         await env.program(spec.registers())
-        run = await env.start_run(spec.stream_factory(14), kind=reg.RUN_CONTINUOUS, captures=10, configs=configs)
+        run = await env.start_run(spec.stream_factory(20), kind=reg.RUN_CONTINUOUS, captures=20, configs=configs)
         span = periods * length
 
         for index, value in zip(change_at, (HALF, CHIP)):
@@ -369,8 +370,8 @@ class HalfChipDrift(TrackingTest):
         loss = 20 * np.log10(reference_peak / float(np.max(np.abs(cir))))
         model_error = 10 * np.log10(fit_cir(model_cir, drift.paths, spacing=0.5)[2])
         model_loss = 20 * np.log10(reference_peak / float(np.max(np.abs(model_cir))))
-        self.logger.info(f"N = {length}, P = {drift.periods}, {self.clock_ppm:+} ppm, {self.carrier_hz:+} Hz, half-chip "
-                         f"spacing: error {error:.1f} dB against the peak tap, peak loss {loss:.3f} dB, "
+        self.logger.info(f"N = {length}, P = {drift.periods}, {self.clock_ppm:+} ppm, {self.carrier_hz:+} Hz, "
+                         f"half-chip spacing: error {error:.1f} dB against the peak tap, peak loss {loss:.3f} dB, "
                          f"{header.slips} slips; model {model_error:.1f} dB, {model_loss:.3f} dB, "
                          f"{len(run.captures[0].slips)} slips")
         top_coverage.sample_spacing(header.spacing, header.fmt, 1)

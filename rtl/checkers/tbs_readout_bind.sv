@@ -37,7 +37,17 @@ bind tbs_readout tbs_readout_checker u_readout_checker (
     .m_axi_bvalid             (m_axi_bvalid),
     .m_axi_bready             (m_axi_bready),
     .fetch_valid              (u_writer.fetch_valid_q),
+    .fetch_last               (u_writer.fetch_last_q),
     .queue_push_ready         (u_writer.queue_push_ready),
+    .queue_entries            (u_writer.queue_q),
+    .queue_count              (u_writer.queue_count_q),
+    .queue_read               (u_writer.queue_read_q),
+    .queue_valid              (u_writer.queue_valid_q),
+    .burst_count              (5'(u_writer.burst_count)),
+    .aw_queue_count           (u_tracker.aw_queue_count),
+    .aw_valid                 (u_writer.aw_valid_q),
+    .aw_skid_valid            (u_writer.aw_skid_valid_q),
+    .plan_fire                (u_tracker.plan_fire),
     .unclaimed                (7'(u_tracker.unclaimed_q)),
     .payload_count            (7'(payload_count)),
     .pending_push             (u_intake.close_valid_q),
@@ -57,7 +67,12 @@ bind tbs_readout tbs_readout_checker u_readout_checker (
     .done_push                (u_tracker.done_ready),
     .done_push_ready          (u_tracker.done_push_ready),
     .header_built             (u_intake.intake_tracker_header_done),
-    .header_room              (u_tracker.tracker_intake_header_room)
+    .header_room              (u_tracker.tracker_intake_header_room),
+    .control_ctx_cfg          (control_ctx_cfg),
+    .slot_accept              (u_tracker.tracker_intake_accept),
+    .slot_ring_full           (u_tracker.ring_full),
+    .slot_halted              (u_tracker.halted_q),
+    .stride_in_force          (u_tracker.stride_q)
 );
 
 bind tbs_readout_tracker tbs_readout_page_checker #(

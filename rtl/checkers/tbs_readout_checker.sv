@@ -1,65 +1,82 @@
 // Assertions for tbs_readout, publication rules included
 module tbs_readout_checker
   import tbs_pkg::*;
-(
-    input logic                             clk,
-    input logic                             rst_n,
-    input ring_cfg_t                        control_readout_ring,
-    input logic                             control_readout_ring_init,
-    input logic                             compressor_readout_valid,
-    input logic                             readout_compressor_ready,
-    input payload_beat_t                    compressor_readout_beat,
-    input logic                             firstpath_readout_valid,
-    input toa_result_t                      firstpath_readout_toa,
-    input capture_mark_t                    readout_control_release,
-    input logic          [            15:0] readout_control_producer,
-    input logic                             readout_control_published,
-    input logic                             readout_control_discarded,
-    input logic                             readout_control_bus_error,
-    input logic                             readout_control_fatal,
-    input logic                             readout_control_busy,
-    input logic          [    AXI_ID_W-1:0] m_axi_awid,
-    input logic          [  AXI_ADDR_W-1:0] m_axi_awaddr,
-    input logic          [             7:0] m_axi_awlen,
-    input logic          [             2:0] m_axi_awsize,
-    input logic          [             1:0] m_axi_awburst,
-    input logic                             m_axi_awlock,
-    input logic          [             3:0] m_axi_awcache,
-    input logic          [             2:0] m_axi_awprot,
-    input logic          [             3:0] m_axi_awqos,
-    input logic                             m_axi_awvalid,
-    input logic                             m_axi_awready,
-    input logic          [  AXI_DATA_W-1:0] m_axi_wdata,
-    input logic          [AXI_DATA_W/8-1:0] m_axi_wstrb,
-    input logic                             m_axi_wlast,
-    input logic                             m_axi_wvalid,
-    input logic                             m_axi_wready,
-    input logic          [    AXI_ID_W-1:0] m_axi_bid,
-    input logic          [             1:0] m_axi_bresp,
-    input logic                             m_axi_bvalid,
-    input logic                             m_axi_bready,
-    input logic                             fetch_valid,
-    input logic                             queue_push_ready,
-    input logic          [             6:0] unclaimed,
-    input logic          [             6:0] payload_count,
-    input logic                             pending_push,
-    input logic                             pending_push_ready,
-    input logic                             result_push_ready,
-    input logic                             result_match,
-    input logic          [       TAG_W-1:0] result_tag,
-    input logic          [  SLOT_IDX_W-1:0] result_code,
-    input logic          [       TAG_W-1:0] awaiting_tag,
-    input logic          [  SLOT_IDX_W-1:0] awaiting_code,
-    input logic                             awaiting_push,
-    input logic                             wait_room,
-    input logic                             result_skip,
-    input logic                             give_up,
-    input logic          [CODE_COUNT_W-1:0] given_up_codes,
-    input logic          [            15:0] skip_count,
-    input logic                             done_push,
-    input logic                             done_push_ready,
-    input logic                             header_built,
-    input logic                             header_room
+#(
+    parameter int unsigned W_QUEUE = 4
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input ring_cfg_t                                      control_readout_ring,
+    input logic                                           control_readout_ring_init,
+    input logic                                           compressor_readout_valid,
+    input logic                                           readout_compressor_ready,
+    input payload_beat_t                                  compressor_readout_beat,
+    input logic                                           firstpath_readout_valid,
+    input toa_result_t                                    firstpath_readout_toa,
+    input capture_mark_t                                  readout_control_release,
+    input logic          [            15:0]               readout_control_producer,
+    input logic                                           readout_control_published,
+    input logic                                           readout_control_discarded,
+    input logic                                           readout_control_bus_error,
+    input logic                                           readout_control_fatal,
+    input logic                                           readout_control_busy,
+    input logic          [    AXI_ID_W-1:0]               m_axi_awid,
+    input logic          [  AXI_ADDR_W-1:0]               m_axi_awaddr,
+    input logic          [             7:0]               m_axi_awlen,
+    input logic          [             2:0]               m_axi_awsize,
+    input logic          [             1:0]               m_axi_awburst,
+    input logic                                           m_axi_awlock,
+    input logic          [             3:0]               m_axi_awcache,
+    input logic          [             2:0]               m_axi_awprot,
+    input logic          [             3:0]               m_axi_awqos,
+    input logic                                           m_axi_awvalid,
+    input logic                                           m_axi_awready,
+    input logic          [  AXI_DATA_W-1:0]               m_axi_wdata,
+    input logic          [AXI_DATA_W/8-1:0]               m_axi_wstrb,
+    input logic                                           m_axi_wlast,
+    input logic                                           m_axi_wvalid,
+    input logic                                           m_axi_wready,
+    input logic          [    AXI_ID_W-1:0]               m_axi_bid,
+    input logic          [             1:0]               m_axi_bresp,
+    input logic                                           m_axi_bvalid,
+    input logic                                           m_axi_bready,
+    input logic                                           fetch_valid,
+    input logic                                           fetch_last,
+    input logic                                           queue_push_ready,
+    input logic          [     W_QUEUE-1:0][AXI_DATA_W:0] queue_entries,
+    input logic          [             2:0]               queue_count,
+    input logic          [             1:0]               queue_read,
+    input logic                                           queue_valid,
+    input logic          [             4:0]               burst_count,
+    input logic          [             2:0]               aw_queue_count,
+    input logic                                           aw_valid,
+    input logic                                           aw_skid_valid,
+    input logic                                           plan_fire,
+    input logic          [             6:0]               unclaimed,
+    input logic          [             6:0]               payload_count,
+    input logic                                           pending_push,
+    input logic                                           pending_push_ready,
+    input logic                                           result_push_ready,
+    input logic                                           result_match,
+    input logic          [       TAG_W-1:0]               result_tag,
+    input logic          [  SLOT_IDX_W-1:0]               result_code,
+    input logic          [       TAG_W-1:0]               awaiting_tag,
+    input logic          [  SLOT_IDX_W-1:0]               awaiting_code,
+    input logic                                           awaiting_push,
+    input logic                                           wait_room,
+    input logic                                           result_skip,
+    input logic                                           give_up,
+    input logic          [CODE_COUNT_W-1:0]               given_up_codes,
+    input logic          [            15:0]               skip_count,
+    input logic                                           done_push,
+    input logic                                           done_push_ready,
+    input logic                                           header_built,
+    input logic                                           header_room,
+    input capture_cfg_t  [    CONTEXTS-1:0]               control_ctx_cfg,
+    input logic                                           slot_accept,
+    input logic                                           slot_ring_full,
+    input logic                                           slot_halted,
+    input logic          [            23:0]               stride_in_force
 );
 
   // Checks begin at the first reset
@@ -157,6 +174,54 @@ module tbs_readout_checker
   assert property (@(posedge clk) disable iff (!armed) unclaimed <= payload_count)
   else $error("tbs_readout: %0d beats unclaimed, %0d in the FIFO", unclaimed, payload_count);
 
+  // W and AW sides of every planned burst
+  // A planned burst enters the writer's burst FIFO and the tracker's AW queue in one cycle. Its
+  // W side is held until its last beat leaves (burst FIFO, fetch register or W queue), and its
+  // AW side until the AW transfer. Both counts must follow the handshakes, so the bursts whose
+  // W came ahead of AW and the AWs waiting for W make up exactly the difference. The readout
+  // proof uses these with B answered in the cycle after a burst completes.
+  logic [7:0] w_held_count;
+  logic [7:0] aw_held_count;
+  logic [7:0] w_planned_q;
+  logic [7:0] aw_planned_q;
+  logic [2:0] queue_lasts_held;
+
+  always_comb begin
+    queue_lasts_held = '0;
+    for (int position = 0; position < int'(W_QUEUE); position++) begin
+      if (3'(position) < queue_count) begin
+        queue_lasts_held += 3'(queue_entries[2'(queue_read+2'(position))][AXI_DATA_W]);
+      end
+    end
+    w_held_count  = 8'(burst_count) + 8'(fetch_valid && fetch_last) + 8'(queue_lasts_held);
+    aw_held_count = 8'(aw_queue_count) + 8'(aw_valid) + 8'(aw_skid_valid);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_planned_q  <= '0;
+      aw_planned_q <= '0;
+    end else begin
+      w_planned_q  <= w_planned_q + 8'(plan_fire) - 8'(w_fire && m_axi_wlast);
+      aw_planned_q <= aw_planned_q + 8'(plan_fire) - 8'(aw_fire);
+    end
+  end
+
+  w_side_held_a :
+  assert property (@(posedge clk) disable iff (!armed) w_held_count == w_planned_q)
+  else
+    $error("tbs_readout: %0d W bursts held, %0d planned and not sent", w_held_count, w_planned_q);
+
+  aw_side_held_a :
+  assert property (@(posedge clk) disable iff (!armed) aw_held_count == aw_planned_q)
+  else $error("tbs_readout: %0d AWs held, %0d planned and not sent", aw_held_count, aw_planned_q);
+
+  w_queue_count_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      queue_count <= 3'(W_QUEUE) && queue_valid == (queue_count != '0)
+      && 32'(queue_count) + 32'(fetch_valid) <= W_QUEUE)
+  else $error("tbs_readout: W queue count %0d, valid %0b", queue_count, queue_valid);
+
   // Inputs known when they count
   beat_known_a :
   assert property (@(posedge clk) disable iff (!armed) compressor_readout_valid |-> !$isunknown(
@@ -196,6 +261,8 @@ module tbs_readout_checker
   int unsigned aw_lengths[$];
   int unsigned w_lengths[$];
   int unsigned w_beats;
+  int unsigned w_ahead_count;
+  int unsigned aw_waiting_count;
   logic [AXI_ADDR_W-1:0] ring_base;
   longint unsigned ring_stride;
   int unsigned ring_count;
@@ -251,6 +318,8 @@ module tbs_readout_checker
       aw_lengths.delete();
       w_lengths.delete();
       w_beats = 0;
+      w_ahead_count = 0;
+      aw_waiting_count = 0;
       last_producer = 0;
       ring_count = 0;
       ring_stride = 0;
@@ -329,6 +398,8 @@ module tbs_readout_checker
         void'(w_lengths.pop_front());
       end
       w_far_ahead = w_lengths.size() > W_LEAD_MAX;
+      w_ahead_count = w_lengths.size();
+      aw_waiting_count = aw_lengths.size();
     end
   end
   /* verilator lint_on BLKSEQ */
@@ -338,6 +409,21 @@ module tbs_readout_checker
   w_lead_a :
   assert property (@(posedge clk) disable iff (!armed) !w_far_ahead)
   else $error("tbs_readout: W more than %0d bursts ahead of AW", W_LEAD_MAX);
+
+  // Bursts whose W is complete ahead of their AW, or AWs still waiting for W, never both, and
+  // together with what the readout holds they balance
+  w_aw_balance_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      (w_ahead_count == 0 || aw_waiting_count == 0)
+      && int'(w_held_count) + w_ahead_count == int'(aw_held_count) + aw_waiting_count)
+  else
+    $error(
+        "tbs_readout: %0d W bursts held and %0d ahead, %0d AWs held and %0d waiting",
+        w_held_count,
+        w_ahead_count,
+        aw_held_count,
+        aw_waiting_count
+    );
 
   burst_length_a :
   assert property (@(posedge clk) disable iff (!armed) !length_mismatch)
@@ -444,6 +530,82 @@ module tbs_readout_checker
   first_beat_not_on_ring_init_a :
   assert property (@(posedge clk) disable iff (!armed) awaiting_push |-> !control_readout_ring_init)
   else $error("tbs_readout: slot decided in a RING_INIT cycle");
+
+  // Record size against the stride in force
+  // The size is worked out here from the context of the first beat, apart from the readout's
+  // own registered sizes, which trail a context change by three cycles.
+  localparam int unsigned CONTEXT_SETTLE = 3;
+
+  // The size reads only some fields of the context
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned record_bytes(capture_cfg_t cfg);
+    int unsigned taps;
+    int unsigned per_code;
+    taps = int'(cfg.code_length) * ((cfg.tap_spacing == SPACING_HALF) ? 2 : 1);
+    case (cfg.format)
+      FORMAT_RAW: per_code = 9 * ((taps + 15) / 16);
+      FORMAT_TAP_FLOAT: per_code = (taps + 3) / 4;
+      default: per_code = 4 * ((taps + 15) / 16);
+    endcase
+    return 16 * (2 + int'(cfg.code_count) * (1 + per_code));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  capture_cfg_t [CONTEXTS-1:0] context_before_q;
+  logic [CONTEXTS-1:0][1:0] context_age_q;
+  int unsigned first_record_bytes;
+  logic first_context_settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_before_q <= '0;
+      context_age_q <= '0;
+    end else begin
+      context_before_q <= control_ctx_cfg;
+      for (int index = 0; index < int'(CONTEXTS); index++) begin
+        if (control_ctx_cfg[index] != context_before_q[index]) begin
+          context_age_q[index] <= 2'd1;
+        end else if (context_age_q[index] != 2'(CONTEXT_SETTLE)) begin
+          context_age_q[index] <= context_age_q[index] + 2'd1;
+        end
+      end
+    end
+  end
+
+  assign first_record_bytes = record_bytes(control_ctx_cfg[compressor_readout_beat.tag]);
+  assign first_context_settled =
+      (control_ctx_cfg[compressor_readout_beat.tag] == context_before_q[compressor_readout_beat.tag])
+      && (context_age_q[compressor_readout_beat.tag] == 2'(CONTEXT_SETTLE));
+
+  context_settled_a :
+  assert property (@(posedge clk) disable iff (!armed) awaiting_push |-> first_context_settled)
+  else
+    $error(
+        "tbs_readout: first beat of tag %0d within %0d cycles of a context change",
+        compressor_readout_beat.tag,
+        CONTEXT_SETTLE
+    );
+
+  record_within_stride_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      awaiting_push && slot_accept |-> first_record_bytes <= int'(stride_in_force))
+  else
+    $error(
+        "tbs_readout: record of %0d bytes accepted into a stride of %0d",
+        first_record_bytes,
+        stride_in_force
+    );
+
+  oversize_discard_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      awaiting_push && !slot_accept && !slot_ring_full && !slot_halted
+      |-> first_record_bytes > int'(stride_in_force))
+  else
+    $error(
+        "tbs_readout: record of %0d bytes discarded with a free slot of %0d bytes",
+        first_record_bytes,
+        stride_in_force
+    );
 
   done_room_a :
   assert property (@(posedge clk) disable iff (!armed) done_push |-> done_push_ready)
