@@ -70,10 +70,11 @@ def table_limit(fmt, length, codes):
 
 
 def limit_figures(fmt, length, codes, spacing=HALF):
-    """P_min and f of the gap-free condition, from the formula, checked against the table and the model."""
+    """P_min and f of the gap-free condition, from the formula, checked against the table and the model.
+    The bus bound applies in half-chip spacing only."""
     beats = record_bytes(fmt, length, codes, spacing) // records.BEAT
     correlator = 2 * codes * math.ceil(length / 128)
-    bus = math.ceil(5 * beats / (2 * length))
+    bus = math.ceil(5 * beats / (2 * length)) if spacing == HALF else 0
     periods = max(correlator, bus)
     fraction = beats / (periods * length / 2)
     model = gap_free_limit(fmt, length, codes, spacing)
