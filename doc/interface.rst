@@ -1055,7 +1055,8 @@ Configuration registers are shadowed. Software writes the shadow set, then ``CTR
 which checks it and copies it into the committed set in one cycle. A capture start loads the
 committed set atomically into a new capture context, so a capture never sees half a
 configuration. A commit that fails its checks is refused whole: the committed set is unchanged
-and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_ERROR`` are set. The checks are 15 <= N <=
+and ``STATUS.COMMIT_ERROR`` and ``IRQ_STATUS.COMMIT_ERROR`` are set. ``STATUS.COMMIT_ERROR``
+stays set until the next accepted commit clears it. The checks are 15 <= N <=
 1024, 1 <= K <= 4, 1 <= P <= 65,536, a defined format, slots 0..K-1 defined with LFSR degrees
 4..10, and a ring stride in force (the one loaded by the last RING_INIT) of at least the new
 set's record size, which counts its tap spacing. In tracking mode the commit also requires
