@@ -55,6 +55,7 @@ module tbs_readout_intake
 );
 
   localparam int unsigned WAIT_W = $clog2(WAITING);
+  localparam int unsigned PENDING_SLICES = 8;
   localparam int unsigned HELD_W = $clog2(WAITING + 1);
   localparam int unsigned CODE_ADDR_W = WAIT_W + SLOT_IDX_W;
   localparam int unsigned CODE_ENTRIES = WAITING * SLOTS;
@@ -563,9 +564,12 @@ module tbs_readout_intake
   assign pending_entry.discarded = discarded_count_q;
   assign pending_entry.dropped_carry = dropped_carry_q;
 
+  // The output stage is sliced so that the header writer's pop reaches the wide pending
+  // entries through a gate per slice rather than through one net.
   tbs_fifo #(
-      .WIDTH($bits(pending_t)),
-      .DEPTH(WAITING)
+      .WIDTH ($bits(pending_t)),
+      .DEPTH (WAITING),
+      .SLICES(PENDING_SLICES)
   ) u_pending (
       .clk       (clk),
       .rst_n     (rst_n),
