@@ -575,7 +575,8 @@ while it was fixed.
      - major
      - A record larger than the stride in force is discarded at the ring and counted like a
        record that finds the ring full.
-     - ``readout`` (oversize records), ``top_oversize``
+     - ``readout`` (``oversize_records_discarded``, ``oversize_records_ring_full``,
+       ``oversize_after_ring_init``), ``top_reset_set_over_stride``
    * - 53
      - COMMIT and RING_INIT in one write, the committed set raw, K = 4, half chip at N = 1023
        (73,824 bytes), the new set valid and 4,144 bytes, the stride 4,144. The write shrank
@@ -612,8 +613,9 @@ while it was fixed.
      - The specification says that the FIFO can fill, the tap stream is then held and the
        correlator's margin absorbs the hold, and that the first-path timing claims for an
        unstalled tap stream do not cover raw half-chip records.
-     - ``top_spacing_limit_raw_255_k4_long``, ``top_spacing_limit_raw_31_k4``,
-       ``readout`` (``half_chip_raw_at_limit``), ``postcorr_half_chip_ready``
+     - ``top_spacing_limit_raw_255_k4_long`` (``make test-long``),
+       ``top_spacing_limit_raw_31_k4``, ``readout`` (``half_chip_raw_at_limit``),
+       ``postcorr_half_chip_ready``
    * - 57
      - N = 15, K = 4, raw, P = 13 meets both spacings' limits, but W at the chip-spacing share
        (0.70) carries 68.6 beats per capture where half-chip records need 78. A spacing change
@@ -622,8 +624,9 @@ while it was fixed.
      - minor
      - A spacing change needs P at both limits, W at the larger share and a stride that
        already holds the half-chip record.
-     - ``top_spacing_change_raw_31``, ``top_spacing_change_tap_float_31_k4``,
-       ``top_spacing_change_block_float_127``, ``top_spacing_commit_refused``
+     - ``top_spacing_change_raw_31``, ``top_spacing_change_tap_float_31_k4`` and
+       ``top_spacing_change_block_float_127`` (``make test-long``),
+       ``top_spacing_commit_refused``
    * - 58
      - The ring is full and a raw half-chip record of N = 1023, K = 4 is discarded on its first
        beat. Its context stays allocated until its last payload beat, 4,608 cycles later, so
