@@ -57,6 +57,12 @@ block, and checks every record that software reads against the model.
    * - port monitor
      - Checks that every output named by the reset rules is low while ``rst_n`` is low and for
        the two cycles after it, and that AW and W hold their payload until taken.
+   * - slot guard
+     - Used by the ring-stride tests. Every burst must lie inside one slot and within its first
+       bytes up to the largest record the test can produce, which leaves a guard band at the end
+       of each slot and the bytes around the ring untouched, and the memory fails the test on any
+       other burst at its AW handshake. When software reads a record, the bursts that reached its slot
+       since it was last read must cover exactly the model's record and nothing else.
    * - cover points
      - cocotb-coverage points on every record and on the events the tests create, written to
        ``top_coverage.xml`` in each test's build folder.
@@ -353,7 +359,8 @@ Tests
 The top-level tests are in ``dv/tests/suites/top.yaml``, one entry per test so that the
 runner spreads them over the cores. They run in shared-reference mode. The tracking-mode
 and cold-acquisition entries are in ``top_tracking.yaml`` and ``top_acquisition.yaml`` and are
-described above.
+described above. The entries of half-chip tap spacing and the ring stride have suites of their
+own, described in the next section.
 
 .. list-table::
    :header-rows: 1
@@ -396,6 +403,11 @@ described above.
        published captures must agree. Each prints the share of codes answered with a TOA.
    * - ``top_limit_15_long``, ``top_limit_15_long_seed2``, ``top_limit_15_long_seed3``
      - The same at N = 15 for 600 captures with B anywhere up to 64 cycles, at three seeds.
+   * - ``top_limit_21``, ``top_limit_33``
+     - The same at N = 21 and 33, K = 1, P = 2, with B anywhere up to 64 cycles. A raw record
+       of N = 21 is 21 beats in 21 cycles, so W must take every cycle, and one of N = 33 is 30
+       beats in 33 cycles, so W is ready in 233 cycles of every 256. Both show that chip
+       spacing keeps the condition of release 1.0 where the bus is nearly or wholly busy.
    * - ``top_limit_31_two_codes``
      - The same at N = 31, K = 2, P = 4 in per-tap float, where the shadow code window is
        swapped at every code.
@@ -515,6 +527,279 @@ described above.
        the cycle in which the pin rose, on the time base the first record fixes. A second edge
        while not armed starts nothing and is only timestamped.
 
+Half-chip tap spacing and the ring stride
+-----------------------------------------
+
+Release 1.1 adds ``TAP_SPACING`` and the ring-stride rules, and their top-level entries sit in
+three suites. ``top_spacing.yaml`` compares half-chip records with the model and with chip
+records of the same stimulus, ``top_spacing_limit.yaml`` runs the gap-free condition of
+half-chip spacing, spacing changes in a run and the ring slots under guard bands, and
+``top_oversize.yaml`` holds a record larger than the stride in force. Every record is checked
+byte for byte by the scoreboard as in the other suites, the spacing bit of its header included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``top_spacing_raw``
+     - Raw half-chip records at N = 15, 16, 31, 127, 255 and 1024, K = 1 to 4 and P = 1 to
+       256, with multipath channels, noise, random samples and floor removal on some slots,
+       bit for bit against the model.
+   * - ``top_spacing_tap_float``
+     - Per-tap float half-chip records at N = 15, 16, 31, 127, 255 and 1024, a wide range of
+       path strengths included, bit for bit and every tap within half an ulp of the model's
+       integer tap. It prints how many float taps it decoded.
+   * - ``top_spacing_block_float``
+     - Block-float half-chip records (blocks of 16 half-chip taps) at N = 15, 16, 31, 127, 255
+       and 1024, bit for bit and within half an ulp. It prints how many float taps it decoded.
+   * - ``top_spacing_partial_blocks``
+     - Block float at N = 15, 17, 19, 21, 31 and 127 with K = 2, whose last half-chip block
+       holds 14, 2, 6 or 10 taps. The first code is weak near its end and the second strong at
+       its start, so the last block's exponent must come from its own taps and its padding must
+       be zero. It prints each last block's length and exponent.
+   * - ``top_spacing_agree``
+     - One stimulus captured in both spacings, at N = 127 (raw, K = 2), 31 (per-tap float) and
+       255 (block float). Each code's TOA, noise mean and peak must be equal in the two records,
+       the half-chip record's on-time taps must equal the chip record's taps, and in block float
+       each decoded on-time tap must lie within half an ulp of the chip capture's raw tap. It
+       prints each code's TOA, noise mean and peak.
+   * - ``top_spacing_change``
+     - A continuous raw run at N = 63, P = 4, on a stride that holds the half-chip record.
+       ``TAP_SPACING`` = 1 is committed in the middle of capture 2 and 0 in the middle of
+       capture 5, so captures 3 to 5 must be half-chip records and the others chip records,
+       with no capture dropped.
+   * - ``top_spacing_drift_plus``, ``top_spacing_drift_minus``
+     - Use case 1 in half-chip spacing: the six-path channel at N = 255, P = 256, +40 ppm and
+       +250 kHz (or -40 ppm and -250 kHz), no noise. The record must hold 2N taps, the half-chip
+       CIR's error energy must be at most -45 dB against the peak tap, fitted at half-chip
+       spacing, and the peak loss at most 0.3 dB against a zero-offset capture. Each prints the
+       error, the peak loss and the slips beside the model's figures on the same words.
+   * - ``top_spacing_1023``
+     - Long, run by ``make test-long``. Two captures at N = 1023 in half-chip spacing, raw with
+       K = 2 and then block float with K = 1, bit for bit.
+   * - ``top_reset_set_over_stride``
+     - ``RING_INIT`` to 192-byte slots before any commit, so the reset set's raw record of
+       N = 255 (2,352 bytes) does not fit. Three single runs on that set write nothing to memory,
+       every capture is counted in ``RECORDS_DISCARDED``, and ``IRQ_STATUS.DISCARD`` is set
+       without ``IRQ_STATUS.RECORD``. A commit
+       of a set whose record fills the slot exactly is then taken, and its first record matches
+       the model and counts the three discards.
+
+Each half-chip limit entry runs a continuous capture at P_min of the specification's gap-free
+table for its format, N and K in half-chip spacing. The test works out P_min and f from the
+record size and fails unless they agree with the table and with the model. W is then ready in
+ceil(256 f) cycles of every 256 at random places, redrawn every eight windows so that no run of
+256 cycles falls short of the quota, AW is ready half the time, and B comes 1 to 48 cycles after
+a burst's last W beat, out of order. No capture may be dropped, sequence numbers must be
+consecutive, ``CAPTURES_DROPPED``, ``RECORDS_DISCARDED`` and ``IRQ_STATUS.DROP`` must stay
+clear, the started and published counts must equal the records read, and every record must have
+the half-chip size and match the model. The test also fails when a window of 256 cycles offered
+fewer ready cycles than the quota or a B response came more than 64 cycles after its last W
+beat. Each entry prints the W figures seen at the port (ready share, fewest ready cycles in a
+window, beats taken, longest refusal of an offered beat, latest B response) and the share of
+codes answered with a TOA. The readout FIFO's fill is not visible at the ports, so it is not
+printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``top_spacing_limit_raw_15_k1``, ``top_spacing_limit_raw_15_k4``,
+       ``top_spacing_limit_raw_31_k4``, ``top_spacing_limit_raw_127_k1``,
+       ``top_spacing_limit_raw_127_k4``, ``top_spacing_limit_raw_255_k1``,
+       ``top_spacing_limit_raw_1023_k1``
+     - Raw at the table's limit (P = 4, 13, 13, 3, 12, 4 and 16), for 200, 60, 30, 30, 10, 8
+       and 2 captures.
+   * - ``top_spacing_limit_tap_float_15_k1``, ``top_spacing_limit_tap_float_127_k4``,
+       ``top_spacing_limit_block_float_15_k4``
+     - Per-tap float at N = 15, K = 1 and N = 127, K = 4, and block float at N = 15, K = 4, at
+       the chip-spacing limit, for 200, 12 and 80 captures.
+   * - ``top_spacing_limit_raw_31_k1``, ``top_spacing_limit_raw_255_k4``,
+       ``top_spacing_limit_tap_float_15_k4``, ``top_spacing_limit_tap_float_31_k1``,
+       ``top_spacing_limit_tap_float_31_k4``, ``top_spacing_limit_tap_float_127_k1``,
+       ``top_spacing_limit_tap_float_255_k1``, ``top_spacing_limit_tap_float_255_k4``,
+       ``top_spacing_limit_block_float_15_k1``, ``top_spacing_limit_block_float_31_k1``,
+       ``top_spacing_limit_block_float_31_k4``, ``top_spacing_limit_block_float_127_k1``,
+       ``top_spacing_limit_block_float_127_k4``, ``top_spacing_limit_block_float_255_k1``,
+       ``top_spacing_limit_block_float_255_k4``
+     - Long. The other shapes of N = 15 to 255 with K = 1 and 4. With the entries above and
+       those of N = 1023 below, every shape of the table runs at its limit.
+   * - ``top_spacing_limit_tap_float_1023_k1``, ``top_spacing_limit_block_float_1023_k1``,
+       ``top_spacing_limit_raw_1023_k1_long``, ``top_spacing_limit_raw_1023_k4``,
+       ``top_spacing_limit_tap_float_1023_k4``, ``top_spacing_limit_block_float_1023_k4``
+     - Long. N = 1023 in every format: three captures of K = 1 in the float formats, five raw
+       captures of K = 1 at seed 2, and two captures of K = 4 (32,736 cycles each) in every
+       format.
+   * - ``top_spacing_limit_raw_15_k1_long``, ``top_spacing_limit_tap_float_15_k1_long``,
+       ``top_spacing_limit_raw_15_k4_long``, ``top_spacing_limit_block_float_15_k4_long``,
+       ``top_spacing_limit_raw_31_k4_long``, ``top_spacing_limit_raw_127_k1_long``,
+       ``top_spacing_limit_raw_127_k4_long``, ``top_spacing_limit_tap_float_127_k4_long``,
+       ``top_spacing_limit_raw_255_k4_long``
+     - Long. Runs of 30,000 to 45,000 cycles at another seed: 1,500, 2,000, 400, 500, 200, 200,
+       50, 75 and 20 captures.
+   * - ``top_spacing_change_raw_31``
+     - A continuous raw run at N = 31, K = 1, P = 4, which meets both spacings' limits (4 in
+       half-chip and 2 in chip spacing), under the W share of the half-chip record and on a
+       stride that holds it. ``TAP_SPACING`` is committed right after a capture start, to half
+       chip after about 12 captures and back to chip after 40 more, so the next capture is the first
+       in the new spacing. No capture may be dropped, and every record must have the size of its
+       spacing. It prints the W figures and the number of half-chip records.
+   * - ``top_spacing_change_tap_float_31_k4``, ``top_spacing_change_block_float_127``
+     - Long. The same for per-tap float at N = 31, K = 4, P = 8 and for block float at
+       N = 127, K = 1, P = 2, where both limits are equal.
+   * - ``top_spacing_commit_refused``
+     - A raw run at N = 31, P = 4 on a stride one beat short of the half-chip record.
+       ``TAP_SPACING`` = 1 committed in the run is refused with ``STATUS.COMMIT_ERROR`` and
+       ``IRQ_STATUS.COMMIT_ERROR``, the shadow register reads 1, and the run goes on in chip
+       spacing with no gap. After ``RING_INIT`` to exactly the half-chip record the same commit
+       is taken, and the next capture gives a half-chip record.
+   * - ``top_ring_stride_guard_bands``
+     - A continuous run at N = 31, P = 13 with four slots defined goes through seven sets of
+       ``FORMAT``, ``CODE_COUNT`` and ``TAP_SPACING``, three captures each, and every later set
+       is committed in one write right after a capture start. The ring has 12 slots, whose stride holds the largest record of the seven sets
+       and a guard band of 48 bytes. No burst may touch a guard band or the bytes on either side
+       of the ring, every record must cover exactly its own bytes of its slot, the ring must
+       wrap and no capture may be dropped. It prints how many records were checked whole in
+       their slots.
+   * - ``top_ring_init_accumulating_chip``, ``top_ring_init_accumulating_half``,
+       ``top_ring_init_correlating_half``
+     - A capture with a large record is live when the committed set shrinks to a small record,
+       and ``RING_INIT`` to a stride (with its guard band) that holds only the small record must
+       get SLVERR and leave ``RING_PRODUCER`` and the ring in force alone, and the large record
+       must land whole in its slot. Once it is published, the same ``RING_INIT`` is taken, the
+       next records start at slot 0 of the new ring, and a commit of the large set is refused.
+       The large capture is raw, K = 4, chip spacing at N = 255, P = 8 against per-tap float,
+       K = 1 (the case of release 1.0), raw, K = 1, half chip at N = 255 against raw, K = 1,
+       chip, both while it accumulates with ``STATUS.READOUT_BUSY`` low, and raw, K = 1, half
+       chip at N = 511, P = 1 while it correlates and its record is in flight, with
+       ``READOUT_BUSY`` high.
+
+The unit benches and the model test the pieces of both features. Each function below belongs
+to the entry named in front of it, and the model's tests run with the other model tests under
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - ``compressor`` (``half_chip_partial_blocks``)
+     - Every last-block length that odd N gives in half-chip spacing (2, 6, 10 and 14 taps),
+       from N = 15 to 1023 in all formats, with noise in the absent taps of the last pair. It
+       prints each N's last block and how many float taps it decoded.
+   * - ``compressor`` (``spacing_changes_between_captures``)
+     - Back-to-back captures whose spacing alternates, with every format pairing, first with
+       no stall and then under backpressure, and then the same tags reused in the other spacing.
+   * - ``compressor`` (``half_chip_backpressure``)
+     - Half-chip captures of every format under heavy readout stalls and input gaps.
+   * - ``compressor`` (``statistics_same_in_both_spacings``)
+     - The same on-time taps give the same noise means and peaks in both spacings, with
+       mid-chip taps near full scale so that any leak into the statistics shows.
+   * - ``compressor`` (``throughput``)
+     - With a ready readout, the float formats never hold the tap stream in either spacing,
+       and raw sends a beat every cycle and holds the taps back in half-chip spacing. It prints
+       the beats and cycles of each capture.
+   * - ``readout`` (``half_chip_records_all_formats``)
+     - Half-chip records of every format with K = 1 to 4 at N = 15 to 127, at lengths whose 2N
+       taps fill the last raw group, per-tap beat or block and at lengths that leave it partial.
+       Each code must take 9 ceil(2N/16), ceil(2N/4) or 4 ceil(2N/16) payload beats.
+   * - ``readout`` (``largest_records``)
+     - Raw records of K = 4 at N = 1024 and 1023 in both spacings. The half-chip record of
+       N = 1024 has 4,608 payload beats and takes 73,824 bytes, so the beat count needs 13 bits.
+       The stride is exactly that, so the slots cross 4 KB boundaries at every offset it gives.
+       It prints the payload bursts cut at a 4 KB boundary.
+   * - ``readout`` (``mixed_spacings_in_flight``)
+     - Sixty chip and half-chip records of random format, K and N interleaved under random AW,
+       W and B backpressure with reordered and very slow responses, on a small ring that
+       software drains late. Both spacings must be in flight together for over 500 cycles.
+   * - ``readout`` (``half_chip_bus_errors``)
+     - SLVERR and DECERR on payload bursts of half-chip records of every format beside chip
+       records. The stubs keep the spacing bit, promise no payload and are published in turn.
+       A header DECERR on a half-chip record then halts the ring, and after ``RING_INIT`` a
+       payload error on a block-float record of N = 1023, K = 4 gives a stub.
+   * - ``readout`` (``half_chip_float_at_limit``)
+     - Per-tap and block float in half-chip spacing at the chip-spacing limit for nine shapes
+       from N = 15 to 1023, with the payload offered one beat a cycle from each capture's start,
+       W ready in ceil(256 f) cycles of every 256 in one stretch and B within 64 cycles. The
+       readout must never hold the tap stream with room in its FIFO, never leave W idle with a
+       beat queued, and take every record within its capture's time.
+   * - ``readout`` (``half_chip_raw_at_limit``)
+     - The same for raw at its half-chip limit, nine shapes.
+   * - ``readout`` (``one_beat_a_cycle``)
+     - Captures of both spacings and every format back to back at N = 15 with W always ready.
+       Every payload beat is taken in the cycle it is offered, across capture boundaries too.
+   * - ``readout`` (``oversize_records_discarded``)
+     - Records larger than the 256-byte stride in force, directed around it (exactly the
+       stride, one beat over, and over only through half-chip spacing) and then random, under
+       backpressure. Each is discarded whole, nothing of it reaches memory, its first-path
+       answers are matched and dropped, and the next published header counts it.
+   * - ``readout`` (``oversize_records_ring_full``)
+     - Records over the stride while the ring is full and after it drains. Each is discarded
+       once, whichever rule refuses it, and the next published header counts every discard.
+   * - ``readout`` (``oversize_after_ring_init``)
+     - ``RING_INIT`` changes the stride while a record's first beat waits, which the readout
+       takes in the next cycle. The record is judged against the new stride, discarded at 256
+       bytes and written at 272.
+   * - ``control_registers`` (``commit_checks``)
+     - Record sizes of both spacings at the stride that just holds them and 16 bytes below,
+       and a COMMIT refused together with the ``RING_INIT`` of its write.
+   * - ``control_registers`` (``commit_meets_capture_start``)
+     - P and ``TAP_SPACING`` change at every commit. A start in the cycle of COMMIT takes the
+       old set and a start one cycle later the new one, with no restart.
+   * - ``control_registers`` (``ring_stride_checks``)
+     - COMMIT checks the stride in force, not ``RING_STRIDE``. ``RING_INIT`` below the committed
+       record gets SLVERR and changes neither the ring nor the rest of ``CTRL``. Beside a COMMIT
+       it is checked against the sets committed before and after, and a refused one refuses the
+       COMMIT with it.
+   * - ``control_registers`` (``ring_init_against_live_contexts``)
+     - ``RING_INIT`` is refused while a live context holds a record above the new stride,
+       although the committed set has shrunk and no record is in flight, and is taken once that
+       context is freed. A stride that holds every live record is taken while captures
+       accumulate.
+   * - ``control_registers`` (``ring_init_meets_capture_start``)
+     - A write of COMMIT and ``RING_INIT`` that shrinks both is refused whole wherever a capture
+       starts around it. A write that shrinks the set and keeps a stride that holds both is
+       taken, and a start in its cycle takes the old set.
+   * - ``control_registers`` (``trigger_start_meets_combined_write``)
+     - An armed trigger starts capture 0 in the cycle of a write of COMMIT and ``RING_INIT``
+       that would shrink a 73,824-byte set and its stride to 4,144 bytes. The capture takes the
+       old set and the whole write is refused.
+   * - ``control_registers`` (``register_header``)
+     - The register header's ``TAP_SPACING`` values and payload-beat macros of both spacings
+       against the specification.
+   * - ``postcorr_half_chip_ready`` (``half_chip_ready``)
+     - Exact taps, none lost or repeated, with the tap stream's ready following the raw
+       half-chip pattern of 4 cycles in 9, bunched or spread, and random stalls on top, for
+       N = 15, 31, 127 and 255 and K = 1 and 4. From N = 127 on, the holding bank must hold the
+       correlator.
+   * - ``postcorr_half_chip_ready`` (``flush_while_held``)
+     - With the tap stream held to that pattern at N = 15 and 16, K = 4, the run's N changes
+       while the speculative fill stands and a job still has reads to make. The fill is thrown
+       away and every job in flight completes with exact taps.
+   * - ``resampler_elastic``, ``resampler_elastic_small`` (``test_elastic_slip_rule``)
+     - The elastic buffer's departures, marks and spare end entries cycle by cycle, and the
+       order of its slip records, against a model of the specification's slip rule for the
+       registered admission, at chip rates from below two to three a cycle, at 32 entries
+       (N = 15, 16, 17 and 31) and 4 entries (N = 3 to 6). More than 100 slips must occur.
+   * - ``firstpath`` (``test_lobe_climb_three``)
+     - Earlier paths whose first accepted tap lies three half-chips or more below the top of
+       its lobe, at N = 63 and 255, so that the search back climbs the most it can. The model
+       picks the channels, and every TOA must be bit-exact. It prints how many such paths it
+       found.
+   * - ``dv/model/tests/test_spacing.py``
+     - Record sizes and the gap-free table against the specification, the stride checks of
+       commit and ``RING_INIT`` with live captures, header bit 57, tap order and packing of each
+       format at half-chip spacing, the last partial block, one capture in both spacings, the
+       ``TAP_SPACING`` register, and the bus bound in half-chip spacing only
+       (``test_gap_free_bus_bound_only_in_half_chip_spacing``).
+   * - ``dv/model/tests/test_tracking.py``
+     - The half-chip ideal CIR and its fit, and worked examples of the registered slip rule.
+
 Requirements
 ------------
 
@@ -565,7 +850,8 @@ parentheses.
      - ``top_drift_plus``, ``top_drift_minus``, ``top_derotator_scaling``
      - make test
    * - Farrow cubic resampler, timing NCO, elastic buffer that records every slip
-     - ``resampler_*``, ``resampler_elastic.sby``, the Farrow error study
+     - ``resampler_*``, ``resampler_elastic`` (``test_elastic_slip_rule``),
+       ``resampler_elastic.sby``, the Farrow error study
      - ``top_drift_plus``, ``top_drift_minus``, ``top_tracking_slips``
      - make test, make test-long, make formal, make study
    * - early, prompt and late fingers, second-order DLL and PLL, lock monitor
@@ -607,7 +893,8 @@ parentheses.
        64-bit timestamp
      - ``firstpath``, ``firstpath_array``, ``firstpath_limit``, ``firstpath_limit_short``,
        ``firstpath_latency``, ``firstpath_backlog``, ``firstpath_lone_captures``,
-       ``firstpath_limit_every_code`` (fails as a known issue), the first-path study
+       ``firstpath_limit_every_code`` (fails as a known issue), ``firstpath``
+       (``test_lobe_climb_three``), the first-path study
      - every capture test, TOA against the model's estimator (see Time of arrival),
        ``top_firstpath_spaced``, ``top_firstpath_spaced_four_codes``, the answer shares of
        ``top_limit_*``
@@ -657,6 +944,39 @@ parentheses.
      - the units' reset tests (such as ``accumulator_reset_in_traffic``, ``readout``
        (``reset_mid_burst``), ``compressor`` (``reset_in_mid_traffic``))
      - ``top_reset_accumulation``, ``top_reset_correlation``, ``top_reset_bursts``
+     - make test
+   * - half-chip tap spacing (later work): ``TAP_SPACING`` taking effect at the next capture
+       start, 2N taps a code in every format, and the statistics and TOA of chip spacing
+     - ``compressor`` (``half_chip_partial_blocks``, ``spacing_changes_between_captures``,
+       ``half_chip_backpressure``, ``statistics_same_in_both_spacings``, ``throughput``),
+       ``readout`` (``half_chip_records_all_formats``, ``largest_records``,
+       ``mixed_spacings_in_flight``, ``half_chip_bus_errors``, ``one_beat_a_cycle``),
+       ``control_registers`` (``commit_checks``, ``commit_meets_capture_start``,
+       ``register_header``), the model's ``test_spacing.py``
+     - ``top_spacing_raw``, ``top_spacing_tap_float``, ``top_spacing_block_float``,
+       ``top_spacing_partial_blocks``, ``top_spacing_agree``, ``top_spacing_change``,
+       ``top_spacing_drift_plus``, ``top_spacing_drift_minus``, ``top_spacing_1023``
+     - make test, make test-long
+   * - gap-free capture in half-chip spacing at the specification's P_min, and spacing
+       changes in a run at the limit
+     - ``readout`` (``half_chip_float_at_limit``, ``half_chip_raw_at_limit``),
+       ``postcorr_half_chip_ready``, the model's ``test_gap_free_table`` and
+       ``test_gap_free_bus_bound_only_in_half_chip_spacing``
+     - ``top_spacing_limit_*``, ``top_spacing_change_*``, ``top_spacing_commit_refused``, and
+       ``top_limit_21`` and ``top_limit_33`` for chip spacing's own condition
+     - make test, make test-long
+   * - ring stride: COMMIT and ``RING_INIT`` check the largest record of the committed set and
+       of every live capture context, and a record larger than the stride in force is discarded
+       whole
+     - ``control_registers`` (``ring_stride_checks``, ``ring_init_against_live_contexts``,
+       ``ring_init_meets_capture_start``, ``trigger_start_meets_combined_write``), ``readout``
+       (``oversize_records_discarded``, ``oversize_records_ring_full``,
+       ``oversize_after_ring_init``), the model's ``test_stride_checks``, and the checker
+       assertions ``ring_init_live_fit_a``, ``load_fits_stride_a``, ``record_within_stride_a``
+       and ``oversize_discard_a``
+     - ``top_ring_stride_guard_bands``, ``top_ring_init_accumulating_chip``,
+       ``top_ring_init_accumulating_half``, ``top_ring_init_correlating_half``,
+       ``top_reset_set_over_stride``, ``top_commit_checks``, ``top_spacing_commit_refused``
      - make test
    * - tests from a random initial state, with assertions on
      - every entry of ``make test`` under Verilator
@@ -717,13 +1037,15 @@ Use cases
      - the Farrow error study, the tracking study, ``tracking_*``
      - ``top_drift_plus``, ``top_drift_minus``, ``top_processing_gain``,
        ``top_processing_gain_minus``, ``top_tracking_limit_memory`` (at the gap-free limit,
-       K = 4 memory codes), ``top_tracking_limit_memory_1023``
+       K = 4 memory codes), ``top_tracking_limit_memory_1023``, ``top_spacing_drift_plus`` and
+       ``top_spacing_drift_minus`` (half-chip spacing)
      - make study, make test, make test-long
    * - 2, exact capture with a shared reference (raw bit-exact, floats bit for bit, single
        path with every other tap zero, full scale for 65,536 periods)
      - ``compressor``, ``postcorr_floor``
      - ``top_raw_*``, ``top_bring_up``, ``top_float_formats``, ``top_float_sweep``,
-       ``top_single_path_floor``, ``top_full_scale_65536``
+       ``top_single_path_floor``, ``top_full_scale_65536``, and ``top_spacing_raw``,
+       ``top_spacing_tap_float`` and ``top_spacing_block_float`` in half-chip spacing
      - make test, make test-long
    * - 3, ranging over 200 two-path channels, with misses printed
      - the first-path study, ``firstpath`` (``test_ranging``, the 200 channels)
@@ -768,7 +1090,8 @@ Corner cases and invariants
    * - mode written during a capture
      - ``control_sequencer`` (``restart_on_commit``)
      - ``top_back_end_change``, ``top_run_level_change``, ``top_tracking_mode_change``,
-       ``top_period_change_31``, ``top_period_change_15``
+       ``top_period_change_31``, ``top_period_change_15``, ``top_spacing_change``,
+       ``top_spacing_change_raw_31``
      - make test
    * - readout stalled while the next buffer completes
      - ``accumulator_drop_when_busy``
@@ -792,9 +1115,10 @@ Corner cases and invariants
 Design-review findings
 ----------------------
 
-The Design review document gives every finding with the entries, proofs and studies that
-cover it, in the same terms as the tables above. Findings 24 and 47 are rules for
-software's settings and have no test.
+The design review (``doc/design_review.rst``) gives every finding with the entries, proofs and
+studies that cover it, in the same terms as the tables above. Findings 51 to 58 come from the
+review of half-chip spacing and the ring stride. Findings 24 and 47 are rules for software's
+settings and have no test.
 
 Formal proofs
 -------------
@@ -804,7 +1128,7 @@ where requests collide. Each proof drives the unit from a harness in ``dv/formal
 inputs make every legal input sequence, and every property it proves is also written as a
 concurrent assertion in the unit's bound checker, so that it runs in every simulation as well.
 ``make formal`` runs every task of the proofs as its own job, three at a time, each with a time
-limit (900 s for the elastic-buffer tasks, about ten times their time beside the CI targets,
+limit (900 s for the elastic-buffer tasks, several times their time beside the CI targets,
 1,800 s for the readout's, and an hour for the others), and a task that fails, errs, times out
 or is left undecided fails the target. Its summary line counts passing
 tasks by mode (proved, bounded with the depth, covered), so a bounded task is never counted as a
@@ -831,20 +1155,24 @@ proof. The harnesses, engines and the reasoning behind each depth are described 
      - ``one_owner_a``, ``read_after_last_write_a``, ``first_write_after_clear_a`` and the
        ownership group of the accumulator checker
    * - ``resampler_elastic``
-     - at four chips and N = 4: no two chips of one bank in a cycle, no chip duplicated,
-       reordered or invented, spare end entries empty, every capture end delivered once
-       within nine cycles, and the buffer's count, free count, pointers and stage consistent
-     - unbounded (k-induction at 2)
+     - at four chips and N = 4 (``prove``): no two chips of one bank in a cycle, no chip
+       duplicated, reordered or invented, spare end entries empty, every capture end delivered
+       once within eleven cycles of its offer, and the buffer's count, pointers, stage, judged
+       units and held entries consistent
+     - unbounded (k-induction at 4)
      - ``pair_banks_differ_a``, ``second_needs_first_a``, ``first_chip_expected_a``,
        ``second_chip_expected_a``, ``mark_entry_a``, ``ends_not_invented_a``,
-       ``ends_delivered_a``, ``count_bounded_a``, ``free_count_a``, ``youngest_stays_a``,
-       ``spare_available_a``, ``ring_pointers_a``, ``stage_landed_a``, ``stage_pointer_a``,
-       ``partner_state_a``, ``slip_log_count_a``
+       ``ends_delivered_a``, ``count_bounded_a``, ``youngest_stays_a``,
+       ``judged_units_fit_a``, ``unit_start_agrees_a``, ``admit_on_unit_a``,
+       ``ring_pointers_a``, ``stage_landed_a``, ``stage_pointer_a``, ``partner_state_a``,
+       ``slip_log_count_a``, ``held_entries_a``, ``partner_follows_first_a``
    * -
-     - every kept chip outside a logged slip unit leaves within nine cycles, and the slip log
-       never overflows
-     - unbounded (k-induction at 6)
-     - ``expected_chips_leave_a``, ``slip_log_no_overflow_a``
+     - every kept chip outside a logged slip unit leaves within eleven cycles of its offer,
+       and the slip log never overflows and stays within its bounds against the occupancy,
+       with every property of ``prove`` (``ages``)
+     - unbounded (k-induction at 8)
+     - ``expected_chips_leave_a``, ``slip_log_no_overflow_a``, ``slip_log_ahead_a``,
+       ``slip_log_occupancy_a``
    * - ``readout_publication``
      - the producer index moves one slot per publication, in ring order
      - unbounded (k-induction at 4)
@@ -852,32 +1180,45 @@ proof. The harnesses, engines and the reasoning behind each depth are described 
    * -
      - the producer index passes a record only after every B response of it and of all
        earlier records, headers only after their payload responses, no write into a slot
-       that software owns, with up to three records in flight
+       that software owns, with up to three records in flight and B responses from the cycle
+       after a burst completes
      - unbounded (k-induction at 2)
      - ``publish_after_responses_a``, ``header_after_payload_a``,
-       ``no_write_to_owned_slot_a``
+       ``no_write_to_owned_slot_a``, ``w_side_held_a``, ``aw_side_held_a``,
+       ``w_aw_balance_a``, ``w_queue_count_a``
 
-The elastic-buffer proof is fast because its harness states how the buffer's state relates to
-the chips it follows, so k-induction closes at depth two (six with the slip log) instead of PDR
-searching for its own lemmas, which took 16 to 29 minutes in earlier runs and past an hour on the CI
-machine. The harness invariants about the followed chips and ends have no checker copy, because
-they concern the harness's own state, and neither do those about the entries' banks and the
-last-written bank, which read the buffer's entry array, or the slip log's bound of two records,
-which was only shown at the proof's size. On a loaded machine (load average 19 to 28 on 8 cores)
-its three tasks took 14 to 46 s (``prove``), 46 to 80 s (``ages``) and 47 to 65 s (``cover``).
+The elastic-buffer proof follows the registered admission. The buffer judges a unit in the
+cycle after its offer and admits it in the next, so the harness watches the stream two cycles
+late and counts every age from the offer. The proof is fast because its harness states how the
+buffer's state relates to the chips it follows, so k-induction closes at depth four (eight for
+``ages``) instead of PDR searching for its own lemmas, which took 16 to 29 minutes in earlier
+runs and past an hour on the CI machine. For ``ages`` the harness also bounds the slip log
+against the buffer's occupancy, which counts the held entries, the reserved partner and a pair
+of neighbours on one bank. The checker states these bounds at even N for any depth
+(``slip_log_ahead_a``, ``slip_log_occupancy_a``), but they are proven only at four entries and
+N = 4, and at depth 32 the resampler's tests are the only evidence for them. The harness
+invariants about the followed chips, the followed end and the stream have no checker copy,
+because they concern the harness's own state, and neither do those on each held entry's bin
+range and bank or on the last-written bank. Timed alone on a machine with a load average of 7
+to 11 on 8 cores, its three tasks took 83 to 155 s (``prove``), 130 to 150 s (``ages``) and 70
+to 90 s (``cover``).
 
 The readout's slot rules close by k-induction at depth two with the harness's invariants, which
 place every record in flight in its ring slot, in order from the oldest, and tie every burst to
-its record, its place in the AW queue or the writer, its ID and the harness's view of the bus.
-Without them, PDR gave no answer in 45 minutes, interpolation none in ten, and k-induction
-failed its step, so the rules had been checked for 36 cycles from reset only. The harness
-answers a burst two cycles after it completes at the earliest, one cycle later than AXI allows,
-and the proof holds for that traffic. The producer's own rules need only the ring size as an
-extra invariant. The cover task reaches a second publication, a bus-error stub published after
-a good record and a ring halt. The invariants are tied to the proof's sizes and read the
-readout's internals, so they have no checker copy. On a loaded machine (load average 15 to 20)
-the slot rules took 246 to 265 s, and the whole target 4.2 minutes, three tasks at a time,
-against 20 minutes with the bounded task.
+its record, its place in the AW queue or the writer, its ID and the harness's view of the bus,
+and the W side of every burst to the bursts that still wait for their data. Without them, PDR
+gave no answer in 45 minutes, interpolation none in ten, and k-induction failed its step, so
+the rules had been checked for 36 cycles from reset only. The harness answers a burst from the
+cycle after its AW and last W beat, the earliest that AXI allows, and responses may come back
+to back and in any order. The producer's own rules need only the ring size as an extra
+invariant. The cover task reaches a second publication, a bus-error stub published after a good
+record and a ring halt. The W-side invariants, which relate the writer's held bursts to the bus,
+are also in the readout checker for any size (``w_side_held_a``, ``aw_side_held_a``,
+``w_aw_balance_a``, ``w_queue_count_a``). The other invariants are tied to the proof's sizes
+and read the readout's internals, so they have no checker copy. On a loaded machine (load
+average 8 to 14 on 8 cores), two tasks at a time and ``slots`` once more alone, the tasks took
+22 to 44 s (``producer``), 400 to 517 s (``slots``) and 212 s (``cover``). The whole of
+``make formal`` has not been timed with these proofs.
 
 Two timing arguments are asserted in simulation only. The readout takes the next 4 KB page
 from a register formed a cycle earlier, which is safe because a payload's page crossings are
@@ -915,8 +1256,12 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-Forty-eight rows have been drawn. Six left the table (five lines are gone and one mutant
-does not build), and of the 42 that remain, 22 are control lines by the drawing script's rule.
+Sixty rows have been drawn. Seven left the table (six lines are gone and one mutant does not
+build), and of the 53 that remain, 27 are control lines by the drawing script's rule. Rows M049
+to M060 were drawn after half-chip spacing and the registered admission, ten from the
+compressor, readout, control and post-correlator and two from the resampler, and all twelve are
+marked killed. M046's line went with the compressor's half-chip rework, and M049 now stands on
+the raw pad line that replaced it.
 
 .. list-table::
    :header-rows: 1
@@ -938,9 +1283,9 @@ does not build), and of the 42 that remain, 22 are control lines by the drawing 
      - 2
      -
    * - resampler
-     - 6
-     - 3
-     - 6
+     - 8
+     - 4
+     - 8
      -
    * - code generator
      - 1
@@ -953,35 +1298,35 @@ does not build), and of the 42 that remain, 22 are control lines by the drawing 
      - 2
      -
    * - post-correlator
+     - 6
      - 4
-     - 3
-     - 4
+     - 6
      -
    * - compressor
+     - 5
      - 2
-     - 1
-     - 2
+     - 5
      -
    * - readout
+     - 4
      - 2
-     - 1
-     - 2
+     - 4
      -
    * - control
+     - 6
      - 4
-     - 3
-     - 4
+     - 6
      -
    * - first-path estimator
      - 9
      - 3
-     - 7
-     - M008 and M015 waived
+     - 8
+     - M008 waived
    * - acquisition
      - 4
      - 2
      - 3
-     - M032 survives (known issue)
+     - M032 waived
    * - tracking
      - 4
      - 2
@@ -998,7 +1343,15 @@ copy of the RTL, both entries fail on a lone restart that shows no chips after 4
 M032 changes only the reset value of a load strobe in the acquisition, and every
 run start reloads the strobe's targets before a dwell reads them. eqy proves each partition
 from any matched state, so it never sees the reset that makes the mutant harmless, and mcy is
-not available here. M008 and M015 are waived with the reasons in the table.
+not available here. M008 and M032 are waived with the reasons in the table.
+
+The two control rows of the new draw, M055 and M056, sit in the register port, and they run
+against the functions of ``control_registers`` that exercise their paths
+(``control_registers::register_access`` and ``control_registers::code_memory$``) rather than
+the whole entry. A fault in the register port can leave a handshake without an answer, so the
+control bench gives every register access a cycle watchdog of 20,000 cycles. A hung access then
+fails the test in simulated time instead of running into the wall-clock limit, which would not
+count as a kill.
 
 After the timing rework of several units, the derotator's two rows (M048 replacing M045, whose
 line is gone) and the resampler's seven were run again on the new RTL, and all nine were killed.
@@ -1043,10 +1396,17 @@ it once at the end of each test.
    * - ``top.record.periods``
      - P of 1, 2..15, 16..255, 256..65535, 65536
    * - ``top.record.load``
-     - P under, at and over the gap-free limit 2 K ceil(N/128)
+     - P under, at and over the gap-free limit of the record's format and spacing (2 K
+       ceil(N/128) in chip spacing)
    * - ``top.record.code_source``
      - m-sequence, Gold, binary memory code, ternary memory code (a memory code is ternary
        when any of its N chips is 0)
+   * - ``top.record.spacing``, ``top.record.spacing_format``, ``top.record.spacing_floor``
+     - chip and half chip, the three formats, and floor removal off or on for any code of the
+       record, sampled by the scoreboard on every record with a payload and by the half-chip
+       drift tests
+   * - ``top.record.spacing_by_format_by_floor``
+     - every spacing with every format and with floor removal off and on
    * - ``top.record.lock_lost``, ``sample_gap``, ``slips``, ``captures_dropped``,
        ``records_discarded``, ``bus_error``, ``floor_not_applied``
      - flag set, flag clear
@@ -1054,8 +1414,8 @@ it once at the end of each test.
      - single, counted, continuous, STOP, restart after a run-level commit, started by the
        trigger pin
    * - ``top.event.config_change``
-     - FORMAT, PERIODS, CODE_COUNT, FLOOR_REMOVAL, CODE_LENGTH and MODE committed during a
-       capture
+     - FORMAT, PERIODS, CODE_COUNT, FLOOR_REMOVAL, CODE_LENGTH, MODE and TAP_SPACING committed
+       during a capture
    * - ``top.event.abort``
      - during accumulation, during correlation
    * - ``top.event.reset``
@@ -1145,11 +1505,12 @@ cocotb on the simulator runs ``tbs_top`` at a few hundred cycles a second while 
 correlator is busy and a few thousand while it is idle. In the last CI run ``make test``
 took 831 s on 8 cores. The longest entries are ``postcorr_throughput_1023`` (about three minutes),
 ``top_tracking_limit_memory`` (two to three minutes) and ``top_limit_1023``, the tracking tests
-and ``top_acquisition_cold`` (about a minute each). The five long entries run only in
-``make test-long``, and on a loaded machine they took 16 minutes (``top_full_scale_65536``,
-497,000 cycles), 17 minutes (``top_tracking_limit_memory_1023``), 24 minutes
-(``top_acquisition_full``), 30 minutes (``top_tracking_slips``) and 36 minutes
-(``top_tracking_limit_memory_minus``).
+and ``top_acquisition_cold`` (about a minute each). Long entries run only in
+``make test-long``. On a loaded machine the five of release 1.0 took 16 minutes
+(``top_full_scale_65536``, 497,000 cycles), 17 minutes (``top_tracking_limit_memory_1023``),
+24 minutes (``top_acquisition_full``), 30 minutes (``top_tracking_slips``) and 36 minutes
+(``top_tracking_limit_memory_minus``). Release 1.1 adds 33 long entries, ``top_spacing_1023``
+and 32 of ``top_spacing_limit.yaml``, and their times have not been measured.
 
 The last run of ``bash .ci/run`` on a clean clone, in 36 minutes with the random-state runs
 beside it, passed 317 test cases, failed none and skipped 6 (the five long entries, and a trace
