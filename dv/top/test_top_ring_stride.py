@@ -1,18 +1,21 @@
-"""Ring slots under guard bands: commits of format, K and spacing, and RING_INIT while a larger capture is live."""
+"""Ring slots under guard bands: commits of format, K and spacing, RING_INIT while a larger capture is live,
+and RING_INIT across the beats of a record discarded at the ring."""
 
 import numpy as np
 import pyuvm
 from tbs_model import record_bytes
+from tbs_model.capture import FP_WINDOW_MAX
+from tbs_model.firstpath import FirstPathEstimator
 
 import records
 import registers as reg
 import stimulus
 import top_coverage
-from env import TestFailure, watchdog
+from env import RecordSeen, TestFailure, watchdog
 from expected import config_from, with_changes
 from guarded_memory import SlotGuard, guarded_stride
 from registers import OKAY, SLVERR
-from test_top_firstpath import four_slots
+from test_top_firstpath import four_slots, two_paths
 from test_top_spacing_limit import CHIP, HALF, RandomWindowPattern, SpacedSpec, SpacingTest, spacing_registers
 
 
@@ -296,3 +299,239 @@ class RingInitWhileCorrelatingHalfChip(RingInitWhileLive):
     phase = "correlation"
     large = (records.RAW, 1, HALF)
     small = (records.RAW, 1, CHIP)
+
+
+# Micro-ops that locating both paths of a two-path code takes at least, one a cycle on the
+# estimator's one array, and the stages of its intake
+TWO_PATH_MICRO_OPS = 130
+ESTIMATOR_INTAKE = 8
+
+# Threshold factor 4 over a noise window clear of the paths, so that the model finds both paths
+# of every code against the other transmitters' cross-talk
+FIRST_PATH_CONTROL = (32 << 16) | (4 << 8)
+
+
+@pyuvm.test(**watchdog(40_000))
+class RingInitAcrossDiscardedBeats(GuardedTest):
+    """Per-tap float K = 4 in half-chip spacing at N = 127, P = 1, single captures on a ring of two
+    slots that software reads but never frees. Record 0 is published and fills the ring, so record 1
+    is discarded at its first payload beat. While its beats pass, READOUT_BUSY stays high and a
+    RING_INIT to a stride that holds every live record is refused with SLVERR, leaving producer and
+    consumer alone. READOUT_BUSY must fall once the beats have passed and before the record's
+    first-path answers can exist. The same RING_INIT is then taken, and record 2 lands in slot 0 of
+    the new ring, bit for bit the model's, counting the discard.
+
+    Every code carries two paths, so the four answers need at least 4 x 130 micro-ops of the one
+    array after code 0's last tap. That places the last answer at least 528 cycles after code 0
+    can have left the correlator, while the beats end about 4 x 64 cycles after it.
+    """
+
+    length = 127
+    fmt = records.TAP_FLOAT
+    spacing = HALF
+
+    def build_phase(self):
+        super().build_phase()
+        self.irq_cycle = None
+
+    def watch_irq(self, cycle, reset):
+        if self.irq_cycle is None and not reset and int(self.env.dut.irq.value):
+            self.irq_cycle = cycle
+
+    async def peek(self, slot):
+        """Software reads a published record and leaves its slot held."""
+        env = self.env
+        ring = env.ring
+        start = ring.slot_address(slot)
+        if env.memory.model.outstanding_overlapping(start, start + ring.stride):
+            raise TestFailure(f"slot {slot} published with bursts to it unanswered")
+        header = records.parse_header(env.memory.model.read(start, records.BEAT * 6))
+        data = env.memory.model.read(start, header.size())
+        ring.ap.write(RecordSeen(slot, data, env.ticker.cycle, header))
+
+    def two_path_codes(self, capture):
+        config = capture.config
+        estimator = FirstPathEstimator(factor=config.fp_factor, window_chips=min(config.fp_window, FP_WINDOW_MAX),
+                                       fixed_point=True)
+        count = 0
+        for (r_i, r_q, m_i, m_q), result in zip(capture.taps, capture.codes):
+            path = estimator.estimate(np.asarray(r_i) + 1j * np.asarray(r_q), np.asarray(m_i) + 1j * np.asarray(m_q),
+                                      result.noise_mean)
+            count += path.earlier_path
+        return count
+
+    async def load_ring(self, base, stride, count):
+        regs = self.env.regs
+        await regs.write("RING_BASE_LO", base & 0xFFFFFFF0)
+        await regs.write("RING_BASE_HI", (base >> 32) & 0xFF)
+        await regs.write("RING_STRIDE", stride)
+        await regs.write("RING_COUNT", count)
+
+    async def scenario(self):
+        env = self.env
+        regs = env.regs
+        board = env.scoreboard
+        memory = env.memory.model
+        length = self.length
+        rng = np.random.default_rng(58)
+        slots = four_slots(length)
+        spec = SpacedSpec(length, slots, periods=1, fmt=self.fmt, floor=0b0011, spacing=self.spacing,
+                          paths=[two_paths(rng, length) for _ in slots], noise_rms=2.0, noise_start=64, noise_log2=5)
+        registers = spec.registers()
+        registers[reg.offset("FP_CONTROL")] = FIRST_PATH_CONTROL
+        codes = len(slots)
+        size = spec.record_size()
+        payload_beats = size // records.BEAT - 2 - codes
+        correlation = -(-length // 2) * -(-length // 128)
+        stride = guarded_stride(size)
+        new_base, new_stride, new_count = self.ring_base + 0x10_0000, stride + 256, 4
+        problems = []
+        self.logger.info(f"records of {size} bytes ({payload_beats} payload beats), stride {stride}; "
+                         f"{correlation} correlator cycles a code")
+
+        # Ring of two slots, read by software but never freed
+        await self.guarded_ring(stride, size, slots=2)
+        env.ring.paused = True
+        env.ticker.handlers.append(self.watch_irq)
+        await env.program(registers)
+
+        # Record 0 fills the ring
+        first = await env.start_run(spec.stream_factory(), kind=reg.RUN_SINGLE)
+        deadline = env.ticker.cycle + 20_000
+        while await regs.read("RING_PRODUCER") != 1:
+            if env.ticker.cycle > deadline:
+                raise TestFailure("record 0 was not published")
+            await env.ticker.wait(16)
+        await self.peek(0)
+        await regs.wait_state(reg.STATE_IDLE, limit=20_000)
+        status = await regs.status()
+        if status & (reg.READOUT_BUSY | reg.CORRELATING):
+            problems.append(f"STATUS {status:#x} with record 0 published and nothing else started")
+
+        # Only DISCARD drives irq from here on, so its first cycle is seen at the port
+        await regs.write("IRQ_STATUS", 0x3FF)
+        await regs.write("IRQ_ENABLE", reg.IRQ_DISCARD)
+        await self.load_ring(new_base, new_stride, new_count)
+        self.irq_cycle = None
+        if int(env.dut.irq.value):
+            raise TestFailure("irq high with IRQ_STATUS cleared")
+        bursts_before = len(memory.done)
+
+        # Record 1, discarded at the ring
+        second = await env.start_run(spec.stream_factory(), kind=reg.RUN_SINGLE)
+        capture = board.expected[second.sequence_start]
+        end = capture.end_cycle
+        two_path = self.two_path_codes(capture)
+        earliest_answer = end + correlation + ESTIMATOR_INTAKE + two_path * TWO_PATH_MICRO_OPS
+        self.logger.info(f"capture 1 ends at cycle {end}; {two_path} of {codes} codes have two paths in the model, "
+                         f"so its last answer comes at cycle {earliest_answer} at the earliest")
+        if two_path < codes:
+            problems.append(f"only {two_path} of {codes} codes have two paths, the answer bound is weak")
+        rise = None
+        polls = 0
+        deadline = end + codes * correlation + 4000
+        while self.irq_cycle is None:
+            status = await regs.status()
+            polls += 1
+            cycle = env.ticker.cycle
+            if status & reg.READOUT_BUSY:
+                if rise is None:
+                    rise = cycle
+                if cycle < end:
+                    problems.append(f"READOUT_BUSY high at cycle {cycle}, before capture 1 ended at {end}")
+            elif rise is not None and self.irq_cycle is None:
+                problems.append(f"READOUT_BUSY fell at cycle {cycle}, before record 1 met the ring")
+            if cycle > deadline:
+                raise TestFailure(f"IRQ_STATUS.DISCARD not raised by cycle {deadline} (STATUS {status:#x})")
+        discard = self.irq_cycle
+        irq = await regs.read("IRQ_STATUS")
+        if not irq & reg.IRQ_DISCARD or irq & reg.IRQ_RECORD:
+            problems.append(f"IRQ_STATUS {irq:#x} when irq rose, expected DISCARD and no RECORD")
+
+        # RING_INIT while the discarded beats pass
+        before = await regs.status()
+        answer = await regs.control(reg.RING_INIT, expect=None)
+        refused_at = env.ticker.cycle
+        after = await regs.status()
+        producer = await regs.read("RING_PRODUCER")
+        consumer = await regs.read("RING_CONSUMER")
+        top_coverage.sample_ring("init_refused")
+        self.logger.info(f"DISCARD at cycle {discard}, READOUT_BUSY first seen at {rise}; RING_INIT at cycle "
+                         f"{refused_at} answered {answer}, STATUS {before:#x} before and {after:#x} after")
+        if not before & after & reg.READOUT_BUSY:
+            problems.append(f"READOUT_BUSY low around the RING_INIT (STATUS {before:#x}, {after:#x}) while the "
+                            f"discarded record's beats were passing")
+        if answer != SLVERR:
+            problems.append(f"RING_INIT answered {answer}, not SLVERR, while a discarded record's beats were passing")
+        if (producer, consumer) != (1, 0):
+            problems.append(f"RING_PRODUCER {producer} and RING_CONSUMER {consumer} after the refused RING_INIT, "
+                            f"expected 1 and 0")
+        if after & reg.RING_HALTED:
+            problems.append("RING_HALTED set by a refused RING_INIT")
+
+        # READOUT_BUSY falls with the last beat, ahead of the answers
+        limit = end + codes * correlation + payload_beats + 1200
+        while True:
+            status = await regs.status()
+            polls += 1
+            if not status & reg.READOUT_BUSY:
+                fall = env.ticker.cycle
+                break
+            if env.ticker.cycle > limit:
+                raise TestFailure(f"READOUT_BUSY still high at cycle {env.ticker.cycle}, {env.ticker.cycle - end} "
+                                  f"cycles after capture 1 ended (STATUS {status:#x})")
+        self.logger.info(f"READOUT_BUSY fell by cycle {fall}: {fall - discard} cycles after DISCARD, {fall - end} "
+                         f"after the capture's end, {earliest_answer - fall} before its last answer can exist; "
+                         f"{polls} STATUS reads")
+        if fall >= earliest_answer:
+            problems.append(f"READOUT_BUSY fell only at cycle {fall}, when the discarded record's answers could have "
+                            f"come (from cycle {earliest_answer})")
+        if len(memory.done) != bursts_before or memory.outstanding:
+            problems.append(f"{len(memory.done) - bursts_before} bursts written for the discarded record")
+        if await regs.read("IRQ_STATUS") & reg.IRQ_RECORD:
+            problems.append("IRQ_STATUS.RECORD set with nothing published")
+
+        # The same RING_INIT, now taken
+        answer = await regs.control(reg.RING_INIT, expect=None)
+        producer = await regs.read("RING_PRODUCER")
+        consumer = await regs.read("RING_CONSUMER")
+        self.logger.info(f"RING_INIT at cycle {env.ticker.cycle} answered {answer}; producer {producer}, consumer "
+                         f"{consumer}")
+        if answer != OKAY:
+            problems.append(f"RING_INIT answered {answer} once the discarded record's beats had passed")
+            self.finish(problems)
+        if (producer, consumer) != (0, 0):
+            problems.append(f"RING_PRODUCER {producer} and RING_CONSUMER {consumer} after RING_INIT")
+        ring = env.ring
+        ring.base, ring.stride, ring.count, ring.consumer = new_base, new_stride, new_count, 0
+        ring.producer_after_clear = None
+        self.guard.set_layout(new_base, new_stride, new_count, size)
+        await regs.write("IRQ_ENABLE", reg.IRQ_RECORD | reg.IRQ_DISCARD)
+
+        # Record 2 in slot 0 of the new ring, counting the discard. Its codes may find the discarded
+        # capture's answers still outstanding and be refused room, which the specification allows.
+        board.gap_policy = "discard"
+        board.toa_refusal = "limit"
+        ring.paused = False
+        third = await env.start_run(spec.stream_factory(), kind=reg.RUN_SINGLE)
+        await env.wait_records([third.sequence_start], 20_000)
+        await regs.wait_state(reg.STATE_IDLE, limit=20_000)
+        await env.settle()
+        record = board.received[third.sequence_start]
+        header = record.header
+        if record.slot != 0:
+            problems.append(f"record {third.sequence_start} read from slot {record.slot} of the new ring")
+        if header.discarded != 1 or not header.flags & records.FLAG_DISCARDED:
+            problems.append(f"record {third.sequence_start} counts {header.discarded} discarded, flags "
+                            f"{header.flag_names()}")
+        refused = [code for code, word in enumerate(header.code_words) if word.toa == 0]
+        self.logger.info(f"record {third.sequence_start}: codes {refused} answered as not computed, for want of room "
+                         f"behind the discarded capture's answers")
+        counters = {name: await regs.read(name) for name in
+                    ("CAPTURES_STARTED", "CAPTURES_DROPPED", "RECORDS_PUBLISHED", "RECORDS_DISCARDED")}
+        wanted = {"CAPTURES_STARTED": 3, "CAPTURES_DROPPED": 0, "RECORDS_PUBLISHED": 2, "RECORDS_DISCARDED": 1}
+        if counters != wanted:
+            problems.append(f"counters {counters}, expected {wanted}")
+        if sorted(board.received) != [first.sequence_start, third.sequence_start]:
+            problems.append(f"records {sorted(board.received)} read")
+        self.finish(problems)
