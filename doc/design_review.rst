@@ -635,4 +635,4 @@ while it was fixed.
      - minor
      - The specification keeps a discarded record in flight until its last payload beat has
        reached the readout, as the design does.
-     - ``top_ring_init_correlating_half``
+     - ``top_ring_init_discarded_beats``, ``top_ring_init_correlating_half``
