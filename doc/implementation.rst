@@ -94,12 +94,12 @@ Nine units are proven whole in one run. The compressor, the post-correlator and 
 estimator give no answer within an hour that way, and in the post-correlator 990 registers of
 the netlist find no partner in the RTL. Flat synthesis joins equal registers (824 in the
 post-correlator), drops constant ones and optimizes across the submodules, so the checker has
-to find the state mapping of a large unit by itself. We therefore prove the compressor and the
-post-correlator part by part. Their layout is synthesized with the unit's main submodules kept
-as hierarchy, with the ports of the RTL and no logic moved across them. ``make synth-<unit>``
-stays flat, because the synthesis table gives its figures. The proof then takes three kinds of
-run, each with a wall limit of its own (``EQUIV_BUDGET``, 1,800 s, and ``EQUIV_RUN_BUDGET``,
-5,400 s, for the whole unit):
+to find the state mapping of a large unit by itself. We therefore prove these three units part
+by part. Their layout is synthesized with the unit's main submodules kept as hierarchy, with the
+ports of the RTL and no logic moved across them. ``make synth-<unit>`` stays flat, because the
+synthesis table gives its figures. The proof then takes three kinds of run, each with a wall
+limit of its own (``EQUIV_BUDGET``, 1,800 s, and ``EQUIV_RUN_BUDGET``, 5,400 s, for the whole
+unit):
 
 * Each kept part's netlist against the part's RTL. A part with parameters is built once for
   each set of them, so the estimator's context is proven twice, once with ``CTX_ID`` 0 and
@@ -120,20 +120,32 @@ under the RTL's name. In a flat synthesis of the estimator this raises the area 
 to 71,104 um2, so there synthesis may still join or drop registers, and the checker proves those
 from reset.
 
-Where the RTL leaves a value open, the netlist may give any value there. Mostly that is a read
-past the last entry of a flop RAM whose depth is not a power of two (the compressor's
-nine-entry pair queue, the post-correlator's ten-entry holding queue and the estimator's
-160-entry order queue), which the pointers never reach from reset. The reference of the
-estimator's snapshot, context and scan also holds open constants, and that of its scan an
-index that can pass an end. These have not been traced to their lines. The summary of each
-run (``build/equiv/<unit>/summary.txt``) marks such parts as ``x open``.
+Where the RTL leaves a value open, the netlist may give any value there. That is a read past
+the last entry of a flop RAM whose depth is not a power of two (the compressor's nine-entry pair
+queue, the post-correlator's ten-entry holding queue and the estimator's 160-entry order
+queue), which the pointers never reach from reset. The summary of each run
+(``build/equiv/<unit>/summary.txt``) marks such parts as ``x open``.
+
+The references of the estimator's scan, snapshot and context once held open values too, none of
+which a run could reach. A register that two or more branches load, and that holds otherwise,
+was read as a choice between those loads with an open default, which only the hold ever
+covered. That was so for the scan's circle position, the snapshot's replay and fold steps, and
+the context's state registers and removal images. Each now takes one value under one enable,
+the context's through a next-state block. The scan's window start, 9 - pick + climb, lies
+between 2 and 12, but the reference read the line past its end for starts of 13 to 15. The
+window is now picked by comparing the pick and the climb with each of their values, so every
+read of the line has a constant index. The references of the estimator's parts now hold no
+open value, so their netlists must agree with them on every value.
 
 Keeping the parts costs area, because synthesis can no longer prune or share logic across
 their borders or join registers. The compressor grows from 4,794 um2 flat to 5,026 um2 and the
 post-correlator from 33,101 um2 to 33,777 um2, and both layouts still meet the clock with room
-to spare. The estimator grows from 59,115 um2 to 72,887 um2 (660,824 cells), and the synthesis
-estimate then misses the clock by 67 ps. Its multiplier array gives no answer as a part either,
-so the estimator is laid out from its flat netlist and its equivalence is not proven.
+to spare. The estimator grows from 59,908 um2 flat to 74,388 um2 (680,226 cells). The synthesis
+estimate then meets the clock by 34 ps and the unplaced netlist misses it by 359 ps, on the
+products of the array's lanes, but the layout meets it at both corners. Leaving the four
+snapshots in the top's proof saves only 894 um2, so they stay apart. The multiplier array's 35
+lanes are a module of their own (``tbs_firstpath_array_lane``), so the array is proven with its
+lanes as boxes and the lane once, alone.
 
 .. list-table::
    :header-rows: 1
@@ -155,13 +167,12 @@ so the estimator is laid out from its flat netlist and its equivalence is not pr
        263,960 cells, setup slack 288 ps at WC, hold slack 13.9 ps at BC, no router DRC
    * - ``tbs_firstpath``
      - intake, snapshot (four instances, one module), context (two variants), multiplier
-       array, scan
-     - synthesized only
-     - by the proof script run alone on a netlist synthesized with these parts kept: top
-       66 s, intake 1,186 s, snapshot 21 s, contexts 21 s and 19 s, scan 306 s, each exit 0.
-       The multiplier array is undecided, after 1,789 s on that netlist (3,144 points open,
-       1,067 registers without a partner) and after 1,203 s on a netlist that also keeps every
-       register by name. The unit is laid out from its flat netlist, which is not proven
+       array with its lanes as boxes, array lane (35 instances, one module), scan
+     - routed, but for the array
+     - top 12 s, intake 252 s, snapshot 27 s, contexts 26 s and 24 s, array lane 9 s, scan
+       408 s and routed netlist 151 s, each exit 0 (2,737 s in all). The array without its
+       lanes gives no answer (1,803 s). Layout of 796,181 cells, setup slack 236.8 ps at WC,
+       hold slack 12.7 ps at BC, no router DRC
 
 Macros
 ------
