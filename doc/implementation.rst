@@ -138,8 +138,8 @@ read of the line has a constant index. The references of the estimator's parts n
 open value, so their netlists must agree with them on every value.
 
 Keeping the parts costs area, because synthesis can no longer prune or share logic across
-their borders or join registers. The compressor grows from 4,794 um2 flat to 5,026 um2 and the
-post-correlator from 33,101 um2 to 33,777 um2, and both layouts still meet the clock with room
+their borders or join registers. The compressor grows from 6,322 um2 flat to 6,604 um2 and the
+post-correlator from 36,200 um2 to 36,648 um2, and both layouts still meet the clock with room
 to spare. The estimator grows from 59,908 um2 flat to 74,388 um2 (680,226 cells). The synthesis
 estimate then meets the clock by 34 ps and the unplaced netlist misses it by 359 ps, on the
 products of the array's lanes, but the layout meets it at both corners. Leaving the four
@@ -156,15 +156,15 @@ lanes as boxes and the lane once, alone.
      - netlist proven
      - result (``make pnr-<unit>``)
    * - ``tbs_compressor``
-     - front, statistics, rounding (four instances, one module), packer
+     - front, statistics, rounding (eight instances, one module), packer
      - routed
-     - every run exit 0, 16 s in all (statistics 10 s). Layout of 38,427 cells, setup
-       slack 463 ps at WC, hold slack 11.8 ps at BC, no router DRC
+     - every run exit 0, 30 s in all (statistics 15 s). Layout of 51,448 cells, setup
+       slack 482 ps at WC, hold slack 16.3 ps at BC, no router DRC
    * - ``tbs_postcorr``
      - sequencer, code loader, lane array (128 lanes), DC lane, holding buffer
      - routed
-     - every run exit 0, 48 s in all (lane array 28 s, routed netlist 9 s). Layout of
-       263,960 cells, setup slack 288 ps at WC, hold slack 13.9 ps at BC, no router DRC
+     - every run exit 0, 174 s in all (lane array 95 s, routed netlist 43 s). Layout of
+       263,442 cells, setup slack 381 ps at WC, hold slack 12.9 ps at BC, no router DRC
    * - ``tbs_firstpath``
      - intake, snapshot (four instances, one module), context (two variants), multiplier
        array with its lanes as boxes, array lane (35 instances, one module), scan
