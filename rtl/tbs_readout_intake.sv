@@ -55,7 +55,6 @@ module tbs_readout_intake
 );
 
   localparam int unsigned WAIT_W = $clog2(WAITING);
-  localparam int unsigned PENDING_SLICES = 8;
   localparam int unsigned HELD_W = $clog2(WAITING + 1);
   localparam int unsigned CODE_ADDR_W = WAIT_W + SLOT_IDX_W;
   localparam int unsigned CODE_ENTRIES = WAITING * SLOTS;
@@ -565,7 +564,10 @@ module tbs_readout_intake
   assign pending_entry.dropped_carry = dropped_carry_q;
 
   // The output stage is sliced so that the header writer's pop reaches the wide pending
-  // entries through a gate per slice rather than through one net.
+  // entries through a gate per slice rather than through one net. The narrow entries of the
+  // proof's small store stay in one slice.
+  localparam int unsigned PENDING_SLICES = ($bits(pending_t) >= 64) ? 8 : 1;
+
   tbs_fifo #(
       .WIDTH ($bits(pending_t)),
       .DEPTH (WAITING),
