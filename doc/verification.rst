@@ -1502,40 +1502,40 @@ Run time and results
 --------------------
 
 cocotb on the simulator runs ``tbs_top`` at a few hundred cycles a second while the
-correlator is busy and a few thousand while it is idle. In the last CI run ``make test``
-took 831 s on 8 cores. The longest entries are ``postcorr_throughput_1023`` (about three minutes),
-``top_tracking_limit_memory`` (two to three minutes) and ``top_limit_1023``, the tracking tests
-and ``top_acquisition_cold`` (about a minute each). Long entries run only in
-``make test-long``. On a loaded machine the five of release 1.0 took 16 minutes
-(``top_full_scale_65536``, 497,000 cycles), 17 minutes (``top_tracking_limit_memory_1023``),
-24 minutes (``top_acquisition_full``), 30 minutes (``top_tracking_slips``) and 36 minutes
-(``top_tracking_limit_memory_minus``). Release 1.1 adds 33 long entries, ``top_spacing_1023``
-and 32 of ``top_spacing_limit.yaml``, and their times have not been measured.
+correlator is busy and a few thousand while it is idle. In the first CI run on the 1.1 RTL
+``make test`` took 1,497 s on 8 cores, on a machine that was also running layouts and synthesis.
+The longest entries are ``postcorr_throughput_1023`` (about three minutes),
+``top_tracking_limit_memory`` (two to three minutes), the half-chip limit entries at N = 1023
+and ``top_limit_1023``, the tracking tests and ``top_acquisition_cold`` (about a minute each).
+Long entries run only in ``make test-long``, 38 of them in this release: the five of release
+1.0, ``top_spacing_1023`` and 32 of ``top_spacing_limit.yaml``. On a loaded machine the five of
+release 1.0 took 16 minutes (``top_full_scale_65536``, 497,000 cycles), 17 minutes
+(``top_tracking_limit_memory_1023``), 24 minutes (``top_acquisition_full``), 30 minutes
+(``top_tracking_slips``) and 36 minutes (``top_tracking_limit_memory_minus``) in release 1.0.
 
-The last run of ``bash .ci/run`` on a clean clone, in 36 minutes with the random-state runs
-beside it, passed 317 test cases, failed none and skipped 6 (the five long entries, and a trace
-replay that only runs at the elastic buffer's formal size), after 202 passing tests of the model
-and of the testbench's pieces. One entry failed as a known issue,
-``firstpath_limit_every_code``, because short codes at the gap-free limit are not all given a
-TOA. The same run passed ``make coverage`` (every entry of ``make test`` under Verilator, see
-Line and branch coverage), ``make mutants`` and ``make formal``. The long entries were run on
-the release RTL side by side: ``top_full_scale_65536`` bit-exact, ``top_acquisition_full`` with
-no false lock and 200 of 200 locks, every trial equal to the model, ``top_tracking_slips`` with
-8 and 21 slips against the model's 7 and 21, ``top_tracking_limit_memory_1023`` with every
-record between -48.8 and -53.5 dB, and ``top_tracking_limit_memory_minus`` with 332 records,
-none dropped, and 14 slips against the model's 13.
+That first CI run on a clean clone took 3,678 s. ``make test`` passed 382 test cases, failed
+none and skipped 39 (the 38 long entries, and a trace replay that only runs at the elastic
+buffer's formal size), after 238 passing tests of the model and of the testbench's pieces. One
+entry failed as a known issue, ``firstpath_limit_every_code``, because short codes at the
+gap-free limit are not all given a TOA. ``make coverage`` ran every entry of ``make test`` under
+Verilator and all passed, but the target failed on an exclusion line whose text the estimator's
+context no longer holds. ``make mutants`` killed 50 rows and could not run M018, whose line is
+gone. ``make formal`` proved the accumulator, elastic-buffer and FIFO tasks, and the readout's
+tasks did not elaborate, because the pending-record FIFO's new slices left a slice without a bit
+at the proof's small store. All three were fixed: the stale exclusion was replaced by the
+exclusions of the commit's constant record-size function, M018 was dropped by the table's rule,
+and the FIFO keeps one slice at the proof's size. The coverage report, rerun on that run's
+coverage data with the fixed exclusions, gives lines 99.6% and branches 99.6%, and the readout's
+proof tasks pass on the fixed RTL.
 
-Every suite was also run under Verilator from a random initial state with the checkers bound,
-at seeds 11, 12 and 13 (``python3 dv/run_tests.py --sim verilator --seed S -j 2``, which runs
-every entry of ``make test`` and leaves out the long ones). The driver starts each model with
-``+verilator+rand+reset+2`` and ``+verilator+seed+S``, so every register and input starts from a
-value drawn from the seed. A flop with an asynchronous reset starts at its reset value instead
-when the seed gives ``rst_n`` a low starting value, because the model takes that as a falling
-edge at time zero. On the release RTL seeds 11 and 12 passed 317 test cases each, with none
-failed, 6 skipped and ``firstpath_limit_every_code`` as the one known issue, and no checker
-fired at time zero or before reset. Seed 13 ran on the same RTL before the RAM checker below and the
-control checker's copy-cycle assertion were fixed, and passed 316 (the control test added with
-the second fix did not exist yet).
+Every entry of ``make test`` also ran under Verilator from a random initial state with the
+checkers bound, in that ``make coverage`` run, each at its own seed. The driver starts each
+model with ``+verilator+rand+reset+2`` and ``+verilator+seed+S``, so every register and input
+starts from a value drawn from the seed. A flop with an asynchronous reset starts at its reset
+value instead when the seed gives ``rst_n`` a low starting value, because the model takes that
+as a falling edge at time zero. All 382 test cases passed, with ``firstpath_limit_every_code``
+as the one known issue. The runs at seeds 11, 12 and 13 of release 1.0
+(``python3 dv/run_tests.py --sim verilator --seed S -j 2``) were not repeated.
 
 At seed 12 the first run made the RAM checker of one code-memory bank fire in
 ``top_register_reset_values``, although every register read its reset value. The model gave
