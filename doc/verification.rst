@@ -1256,12 +1256,16 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-Sixty rows have been drawn. Seven left the table (six lines are gone and one mutant does not
-build), and of the 53 that remain, 27 are control lines by the drawing script's rule. Rows M049
+The table has 61 rows. Sixty were drawn, and M061 was written for the scan's candidate
+distance, which it moves by one tap for a climb of three taps, so that ``test_lobe_climb_three``
+has a fault to catch. Nine rows left the table (eight lines are gone and one mutant does not
+build), and of the 52 that remain, 27 are control lines by the drawing script's rule. Rows M049
 to M060 were drawn after half-chip spacing and the registered admission, ten from the
 compressor, readout, control and post-correlator and two from the resampler, and all twelve are
 marked killed. M046's line went with the compressor's half-chip rework, and M049 now stands on
-the raw pad line that replaced it.
+the raw pad line that replaced it. M018's and M026's lines went with the estimator's reference
+fixes. M026's text is left only on the context's reset line, a different fault, so it was
+dropped rather than followed there.
 
 .. list-table::
    :header-rows: 1
@@ -1318,9 +1322,9 @@ the raw pad line that replaced it.
      - 6
      -
    * - first-path estimator
-     - 9
-     - 3
      - 8
+     - 3
+     - 7
      - M008 waived
    * - acquisition
      - 4
