@@ -715,6 +715,12 @@ and K = 4 takes 36,960 and 73,824 bytes.
      - 57
      - tap spacing: 0 chip, 1 half chip
    * - 0
+     - 58
+     - kind: 0 periodic, 1 scrambled (see Scrambled captures)
+   * - 0
+     - 59
+     - match flag of a scrambled capture, 0 in a periodic record
+   * - 0
      - 80:64
      - periods done (1..65,536)
    * - 0
@@ -727,6 +733,9 @@ and K = 4 takes 36,960 and 73,824 bytes.
    * - 0
      - 104
      - flag 8, the capture closed during a run of missed periods (see Missed periods)
+   * - 0
+     - 111:105
+     - keystream bit of a scrambled capture's chip 0, 0 in a periodic record
    * - 0
      - 127:112
      - captures dropped since the previous record (saturating)
@@ -951,6 +960,184 @@ next capture start in either direction and drops no capture at the limit, becaus
 of the shorter captures simply wait behind the last answers of the longer ones. Note that every
 waiting record holds its ring slot, so the ring must be sized as given under Records and the
 ring for software to keep a slot free.
+
+Scrambled captures
+------------------
+
+A scrambled capture averages nothing. Its code is a keystream of AES-128 in counter mode, so
+every period has its own code, and a live correlator correlates its chips against that
+keystream as they arrive. It serves secure ranging: a receiver that does not hold the key
+cannot predict the code, and the record says whether the burst was found.
+
+Keystream
+~~~~~~~~~
+
+The keystream is AES-128 (FIPS-197) of a 128-bit counter block under the committed key.
+Block b is ``AES(key, (SCR_COUNTER + b) mod 2^128)``, where the counter block is the big-endian
+integer of its 16 bytes, byte 0 most significant. Keystream bit j is bit ``7 - (j mod 8)``
+of byte ``(j div 8) mod 16`` of block ``j div 128``, so the bits of a block are taken from
+its byte 0 down, most significant bit first. Bit 0 gives chip +1 and bit 1 gives chip -1, as in
+the code memory and the LFSRs. The key is ``SCR_KEY0`` to ``SCR_KEY3``, key byte 4w + i in bits
+``[31 - 8i : 24 - 8i]`` of ``SCR_KEYw``, and the counter is ``SCR_COUNTER0`` to
+``SCR_COUNTER3`` in the same order. With the key and plaintext of FIPS-197 Appendix C.1
+(key ``000102...0f``, counter ``00112233...eeff``) block 0 is ``69c4e0d8...c55a`` and the
+keystream starts with chips +1, -1, -1, +1 (bits 0110 of byte 0x69).
+
+The key registers are write-only and read as 0. No key bit reaches a record, a status
+register or the bus.
+
+Pattern, anchor and slots
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SCR_CONTROL.ENABLE`` commits a pattern. The transmitter sends its periodic code with bursts of
+``P_S`` scrambled periods (``SCR_BURST``) in a fixed pattern, and the receiver's pattern is
+``A`` periodic captures of P periods (``SCR_CONTROL.PERIODIC``) and then one scrambled capture
+of ``P_S + G`` periods, over and over. G is ``ceil((D0 + 64) / N)``, the guard periods in which
+the window's last tap still sees the burst's last chip, and D0 is the window start
+(``SCR_WINDOW``). The pattern lasts ``T = A * P + P_S + G`` periods.
+
+The block counts run periods: run period 0 starts with chip 0 of the run (bin 0), and the count
+steps at every later bin 0. It restarts at every run start, the restart after a loss included,
+and in tracking mode it is exact from the alignment on. ``RUN_PERIOD`` reads it.
+``SCR_ANCHOR`` is the run period at which a scrambled capture starts, and the later ones start
+every T periods. The run periods ``SCR_ANCHOR + m * T`` for m >= 0 are the scrambled slots,
+and slot m spans ``P_S + G`` periods from there.
+
+A capture that starts at a slot is scrambled and lasts ``P_S + G`` periods. Every other capture
+is periodic and lasts P periods, or ends at the next slot if that comes first, and its record
+gives the periods done. A capture that would start inside a slot's span after its first period
+waits for the span's end, so no periodic capture holds burst chips. The kind of each capture
+comes from the pattern alone, not from its context, so a scrambled capture that is dropped for
+want of a context or ends with the run still counts as slot m. Without ``ENABLE`` every
+capture is periodic and nothing here applies. ``A = 0``, every capture scrambled, is allowed
+only in shared-reference mode.
+
+In shared-reference mode software knows the transmitter's schedule from the run start and
+commits the anchor before START or during the run. In tracking mode software finds it from the
+miss runs that the block reports (see Miss runs). When the committed anchor lies behind the
+current run period, the block moves to the first slot at or after it.
+
+Keystream position
+~~~~~~~~~~~~~~~~~~
+
+The capture at slot m starts at keystream chip ``pos = m * P_S * N``, counted by an adder from
+the anchor, whether or not the capture of an earlier slot was kept. Its chip-0 position is
+block ``SCR_COUNTER + floor(pos / 128)`` and bit ``pos mod 128``. The position never follows the
+chips seen, so a dropped, aborted or slipped capture does not move the later ones. A commit of a
+new anchor starts m from 0 again.
+
+Live correlation
+~~~~~~~~~~~~~~~~
+
+A scrambled capture takes no accumulator buffer. Chip k of the capture, counted from bin 0 of
+its first period, is correlated against keystream chip ``k - d`` of the capture's stream, with
+``s[j]`` the chip of keystream position ``pos + j`` for ``0 <= j < P_S * N`` and 0 outside.
+The window holds 64 on-time taps d = D0 + i and their mid-chip taps d + 1/2, i = 0..63:
+
+  R[i] = sum over k of o[k] * s[k - D0 - i],   M[i] = sum over k of m[k] * s[k - D0 - i]
+
+where o[k] and m[k] are chip k's on-time and mid-chip samples. The sums are exact in 36 bits
+and have no floor removal. In tracking mode the tracked path sits at tap D, as in a periodic
+capture. A slipped unit's chips are missing from the sums, and the code stays aligned with the
+chips that follow, so tap d of the capture still holds the paths at delay d.
+
+A scrambled capture's result waits in a result bank until the correlator's output has taken it.
+A scrambled capture that ends while the bank still holds the previous one is dropped, and counted
+as a dropped capture.
+
+Record of a scrambled capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The compressor, the first-path estimator and the readout treat a scrambled capture as a capture
+of one code of 64 taps, in tap order R[0], R[1], ... in chip spacing and R[0], M[0], R[1], ...
+(128 taps) in half-chip spacing, in the committed format and spacing. Floor removal does not
+apply and flag 7 stays clear. The record has three fixed header beats and one per-code beat:
+
+.. list-table:: Header fields of a scrambled record
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 50:48
+     - K = 1
+   * - 0
+     - 58
+     - kind: 0 periodic, 1 scrambled
+   * - 0
+     - 59
+     - match: the peak on-time tap power is at least ``SCR_MATCH`` times the noise mean
+   * - 0
+     - 111:105
+     - keystream bit of chip 0, ``pos mod 128``
+   * - 2
+     - 127:0
+     - keystream counter block of chip 0, ``SCR_COUNTER + floor(pos / 128)``
+   * - 3
+     - 127:0
+     - TOA, noise mean and peak of the code, as beat 2 + k of a periodic record
+
+All other fields are those of a periodic record: N is the committed N, periods done is
+``P_S + G``, and bits 58, 59 and 111:105 are 0 in a periodic record. A scrambled record
+therefore takes ``16 * (4 + beats(T))`` bytes, T = 64 or 128: 640 and 1,216 bytes raw,
+320 and 576 bytes in either float format.
+
+The statistics use their own window: the noise mean is the mean on-time power of the
+``2^SCR_WINDOW.NOISE_LOG2`` taps from tap ``SCR_WINDOW.NOISE_START`` of the window, and the peak
+is the largest on-time tap power of the 64. Match is ``peak >= (SCR_MATCH / 256) * mean``,
+compared exactly on the 72-bit powers. The first-path estimator searches back from the peak
+no further than tap 0 of the window, never wrapping, and the TOA is the capture timestamp
+plus ``64 * (D0 + tap) + fraction``.
+
+Tracking with a pattern
+~~~~~~~~~~~~~~~~~~~~~~~
+
+While a pattern is committed, a run of at most ``P_S + 1`` consecutive missed periods (a burst
+touches ``P_S + 1`` receiver periods when D > 0) updates neither the loops nor the lock monitor
+and adds nothing to the loss count, in every tracking state. A longer run counts toward loss
+from its first period. In a scrambled capture the loops coast: the NCOs keep their last
+frequencies, the loop filters and fingers do not update, and the lock monitor and the loss count
+pause. Tracking resumes at the next periodic capture.
+
+Miss runs
+~~~~~~~~~
+
+In tracking mode the block reports each run of consecutive decided periods that missed the bit
+threshold, with or without a pattern: when a run ends (a decided period hits, or a loss ends the
+decisions) ``MISS_RUN_START`` takes the run period of its first missed period,
+``MISS_RUN_LENGTH`` its length, and ``IRQ_STATUS.MISS_RUN`` is set. A decided period's run period
+is that of its last chip. A burst shows as a run of ``P_S`` or ``P_S + 1`` misses, and software
+computes the anchor from its start.
+
+Committing the scrambler
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The key, the counter and the pattern fields (``SCR_CONTROL``, ``SCR_BURST``, ``SCR_WINDOW``,
+``SCR_MATCH``, ``SCR_ANCHOR``) are capture-level. A commit that changes any of them stays pending
+(``STATUS.COMMIT_PENDING``) for 96 cycles, in which the block finds the next slot under the new
+set and buffers its first keystream blocks. A capture start in that time takes the whole
+previous set, so no capture sees half a configuration and none starts without its code. A
+commit that changes none of them takes effect as before.
+
+The commit checks, besides the others: ``1 <= P_S <= 65,536``; ``NOISE_START +
+2^NOISE_LOG2 <= 64``; ``A >= 1`` in tracking mode; ``T <= 2^26 - 1``; and, while ``ENABLE`` is
+set, a stride that holds the scrambled record. The ring-stride checks at commit and at RING_INIT
+use the largest record that the committed set or any live capture context can produce, and a
+committed pattern counts its scrambled record besides its periodic one.
+
+Gap-free scrambled captures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The post-correlator serves its jobs in the order in which the captures end, so a scrambled
+capture's drain waits for the correlation of the periodic capture before it, which takes
+``C = K * ceil(N/2) * ceil(N/128)`` cycles, and then moves the bank in 32 cycles. A scrambled
+capture is therefore never dropped for want of the result bank when
+``(P_S + G) * N / 2 >= C + 64``, the periodic captures around it meet their own gap-free limit,
+and the readout keeps up.
+The bus must carry ``4 + beats(T)`` beats a scrambled capture. The records of one pattern take
+``A * B + 4 + beats(T)`` beats in ``T * N / 2`` cycles, and f is that ratio.
 
 Capture sequencer
 -----------------
@@ -1184,8 +1371,8 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
    * - 0x004
      - VERSION
      - RO
-     - 0x00010001
-     - major [31:16], minor [15:0], version 1.1
+     - 0x00010002
+     - major [31:16], minor [15:0], version 1.2
    * - 0x008
      - CTRL
      - WO, I
@@ -1204,7 +1391,7 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
      - W1C
      - 0
      - 0 RECORD, 1 DISCARD, 2 DROP, 3 BUS_ERROR, 4 FATAL, 5 LOCK_LOST, 6 SLIP,
-       7 COMMIT_ERROR, 8 TRIGGER, 9 RUN_DONE
+       7 COMMIT_ERROR, 8 TRIGGER, 9 RUN_DONE, 10 MISS_RUN
    * - 0x014
      - IRQ_ENABLE
      - RW, I
@@ -1391,6 +1578,36 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
      - RW, C
      - 0
      - 0 spacing: 0 chip, 1 half chip
+   * - 0x148
+     - SCR_CONTROL
+     - RW, C
+     - 0
+     - 0 ENABLE (a pattern is committed), [15:8] A, periodic captures per pattern
+   * - 0x14C
+     - SCR_BURST
+     - RW, C
+     - 1
+     - [16:0] P_S, scrambled periods per burst (1..65,536)
+   * - 0x150
+     - SCR_WINDOW
+     - RW, C
+     - 0x05200000
+     - [9:0] D0, window start; [21:16] noise start tap in the window; [26:24] log2 noise length
+   * - 0x154
+     - SCR_MATCH
+     - RW, C
+     - 0x00001000
+     - [15:0] match factor, unsigned 8.8
+   * - 0x158
+     - SCR_ANCHOR_LO
+     - RW, C
+     - 0
+     - anchor run period [31:0]
+   * - 0x15C
+     - SCR_ANCHOR_HI
+     - RW, C
+     - 0
+     - [15:0] anchor run period [47:32]
    * - 0x160
      - ACQ_CONTROL
      - RW, R
@@ -1485,6 +1702,42 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
      - RO
      - 0
      - [15:0] last dp, [31:16] last dd
+   * - 0x1B0 + 4w
+     - SCR_KEYw
+     - WO, C
+     - 0
+     - AES-128 key bytes 4w..4w+3, byte 4w in [31:24]; reads 0
+   * - 0x1C0 + 4w
+     - SCR_COUNTERw
+     - RW, C
+     - 0
+     - initial counter block bytes 4w..4w+3, byte 4w in [31:24]
+   * - 0x1D0
+     - RUN_PERIOD_LO
+     - RO
+     - 0
+     - run period [31:0]
+   * - 0x1D4
+     - RUN_PERIOD_HI
+     - RO
+     - 0
+     - [15:0] run period [47:32], as latched by the last RUN_PERIOD_LO read
+   * - 0x1D8
+     - MISS_RUN_START_LO
+     - RO
+     - 0
+     - run period of the first miss of the last reported miss run [31:0]
+   * - 0x1DC
+     - MISS_RUN_START_HI
+     - RO
+     - 0
+     - [15:0] [47:32], as latched by the last MISS_RUN_START_LO read
+   * - 0x1E0
+     - MISS_RUN_LENGTH
+     - RO
+     - 0
+     - [15:0] length of the last reported miss run (saturating), [31:16] miss runs reported
+       since the run start (wrapping)
    * - 0x200 + 16s
      - SLOT_KIND
      - RW, R

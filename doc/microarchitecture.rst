@@ -627,4 +627,73 @@ output register).
 The AXI inputs each meet a register first. AW has an output and a skid register, and the AW
 queue sees only whether the skid register is empty. The W queue is four flops with a registered
 count and read pointer, so ``wready`` only steps the pointer. B responses are registered before
-the tracker counts them, which adds one cycle to publication.
+the tracker counts them, which adds one cycle to publication.Secure ranging units
+--------------------
+
+Two units serve scrambled captures (``doc/interface.rst``, Scrambled captures): the keystream
+generator ``tbs_keystream`` and the live correlator ``tbs_livecorr``. The pattern lives in the
+numberer, which alone decides the kind, the length and the keystream position of every capture.
+
+.. list-table:: Interfaces of scrambled captures
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - signal
+     - type
+     - meaning
+   * - ``control_scramble_next``
+     - ``scramble_cfg_t``
+     - the pattern and counter that the next scrambled capture will use: the pending set during
+       the 96-cycle hold after a commit that changed them, else the set in force
+   * - ``control_keystream_key``
+     - 128 bits
+     - the key of that same set. Reaches only the keystream unit
+   * - ``control_scramble_load``
+     - pulse
+     - a commit changed the scrambler fields; the hold starts
+   * - ``resampler_keystream_next``
+     - ``keystream_next_t``
+     - position of the next slot's capture under ``control_scramble_next``; valid within 40
+       cycles of a load and updated at every slot start
+   * - ``keystream_livecorr_count``, ``keystream_livecorr_chips``
+     - 3 bits, 4 bits
+     - 0..4 keystream chips ready, chip i in bit i (0 is +1, 1 is -1), in stream order
+   * - ``livecorr_keystream_take``
+     - 3 bits
+     - chips taken this cycle, at most the count
+   * - ``livecorr_keystream_start``
+     - pulse
+     - the live correlator starts a slot's capture: from the next cycle the keystream gives
+       the chips from ``resampler_keystream_next.position`` as it stood in this cycle
+   * - ``keystream_control_ready``
+     - level
+     - the first two blocks for ``resampler_keystream_next`` are buffered
+   * - ``resampler_livecorr_start``
+     - ``scrambled_start_t``
+     - a scrambled capture started at the numberer, ahead of its first chip
+   * - ``resampler_livecorr_valid``
+     - 2 bits
+     - like ``resampler_accumulator_valid`` on the same ``chip_t`` pair, for the chips of
+       scrambled captures only; the accumulator never sees one
+   * - ``resampler_control_next_kind``
+     - ``capture_kind_e``
+     - kind of the capture that starts next, so control offers a scrambled capture a context
+       without asking for a clean buffer
+   * - ``resampler_control_run_period``
+     - 48 bits
+     - the current run period at the numberer
+   * - ``livecorr_postcorr_job_valid``, ``postcorr_livecorr_job_ready``, ``livecorr_postcorr_job_tag``
+     - handshake
+     - the result bank holds a finished capture
+   * - ``postcorr_livecorr_read_valid``, ``postcorr_livecorr_read_pair``
+     - 1, 5 bits
+     - read taps 2p and 2p + 1 of the bank
+   * - ``livecorr_postcorr_read_valid``, ``livecorr_postcorr_read_ontime``, ``livecorr_postcorr_read_midchip``
+     - 1, ``tap_t [1:0]`` twice
+     - the taps, one cycle after the read
+   * - ``postcorr_livecorr_release``
+     - pulse
+     - the bank is free
+   * - ``livecorr_control_dropped``
+     - ``capture_mark_t``
+     - a scrambled capture ended while the bank was full, and is dropped

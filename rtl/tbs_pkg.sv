@@ -36,6 +36,22 @@ package tbs_pkg;
   localparam int unsigned EXP_W = 5;
   localparam int unsigned BLOCK_TAPS = 16;
 
+  // Secure ranging: scrambled captures, the keystream and the live correlator
+  localparam int unsigned LIVE_LANES = 64;
+  localparam int unsigned LIVE_PAIRS = LIVE_LANES / 2;
+  localparam int unsigned LIVE_PAIR_IDX_W = 5;
+  localparam int unsigned KS_POS_W = 64;
+  localparam int unsigned KS_BLOCK_W = 128;
+  localparam int unsigned KS_BIT_W = 7;
+  localparam int unsigned KS_CHIPS_PER_CYCLE = 4;
+  localparam int unsigned RUN_PERIOD_W = 48;
+  localparam int unsigned RUN_PERIOD_LOW_W = 8;
+  localparam int unsigned PATTERN_COUNT_W = 8;
+  localparam int unsigned GUARD_W = 7;
+  localparam int unsigned PATTERN_PERIOD_W = 26;
+  localparam int unsigned BURST_CHIPS_W = 27;
+  localparam int unsigned SCRAMBLE_HOLD_CYCLES = 96;
+
   // Time, capture contexts and the bus
   localparam int unsigned TIME_W = 64;
   localparam int unsigned CONTEXTS = 8;
@@ -86,6 +102,12 @@ package tbs_pkg;
     SPACING_HALF = 1'b1
   } tap_spacing_e;
 
+  // Kind of a capture: an average of a periodic code, or a live correlation of a scrambled burst
+  typedef enum logic {
+    KIND_PERIODIC  = 1'b0,
+    KIND_SCRAMBLED = 1'b1
+  } capture_kind_e;
+
   typedef enum logic [1:0] {
     RUN_SINGLE = 2'd0,
     RUN_COUNTED = 2'd1,
@@ -122,6 +144,8 @@ package tbs_pkg;
     logic period_start;
     logic capture_start;
     logic capture_end;
+    logic scrambled;
+    logic no_context;
     logic [TAG_W-1:0] tag;
   } chip_t;
 
@@ -149,6 +173,23 @@ package tbs_pkg;
     logic [BIN_IDX_W-1:0] mem_base;
   } slot_cfg_t;
 
+  // Pattern and window of scrambled captures (capture level, committed with the scrambler hold).
+  // guard_periods, pattern_periods and burst_chips are derived by the commit, never written
+  typedef struct packed {
+    logic enable;
+    logic [PATTERN_COUNT_W-1:0] periodic_count;
+    logic [PERIOD_W-1:0] burst_periods;
+    logic [GUARD_W-1:0] guard_periods;
+    logic [PATTERN_PERIOD_W-1:0] pattern_periods;
+    logic [BURST_CHIPS_W-1:0] burst_chips;
+    logic [RUN_PERIOD_W-1:0] anchor;
+    logic [BIN_IDX_W-1:0] window_start;
+    logic [5:0] noise_start;
+    logic [2:0] noise_log2;
+    logic [15:0] match_factor;
+    logic [KS_BLOCK_W-1:0] counter;
+  } scramble_cfg_t;
+
   // Configuration of one capture, committed by software and loaded into a context at capture start
   typedef struct packed {
     mode_e mode;
@@ -163,6 +204,7 @@ package tbs_pkg;
     logic [15:0] fp_threshold;
     logic [6:0] fp_window;
     tap_spacing_e tap_spacing;
+    scramble_cfg_t scramble;
   } capture_cfg_t;
 
   // Run configuration: a committed change of any of these ends the run and restarts it
@@ -193,6 +235,9 @@ package tbs_pkg;
     logic lock_lost;
     logic sample_gap;
     logic ended;
+    capture_kind_e kind;
+    logic [KS_BLOCK_W-1:0] ks_block;
+    logic [KS_BIT_W-1:0] ks_bit;
   } capture_status_t;
 
   // Post-correlator tap stream: two on-time and two mid-chip taps a cycle, in tap order
@@ -205,6 +250,7 @@ package tbs_pkg;
     logic code_last;
     logic capture_last;
     logic floor_applied;
+    logic scrambled;
     logic [TAG_W-1:0] tag;
   } tap_pair_t;
 
@@ -218,6 +264,7 @@ package tbs_pkg;
     logic [TAG_W-1:0] tag;
     logic [31:0] noise_mean;
     logic [31:0] peak_power;
+    logic match;
   } payload_beat_t;
 
   // Noise mean of one code's on-time tap power, from the compressor's statistics
@@ -246,6 +293,8 @@ package tbs_pkg;
     logic valid;
     logic [TAG_W-1:0] tag;
     logic [TIME_W-1:0] timestamp;
+    capture_kind_e kind;
+    logic [KS_POS_W-1:0] position;
   } capture_start_t;
 
   typedef struct packed {
@@ -266,6 +315,25 @@ package tbs_pkg;
     logic [TAG_W-1:0] tag;
     logic [CLIP_COUNT_W-1:0] count;
   } capture_clip_t;
+
+  // A scrambled capture's start as the numberer decides it, sent ahead of its first chip to the
+  // live correlator. no_context is set when the capture took no context (dropped): its chips still
+  // come, so that the code line keeps its place, and its result is discarded
+  typedef struct packed {
+    logic valid;
+    logic [TAG_W-1:0] tag;
+    logic no_context;
+    logic [BIN_IDX_W-1:0] window_start;
+    logic [BURST_CHIPS_W-1:0] burst_chips;
+    logic [KS_POS_W-1:0] position;
+  } scrambled_start_t;
+
+  // Position of the next slot's capture under the scrambler set that the next scrambled capture
+  // will use: the keystream prepares its first blocks from it
+  typedef struct packed {
+    logic valid;
+    logic [KS_POS_W-1:0] position;
+  } keystream_next_t;
 
   // Free-running converter statistics
   typedef struct packed {
@@ -352,6 +420,8 @@ package tbs_pkg;
     chip_sample_t ontime;
     chip_sample_t midchip;
     logic [BIN_IDX_W-1:0] code_phase;
+    logic scrambled;
+    logic [RUN_PERIOD_LOW_W-1:0] run_period_low;
     capture_mark_t capture;
   } track_chip_t;
 
@@ -359,6 +429,7 @@ package tbs_pkg;
   typedef struct packed {
     logic valid;
     logic [PROMPT_POWER_W-1:0] power;
+    logic [RUN_PERIOD_LOW_W-1:0] run_period_low;
     capture_mark_t capture;
   } prompt_power_t;
 
@@ -367,6 +438,7 @@ package tbs_pkg;
     logic valid;
     logic [TAG_W-1:0] tag;
     logic miss;
+    logic [RUN_PERIOD_LOW_W-1:0] run_period_low;
   } period_decision_t;
 
   typedef struct packed {
@@ -402,6 +474,7 @@ package tbs_pkg;
 
   // Header beats of a record: two fixed beats and one per code
   localparam int unsigned HEADER_FIXED_BEATS = 2;
+  localparam int unsigned SCRAMBLED_HEADER_FIXED_BEATS = 3;
   localparam int unsigned RAW_GROUP_TAPS = 16;
   localparam int unsigned RAW_GROUP_BEATS = 9;
   localparam int unsigned TAP_FLOAT_PER_BEAT = 4;
@@ -417,5 +490,10 @@ package tbs_pkg;
   localparam int unsigned FLAG_TOA_NOT_COMPUTED = 6;
   localparam int unsigned FLAG_FLOOR_NOT_APPLIED = 7;
   localparam int unsigned FLAG_MISS_RUN = 8;
+
+  // Header beat 0 fields of a scrambled record
+  localparam int unsigned HEADER_KIND_BIT = 58;
+  localparam int unsigned HEADER_MATCH_BIT = 59;
+  localparam int unsigned HEADER_KS_BIT_LSB = 105;
 
 endpackage
