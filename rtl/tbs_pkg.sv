@@ -323,6 +323,7 @@ package tbs_pkg;
     logic valid;
     logic [TAG_W-1:0] tag;
     logic no_context;
+    logic [CODE_LEN_W-1:0] code_length;
     logic [BIN_IDX_W-1:0] window_start;
     logic [BURST_CHIPS_W-1:0] burst_chips;
     logic [KS_POS_W-1:0] position;
