@@ -125,7 +125,8 @@ coverage:
 # Implementation
 # The whole design is far over 40,000 cells, so the layout runs unit by unit (syn/config.mk)
 PNR_DESIGNS ?= tbs_ingress tbs_control tbs_codegen tbs_compressor tbs_derotator tbs_tracking \
-  tbs_accumulator tbs_readout tbs_acquisition tbs_resampler tbs_postcorr tbs_firstpath
+  tbs_accumulator tbs_readout tbs_acquisition tbs_resampler tbs_postcorr tbs_firstpath \
+  tbs_keystream tbs_livecorr
 
 synth:
 	$(call synth_run,$(TOP))

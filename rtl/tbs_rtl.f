@@ -16,4 +16,6 @@ tbs_farrow_table_pkg.sv
 -F units/firstpath.f
 -F units/tracking.f
 -F units/acquisition.f
+-F units/keystream.f
+-F units/livecorr.f
 tbs_top.sv

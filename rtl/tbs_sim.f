@@ -15,3 +15,5 @@ macros/fakeregfile_128x64.sv
 -F checkers/firstpath.f
 -F checkers/tracking.f
 -F checkers/acquisition.f
+-F checkers/keystream.f
+-F checkers/livecorr.f

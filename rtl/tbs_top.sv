@@ -6,6 +6,8 @@
 // readout write to a ring in system memory, with the first-path TOA of every code. In tracking
 // mode acquisition finds the code phase on the ingress beats, and the loops then steer the
 // derotator and the resampler's timing NCO from the chip stream ahead of the elastic buffer.
+// Scrambled captures bypass the accumulator: the live correlator sums their chips against an
+// AES counter-mode keystream, and its result joins the correlator's tap stream.
 module tbs_top
   import tbs_pkg::*;
 (
@@ -177,6 +179,31 @@ module tbs_top
   logic                                   firstpath_readout_valid;
   toa_result_t                            firstpath_readout_toa;
 
+  // Scrambled captures
+  scramble_cfg_t                          control_scramble_next;
+  logic             [     KS_BLOCK_W-1:0] control_keystream_key;
+  logic                                   control_scramble_load;
+  keystream_next_t                        resampler_keystream_next;
+  logic                                   keystream_control_ready;
+  logic             [                2:0] keystream_livecorr_count;
+  logic             [KS_CHIPS_PER_CYCLE-1:0] keystream_livecorr_chips;
+  logic             [                2:0] livecorr_keystream_take;
+  logic                                   livecorr_keystream_start;
+  scrambled_start_t                       resampler_livecorr_start;
+  logic             [                1:0] resampler_livecorr_valid;
+  capture_kind_e                          resampler_control_next_kind;
+  logic             [   RUN_PERIOD_W-1:0] resampler_control_run_period;
+  logic                                   livecorr_postcorr_job_valid;
+  logic                                   postcorr_livecorr_job_ready;
+  logic             [          TAG_W-1:0] livecorr_postcorr_job_tag;
+  logic                                   postcorr_livecorr_read_valid;
+  logic             [LIVE_PAIR_IDX_W-1:0] postcorr_livecorr_read_pair;
+  logic                                   livecorr_postcorr_read_valid;
+  tap_t             [                1:0] livecorr_postcorr_read_ontime;
+  tap_t             [                1:0] livecorr_postcorr_read_midchip;
+  logic                                   postcorr_livecorr_release;
+  capture_mark_t                          livecorr_control_dropped;
+
   // Readout and ring
   ring_cfg_t                              control_readout_ring;
   logic                                   control_readout_ring_init;
@@ -266,7 +293,14 @@ module tbs_top
       .readout_control_discarded       (readout_control_discarded),
       .readout_control_bus_error       (readout_control_bus_error),
       .readout_control_fatal           (readout_control_fatal),
-      .readout_control_busy            (readout_control_busy)
+      .readout_control_busy            (readout_control_busy),
+      .control_scramble_next           (control_scramble_next),
+      .control_keystream_key           (control_keystream_key),
+      .control_scramble_load           (control_scramble_load),
+      .keystream_control_ready         (keystream_control_ready),
+      .resampler_control_next_kind     (resampler_control_next_kind),
+      .resampler_control_run_period    (resampler_control_run_period),
+      .livecorr_control_dropped        (livecorr_control_dropped)
   );
 
   tbs_ingress u_ingress (
@@ -286,6 +320,7 @@ module tbs_top
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
       .control_run_cfg            (control_run_cfg),
+      .control_capture_cfg        (control_capture_cfg),
       .control_loop_cfg           (control_loop_cfg),
       .control_acquisition_enable (control_acquisition_enable),
       .ingress_derotator_beat     (ingress_derotator_beat),
@@ -337,13 +372,57 @@ module tbs_top
       .resampler_control_clip          (resampler_control_clip),
       .resampler_accumulator_chip      (resampler_accumulator_chip),
       .resampler_accumulator_valid     (resampler_accumulator_valid),
-      .resampler_tracking_chip         (resampler_tracking_chip)
+      .resampler_tracking_chip         (resampler_tracking_chip),
+      .control_scramble_next           (control_scramble_next),
+      .control_scramble_load           (control_scramble_load),
+      .resampler_keystream_next        (resampler_keystream_next),
+      .resampler_livecorr_start        (resampler_livecorr_start),
+      .resampler_livecorr_valid        (resampler_livecorr_valid),
+      .resampler_control_next_kind     (resampler_control_next_kind),
+      .resampler_control_run_period    (resampler_control_run_period)
+  );
+
+  tbs_keystream u_keystream (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .control_scramble_next   (control_scramble_next),
+      .control_keystream_key   (control_keystream_key),
+      .control_scramble_load   (control_scramble_load),
+      .resampler_keystream_next(resampler_keystream_next),
+      .livecorr_keystream_start(livecorr_keystream_start),
+      .livecorr_keystream_take (livecorr_keystream_take),
+      .keystream_livecorr_count(keystream_livecorr_count),
+      .keystream_livecorr_chips(keystream_livecorr_chips),
+      .keystream_control_ready (keystream_control_ready)
+  );
+
+  tbs_livecorr u_livecorr (
+      .clk                           (clk),
+      .rst_n                         (rst_n_sync),
+      .resampler_accumulator_chip    (resampler_accumulator_chip),
+      .resampler_livecorr_valid      (resampler_livecorr_valid),
+      .resampler_livecorr_start      (resampler_livecorr_start),
+      .keystream_livecorr_count      (keystream_livecorr_count),
+      .keystream_livecorr_chips      (keystream_livecorr_chips),
+      .livecorr_keystream_take       (livecorr_keystream_take),
+      .livecorr_keystream_start      (livecorr_keystream_start),
+      .livecorr_postcorr_job_valid   (livecorr_postcorr_job_valid),
+      .postcorr_livecorr_job_ready   (postcorr_livecorr_job_ready),
+      .livecorr_postcorr_job_tag     (livecorr_postcorr_job_tag),
+      .postcorr_livecorr_read_valid  (postcorr_livecorr_read_valid),
+      .postcorr_livecorr_read_pair   (postcorr_livecorr_read_pair),
+      .livecorr_postcorr_read_valid  (livecorr_postcorr_read_valid),
+      .livecorr_postcorr_read_ontime (livecorr_postcorr_read_ontime),
+      .livecorr_postcorr_read_midchip(livecorr_postcorr_read_midchip),
+      .postcorr_livecorr_release     (postcorr_livecorr_release),
+      .livecorr_control_dropped      (livecorr_control_dropped)
   );
 
   tbs_tracking u_tracking (
       .clk                          (clk),
       .rst_n                        (rst_n_sync),
       .control_run_cfg              (control_run_cfg),
+      .control_capture_cfg          (control_capture_cfg),
       .control_loop_cfg             (control_loop_cfg),
       .control_tracking_enable      (control_tracking_enable),
       .control_ingress_run_start    (control_ingress_run_start),
@@ -454,6 +533,15 @@ module tbs_top
       .postcorr_codegen_shadow_take       (postcorr_codegen_shadow_take),
       .codegen_postcorr_shadow_chip       (codegen_postcorr_shadow_chip),
       .codegen_postcorr_shadow_valid      (codegen_postcorr_shadow_valid),
+      .livecorr_postcorr_job_valid        (livecorr_postcorr_job_valid),
+      .postcorr_livecorr_job_ready        (postcorr_livecorr_job_ready),
+      .livecorr_postcorr_job_tag          (livecorr_postcorr_job_tag),
+      .postcorr_livecorr_read_valid       (postcorr_livecorr_read_valid),
+      .postcorr_livecorr_read_pair        (postcorr_livecorr_read_pair),
+      .livecorr_postcorr_read_valid       (livecorr_postcorr_read_valid),
+      .livecorr_postcorr_read_ontime      (livecorr_postcorr_read_ontime),
+      .livecorr_postcorr_read_midchip     (livecorr_postcorr_read_midchip),
+      .postcorr_livecorr_release          (postcorr_livecorr_release),
       .postcorr_compressor_valid          (postcorr_compressor_valid),
       .compressor_postcorr_ready          (compressor_postcorr_ready),
       .postcorr_compressor_taps           (postcorr_compressor_taps)
