@@ -1,0 +1,3 @@
+// livecorr checkers
+tbs_livecorr_checker.sv
+tbs_livecorr_bind.sv

@@ -1,0 +1,28 @@
+// Checker bind for the live correlator
+bind tbs_livecorr tbs_livecorr_checker u_livecorr_checker (
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .resampler_livecorr_valid      (resampler_livecorr_valid),
+    .start_valid                   (resampler_livecorr_start.valid),
+    .keystream_livecorr_count      (keystream_livecorr_count),
+    .livecorr_keystream_take       (livecorr_keystream_take),
+    .livecorr_keystream_start      (livecorr_keystream_start),
+    .livecorr_postcorr_job_valid   (livecorr_postcorr_job_valid),
+    .postcorr_livecorr_job_ready   (postcorr_livecorr_job_ready),
+    .livecorr_postcorr_job_tag     (livecorr_postcorr_job_tag),
+    .postcorr_livecorr_read_valid  (postcorr_livecorr_read_valid),
+    .livecorr_postcorr_read_valid  (livecorr_postcorr_read_valid),
+    .livecorr_postcorr_read_ontime (livecorr_postcorr_read_ontime),
+    .livecorr_postcorr_read_midchip(livecorr_postcorr_read_midchip),
+    .postcorr_livecorr_release     (postcorr_livecorr_release),
+    .dropped_valid                 (livecorr_control_dropped.valid),
+    .valid_s0                      (u_front.valid_s0),
+    .start_s0                      (u_front.start_s0),
+    .chip_s0                       (u_front.chip_s0),
+    .distance_s0                   (u_front.distance_s0),
+    .head_valid                    (u_front.head_valid),
+    .head_tag                      (u_front.head.tag),
+    .queue_count                   (u_front.queue_count_q),
+    .capture_end_s3                (capture_end_s3),
+    .bank_full                     (bank_full_q)
+);
