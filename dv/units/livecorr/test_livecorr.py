@@ -1,0 +1,388 @@
+"""cocotb tests of tbs_livecorr with a stand-in keystream and post-correlator."""
+
+import collections
+import os
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from livecorr_reference import PAIRS, Capture, Schedule, make_rng, random_sample
+from tbs_structs import (
+    CHIP_FIELDS, SCRAMBLED_START_FIELDS, STATUS_FIELDS, pack, unpack, unpack_taps, width,
+)
+
+CLOCK_NS = 10
+DEBUG = bool(os.environ.get("TBS_LIVECORR_DEBUG"))
+CHIP_BITS = width(CHIP_FIELDS)
+STREAM_TAIL = 256
+
+# Cycles from a chip at the port to its keystream take. The stall mode of the stand-in keystream
+# uses it to hold back every chip that is not needed, so a take later than this starves.
+TAKE_LATENCY = 3
+
+
+def chip_word(chip):
+    return pack(CHIP_FIELDS, {
+        "ontime_i": chip["ontime"][0], "ontime_q": chip["ontime"][1],
+        "midchip_i": chip["midchip"][0], "midchip_q": chip["midchip"][1],
+        "bin": chip["bin"], "period_start": chip["period_start"],
+        "capture_start": chip["capture_start"], "capture_end": chip["capture_end"],
+        "scrambled": chip.get("scrambled", 0), "no_context": chip.get("no_context", 0),
+        "tag": chip.get("tag", 0),
+    })
+
+
+class Keystream:
+    """Stand-in keystream: each start pulse switches, from the next cycle, to the stream of the
+    next scrambled capture, which is its burst followed by chips that no sum may use."""
+
+    def __init__(self, rng, captures, stall=False):
+        self.rng = rng
+        self.stall = stall
+        self.pending = collections.deque(captures)
+        self.stream = [rng.choice((1, -1)) for _ in range(STREAM_TAIL)]
+        self.capture = None
+        self.pointer = 0
+        self.taken = {}
+        self.switch = False
+        self.starts = 0
+
+    def present(self, need):
+        """Count and chips of this cycle. In stall mode the count is random but never below
+        what the reference says the line needs in this cycle."""
+        available = len(self.stream) - self.pointer
+        count = min(4, available)
+        if self.stall:
+            count = min(count, self.rng.randint(need, 4)) if need <= count else count
+        chips = 0
+        for index in range(min(count, 4)):
+            if self.stream[self.pointer + index] < 0:
+                chips |= 1 << index
+        for index in range(count, 4):
+            chips |= self.rng.randrange(2) << index
+        return count, chips
+
+    def consume(self, take, start):
+        self.pointer += take
+        if self.capture is not None:
+            self.taken[self.capture] += take
+        elif take:
+            raise AssertionError(f"{take} keystream chips taken before any start")
+        if start:
+            self.starts += 1
+            if not self.pending:
+                raise AssertionError("keystream start with no scrambled capture left")
+            capture = self.pending.popleft()
+            tail = [self.rng.choice((1, -1)) for _ in range(STREAM_TAIL)]
+            self.stream = list(capture.keystream) + tail
+            self.pointer = 0
+            self.capture = capture
+            self.taken[capture] = 0
+
+
+class PostCorrelator:
+    """Stand-in post-correlator: takes each job, reads its 32 pairs in ascending or random order
+    with gaps, checks every pair against the reference, and releases the bank."""
+
+    def __init__(self, rng, expected_jobs, accept_delay=(0, 3), gap=0.2, shuffle=False,
+                 release_delay=(0, 3), hold=None):
+        self.rng = rng
+        self.expected_jobs = collections.deque(expected_jobs)
+        self.accept_delay = accept_delay
+        self.gap = gap
+        self.shuffle = shuffle
+        self.release_delay = release_delay
+        self.hold = hold or (lambda capture, cycle: False)
+        self.job = None
+        self.wait = None
+        self.plan = []
+        self.pending_read = None
+        self.release_in = None
+        self.done = []
+
+    def idle(self):
+        return self.job is None and not self.expected_jobs
+
+    def step(self, cycle, status, ontime, midchip):
+        job_ready = 0
+        read = None
+        release = 0
+
+        # Data of the read issued a cycle ago
+        if status["data_valid"]:
+            assert self.pending_read is not None, f"cycle {cycle}: read data with no read"
+            pair = self.pending_read
+            expected_ontime, expected_midchip = self.job["expected"]
+            for index in range(2):
+                tap = 2 * pair + index
+                assert ontime[index] == expected_ontime[tap], \
+                    f"cycle {cycle}: tag {self.job['capture'].tag} R[{tap}] = {ontime[index]}, " \
+                    f"expected {expected_ontime[tap]}"
+                assert midchip[index] == expected_midchip[tap], \
+                    f"cycle {cycle}: tag {self.job['capture'].tag} M[{tap}] = {midchip[index]}, " \
+                    f"expected {expected_midchip[tap]}"
+            self.job["checked"] += 1
+            self.pending_read = None
+        else:
+            assert self.pending_read is None, f"cycle {cycle}: read data missing"
+
+        if self.job is None:
+            if not status["job_valid"]:
+                return job_ready, read, release
+            assert self.expected_jobs, f"cycle {cycle}: job tag {status['job_tag']} unexpected"
+            capture = self.expected_jobs[0]
+            assert status["job_tag"] == capture.tag, \
+                f"cycle {cycle}: job tag {status['job_tag']}, expected {capture.tag}"
+            if self.hold(capture, cycle):
+                return job_ready, read, release
+            if self.wait is None:
+                self.wait = self.rng.randint(*self.accept_delay)
+            if self.wait > 0:
+                self.wait -= 1
+                return job_ready, read, release
+            self.wait = None
+            self.expected_jobs.popleft()
+            self.job = {"capture": capture, "expected": capture.expected(), "checked": 0,
+                        "taken": cycle}
+            self.plan = list(range(PAIRS))
+            if self.shuffle:
+                self.rng.shuffle(self.plan)
+            return 1, read, release
+
+        if self.plan:
+            if cycle > self.job["taken"] and self.rng.random() >= self.gap:
+                pair = self.plan.pop(0)
+                read = pair
+                self.pending_read = pair
+                if not self.plan:
+                    self.release_in = self.rng.randint(*self.release_delay)
+            return job_ready, read, release
+
+        # Release once the last data is in
+        if self.pending_read is None:
+            if self.release_in == 0:
+                assert self.job["checked"] == PAIRS
+                self.done.append(self.job["capture"])
+                self.job = None
+                self.release_in = None
+                release = 1
+            else:
+                self.release_in -= 1
+        return job_ready, read, release
+
+
+class Bench:
+    def __init__(self, dut, seed, captures, schedule=None, stall=False, postcorr=None):
+        self.dut = dut
+        self.rng = make_rng(seed)
+        self.captures = captures
+        self.schedule = schedule or Schedule(self.rng, captures)
+        self.keystream = Keystream(self.rng, captures, stall=stall)
+        jobs = [c for c in captures if not c.no_context and not c.dropped]
+        self.postcorr = postcorr or PostCorrelator(self.rng, jobs)
+        if postcorr is not None:
+            self.postcorr.expected_jobs = collections.deque(jobs)
+        self.expected_drops = collections.deque(c.tag for c in captures if c.dropped)
+        self.cycle = 0
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.chips.value = 0
+        dut.start.value = 0
+        dut.keystream.value = 0
+        dut.requests.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def run(self, drain=400, max_cycles=200000):
+        dut = self.dut
+        cycles = self.schedule.cycles
+        needs = self.schedule.needs
+        idle_since = None
+        while True:
+            await FallingEdge(dut.clk)
+            cycle = self.cycle
+            status = unpack(STATUS_FIELDS, dut.status.value.to_unsigned())
+            ontime = midchip = None
+            if status["data_valid"]:
+                ontime = unpack_taps(dut.data_ontime.value.to_unsigned())
+                midchip = unpack_taps(dut.data_midchip.value.to_unsigned())
+
+            # Drops
+            if status["dropped_valid"]:
+                assert self.expected_drops, \
+                    f"cycle {cycle}: capture tag {status['dropped_tag']} dropped unexpectedly"
+                tag = self.expected_drops.popleft()
+                assert status["dropped_tag"] == tag, \
+                    f"cycle {cycle}: dropped tag {status['dropped_tag']}, expected {tag}"
+
+            # Keystream of this cycle, then the switch that a start pulse asks for
+            need = needs[cycle - TAKE_LATENCY] if 0 <= cycle - TAKE_LATENCY < len(needs) else 0
+            count, chips = self.keystream.present(need)
+            assert status["take"] <= count, \
+                f"cycle {cycle}: take {status['take']} beyond the count {count}"
+            self.keystream.consume(status["take"], status["keystream_start"])
+
+            job_ready, read, release = self.postcorr.step(cycle, status, ontime, midchip)
+
+            # Chips and starts of this cycle
+            if cycle < len(cycles):
+                valid, pair = cycles[cycle]
+                word = (valid[1] << 1 | valid[0]) << (2 * CHIP_BITS)
+                word |= chip_word(pair[1]) << CHIP_BITS | chip_word(pair[0])
+            else:
+                word = 0
+            dut.chips.value = word
+            capture = self.schedule.starts.get(cycle)
+            dut.start.value = pack(SCRAMBLED_START_FIELDS, capture.start_fields()) if capture \
+                else 0
+            dut.keystream.value = count << 4 | chips
+            dut.requests.value = (job_ready << 7 | int(read is not None) << 6
+                                  | (read or 0) << 1 | release)
+
+            self.cycle += 1
+            if cycle >= len(cycles) and self.postcorr.idle():
+                idle_since = cycle if idle_since is None else idle_since
+                if cycle - idle_since >= drain:
+                    break
+            assert cycle < max_cycles, "test ran out of cycles"
+
+    def finish(self):
+        assert not self.expected_drops, f"drops never came for tags {list(self.expected_drops)}"
+        assert self.postcorr.idle(), "jobs left over"
+        assert self.keystream.starts == len(self.captures), \
+            f"{self.keystream.starts} keystream starts for {len(self.captures)} captures"
+        for capture in self.captures:
+            taken = self.keystream.taken.get(capture, 0)
+            assert taken == capture.burst_chips, \
+                f"tag {capture.tag}: {taken} keystream chips taken, expected {capture.burst_chips}"
+        cocotb.log.info(f"{len(self.captures)} captures, {len(self.postcorr.done)} checked jobs, "
+                        f"{self.cycle} cycles")
+
+
+def prompt_postcorr(rng):
+    """A post-correlator that drains the bank in 32 cycles, so that captures of the shortest kind
+    (N = 15, P_S = 1, D0 = 0: 90 chips) still find it free."""
+    return PostCorrelator(rng, [], accept_delay=(0, 0), gap=0.0, release_delay=(0, 0))
+
+
+def sweep_captures(rng, slips):
+    captures = []
+    index = 0
+    for code_length in (15, 31, 127, 255):
+        windows = [0, 5, 100, 1023]
+        rng.shuffle(windows)
+        for window_start in windows:
+            burst_periods = 1 + (index * 3) % 8
+            captures.append(Capture(rng, index % 8, code_length, burst_periods, window_start,
+                                    slips=slips, slip_first=bool(slips) and index % 3 == 0))
+            index += 1
+    return captures
+
+
+@cocotb.test()
+async def lengths_and_windows(dut):
+    rng = make_rng(11)
+    captures = sweep_captures(rng, 0)
+    bench = Bench(dut, 12, captures, postcorr=prompt_postcorr(rng))
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def slipped_units(dut):
+    rng = make_rng(21)
+    captures = sweep_captures(rng, 4)
+    assert all(c.slipped_units for c in captures)
+    bench = Bench(dut, 22, captures, postcorr=prompt_postcorr(rng))
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    rng = make_rng(31)
+    captures = []
+    for index in range(12):
+        code_length = rng.choice((15, 31, 127))
+        captures.append(Capture(rng, index % 8, code_length, rng.randint(1, 4),
+                                rng.choice((0, 5, 100)), slips=rng.randint(0, 2)))
+    schedule = Schedule(rng, captures, tight=1.0, single_rate=0.0, empty_rate=0.0)
+    boundaries = sum(1 for valid, pair in schedule.cycles
+                     if valid == [1, 1] and pair[0]["capture_end"] and pair[1]["capture_start"])
+    assert boundaries >= 2, f"only {boundaries} cycles hold two captures"
+    bench = Bench(dut, 32, captures, schedule=schedule, postcorr=prompt_postcorr(rng))
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def no_context_and_drop(dut):
+    rng = make_rng(41)
+    specs = [(31, 2, 5, False), (15, 3, 0, False), (15, 1, 5, True), (31, 1, 100, False),
+             (127, 1, 0, True), (31, 2, 0, False), (15, 4, 5, False)]
+    captures = [Capture(rng, index, n, p, d, no_context=nc)
+                for index, (n, p, d, nc) in enumerate(specs)]
+    # The first job is held until the second capture and the third (no context) have ended, so
+    # the second finds the bank full and is dropped, and the third is discarded without a drop.
+    # The fourth ends after the release and is kept.
+    captures[1].dropped = True
+    schedule = Schedule(rng, captures, tight=0.0, gap=(2, 4))
+    ends = {}
+    for cycle, (valid, pair) in enumerate(schedule.cycles):
+        for slot in range(2):
+            if valid[slot] and pair[slot]["capture_end"]:
+                ends[pair[slot]["tag"]] = cycle
+    hold_until = ends[2] + 10
+    assert hold_until + 80 < ends[3], "the fourth capture ends too early for this case"
+    # A later no-context capture (tag 4) ends while the job of tag 3 is still held
+    hold_second = ends[4] + 10
+
+    def hold(capture, cycle):
+        if capture.tag == 0:
+            return cycle < hold_until
+        if capture.tag == 3:
+            return cycle < hold_second
+        return False
+
+    postcorr = PostCorrelator(rng, [], hold=hold)
+    bench = Bench(dut, 42, captures, schedule=schedule, postcorr=postcorr)
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def keystream_stalls(dut):
+    rng = make_rng(51)
+    captures = []
+    for index in range(10):
+        captures.append(Capture(rng, index % 8, rng.choice((15, 31, 127, 255)), rng.randint(1, 3),
+                                rng.choice((0, 5, 100)), slips=rng.randint(0, 3),
+                                slip_first=index % 4 == 1))
+    bench = Bench(dut, 52, captures, stall=True, postcorr=prompt_postcorr(rng))
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def readout_order(dut):
+    rng = make_rng(61)
+    # At least 186 chips a capture, so the slow read-out below still frees the bank in time
+    captures = [Capture(rng, index % 8, rng.choice((31, 127)), rng.randint(3, 5), 5 * index,
+                        slips=1) for index in range(8)]
+    postcorr = PostCorrelator(rng, [], accept_delay=(0, 6), gap=0.4, shuffle=True,
+                              release_delay=(0, 6))
+    bench = Bench(dut, 62, captures, postcorr=postcorr)
+    await bench.reset()
+    await bench.run()
+    bench.finish()
