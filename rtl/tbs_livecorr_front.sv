@@ -214,17 +214,21 @@ module tbs_livecorr_front
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= '0;
+      start_s1 <= '0;
+      step_s1  <= '0;
     end else begin
       valid_s1 <= valid_s0;
+      start_s1 <= start_s0;
+      for (int c = 0; c < 2; c++) begin
+        step_s1[c] <= valid_s0[c] ? STEP_W'(distance_s0[c]) : '0;
+      end
     end
   end
 
   for (genvar c = 0; c < 2; c++) begin : g_s1
     always_ff @(posedge clk) begin
       if (valid_s0[c]) begin
-        start_s1[c]      <= chip_s0[c].capture_start;
         end_s1[c]        <= chip_s0[c].capture_end;
-        step_s1[c]       <= STEP_W'(distance_s0[c]);
         ontime_s1[c]     <= chip_s0[c].ontime;
         midchip_s1[c]    <= chip_s0[c].midchip;
         tag_s1[c]        <= chip_s0[c].tag;
@@ -241,73 +245,157 @@ module tbs_livecorr_front
   end
 
   // s1: which new line positions take a keystream chip
-  logic [    BIN_IDX_W-1:0]                         lead_q;
-  logic [BURST_CHIPS_W-1:0]                         remain_q;
-  logic [              1:0][    BIN_IDX_W-1:0]      lead_in;
-  logic [              1:0][BURST_CHIPS_W-1:0]      remain_in;
-  logic [              1:0][    BIN_IDX_W-1:0]      lead_out;
-  logic [              1:0][BURST_CHIPS_W-1:0]      remain_out;
-  logic [              1:0][       STEP_W-1:0]      positions;
-  logic [              1:0][       STEP_W-1:0]      lead_near;
-  logic [              1:0][       STEP_W-1:0]      remain_near;
-  logic [              1:0][       STEP_W-1:0]      zero_count;
-  logic [              1:0][       STEP_W-1:0]      key_count;
-  logic [              1:0][       STEP_W-1:0]      key_base;
-  logic [              1:0][     STEP_MAX-1:0]      take_s1;
-  logic [              1:0][     STEP_MAX-1:0][1:0] index_s1;
-  logic [              2:0]                         take_total_s1;
+  // The chips of one capture bring one run of up to eight positions, split into zeros ahead of
+  // the keystream and keystream chips. When chip 1 starts a capture, each chip has its own run.
+  // The decisions work on copies of the two counters saturated at 16, exact for every compare
+  // against eight positions, and the wide counters subtract with their upper part decremented
+  // ahead and picked by the low part's borrow. The wide subtractions in series missed the clock.
+  localparam int unsigned RUN_W = 4;
+  localparam int unsigned SMALL_MAX = 16;
+  localparam int unsigned SMALL_W = 5;
+  localparam int unsigned WIDE_LIMIT = SMALL_MAX + 2 * STEP_MAX;
 
-  logic [              1:0]                         start_live_s1;
+  typedef struct packed {
+    logic [BURST_CHIPS_W-1:0] value;
+    logic [SMALL_W-1:0]       saturated;
+  } count_t;
 
-  assign start_live_s1 = start_s1 & valid_s1;
-  assign key_base[0]   = '0;
-  assign key_base[1]   = key_count[0];
+  typedef struct packed {
+    logic [RUN_W-1:0] zeros;
+    logic [RUN_W-1:0] keys;
+  } run_t;
 
-  for (genvar c = 0; c < 2; c++) begin : g_need
-    if (c == 0) begin : g_first
-      assign lead_in[c]   = start_live_s1[c] ? start_window_s1 : lead_q;
-      assign remain_in[c] = start_live_s1[c] ? start_burst_s1 : remain_q;
-    end else begin : g_second
-      assign lead_in[c]   = start_live_s1[c] ? start_window_s1 : lead_out[c-1];
-      assign remain_in[c] = start_live_s1[c] ? start_burst_s1 : remain_out[c-1];
+  function automatic logic [SMALL_W-1:0] saturate(input logic [BURST_CHIPS_W-1:0] value);
+    return (value >= BURST_CHIPS_W'(SMALL_MAX)) ? SMALL_W'(SMALL_MAX) : SMALL_W'(value);
+  endfunction
+
+  // value - amount for an amount of at most eight that never passes the value
+  function automatic count_t subtract(input logic [BURST_CHIPS_W-1:0] value, input logic wide,
+                                      input logic [RUN_W-1:0] amount);
+    logic [SMALL_W:0] low;
+    logic [BURST_CHIPS_W-SMALL_W-1:0] high;
+    low  = {1'b0, value[SMALL_W-1:0]} - (SMALL_W + 1)'(amount);
+    high = value[BURST_CHIPS_W-1:SMALL_W];
+    if (low[SMALL_W]) begin
+      high = high - 1'b1;
     end
+    subtract.value = {high, low[SMALL_W-1:0]};
+    subtract.saturated = (wide || low[SMALL_W-1:0] >= SMALL_W'(SMALL_MAX))
+        ? SMALL_W'(SMALL_MAX) : low[SMALL_W-1:0];
+  endfunction
 
-    assign positions[c] = valid_s1[c] ? step_s1[c] : '0;
-    assign lead_near[c] = (lead_in[c] >= BIN_IDX_W'(STEP_MAX)) ? STEP_W'(STEP_MAX)
-        : STEP_W'(lead_in[c]);
-    assign remain_near[c] = (remain_in[c] >= BURST_CHIPS_W'(STEP_MAX)) ? STEP_W'(STEP_MAX)
-        : STEP_W'(remain_in[c]);
-
-    always_comb begin
-      zero_count[c] = (lead_near[c] < positions[c]) ? lead_near[c] : positions[c];
-      key_count[c]  = positions[c] - zero_count[c];
-      if (remain_near[c] < key_count[c]) begin
-        key_count[c] = remain_near[c];
-      end
+  // Zeros first, then keystream chips, in a run of new positions
+  function automatic run_t split_run(input logic [SMALL_W-1:0] lead,
+                                     input logic [SMALL_W-1:0] remain,
+                                     input logic [RUN_W-1:0] positions);
+    split_run.zeros = (lead < SMALL_W'(positions)) ? RUN_W'(lead) : positions;
+    split_run.keys  = positions - split_run.zeros;
+    if (remain < SMALL_W'(split_run.keys)) begin
+      split_run.keys = RUN_W'(remain);
     end
+  endfunction
 
-    assign lead_out[c]   = lead_in[c] - BIN_IDX_W'(zero_count[c]);
-    assign remain_out[c] = remain_in[c] - BURST_CHIPS_W'(key_count[c]);
+  logic   [    BIN_IDX_W-1:0]                    lead_q;
+  logic   [BURST_CHIPS_W-1:0]                    remain_q;
+  logic   [      SMALL_W-1:0]                    lead_small_q;
+  logic   [      SMALL_W-1:0]                    remain_small_q;
+  logic   [      SMALL_W-1:0]                    window_small_s1;
+  logic   [      SMALL_W-1:0]                    burst_small_s1;
+  logic                                          window_wide_s1;
+  logic                                          burst_wide_s1;
+  logic   [      SMALL_W-1:0]                    lead_small;
+  logic   [      SMALL_W-1:0]                    remain_small;
+  logic   [        RUN_W-1:0]                    positions;
+  run_t                                          joint_run;
+  run_t                                          first_run;
+  run_t                                          second_run;
+  logic   [              1:0][STEP_MAX-1:0]      take_s1;
+  logic   [              1:0][STEP_MAX-1:0][1:0] index_s1;
+  logic   [              2:0]                    take_total_s1;
+  count_t                                        lead_next;
+  count_t                                        remain_next;
 
-    for (genvar p = 0; p < STEP_MAX; p++) begin : g_position
-      assign take_s1[c][p] = (STEP_W'(p) >= zero_count[c])
-          && (STEP_W'(p) < zero_count[c] + key_count[c]);
-      assign index_s1[c][p] = 2'(key_base[c] + STEP_W'(p) - zero_count[c]);
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      window_small_s1 <= saturate(BURST_CHIPS_W'(head.window_start));
+      burst_small_s1  <= saturate(head.burst_chips);
+      window_wide_s1  <= head.window_start >= BIN_IDX_W'(WIDE_LIMIT);
+      burst_wide_s1   <= head.burst_chips >= BURST_CHIPS_W'(WIDE_LIMIT);
     end
-
-    assign finished_s1[c] = valid_s1[c] && (((remain_in[c] != '0) && (remain_out[c] == '0))
-        || (end_s1[c] && (remain_out[c] != '0)));
   end
 
-  assign take_total_s1 = key_count[0] + key_count[1];
+  assign lead_small = start_s1[0] ? window_small_s1 : lead_small_q;
+  assign remain_small = start_s1[0] ? burst_small_s1 : remain_small_q;
+  assign positions = RUN_W'(step_s1[0]) + RUN_W'(step_s1[1]);
+
+  assign joint_run = split_run(lead_small, remain_small, positions);
+  assign first_run = split_run(lead_small_q, remain_small_q, RUN_W'(step_s1[0]));
+  assign second_run = split_run(window_small_s1, burst_small_s1, RUN_W'(step_s1[1]));
+
+  always_comb begin
+    for (int p = 0; p < STEP_MAX; p++) begin
+      if (start_s1[1]) begin
+        take_s1[0][p] = (RUN_W'(p) >= first_run.zeros)
+            && (RUN_W'(p) < first_run.zeros + first_run.keys);
+        take_s1[1][p] = (RUN_W'(p) >= second_run.zeros)
+            && (RUN_W'(p) < second_run.zeros + second_run.keys);
+        index_s1[0][p] = 2'(RUN_W'(p) - first_run.zeros);
+        index_s1[1][p] = 2'(first_run.keys + RUN_W'(p) - second_run.zeros);
+      end else begin
+        take_s1[0][p] = (STEP_W'(p) < step_s1[0]) && (RUN_W'(p) >= joint_run.zeros)
+            && (RUN_W'(p) < joint_run.zeros + joint_run.keys);
+        take_s1[1][p] = (RUN_W'(step_s1[0]) + RUN_W'(p) >= joint_run.zeros)
+            && (RUN_W'(step_s1[0]) + RUN_W'(p) < joint_run.zeros + joint_run.keys);
+        index_s1[0][p] = 2'(RUN_W'(p) - joint_run.zeros);
+        index_s1[1][p] = 2'(RUN_W'(step_s1[0]) + RUN_W'(p) - joint_run.zeros);
+      end
+    end
+  end
+
+  // A capture has taken its last keystream chip, or ended before it
+  always_comb begin
+    if (start_s1[1]) begin
+      finished_s1[0] = valid_s1[0] && (((remain_small_q != '0)
+          && (remain_small_q == SMALL_W'(first_run.keys)))
+          || (end_s1[0] && (remain_small_q != SMALL_W'(first_run.keys))));
+      finished_s1[1] = ((burst_small_s1 != '0) && (burst_small_s1 == SMALL_W'(second_run.keys)))
+          || (end_s1[1] && (burst_small_s1 != SMALL_W'(second_run.keys)));
+    end else begin
+      finished_s1[0] = (|valid_s1) && (((remain_small != '0)
+          && (remain_small == SMALL_W'(joint_run.keys)))
+          || (|(end_s1 & valid_s1) && (remain_small != SMALL_W'(joint_run.keys))));
+      finished_s1[1] = 1'b0;
+    end
+  end
+
+  assign take_total_s1 = start_s1[1] ? 3'(first_run.keys + second_run.keys) : 3'(joint_run.keys);
+
+  // Counters after the cycle
+  always_comb begin
+    if (start_s1[1]) begin
+      lead_next   = subtract(BURST_CHIPS_W'(start_window_s1), window_wide_s1, second_run.zeros);
+      remain_next = subtract(start_burst_s1, burst_wide_s1, second_run.keys);
+    end else if (start_s1[0]) begin
+      lead_next   = subtract(BURST_CHIPS_W'(start_window_s1), window_wide_s1, joint_run.zeros);
+      remain_next = subtract(start_burst_s1, burst_wide_s1, joint_run.keys);
+    end else begin
+      lead_next =
+          subtract(BURST_CHIPS_W'(lead_q), lead_q >= BIN_IDX_W'(WIDE_LIMIT), joint_run.zeros);
+      remain_next = subtract(remain_q, remain_q >= BURST_CHIPS_W'(WIDE_LIMIT), joint_run.keys);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead_q   <= '0;
-      remain_q <= '0;
+      lead_q         <= '0;
+      remain_q       <= '0;
+      lead_small_q   <= '0;
+      remain_small_q <= '0;
     end else if (|valid_s1) begin
-      lead_q   <= lead_out[1];
-      remain_q <= remain_out[1];
+      lead_q         <= BIN_IDX_W'(lead_next.value);
+      remain_q       <= remain_next.value;
+      lead_small_q   <= lead_next.saturated;
+      remain_small_q <= remain_next.saturated;
     end
   end
 
@@ -336,9 +424,9 @@ module tbs_livecorr_front
 
   always_ff @(posedge clk) begin
     if (|valid_s1) begin
-      start_s2      <= start_live_s1;
+      start_s2      <= start_s1;
       end_s2        <= end_s1 & valid_s1;
-      step_s2       <= positions;
+      step_s2       <= step_s1;
       take_s2       <= take_s1;
       index_s2      <= index_s1;
       ontime_s2     <= ontime_s1;
