@@ -140,7 +140,7 @@ class Schedule:
     """
 
     def __init__(self, rng, captures, single_rate=0.05, empty_rate=0.03, gap=(0, 6),
-                 tight=0.5, start_lead=(1, 6)):
+                 tight=0.5, start_lead=(1, 6), idle_first=8):
         self.cycles = []
         self.starts = {}
         self.needs = []
@@ -155,7 +155,7 @@ class Schedule:
             self.needs.append(need)
             slot.clear()
 
-        for _ in range(8):
+        for _ in range(idle_first):
             close_cycle()
         for index, capture in enumerate(captures):
             if index > 0:

@@ -186,9 +186,12 @@ class Bench:
         self.expected_drops = collections.deque(c.tag for c in captures if c.dropped)
         self.cycle = 0
 
-    async def reset(self):
+    async def reset(self, start_clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        if start_clock:
+            cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        else:
+            await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         dut.chips.value = 0
         dut.start.value = 0
@@ -199,7 +202,7 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    async def run(self, drain=400, max_cycles=200000):
+    async def run(self, drain=400, max_cycles=200000, stop_at=None):
         dut = self.dut
         cycles = self.schedule.cycles
         needs = self.schedule.needs
@@ -207,6 +210,8 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             cycle = self.cycle
+            if cycle == stop_at:
+                return
             status = unpack(STATUS_FIELDS, dut.status.value.to_unsigned())
             ontime = midchip = None
             if status["data_valid"]:
@@ -384,5 +389,28 @@ async def readout_order(dut):
                               release_delay=(0, 6))
     bench = Bench(dut, 62, captures, postcorr=postcorr)
     await bench.reset()
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    rng = make_rng(71)
+    first = [Capture(rng, index, 31, 2, 5, slips=1) for index in range(3)]
+    bench = Bench(dut, 72, first, postcorr=prompt_postcorr(rng))
+    await bench.reset()
+    # Stop in the middle of the second capture, with the first one's job open
+    stop = next(cycle for cycle, (valid, pair) in enumerate(bench.schedule.cycles)
+                if valid[0] and pair[0].get("tag") == 1 and pair[0]["k"] == 40)
+    await bench.run(stop_at=stop)
+    assert bench.postcorr.job is not None or bench.postcorr.done, "no job reached before reset"
+
+    # After the reset a start comes in the first cycle and the chips right after it
+    second = [Capture(rng, (index + 5) % 8, rng.choice((15, 127)), rng.randint(1, 4),
+                      rng.choice((0, 100)), slips=1) for index in range(4)]
+    schedule = Schedule(rng, second, idle_first=1, start_lead=(1, 1))
+    assert 0 in schedule.starts
+    bench = Bench(dut, 73, second, schedule=schedule, postcorr=prompt_postcorr(rng))
+    await bench.reset(start_clock=False)
     await bench.run()
     bench.finish()
