@@ -697,3 +697,44 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``livecorr_control_dropped``
      - ``capture_mark_t``
      - a scrambled capture ended while the bank was full, and is dropped
+
+Inside the live correlator
+--------------------------
+
+The live correlator takes the chips of scrambled captures from the elastic buffer's output
+pair and works in four steps before the lanes. s0 registers the pair and works out how far each
+chip lies from the one before it in the capture: one chip normally, and up to four past a
+slipped unit, from the bins, the period-start marks and the code length of the capture. s1
+decides which of the new code positions of the cycle are keystream chips. s2 takes those chips
+from the keystream port and shifts the code line. s3 registers the result for a fan-out of eight
+groups of eight lanes, and each lane registers its own step before the running sum.
+
+The code line holds 64 code chips, s[k - D0] down to s[k - D0 - 63] after chip k. A chip that
+lies n chips past the one before moves the line by n, and the n new positions are zeros while
+j = k - D0 is negative, keystream chips for 0 <= j < burst_chips and zeros after that. Each chip
+of the pair gets its own view of the line, so the view of chip 0 is the old line moved by its
+own distance and the view of chip 1 is that view moved by the distance of chip 1. When chip 1
+starts a capture, its view starts from an empty line instead. Together with up to four incoming
+positions this covers the 66 code chips that two chips of a cycle need, and a slip between the
+two chips of a cycle (which puts them three chips apart) as well. The checker asserts that a
+chip lies one to four chips past the one before and that the chips of one capture move the line
+by at most four in a cycle. Both hold when no two slipped units come closer than two chips,
+which the elastic buffer's drift rate guarantees.
+
+Each scrambled start waits in a queue of four entries until the first chip of its capture
+reaches s0. ``livecorr_keystream_start`` rises once for each start, in the cycle after the
+start arrives, or later when the capture before has not yet taken its last keystream chip, and
+at the latest in the cycle after the capture's first chip reaches s0. The first keystream chip
+is taken two cycles after that, so the keystream has one cycle in hand. Because of the guard
+periods the capture before has always taken its last keystream chip long before the next start
+arrives. The take of a cycle comes from a register, three cycles after the chips reach the port,
+and the checker asserts that it never exceeds ``keystream_livecorr_count``.
+
+At a capture end the lanes move their sums into the result bank in the same cycle as the last
+chip's step, and the sum restarts from the part of the cycle that belongs to the next capture.
+The bank is taken when the end leaves s3, if it is free and the capture has a context. A capture
+that finds the bank full pulses ``livecorr_control_dropped`` one cycle later, and one without a
+context neither writes nor drops. The job rises three cycles after the bank is taken, when the
+lanes have written it, and the bank is free again in the cycle after
+``postcorr_livecorr_release``. A read of pair p returns R[2p], R[2p + 1], M[2p] and M[2p + 1]
+in the next cycle from a 32-way multiplexer, and reads may come in any order.

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from livecorr_reference import PAIRS, Capture, Schedule, make_rng, random_sample
+from livecorr_reference import PAIRS, Capture, Schedule, make_rng, slip_units
 from tbs_structs import (
     CHIP_FIELDS, SCRAMBLED_START_FIELDS, STATUS_FIELDS, pack, unpack, unpack_taps, width,
 )
@@ -306,6 +306,13 @@ async def slipped_units(dut):
     captures = sweep_captures(rng, 4)
     assert all(c.slipped_units for c in captures)
     bench = Bench(dut, 22, captures, postcorr=prompt_postcorr(rng))
+    # The cases this run must hold: a capture whose first unit slipped, a slip of the lone
+    # unit N - 1, and a capture that starts in chip slot 1 beside a periodic chip
+    lone_units = sum(1 for c in captures for u in c.slipped_units
+                     if (u + 1) % len(slip_units(c.code_length)) == 0)
+    beside_periodic = sum(1 for valid, _ in bench.schedule.cycles if valid == [0, 1])
+    assert any(c.slipped_units[0] == 0 for c in captures)
+    assert lone_units and beside_periodic, (lone_units, beside_periodic)
     await bench.reset()
     await bench.run()
     bench.finish()
