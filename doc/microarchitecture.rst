@@ -724,8 +724,9 @@ which the elastic buffer's drift rate guarantees.
 Each scrambled start waits in a queue of four entries until the first chip of its capture
 reaches s0. ``livecorr_keystream_start`` rises once for each start, in the cycle after the
 start arrives, or later when the capture before has not yet taken its last keystream chip, and
-at the latest in the cycle after the capture's first chip reaches s0. The first keystream chip
-is taken two cycles after that, so the keystream has one cycle in hand. Because of the guard
+at the latest in the cycle after the capture's first chip reaches s0. In that last case the
+capture's first keystream chip can be taken in the next cycle, which is the first cycle in which
+the keystream gives the new stream. Because of the guard
 periods the capture before has always taken its last keystream chip long before the next start
 arrives. The take of a cycle comes from a register, three cycles after the chips reach the port,
 and the checker asserts that it never exceeds ``keystream_livecorr_count``.
