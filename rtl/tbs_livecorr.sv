@@ -1,11 +1,10 @@
 // Live correlator of scrambled captures
 //
 // The front moves a code line of keystream chips along with the chips of each scrambled capture,
-// and 64 lanes sum on-time and mid-chip taps D0 to D0 + 63 of the capture as its chips arrive, two
-// a cycle. The chips and the two views of the code line reach the lanes through a registered
+// and 64 lanes sum taps D0 to D0 + 63 as the chips arrive, two a cycle, through a registered
 // fan-out of eight groups. At a capture end every lane moves its sums into the result bank in one
-// cycle, when the bank is free, and the post-correlator drains the bank pair by pair through a job.
-// A capture that ends while the bank is full is dropped, and one without a context is discarded.
+// cycle, and the post-correlator drains the bank pair by pair through a job. A capture that ends
+// while the bank is full is dropped, and one without a context is discarded.
 module tbs_livecorr
   import tbs_pkg::*;
 (

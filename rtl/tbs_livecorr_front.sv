@@ -1,11 +1,10 @@
 // Front of the live correlator: chip intake, start queue, keystream take and the code line
 //
-// Every chip moves the code line by its distance from the chip before it (one, or more past a
-// slipped unit), so each new line position is a keystream chip or a zero: zeros for the D0
-// positions ahead of keystream chip 0, then burst_chips keystream chips, then zeros. s1 works
-// out which new positions take a keystream chip, s2 takes them and builds two views of the line,
-// one for each chip of the cycle, and s3 registers the views for the lanes. The two chips of a
-// cycle can belong to two captures, so chip 1 starts from an empty line when it starts one.
+// Every chip moves the code line by its distance from the chip before it, one chip or more past
+// a slipped unit, and each new position gets a zero or the next keystream chip. s1 decides which
+// positions take keystream chips, s2 takes them and builds one view of the line for each chip of
+// the cycle, and s3 registers the views for the lanes. When chip 1 starts a capture, its view
+// starts from an empty line.
 module tbs_livecorr_front
   import tbs_pkg::*;
 (
@@ -35,7 +34,7 @@ module tbs_livecorr_front
     output code_chip_e   [      1:0][LIVE_LANES-1:0] view_s3
 );
 
-  localparam int unsigned STEP_MAX = 4;
+  localparam int unsigned STEP_MAX = KS_CHIPS_PER_CYCLE;
   localparam int unsigned STEP_W = 3;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_PTR_W = 2;
