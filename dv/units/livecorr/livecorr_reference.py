@@ -140,7 +140,7 @@ class Schedule:
     """
 
     def __init__(self, rng, captures, single_rate=0.05, empty_rate=0.03, gap=(0, 6),
-                 tight=0.5, start_lead=(1, 6), idle_first=8):
+                 tight=0.5, start_lead=(1, 6), idle_first=8, beside=0.3):
         self.cycles = []
         self.starts = {}
         self.needs = []
@@ -167,7 +167,7 @@ class Schedule:
                         if rng.random() < 0.5:
                             slot.append((filler_chip(rng), False, 0))
                         close_cycle()
-                    if rng.random() < 0.3:
+                    if rng.random() < beside:
                         slot.append((filler_chip(rng), False, 0))
             needs = capture.keystream_needs()
             first_cycle = None
