@@ -3,25 +3,27 @@
 // Chips of the resampler's stream enter a small FIFO from the first aligned chip of code phase 0
 // on, and leave it paired with replica chips of slot 0, up to three a cycle while the replica is
 // valid. Each pair adds its prompt, early and late terms to the period sums, and the sums of
-// every complete period of N chips leave on fingers_loops_period, with the capture of the
-// period's last chip.
+// every complete period of N chips leave on fingers_loops_period, with the capture and run
+// period of the period's last chip and whether any of its chips lay in a scrambled capture.
 module tbs_tracking_fingers
   import tbs_pkg::*;
   import tbs_tracking_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             run_start,
-    input  logic                             enable,
-    input  logic            [CODE_LEN_W-1:0] code_length,
-    input  track_chip_t     [CHIP_LANES-1:0] resampler_tracking_chip,
-    output logic                             tracking_codegen_restart,
-    output logic            [           1:0] tracking_codegen_take,
-    input  code_chip_e      [CHIP_LANES-1:0] codegen_tracking_chip,
-    input  logic                             codegen_tracking_valid,
-    output logic                             fingers_loops_valid,
-    output period_fingers_t                  fingers_loops_period,
-    output capture_mark_t                    fingers_loops_capture
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   run_start,
+    input  logic                                   enable,
+    input  logic            [      CODE_LEN_W-1:0] code_length,
+    input  track_chip_t     [      CHIP_LANES-1:0] resampler_tracking_chip,
+    output logic                                   tracking_codegen_restart,
+    output logic            [                 1:0] tracking_codegen_take,
+    input  code_chip_e      [      CHIP_LANES-1:0] codegen_tracking_chip,
+    input  logic                                   codegen_tracking_valid,
+    output logic                                   fingers_loops_valid,
+    output period_fingers_t                        fingers_loops_period,
+    output capture_mark_t                          fingers_loops_capture,
+    output logic            [RUN_PERIOD_LOW_W-1:0] fingers_loops_run_period,
+    output logic                                   fingers_loops_scrambled
 );
 
   localparam int unsigned PTR_W = $clog2(CHIP_FIFO_DEPTH);
@@ -29,10 +31,17 @@ module tbs_tracking_fingers
   localparam int unsigned LANE_W = 2;
 
   typedef struct packed {
-    chip_sample_t  ontime;
-    chip_sample_t  midchip;
-    capture_mark_t capture;
+    chip_sample_t                ontime;
+    chip_sample_t                midchip;
+    logic                        scrambled;
+    logic [RUN_PERIOD_LOW_W-1:0] run_period_low;
+    capture_mark_t               capture;
   } chip_pair_t;
+
+  typedef struct packed {
+    logic [RUN_PERIOD_LOW_W-1:0] run_period_low;
+    capture_mark_t               capture;
+  } period_mark_t;
 
   function automatic logic signed [TERM_W-1:0] signed_term(input logic signed [CHIP_W-1:0] value,
                                                            input code_chip_e code);
@@ -186,6 +195,8 @@ module tbs_tracking_fingers
         fifo_q[PTR_W'(write_ptr_q+PTR_W'(write_offset[lane]))] <= '{
             ontime: chip_in_q[lane].ontime,
             midchip: chip_in_q[lane].midchip,
+            scrambled: chip_in_q[lane].scrambled,
+            run_period_low: chip_in_q[lane].run_period_low,
             capture: chip_in_q[lane].capture
         };
       end
@@ -211,15 +222,15 @@ module tbs_tracking_fingers
   // Pairing with the replica
   // A group of up to three chips may close one period and open the next, so each lane is
   // marked with the period it belongs to and the sums never wait at a boundary.
-  logic          [CODE_LEN_W-1:0] position_q;
-  logic          [CODE_LEN_W-1:0] chips_left;
-  logic                           period_last;
-  logic          [CHIP_LANES-1:0] lane_next;
-  chip_sample_t                   early_q;
-  chip_sample_t                   last_read_midchip;
-  chip_pair_t    [CHIP_LANES-1:0] read_pair;
-  chip_sample_t  [CHIP_LANES-1:0] read_early;
-  capture_mark_t                  last_capture;
+  logic         [CODE_LEN_W-1:0] position_q;
+  logic         [CODE_LEN_W-1:0] chips_left;
+  logic                          period_last;
+  logic         [CHIP_LANES-1:0] lane_next;
+  chip_sample_t                  early_q;
+  chip_sample_t                  last_read_midchip;
+  chip_pair_t   [CHIP_LANES-1:0] read_pair;
+  chip_sample_t [CHIP_LANES-1:0] read_early;
+  period_mark_t                  last_mark;
 
   assign chips_left = code_length - position_q;
 
@@ -251,12 +262,13 @@ module tbs_tracking_fingers
     end
   end
 
-  // Capture of the chip that closes the period
+  // Capture and run period of the chip that closes the period
   always_comb begin
-    last_capture = '0;
+    last_mark = '0;
     for (int lane = 0; lane < CHIP_LANES; lane++) begin
       if (CODE_LEN_W'(lane + 1) == chips_left) begin
-        last_capture = read_pair[lane].capture;
+        last_mark.capture        = read_pair[lane].capture;
+        last_mark.run_period_low = read_pair[lane].run_period_low;
       end
     end
   end
@@ -282,13 +294,14 @@ module tbs_tracking_fingers
   end
 
   // Stage 1: terms
-  logic          [CHIP_LANES-1:0] term_valid_s1;
-  logic          [CHIP_LANES-1:0] term_next_s1;
-  logic                           last_s1;
-  capture_mark_t                  last_capture_s1;
-  term_t         [CHIP_LANES-1:0] prompt_s1;
-  term_t         [CHIP_LANES-1:0] early_s1;
-  term_t         [CHIP_LANES-1:0] late_s1;
+  logic         [CHIP_LANES-1:0] term_valid_s1;
+  logic         [CHIP_LANES-1:0] term_next_s1;
+  logic                          last_s1;
+  period_mark_t                  last_mark_s1;
+  logic         [CHIP_LANES-1:0] scrambled_s1;
+  term_t        [CHIP_LANES-1:0] prompt_s1;
+  term_t        [CHIP_LANES-1:0] early_s1;
+  term_t        [CHIP_LANES-1:0] late_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,23 +320,26 @@ module tbs_tracking_fingers
 
   always_ff @(posedge clk) begin
     if (period_last) begin
-      last_capture_s1 <= last_capture;
+      last_mark_s1 <= last_mark;
     end
   end
 
   always_ff @(posedge clk) begin
     term_next_s1 <= lane_next;
     for (int lane = 0; lane < CHIP_LANES; lane++) begin
+      scrambled_s1[lane] <= read_pair[lane].scrambled;
       prompt_s1[lane] <= chip_term(read_pair[lane].ontime, codegen_tracking_chip[lane]);
-      early_s1[lane]  <= chip_term(read_early[lane], codegen_tracking_chip[lane]);
-      late_s1[lane]   <= chip_term(read_pair[lane].midchip, codegen_tracking_chip[lane]);
+      early_s1[lane] <= chip_term(read_early[lane], codegen_tracking_chip[lane]);
+      late_s1[lane] <= chip_term(read_pair[lane].midchip, codegen_tracking_chip[lane]);
     end
   end
 
   // Stage 2: group sums, split at the period boundary
   logic            valid_s2;
   logic            last_s2;
-  capture_mark_t   last_capture_s2;
+  period_mark_t    last_mark_s2;
+  logic            closing_scrambled_s2;
+  logic            opening_scrambled_s2;
   period_fingers_t closing_s2;
   period_fingers_t opening_s2;
 
@@ -360,24 +376,28 @@ module tbs_tracking_fingers
 
   always_ff @(posedge clk) begin
     if (last_s1) begin
-      last_capture_s2 <= last_capture_s1;
+      last_mark_s2 <= last_mark_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (term_valid_s1[0]) begin
       closing_s2.prompt <= group_sum(prompt_s1, term_valid_s1 & ~term_next_s1);
-      closing_s2.early  <= group_sum(early_s1, term_valid_s1 & ~term_next_s1);
-      closing_s2.late   <= group_sum(late_s1, term_valid_s1 & ~term_next_s1);
+      closing_s2.early <= group_sum(early_s1, term_valid_s1 & ~term_next_s1);
+      closing_s2.late <= group_sum(late_s1, term_valid_s1 & ~term_next_s1);
       opening_s2.prompt <= group_sum(prompt_s1, term_valid_s1 & term_next_s1);
-      opening_s2.early  <= group_sum(early_s1, term_valid_s1 & term_next_s1);
-      opening_s2.late   <= group_sum(late_s1, term_valid_s1 & term_next_s1);
+      opening_s2.early <= group_sum(early_s1, term_valid_s1 & term_next_s1);
+      opening_s2.late <= group_sum(late_s1, term_valid_s1 & term_next_s1);
+      closing_scrambled_s2 <= |(scrambled_s1 & term_valid_s1 & ~term_next_s1);
+      opening_scrambled_s2 <= |(scrambled_s1 & term_valid_s1 & term_next_s1);
     end
   end
 
   // Stage 3: period sums
   period_fingers_t running_q;
   period_fingers_t running_next;
+  logic            running_scrambled_q;
+  logic            scrambled_next;
 
   function automatic period_value_t add_value(input period_value_t sum, input period_value_t group);
     period_value_t result;
@@ -389,26 +409,32 @@ module tbs_tracking_fingers
   assign running_next.prompt = add_value(running_q.prompt, closing_s2.prompt);
   assign running_next.early  = add_value(running_q.early, closing_s2.early);
   assign running_next.late   = add_value(running_q.late, closing_s2.late);
+  assign scrambled_next      = running_scrambled_q || closing_scrambled_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q           <= '0;
+      running_scrambled_q <= 1'b0;
       fingers_loops_valid <= 1'b0;
     end else if (clear_copy[8]) begin
       running_q           <= '0;
+      running_scrambled_q <= 1'b0;
       fingers_loops_valid <= 1'b0;
     end else begin
       fingers_loops_valid <= valid_s2 && last_s2;
       if (valid_s2) begin
-        running_q <= last_s2 ? opening_s2 : running_next;
+        running_q           <= last_s2 ? opening_s2 : running_next;
+        running_scrambled_q <= last_s2 ? opening_scrambled_s2 : scrambled_next;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s2 && last_s2) begin
-      fingers_loops_period  <= running_next;
-      fingers_loops_capture <= last_capture_s2;
+      fingers_loops_period     <= running_next;
+      fingers_loops_capture    <= last_mark_s2.capture;
+      fingers_loops_run_period <= last_mark_s2.run_period_low;
+      fingers_loops_scrambled  <= scrambled_next;
     end
   end
 

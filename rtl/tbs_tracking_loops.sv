@@ -25,6 +25,7 @@ module tbs_tracking_loops
     output logic                            fll_stage,
     output logic                            pull_stage,
     output logic                            loops_vectors_fll_done,
+    input  logic                            vectors_loops_fll_hold,
     output logic signed   [     LOOP_W-1:0] loop_derotator_freq,
     output logic          [     LOOP_W-1:0] loop_derotator_phase,
     output logic                            loop_derotator_update,
@@ -164,7 +165,7 @@ module tbs_tracking_loops
       fll_apply_f2 <= 1'b0;
     end else begin
       fll_valid_f1 <= fll_result;
-      fll_apply_f2 <= loops_vectors_fll_done && !fll_first_f1;
+      fll_apply_f2 <= loops_vectors_fll_done && !fll_first_f1 && !vectors_loops_fll_hold;
       if (fll_result) begin
         fll_first_f1 <= !have_angle_q;
         have_angle_q <= 1'b1;

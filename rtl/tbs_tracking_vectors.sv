@@ -3,25 +3,34 @@
 // In the FLL stage each period's prompt is normalized alone into the FLL vector, and in the PLL
 // stage periods add into update blocks of 2^U periods whose P, E and L share one shift. Periods
 // wait in a queue until their stage is known, because the FLL decision of one period lands after
-// the next periods have ended. Every period's prompt power also goes to acquisition.
+// the next periods have ended. Every period's prompt power also goes to acquisition. Periods
+// that touched a scrambled capture go nowhere, and while a pattern is committed a period waits
+// for acquisition's verdict and is dropped from the loops when it missed.
 module tbs_tracking_vectors
   import tbs_pkg::*;
   import tbs_tracking_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  flush,
-    input  logic            [3:0] log2_periods,
-    input  logic                  fll_stage,
-    input  logic                  pull_stage,
-    input  logic                  loops_vectors_fll_done,
-    input  logic                  fingers_loops_valid,
-    input  period_fingers_t       fingers_loops_period,
-    input  capture_mark_t         fingers_loops_capture,
-    output prompt_power_t         tracking_acquisition_prompt,
-    output logic                  cordic_in_valid,
-    output vector_kind_e          cordic_in_tag,
-    output cordic_vector_t        cordic_in_vector
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   flush,
+    input  logic            [                 3:0] log2_periods,
+    input  logic                                   fll_stage,
+    input  logic                                   pull_stage,
+    input  logic                                   loops_vectors_fll_done,
+    input  logic                                   fingers_loops_valid,
+    input  period_fingers_t                        fingers_loops_period,
+    input  capture_mark_t                          fingers_loops_capture,
+    input  logic            [RUN_PERIOD_LOW_W-1:0] fingers_loops_run_period,
+    input  logic                                   fingers_loops_scrambled,
+    input  logic                                   pattern,
+    input  logic                                   acquisition_tracking_verdict_valid,
+    input  logic                                   acquisition_tracking_verdict_miss,
+    input  logic            [RUN_PERIOD_LOW_W-1:0] acquisition_tracking_verdict_period,
+    output logic                                   vectors_loops_fll_hold,
+    output prompt_power_t                          tracking_acquisition_prompt,
+    output logic                                   cordic_in_valid,
+    output vector_kind_e                           cordic_in_tag,
+    output cordic_vector_t                         cordic_in_vector
 );
 
   localparam int unsigned SQUARE_W = 2 * PERIOD_FINGER_W;
@@ -57,12 +66,17 @@ module tbs_tracking_vectors
 
   // Copies of the flush, one per register group, because it comes late from control and a
   // single net would steer every vector register
-  localparam int unsigned FLUSH_COPIES = 6;
+  localparam int unsigned FLUSH_COPIES = 8;
 
   (* dont_touch *)
   logic [FLUSH_COPIES-1:0] flush_copy;
 
   assign flush_copy = {FLUSH_COPIES{flush}};
+
+  // A period that touched a scrambled capture is not decided and never reaches the loops
+  logic period_open;
+
+  assign period_open = fingers_loops_valid && !fingers_loops_scrambled;
 
   // Prompt power
   // Each square is built from 10-bit halves, x^2 = h^2 2^20 + h l 2^11 + l^2, because a full
@@ -92,13 +106,18 @@ module tbs_tracking_vectors
         HALF_W + 1)) + SQUARE_W'({1'b0, partial.low_low});
   endfunction
 
+  typedef struct packed {
+    logic [RUN_PERIOD_LOW_W-1:0] run_period_low;
+    capture_mark_t               capture;
+  } period_mark_t;
+
   logic                         power_valid_s0;
   logic                         power_valid_s1;
   logic                         power_valid_s2;
   period_value_t                prompt_s0;
-  capture_mark_t                capture_s0;
-  capture_mark_t                capture_s1;
-  capture_mark_t                capture_s2;
+  period_mark_t                 mark_s0;
+  period_mark_t                 mark_s1;
+  period_mark_t                 mark_s2;
   partial_t                     partial_i_s1;
   partial_t                     partial_q_s1;
   logic signed   [SQUARE_W-1:0] square_i_s2;
@@ -116,14 +135,15 @@ module tbs_tracking_vectors
       power_valid_s2              <= 1'b0;
       tracking_acquisition_prompt <= '0;
     end else begin
-      power_valid_s0                    <= fingers_loops_valid;
+      power_valid_s0                    <= period_open;
       power_valid_s1                    <= power_valid_s0;
       power_valid_s2                    <= power_valid_s1;
       tracking_acquisition_prompt.valid <= power_valid_s2;
       if (power_valid_s2) begin
         tracking_acquisition_prompt.power <= PROMPT_POWER_W'(square_i_s2)
             + PROMPT_POWER_W'(square_q_s2);
-        tracking_acquisition_prompt.capture <= capture_s2;
+        tracking_acquisition_prompt.capture <= mark_s2.capture;
+        tracking_acquisition_prompt.run_period_low <= mark_s2.run_period_low;
       end
     end
   end
@@ -131,19 +151,19 @@ module tbs_tracking_vectors
   // The prompt is copied first, because the period register also fans out to the queue and
   // the FLL, and the half products need the whole cycle.
   always_ff @(posedge clk) begin
-    if (fingers_loops_valid) begin
-      prompt_s0  <= fingers_loops_period.prompt;
-      capture_s0 <= fingers_loops_capture;
+    if (period_open) begin
+      prompt_s0 <= fingers_loops_period.prompt;
+      mark_s0   <= '{run_period_low: fingers_loops_run_period, capture: fingers_loops_capture};
     end
     if (power_valid_s0) begin
       partial_i_s1 <= partial_squares(prompt_s0.i);
       partial_q_s1 <= partial_squares(prompt_s0.q);
-      capture_s1   <= capture_s0;
+      mark_s1      <= mark_s0;
     end
     if (power_valid_s1) begin
       square_i_s2 <= square(partial_i_s1);
       square_q_s2 <= square(partial_q_s1);
-      capture_s2  <= capture_s1;
+      mark_s2     <= mark_s1;
     end
   end
 
@@ -168,7 +188,7 @@ module tbs_tracking_vectors
       fll_valid_s2  <= 1'b0;
       fll_pending_q <= 1'b0;
     end else begin
-      fll_valid_s1 <= fingers_loops_valid && fll_stage;
+      fll_valid_s1 <= period_open && fll_stage;
       fll_valid_s2 <= fll_valid_s1;
       if (fll_valid_s2 && fll_stage) begin
         fll_pending_q <= 1'b1;
@@ -179,7 +199,7 @@ module tbs_tracking_vectors
   end
 
   always_ff @(posedge clk) begin
-    if (fingers_loops_valid) begin
+    if (period_open) begin
       fll_prompt_s1 <= widen(fingers_loops_period.prompt);
       fll_folded_s1 <= fold_value(widen(fingers_loops_period.prompt));
     end
@@ -197,24 +217,117 @@ module tbs_tracking_vectors
   // block needs three CORDIC slots, so a finished block holds the queue for two more cycles.
   localparam int unsigned BLOCK_HOLD_CYCLES = 2;
 
-  logic            [              1:0] block_hold_q;
-  period_fingers_t                     queue_q       [PERIOD_QUEUE_DEPTH];
-  logic            [  QUEUE_PTR_W-1:0] queue_write_q;
-  logic            [  QUEUE_PTR_W-1:0] queue_read_q;
-  logic            [QUEUE_COUNT_W-1:0] queue_count_q;
-  logic                                queue_push;
-  logic                                queue_pop;
-  logic                                block_pop;
-  period_fingers_t                     queue_head;
+  logic            [                   1:0] block_hold_q;
+  period_fingers_t                          queue_q          [PERIOD_QUEUE_DEPTH];
+  logic            [       QUEUE_PTR_W-1:0] queue_write_q;
+  logic            [       QUEUE_PTR_W-1:0] queue_read_q;
+  logic            [     QUEUE_COUNT_W-1:0] queue_count_q;
+  logic                                     queue_push;
+  logic                                     queue_pop;
+  logic                                     block_ready;
+  logic                                     block_pop;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     block_skip;
+  /* verilator lint_on UNUSEDSIGNAL */
+  period_fingers_t                          queue_head;
 
-  assign queue_push = fingers_loops_valid;
+  // Verdicts of the queued periods
+  // A verdict finds its period by the run period's low bits, which differ across the queue.
+  // While a pattern is committed a period leaves for an update block only once its verdict is
+  // in, and a withheld period leaves without being summed. An FLL result is held back when its
+  // period or the one before was withheld, or when scrambled periods came between them.
+  logic            [PERIOD_QUEUE_DEPTH-1:0] entry_live_q;
+  logic            [PERIOD_QUEUE_DEPTH-1:0] entry_known_q;
+  logic            [PERIOD_QUEUE_DEPTH-1:0] entry_withheld_q;
+  logic            [PERIOD_QUEUE_DEPTH-1:0] entry_resumed_q;
+  logic            [  RUN_PERIOD_LOW_W-1:0] entry_period_q   [PERIOD_QUEUE_DEPTH];
+  logic            [PERIOD_QUEUE_DEPTH-1:0] entry_match;
+  logic                                     verdict_valid_q;
+  logic                                     verdict_miss_q;
+  logic            [  RUN_PERIOD_LOW_W-1:0] verdict_period_q;
+  logic                                     gap_q;
+  logic                                     last_withheld_q;
+  logic                                     head_known;
+  logic                                     head_withheld;
+  logic                                     head_resumed;
+
+  assign queue_push = period_open;
   assign queue_head = queue_q[queue_read_q];
-  assign block_pop  = pull_stage && queue_count_q != '0 && block_hold_q == '0;
-  assign queue_pop  = block_pop || loops_vectors_fll_done;
+  assign head_known = entry_known_q[queue_read_q];
+  assign head_withheld = entry_withheld_q[queue_read_q];
+  assign head_resumed = entry_resumed_q[queue_read_q];
+  assign block_ready   = pull_stage && queue_count_q != '0 && block_hold_q == '0
+      && (!pattern || head_known);
+  assign block_pop = block_ready && !head_withheld;
+  assign block_skip = block_ready && head_withheld;
+  assign queue_pop = block_ready || loops_vectors_fll_done;
+
+  assign vectors_loops_fll_hold = head_withheld || head_resumed || last_withheld_q;
 
   always_ff @(posedge clk) begin
     if (queue_push) begin
-      queue_q[queue_write_q] <= fingers_loops_period;
+      queue_q[queue_write_q]        <= fingers_loops_period;
+      entry_period_q[queue_write_q] <= fingers_loops_run_period;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < PERIOD_QUEUE_DEPTH; entry++) begin
+      entry_match[entry] = verdict_valid_q && entry_live_q[entry]
+          && entry_period_q[entry] == verdict_period_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_valid_q  <= 1'b0;
+      verdict_miss_q   <= 1'b0;
+      verdict_period_q <= '0;
+    end else begin
+      verdict_valid_q <= acquisition_tracking_verdict_valid && !flush_copy[6];
+      if (acquisition_tracking_verdict_valid) begin
+        verdict_miss_q   <= acquisition_tracking_verdict_miss;
+        verdict_period_q <= acquisition_tracking_verdict_period;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_live_q     <= '0;
+      entry_known_q    <= '0;
+      entry_withheld_q <= '0;
+      entry_resumed_q  <= '0;
+      gap_q            <= 1'b0;
+      last_withheld_q  <= 1'b0;
+    end else if (flush_copy[7]) begin
+      entry_live_q     <= '0;
+      entry_known_q    <= '0;
+      entry_withheld_q <= '0;
+      entry_resumed_q  <= '0;
+      gap_q            <= 1'b0;
+      last_withheld_q  <= 1'b0;
+    end else begin
+      for (int entry = 0; entry < PERIOD_QUEUE_DEPTH; entry++) begin
+        if (entry_match[entry]) begin
+          entry_known_q[entry]    <= 1'b1;
+          entry_withheld_q[entry] <= pattern && verdict_miss_q;
+        end
+      end
+      if (queue_pop) begin
+        entry_live_q[queue_read_q] <= 1'b0;
+        last_withheld_q            <= head_withheld;
+      end
+      if (queue_push) begin
+        entry_live_q[queue_write_q]     <= 1'b1;
+        entry_known_q[queue_write_q]    <= 1'b0;
+        entry_withheld_q[queue_write_q] <= 1'b0;
+        entry_resumed_q[queue_write_q]  <= gap_q;
+      end
+      if (fingers_loops_valid) begin
+        gap_q <= fingers_loops_scrambled;
+      end
     end
   end
 

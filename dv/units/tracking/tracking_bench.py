@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import tracking_fields as fields
 from tbs_model.codes import mseq
-from tbs_model.loops import TrackingLoops, fingers
+from tbs_model.loops import TrackingLoops, fingers, rails
 
 CLOCK_PERIOD_NS = 2.778
 CHIP_MAX = 511
@@ -18,6 +18,9 @@ MASK32 = (1 << 32) - 1
 # Cycles that a period's last chip needs to leave every output, with room to spare. Periods
 # whose last chip arrived this long before a run start or a falling enable must be reported.
 SETTLE_CYCLES = 80
+
+# Acquisition answers every prompt power with its verdict this many cycles later
+VERDICT_LATENCY = 11
 
 
 def clamp(value):
@@ -75,6 +78,7 @@ class Segment:
         self.updates = []
         self.prompts = []
         self.prompt_captures = []
+        self.prompt_periods = []
         self.status = []
         self.errors = []
 
@@ -94,6 +98,10 @@ class TrackingBench:
         self.segments = [Segment(0)]
         self.taken = 0
         self.reconfigure = False
+        # Scrambler pattern, and the prompts (by order in the run) whose verdict is a miss
+        self.pattern = 0
+        self.misses = set()
+        self.verdicts = {}
 
     # Set-up
     async def start(self, clock=True):
@@ -108,6 +116,9 @@ class TrackingBench:
         self.dut.resampler_tracking_chip.value = 0
         self.dut.codegen_tracking_chip.value = 0
         self.dut.codegen_tracking_valid.value = 0
+        self.dut.acquisition_tracking_verdict_valid.value = 0
+        self.dut.acquisition_tracking_verdict_miss.value = 0
+        self.dut.acquisition_tracking_verdict_period.value = 0
         self.configure()
         self.dut.rst_n.value = 0
         for _ in range(3):
@@ -134,6 +145,8 @@ class TrackingBench:
         loop = fields.pack(fields.LOOP_CFG, {"track": track})
         self.dut.control_run_cfg.value = run
         self.dut.control_loop_cfg.value = loop
+        self.dut.control_capture_cfg.value = fields.pack(
+            fields.CAPTURE_CFG, {"scramble": {"enable": self.pattern}})
 
     def set_mode(self, mode):
         """Change the run configuration's mode from the next cycle on."""
@@ -161,7 +174,9 @@ class TrackingBench:
             mark = self.capture_mark(len(self.chips))
             packed = fields.pack(fields.TRACK_CHIP, {
                 "valid": 1, "aligned": chip["aligned"], "ontime": chip["ontime"],
-                "midchip": chip["midchip"], "code_phase": chip["phase"], "capture": mark})
+                "midchip": chip["midchip"], "code_phase": chip["phase"],
+                "scrambled": chip.get("scrambled", 0), "run_period_low": chip.get("run_period", 0),
+                "capture": mark})
             word |= packed << (lane * fields.width(fields.TRACK_CHIP))
             segment = len(self.segments) - 1 + int(bool(run_start) and self.mode == 1)
             self.chips.append(dict(chip, eligible=eligible, cycle=self.cycle, segment=segment,
@@ -169,6 +184,10 @@ class TrackingBench:
         self.dut.resampler_tracking_chip.value = word
         self.dut.control_ingress_run_start.value = run_start
         self.dut.control_tracking_enable.value = self.enable
+        verdict = self.verdicts.pop(self.cycle, None)
+        self.dut.acquisition_tracking_verdict_valid.value = int(verdict is not None)
+        self.dut.acquisition_tracking_verdict_miss.value = verdict[1] if verdict else 0
+        self.dut.acquisition_tracking_verdict_period.value = verdict[0] if verdict else 0
 
         valid, replica = self.engine.present()
         self.dut.codegen_tracking_valid.value = int(valid)
@@ -212,8 +231,11 @@ class TrackingBench:
                 assert status["freq"] == derotator[0], "TRACK_FREQ differs from the frequency sent"
         prompt = fields.unpack(fields.PROMPT, int(dut.tracking_acquisition_prompt.value))
         if prompt["valid"]:
+            miss = int(len(self.segment.prompts) in self.misses)
             self.segment.prompts.append((self.cycle, prompt["power"]))
             self.segment.prompt_captures.append(prompt["capture"])
+            self.segment.prompt_periods.append(prompt["run_period_low"])
+            self.verdicts[self.cycle + VERDICT_LATENCY] = (prompt["run_period_low"], miss)
 
     @staticmethod
     def capture_mark(index):
@@ -252,10 +274,14 @@ class TrackingBench:
         events = [(-1, event) for event in loops.start()]
         ends = []
         self.period_marks = []
+        self.period_numbers = []
+        self.scrambled_periods = []
         if first is None:
             return events, ends
         assert first > 0, "the stream must hold a chip before the first period"
         period = []
+        prompts = 0
+        resumed = False
         for k in range(first, len(self.chips)):
             chip = self.chips[k]
             if chip["segment"] != segment_index or not chip["eligible"]:
@@ -264,9 +290,16 @@ class TrackingBench:
             if len(period) == self.code_length:
                 previous = self.chips[k - self.code_length]["midchip"]
                 sums = period_fingers(period, previous, self.code)
-                events += [(len(ends), event) for event in loops.period(*sums)]
+                index = len(ends)
                 ends.append(chip["cycle"])
-                self.period_marks.append(chip["capture"])
+                period_events, resumed, prompts = pattern_period(
+                    loops, sums, period, resumed, prompts, self.pattern, self.misses)
+                events += [(index, event) for event in period_events]
+                if period_events:
+                    self.period_marks.append(chip["capture"])
+                    self.period_numbers.append(chip.get("run_period", 0))
+                else:
+                    self.scrambled_periods.append(index)
                 period = []
         return events, ends
 
@@ -319,6 +352,8 @@ class TrackingBench:
         compare("prompt power", seen_prompts, expected_prompts, limit)
         compare("prompt capture", segment.prompt_captures, self.period_marks[:len(expected_prompts)],
                 limit)
+        compare("prompt run period", segment.prompt_periods,
+                self.period_numbers[:len(expected_prompts)], limit)
         compare("update", seen_updates, expected_updates,
                 None if exact else owed_count("derotator"))
         compare("dp and dd", segment.errors, expected_errors, None if exact else owed_count("dp"))
@@ -358,6 +393,26 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+def pattern_period(loops, sums, period, resumed, prompts, pattern, misses):
+    """Events of one period under the rules of tracking with a pattern.
+
+    A period with a scrambled chip has no prompt power and never reaches the loops, and the
+    FLL takes no difference across it. With a pattern committed, a prompt whose verdict is a miss
+    is withheld from the loops, and the FLL takes no difference across it either. Returns the
+    events, whether the next period resumes after a scrambled one, and the prompt count.
+    """
+    if any(chip.get("scrambled", 0) for chip in period):
+        return [], True, prompts
+    if resumed:
+        loops.previous_angle = None
+    withheld = bool(pattern) and prompts in misses
+    if withheld:
+        re, im = rails(sums[0])
+        loops.previous_angle = None
+        return [{"prompt_power": re * re + im * im}], False, prompts + 1
+    return loops.period(*sums), False, prompts + 1
+
+
 def period_fingers(period, previous, code):
     """Finger sums of one period through the model's own finger function."""
     ontime = [complex(c["ontime"]["i"], c["ontime"]["q"]) for c in period]
@@ -367,13 +422,19 @@ def period_fingers(period, previous, code):
 
 
 # Chip streams
-def label(values, code_length, align_index, phase_offset, rng):
-    """Chips with code phases: chip k sits on phase (k + offset) mod N from align_index on."""
+def label(values, code_length, align_index, phase_offset, rng, bin_offset=0):
+    """Chips with code phases: chip k sits on phase (k + offset) mod N from align_index on.
+
+    Each chip also carries its run period, which steps where its bin, phase + bin_offset,
+    wraps to 0, counted from the first chip as run period 0.
+    """
     chips = []
     for k, (ontime, midchip) in enumerate(values):
         aligned = int(k >= align_index)
         phase = (k + phase_offset) % code_length if aligned else rng.randrange(code_length)
-        chips.append({"ontime": ontime, "midchip": midchip, "aligned": aligned, "phase": phase})
+        run_period = ((k + phase_offset + bin_offset) // code_length) & 0xFF
+        chips.append({"ontime": ontime, "midchip": midchip, "aligned": aligned, "phase": phase,
+                      "run_period": run_period})
     return chips
 
 
