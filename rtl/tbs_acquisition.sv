@@ -5,32 +5,38 @@
 // are compared with the detect threshold, derived from a smoothed noise estimate, and a detection
 // is verified on the same phase until the run count reaches the lock count. In lock we hand the
 // phase to the resampler once and count missed code periods from the tracking loops' prompt
-// powers against the bit threshold, reporting each decision to control with its capture.
+// powers against the bit threshold, reporting each decision to control with its capture. While
+// a pattern is committed, a run of up to P_S + 1 misses moves neither the loss count nor, in
+// verification, the held phase, and every missed period is withheld from the loops.
 module tbs_acquisition
   import tbs_pkg::*;
 #(
     localparam int unsigned TAKE_W = $clog2(CHIP_LANES + 1),
     localparam int unsigned LANE_W = $clog2(ACQ_LANES)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    // Only the mode, the code length and slot 0 are used here
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // Only the mode, the code length, slot 0 and the pattern's burst are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  run_cfg_t                          control_run_cfg,
-    input  loop_cfg_t                         control_loop_cfg,
-    input  logic                              control_acquisition_enable,
-    input  sample_beat_t                      ingress_derotator_beat,
+    input  run_cfg_t                                control_run_cfg,
+    input  loop_cfg_t                               control_loop_cfg,
+    input  capture_cfg_t                            control_capture_cfg,
+    input  logic                                    control_acquisition_enable,
+    input  sample_beat_t                            ingress_derotator_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  prompt_power_t                     tracking_acquisition_prompt,
-    output logic                              acquisition_codegen_restart,
-    output logic             [SLOT_IDX_W-1:0] acquisition_codegen_slot,
-    output logic             [    TAKE_W-1:0] acquisition_codegen_take,
-    input  code_chip_e       [CHIP_LANES-1:0] codegen_acquisition_chip,
-    input  logic                              codegen_acquisition_valid,
-    output acq_align_t                        acquisition_resampler_align,
-    output logic                              acquisition_control_lock,
-    output acq_status_t                       acquisition_control_status,
-    output period_decision_t                  acquisition_control_period
+    input  prompt_power_t                           tracking_acquisition_prompt,
+    output logic                                    acquisition_codegen_restart,
+    output logic             [      SLOT_IDX_W-1:0] acquisition_codegen_slot,
+    output logic             [          TAKE_W-1:0] acquisition_codegen_take,
+    input  code_chip_e       [      CHIP_LANES-1:0] codegen_acquisition_chip,
+    input  logic                                    codegen_acquisition_valid,
+    output acq_align_t                              acquisition_resampler_align,
+    output logic                                    acquisition_control_lock,
+    output acq_status_t                             acquisition_control_status,
+    output period_decision_t                        acquisition_control_period,
+    output logic                                    acquisition_tracking_verdict_valid,
+    output logic                                    acquisition_tracking_verdict_miss,
+    output logic             [RUN_PERIOD_LOW_W-1:0] acquisition_tracking_verdict_period
 );
 
   localparam int unsigned SUM_W = 16;
@@ -59,6 +65,11 @@ module tbs_acquisition
   localparam int unsigned DETECTIONS_W = 16;
   localparam int unsigned MISSES_W = 16;
   localparam int unsigned DWELLS_W = 32;
+  localparam int unsigned RUN_W = PERIOD_W + 1;
+  localparam int unsigned SPAN_W = BURST_CHIPS_W + 1;
+  // The prompt product's latency, and the verdict line that keeps pace with it up to the compare
+  localparam int unsigned PROMPT_LATENCY = (PROMPT_POWER_W + 7) / 8 + 2;
+  localparam int unsigned VERDICT_STAGES = PROMPT_LATENCY + 2;
 
   // Replica advance over a gap: 32 chips keep the phase for a verification dwell, and 16 move
   // the next search dwell 32 half chips on
@@ -238,6 +249,20 @@ module tbs_acquisition
   capture_mark_t prompt_result_capture;
   capture_mark_t capture_s1_q;
   capture_mark_t capture_s2_q;
+
+  // Pattern, miss runs and missed verification dwells
+  logic pattern_q;
+  logic [RUN_W-1:0] run_limit_q;
+  logic [SPAN_W-1:0] burst_chips_q;
+  logic [SPAN_W-1:0] verify_limit_q;
+  logic verify_run_q;
+  logic [SPAN_W-1:0] verify_span_q;
+  logic [SPAN_W-1:0] verify_span_next;
+  logic verify_forgiven;
+  logic [RUN_W-1:0] miss_run_q;
+  logic [RUN_W-1:0] miss_run_next;
+  logic run_forgiven;
+  logic loss_reached;
 
   function automatic position_t advance(input position_t position,
                                         input logic [SEGMENTS_W-1:0] segment_count);
@@ -437,8 +462,47 @@ module tbs_acquisition
   assign dwell_level = ACQ_NOISE_W'(dwell_mean) << NOISE_FRAC_W;
 
   assign replica_skip = decide && !lock_now;
-  assign replica_skip_chips = to_verify ? REPLICA_POINTER_W'(VERIFY_GAP_CHIPS)
+  assign replica_skip_chips = (to_verify || verify_forgiven) ? REPLICA_POINTER_W'(VERIFY_GAP_CHIPS)
       : REPLICA_POINTER_W'(SEARCH_GAP_CHIPS);
+
+  // Pattern in force
+  // The burst limits are registered from the capture configuration, which moves only at
+  // capture starts, so they lag it by two cycles. P_S x N comes derived from the commit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pattern_q      <= 1'b0;
+      run_limit_q    <= '0;
+      burst_chips_q  <= '0;
+      verify_limit_q <= '0;
+    end else begin
+      pattern_q      <= control_capture_cfg.scramble.enable;
+      run_limit_q    <= RUN_W'(control_capture_cfg.scramble.burst_periods) + RUN_W'(1);
+      burst_chips_q  <= SPAN_W'(control_capture_cfg.scramble.burst_chips);
+      verify_limit_q <= burst_chips_q + SPAN_W'(length_q) + SPAN_W'(segment_weight_q);
+    end
+  end
+
+  // Missed verification dwells under a pattern
+  // Verification dwells follow one another every 31M + 32 slots. A missed one keeps the held
+  // phase and the run count while it starts less than (P_S + 1) N + 31M slots after the first
+  // missed dwell of its run, which covers every dwell that a burst can overlap.
+  assign verify_span_next = verify_run_q
+      ? verify_span_q + SPAN_W'(segment_weight_q) + SPAN_W'(ACQ_GAP_SLOTS) : '0;
+  assign verify_forgiven = pattern_q && !searching && !detected
+      && (verify_span_next < verify_limit_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verify_run_q  <= 1'b0;
+      verify_span_q <= '0;
+    end else if (flush) begin
+      verify_run_q  <= 1'b0;
+      verify_span_q <= '0;
+    end else if (decide) begin
+      verify_run_q  <= verify_forgiven;
+      verify_span_q <= verify_span_next;
+    end
+  end
 
   // The next search dwell tests the 32 phases after this one, and base plus step stays below
   // two periods, so one subtraction wraps it.
@@ -489,6 +553,8 @@ module tbs_acquisition
       end else if (to_verify) begin
         state_q <= ACQ_VERIFY;
         count_q <= run_next;
+      end else if (verify_forgiven) begin
+        state_q <= ACQ_VERIFY;
       end else begin
         state_q <= ACQ_SEARCH;
         count_q <= '0;
@@ -499,8 +565,12 @@ module tbs_acquisition
       if (loss) begin
         state_q <= ACQ_IDLE;
         count_q <= '0;
-      end else if (miss_s2_q) begin
+      end else if (miss_s2_q && !pattern_q) begin
         count_q <= count_q + 1'b1;
+      end else if (miss_s2_q) begin
+        if (!run_forgiven) begin
+          count_q <= (miss_run_next > RUN_W'(8'hff)) ? 8'hff : 8'(miss_run_next);
+        end
       end else begin
         count_q <= '0;
       end
@@ -675,7 +745,7 @@ module tbs_acquisition
   // every prompt finds its bit threshold ready and goes straight into the product.
   assign lock_clear = !control_acquisition_enable || beat_start_q;
   assign lock_rise = lock_wait_q && thresholds_ready_q;
-  assign loss = lock_q && compare_s2_q && miss_s2_q && (count_q + 1'b1 >= loss_count);
+  assign loss = lock_q && compare_s2_q && miss_s2_q && !run_forgiven && loss_reached;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -734,6 +804,25 @@ module tbs_acquisition
 
   // Loss count
   assign prompt_issue = tracking_acquisition_prompt.valid && lock_q;
+
+  // Miss runs under a pattern
+  // Every decided period extends or ends the run of misses, with or without a pattern. Under a
+  // pattern a run adds nothing to the loss count until it passes P_S + 1, and then the count
+  // takes the whole run at once.
+  assign miss_run_next = (miss_run_q == '1) ? miss_run_q : miss_run_q + 1'b1;
+  assign run_forgiven = pattern_q && (miss_run_next <= run_limit_q);
+  assign loss_reached = pattern_q ? (miss_run_next >= RUN_W'(loss_count))
+      : (count_q + 1'b1 >= loss_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_run_q <= '0;
+    end else if (lock_clear) begin
+      miss_run_q <= '0;
+    end else if (lock_q && compare_s2_q) begin
+      miss_run_q <= miss_s2_q ? miss_run_next : '0;
+    end
+  end
 
   // The capture of the period's last chip rides along as the product's tag
   tbs_acquisition_multiply #(
@@ -799,21 +888,60 @@ module tbs_acquisition
     end
   end
 
-  // Decisions for control
-  // Every decided period goes out with the capture of its last chip, the loss itself included,
-  // and periods outside a capture are not reported.
-  logic period_decided;
-
-  assign period_decided = lock_q && compare_s2_q && !lock_clear && capture_s2_q.valid;
+  // Verdict line
+  // Every prompt gets a verdict for the loops, decided or not, in the cycle its decision would
+  // leave. The line is not flushed by a loss, because the loops still wait for their verdicts
+  // until the run restarts.
+  logic [  VERDICT_STAGES-1:0] line_valid_q;
+  logic [RUN_PERIOD_LOW_W-1:0] line_period_q[VERDICT_STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acquisition_control_period <= '0;
+      line_valid_q <= '0;
+    end else if (flush) begin
+      line_valid_q <= '0;
     end else begin
-      acquisition_control_period.valid <= period_decided;
+      line_valid_q <= {line_valid_q[VERDICT_STAGES-2:0], tracking_acquisition_prompt.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line_period_q[0] <= tracking_acquisition_prompt.run_period_low;
+    for (int stage = 1; stage < VERDICT_STAGES; stage++) begin
+      line_period_q[stage] <= line_period_q[stage-1];
+    end
+  end
+
+  // Decisions for control
+  // Every decided period goes out with the capture and run period of its last chip, the loss
+  // itself included, and periods outside a capture are not reported.
+  logic period_tested;
+  logic period_decided;
+  logic line_last_valid;
+  logic [RUN_PERIOD_LOW_W-1:0] line_last_period;
+
+  assign line_last_valid = line_valid_q[VERDICT_STAGES-1];
+  assign line_last_period = line_period_q[VERDICT_STAGES-1];
+  assign period_tested = lock_q && compare_s2_q && !lock_clear;
+  assign period_decided = period_tested && capture_s2_q.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acquisition_control_period          <= '0;
+      acquisition_tracking_verdict_valid  <= 1'b0;
+      acquisition_tracking_verdict_miss   <= 1'b0;
+      acquisition_tracking_verdict_period <= '0;
+    end else begin
+      acquisition_control_period.valid   <= period_decided;
+      acquisition_tracking_verdict_valid <= line_last_valid && !flush;
       if (period_decided) begin
-        acquisition_control_period.tag  <= capture_s2_q.tag;
-        acquisition_control_period.miss <= miss_s2_q;
+        acquisition_control_period.tag            <= capture_s2_q.tag;
+        acquisition_control_period.miss           <= miss_s2_q;
+        acquisition_control_period.run_period_low <= line_last_period;
+      end
+      if (line_last_valid) begin
+        acquisition_tracking_verdict_miss   <= period_tested && miss_s2_q;
+        acquisition_tracking_verdict_period <= line_last_period;
       end
     end
   end

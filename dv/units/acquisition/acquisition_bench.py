@@ -154,6 +154,7 @@ class AcquisitionBench:
         self.dut.codegen_acquisition_valid.value = 0
         self.dut.control_run_cfg.value = 0
         self.dut.control_loop_cfg.value = 0
+        self.dut.control_capture_cfg.value = 0
         self.dut.rst_n.value = 0
         await Timer(1, unit="ns")
         await self.reset()

@@ -37,9 +37,14 @@ LOOP_CFG = [("acq", ACQ_CFG), ("track", TRACK_CFG)]
 
 CAPTURE_MARK = [("valid", 1, False), ("tag", 3, False)]
 
-PROMPT = [("valid", 1, False), ("power", 42, False), ("capture", CAPTURE_MARK)]
+PROMPT = [
+    ("valid", 1, False), ("power", 42, False), ("run_period_low", 8, False),
+    ("capture", CAPTURE_MARK),
+]
 
-PERIOD_DECISION = [("valid", 1, False), ("tag", 3, False), ("miss", 1, False)]
+PERIOD_DECISION = [
+    ("valid", 1, False), ("tag", 3, False), ("miss", 1, False), ("run_period_low", 8, False),
+]
 
 ALIGN = [("valid", 1, False), ("half_sample", 1, False), ("bin_delta", 10, False)]
 
