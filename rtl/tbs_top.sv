@@ -134,6 +134,9 @@ module tbs_top
   period_decision_t                       acquisition_control_period;
   track_chip_t      [     CHIP_LANES-1:0] resampler_tracking_chip;
   prompt_power_t                          tracking_acquisition_prompt;
+  logic                                   acquisition_tracking_verdict_valid;
+  logic                                   acquisition_tracking_verdict_miss;
+  logic [RUN_PERIOD_LOW_W-1:0]            acquisition_tracking_verdict_period;
   logic signed      [               31:0] tracking_derotator_freq;
   logic             [               31:0] tracking_derotator_phase;
   logic                                   tracking_derotator_update;
@@ -287,6 +290,7 @@ module tbs_top
       .rst_n                      (rst_n_sync),
       .control_run_cfg            (control_run_cfg),
       .control_loop_cfg           (control_loop_cfg),
+      .control_capture_cfg        (control_capture_cfg),
       .control_acquisition_enable (control_acquisition_enable),
       .ingress_derotator_beat     (ingress_derotator_beat),
       .tracking_acquisition_prompt(tracking_acquisition_prompt),
@@ -298,7 +302,10 @@ module tbs_top
       .acquisition_resampler_align(acquisition_resampler_align),
       .acquisition_control_lock   (acquisition_control_lock),
       .acquisition_control_status (acquisition_control_status),
-      .acquisition_control_period (acquisition_control_period)
+      .acquisition_control_period (acquisition_control_period),
+      .acquisition_tracking_verdict_valid(acquisition_tracking_verdict_valid),
+      .acquisition_tracking_verdict_miss(acquisition_tracking_verdict_miss),
+      .acquisition_tracking_verdict_period(acquisition_tracking_verdict_period)
   );
 
   tbs_derotator u_derotator (
@@ -345,6 +352,7 @@ module tbs_top
       .rst_n                        (rst_n_sync),
       .control_run_cfg              (control_run_cfg),
       .control_loop_cfg             (control_loop_cfg),
+      .control_capture_cfg          (control_capture_cfg),
       .control_tracking_enable      (control_tracking_enable),
       .control_ingress_run_start    (control_ingress_run_start),
       .resampler_tracking_chip      (resampler_tracking_chip),
@@ -360,6 +368,9 @@ module tbs_top
       .tracking_resampler_phase     (tracking_resampler_phase),
       .tracking_resampler_update    (tracking_resampler_update),
       .tracking_acquisition_prompt  (tracking_acquisition_prompt),
+      .acquisition_tracking_verdict_valid(acquisition_tracking_verdict_valid),
+      .acquisition_tracking_verdict_miss(acquisition_tracking_verdict_miss),
+      .acquisition_tracking_verdict_period(acquisition_tracking_verdict_period),
       .tracking_control_carrier_lock(tracking_control_carrier_lock),
       .tracking_control_code_lock   (tracking_control_code_lock),
       .tracking_control_status      (tracking_control_status)
