@@ -8,33 +8,48 @@ module tbs_acquisition_checker
 ) (
     // Events and status come whole, and the checker reads only a few of their fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             control_acquisition_enable,
-    input prompt_power_t                    tracking_acquisition_prompt,
-    input logic                             acquisition_codegen_restart,
-    input logic             [   TAKE_W-1:0] acquisition_codegen_take,
-    input logic                             codegen_acquisition_valid,
-    input acq_align_t                       acquisition_resampler_align,
-    input logic                             acquisition_control_lock,
-    input acq_status_t                      acquisition_control_status,
-    input logic             [          1:0] replica_read,
-    input logic             [  COUNT_W-1:0] replica_count,
-    input logic                             replica_skip,
-    input logic             [   SKIP_W-1:0] replica_skip_chips,
-    input logic                             decision_pending,
-    input logic                             decide,
-    input logic                             first_dwell,
-    input logic                             detect_ready,
-    input logic                             thresholds_ready,
-    input logic                             noise_changed,
-    input logic                             bit_issue,
-    input logic                             product_valid,
-    input logic             [          1:0] product_tag,
-    input logic                             product_busy,
-    input logic             [          7:0] lock_count,
-    input logic             [ACQ_PHASE_W:0] period_half_chips,
-    input period_decision_t                 acquisition_control_period
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    control_acquisition_enable,
+    input prompt_power_t                           tracking_acquisition_prompt,
+    input logic                                    acquisition_codegen_restart,
+    input logic             [          TAKE_W-1:0] acquisition_codegen_take,
+    input logic                                    codegen_acquisition_valid,
+    input acq_align_t                              acquisition_resampler_align,
+    input logic                                    acquisition_control_lock,
+    input acq_status_t                             acquisition_control_status,
+    input logic             [                 1:0] replica_read,
+    input logic             [         COUNT_W-1:0] replica_count,
+    input logic                                    replica_skip,
+    input logic             [          SKIP_W-1:0] replica_skip_chips,
+    input logic                                    decision_pending,
+    input logic                                    decide,
+    input logic                                    first_dwell,
+    input logic                                    detect_ready,
+    input logic                                    thresholds_ready,
+    input logic                                    noise_changed,
+    input logic                                    bit_issue,
+    input logic                                    product_valid,
+    input logic             [                 1:0] product_tag,
+    input logic                                    product_busy,
+    input logic             [                 7:0] lock_count,
+    input logic             [       ACQ_PHASE_W:0] period_half_chips,
+    input period_decision_t                        acquisition_control_period,
+    input logic                                    acquisition_tracking_verdict_valid,
+    input logic                                    acquisition_tracking_verdict_miss,
+    input logic             [RUN_PERIOD_LOW_W-1:0] acquisition_tracking_verdict_period,
+    input logic                                    flush,
+    input logic                                    lock_clear,
+    input logic                                    lock,
+    input logic                                    compare,
+    input logic                                    miss,
+    input logic                                    loss,
+    input logic             [                 7:0] loss_count,
+    input logic             [                 7:0] count,
+    input logic                                    pattern,
+    input logic             [          PERIOD_W:0] run_limit,
+    input logic             [          PERIOD_W:0] miss_run_next,
+    input logic                                    line_last_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -154,15 +169,21 @@ module tbs_acquisition_checker
   localparam int unsigned DECISION_LATENCY = 11;
 
   logic [DECISION_LATENCY-1:0] prompt_taken_q;
+  logic [DECISION_LATENCY-1:0] prompt_seen_q;
   logic [TAG_W-1:0] prompt_tag_q[DECISION_LATENCY];
+  logic [RUN_PERIOD_LOW_W-1:0] prompt_period_q[DECISION_LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prompt_taken_q <= '0;
+      prompt_seen_q  <= '0;
       for (int stage = 0; stage < DECISION_LATENCY; stage++) begin
-        prompt_tag_q[stage] <= '0;
+        prompt_tag_q[stage]    <= '0;
+        prompt_period_q[stage] <= '0;
       end
     end else begin
+      prompt_seen_q <= {prompt_seen_q[DECISION_LATENCY-2:0], tracking_acquisition_prompt.valid};
+      prompt_period_q[0] <= tracking_acquisition_prompt.run_period_low;
       prompt_taken_q <= {
         prompt_taken_q[DECISION_LATENCY-2:0],
         tracking_acquisition_prompt.valid &&
@@ -170,7 +191,8 @@ module tbs_acquisition_checker
       };
       prompt_tag_q[0] <= tracking_acquisition_prompt.capture.tag;
       for (int stage = 1; stage < DECISION_LATENCY; stage++) begin
-        prompt_tag_q[stage] <= prompt_tag_q[stage-1];
+        prompt_tag_q[stage]    <= prompt_tag_q[stage-1];
+        prompt_period_q[stage] <= prompt_period_q[stage-1];
       end
     end
   end
@@ -178,7 +200,8 @@ module tbs_acquisition_checker
   decision_from_prompt_a :
   assert property (@(posedge clk) disable iff (!armed)
       acquisition_control_period.valid |-> prompt_taken_q[DECISION_LATENCY-1] &&
-      prompt_tag_q[DECISION_LATENCY-1] == acquisition_control_period.tag)
+      prompt_tag_q[DECISION_LATENCY-1] == acquisition_control_period.tag &&
+      prompt_period_q[DECISION_LATENCY-1] == acquisition_control_period.run_period_low)
   else
     $error("tbs_acquisition: period decision with no prompt %0d cycles before", DECISION_LATENCY);
 
@@ -188,5 +211,50 @@ module tbs_acquisition_checker
       acquisition_control_lock ##1 (acquisition_control_lock && control_acquisition_enable)
           [* DECISION_LATENCY - 1] |=> acquisition_control_period.valid)
   else $error("tbs_acquisition: prompt in lock with no period decision");
+
+  // Verdicts for the loops
+  // Every prompt gets its verdict at the decision's latency, decided or not, and a verdict
+  // miss is always a decided miss.
+  verdict_from_prompt_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      acquisition_tracking_verdict_valid |-> prompt_seen_q[DECISION_LATENCY-1] &&
+      prompt_period_q[DECISION_LATENCY-1] == acquisition_tracking_verdict_period)
+  else $error("tbs_acquisition: verdict with no prompt %0d cycles before", DECISION_LATENCY);
+
+  verdict_follows_prompt_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      tracking_acquisition_prompt.valid ##1 (control_acquisition_enable && !flush)
+          [* DECISION_LATENCY - 1] |=> acquisition_tracking_verdict_valid)
+  else $error("tbs_acquisition: prompt with no verdict");
+
+  verdict_line_aligned_a :
+  assert property (@(posedge clk) disable iff (!armed) compare |-> line_last_valid)
+  else $error("tbs_acquisition: a decision without its place in the verdict line");
+
+  // Miss runs under a pattern
+  // A run of at most P_S + 1 misses neither moves the loss count nor loses lock, and a longer
+  // one loses lock once it reaches the loss count.
+  logic short_run_miss;
+  logic long_run_miss;
+
+  assign short_run_miss = pattern && lock && compare && !lock_clear && miss
+      && miss_run_next <= run_limit;
+  assign long_run_miss = pattern && lock && compare && !lock_clear && miss
+      && miss_run_next > run_limit;
+
+  short_run_no_loss_a :
+  assert property (@(posedge clk) disable iff (!armed) short_run_miss |-> !loss)
+  else $error("tbs_acquisition: lock lost within a run of P_S + 1 misses");
+
+  short_run_count_a :
+  assert property (@(posedge clk) disable iff (!armed) short_run_miss |=> flush || count == $past(
+      count
+  ))
+  else $error("tbs_acquisition: the loss count moved within a run of P_S + 1 misses");
+
+  long_run_loss_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      long_run_miss && miss_run_next >= {{(PERIOD_W - 7) {1'b0}}, loss_count} |-> loss)
+  else $error("tbs_acquisition: a run past P_S + 1 reached the loss count and kept lock");
 
 endmodule

@@ -32,5 +32,15 @@ bind tbs_tracking tbs_tracking_checker u_tracking_checker (
     .result_valid               (u_loops.result_valid_q),
     .result_tag                 (u_loops.result_tag_q),
     .fll_apply                  (u_loops.fll_apply_f2),
-    .update_apply               (u_loops.update_valid_s4)
+    .update_apply               (u_loops.update_valid_s4),
+    .pattern                    (control_capture_cfg.scramble.enable),
+    .period_scrambled           (u_fingers.fingers_loops_scrambled),
+    .period_open                (u_vectors.period_open),
+    .block_pop                  (u_vectors.block_pop),
+    .fll_done                   (u_vectors.loops_vectors_fll_done),
+    .fll_hold                   (u_vectors.vectors_loops_fll_hold),
+    .head_known                 (u_vectors.head_known),
+    .head_withheld              (u_vectors.head_withheld),
+    .verdict_valid              (u_vectors.verdict_valid_q),
+    .entry_match                (u_vectors.entry_match)
 );

@@ -5,39 +5,49 @@ module tbs_tracking_checker
 (
     // Configurations come whole, and the checker reads only a few of their fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                           clk,
-    input logic                           rst_n,
-    input run_cfg_t                       control_run_cfg,
-    input logic                           control_tracking_enable,
-    input logic                           control_ingress_run_start,
-    input track_chip_t   [CHIP_LANES-1:0] resampler_tracking_chip,
-    input logic          [           1:0] tracking_codegen_take,
-    input logic                           codegen_tracking_valid,
-    input logic                           tracking_derotator_update,
-    input logic                           tracking_resampler_update,
-    input prompt_power_t                  tracking_acquisition_prompt,
-    input logic                           clear,
-    input logic                           started,
-    input track_chip_t   [CHIP_LANES-1:0] stream_chip,
-    input logic          [CHIP_LANES-1:0] lane_write,
-    input logic          [           5:0] chip_count,
-    input logic          [           2:0] write_count,
-    input logic          [           2:0] read_count,
-    input logic                           period_valid,
-    input logic                           flush,
-    input logic          [           3:0] queue_count,
-    input logic                           queue_push,
-    input logic                           queue_pop,
-    input logic                           fll_new_vector,
-    input logic                           fll_pending,
-    input logic                           fll_issue,
-    input logic                           update_new_vectors,
-    input logic          [           2:0] update_pending,
-    input logic          [           2:0] update_issue,
-    input logic                           result_valid,
-    input vector_kind_e                   result_tag,
-    input logic                           fll_apply,
-    input logic                           update_apply
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input run_cfg_t                               control_run_cfg,
+    input logic                                   control_tracking_enable,
+    input logic                                   control_ingress_run_start,
+    input track_chip_t   [        CHIP_LANES-1:0] resampler_tracking_chip,
+    input logic          [                   1:0] tracking_codegen_take,
+    input logic                                   codegen_tracking_valid,
+    input logic                                   tracking_derotator_update,
+    input logic                                   tracking_resampler_update,
+    input prompt_power_t                          tracking_acquisition_prompt,
+    input logic                                   clear,
+    input logic                                   started,
+    input track_chip_t   [        CHIP_LANES-1:0] stream_chip,
+    input logic          [        CHIP_LANES-1:0] lane_write,
+    input logic          [                   5:0] chip_count,
+    input logic          [                   2:0] write_count,
+    input logic          [                   2:0] read_count,
+    input logic                                   period_valid,
+    input logic                                   flush,
+    input logic          [                   3:0] queue_count,
+    input logic                                   queue_push,
+    input logic                                   queue_pop,
+    input logic                                   fll_new_vector,
+    input logic                                   fll_pending,
+    input logic                                   fll_issue,
+    input logic                                   update_new_vectors,
+    input logic          [                   2:0] update_pending,
+    input logic          [                   2:0] update_issue,
+    input logic                                   result_valid,
+    input vector_kind_e                           result_tag,
+    input logic                                   fll_apply,
+    input logic                                   update_apply,
+    input logic                                   pattern,
+    input logic                                   period_scrambled,
+    input logic                                   period_open,
+    input logic                                   block_pop,
+    input logic                                   fll_done,
+    input logic                                   fll_hold,
+    input logic                                   head_known,
+    input logic                                   head_withheld,
+    input logic                                   verdict_valid,
+    input logic          [PERIOD_QUEUE_DEPTH-1:0] entry_match
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -171,6 +181,36 @@ module tbs_tracking_checker
   frequency_single_a :
   assert property (@(posedge clk) disable iff (!armed) !(fll_apply && update_apply))
   else $error("tbs_tracking: FLL and PLL moved F in the same cycle");
+
+  // Coasting and withheld periods
+  // A period that touched a scrambled capture gives no prompt power, no FLL vector and no
+  // queue entry, so no correction can come from it.
+  scrambled_held_out_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      period_valid && period_scrambled |-> !period_open)
+  else $error("tbs_tracking: a scrambled period went on to the loops");
+
+  withheld_not_summed_a :
+  assert property (@(posedge clk) disable iff (!armed) block_pop |-> !head_withheld)
+  else $error("tbs_tracking: a withheld period was summed into an update block");
+
+  verdict_before_block_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      !flush && pattern && block_pop |-> head_known)
+  else $error("tbs_tracking: a period joined an update block before its verdict");
+
+  // The verdict of an FLL period must come before its CORDIC result, or a miss would move F
+  verdict_before_fll_a :
+  assert property (@(posedge clk) disable iff (!armed) !flush && pattern && fll_done |-> head_known)
+  else $error("tbs_tracking: an FLL result came before its period's verdict");
+
+  fll_hold_a :
+  assert property (@(posedge clk) disable iff (!armed) fll_done && fll_hold |=> !fll_apply)
+  else $error("tbs_tracking: an FLL result across a withheld or scrambled period moved F");
+
+  verdict_single_a :
+  assert property (@(posedge clk) disable iff (!armed) verdict_valid |-> $onehot0(entry_match))
+  else $error("tbs_tracking: a verdict matched two queued periods");
 
   // Outputs
   shared_reference_quiet_a :

@@ -144,6 +144,9 @@ class AcquisitionBench:
         self.prompt_cycles = []
         self.pending_after = []
         self.decisions = []  # (cycle, tag, miss) of every period decision sent to control
+        self.decision_periods = []  # run period of each decision
+        self.decision_counts = []  # ACQ_STATUS run count in the cycle of each decision
+        self.verdicts = []  # (cycle, run period, miss) of every verdict sent to the loops
 
     async def start(self):
         Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
@@ -187,6 +190,12 @@ class AcquisitionBench:
         self.writes["control_run_cfg"] = run
         self.writes["control_loop_cfg"] = loop
 
+    def set_pattern(self, enable, burst_periods, code_length):
+        """Commit or clear a scrambler pattern; the commit derives P_S x N."""
+        self.writes["control_capture_cfg"] = fields.pack(fields.CAPTURE_CFG, {"scramble": {
+            "enable": enable, "burst_periods": burst_periods,
+            "burst_chips": burst_periods * code_length}})
+
     def queue_run(self, real, imag):
         """Queue the beats of one run; the first carries run_start."""
         assert len(real) % 4 == 0
@@ -204,7 +213,7 @@ class AcquisitionBench:
             values[f"s{lane}"] = {"i": i, "q": q}
         return fields.pack(fields.SAMPLE_BEAT, values)
 
-    async def step(self, beat=True, prompt=None, capture=None):
+    async def step(self, beat=True, prompt=None, capture=None, run_period=0):
         await FallingEdge(self.dut.clk)
         self.cycle += 1
         assert self.cycle < self.watchdog_cycles, "watchdog: cycle budget exceeded"
@@ -222,7 +231,8 @@ class AcquisitionBench:
         else:
             mark = {"valid": 1, "tag": capture} if capture is not None else {}
             dut.tracking_acquisition_prompt.value = fields.pack(
-                fields.PROMPT, {"valid": 1, "power": prompt, "capture": mark})
+                fields.PROMPT, {"valid": 1, "power": prompt, "run_period_low": run_period & 0xFF,
+                                "capture": mark})
             self.prompt_cycles.append(self.cycle)
         if self.stream is not None:
             self.stream.drive(dut)
@@ -269,6 +279,11 @@ class AcquisitionBench:
         period = fields.unpack(fields.PERIOD_DECISION, int(dut.acquisition_control_period.value))
         if period["valid"]:
             self.decisions.append((self.cycle, period["tag"], period["miss"]))
+            self.decision_periods.append(period["run_period_low"])
+            self.decision_counts.append(self.status()["run_count"])
+        if int(dut.acquisition_tracking_verdict_valid.value):
+            self.verdicts.append((self.cycle, int(dut.acquisition_tracking_verdict_period.value),
+                                  int(dut.acquisition_tracking_verdict_miss.value)))
 
     def status(self):
         return fields.unpack(fields.STATUS, int(self.dut.acquisition_control_status.value))
@@ -280,12 +295,14 @@ class AcquisitionBench:
         for _ in range(idle_after):
             await self.step(beat=False)
 
-    async def send_prompts(self, powers, spacing, captures=None):
+    async def send_prompts(self, powers, spacing, captures=None, first_period=0):
         """One prompt every `spacing` cycles, with idle beats in between. captures gives each
-        prompt the tag of the capture that holds its period's last chip, or None for none."""
+        prompt the tag of the capture that holds its period's last chip, or None for none, and
+        prompt k carries run period first_period + k."""
         captures = captures or [None] * len(powers)
-        for power, capture in zip(powers, captures):
-            await self.step(beat=False, prompt=int(power), capture=capture)
+        for index, (power, capture) in enumerate(zip(powers, captures)):
+            await self.step(beat=False, prompt=int(power), capture=capture,
+                            run_period=first_period + index)
             for _ in range(spacing - 1):
                 await self.step(beat=False)
         for _ in range(16):

@@ -6,7 +6,8 @@ import cocotb
 from tbs_model import acquisition as model
 from tbs_model import codes
 
-from acquisition_bench import AcquisitionBench, code_signal, compare_result, samples_for_dwells
+from acquisition_bench import (AcquisitionBench, code_signal, compare_dwells, compare_result,
+                               samples_for_dwells)
 
 DEFAULT = model.AcqSettings()
 
@@ -508,3 +509,220 @@ async def test_random_runs(dut):
         dut._log.info("trial %d: %s N=%d M=%d SNR %.1f dB, %d dwells, %s", trial, kind, len(code),
                       settings.segments_used, snr_db, len(expected.dwells),
                       f"lock at {expected.phase} (true {phase})" if expected.locked else "no lock")
+
+
+# Tracking with a pattern
+BURST = 3
+
+
+def pattern_loss(misses, settings, pattern, burst):
+    """Run count after each decided period and the index of the losing one, by the rules of
+    tracking with a pattern. Without one every miss counts. With one, a run of up to P_S + 1
+    misses adds nothing, and a longer run counts whole, from its first period on."""
+    counts = []
+    run = count = 0
+    for index, missed in enumerate(misses):
+        reached = False
+        if missed:
+            run += 1
+            if not pattern:
+                count += 1
+                reached = count >= settings.loss_used
+            elif run > burst + 1:
+                count = min(run, 255)
+                reached = run >= settings.loss_used
+        else:
+            run = count = 0
+        if reached:
+            counts.append(0)
+            return counts, index
+        counts.append(count)
+    return counts, None
+
+
+async def pattern_prompts(bench, code, settings, phase, misses, pattern, burst=BURST):
+    """Lock, commit the pattern, then send one prompt per entry of misses and check decisions,
+    run counts, verdicts and the loss against pattern_loss. Returns the losing index."""
+    length = len(code)
+    real, imag = signal_run(code, settings, phase, amplitude=70, sigma=20, seed=phase)
+    expected = await search(bench, code, settings, real, imag)
+    check_locked_near(expected, phase, length)
+    threshold = settings.bit * expected.noise * length // (
+        model.SEGMENT_CHIPS * settings.segments_used << 16)
+    powers = [max(0, threshold) if missed else threshold + 1 for missed in misses]
+    for power, missed in zip(powers, misses):
+        assert model.period_misses(power, expected.noise, length, settings) == bool(missed)
+    bench.set_pattern(pattern, burst, length)
+    await bench.step(beat=False)
+    bench.decisions, bench.decision_periods, bench.decision_counts = [], [], []
+    bench.verdicts = []
+    falls_before = len(bench.lock_falls)
+    first = len(bench.prompt_cycles)
+    first_period = 250
+    await bench.send_prompts(powers, spacing=9, captures=[1] * len(powers),
+                             first_period=first_period)
+    cycles = bench.prompt_cycles[first:]
+    counts, lost_at = pattern_loss(misses, settings, pattern, burst)
+    tested = len(misses) if lost_at is None else lost_at + 1
+
+    wanted = [(1, int(missed), (first_period + index) & 0xFF)
+              for index, missed in enumerate(misses[:tested])]
+    seen = [(tag, missed, period)
+            for (_, tag, missed), period in zip(bench.decisions, bench.decision_periods)]
+    assert seen == wanted, f"decisions {seen}, expected {wanted}"
+    assert bench.decision_counts == counts, f"run counts {bench.decision_counts}, expected {counts}"
+
+    wanted = [(cycle + DECISION_LATENCY, (first_period + index) & 0xFF,
+               int(bool(missed) and index < tested))
+              for index, (cycle, missed) in enumerate(zip(cycles, misses))]
+    assert bench.verdicts == wanted, f"verdicts {bench.verdicts}, expected {wanted}"
+
+    falls = bench.lock_falls[falls_before:]
+    if lost_at is None:
+        assert not falls, "lock lost with no loss by the rules"
+        assert bench.status()["state"] == model.STATE_LOCKED
+    else:
+        assert len(falls) == 1, "lock did not fall once"
+        assert cycles[lost_at] < falls[0] <= cycles[lost_at] + LOSS_LATENCY_MAX, (
+            f"lock fell {falls[0] - cycles[lost_at]} cycles after the losing prompt")
+    bench.set_pattern(0, 1, length)
+    return lost_at
+
+
+@cocotb.test()
+async def test_pattern_miss_runs(dut):
+    """P_S = 3: with a pattern, runs of P_S and P_S + 1 misses leave the loss count at 0 and
+    keep lock, and a run of P_S + 2 counts whole from its first period. Without a pattern the
+    same periods lose lock as in release 1.0."""
+    bench = await new_bench(dut, seed=30)
+    length = 127
+    code = mseq_code(length)
+    runs = [0, 1, 1, 1, 0, 1, 1, 1, 1, 0, 0, 1, 1, 1, 1, 1, 0, 1]
+    longer = [0, 1, 1, 1, 0, 1, 1, 1, 1, 0] + [1] * 8 + [0]
+
+    settings = model.AcqSettings(loss_count=3)
+    assert await pattern_prompts(bench, code, settings, 90, runs, 1) == 15
+    assert await pattern_prompts(bench, code, settings, 91, runs, 0) == 3
+
+    settings = model.AcqSettings(loss_count=7)
+    assert await pattern_prompts(bench, code, settings, 92, longer, 1) == 16
+    assert await pattern_prompts(bench, code, settings, 93, runs[:11], 1) is None
+
+    settings = model.AcqSettings(loss_count=5)
+    assert await pattern_prompts(bench, code, settings, 94, runs, 0) == 15
+
+    # P_S = 1 with a loss count of 1: runs of one and two misses are set aside, three lose lock
+    settings = model.AcqSettings(loss_count=1)
+    assert await pattern_prompts(bench, code, settings, 95, [1, 0, 1, 1, 0, 1, 1, 1], 1,
+                                 burst=1) == 7
+
+
+def acquire_with_pattern(samples, code, settings, burst_chips=None):
+    """The model's search with the rule for missed verification dwells under a pattern.
+
+    With burst_chips (P_S x N) given, a verification dwell that misses keeps the held phase and
+    the run count while it starts less than P_S x N + N + 31M slots after the first missed
+    dwell of its run, and a later miss of the run returns to the search as before.
+    """
+    real, imag = (np.asarray(rail, dtype=np.int64) for rail in samples)
+    code = np.asarray(code, dtype=np.int64)
+    length = code.size
+    segments = settings.segments_used
+    result = model.AcqResult()
+    noise = held_lane = run_start = None
+    kind = "search"
+    run_count = first_slot = replica_start = index = 0
+    first_slot = model.FIRST_SLOT
+    while model.dwell_last_sample(index, settings) < real.size:
+        energy = model.dwell_energy(real, imag, code, first_slot, replica_start, segments)
+        mean = sum(energy) >> 5
+        noise_before = noise
+        detected = None
+        if index == 0:
+            noise = mean << model.NOISE_FRACTION
+            next_kind = "search"
+        elif kind == "search":
+            hits = [lane for lane in range(model.LANES) if energy[lane] << 16 > settings.detect * noise]
+            if hits:
+                detected = held_lane = max(hits, key=lambda lane: (energy[lane], -lane))
+                run_count = 1
+            noise = noise + (((mean << model.NOISE_FRACTION) - noise) >> settings.noise_shift)
+            next_kind = "verify" if hits else "search"
+            run_start = None
+        elif energy[held_lane] << 16 > settings.detect * noise:
+            detected = held_lane
+            run_count += 1
+            next_kind = "verify"
+            run_start = None
+        else:
+            span = 0 if run_start is None else (index - run_start) * settings.dwell_slots
+            limit = None if burst_chips is None else burst_chips + length + settings.active_slots
+            if limit is not None and span < limit:
+                run_start = index if run_start is None else run_start
+                next_kind = "verify"
+            else:
+                run_count = 0
+                run_start = None
+                next_kind = "search"
+        result.dwells.append(model.Dwell(index, kind, first_slot, replica_start, energy, mean,
+                                         noise_before, noise, detected, run_count))
+        if detected is not None and run_count >= settings.lock_used:
+            result.locked = True
+            result.lock_dwell = index
+            result.held_lane = held_lane
+            result.phase = (2 * first_slot + held_lane - 2 * replica_start) % (2 * length)
+            break
+        replica_start = (replica_start + settings.active_slots + model.replica_gap(next_kind)) % length
+        first_slot += settings.dwell_slots
+        kind = next_kind
+        index += 1
+    result.noise = noise
+    return result
+
+
+@cocotb.test()
+async def test_pattern_verification(dut):
+    """The signal leaves for three or five verification dwells after the detecting one and
+    comes back. Under a pattern of P_S = 1 (a span of 316 slots at N = 127, M = 2) three missed
+    dwells keep the held phase and the search locks on it, while the fifth missed dwell, 376
+    slots after the first, returns to the search. Without a pattern the first miss does."""
+    bench = await new_bench(dut, seed=31)
+    settings = model.AcqSettings(segments=2)
+    length = 127
+    code = mseq_code(length)
+    phase = first_search_phase(length, 9)
+    rng = np.random.default_rng(31)
+    outcomes = []
+    for away, burst in ((3, 1), (5, 1), (3, None)):
+        dwells = 2 + away + settings.lock_used + 2
+        real, imag = signal_run(code, settings, phase, amplitude=80, sigma=20, dwells=dwells,
+                                seed=away)
+        gone = model.dwell_last_sample(1, settings) + 1
+        back = model.dwell_first_slot(2 + away, settings) * 2
+        noise_real, noise_imag = code_signal(np.zeros(length, dtype=int), back - gone, 0, 0, 20, rng)
+        real[gone:back] = noise_real
+        imag[gone:back] = noise_imag
+
+        bench.set_pattern(int(burst is not None), burst or 1, length)
+        bench.configure(code, settings)
+        bench.clear_records()
+        bench.enable = 1
+        bench.queue_run(real, imag)
+        await bench.run_beats()
+        expected = acquire_with_pattern((real, imag), code, settings,
+                                        None if burst is None else burst * length)
+        compare_dwells(bench, expected)
+        assert expected.dwells[1].detected_lane in (9, 10)
+        kinds = [dwell.kind for dwell in expected.dwells[2:2 + away + 1]]
+        outcomes.append((expected.locked, kinds))
+        assert bool(bench.lock_rises) == expected.locked, "lock differs from the reference"
+        if expected.locked:
+            assert bench.status()["phase"] == expected.phase
+        bench.enable = 0
+        await bench.step(beat=False)
+        bench.set_pattern(0, 1, length)
+
+    held, lost, plain = outcomes
+    assert held == (True, ["verify"] * 4), f"three missed dwells under a pattern: {held}"
+    assert lost[1][:5] == ["verify"] * 5 and lost[1][5] == "search", f"five missed dwells: {lost}"
+    assert plain[1] == ["verify", "search", "search", "search"], f"no pattern: {plain}"

@@ -288,3 +288,151 @@ async def test_random_settings(dut):
                            beat_pattern(rng, gaps=rng.uniform(0.0, 0.3)), rng)
         events, owed = bench.check(1, exact=True)
         assert owed >= periods - 2
+
+
+# Tracking with a pattern
+def scramble(chips, first_period, last_period, code_length, phase_offset, bin_offset, rng):
+    """Mark the chips of run periods first_period .. last_period as scrambled and give them the
+    random values of a burst that the loops' code does not match."""
+    for k, chip in enumerate(chips):
+        run_period = (k + phase_offset + bin_offset) // code_length
+        if first_period <= run_period <= last_period:
+            chip["scrambled"] = 1
+            chip["ontime"], chip["midchip"] = random_values(1, rng)[0]
+    return chips
+
+
+def quiet_window(bench, start, end):
+    """Updates sent and distinct TRACK_FREQ and TRACK_RATE values seen from start to end."""
+    updates = [cycle for cycle, *_ in bench.segment.updates if start <= cycle <= end]
+    words = {(status["freq"], status["rate"]) for cycle, status in bench.segment.status
+             if start <= cycle <= end}
+    return updates, words
+
+
+async def pattern_run(bench, values, code_length, offset, per_cycle, rng, spans=(), bin_offset=5):
+    chips = label(values, code_length, 3, offset, rng, bin_offset=bin_offset)
+    for first, last in spans:
+        scramble(chips, first, last, code_length, offset, bin_offset, rng)
+    await bench.run_start()
+    await bench.idle(3)
+    await bench.stream(chips, per_cycle)
+    await bench.idle(DRAIN_CYCLES)
+    return chips
+
+
+def reference_differs(bench, pattern):
+    """Whether the model's events change when the pattern is flipped, so that a test of the
+    withheld periods can fail."""
+    events, _ = bench.expected(1)
+    saved = bench.pattern
+    bench.pattern = pattern
+    other, _ = bench.expected(1)
+    bench.pattern = saved
+    bench.expected(1)
+    return [e for _, e in events] != [e for _, e in other]
+
+
+@cocotb.test()
+async def test_pattern_miss_runs(dut):
+    """With a pattern, runs of P_S = 3, P_S + 1 and P_S + 2 missed periods, in the FLL stage and
+    after it, never reach the loops, and the FLL takes no difference across them."""
+    rng = random.Random(40)
+    code_length = 63
+    code = code_of_length(code_length, rng)
+    for trial, log2_periods in enumerate((1, 0)):
+        settings = TrackSettings(log2_periods=log2_periods)
+        bench = TrackingBench(dut, code, settings, seed=40 + trial, memory=trial == 1, stall=0.1)
+        bench.pattern = 1
+        bench.misses = {2, 3, 4} | set(range(12, 16)) | set(range(24, 29)) | {33}
+        await bench.start(clock=trial == 0)
+        offset = rng.randrange(code_length)
+        values = signal_values(44 * code_length, code, offset, rng, phase=0.003,
+                               turn_per_chip=2e-6, noise=10.0)
+        await pattern_run(bench, values, code_length, offset, beat_pattern(rng), rng)
+        events, owed = bench.check(1, exact=True)
+        assert owed >= 42
+        assert reference_differs(bench, 0), "the misses would not have moved the loops"
+        withheld = [index for index in range(len(bench.segments[1].prompts)) if index in bench.misses]
+        assert len(withheld) == len(bench.misses), "a missed period sent no prompt power"
+        assert events_with(events, "stage", STAGE_LOCKED), "the loops never locked"
+
+
+@cocotb.test()
+async def test_miss_runs_without_pattern(dut):
+    """The same verdicts without a pattern change nothing: every period reaches the loops, bit
+    for bit as before, with release 1.0's update latency."""
+    rng = random.Random(41)
+    code_length = 63
+    code = code_of_length(code_length, rng)
+    settings = TrackSettings(log2_periods=1, fll_enable=0)
+    bench = TrackingBench(dut, code, settings, seed=41)
+    bench.misses = {2, 3, 4} | set(range(12, 16)) | set(range(24, 29))
+    await bench.start()
+    offset = rng.randrange(code_length)
+    values = signal_values(36 * code_length, code, offset, rng, phase=0.003, noise=10.0)
+    await pattern_run(bench, values, code_length, offset, beat_pattern(rng, gaps=0.0), rng)
+    bench.check(1, exact=True)
+    check_update_latency(bench)
+    assert reference_differs(bench, 1), "the verdicts would not have mattered with a pattern"
+
+
+@cocotb.test()
+async def test_scrambled_coast(dut):
+    """Two scrambled captures of five run periods at bin offset 5, one in the FLL stage and one
+    after it: no period that touches them is reported or reaches the loops, the NCO words stay
+    put while they pass, and tracking resumes after each."""
+    rng = random.Random(42)
+    code_length = 63
+    code = code_of_length(code_length, rng)
+    settings = TrackSettings(log2_periods=1)
+    bench = TrackingBench(dut, code, settings, seed=42, memory=True, stall=0.1)
+    bench.pattern = 1
+    bench.misses = {30, 31}
+    await bench.start()
+    offset = rng.randrange(code_length)
+    values = signal_values(48 * code_length, code, offset, rng, phase=0.003, turn_per_chip=2e-6,
+                           noise=10.0)
+    spans = ((4, 8), (26, 30))
+    await pattern_run(bench, values, code_length, offset, beat_pattern(rng), rng, spans=spans)
+    events, _ = bench.check(1, exact=True)
+    # A span of five run periods touches six tracking periods when the bin offset is not 0
+    assert len(bench.scrambled_periods) == 12, f"scrambled periods {bench.scrambled_periods}"
+    assert not any(index in bench.scrambled_periods for index, e in events if "prompt_power" in e)
+
+    _, ends = bench.expected(1)
+    periods = bench.scrambled_periods
+    for first, last in ((periods[0], periods[5]), (periods[6], periods[11])):
+        assert last - first == 5
+        scrambled_cycles = [chip["cycle"] for chip in bench.chips if chip.get("scrambled")]
+        start = min(cycle for cycle in scrambled_cycles if cycle > ends[first - 1])
+        # Corrections of the periods before the span land within about 60 cycles of their end
+        updates, words = quiet_window(bench, ends[first - 1] + 60, ends[last + 1])
+        assert start < ends[first - 1] + 60 < ends[last + 1]
+        assert not updates, f"updates at cycles {updates} while the span passed"
+        assert len(words) == 1, f"the NCO words moved while the span passed: {words}"
+        resumed = [cycle for cycle, *_ in bench.segment.updates if cycle > ends[last + 1]]
+        assert resumed, "tracking did not resume after the span"
+    assert events_with(events, "stage", STAGE_PULL), "the FLL stage never ended"
+
+
+@cocotb.test()
+async def test_pattern_throughput_n15(dut):
+    """N = 15, one update a period and 2.67 chips a cycle with a pattern: periods wait for
+    their verdicts without overflowing the queue, and scattered misses and a scrambled span
+    stay out of the loops."""
+    rng = random.Random(43)
+    code = code_of_length(15, rng)
+    settings = TrackSettings(log2_periods=0, fll_enable=1)
+    bench = TrackingBench(dut, code, settings, seed=43)
+    bench.pattern = 1
+    bench.misses = {5, 6, 40, 41, 42, 60, 61, 62, 63}
+    await bench.start()
+    offset = rng.randrange(15)
+    values = signal_values(110 * 15, code, offset, rng, phase=0.003, turn_per_chip=2e-5)
+    await pattern_run(bench, values, 15, offset, fixed_pattern((3, 3, 2)), rng,
+                      spans=((70, 75),), bin_offset=0)
+    events, owed = bench.check(1, exact=True)
+    assert owed >= 108
+    assert len(bench.scrambled_periods) == 6
+    assert len(events_with(events, "resampler")) >= 80, "too few updates"
