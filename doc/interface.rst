@@ -1101,6 +1101,40 @@ from its first period. In a scrambled capture the loops coast: the NCOs keep the
 frequencies, the loop filters and fingers do not update, and the lock monitor and the loss count
 pause. Tracking resumes at the next periodic capture.
 
+A tracking period coasts when any of its N chips lies in a scrambled capture, which the pattern
+decides whether or not the capture took a context. The loops send no prompt power for it, so it
+is not a decided period: it has no decision, counts in no record, and neither extends nor ends a
+run of misses. Its finger sums are dropped, and an update block that was open goes on with the
+next period that reaches the loops. The FLL takes no difference across a coasting span, so the
+first period after it only sets the FLL's reference angle. With D > 0 a scrambled capture of
+``P_S + G`` run periods touches ``P_S + G + 1`` tracking periods.
+
+The loops cannot tell at a miss whether its run will stay within ``P_S + 1``, so while a
+pattern is committed every missed period is withheld from them, whatever the length of its run.
+A withheld period is left out of its update block, which takes the next period in its place,
+and the FLL uses neither its difference nor the next period's. The lock monitor follows the
+updates, so it pauses too. A withheld period is still decided: it counts in its record's missed
+periods and in the miss runs. Because a period now waits for acquisition's verdict before it
+joins an update block, a PLL or DLL update leaves about 12 cycles later than without a pattern.
+Without a pattern the loops use every period as before.
+
+Acquisition keeps the length r of the current run of misses. While a pattern is committed, a
+miss with ``r <= P_S + 1`` leaves the loss count at 0. From ``r = P_S + 2`` on the loss count is
+r (ACQ_STATUS shows it saturated at 255), and lock is lost once ``r >= LOSS_COUNT``. Lock is
+therefore lost at miss ``max(P_S + 2, LOSS_COUNT)`` of a run. For example, with ``P_S`` = 3
+and ``LOSS_COUNT`` = 3, runs of 3 and 4 misses keep lock with a count of 0, and a run of 5 loses
+it at its fifth miss. With ``LOSS_COUNT`` = 7 the count jumps from 0 to 5 at the fifth miss and
+lock is lost at the seventh.
+
+ACQUIRE decides dwells rather than periods. While a pattern is committed, a verification dwell
+that misses keeps the held phase and the run count, and the next dwell verifies again, as long
+as it starts less than ``(P_S + 1) * N + 31 * M`` slots after the first missed dwell of its run.
+Missed dwells of one run are ``31 * M + 32`` slots apart. A detection ends the run, and the first
+miss past that span returns to the search as any miss does without a pattern. At N = 127,
+M = 2 and ``P_S`` = 1 the span is 316 slots, so four consecutive missed verification dwells are
+set aside and the fifth returns to the search. Note that a false detection can then hold the
+search for up to that span.
+
 Miss runs
 ~~~~~~~~~
 

@@ -64,13 +64,29 @@ reaches the tracking unit while the replica stream is valid, later by the cycles
 chip FIFO waits for it.
 
 ``acquisition_control_period`` carries one decision per period tested in lock whose last chip
-lies in a capture: the capture's tag and whether the period missed. It is valid for one cycle,
+lies in a capture: the capture's tag, whether the period missed, and the low 8 bits of the run
+period of its last chip (``run_period_low``, which the resampler puts on every tracking chip and
+the prompt power carries along). It is valid for one cycle,
 exactly 11 cycles after the prompt, and the period that declares a loss is the last one before
 ``acquisition_control_lock`` falls. Control registers it and counts it into the context of that
 tag (see the specification, Missed periods). ``tracking_control_carrier_lock`` and
 ``tracking_control_code_lock`` are the lock monitor's flags, and the sequencer moves from
 PULL_IN to RUN in the first cycle both are high. ``acquisition_control_status`` and
 ``tracking_control_status`` feed the status registers.
+
+Acquisition answers every prompt power with a verdict on ``acquisition_tracking_verdict_valid``,
+``acquisition_tracking_verdict_miss`` and ``acquisition_tracking_verdict_period``, in the cycle
+its decision would leave (11 cycles after the prompt), whether or not the period was tested.
+The miss bit is set only for a tested period that missed, and the period is the prompt's
+``run_period_low``. The verdict line is flushed by a run start or a falling enable, never by a
+loss, so the loops keep getting verdicts through STOPPING and RESTART. The tracking unit keeps
+each queued period's ``run_period_low`` and finds its verdict by it. The low bits differ across
+the eight-entry queue, and a verdict that finds no queued period is dropped. While
+``control_capture_cfg.scramble.enable`` is set, the head of the queue joins an update block only
+once its verdict is in, and a withheld period leaves the queue unsummed. In the FLL stage a
+verdict comes about eight cycles ahead of its period's CORDIC result, which the checker asserts.
+Both units read the pattern from ``control_capture_cfg``, the set in force, and acquisition
+also takes ``P_S`` and the commit's ``P_S * N`` from it.
 
 On ``control_ingress_run_start`` in tracking mode the tracking unit clears its state and sends
 one update with zero frequency, rate and phase corrections, which reaches the derotator before
