@@ -84,7 +84,7 @@ each queued period's ``run_period_low`` and finds its verdict by it. The low bit
 the eight-entry queue, and a verdict that finds no queued period is dropped. While
 ``control_capture_cfg.scramble.enable`` is set, the head of the queue joins an update block only
 once its verdict is in, and a withheld period leaves the queue unsummed. In the FLL stage a
-verdict comes about eight cycles ahead of its period's CORDIC result, which the checker asserts.
+verdict comes a few cycles ahead of its period's CORDIC result, which the checker asserts.
 Both units read the pattern from ``control_capture_cfg``, the set in force, and acquisition
 also takes ``P_S`` and the commit's ``P_S * N`` from it.
 
