@@ -259,6 +259,7 @@ module tbs_acquisition
   logic [SPAN_W-1:0] verify_span_q;
   logic [SPAN_W-1:0] verify_span_next;
   logic verify_forgiven;
+  logic verify_within_q;
   logic [RUN_W-1:0] miss_run_q;
   logic [RUN_W-1:0] miss_run_next;
   logic run_forgiven;
@@ -485,22 +486,27 @@ module tbs_acquisition
   // Missed verification dwells under a pattern
   // Verification dwells follow one another every 31M + 32 slots. A missed one keeps the held
   // phase and the run count while it starts less than (P_S + 1) N + 31M slots after the first
-  // missed dwell of its run, which covers every dwell that a burst can overlap.
+  // missed dwell of its run, which covers every dwell that a burst can overlap. The span test
+  // is registered ahead of the decision, because decisions are a dwell apart and the 28-bit add
+  // and compare would otherwise sit in front of the state and the replica.
   assign verify_span_next = verify_run_q
       ? verify_span_q + SPAN_W'(segment_weight_q) + SPAN_W'(ACQ_GAP_SLOTS) : '0;
-  assign verify_forgiven = pattern_q && !searching && !detected
-      && (verify_span_next < verify_limit_q);
+  assign verify_forgiven = pattern_q && !searching && !detected && verify_within_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verify_run_q  <= 1'b0;
-      verify_span_q <= '0;
-    end else if (flush) begin
-      verify_run_q  <= 1'b0;
-      verify_span_q <= '0;
-    end else if (decide) begin
-      verify_run_q  <= verify_forgiven;
-      verify_span_q <= verify_span_next;
+      verify_run_q    <= 1'b0;
+      verify_span_q   <= '0;
+      verify_within_q <= 1'b0;
+    end else begin
+      verify_within_q <= verify_span_next < verify_limit_q;
+      if (flush) begin
+        verify_run_q  <= 1'b0;
+        verify_span_q <= '0;
+      end else if (decide) begin
+        verify_run_q  <= verify_forgiven;
+        verify_span_q <= verify_span_next;
+      end
     end
   end
 
