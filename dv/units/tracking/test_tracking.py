@@ -353,6 +353,10 @@ async def test_pattern_miss_runs(dut):
         events, owed = bench.check(1, exact=True)
         assert owed >= 42
         assert reference_differs(bench, 0), "the misses would not have moved the loops"
+        pull = [index for index, e in events if e.get("stage") == STAGE_PULL and index >= 0]
+        if trial == 0:
+            assert pull and min(bench.misses) < pull[0] < max(bench.misses), \
+                f"the FLL stage ended at period {pull[:1]}, not among the misses"
         withheld = [index for index in range(len(bench.segments[1].prompts)) if index in bench.misses]
         assert len(withheld) == len(bench.misses), "a missed period sent no prompt power"
         assert events_with(events, "stage", STAGE_LOCKED), "the loops never locked"
@@ -436,3 +440,38 @@ async def test_pattern_throughput_n15(dut):
     assert owed >= 108
     assert len(bench.scrambled_periods) == 6
     assert len(events_with(events, "resampler")) >= 80, "too few updates"
+
+
+@cocotb.test()
+async def test_pattern_random(dut):
+    """Random N, block length, FLL and beat patterns with a pattern committed: random runs of
+    misses and scrambled spans at random bin offsets, period by period against the reference."""
+    rng = random.Random(44)
+    for trial in range(6):
+        code_length = rng.choice((15, 31, 47, 63, 127))
+        code = code_of_length(code_length, rng)
+        settings = TrackSettings(log2_periods=rng.choice((0, 1, 2)), fll_enable=rng.randint(0, 1),
+                                 pll_integral=rng.choice((10, 12, 14)),
+                                 dll_integral=rng.choice((11, 13)))
+        bench = TrackingBench(dut, code, settings, seed=50 + trial, memory=rng.random() < 0.5,
+                              stall=0.1)
+        bench.pattern = 1
+        periods = max(30, 1800 // code_length)
+        misses = set()
+        while len(misses) < periods // 4:
+            first = rng.randrange(periods)
+            misses |= set(range(first, first + rng.randint(1, 5)))
+        bench.misses = misses
+        await bench.start(clock=trial == 0)
+        offset = rng.randrange(code_length)
+        values = signal_values(periods * code_length, code, offset, rng, phase=rng.uniform(-0.5, 0.5),
+                               turn_per_chip=rng.uniform(-2e-5, 2e-5), noise=rng.uniform(2.0, 40.0))
+        start = rng.randint(3, periods // 3)
+        spans = ((start, start + rng.randint(0, 3)),
+                 (start + periods // 2, start + periods // 2 + rng.randint(0, 3)))
+        await pattern_run(bench, values, code_length, offset,
+                          beat_pattern(rng, gaps=rng.uniform(0.0, 0.2)), rng, spans=spans,
+                          bin_offset=rng.randrange(code_length))
+        _, owed = bench.check(1, exact=True)
+        assert owed >= periods - 3
+        assert bench.scrambled_periods, "no period touched a scrambled span"
