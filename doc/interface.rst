@@ -1115,7 +1115,7 @@ A withheld period is left out of its update block, which takes the next period i
 and the FLL uses neither its difference nor the next period's. The lock monitor follows the
 updates, so it pauses too. A withheld period is still decided: it counts in its record's missed
 periods and in the miss runs. Because a period now waits for acquisition's verdict before it
-joins an update block, a PLL or DLL update leaves about 12 cycles later than without a pattern.
+joins an update block, a PLL or DLL update leaves 16 cycles later than without a pattern.
 Without a pattern the loops use every period as before.
 
 Acquisition keeps the length r of the current run of misses. While a pattern is committed, a

@@ -93,8 +93,9 @@ one update with zero frequency, rate and phase corrections, which reaches the de
 the run-start beat does. Loop updates are single-cycle pulses on ``tracking_derotator_update``
 and ``tracking_resampler_update`` with the new values on the same cycle. An FLL update leaves
 about 30 cycles after the last chip of its period reaches the tracking unit, and a PLL or DLL
-update 36 to 42 cycles after the last chip of its block. At N = 15 that is several periods, which
-the gain choice must allow for.
+update 36 to 42 cycles after the last chip of its block, or 16 more while a pattern is
+committed, because the block then waits for its last period's verdict. At N = 15 that is
+several periods, which the gain choice must allow for.
 
 Acquisition owns the acquisition engine of the code generator and tracking the tracking engine.
 Both use slot 0 of ``control_run_cfg``. Each restarts its engine when its enable rises or a

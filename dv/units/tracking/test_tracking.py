@@ -321,6 +321,14 @@ async def pattern_run(bench, values, code_length, offset, per_cycle, rng, spans=
     return chips
 
 
+def pll_latencies(bench, events):
+    """Cycles from each block's last chip to its PLL and DLL update."""
+    _, ends = bench.expected(1)
+    periods = [index for index, e in events if "resampler" in e and index >= 0]
+    cycles = [cycle for cycle, _, resampler in bench.segment.updates[1:] if resampler]
+    return [cycle - ends[index] for index, cycle in zip(periods, cycles)]
+
+
 def reference_differs(bench, pattern):
     """Whether the model's events change when the pattern is flipped, so that a test of the
     withheld periods can fail."""
@@ -353,6 +361,12 @@ async def test_pattern_miss_runs(dut):
         events, owed = bench.check(1, exact=True)
         assert owed >= 42
         assert reference_differs(bench, 0), "the misses would not have moved the loops"
+        if trial == 0:
+            # The replica never stalls here, so each block's update waits exactly for the verdict
+            low, high = UPDATE_LATENCY
+            latencies = pll_latencies(bench, events)
+            assert latencies and min(latencies) >= low + 16 and max(latencies) <= high + 16, \
+                f"PLL and DLL latency {min(latencies)} to {max(latencies)} with a pattern"
         pull = [index for index, e in events if e.get("stage") == STAGE_PULL and index >= 0]
         if trial == 0:
             assert pull and min(bench.misses) < pull[0] < max(bench.misses), \
