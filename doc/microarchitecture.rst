@@ -66,9 +66,9 @@ chip FIFO waits for it.
 ``acquisition_control_period`` carries one decision per period tested in lock whose last chip
 lies in a capture: the capture's tag, whether the period missed, and the low 8 bits of the run
 period of its last chip (``run_period_low``, which the resampler puts on every tracking chip and
-the prompt power carries along). It is valid for one cycle,
-exactly 11 cycles after the prompt, and the period that declares a loss is the last one before
-``acquisition_control_lock`` falls. Control registers it and counts it into the context of that
+the prompt power carries along). It is valid for one cycle, exactly 11 cycles after the
+prompt, and the period that declares a loss is the last one before ``acquisition_control_lock``
+falls. Control registers it and counts it into the context of that
 tag (see the specification, Missed periods). ``tracking_control_carrier_lock`` and
 ``tracking_control_code_lock`` are the lock monitor's flags, and the sequencer moves from
 PULL_IN to RUN in the first cycle both are high. ``acquisition_control_status`` and
