@@ -353,6 +353,28 @@ mid-period, a falling enable, a reset in mid-run and shared-reference mode. The 
 asserts that neither the chip FIFO nor the period queue overflows and that no CORDIC input is
 replaced before it is used.
 
+Tracking with a pattern has an entry in each suite, and both take their expected values from
+small references of the pattern rules written in the tests, not from the RTL. In
+``tracking_pattern`` the testbench answers each prompt power with a verdict 11 cycles later, as
+acquisition does, and the reference (``pattern_period`` in the tracking testbench) leaves
+scrambled periods out, withholds periods whose verdict missed while a pattern is committed, and
+breaks the FLL's chain across both before it hands the rest to ``TrackingLoops``. The cases are
+runs of 3, 4 and 5 missed periods in and after the FLL stage, the same verdicts with no pattern
+(every period used, release 1.0's latency), two scrambled captures of five run periods at bin
+offset 5 (no prompt power, no update and steady NCO words while they pass, updates after), N = 15
+at 2.67 chips a cycle with misses and a scrambled span, and random settings. Each case also
+checks that flipping the pattern would have changed the model's events. In
+``acquisition_pattern`` the loss reference (``pattern_loss``) gives each decision's run count and
+the losing period for runs of ``P_S`` and ``P_S + 1`` misses (no loss, count 0), ``P_S + 2`` (loss
+counted from the first miss, with loss counts of 3, 5 and 7) and the same runs with no pattern.
+Decisions, their run periods and every verdict are compared, with the 11-cycle latency. The
+verification reference (``acquire_with_pattern``) is the model's search with the rule for missed
+verification dwells, and the entry checks three and five missed dwells under ``P_S`` = 1 and
+three with no pattern, dwell by dwell. The checkers assert that no scrambled or withheld period
+reaches the loops, that under a pattern a period's verdict comes before it joins a block or
+its FLL result, that a run of up to ``P_S + 1`` misses neither moves the loss count nor loses
+lock, and that every prompt gets its verdict at the decision's latency.
+
 Tests
 -----
 
