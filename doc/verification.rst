@@ -367,9 +367,8 @@ checks that flipping the pattern would have changed the model's events. In
 ``acquisition_pattern`` the loss reference (``pattern_loss``) gives each decision's run count and
 the losing period for runs of ``P_S`` and ``P_S + 1`` misses (no loss, count 0), ``P_S + 2`` (loss
 counted from the first miss, with loss counts of 1, 3 and 7) and the same runs with no pattern
-(loss counts of 3 and 5).
-Decisions, their run periods and every verdict are compared, with the 11-cycle latency. The
-verification reference (``acquire_with_pattern``) is the model's search with the rule for missed
+(loss counts of 3 and 5). Decisions, their run periods and every verdict are compared, with the
+11-cycle latency. The verification reference (``acquire_with_pattern``) is the model's search with the rule for missed
 verification dwells, and the entry checks three and five missed dwells under ``P_S`` = 1 and
 three with no pattern, dwell by dwell. The checkers assert that no scrambled or withheld period
 reaches the loops, that under a pattern a period's verdict comes before it joins a block or
