@@ -919,17 +919,15 @@ module tbs_acquisition
   end
 
   // Decisions for control
-  // Every decided period goes out with the capture and run period of its last chip, the loss
-  // itself included, and periods outside a capture are not reported.
+  // Every tested period goes out with the run period of its last chip, the loss itself
+  // included, and with its capture when that chip lies in one. The miss runs need them all.
   logic period_tested;
-  logic period_decided;
   logic line_last_valid;
   logic [RUN_PERIOD_LOW_W-1:0] line_last_period;
 
   assign line_last_valid = line_valid_q[VERDICT_STAGES-1];
   assign line_last_period = line_period_q[VERDICT_STAGES-1];
   assign period_tested = lock_q && compare_s2_q && !lock_clear;
-  assign period_decided = period_tested && capture_s2_q.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -938,9 +936,10 @@ module tbs_acquisition
       acquisition_tracking_verdict_miss   <= 1'b0;
       acquisition_tracking_verdict_period <= '0;
     end else begin
-      acquisition_control_period.valid   <= period_decided;
+      acquisition_control_period.valid   <= period_tested;
       acquisition_tracking_verdict_valid <= line_last_valid && !flush;
-      if (period_decided) begin
+      if (period_tested) begin
+        acquisition_control_period.in_capture     <= capture_s2_q.valid;
         acquisition_control_period.tag            <= capture_s2_q.tag;
         acquisition_control_period.miss           <= miss_s2_q;
         acquisition_control_period.run_period_low <= line_last_period;

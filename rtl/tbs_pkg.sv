@@ -434,9 +434,11 @@ package tbs_pkg;
     capture_mark_t capture;
   } prompt_power_t;
 
-  // Bit-threshold decision of one period in lock, for the capture that holds its last chip
+  // Bit-threshold decision of one period in lock. in_capture is set when its last chip lies in a
+  // capture that took a context, and tag names that capture
   typedef struct packed {
     logic valid;
+    logic in_capture;
     logic [TAG_W-1:0] tag;
     logic miss;
     logic [RUN_PERIOD_LOW_W-1:0] run_period_low;

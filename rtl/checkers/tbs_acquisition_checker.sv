@@ -170,6 +170,7 @@ module tbs_acquisition_checker
 
   logic [DECISION_LATENCY-1:0] prompt_taken_q;
   logic [DECISION_LATENCY-1:0] prompt_seen_q;
+  logic [DECISION_LATENCY-1:0] prompt_in_capture_q;
   logic [TAG_W-1:0] prompt_tag_q[DECISION_LATENCY];
   logic [RUN_PERIOD_LOW_W-1:0] prompt_period_q[DECISION_LATENCY];
 
@@ -177,6 +178,7 @@ module tbs_acquisition_checker
     if (!rst_n) begin
       prompt_taken_q <= '0;
       prompt_seen_q  <= '0;
+      prompt_in_capture_q <= '0;
       for (int stage = 0; stage < DECISION_LATENCY; stage++) begin
         prompt_tag_q[stage]    <= '0;
         prompt_period_q[stage] <= '0;
@@ -186,8 +188,10 @@ module tbs_acquisition_checker
       prompt_period_q[0] <= tracking_acquisition_prompt.run_period_low;
       prompt_taken_q <= {
         prompt_taken_q[DECISION_LATENCY-2:0],
-        tracking_acquisition_prompt.valid &&
-                         tracking_acquisition_prompt.capture.valid && acquisition_control_lock
+        tracking_acquisition_prompt.valid && acquisition_control_lock
+      };
+      prompt_in_capture_q <= {
+        prompt_in_capture_q[DECISION_LATENCY-2:0], tracking_acquisition_prompt.capture.valid
       };
       prompt_tag_q[0] <= tracking_acquisition_prompt.capture.tag;
       for (int stage = 1; stage < DECISION_LATENCY; stage++) begin
@@ -200,15 +204,16 @@ module tbs_acquisition_checker
   decision_from_prompt_a :
   assert property (@(posedge clk) disable iff (!armed)
       acquisition_control_period.valid |-> prompt_taken_q[DECISION_LATENCY-1] &&
-      prompt_tag_q[DECISION_LATENCY-1] == acquisition_control_period.tag &&
+      prompt_in_capture_q[DECISION_LATENCY-1] == acquisition_control_period.in_capture &&
+      (!acquisition_control_period.in_capture ||
+       prompt_tag_q[DECISION_LATENCY-1] == acquisition_control_period.tag) &&
       prompt_period_q[DECISION_LATENCY-1] == acquisition_control_period.run_period_low)
   else
     $error("tbs_acquisition: period decision with no prompt %0d cycles before", DECISION_LATENCY);
 
   decision_follows_prompt_a :
   assert property (@(posedge clk) disable iff (!armed)
-      tracking_acquisition_prompt.valid && tracking_acquisition_prompt.capture.valid &&
-      acquisition_control_lock ##1 (acquisition_control_lock && control_acquisition_enable)
+      tracking_acquisition_prompt.valid && acquisition_control_lock ##1 (acquisition_control_lock && control_acquisition_enable)
           [* DECISION_LATENCY - 1] |=> acquisition_control_period.valid)
   else $error("tbs_acquisition: prompt in lock with no period decision");
 

@@ -144,6 +144,7 @@ class AcquisitionBench:
         self.prompt_cycles = []
         self.pending_after = []
         self.decisions = []  # (cycle, tag, miss) of every period decision sent to control
+        self.free_decisions = []  # (cycle, run period low, miss) of tested periods in no capture
         self.decision_periods = []  # run period of each decision
         self.decision_counts = []  # ACQ_STATUS run count in the cycle of each decision
         self.verdicts = []  # (cycle, run period, miss) of every verdict sent to the loops
@@ -277,7 +278,9 @@ class AcquisitionBench:
             self.lock_falls.append(self.cycle)
         self.last_lock = lock
         period = fields.unpack(fields.PERIOD_DECISION, int(dut.acquisition_control_period.value))
-        if period["valid"]:
+        if period["valid"] and not period["in_capture"]:
+            self.free_decisions.append((self.cycle, period["run_period_low"], period["miss"]))
+        if period["valid"] and period["in_capture"]:
             self.decisions.append((self.cycle, period["tag"], period["miss"]))
             self.decision_periods.append(period["run_period_low"])
             self.decision_counts.append(self.status()["run_count"])

@@ -43,7 +43,8 @@ PROMPT = [
 ]
 
 PERIOD_DECISION = [
-    ("valid", 1, False), ("tag", 3, False), ("miss", 1, False), ("run_period_low", 8, False),
+    ("valid", 1, False), ("in_capture", 1, False), ("tag", 3, False), ("miss", 1, False),
+    ("run_period_low", 8, False),
 ]
 
 ALIGN = [("valid", 1, False), ("half_sample", 1, False), ("bin_delta", 10, False)]
