@@ -697,3 +697,58 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``livecorr_control_dropped``
      - ``capture_mark_t``
      - a scrambled capture ended while the bank was full, and is dropped
+
+Keystream generator
+-------------------
+
+``tbs_keystream`` holds two stream buffers (``tbs_keystream_bank``) and one AES-128 engine
+(``tbs_keystream_aes``). At any time one buffer serves the current stream and the other prepares
+the next slot. Each buffer keeps two 128-bit blocks, the counter block it will ask for next and
+its own copy of the key, so a commit that changes the key never reaches a stream that is already
+running. A start swaps the roles. The prepared buffer becomes current with its two blocks and
+goes on asking for blocks 2, 3 and so on, and the old current buffer is emptied and waits until
+``resampler_keystream_next`` moves.
+
+A new valid position, or a ``control_scramble_load`` while the position is valid, restarts the
+preparing buffer with ``control_scramble_next.counter + floor(pos / 128)``, the key of that cycle
+and bit offset ``pos mod 128``. This happens in the cycle of the start too, so a position that
+moves together with a start becomes the current stream, as the interface defines. A position
+that goes invalid empties the preparing buffer. ``keystream_control_ready`` is high while the
+preparing buffer holds both blocks and the position has not moved in the same cycle.
+
+The engine does the initial AddRoundKey on the way into its state register and one round a
+cycle after that, so a block takes 11 cycles, and the next block can be taken in the cycle its
+result is written. The key schedule runs one round ahead of the state, which keeps its S-boxes
+out of the round's path. A block stays in the engine with a tag of its buffer and slot. When
+that buffer restarts or is emptied, we drop the block and free the engine in the same cycle.
+This is needed for correctness and not only for speed, because a stale block would otherwise
+land in a slot that now waits for a block of the new stream.
+
+The current buffer has the engine first. Its deadline is 32 cycles (a block at four chips a
+cycle), and in the worst case it waits 11 cycles for a preparation block already in flight. The
+preparing buffer takes every other free cycle, so its two blocks are buffered after at most one
+block in flight, two of its own and one refill of the current stream, that is 44 cycles plus the
+two cycles of restart and write. This is within the 56 cycles that the 96-cycle hold leaves after
+the numberer's 40.
+
+The output register holds up to four chips. Each cycle it keeps the chips that were not taken and
+fills up from the current buffer's read pointer, which cuts a four-chip window from two
+neighbouring 4-bit groups of the buffer. At a start it is emptied and filled from the prepared
+buffer, so a stream that was ready at its start offers four chips from the next cycle on and,
+at four chips a cycle, never fewer. A start before the blocks are buffered offers its first chips
+once they arrive. Chip lines above the count are zero.
+
+.. list-table:: Keystream generator, measured
+   :header-rows: 1
+   :widths: 60 40
+
+   * - quantity
+     - value
+   * - position valid to ``keystream_control_ready``, worst over 431 positions at four chips a cycle
+     - 43 cycles (bound 56)
+   * - cycles with fewer than four chips after a ready start, at four chips a cycle
+     - 0
+   * - synthesis alone at the slow corner, unplaced
+     - 13,654 cells, 1,395 registers, 1,386 um^2
+   * - worst setup slack at the 90% synthesis aim, unplaced
+     - 92 ps (the 128-bit counter increment). The AES round is not among the ten worst paths
