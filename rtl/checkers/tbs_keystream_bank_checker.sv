@@ -39,7 +39,10 @@ module tbs_keystream_bank_checker (
       result_valid && holds |-> slot_state[2*result_slot+:2] == SLOT_BUSY)
   else
     $error(
-        "tbs_keystream_bank: a block landed in slot %0d, which did not wait for one", result_slot
+        "tbs_keystream_bank: a block landed in slot %0d, which did not wait for one",
+        $sampled(
+            result_slot
+        )
     );
 
   grant_on_request_a :
@@ -54,7 +57,16 @@ module tbs_keystream_bank_checker (
   // The reader never passes the chips it holds
   read_within_available_a :
   assert property (@(posedge clk) disable iff (!armed) read_count <= read_available)
-  else $error("tbs_keystream_bank: %0d chips read of %0d held", read_count, read_available);
+  else
+    $error(
+        "tbs_keystream_bank: %0d chips read of %0d held",
+        $sampled(
+            read_count
+        ),
+        $sampled(
+            read_available
+        )
+    );
 
   // An inactive buffer holds nothing
   inactive_empty_a :

@@ -53,8 +53,12 @@ module tbs_keystream_checker
   else
     $error(
         "tbs_keystream: %0d chips taken of %0d offered",
-        livecorr_keystream_take,
-        keystream_livecorr_count
+        $sampled(
+            livecorr_keystream_take
+        ),
+        $sampled(
+            keystream_livecorr_count
+        )
     );
 
   // Chips that were offered and not taken stay offered until a start
