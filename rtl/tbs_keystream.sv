@@ -183,7 +183,8 @@ module tbs_keystream
   assign remaining = livecorr_keystream_start ? '0 : count_q - livecorr_keystream_take;
   assign kept_chips = livecorr_keystream_start ? '0 : chips_q >> livecorr_keystream_take;
   assign room = count_t'(CHIPS_W) - remaining;
-  assign source_available = bank_restart[source_bank] ? '0 : bank_available[source_bank];
+  assign source_available = bank_restart[source_bank] || bank_clear[source_bank] ? '0 :
+      bank_available[source_bank];
   assign loaded = source_available < room ? source_available : room;
   assign loaded_mask = CHIPS_W'((1 << loaded) - 1);
   assign loaded_chips = (bank_chips[source_bank] & loaded_mask) << remaining;
