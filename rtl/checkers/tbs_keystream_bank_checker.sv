@@ -68,6 +68,11 @@ module tbs_keystream_bank_checker (
         )
     );
 
+  // Chips never leave a buffer in the cycle it restarts or empties
+  read_while_held_a :
+  assert property (@(posedge clk) disable iff (!armed) read_count != '0 |-> holds)
+  else $error("tbs_keystream_bank: chips read from a buffer that restarts or empties");
+
   // An inactive buffer holds nothing
   inactive_empty_a :
   assert property (@(posedge clk) disable iff (!armed) !active |-> slot_state == '0)
