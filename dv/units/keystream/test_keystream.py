@@ -196,8 +196,8 @@ async def test_ready_bound(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_start_edges(dut):
     """A start before ready (chips come late, still right), a start in the cycle the position
-    moves (the moved position is taken), a start with no position (no chips), and a second start
-    without a new position."""
+    moves (the moved position is taken), a second start without a new position and one with no
+    position (no chips), a start together with a load, and a start as the position goes away."""
     bench = KeystreamBench(dut, 8)
     await bench.start()
     bench.set_scrambler(bench.rng.getrandbits(128), bench.rng.getrandbits(128))
@@ -218,7 +218,22 @@ async def test_start_edges(dut):
     await bench.run(3)
     await bench.cycle(bench.random_want(), start=True)
     await bench.run(50)
-    assert bench.chips_checked > 1500
+
+    # A commit's load in the cycle of a start, with the position unchanged: the new key applies
+    bench.set_position(bench.rng.getrandbits(64))
+    await bench.wait_ready()
+    bench.set_scrambler(bench.rng.getrandbits(128), bench.rng.getrandbits(128))
+    await bench.cycle(bench.random_want(), start=True, load=True)
+    await bench.run(300)
+
+    # The position goes invalid in the cycle of a start: no stream
+    bench.set_position(bench.rng.getrandbits(64))
+    await bench.wait_ready()
+    bench.set_position(0, valid=0)
+    await bench.cycle(bench.random_want(), start=True)
+    await bench.run(50)
+    assert bench.current is None
+    assert bench.chips_checked > 2000
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
