@@ -726,10 +726,11 @@ land in a slot that now waits for a block of the new stream.
 
 The current buffer has the engine first. Its deadline is 32 cycles (a block at four chips a
 cycle), and in the worst case it waits 11 cycles for a preparation block already in flight. The
-preparing buffer takes every other free cycle, so its two blocks are buffered after at most one
-block in flight, two of its own and one refill of the current stream, that is 44 cycles plus the
-two cycles of restart and write. This is within the 56 cycles that the 96-cycle hold leaves after
-the numberer's 40.
+preparing buffer takes every other free cycle. Refills of a running stream are at least 32
+cycles apart, so at most two of them fall between a new position and its second block, and the
+two blocks are buffered after at most four blocks of engine time (44 cycles) plus the cycles of
+restart and write. A stale block in flight costs nothing, because it is dropped. This is within
+the 56 cycles that the 96-cycle hold leaves after the numberer's 40.
 
 The output register holds up to four chips. Each cycle it keeps the chips that were not taken and
 fills up from the current buffer's read pointer, which cuts a four-chip window from two
@@ -744,8 +745,9 @@ once they arrive. Chip lines above the count are zero.
 
    * - quantity
      - value
-   * - position valid to ``keystream_control_ready``, worst over 431 positions at four chips a cycle
-     - 43 cycles (bound 56)
+   * - position valid to ``keystream_control_ready`` at four chips a cycle, worst of 14 seeds of
+       about 450 positions each
+     - 45 cycles (bound 56)
    * - cycles with fewer than four chips after a ready start, at four chips a cycle
      - 0
    * - synthesis alone at the slow corner, unplaced

@@ -9,6 +9,7 @@ from the next cycle, with the position as it stood in the start's cycle.
 
 import random
 
+import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
@@ -35,7 +36,8 @@ def signal_value(handle):
 class KeystreamBench:
     def __init__(self, dut, seed):
         self.dut = dut
-        self.rng = random.Random(seed)
+        # The entry's seed varies the stimulus of every test when the runner is given --seed
+        self.rng = random.Random(seed + 1000 * cocotb.RANDOM_SEED)
         self.cycle_index = 0
         # Inputs as driven
         self.key = 0

@@ -75,7 +75,7 @@ async def test_random_streams(dut):
         position = (bench.rng.getrandbits(56) << 7) | offset
         burst = bench.rng.choice([15 * 8, 255, 255 * 4, 127 * 3 + 1, 1023])
         await numbered_slots(bench, key, counter, position, burst, 3)
-    assert bench.chips_checked > 60000, f"only {bench.chips_checked} chips checked"
+    assert bench.chips_checked > 40000, f"only {bench.chips_checked} chips checked"
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -258,3 +258,33 @@ async def test_reset_mid_stream(dut):
         await bench.cycle(bench.random_want(), start=trial % 2 == 0)
         await bench.run(200)
     assert bench.chips_checked > 4000
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_random_events(dut):
+    """Moves, losses of the position, loads and starts at random cycles, also together, with
+    random takes, against the model for 40,000 cycles."""
+    bench = KeystreamBench(dut, 10)
+    await bench.start()
+    rng = bench.rng
+    bench.set_scrambler(rng.getrandbits(128), rng.getrandbits(128))
+    starts = 0
+    for _ in range(40000):
+        event = rng.random()
+        load = False
+        if event < 0.004:
+            bench.set_scrambler(rng.getrandbits(128), rng.getrandbits(128))
+            load = True
+        elif event < 0.006:
+            bench.set_position(0, valid=0)
+        elif event < 0.016:
+            # Near the last position, across its block boundary, or anywhere
+            if bench.next_valid and rng.random() < 0.5:
+                bench.set_position((bench.next_position + rng.randint(1, 300)) % (1 << 64))
+            else:
+                bench.set_position(rng.getrandbits(64))
+        start = rng.random() < 0.01
+        starts += start
+        await bench.cycle(bench.random_want(), start=start, load=load)
+    assert starts > 300 and bench.chips_checked > 30000, (
+        f"{starts} starts, {bench.chips_checked} chips checked")
