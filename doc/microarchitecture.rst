@@ -751,6 +751,6 @@ once they arrive. Chip lines above the count are zero.
    * - cycles with fewer than four chips after a ready start, at four chips a cycle
      - 0
    * - synthesis alone at the slow corner, unplaced
-     - 13,654 cells, 1,395 registers, 1,386 um^2
+     - 13,851 cells, 1,395 registers, 1,392 um^2
    * - worst setup slack at the 90% synthesis aim, unplaced
-     - 92 ps (the 128-bit counter increment). The AES round is not among the ten worst paths
+     - 94 ps on the 128-bit counter increment, 130 ps on the round key
