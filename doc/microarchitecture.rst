@@ -644,7 +644,9 @@ output register).
 The AXI inputs each meet a register first. AW has an output and a skid register, and the AW
 queue sees only whether the skid register is empty. The W queue is four flops with a registered
 count and read pointer, so ``wready`` only steps the pointer. B responses are registered before
-the tracker counts them, which adds one cycle to publication.Secure ranging units
+the tracker counts them, which adds one cycle to publication.
+
+Secure ranging units
 --------------------
 
 Two units serve scrambled captures (``doc/interface.rst``, Scrambled captures): the keystream
@@ -756,3 +758,60 @@ context neither writes nor drops. The job rises three cycles after the bank is t
 lanes have written it, and the bank is free again in the cycle after
 ``postcorr_livecorr_release``. A read of pair p returns R[2p], R[2p + 1], M[2p] and M[2p + 1]
 in the next cycle from a 32-way multiplexer, and reads may come in any order.
+
+Keystream generator
+-------------------
+
+``tbs_keystream`` holds two stream buffers (``tbs_keystream_bank``) and one AES-128 engine
+(``tbs_keystream_aes``). At any time one buffer serves the current stream and the other prepares
+the next slot. Each buffer keeps two 128-bit blocks, the counter block it will ask for next and
+its own copy of the key, so a commit that changes the key never reaches a stream that is already
+running. A start swaps the roles. The prepared buffer becomes current with its two blocks and
+goes on asking for blocks 2, 3 and so on, and the old current buffer is emptied and waits until
+``resampler_keystream_next`` moves.
+
+A new valid position, or a ``control_scramble_load`` while the position is valid, restarts the
+preparing buffer with ``control_scramble_next.counter + floor(pos / 128)``, the key of that cycle
+and bit offset ``pos mod 128``. This happens in the cycle of the start too, so a position that
+moves together with a start becomes the current stream, as the interface defines. A position
+that goes invalid empties the preparing buffer. ``keystream_control_ready`` is high while the
+preparing buffer holds both blocks and the position has not moved in the same cycle.
+
+The engine does the initial AddRoundKey on the way into its state register and one round a
+cycle after that, so a block takes 11 cycles, and the next block can be taken in the cycle its
+result is written. The key schedule runs one round ahead of the state, which keeps its S-boxes
+out of the round's path. A block stays in the engine with a tag of its buffer and slot. When
+that buffer restarts or is emptied, we drop the block and free the engine in the same cycle.
+This is needed for correctness and not only for speed, because a stale block would otherwise
+land in a slot that now waits for a block of the new stream.
+
+The current buffer has the engine first. Its deadline is 32 cycles (a block at four chips a
+cycle), and in the worst case it waits 11 cycles for a preparation block already in flight. The
+preparing buffer takes every other free cycle. Refills of a running stream are at least 32
+cycles apart, so at most two of them fall between a new position and its second block, and the
+two blocks are buffered after at most four blocks of engine time (44 cycles) plus the cycles of
+restart and write. A stale block in flight costs nothing, because it is dropped. This is within
+the 56 cycles that the 96-cycle hold leaves after the numberer's 40.
+
+The output register holds up to four chips. Each cycle it keeps the chips that were not taken and
+fills up from the current buffer's read pointer, which cuts a four-chip window from two
+neighbouring 4-bit groups of the buffer. At a start it is emptied and filled from the prepared
+buffer, so a stream that was ready at its start offers four chips from the next cycle on and,
+at four chips a cycle, never fewer. A start before the blocks are buffered offers its first chips
+once they arrive. Chip lines above the count are zero.
+
+.. list-table:: Keystream generator, measured
+   :header-rows: 1
+   :widths: 60 40
+
+   * - quantity
+     - value
+   * - position valid to ``keystream_control_ready`` at four chips a cycle, worst of 14 seeds of
+       about 450 positions each
+     - 45 cycles (bound 56)
+   * - cycles with fewer than four chips after a ready start, at four chips a cycle
+     - 0
+   * - synthesis alone at the slow corner, unplaced
+     - 13,851 cells, 1,395 registers, 1,392 um^2
+   * - worst setup slack at the 90% synthesis aim, unplaced
+     - 94 ps on the 128-bit counter increment, 130 ps on the round key
