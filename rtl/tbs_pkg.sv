@@ -174,8 +174,10 @@ package tbs_pkg;
   } slot_cfg_t;
 
   // Pattern and window of scrambled captures (capture level, committed with the scrambler hold).
-  // guard_periods, pattern_periods and burst_chips are derived by the commit, never written
+  // guard_periods, pattern_periods and burst_chips are derived by the commit, never written, and
+  // epoch toggles at every commit that changes a scrambler field, so that a keystream names its set
   typedef struct packed {
+    logic epoch;
     logic enable;
     logic [PATTERN_COUNT_W-1:0] periodic_count;
     logic [PERIOD_W-1:0] burst_periods;
@@ -323,6 +325,7 @@ package tbs_pkg;
     logic valid;
     logic [TAG_W-1:0] tag;
     logic no_context;
+    logic epoch;
     logic [CODE_LEN_W-1:0] code_length;
     logic [BIN_IDX_W-1:0] window_start;
     logic [BURST_CHIPS_W-1:0] burst_chips;
