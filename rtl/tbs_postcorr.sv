@@ -5,7 +5,9 @@
 // on-time and one mid-chip tap while a 129-chip code window shifts along, so a code of N chips
 // costs ceil(N/2) x ceil(N/128) cycles. Finished passes drain through a holding bank as pairs of
 // taps, with the m-sequence floor removed where the slot asks for it, and the last pass of a
-// capture clears the buffer behind its reads before the buffer is released.
+// capture clears the buffer behind its reads before the buffer is released. A scrambled
+// capture's job instead moves the live correlator's result bank onto the same tap stream, in
+// the order in which the captures ended.
 module tbs_postcorr
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -39,6 +41,15 @@ module tbs_postcorr
     output logic         [           1:0] postcorr_codegen_shadow_take,
     input  code_chip_e   [CHIP_LANES-1:0] codegen_postcorr_shadow_chip,
     input  logic                          codegen_postcorr_shadow_valid,
+    input  logic                          livecorr_postcorr_job_valid,
+    output logic                          postcorr_livecorr_job_ready,
+    input  logic         [     TAG_W-1:0] livecorr_postcorr_job_tag,
+    output logic                          postcorr_livecorr_read_valid,
+    output logic    [LIVE_PAIR_IDX_W-1:0] postcorr_livecorr_read_pair,
+    input  logic                          livecorr_postcorr_read_valid,
+    input  tap_t         [           1:0] livecorr_postcorr_read_ontime,
+    input  tap_t         [           1:0] livecorr_postcorr_read_midchip,
+    output logic                          postcorr_livecorr_release,
     output logic                          postcorr_compressor_valid,
     input  logic                          compressor_postcorr_ready,
     output tap_pair_t                     postcorr_compressor_taps
@@ -48,8 +59,10 @@ module tbs_postcorr
   // bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_read_valid;
+  logic unused_live_read_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_read_valid = accumulator_postcorr_read_valid;
+  assign unused_live_read_valid = livecorr_postcorr_read_valid;
 
   logic                                               sequencer_loader_valid;
   logic        [    SLOT_IDX_W-1:0]                   sequencer_loader_code;
@@ -79,6 +92,11 @@ module tbs_postcorr
   tap_t                                               dc_holding_ontime;
   tap_t                                               dc_holding_midchip;
   logic                                               holding_sequencer_tap_fire;
+  logic                                               drain_sequencer_job_valid;
+  logic                                               sequencer_drain_job_ready;
+  logic                                               holding_drain_valid;
+  logic                                               drain_holding_ready;
+  tap_pair_t                                          holding_drain_taps;
 
   // Engine ports
   assign postcorr_codegen_main_restart = loader_codegen_restart[0];
@@ -97,8 +115,8 @@ module tbs_postcorr
       .control_run_cfg                    (control_run_cfg),
       .control_ctx_cfg                    (control_ctx_cfg),
       .control_codegen_mem_write          (control_codegen_mem_write),
-      .accumulator_postcorr_job_valid     (accumulator_postcorr_job_valid),
-      .postcorr_accumulator_job_ready     (postcorr_accumulator_job_ready),
+      .accumulator_postcorr_job_valid     (drain_sequencer_job_valid),
+      .postcorr_accumulator_job_ready     (sequencer_drain_job_ready),
       .accumulator_postcorr_job_buffer    (accumulator_postcorr_job_buffer),
       .accumulator_postcorr_job_tag       (accumulator_postcorr_job_tag),
       .accumulator_postcorr_job_clear_only(accumulator_postcorr_job_clear_only),
@@ -180,10 +198,34 @@ module tbs_postcorr
       .holding_lanes_shift_next  (holding_lanes_shift_next),
       .dc_holding_ontime         (dc_holding_ontime),
       .dc_holding_midchip        (dc_holding_midchip),
-      .postcorr_compressor_valid (postcorr_compressor_valid),
-      .compressor_postcorr_ready (compressor_postcorr_ready),
-      .postcorr_compressor_taps  (postcorr_compressor_taps),
+      .postcorr_compressor_valid (holding_drain_valid),
+      .compressor_postcorr_ready (drain_holding_ready),
+      .postcorr_compressor_taps  (holding_drain_taps),
       .holding_sequencer_tap_fire(holding_sequencer_tap_fire)
+  );
+
+  tbs_postcorr_drain u_drain (
+      .clk                                (clk),
+      .rst_n                              (rst_n),
+      .livecorr_postcorr_job_valid        (livecorr_postcorr_job_valid),
+      .postcorr_livecorr_job_ready        (postcorr_livecorr_job_ready),
+      .livecorr_postcorr_job_tag          (livecorr_postcorr_job_tag),
+      .postcorr_livecorr_read_valid       (postcorr_livecorr_read_valid),
+      .postcorr_livecorr_read_pair        (postcorr_livecorr_read_pair),
+      .livecorr_postcorr_read_ontime      (livecorr_postcorr_read_ontime),
+      .livecorr_postcorr_read_midchip     (livecorr_postcorr_read_midchip),
+      .postcorr_livecorr_release          (postcorr_livecorr_release),
+      .accumulator_postcorr_job_valid     (accumulator_postcorr_job_valid),
+      .postcorr_accumulator_job_ready     (postcorr_accumulator_job_ready),
+      .accumulator_postcorr_job_clear_only(accumulator_postcorr_job_clear_only),
+      .drain_sequencer_job_valid          (drain_sequencer_job_valid),
+      .sequencer_drain_job_ready          (sequencer_drain_job_ready),
+      .holding_drain_valid                (holding_drain_valid),
+      .drain_holding_ready                (drain_holding_ready),
+      .holding_drain_taps                 (holding_drain_taps),
+      .postcorr_compressor_valid          (postcorr_compressor_valid),
+      .compressor_postcorr_ready          (compressor_postcorr_ready),
+      .postcorr_compressor_taps           (postcorr_compressor_taps)
   );
 
 endmodule

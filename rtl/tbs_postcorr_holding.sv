@@ -170,6 +170,7 @@ module tbs_postcorr_holding
     push_taps.code_last = desc_q.code_last && pass_end;
     push_taps.capture_last = desc_q.capture_last && pass_end;
     push_taps.floor_applied = desc_q.floor_applied;
+    push_taps.scrambled = 1'b0;
     push_taps.tag = desc_q.tag;
   end
 

@@ -77,3 +77,26 @@ bind tbs_postcorr_dc tbs_postcorr_sums_checker u_sums_checker (
     .ontime_carry  (ontime_carry),
     .midchip_carry (midchip_carry)
 );
+
+bind tbs_postcorr_drain tbs_postcorr_drain_checker u_drain_checker (
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .livecorr_postcorr_job_valid   (livecorr_postcorr_job_valid),
+    .postcorr_livecorr_job_ready   (postcorr_livecorr_job_ready),
+    .livecorr_postcorr_job_tag     (livecorr_postcorr_job_tag),
+    .postcorr_livecorr_read_valid  (postcorr_livecorr_read_valid),
+    .postcorr_livecorr_read_pair   (postcorr_livecorr_read_pair),
+    .livecorr_postcorr_read_valid  (tbs_postcorr.livecorr_postcorr_read_valid),
+    .postcorr_livecorr_release     (postcorr_livecorr_release),
+    .accumulator_postcorr_job_valid(accumulator_postcorr_job_valid),
+    .postcorr_accumulator_job_ready(postcorr_accumulator_job_ready),
+    .holding_drain_valid           (holding_drain_valid),
+    .holding_drain_scrambled       (holding_drain_taps.scrambled),
+    .postcorr_compressor_valid     (postcorr_compressor_valid),
+    .compressor_postcorr_ready     (compressor_postcorr_ready),
+    .postcorr_compressor_taps      (postcorr_compressor_taps),
+    .queue_push_valid              (data_valid_q),
+    .queue_push_ready              (queue_push_ready),
+    .queue_valid                   (queue_valid),
+    .jobs_ahead                    (jobs_ahead_q)
+);

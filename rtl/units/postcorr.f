@@ -8,4 +8,5 @@
 ../tbs_postcorr_sequencer.sv
 ../tbs_postcorr_dc.sv
 ../tbs_postcorr_holding.sv
+../tbs_postcorr_drain.sv
 ../tbs_postcorr.sv

@@ -1,5 +1,6 @@
-"""Testbench for tbs_postcorr: stand-ins for the accumulator's read port and for the two code
-stream engines, a tap sink with backpressure, and a scoreboard fed by postcorr_model."""
+"""Testbench for tbs_postcorr: stand-ins for the accumulator's read port, the two code stream
+engines and the live correlator's result bank, a tap sink with backpressure, and a scoreboard
+fed by postcorr_model."""
 
 import bisect
 import collections
@@ -24,6 +25,7 @@ BIN_PHYSICAL = 511 * 65536
 # the tap stream moves again, so every idle cycle inside a job must follow a refused tap
 # transfer by at most a bank's worth of pairs and the pipeline.
 STALL_WINDOW = LANES // 2 + 24
+LIVE_TAPS = 64
 
 
 def ceil_div(a, b):
@@ -46,6 +48,8 @@ class Job:
         self.bank = bank
         self.clear_only = clear_only
         self.reads = []  # (cycle, pair, clear)
+        self.offer_at = 0  # earliest cycle of the offer, the capture's end
+        self.end_cycle = None
         self.take_cycle = None
         self.release_cycle = None
         self.expected = [] if clear_only else self._expected_transfers()
@@ -84,6 +88,7 @@ class Job:
                     "code_last": int(m == count - 1),
                     "capture_last": int(m == count - 1 and k == self.codes - 1),
                     "floor_applied": int(applied),
+                    "scrambled": 0,
                     "tag": self.tag,
                     "ontime": [(taps["on_i"][lower], taps["on_q"][lower]),
                                (taps["on_i"][lower + 1], taps["on_q"][lower + 1]) if upper else None],
@@ -91,6 +96,54 @@ class Job:
                                 (taps["mid_i"][lower + 1], taps["mid_q"][lower + 1]) if upper else None],
                 })
         return transfers
+
+
+class ScrambledJob:
+    """A scrambled capture's result bank: 64 on-time and 64 mid-chip taps that the live
+    correlator offers a few cycles after the capture's end, and that must leave as one code."""
+
+    serial = 0
+    clear_only = False
+
+    def __init__(self, tag, end_cycle, latency, taps):
+        ScrambledJob.serial += 1
+        self.serial = ScrambledJob.serial
+        self.tag = tag
+        self.end_cycle = end_cycle
+        self.offer_at = end_cycle + latency
+        self.taps = taps  # rail -> 64 values
+        self.length = LIVE_TAPS
+        self.reads = []  # (cycle, pair)
+        self.take_cycle = None
+        self.release_cycle = None
+        self.dropped = False
+        self.received = 0
+        self.expected = []
+        for pair in range(LIVE_TAPS // 2):
+            lower = 2 * pair
+            last = int(pair == LIVE_TAPS // 2 - 1)
+            self.expected.append({
+                "index": lower, "upper_valid": 1, "code": 0, "code_last": last,
+                "capture_last": last, "floor_applied": 0, "scrambled": 1, "tag": tag,
+                "ontime": [(taps["on_i"][lower], taps["on_q"][lower]),
+                           (taps["on_i"][lower + 1], taps["on_q"][lower + 1])],
+                "midchip": [(taps["mid_i"][lower], taps["mid_q"][lower]),
+                            (taps["mid_i"][lower + 1], taps["mid_q"][lower + 1])],
+            })
+
+    def read(self, pair):
+        words = []
+        for prefix in ("on", "mid"):
+            words.append(model.pack_tap_pair(
+                *[(self.taps[f"{prefix}_i"][t], self.taps[f"{prefix}_q"][t])
+                  for t in (2 * pair, 2 * pair + 1)]))
+        return tuple(words)
+
+
+def random_live_taps(rng):
+    top = (1 << (model.TAP_W - 1)) - 1
+    return {rail: [rng.randint(-top - 1, top) for _ in range(LIVE_TAPS)]
+            for rail in ("on_i", "on_q", "mid_i", "mid_q")}
 
 
 def random_bank(rng, length, low=BIN_MIN, high=BIN_MAX):
@@ -189,6 +242,14 @@ class Bench:
         self.run_cfg_cycle = 0
         # Code memory write strobe for the next cycle
         self.memory_write = False
+        # Live correlator: captures not yet ended, the offer, the bank's job, read data due
+        self.live_pending = collections.deque()
+        self.live_offered = None
+        self.live_bank = None
+        self.live_response = None
+        self.live_dropped = []
+        # Jobs that produce taps, in the order their captures ended
+        self.order = []
 
     # Set-up
 
@@ -216,6 +277,11 @@ class Bench:
         dut.codegen_postcorr_shadow_chip.value = 0
         dut.codegen_postcorr_shadow_valid.value = 0
         dut.compressor_postcorr_ready.value = 0
+        dut.livecorr_postcorr_job_valid.value = 0
+        dut.livecorr_postcorr_job_tag.value = 0
+        dut.livecorr_postcorr_read_valid.value = 0
+        dut.livecorr_postcorr_read_ontime.value = 0
+        dut.livecorr_postcorr_read_midchip.value = 0
 
     def set_slots(self, slots, length, run_length=None):
         """Slots of the run, and the run's N as control shows it (the jobs' N unless given).
@@ -232,6 +298,16 @@ class Bench:
 
     def add_job(self, job):
         self.pending.append(job)
+
+    def add_scrambled(self, job):
+        """Queue a scrambled capture; the bank must be free when the job is due, else the
+        capture is dropped as the live correlator drops it."""
+        self.live_pending.append(job)
+
+    def _ordered(self, job):
+        keys = [(j.end_cycle, j.serial, isinstance(j, ScrambledJob)) for j in self.order]
+        key = (job.end_cycle, job.serial, isinstance(job, ScrambledJob))
+        self.order.insert(bisect.bisect(keys, key), job)
 
     async def wait_cycles(self, count):
         for _ in range(count):
@@ -252,11 +328,17 @@ class Bench:
         self.owned = {0: None, 1: None}
         self.outstanding.clear()
         self.pending.clear()
+        self.live_pending.clear()
+        self.live_offered = None
+        self.live_bank = None
+        self.live_response = None
+        self.order = []
 
     async def run_until_idle(self, limit):
         """Wait until every queued job has been released and all its taps seen."""
         start = self.cycle
-        while self.pending or self.offered or self.outstanding or any(self.owned.values()):
+        while (self.pending or self.offered or self.outstanding or any(self.owned.values())
+               or self.live_pending or self.live_offered or self.live_bank or self.order):
             assert not self.errors, self.errors[0]
             if self.cycle - start >= limit:
                 raise SimTimeoutError(
@@ -294,7 +376,7 @@ class Bench:
         self.memory_write = False
         # Job offer: a job goes out once its buffer is free
         if (self.offered is None and self.pending and not self.in_reset
-                and self.cycle > self.run_cfg_cycle + 2):
+                and self.cycle > self.run_cfg_cycle + 2 and self.cycle >= self.pending[0].offer_at):
             job = self.pending[0]
             if self.owned[job.buffer] is None:
                 self.pending.popleft()
@@ -302,6 +384,9 @@ class Bench:
                 dut.control_ctx_cfg.value = model.pack_contexts(self.contexts)
                 self.offered = job
                 self.owned[job.buffer] = job
+                job.end_cycle = self.cycle
+                if not job.clear_only:
+                    self._ordered(job)
         job = self.offered
         dut.accumulator_postcorr_job_valid.value = int(job is not None)
         if job is not None:
@@ -319,6 +404,30 @@ class Bench:
             dut.accumulator_postcorr_read_valid.value = 1
             dut.accumulator_postcorr_read_ontime.value = response[0]
             dut.accumulator_postcorr_read_midchip.value = response[1]
+
+        # Live correlator: a capture whose job is due while the bank is held is dropped
+        while (self.live_pending and not self.in_reset
+               and self.cycle >= self.live_pending[0].offer_at):
+            job = self.live_pending.popleft()
+            if self.live_bank is None:
+                self.live_bank = job
+                self.live_offered = job
+                self._ordered(job)
+            else:
+                job.dropped = True
+                self.live_dropped.append(job)
+        dut.livecorr_postcorr_job_valid.value = int(self.live_offered is not None)
+        dut.livecorr_postcorr_job_tag.value = (
+            self.live_offered.tag if self.live_offered is not None else self.rng.randrange(8))
+        if self.live_response is None:
+            dut.livecorr_postcorr_read_valid.value = 0
+            dut.livecorr_postcorr_read_ontime.value = self.rng.getrandbits(4 * model.TAP_W)
+            dut.livecorr_postcorr_read_midchip.value = self.rng.getrandbits(4 * model.TAP_W)
+        else:
+            dut.livecorr_postcorr_read_valid.value = 1
+            dut.livecorr_postcorr_read_ontime.value = self.live_response[0]
+            dut.livecorr_postcorr_read_midchip.value = self.live_response[1]
+        self.live_response = None
 
         for engine, (valid_handle, chip_handle) in zip(self.engines, (
                 (dut.codegen_postcorr_main_valid, dut.codegen_postcorr_main_chip),
@@ -345,6 +454,27 @@ class Bench:
             self.offered.take_cycle = self.cycle
             self.outstanding.append(self.offered)
             self.offered = None
+
+        # Live correlator's job, reads and release
+        if self.live_offered is not None and int(dut.postcorr_livecorr_job_ready.value):
+            self.live_offered.take_cycle = self.cycle
+            self.live_offered = None
+        if int(dut.postcorr_livecorr_read_valid.value):
+            job = self.live_bank
+            assert job is not None and job.take_cycle is not None, (
+                "result bank read with no drain job taken")
+            pair = int(dut.postcorr_livecorr_read_pair.value)
+            assert pair < LIVE_TAPS // 2, f"bank pair {pair}"
+            job.reads.append((self.cycle, pair))
+            self.live_response = job.read(pair)
+        if int(dut.postcorr_livecorr_release.value):
+            job = self.live_bank
+            assert job is not None and job.take_cycle is not None, "bank release with no drain job"
+            assert [pair for _, pair in job.reads] == list(range(LIVE_TAPS // 2)), (
+                f"drain {job.serial} read pairs {[pair for _, pair in job.reads]}")
+            assert self.cycle == job.reads[-1][0] + 1, "bank release not right after its last read"
+            job.release_cycle = self.cycle
+            self.live_bank = None
 
         # Read requests
         if int(dut.postcorr_accumulator_read_valid.value):
@@ -394,6 +524,8 @@ class Bench:
     def _check_quiet(self):
         dut = self.dut
         for name in ("postcorr_accumulator_job_ready", "postcorr_accumulator_read_valid",
+                     "postcorr_livecorr_job_ready", "postcorr_livecorr_read_valid",
+                     "postcorr_livecorr_release",
                      "postcorr_accumulator_release_valid", "postcorr_compressor_valid",
                      "postcorr_codegen_main_restart", "postcorr_codegen_shadow_restart",
                      "postcorr_codegen_main_take", "postcorr_codegen_shadow_take"):
@@ -446,12 +578,16 @@ class Bench:
                         f"idle read cycle {idle} of job {job.serial} with no backpressure before it")
 
     def _check_transfer(self, got):
-        # Clear-only jobs give no taps, so the taps belong to the oldest correlation job
-        job = next((j for j in self.outstanding if not j.clear_only), None)
-        assert job is not None, f"tap transfer with no correlation job outstanding: {got}"
+        # Taps belong to the capture that ended first among those still owing taps
+        assert self.order, f"tap transfer with no capture outstanding: {got}"
+        job = self.order[0]
+        kind = "scrambled capture" if isinstance(job, ScrambledJob) else "job"
+        assert job.take_cycle is not None, (
+            f"tap transfer while the {kind} {job.serial} that ended first is not yet taken: {got}")
         expect = job.expected[job.received]
-        where = f"job {job.serial} (N = {job.length}) transfer {job.received}"
-        for key in ("index", "upper_valid", "code", "code_last", "capture_last", "floor_applied", "tag"):
+        where = f"{kind} {job.serial} (N = {job.length}) transfer {job.received}"
+        for key in ("index", "upper_valid", "code", "code_last", "capture_last", "floor_applied",
+                    "scrambled", "tag"):
             assert got[key] == expect[key], f"{where}: {key} {got[key]}, expected {expect[key]}"
         for rail in ("ontime", "midchip"):
             for half in (0, 1):
@@ -462,7 +598,9 @@ class Bench:
         job.received += 1
         self.taps_seen += 1
         if job.received == len(job.expected):
-            self.outstanding.remove(job)
+            self.order.pop(0)
+            if job in self.outstanding:
+                self.outstanding.remove(job)
             self.done.append(job)
 
     def _retire(self, job):

@@ -108,10 +108,13 @@ def expected_code(bank, chips, floor_flag):
 
 # Bit layouts of tbs_pkg types (packed, first field at the top)
 
+# scramble_cfg_t, the last field of capture_cfg_t, which the post-correlator never reads
+SCRAMBLE_CFG_W = 1 + 8 + 17 + 7 + 26 + 27 + 48 + 10 + 6 + 3 + 16 + 128
+
 CAPTURE_CFG_FIELDS = [
     ("mode", 1), ("code_length", 11), ("code_count", 3), ("periods", 17), ("format", 2),
     ("floor_removal", 4), ("bin_offset", 10), ("noise_start", 10), ("noise_log2", 4),
-    ("fp_threshold", 16), ("fp_window", 7), ("tap_spacing", 1),
+    ("fp_threshold", 16), ("fp_window", 7), ("tap_spacing", 1), ("scramble", SCRAMBLE_CFG_W),
 ]
 CAPTURE_CFG_W = sum(width for _, width in CAPTURE_CFG_FIELDS)
 
@@ -166,6 +169,15 @@ def pack_contexts(configs):
     return word
 
 
+def pack_tap_pair(first, second):
+    """tap_t [1:0] with element 0 in the low bits; each tap is (i, q), i in the low half."""
+    mask = (1 << TAP_W) - 1
+    word = 0
+    for index, (i, q) in enumerate((first, second)):
+        word |= (((q & mask) << TAP_W) | (i & mask)) << (index * 2 * TAP_W)
+    return word
+
+
 def pack_bin_pair(first, second):
     """bin_t [1:0] with element 0 in the low bits; each bin is (i, q), i in the low half."""
     mask = (1 << BIN_W) - 1
@@ -176,7 +188,7 @@ def pack_bin_pair(first, second):
 
 
 TAP_PAIR_TAIL = [("index", 10), ("upper_valid", 1), ("code", 2), ("code_last", 1),
-                 ("capture_last", 1), ("floor_applied", 1), ("tag", 3)]
+                 ("capture_last", 1), ("floor_applied", 1), ("scrambled", 1), ("tag", 3)]
 TAP_PAIR_TAIL_W = sum(width for _, width in TAP_PAIR_TAIL)
 
 

@@ -8,7 +8,8 @@ import cocotb
 import postcorr_model as model
 from cocotb.triggers import SimTimeoutError
 
-from postcorr_bench import (BIN_PHYSICAL, Bench, Job, ceil_div, code_timing, random_bank)
+from postcorr_bench import (BIN_PHYSICAL, LIVE_TAPS, Bench, Job, ScrambledJob, ceil_div,
+                            code_timing, random_bank, random_live_taps)
 
 SEED = 20240611
 
@@ -539,3 +540,161 @@ async def reset_in_traffic(dut):
         await bench.run_until_idle(budget([job]))
         assert job in bench.done
 
+
+
+# Scrambled captures
+
+def live_job(bench, end_cycle, latency=None, tag=None):
+    """A scrambled capture ending at end_cycle, offered 1 to 4 cycles later."""
+    rng = bench.rng
+    latency = rng.randint(1, 4) if latency is None else latency
+    tag = rng.randrange(8) if tag is None else tag
+    return ScrambledJob(tag, end_cycle, latency, random_live_taps(rng))
+
+
+def periodic_job(bench, length, slots, end_cycle):
+    job = make_job(bench, length, slots)
+    job.offer_at = end_cycle
+    return job
+
+
+@cocotb.test()
+async def scrambled_drain(dut):
+    """Scrambled captures alone: each result bank leaves as one code of 64 taps in tap order
+    with the scrambled flag, every pair is read once in order, and the bank is released right
+    after its last read. At full rate a drain takes 32 read cycles; under backpressure nothing
+    is lost or repeated."""
+    bench = await new_bench(dut)
+    for ready in (1.0, 0.5, 0.1):
+        bench.ready_probability = ready
+        jobs = []
+        start = bench.cycle + 5
+        for index in range(6):
+            job = live_job(bench, start + int(60 / ready) * index)
+            jobs.append(job)
+            bench.add_scrambled(job)
+        await bench.run_until_idle(6 * int(600 / ready))
+        assert not bench.live_dropped, "a scrambled capture was dropped with the bank free"
+        for job in jobs:
+            assert job in bench.done and job.received == LIVE_TAPS // 2
+            span = job.reads[-1][0] - job.reads[0][0] + 1
+            if ready == 1.0:
+                assert job.reads[0][0] - job.take_cycle <= 3, (
+                    f"drain {job.serial} started {job.reads[0][0] - job.take_cycle} cycles "
+                    "after its take")
+                assert span == LIVE_TAPS // 2, f"drain {job.serial} read the bank in {span} cycles"
+        dut._log.info(f"ready {ready}: {len(jobs)} drains checked, last one read in {span} cycles")
+
+
+async def run_pattern(bench, length, slots, periods, burst_periods, patterns, spread=None):
+    """A receiver pattern run back to back: A periodic captures of P periods, then one scrambled
+    capture of P_S + G periods, with the capture ends as the chip stream would give them."""
+    rng = bench.rng
+    period_cycles = length / 2
+    guard = ceil_div(64, length)
+    time = bench.cycle + 20.0
+    jobs = []
+    for _ in range(patterns):
+        for _ in range(rng.choice(spread or (0, 1, 2))):
+            time += rng.choice(periods) * period_cycles
+            job = periodic_job(bench, length, slots, int(time))
+            jobs.append(job)
+            bench.add_job(job)
+        time += (rng.choice(burst_periods) + guard) * period_cycles
+        job = live_job(bench, int(time))
+        jobs.append(job)
+        bench.add_scrambled(job)
+    await bench.run_until_idle(int(time - bench.cycle) * 3 + 5000)
+    return jobs
+
+
+@cocotb.test()
+async def scrambled_order(dut):
+    """Scrambled and periodic captures mixed as the pattern gives them, N = 15 and 127: taps
+    leave in the order in which the captures ended, a drain waits for the correlation of the
+    periodic capture before it, and a periodic job that ends during a drain waits for it."""
+    bench = await new_bench(dut)
+    waited = blocked = 0
+    for length, codes, periods, burst in ((15, 1, (2, 3), (1, 2, 4)),
+                                          (127, 2, (4, 5), (1, 3)),
+                                          (31, 1, (1, 2), (1,))):
+        slots = [mseq(length), gold(length, 0, 1)][:codes]
+        bench.set_slots(slots, length)
+        await bench.wait_cycles(4)
+        for ready in (1.0, 0.6):
+            bench.ready_probability = ready
+            dropped = len(bench.live_dropped)
+            jobs = await run_pattern(bench, length, slots, periods, burst, patterns=12)
+            live = [job for job in jobs if isinstance(job, ScrambledJob) and not job.dropped]
+            periodic = [job for job in jobs if not isinstance(job, ScrambledJob)]
+            assert all(job in bench.done for job in live + periodic)
+            waited += sum(job.reads[0][0] - job.take_cycle > 8 for job in live)
+            blocked += sum(job.take_cycle - job.end_cycle > 3 for job in periodic)
+            dut._log.info(
+                f"N = {length}, K = {codes}, ready {ready}: {len(periodic)} periodic and "
+                f"{len(live)} scrambled captures in order, "
+                f"{len(bench.live_dropped) - dropped} scrambled dropped for a held bank")
+            if ready == 1.0 and length != 31:
+                assert len(bench.live_dropped) == dropped, "scrambled capture dropped at full rate"
+    assert waited, "no drain waited for a correlation ahead of it"
+    assert blocked, "no periodic job waited for a drain ahead of it"
+
+
+@cocotb.test()
+async def scrambled_order_tie(dut):
+    """A periodic capture that ends while a drain is held by backpressure waits for it, and a
+    scrambled job offered in the cycle in which it could be taken, or later, goes after it."""
+    bench = await new_bench(dut)
+    length = 31
+    slots = [mseq(length)]
+    bench.set_slots(slots, length)
+    await bench.wait_cycles(4)
+    seen_tie = 0
+    for delay in range(0, 10):
+        bench.ready_probability = 0.0
+        start = bench.cycle + 5
+        first = live_job(bench, start, latency=1)
+        bench.add_scrambled(first)
+        await until(bench, lambda: len(first.reads) >= 3, 400, "drain under backpressure")
+        held = periodic_job(bench, length, slots, bench.cycle + 2)
+        bench.add_job(held)
+        await until(bench, lambda: held.end_cycle is not None, 100, "offer of the periodic job")
+        await bench.wait_cycles(5)
+        assert held.take_cycle is None, "periodic job taken during a drain"
+        bench.ready_probability = 1.0
+        await until(bench, lambda: first.release_cycle is not None, 400, "release of the bank")
+        second = live_job(bench, first.release_cycle + delay, latency=1)
+        bench.add_scrambled(second)
+        await bench.run_until_idle(2000)
+        assert second in bench.done and held in bench.done
+        seen_tie += int(held.take_cycle == second.offer_at)
+        dut._log.info(f"delay {delay}: periodic taken at release + "
+                      f"{held.take_cycle - first.release_cycle}, scrambled offered at release + "
+                      f"{second.offer_at - first.release_cycle}, taken at release + "
+                      f"{second.take_cycle - first.release_cycle}")
+    assert seen_tie, "no scrambled offer met a periodic take"
+
+
+@cocotb.test()
+async def scrambled_reset(dut):
+    """Reset in the middle of a drain and of a drain waiting for a correlation: nothing moves in
+    reset, and a scrambled job offered in the first cycle after reset is drained whole."""
+    bench = await new_bench(dut, ready=0.7)
+    length = 63
+    slots = [mseq(length)]
+    bench.set_slots(slots, length)
+    await bench.wait_cycles(4)
+    for stop_after, with_periodic in ((12, False), (20, True)):
+        start = bench.cycle + 2
+        if with_periodic:
+            bench.add_job(periodic_job(bench, length, slots, start))
+        bench.add_scrambled(live_job(bench, start + 3))
+        await bench.wait_cycles(stop_after)
+        assert bench.live_bank is not None, "no drain in flight at the reset"
+        reset = cocotb.start_soon(bench.reset(4))
+        await bench.wait_cycles(2)
+        await reset
+        job = live_job(bench, bench.cycle, latency=0)
+        bench.add_scrambled(job)
+        await bench.run_until_idle(1000)
+        assert job in bench.done

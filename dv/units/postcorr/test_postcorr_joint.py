@@ -16,6 +16,8 @@ CONTEXTS = 8
 LANES = 128
 READY_CYCLES = 512
 CHIP_W = 10
+# chip_t: four samples, bin, three marks, two flags and the tag
+CHIP_T_W = 4 * CHIP_W + 10 + 3 + 2 + 3
 CHIP_LIMIT = 511
 CAPTURES = 8
 SEED = 20240715
@@ -42,12 +44,13 @@ def memory_slot(rng):
 
 
 def pack_chip(sample_on, sample_mid, bin_index, tag, period_start, capture_start, capture_end):
-    """chip_t: on-time and mid-chip (q, i), bin, three marks and the tag, tag in the low bits."""
+    """chip_t: on-time and mid-chip (q, i), bin, three marks, the scrambled and no-context
+    flags (0, as every capture here is periodic) and the tag, tag in the low bits."""
     mask = (1 << CHIP_W) - 1
-    word = tag | capture_end << 3 | capture_start << 4 | period_start << 5 | bin_index << 6
+    word = tag | capture_end << 5 | capture_start << 6 | period_start << 7 | bin_index << 8
     fields = (sample_mid[0], sample_mid[1], sample_on[0], sample_on[1])
     for index, field in enumerate(fields):
-        word |= (field & mask) << (16 + CHIP_W * index)
+        word |= (field & mask) << (18 + CHIP_W * index)
     return word
 
 
@@ -156,7 +159,7 @@ class JointBench:
         for first, second in zip(chips[0::2], chips[1::2]):
             starting = first[1] if first[1] is not None else second[1]
             ending = first[2] if first[2] is not None else second[2]
-            self.chip_words.append((first[0] | second[0] << 56, starting, ending))
+            self.chip_words.append((first[0] | second[0] << CHIP_T_W, starting, ending))
         self.untaken.extend(self.captures[start:])
         self.pending_taps.extend(self.captures[start:])
         return self.captures[start:]
@@ -173,7 +176,7 @@ class JointBench:
                     "index": lower, "upper_valid": int(upper), "code": code,
                     "code_last": int(m == pairs - 1),
                     "capture_last": int(m == pairs - 1 and code == len(slots) - 1),
-                    "floor_applied": int(applied), "tag": tag,
+                    "floor_applied": int(applied), "scrambled": 0, "tag": tag,
                     "ontime": [(taps["on_i"][lower], taps["on_q"][lower]),
                                (taps["on_i"][lower + 1], taps["on_q"][lower + 1]) if upper else None],
                     "midchip": [(taps["mid_i"][lower], taps["mid_q"][lower]),
@@ -268,7 +271,8 @@ class JointBench:
             capture = self.pending_taps[0]
             expect = capture.expected[capture.received]
             where = f"capture {capture.number} (N = {capture.length}) transfer {capture.received}"
-            for key in ("index", "upper_valid", "code", "code_last", "capture_last", "floor_applied", "tag"):
+            for key in ("index", "upper_valid", "code", "code_last", "capture_last", "floor_applied",
+                        "scrambled", "tag"):
                 assert got[key] == expect[key], f"{where}: {key} {got[key]}, expected {expect[key]}"
             for rail in ("ontime", "midchip"):
                 for half in (0, 1):
