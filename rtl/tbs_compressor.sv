@@ -13,7 +13,7 @@ module tbs_compressor
 (
     input  logic                         clk,
     input  logic                         rst_n,
-    // Only the format, the spacing and the noise window are read here
+    // Only the format, the spacing, the noise windows and the match factor are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  capture_cfg_t  [CONTEXTS-1:0] control_ctx_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -36,13 +36,19 @@ module tbs_compressor
   // Context fields
   format_e [CONTEXTS-1:0] context_format;
   tap_spacing_e [CONTEXTS-1:0] context_spacing;
-  noise_window_t [CONTEXTS-1:0] context_window;
+  stats_cfg_t [CONTEXTS-1:0] context_stats;
 
   for (genvar context_index = 0; context_index < int'(CONTEXTS); context_index++) begin : g_context
     assign context_format[context_index] = control_ctx_cfg[context_index].format;
     assign context_spacing[context_index] = control_ctx_cfg[context_index].tap_spacing;
-    assign context_window[context_index].start = control_ctx_cfg[context_index].noise_start;
-    assign context_window[context_index].log2 = control_ctx_cfg[context_index].noise_log2;
+    assign context_stats[context_index].periodic.start = control_ctx_cfg[context_index].noise_start;
+    assign context_stats[context_index].periodic.log2 = control_ctx_cfg[context_index].noise_log2;
+    assign context_stats[context_index].scrambled.start =
+        BIN_IDX_W'(control_ctx_cfg[context_index].scramble.noise_start);
+    assign context_stats[context_index].scrambled.log2 =
+        4'(control_ctx_cfg[context_index].scramble.noise_log2);
+    assign context_stats[context_index].match_factor =
+        control_ctx_cfg[context_index].scramble.match_factor;
   end
 
   // Front
@@ -88,13 +94,14 @@ module tbs_compressor
     input_pair.code_last = postcorr_compressor_taps.code_last;
     input_pair.capture_last = postcorr_compressor_taps.capture_last;
     input_pair.floor_applied = postcorr_compressor_taps.floor_applied;
+    input_pair.scrambled = postcorr_compressor_taps.scrambled;
     input_pair.tag = postcorr_compressor_taps.tag;
   end
 
   tbs_compressor_stats u_stats (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .control_stats_window       (context_window),
+      .control_stats_cfg          (context_stats),
       .postcorr_stats_valid       (input_fire),
       .postcorr_stats_pair        (input_pair),
       .stats_front_full           (stats_full),

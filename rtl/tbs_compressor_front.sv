@@ -23,7 +23,10 @@ module tbs_compressor_front
     input  logic                            stats_front_full,
     input  logic                            postcorr_compressor_valid,
     output logic                            compressor_postcorr_ready,
+    // A scrambled capture is formatted as any other code, so its flag is the statistics' only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  tap_pair_t                       postcorr_compressor_taps,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                            front_back_pair_valid,
     input  logic                            back_front_pair_pop,
     output compressor_pair_t                front_back_pair,

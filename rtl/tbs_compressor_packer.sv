@@ -212,6 +212,7 @@ module tbs_compressor_packer
     beat.tag = beat_mark.tag;
     beat.noise_mean = beat_code_last ? beat_mark.stats.noise_mean : '0;
     beat.peak_power = beat_code_last ? beat_mark.stats.peak_power : '0;
+    beat.match = beat_code_last && beat_mark.stats.match;
   end
 
   // Output register and skid

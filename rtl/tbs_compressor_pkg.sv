@@ -15,6 +15,8 @@ package tbs_compressor_pkg;
   localparam int unsigned BLOCK_W = BLOCK_TAPS * 2 * MANT_W;
   localparam int unsigned FLOAT_W = 32;
   localparam int unsigned POWER_W = 2 * TAP_W;
+  localparam int unsigned MATCH_FACTOR_W = 16;
+  localparam int unsigned MATCH_SHIFT = 8;
 
   // The on-time half of a tap pair
   typedef struct packed {
@@ -25,6 +27,7 @@ package tbs_compressor_pkg;
     logic code_last;
     logic capture_last;
     logic floor_applied;
+    logic scrambled;
     logic [TAG_W-1:0] tag;
   } ontime_pair_t;
 
@@ -76,10 +79,19 @@ package tbs_compressor_pkg;
     logic [3:0] log2;
   } noise_window_t;
 
+  // Statistics settings of one context: the periodic noise window, and the noise window and match
+  // factor of a scrambled capture
+  typedef struct packed {
+    noise_window_t periodic;
+    noise_window_t scrambled;
+    logic [MATCH_FACTOR_W-1:0] match_factor;
+  } stats_cfg_t;
+
   // Statistics of one code as the header carries them
   typedef struct packed {
     logic [FLOAT_W-1:0] noise_mean;
     logic [FLOAT_W-1:0] peak_power;
+    logic match;
   } code_stats_t;
 
   // A formatted pair as the packer takes it; stats are read on the code's last pair only

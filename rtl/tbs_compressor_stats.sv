@@ -3,7 +3,9 @@
 // The statistics never stall the input, so a code's integer noise mean reaches the first-path
 // estimator a fixed six cycles after its last pair is taken. Each exact square is built from
 // short products of 9-bit parts, so no stage holds more than one small multiply. The float32 mean
-// and peak wait in a small queue until the code's last pair reaches the packer.
+// and peak wait in a small queue until the code's last pair reaches the packer, together with a
+// scrambled capture's match flag, which compares peak x 256 with the factor times the mean.
+// A scrambled capture counts its own noise window, of taps within its 64-tap window.
 module tbs_compressor_stats
   import tbs_pkg::*;
   import tbs_compressor_pkg::*;
@@ -12,7 +14,7 @@ module tbs_compressor_stats
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  noise_window_t [CONTEXTS-1:0] control_stats_window,
+    input  stats_cfg_t    [CONTEXTS-1:0] control_stats_cfg,
     input  logic                         postcorr_stats_valid,
     // Capture and floor marks are the packer's
     /* verilator lint_off UNUSEDSIGNAL */
@@ -37,6 +39,10 @@ module tbs_compressor_stats
   localparam int unsigned OPEN_W = $clog2(QUEUE_CODES + 1);
   localparam int unsigned PRODUCT_STAGE = 2;
   localparam int unsigned PAIR_STAGE = 5;
+  localparam int unsigned MATCH_PARTS = 4;
+  localparam int unsigned MATCH_PART_W = POWER_W / MATCH_PARTS;
+  localparam int unsigned MATCH_PRODUCT_W = MATCH_PART_W + MATCH_FACTOR_W;
+  localparam int unsigned MATCH_W = POWER_W + MATCH_FACTOR_W;
 
   // Marks that travel with each pair
   typedef struct packed {
@@ -45,6 +51,8 @@ module tbs_compressor_stats
     logic [SLOT_IDX_W-1:0] code;
     logic [TAG_W-1:0] tag;
     logic [3:0] log2;
+    logic scrambled;
+    logic [MATCH_FACTOR_W-1:0] match_factor;
   } stats_mark_t;
 
   // Leading one of a non-zero value, and the float32 built from it, truncated toward zero
@@ -79,7 +87,9 @@ module tbs_compressor_stats
   logic in_code_last_q;
   logic [SLOT_IDX_W-1:0] in_code_q;
   logic [TAG_W-1:0] in_tag_q;
+  logic in_scrambled_q;
   noise_window_t in_window_q;
+  logic [MATCH_FACTOR_W-1:0] in_factor_q;
 
   assign in_tap[0] = postcorr_stats_pair.tap[0];
   assign in_tap[1] = postcorr_stats_pair.upper_valid ? postcorr_stats_pair.tap[1] : '0;
@@ -105,7 +115,11 @@ module tbs_compressor_stats
       in_code_last_q <= postcorr_stats_pair.code_last;
       in_code_q <= postcorr_stats_pair.code;
       in_tag_q <= postcorr_stats_pair.tag;
-      in_window_q <= control_stats_window[postcorr_stats_pair.tag];
+      in_scrambled_q <= postcorr_stats_pair.scrambled;
+      in_window_q <= postcorr_stats_pair.scrambled ?
+          control_stats_cfg[postcorr_stats_pair.tag].scrambled :
+          control_stats_cfg[postcorr_stats_pair.tag].periodic;
+      in_factor_q <= control_stats_cfg[postcorr_stats_pair.tag].match_factor;
     end
   end
 
@@ -128,6 +142,8 @@ module tbs_compressor_stats
   assign in_mark.code = in_code_q;
   assign in_mark.tag = in_tag_q;
   assign in_mark.log2 = in_window_q.log2;
+  assign in_mark.scrambled = in_scrambled_q;
+  assign in_mark.match_factor = in_factor_q;
 
   // Stage valids and marks
   logic [PAIR_STAGE:PRODUCT_STAGE] valid_q;
@@ -247,6 +263,8 @@ module tbs_compressor_stats
   logic [SLOT_IDX_W-1:0] done_code_q;
   logic [TAG_W-1:0] done_tag_q;
   logic [3:0] done_log2_q;
+  logic done_scrambled_q;
+  logic [MATCH_FACTOR_W-1:0] done_factor_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,6 +289,8 @@ module tbs_compressor_stats
       done_code_q <= mark_q[PAIR_STAGE].code;
       done_tag_q  <= mark_q[PAIR_STAGE].tag;
       done_log2_q <= mark_q[PAIR_STAGE].log2;
+      done_scrambled_q <= mark_q[PAIR_STAGE].scrambled;
+      done_factor_q <= mark_q[PAIR_STAGE].match_factor;
     end
   end
 
@@ -281,6 +301,8 @@ module tbs_compressor_stats
   logic [POWER_W-1:0] peak_hold_q;
   logic [TAG_W-1:0] mean_tag_q;
   logic [SLOT_IDX_W-1:0] mean_code_q;
+  logic mean_scrambled_q;
+  logic [MATCH_FACTOR_W-1:0] mean_factor_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SUM_W-1:0] mean_wide;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -301,6 +323,8 @@ module tbs_compressor_stats
       peak_hold_q <= peak_q;
       mean_tag_q <= done_tag_q;
       mean_code_q <= done_code_q;
+      mean_scrambled_q <= done_scrambled_q;
+      mean_factor_q <= done_factor_q;
     end
   end
 
@@ -314,6 +338,34 @@ module tbs_compressor_stats
   logic [1:0] lead_zero_q;
   logic float_valid_q;
   code_stats_t float_q;
+
+  // Match flag
+  // The factor times the mean is built from four 18 x 16 products in the leading-one stage, and
+  // the float stage sums them and compares them with peak x 256, all exact.
+  logic [MATCH_PARTS-1:0][MATCH_PRODUCT_W-1:0] match_product_q;
+  logic match_scrambled_q;
+  logic [MATCH_W-1:0] match_threshold;
+  logic [MATCH_W-1:0] match_peak;
+
+  always_ff @(posedge clk) begin
+    if (mean_valid_q) begin
+      for (int part = 0; part < int'(MATCH_PARTS); part++) begin
+        match_product_q[part] <= MATCH_PRODUCT_W'(mean_q[part*MATCH_PART_W+:MATCH_PART_W])
+            * MATCH_PRODUCT_W'(mean_factor_q);
+      end
+      match_scrambled_q <= mean_scrambled_q;
+    end
+  end
+
+  always_comb begin
+    match_threshold = '0;
+    for (int part = 0; part < int'(MATCH_PARTS); part++) begin
+      match_threshold = match_threshold
+          + (MATCH_W'(match_product_q[part]) << (part * MATCH_PART_W));
+    end
+  end
+
+  assign match_peak = MATCH_W'(lead_value_q[1]) << MATCH_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,6 +389,7 @@ module tbs_compressor_stats
     if (lead_valid_q) begin
       float_q.noise_mean <= to_float32(lead_value_q[0], lead_q[0], lead_zero_q[0]);
       float_q.peak_power <= to_float32(lead_value_q[1], lead_q[1], lead_zero_q[1]);
+      float_q.match <= match_scrambled_q && (match_peak >= match_threshold);
     end
   end
 

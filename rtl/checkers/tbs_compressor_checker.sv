@@ -288,12 +288,43 @@ module tbs_compressor_checker
   logic beat_fire;
   int unsigned expected_beats;
   int unsigned length;
+  int unsigned code_taps;
   format_e format;
 
+  // Kind of every capture that has entered and not yet left, in order. A scrambled capture is one
+  // code of 64 taps whatever N is.
+  bit capture_kinds[$];
+  bit input_inside;
+  bit output_scrambled;
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_kinds.delete();
+      input_inside = 1'b0;
+    end else begin
+      if (beat_fire && compressor_readout_beat.capture_last && capture_kinds.size() != 0) begin
+        void'(capture_kinds.pop_front());
+      end
+      if (postcorr_compressor_valid && compressor_postcorr_ready) begin
+        if (!input_inside) begin
+          capture_kinds.push_back(postcorr_compressor_taps.scrambled);
+        end
+        input_inside = !postcorr_compressor_taps.capture_last;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always_comb begin
+    output_scrambled = (capture_kinds.size() != 0) && capture_kinds[0];
+  end
+
   assign beat_fire = compressor_readout_valid && readout_compressor_ready;
-  assign length = (control_ctx_cfg[compressor_readout_beat.tag].tap_spacing == SPACING_HALF)
-      ? 2 * 32'(control_ctx_cfg[compressor_readout_beat.tag].code_length)
+  assign code_taps = output_scrambled ? 64
       : 32'(control_ctx_cfg[compressor_readout_beat.tag].code_length);
+  assign length = (control_ctx_cfg[compressor_readout_beat.tag].tap_spacing == SPACING_HALF)
+      ? 2 * code_taps : code_taps;
   assign format = control_ctx_cfg[compressor_readout_beat.tag].format;
 
   always_comb begin
@@ -328,6 +359,12 @@ module tbs_compressor_checker
   assert property (@(posedge clk) disable iff (!armed)
       beat_fire && !compressor_readout_beat.code_last |-> beats_seen + 1 < expected_beats)
   else $error("tbs_compressor: code runs past %0d beats", expected_beats);
+
+  match_on_scrambled_end_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      compressor_readout_valid && compressor_readout_beat.match
+      |-> compressor_readout_beat.code_last && output_scrambled)
+  else $error("tbs_compressor: match flag outside the last beat of a scrambled capture");
 
   code_order_a :
   assert property (@(posedge clk) disable iff (!armed)

@@ -117,3 +117,24 @@ def code_statistics(taps, noise_start, noise_log2):
     powers = [i * i + q * q for i, q in taps]
     return (float32_toward_zero(noise_mean(taps, noise_start, noise_log2)),
             float32_toward_zero(max(powers)))
+
+
+# Scrambled captures: one code of the 64 window taps, no floor removal, statistics over the
+# capture's own noise window, and a match flag
+
+SCRAMBLED_TAPS = 64
+MATCH_SCALE = 256
+
+
+def match_flag(taps, noise_start, noise_log2, factor):
+    """Peak on-time power at least factor / 256 times the integer noise mean, compared exactly."""
+    peak = max(i * i + q * q for i, q in taps)
+    return int(peak * MATCH_SCALE >= factor * noise_mean(taps, noise_start, noise_log2))
+
+
+def scrambled_statistics(taps, noise_start, noise_log2, factor):
+    """(noise mean, peak power, match) of a scrambled capture's 64 on-time taps."""
+    assert len(taps) == SCRAMBLED_TAPS
+    assert noise_start + (1 << noise_log2) <= SCRAMBLED_TAPS, "window outside the 64 taps"
+    noise, peak = code_statistics(taps, noise_start, noise_log2)
+    return noise, peak, match_flag(taps, noise_start, noise_log2, factor)

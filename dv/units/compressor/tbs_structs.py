@@ -11,14 +11,21 @@ TAP_PAIR_FIELDS = [
     ("ontime1_q", TAP_W), ("ontime1_i", TAP_W), ("ontime0_q", TAP_W), ("ontime0_i", TAP_W),
     ("midchip1_q", TAP_W), ("midchip1_i", TAP_W), ("midchip0_q", TAP_W), ("midchip0_i", TAP_W),
     ("index", 10), ("upper_valid", 1), ("code", 2), ("code_last", 1), ("capture_last", 1),
-    ("floor_applied", 1), ("tag", 3),
+    ("floor_applied", 1), ("scrambled", 1), ("tag", 3),
+]
+
+# scramble_cfg_t, flattened into capture_cfg_t with a prefix
+SCRAMBLE_CFG_FIELDS = [
+    ("enable", 1), ("periodic_count", 8), ("burst_periods", 17), ("guard_periods", 7),
+    ("pattern_periods", 26), ("burst_chips", 27), ("anchor", 48), ("window_start", 10),
+    ("noise_start", 6), ("noise_log2", 3), ("match_factor", 16), ("counter", 128),
 ]
 
 CAPTURE_CFG_FIELDS = [
     ("mode", 1), ("code_length", 11), ("code_count", 3), ("periods", 17), ("format", 2),
     ("floor_removal", 4), ("bin_offset", 10), ("noise_start", 10), ("noise_log2", 4),
     ("fp_threshold", 16), ("fp_window", 7), ("tap_spacing", 1),
-]
+] + [("scramble_" + name, size) for name, size in SCRAMBLE_CFG_FIELDS]
 
 CAPTURE_STATUS_FIELDS = [
     ("sequence_number", 32), ("timestamp", 64), ("periods_done", 17), ("slip_count", 16),
@@ -28,7 +35,7 @@ CAPTURE_STATUS_FIELDS = [
 
 PAYLOAD_BEAT_FIELDS = [
     ("data", 128), ("code", 2), ("code_last", 1), ("capture_last", 1), ("floor_applied", 1),
-    ("tag", 3), ("noise_mean", 32), ("peak_power", 32),
+    ("tag", 3), ("noise_mean", 32), ("peak_power", 32), ("match", 1),
 ]
 
 TOA_RESULT_FIELDS = [("tag", 3), ("code", 2), ("computed", 1), ("toa", 64)]

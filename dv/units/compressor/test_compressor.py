@@ -1,5 +1,6 @@
 """Compressor testbench: tap pairs in, record beats out, checked against compression_model."""
 
+import math
 import random
 
 import cocotb
@@ -23,6 +24,9 @@ class Capture:
                  taps=None, rng=None, spacing=model.CHIP_SPACING, midchip=None):
         self.tag, self.fmt, self.length, self.spacing = tag, fmt, length, spacing
         self.noise_start, self.noise_log2 = noise_start, noise_log2
+        self.scrambled = False
+        self.committed_length = length
+        self.scramble_cfg = {}
         self.taps = taps or [[random_tap(rng) for _ in range(length)] for _ in range(codes)]
         self.midchip = midchip or [[random_tap(rng) if rng else (0, 0) for _ in range(length)]
                                    for _ in self.taps]
@@ -32,9 +36,11 @@ class Capture:
             assert all(TAP_MIN <= v <= TAP_MAX for tap in code_taps for v in tap), "tap range"
 
     def cfg(self):
-        return {"code_length": self.length, "code_count": len(self.taps), "format": self.fmt,
-                "noise_start": self.noise_start, "noise_log2": self.noise_log2, "periods": 2,
-                "tap_spacing": self.spacing}
+        values = {"code_length": self.committed_length, "code_count": len(self.taps),
+                  "format": self.fmt, "noise_start": self.noise_start,
+                  "noise_log2": self.noise_log2, "periods": 2, "tap_spacing": self.spacing}
+        values.update(self.scramble_cfg)
+        return values
 
     def pairs(self, rng):
         """Flat tap_pair_t words in order. Taps past the code's end carry noise."""
@@ -57,7 +63,8 @@ class Capture:
                     "index": index, "upper_valid": int(upper), "code": code,
                     "code_last": int(code_last),
                     "capture_last": int(code_last and code == len(self.taps) - 1),
-                    "floor_applied": int(self.floor[code]), "tag": self.tag,
+                    "floor_applied": int(self.floor[code]), "scrambled": int(self.scrambled),
+                    "tag": self.tag,
                 }
                 words.append(pack(TAP_PAIR_FIELDS, fields))
         return words
@@ -65,15 +72,25 @@ class Capture:
     def record_taps(self, code):
         return model.record_taps(self.taps[code], self.midchip[code], self.spacing)
 
+    def window(self):
+        if self.scrambled:
+            return self.scramble_cfg["scramble_noise_start"], self.scramble_cfg["scramble_noise_log2"]
+        return self.noise_start, self.noise_log2
+
     def expected_noise(self):
         """(tag, code, integer noise mean) of every code, in order."""
-        return [(self.tag, code, model.noise_mean(taps, self.noise_start, self.noise_log2))
+        return [(self.tag, code, model.noise_mean(taps, *self.window()))
                 for code, taps in enumerate(self.taps)]
 
     def expected_beats(self):
         beats = []
         for code, taps in enumerate(self.taps):
-            noise, peak = model.code_statistics(taps, self.noise_start, self.noise_log2)
+            if self.scrambled:
+                noise, peak, match = model.scrambled_statistics(
+                    taps, *self.window(), self.scramble_cfg["scramble_match_factor"])
+            else:
+                noise, peak = model.code_statistics(taps, self.noise_start, self.noise_log2)
+                match = 0
             payload = model.code_payload(self.fmt, self.record_taps(code))
             for position, data in enumerate(payload):
                 last = position == len(payload) - 1
@@ -82,8 +99,32 @@ class Capture:
                     "capture_last": int(last and code == len(self.taps) - 1),
                     "floor_applied": int(self.floor[code]), "tag": self.tag,
                     "noise_mean": noise if last else 0, "peak_power": peak if last else 0,
+                    "match": match if last else 0,
                 })
         return beats
+
+
+def scrambled_capture(tag, fmt, rng, spacing=model.CHIP_SPACING, noise_start=None,
+                      noise_log2=None, factor=None, taps=None):
+    """A scrambled capture: one code of 64 window taps whatever N is, no floor removal, and the
+    statistics' window and match factor from the context's scrambler fields. The context's own
+    N and periodic noise window are random, so that a design reading them fails."""
+    if noise_log2 is None:
+        noise_log2 = rng.randint(0, 6)
+    if noise_start is None:
+        noise_start = rng.randint(0, model.SCRAMBLED_TAPS - (1 << noise_log2))
+    capture = Capture(tag, fmt, model.SCRAMBLED_TAPS, 1, noise_start=rng.randint(0, 40),
+                      noise_log2=rng.randint(0, 9), floor=[False], rng=rng, spacing=spacing,
+                      taps=taps)
+    capture.scrambled = True
+    capture.committed_length = rng.choice([15, 31, 100, 127, 255, 1023])
+    capture.scramble_cfg = {
+        "scramble_enable": 1, "scramble_noise_start": noise_start,
+        "scramble_noise_log2": noise_log2,
+        "scramble_match_factor": rng.randint(0, 0xFFFF) if factor is None else factor,
+        "scramble_window_start": rng.randrange(1024), "scramble_counter": rng.getrandbits(128),
+    }
+    return capture
 
 
 def random_tap(rng):
@@ -655,3 +696,150 @@ async def reset_in_mid_traffic(dut):
     await reset_during(bench, Capture(1, model.BLOCK_FLOAT, 120, 4, rng=rng, spacing=HALF), 100)
     await bench.run([Capture(1, model.RAW, 17, 3, rng=rng, spacing=HALF),
                      Capture(4, model.TAP_FLOAT, 17, 1, rng=rng)])
+
+
+# Scrambled captures
+
+FORMATS = (model.RAW, model.TAP_FLOAT, model.BLOCK_FLOAT)
+
+
+@cocotb.test()
+async def scrambled_formats(dut):
+    """Scrambled captures in every format and spacing between periodic captures of other N:
+    payload, statistics over the scrambler's noise window, match flag and noise means bit-exact
+    against the model, with random windows and factors and backpressure on both sides."""
+    bench = Bench(dut, 83)
+    await bench.start()
+    rng = bench.rng
+    bench.stall_out = 0.3
+    bench.idle_in = 0.2
+    matches = []
+    float_captures = []
+    for fmt in FORMATS:
+        for spacing in (CHIP, HALF):
+            captures = []
+            for tag in range(4):
+                if tag % 2:
+                    # Factors from 1/256 to 256 around the peak-to-mean ratios of random taps
+                    capture = scrambled_capture(tag, fmt, rng, spacing=spacing,
+                                                factor=rng.choice([rng.randint(0, 0xFFFF),
+                                                                   rng.randint(1, 4096)]))
+                    expected = capture.expected_beats()[-1]["match"]
+                    matches.append(expected)
+                else:
+                    length = rng.choice([15, 31, 63, 64, 65, 127])
+                    capture = Capture(tag, fmt, length, rng.randint(1, 2),
+                                      noise_start=rng.randint(0, length),
+                                      noise_log2=rng.randint(0, 6), rng=rng, spacing=spacing)
+                captures.append(capture)
+            await bench.run(captures)
+            if fmt != model.RAW:
+                float_captures += captures
+            dut._log.info(f"format {fmt}, spacing {spacing}: {len(captures)} captures, "
+                          f"{bench.received} beats so far")
+    check_half_ulp(float_captures)
+    assert 0 in matches and 1 in matches, f"match flags seen: {matches}"
+    dut._log.info(f"{len(matches)} scrambled captures, {sum(matches)} matched")
+
+
+def sum_of_squares(total, parts, cap, rng):
+    """Split total into `parts` squares of at most cap each, greedily; None if it does not go."""
+    values = []
+    remaining = total
+    for _ in range(parts):
+        root = math.isqrt(min(remaining, cap))
+        values.append(root * rng.choice((1, -1)))
+        remaining -= root * root
+    return values if remaining == 0 else None
+
+
+def threshold_taps(rng, factor, noise_start, noise_log2, offset):
+    """64 on-time taps whose peak power P and integer noise mean M give
+    256 P - factor M == offset exactly. The peak lies outside the noise window, the window's
+    taps carry at most 2M each and the other taps far less, so P stays the largest power."""
+    count = 1 << noise_log2
+    # 256 P = offset (mod factor) reduces to P = target (mod modulus), and P = i^2 + q^2 is met
+    # by looking up a q for a random i in a table of squares
+    common = math.gcd(256, factor)
+    assert offset % common == 0
+    modulus = factor // common
+    target = (offset // common) * pow(256 // common, -1, modulus) % modulus if modulus > 1 else 0
+    roots = {}
+    for root in range(modulus):
+        roots.setdefault(root * root % modulus, root)
+    while True:
+        peak_i = rng.randint(1 << 24, 1 << 31)
+        residue = (target - peak_i * peak_i) % modulus
+        if residue not in roots:
+            continue
+        peak_q = roots[residue] + modulus * rng.randint(0, (1 << 20) // modulus)
+        peak = (peak_i, peak_q)
+        power = peak_i * peak_i + peak_q * peak_q
+        assert (256 * power - offset) % factor == 0
+        mean = (256 * power - offset) // factor
+        window_sum = mean * count + rng.randrange(count)
+        values = sum_of_squares(window_sum, 2 * count, mean, rng)
+        if values is None or mean == 0:
+            continue
+        outside = [position for position in range(model.SCRAMBLED_TAPS)
+                   if not noise_start <= position < noise_start + count]
+        peak_position = rng.choice(outside)
+        small = max(1, math.isqrt(mean) // 4)
+        taps = []
+        for position in range(model.SCRAMBLED_TAPS):
+            if position == peak_position:
+                taps.append(peak)
+            elif noise_start <= position < noise_start + count:
+                index = 2 * (position - noise_start)
+                taps.append((values[index], values[index + 1]))
+            else:
+                taps.append((rng.randint(-small, small), rng.randint(-small, small)))
+        assert model.noise_mean(taps, noise_start, noise_log2) == mean
+        assert max(i * i + q * q for i, q in taps) == power
+        return taps
+
+
+@cocotb.test()
+async def scrambled_match_threshold(dut):
+    """The match flag exactly at its threshold: peak x 256 equal to the factor times the noise
+    mean sets it, one below clears it and one above sets it, in every format and spacing and at
+    the smallest and largest factors the construction allows."""
+    bench = Bench(dut, 89)
+    await bench.start()
+    rng = bench.rng
+    bench.stall_out = 0.2
+    cases = 0
+    for fmt in FORMATS:
+        for spacing in (CHIP, HALF):
+            captures = []
+            for tag, offset in enumerate((0, -1, 1, 0)):
+                factor = rng.choice([1024, 0xFFFF, rng.randint(1024, 0xFFFF)])
+                if offset % 2:
+                    # 256 P - offset is odd, so only an odd factor can divide it
+                    factor |= 1
+                noise_log2 = rng.randint(3, 5)
+                noise_start = rng.randint(0, model.SCRAMBLED_TAPS - (1 << noise_log2))
+                taps = threshold_taps(rng, factor, noise_start, noise_log2, offset)
+                capture = scrambled_capture(tag, fmt, rng, spacing=spacing,
+                                            noise_start=noise_start, noise_log2=noise_log2,
+                                            factor=factor, taps=[taps])
+                want = 0 if offset < 0 else 1
+                assert model.match_flag(taps, noise_start, noise_log2, factor) == want
+                assert capture.expected_beats()[-1]["match"] == want
+                captures.append(capture)
+                cases += 1
+            await bench.run(captures)
+    dut._log.info(f"{cases} threshold cases, equal, one below and one above")
+
+
+@cocotb.test()
+async def scrambled_reset(dut):
+    """A reset in the middle of a scrambled capture, then a scrambled capture offered in the
+    first cycle after it."""
+    bench = Bench(dut, 97)
+    await bench.start()
+    rng = bench.rng
+    await reset_during(bench, scrambled_capture(2, model.RAW, rng, spacing=HALF), 75)
+    bench.stall_out = 0.1
+    await bench.run([scrambled_capture(3, model.BLOCK_FLOAT, rng, spacing=HALF),
+                     scrambled_capture(4, model.TAP_FLOAT, rng)])
