@@ -287,7 +287,7 @@ module tbs_compressor_stats
   always_ff @(posedge clk) begin
     if (valid_q[PAIR_STAGE] && mark_q[PAIR_STAGE].code_last) begin
       done_code_q <= mark_q[PAIR_STAGE].code;
-      done_tag_q  <= mark_q[PAIR_STAGE].tag;
+      done_tag_q <= mark_q[PAIR_STAGE].tag;
       done_log2_q <= mark_q[PAIR_STAGE].log2;
       done_scrambled_q <= mark_q[PAIR_STAGE].scrambled;
       done_factor_q <= mark_q[PAIR_STAGE].match_factor;

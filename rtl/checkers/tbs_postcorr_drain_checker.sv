@@ -71,7 +71,9 @@ module tbs_postcorr_drain_checker
   live_job_held_a :
   assert property (@(posedge clk) disable iff (!armed)
       livecorr_postcorr_job_valid && !postcorr_livecorr_job_ready
-      |=> livecorr_postcorr_job_valid && $stable(livecorr_postcorr_job_tag))
+      |=> livecorr_postcorr_job_valid && $stable(
+      livecorr_postcorr_job_tag
+  ))
   else $error("tbs_postcorr: drain job offer withdrawn or changed before it was taken");
 
   live_job_one_bank_a :
@@ -107,20 +109,26 @@ module tbs_postcorr_drain_checker
   else $error("tbs_postcorr: bank read while correlation taps ahead of it were still owed");
 
   read_known_a :
-  assert property (@(posedge clk) disable iff (!armed)
-      postcorr_livecorr_read_valid |-> !$isunknown(postcorr_livecorr_read_pair))
+  assert property (@(posedge clk) disable iff (!armed) postcorr_livecorr_read_valid |-> !$isunknown(
+      postcorr_livecorr_read_pair
+  ))
   else $error("tbs_postcorr: unknown bank read pair");
 
   live_read_latency_a :
-  assert property (@(posedge clk) disable iff (!armed)
-      $past(rst_n) |-> livecorr_postcorr_read_valid == $past(postcorr_livecorr_read_valid))
+  assert property (@(posedge clk) disable iff (!armed) $past(
+      rst_n
+  ) |-> livecorr_postcorr_read_valid == $past(
+      postcorr_livecorr_read_valid
+  ))
   else $error("tbs_postcorr: bank data not returned one cycle after its read");
 
   release_after_last_a :
   assert property (@(posedge clk) disable iff (!armed)
       postcorr_livecorr_release |-> open_q && (reads_q == READ_COUNT_W'(LIVE_PAIRS))
-      && $past(postcorr_livecorr_read_valid
-               && (postcorr_livecorr_read_pair == LIVE_PAIR_IDX_W'(LIVE_PAIRS - 1))))
+      && $past(
+      postcorr_livecorr_read_valid
+               && (postcorr_livecorr_read_pair == LIVE_PAIR_IDX_W'(LIVE_PAIRS - 1))
+  ))
   else $error("tbs_postcorr: bank released before its 32 pairs were read");
 
   release_pulse_a :
