@@ -554,7 +554,12 @@ so both float formats take a transfer every cycle in either spacing.
 
 The statistics watch the on-time taps at the input handshake and never stall it, so a code's
 noise mean, peak and first-path noise result are the same in both spacings and come at the
-same latency. The float32 results wait in a queue of four codes until the code's last beat is
+same latency. A scrambled capture takes its noise window from the context's
+``scramble.noise_start`` and ``scramble.noise_log2``. Its match flag is found beside the float32
+results: four 18 x 16 products of the integer mean and ``scramble.match_factor`` in the
+leading-one stage, and their sum compared with the peak power shifted left by 8 in the float
+stage, so the comparison is exact on the 72-bit powers. The flag waits in the results queue
+with the code's float32 mean and peak. The float32 results wait in a queue of four codes until the code's last beat is
 made, and the input is held while four codes have ended and not yet been packed. Raw output is
 the only reason the compressor holds the tap stream back on its own. Otherwise it does so only
 after the readout has refused a beat, until the backlog has drained, and the checker asserts
@@ -697,3 +702,42 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``livecorr_control_dropped``
      - ``capture_mark_t``
      - a scrambled capture ended while the bank was full, and is dropped
+
+Drain of the result bank
+------------------------
+
+The post-correlator serves a scrambled capture with a drain job instead of passes. The job
+reads the result bank one pair a cycle, pairs 0 to 31 in order, and each pair returns a cycle
+after its read and enters a four-entry queue of its own. A read is made only while the queue,
+the read in flight and the pair being pushed leave room, so the compressor's ready holds the
+drain back without loss. The pairs leave as code 0 of a one-code capture, ``index`` 2p,
+``upper_valid`` high, ``floor_applied`` low and ``scrambled`` high, and pair 31 carries
+``code_last`` and ``capture_last``. ``postcorr_livecorr_release`` is pulsed in the cycle in
+which pair 31 returns. A correlation pass never sets ``scrambled``.
+
+Jobs leave in the order in which their captures ended. We keep this order with two rules:
+
+* a drain job is taken only in a cycle in which the accumulator offers no job, and
+* from the take of a drain job until one cycle after its release, no accumulator job is taken.
+
+The drain then waits until the last tap of every correlation job taken before it has left the
+tap stream, so its taps follow those of the captures that ended earlier and come before those
+of the captures that end later. The queue of the drain is only ever filled while the holding
+bank has nothing to offer, and it has priority on the tap stream, so a pair on offer never
+changes its source.
+
+The rules rely on one bound on the live correlator. Its job must be offered no later than 4
+cycles after the cycle in which the capture's last chip is on ``resampler_livecorr_valid``.
+The next capture lasts at least one period, so its last chip comes at least 7 cycles later
+(15 chips at two a cycle), and the accumulator offers its job 2 cycles after that chip is on
+the chip port, 9 cycles after the scrambled capture's end at the earliest. An accumulator job
+that is on offer when the drain job arrives therefore always belongs to a capture that ended
+earlier. At most two such jobs can wait, one per buffer, and the sequencer takes each in the
+cycle it is offered, so the drain job is taken no later than 6 cycles after its capture's end,
+before any later capture's job can be offered. When both are offered
+in one cycle, the accumulator's job goes first. This case occurs when a periodic capture ends
+while a drain is held by backpressure and the next scrambled capture is offered right after the
+release.
+
+A drain moves the bank in 32 cycles when the compressor is always ready, so the correlator
+waits for it only when a periodic capture ends while the bank is still draining.
