@@ -843,3 +843,25 @@ async def scrambled_reset(dut):
     bench.stall_out = 0.1
     await bench.run([scrambled_capture(3, model.BLOCK_FLOAT, rng, spacing=HALF),
                      scrambled_capture(4, model.TAP_FLOAT, rng)])
+
+
+@cocotb.test()
+async def scrambled_windows(dut):
+    """Scrambled noise windows at the edges of the 64 taps: all of them, the first tap alone,
+    the last tap alone and the upper half, with full-scale and zero taps."""
+    bench = Bench(dut, 101)
+    await bench.start()
+    rng = bench.rng
+    bench.stall_out = 0.2
+    full = [(TAP_MIN, TAP_MIN)] * model.SCRAMBLED_TAPS
+    cases = [
+        scrambled_capture(0, model.TAP_FLOAT, rng, noise_start=0, noise_log2=6, taps=[full]),
+        scrambled_capture(1, model.RAW, rng, noise_start=0, noise_log2=0, spacing=HALF),
+        scrambled_capture(2, model.BLOCK_FLOAT, rng, noise_start=63, noise_log2=0),
+        scrambled_capture(3, model.TAP_FLOAT, rng, noise_start=32, noise_log2=5, spacing=HALF),
+        scrambled_capture(4, model.BLOCK_FLOAT, rng, noise_start=0, noise_log2=6, factor=0,
+                          taps=[[(0, 0)] * model.SCRAMBLED_TAPS]),
+        scrambled_capture(5, model.RAW, rng, noise_start=16, noise_log2=4, factor=0xFFFF,
+                          taps=[[(TAP_MAX, TAP_MIN)] * model.SCRAMBLED_TAPS]),
+    ]
+    await bench.run(cases)
