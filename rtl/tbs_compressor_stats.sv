@@ -340,12 +340,16 @@ module tbs_compressor_stats
   code_stats_t float_q;
 
   // Match flag
-  // The factor times the mean is built from four 18 x 16 products in the leading-one stage, and
-  // the float stage sums them and compares them with peak x 256, all exact.
+  // The factor times the mean is built from four 18 x 16 products in the leading-one stage. The
+  // even products and the odd ones do not overlap among themselves, so each set is a plain
+  // concatenation, and the float stage takes both from peak x 256 in one three-input sum whose
+  // sign is the flag. All of it is exact.
   logic [MATCH_PARTS-1:0][MATCH_PRODUCT_W-1:0] match_product_q;
   logic match_scrambled_q;
-  logic [MATCH_W-1:0] match_threshold;
-  logic [MATCH_W-1:0] match_peak;
+  logic [MATCH_W:0] match_even;
+  logic [MATCH_W:0] match_odd;
+  logic [MATCH_W:0] match_peak;
+  logic [MATCH_W:0] match_margin;
 
   always_ff @(posedge clk) begin
     if (mean_valid_q) begin
@@ -358,14 +362,17 @@ module tbs_compressor_stats
   end
 
   always_comb begin
-    match_threshold = '0;
-    for (int part = 0; part < int'(MATCH_PARTS); part++) begin
-      match_threshold = match_threshold
-          + (MATCH_W'(match_product_q[part]) << (part * MATCH_PART_W));
+    match_even = '0;
+    match_odd  = '0;
+    for (int part = 0; part < int'(MATCH_PARTS); part += 2) begin
+      match_even = match_even | ((MATCH_W + 1)'(match_product_q[part]) << (part * MATCH_PART_W));
+      match_odd = match_odd
+          | ((MATCH_W + 1)'(match_product_q[part+1]) << ((part + 1) * MATCH_PART_W));
     end
   end
 
-  assign match_peak = MATCH_W'(lead_value_q[1]) << MATCH_SHIFT;
+  assign match_peak   = (MATCH_W + 1)'(lead_value_q[1]) << MATCH_SHIFT;
+  assign match_margin = match_peak - match_even - match_odd;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,7 +396,7 @@ module tbs_compressor_stats
     if (lead_valid_q) begin
       float_q.noise_mean <= to_float32(lead_value_q[0], lead_q[0], lead_zero_q[0]);
       float_q.peak_power <= to_float32(lead_value_q[1], lead_q[1], lead_zero_q[1]);
-      float_q.match <= match_scrambled_q && (match_peak >= match_threshold);
+      float_q.match <= match_scrambled_q && !match_margin[MATCH_W];
     end
   end
 
