@@ -557,8 +557,10 @@ noise mean, peak and first-path noise result are the same in both spacings and c
 same latency. A scrambled capture takes its noise window from the context's
 ``scramble.noise_start`` and ``scramble.noise_log2``. Its match flag is found beside the float32
 results: four 18 x 16 products of the integer mean and ``scramble.match_factor`` in the
-leading-one stage, and their sum compared with the peak power shifted left by 8 in the float
-stage, so the comparison is exact on the 72-bit powers. The flag waits in the results queue
+leading-one stage, and in the float stage one three-input sum that takes them from the peak
+power shifted left by 8, whose sign gives the flag. The even products do not overlap each other,
+nor do the odd ones, so each pair enters the sum as one word. The comparison is exact on the
+72-bit powers. The flag waits in the results queue
 with the code's float32 mean and peak. The float32 results wait in a queue of four codes until the code's last beat is
 made, and the input is held while four codes have ended and not yet been packed. Raw output is
 the only reason the compressor holds the tap stream back on its own. Otherwise it does so only
