@@ -2,9 +2,8 @@
 //
 // A scrambled capture's job moves the live correlator's result bank onto the tap stream as one
 // code of 64 taps, two on-time and two mid-chip taps a cycle, through a small queue of its own.
-// Jobs leave in the order their captures ended. A drain job is taken only while the accumulator
-// offers none, and from its take until the bank is released no accumulator job is taken, so
-// every correlation job ahead of it has already been taken and none behind it can start. The
+// A drain job is taken only while the accumulator offers none, and no accumulator job is taken
+// from then until the bank is released, so jobs leave in the order their captures ended. The
 // reads wait until the taps of every correlation job taken before have left the tap stream.
 module tbs_postcorr_drain
   import tbs_pkg::*;
