@@ -1,18 +1,30 @@
-// Assertions for tbs_keystream: the take handshake, known outputs and the engine's use
+// Assertions for tbs_keystream: the take handshake, stream hand-over, known outputs and the engine
 module tbs_keystream_checker
   import tbs_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       livecorr_keystream_start,
-    input logic [2:0] livecorr_keystream_take,
-    input logic [2:0] keystream_livecorr_count,
-    input logic [3:0] keystream_livecorr_chips,
-    input logic       keystream_control_ready,
-    input logic       engine_result,
-    input logic       engine_idle,
-    input logic       engine_abort,
-    input logic       issue_valid
+    input logic                clk,
+    input logic                rst_n,
+    input logic                livecorr_keystream_start,
+    input logic [KS_POS_W-1:0] livecorr_keystream_position,
+    input logic                livecorr_keystream_epoch,
+    input logic [         2:0] livecorr_keystream_take,
+    input logic                control_scramble_load,
+    input logic                next_epoch,
+    input logic                announce_valid,
+    input logic [         2:0] keystream_livecorr_count,
+    input logic [         3:0] keystream_livecorr_chips,
+    input logic                keystream_control_ready,
+    input logic                keystream_control_late,
+    input logic                claim,
+    input logic                claim_live,
+    input logic                pulse_prepared,
+    input logic                prepare_bank,
+    input logic [KS_POS_W-1:0] prepared_position,
+    input logic                prepared_epoch,
+    input logic                engine_result,
+    input logic                engine_idle,
+    input logic                engine_abort,
+    input logic                issue_valid
 );
 
   // Checks begin at the first reset
@@ -37,9 +49,61 @@ module tbs_keystream_checker
 
   known_inputs_a :
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(
-      {livecorr_keystream_start, livecorr_keystream_take}
+      {livecorr_keystream_start, livecorr_keystream_take, control_scramble_load, announce_valid}
   ))
-  else $error("tbs_keystream: unknown start or take");
+  else $error("tbs_keystream: unknown start, take, load or slot start");
+
+  known_start_a :
+  assert property (@(posedge clk) disable iff (!armed) livecorr_keystream_start |-> !$isunknown(
+      {livecorr_keystream_position, livecorr_keystream_epoch}
+  ))
+  else $error("tbs_keystream: start with an unknown position or epoch");
+
+  known_late_a :
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(keystream_control_late))
+  else $error("tbs_keystream: unknown late status");
+
+  // Stream hand-over
+  // Under the specified conditions every start finds its stream prepared or running on, so a
+  // late start is a fault upstream. A test that provokes one on purpose sets the plusarg.
+  logic late_allowed;
+
+  initial late_allowed = $test$plusargs("keystream_late_allowed");
+
+  start_not_late_a :
+  assert property (@(posedge clk) disable iff (!armed || late_allowed) !keystream_control_late)
+  else
+    $error(
+        "tbs_keystream: late start, position %0d epoch %0d was neither prepared nor running on",
+        $past(
+            livecorr_keystream_position
+        ),
+        $past(
+            livecorr_keystream_epoch
+        )
+    );
+
+  late_after_start_a :
+  assert property (@(posedge clk) disable iff (!armed) keystream_control_late |-> $past(
+      livecorr_keystream_start
+  ))
+  else $error("tbs_keystream: late status without a start");
+
+  // A claimed stream stays in the prepared bank until its start
+  claim_kept_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      claim && claim_live && !pulse_prepared |=> claim && $stable(
+      {prepare_bank, prepared_position, prepared_epoch}
+  ))
+  else $error("tbs_keystream: a claimed stream was dropped before its start");
+
+  // Every load names a new set, so the epoch changes with it
+  load_toggles_epoch_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      control_scramble_load |-> next_epoch != $past(
+      next_epoch
+  ))
+  else $error("tbs_keystream: a load without a new epoch");
 
   // Take handshake
   count_range_a :

@@ -7,12 +7,17 @@ KS_POS_W = 64
 KS_BLOCK_W = 128
 
 SCRAMBLE_CFG_FIELDS = [
-    ("enable", 1), ("periodic_count", 8), ("burst_periods", 17), ("guard_periods", 7),
+    ("epoch", 1), ("enable", 1), ("periodic_count", 8), ("burst_periods", 17), ("guard_periods", 7),
     ("pattern_periods", 26), ("burst_chips", 27), ("anchor", 48), ("window_start", 10),
     ("noise_start", 6), ("noise_log2", 3), ("match_factor", 16), ("counter", KS_BLOCK_W),
 ]
 
 KEYSTREAM_NEXT_FIELDS = [("valid", 1), ("position", KS_POS_W)]
+
+SCRAMBLED_START_FIELDS = [
+    ("valid", 1), ("tag", 3), ("no_context", 1), ("epoch", 1), ("code_length", 11),
+    ("window_start", 10), ("burst_chips", 27), ("position", KS_POS_W),
+]
 
 
 def width(fields):

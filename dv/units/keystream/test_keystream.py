@@ -195,12 +195,15 @@ async def test_ready_bound(dut):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_start_edges(dut):
-    """A start before ready (chips come late, still right), a start in the cycle the position
-    moves (the moved position is taken), a second start without a new position and one with no
-    position (no chips), a start together with a load, and a start as the position goes away."""
+    """Starts at the edges of preparation, each naming the stream the prepared buffer holds: a
+    start before ready (chips come late, still right), a start in the cycle the position moves,
+    a second start of the same stream, a start together with a load, and a start as the position
+    goes away."""
     bench = KeystreamBench(dut, 8)
     await bench.start()
     bench.set_scrambler(bench.rng.getrandbits(128), bench.rng.getrandbits(128))
+    bench.set_position(bench.rng.getrandbits(64))
+    await bench.run(3)
     for early in (0, 1, 5, 12, 23, 30):
         bench.set_position(bench.rng.getrandbits(64))
         await bench.run(early)
@@ -214,25 +217,21 @@ async def test_start_edges(dut):
     await bench.run(300)
     await bench.cycle(bench.random_want(), start=True)
     await bench.run(50)
-    bench.set_position(0, valid=0)
-    await bench.run(3)
-    await bench.cycle(bench.random_want(), start=True)
-    await bench.run(50)
 
-    # A commit's load in the cycle of a start, with the position unchanged: the new key applies
+    # A commit's load in the cycle of a start: the start keeps the stream of its own epoch
     bench.set_position(bench.rng.getrandbits(64))
     await bench.wait_ready()
     bench.set_scrambler(bench.rng.getrandbits(128), bench.rng.getrandbits(128))
     await bench.cycle(bench.random_want(), start=True, load=True)
     await bench.run(300)
 
-    # The position goes invalid in the cycle of a start: no stream
+    # The position goes invalid in the cycle of a start: the prepared stream still starts
     bench.set_position(bench.rng.getrandbits(64))
     await bench.wait_ready()
     bench.set_position(0, valid=0)
     await bench.cycle(bench.random_want(), start=True)
     await bench.run(50)
-    assert bench.current is None
+    assert bench.cases["late"] == 0 and bench.cases["prepared"] == 10, bench.cases
     assert bench.chips_checked > 2000
 
 
@@ -254,16 +253,262 @@ async def test_reset_mid_stream(dut):
         await bench.reset(cycles=bench.rng.randint(1, 4), check_outputs=True)
         assert signal_value(dut.keystream_livecorr_count) == 0
         assert signal_value(dut.keystream_control_ready) == 0
-        # The position that stayed valid through reset is new to the unit
-        await bench.cycle(bench.random_want(), start=trial % 2 == 0)
+        # A commit in the first cycle after reset, or the slot start of the position that stayed
+        # valid through reset, which finds nothing prepared yet and claims nothing
+        if trial % 2 == 0:
+            bench.set_scrambler(bench.rng.getrandbits(128), bench.rng.getrandbits(128))
+            await bench.cycle(bench.random_want(), load=True)
+        else:
+            await bench.cycle(bench.random_want(), announce=bench.target())
+        await bench.wait_ready()
+        await bench.cycle(bench.random_want(), start=True)
         await bench.run(200)
+    assert bench.cases["late"] == 0, bench.cases
     assert bench.chips_checked > 4000
 
 
+# Numberer order
+# The numberer announces each slot and moves its position to the next slot in the same cycle. The
+# live correlator's start for the slot comes 5 to 60 cycles later, once the capture before has
+# taken its burst, and the capture then takes exactly its burst.
+
+HOLD_CYCLES = 96
+POSITION_DELAY = 10
+LIVE_START_LATEST = 60
+
+
+def slot_plan(rng, slot_count, spacing, burst, commits, first_slot, anchored):
+    """Slots and numberer positions around scrambler commits.
+
+    commits[0] is the load that starts the run. A slot takes the newest set whose hold has ended
+    at its start. With anchored, every set counts its slots from its own random base, else the
+    positions run on across the commits as after a key or counter change. Returns the slot start
+    cycles, each slot's set and position, and the position of slot j under set s."""
+    starts = [first_slot + k * spacing for k in range(slot_count)]
+    slot_set = [max(s for s, cycle in enumerate(commits) if cycle + HOLD_CYCLES <= start)
+                for start in starts]
+    base = [rng.getrandbits(64) for _ in commits]
+    first = [next((k for k in range(slot_count) if slot_set[k] == s), slot_count)
+             for s in range(len(commits))]
+
+    def position(j, s):
+        if not anchored:
+            return (base[0] + j * burst) % (1 << 64)
+        return (base[s] + max(0, j - first[s]) * burst) % (1 << 64)
+
+    slots = [position(k, slot_set[k]) for k in range(slot_count)]
+    return starts, slot_set, slots, position
+
+
+async def numbered_run(bench, slot_count, spacing, burst, delay, commits=(0,), anchored=False,
+                       want=None, first_slot=None):
+    """A run of slots in numberer order, with scrambler commits at the given cycles."""
+    rng = bench.rng
+    commits = list(commits)
+    if first_slot is None:
+        first_slot = HOLD_CYCLES + rng.randint(0, 20)
+    starts, slot_set, slots, position = slot_plan(rng, slot_count, spacing, burst, commits,
+                                                  first_slot, anchored)
+    set_epoch = []
+    announce_at = {cycle: k for k, cycle in enumerate(starts)}
+    commit_at = {cycle: s for s, cycle in enumerate(commits)}
+    queue = []
+    remaining = 0
+    pulses = 0
+    cases_before = dict(bench.cases)
+    next_slot = 0
+    latest = -1
+    cycle = 0
+    load_cycle = None
+    load_to_ready = []
+    run_start = bench.cycle_index
+    first_set_pulses = set()
+    while pulses < slot_count or remaining:
+        # Cycles from a load to ready under the new set; ready is read a cycle after its inputs
+        if load_cycle is not None and bench.last_ready and cycle > load_cycle + 1:
+            load_to_ready.append(cycle - 1 - load_cycle)
+            load_cycle = None
+        load = False
+        announce = None
+        pulse = None
+        if cycle in commit_at:
+            latest = commit_at[cycle]
+            bench.set_scrambler(rng.getrandbits(128), rng.getrandbits(128))
+            set_epoch.append(bench.epoch)
+            load = True
+            load_cycle = cycle
+            if latest:
+                bench.set_position(position(next_slot, latest))
+        if cycle == POSITION_DELAY:
+            bench.set_position(position(0, latest))
+        if cycle in announce_at:
+            k = announce_at[cycle]
+            announce = (slots[k], set_epoch[slot_set[k]])
+            queue.append((k, cycle + delay(k)))
+            next_slot = k + 1
+            bench.set_position(position(next_slot, latest))
+        take_want = 0
+        if remaining:
+            take_want = min(remaining, want() if want else bench.random_want())
+        elif queue and cycle >= queue[0][1]:
+            k, _ = queue.pop(0)
+            pulse = (slots[k], set_epoch[slot_set[k]])
+            pulses += 1
+            if k and slot_set[k] != slot_set[k - 1]:
+                first_set_pulses.add(cycle)
+        taken = await bench.cycle(take_want, load=load, announce=announce, pulse=pulse)
+        remaining = burst if pulse else remaining - taken
+        cycle += 1
+    await bench.run(20, want=lambda: 0)
+    cases = {name: bench.cases[name] - cases_before[name] for name in bench.cases}
+    assert cases["late"] == 0, f"late starts in numberer order: {cases}"
+    assert sum(cases.values()) == slot_count
+    in_hold = sum(1 for start in starts
+                  if any(commit <= start < commit + HOLD_CYCLES for commit in commits[1:]))
+    bench.load_to_ready += load_to_ready
+    # Starts of the first slot of a new set whose stream may not have been buffered yet
+    unready = [cycle - run_start for cycle in bench.unready_starts
+               if cycle >= run_start and cycle - run_start in first_set_pulses]
+    if unready:
+        cocotb.log.info("first slot of a new set started before ready at run cycles %s",
+                        unready)
+    bench.unready_first_slots += len(unready)
+    return cases, in_hold
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_numbered_back_to_back(dut):
+    """A = 0, N = 15, P_S = 1: slots 45 cycles apart, each live start 5 to 60 cycles after its
+    slot, so a slot is often announced before the start of the one before. Every run begins with
+    the first slot after a load."""
+    bench = KeystreamBench(dut, 11)
+    await bench.start()
+    delays = [lambda k: 5, lambda k: 60, lambda k: 5 if k % 2 else 60,
+              lambda k: bench.rng.randint(5, 60)]
+    totals = {"prepared": 0, "continued": 0}
+    for run, delay in enumerate(delays * 2):
+        cases, _ = await numbered_run(bench, 30, 45, 15, delay,
+                                      want=full_rate if run >= len(delays) else None)
+        for name in totals:
+            totals[name] += cases[name]
+    dut._log.info("starts: %s", totals)
+    assert totals["prepared"] and totals["continued"], totals
+    assert bench.chips_checked == 8 * 30 * 15
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_numbered_longer_slots(dut):
+    """Slots of other lengths and spacings (A = 1 and more, bursts across block boundaries)."""
+    bench = KeystreamBench(dut, 12)
+    await bench.start()
+    for burst, spacing in ((255, 500), (127 * 3, 700), (1023, 1200), (31, 90)):
+        await numbered_run(bench, 6, spacing, burst, lambda k: bench.rng.randint(5, 60))
+    assert bench.chips_checked == 6 * (255 + 381 + 1023 + 31)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_numbered_commit_in_hold(dut):
+    """Commits swept across the slot period at A = 0, N = 15, P_S = 1: slots that start in the
+    96-cycle hold take the old epoch while the prepared buffer holds the new one. Commits that
+    keep the positions running (key or counter) and ones that move them (anchor) both come, and
+    the epochs wrap, so a stream of an older set of the same epoch is never taken."""
+    bench = KeystreamBench(dut, 13)
+    await bench.start()
+    in_hold = 0
+    for run in range(12):
+        offset = run * 4
+        commits = [0] + [HOLD_CYCLES + 20 + offset + 45 * 5 * index for index in range(1, 5)]
+        cases, held = await numbered_run(
+            bench, 26, 45, 15, lambda k: bench.rng.randint(5, 60), commits=commits,
+            anchored=run % 2 == 1)
+        in_hold += held
+    dut._log.info("load to ready: worst %d cycles over %d commits", max(bench.load_to_ready),
+                  len(bench.load_to_ready))
+    assert in_hold >= 12 * 4, f"only {in_hold} slots started in a hold"
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_numbered_commit_spaced_slots(dut):
+    """Slots far apart, as with periodic captures between them: a commit up to 95 cycles before
+    a slot, so the slot starts in the hold and finds the old set's stream running on in the
+    current buffer."""
+    bench = KeystreamBench(dut, 14)
+    await bench.start()
+    for run in range(8):
+        spacing = 300
+        first_slot = HOLD_CYCLES + 20
+        commit = first_slot + 2 * spacing - bench.rng.randint(0, HOLD_CYCLES - 1)
+        cases, held = await numbered_run(bench, 6, spacing, 255,
+                                         lambda k: bench.rng.randint(5, 60),
+                                         commits=[0, commit], anchored=run % 2 == 1,
+                                         first_slot=first_slot)
+        # A commit in the slot's own cycle finds the old stream still prepared, and the slot
+        # claims it; any later one has moved the preparation to the new set
+        same_cycle = commit == first_slot + 2 * spacing
+        assert held == 1 and (cases["continued"] >= 1 or same_cycle), (held, cases)
+
+
+# Late starts, provoked on purpose. These run with the checker's late assertion off, and the
+# bench expects the late status exactly where the hand-over rules give one.
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_late_provoked(dut):
+    """Starts that name a stream that is neither prepared nor running on: a skipped slot, a
+    capture that stopped short of its burst, a start under the older epoch after a commit (its
+    key comes from the kept set), and a start in the first cycle after reset."""
+    bench = KeystreamBench(dut, 21)
+    await bench.start()
+    rng = bench.rng
+    bench.set_scrambler(rng.getrandbits(128), rng.getrandbits(128))
+    position = rng.getrandbits(64)
+    bench.set_position(position)
+    await bench.cycle(load=True)
+    await bench.wait_ready()
+    await bench.cycle(announce=(position, bench.epoch))
+    await bench.run(10, want=lambda: 0)
+    await bench.cycle(pulse=(position, bench.epoch))
+    bench.set_position(position + 15)
+    await bench.run(30, want=lambda: 0)
+    expected = []
+
+    # A skipped slot: the start names the slot after the prepared one
+    expected.append(bench.cycle_index)
+    await bench.cycle(pulse=(position + 30, bench.epoch))
+    await bench.run(100)
+
+    # A capture that stops short: the next slot is neither running on nor prepared
+    bench.set_position(position + 1000)
+    await bench.wait_ready()
+    await bench.cycle(start=True)
+    await bench.run(3, want=lambda: 1)
+    expected.append(bench.cycle_index)
+    await bench.cycle(pulse=(position + 1000 + 15, bench.epoch))
+    await bench.run(100)
+
+    # A commit, then a start under the older epoch at a new position
+    old_epoch = bench.epoch
+    bench.set_scrambler(rng.getrandbits(128), rng.getrandbits(128))
+    bench.set_position(rng.getrandbits(64))
+    await bench.cycle(load=True)
+    await bench.run(20)
+    expected.append(bench.cycle_index)
+    await bench.cycle(pulse=(rng.getrandbits(64), old_epoch))
+    await bench.run(150)
+
+    # A start in the first cycle after reset
+    await bench.reset(check_outputs=True)
+    expected.append(bench.cycle_index)
+    await bench.cycle(pulse=bench.target())
+    await bench.run(150)
+    assert bench.late_cycles == expected, f"late at {bench.late_cycles}, expected {expected}"
+    assert bench.chips_checked > 500
+
+
 @cocotb.test(timeout_time=5, timeout_unit="ms")
-async def test_random_events(dut):
-    """Moves, losses of the position, loads and starts at random cycles, also together, with
-    random takes, against the model for 40,000 cycles."""
+async def test_late_random_events(dut):
+    """Moves, losses of the position, loads, slot starts and live starts at random cycles, also
+    together, with random takes, against the model for 40,000 cycles."""
     bench = KeystreamBench(dut, 10)
     await bench.start()
     rng = bench.rng
@@ -283,8 +528,40 @@ async def test_random_events(dut):
                 bench.set_position((bench.next_position + rng.randint(1, 300)) % (1 << 64))
             else:
                 bench.set_position(rng.getrandbits(64))
-        start = rng.random() < 0.01
-        starts += start
-        await bench.cycle(bench.random_want(), start=start, load=load)
+        announce = None
+        if rng.random() < 0.01:
+            announce = bench.default_start() if rng.random() < 0.8 else (
+                rng.getrandbits(64), rng.randrange(2))
+        pulse = None
+        if rng.random() < 0.01:
+            choice = rng.random()
+            if choice < 0.6:
+                pulse = bench.default_start()
+            elif choice < 0.8 and bench.current is not None:
+                pulse = (bench.current_position(), bench.current_epoch)
+            else:
+                pulse = (rng.getrandbits(64), rng.randrange(2))
+        starts += pulse is not None
+        await bench.cycle(bench.random_want(), load=load, announce=announce, pulse=pulse)
+    dut._log.info("starts: %s", bench.cases)
     assert starts > 300 and bench.chips_checked > 30000, (
         f"{starts} starts, {bench.chips_checked} chips checked")
+    assert all(bench.cases.values()), bench.cases
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_numbered_commit_after_claim(dut):
+    """Commits 0 to 8 cycles after a slot start whose live start comes 60 cycles late: the slot
+    has claimed the prepared stream, so the new set's preparation waits for that start."""
+    bench = KeystreamBench(dut, 15)
+    await bench.start()
+    worst = 0
+    for run in range(18):
+        first_slot = HOLD_CYCLES + 20
+        commit = first_slot + 2 * 45 + run % 9
+        before = len(bench.load_to_ready)
+        await numbered_run(bench, 8, 45, 15, lambda k: 60, commits=[0, commit],
+                           anchored=run >= 9, first_slot=first_slot)
+        worst = max([worst] + bench.load_to_ready[before + 1:])
+    dut._log.info("load to ready after a claim: worst %d cycles", worst)
+    assert 0 < worst <= LIVE_START_LATEST + READY_BOUND, worst
