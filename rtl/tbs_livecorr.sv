@@ -24,6 +24,8 @@ module tbs_livecorr
     input  logic [KS_CHIPS_PER_CYCLE-1:0] keystream_livecorr_chips,
     output logic [                   2:0] livecorr_keystream_take,
     output logic                          livecorr_keystream_start,
+    output logic [          KS_POS_W-1:0] livecorr_keystream_position,
+    output logic                          livecorr_keystream_epoch,
 
     // Post-correlator
     output logic                       livecorr_postcorr_job_valid,
@@ -53,21 +55,23 @@ module tbs_livecorr
   code_chip_e   [      1:0][LIVE_LANES-1:0] view_s3;
 
   tbs_livecorr_front u_front (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .resampler_accumulator_chip(resampler_accumulator_chip),
-      .resampler_livecorr_valid  (resampler_livecorr_valid),
-      .resampler_livecorr_start  (resampler_livecorr_start),
-      .keystream_livecorr_chips  (keystream_livecorr_chips),
-      .livecorr_keystream_take   (livecorr_keystream_take),
-      .livecorr_keystream_start  (livecorr_keystream_start),
-      .chip_ontime_s3            (chip_ontime_s3),
-      .chip_midchip_s3           (chip_midchip_s3),
-      .chip_valid_s3             (chip_valid_s3),
-      .chip_end_s3               (chip_end_s3),
-      .end_tag_s3                (end_tag_s3),
-      .end_no_context_s3         (end_no_context_s3),
-      .view_s3                   (view_s3)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .resampler_accumulator_chip (resampler_accumulator_chip),
+      .resampler_livecorr_valid   (resampler_livecorr_valid),
+      .resampler_livecorr_start   (resampler_livecorr_start),
+      .keystream_livecorr_chips   (keystream_livecorr_chips),
+      .livecorr_keystream_take    (livecorr_keystream_take),
+      .livecorr_keystream_start   (livecorr_keystream_start),
+      .livecorr_keystream_position(livecorr_keystream_position),
+      .livecorr_keystream_epoch   (livecorr_keystream_epoch),
+      .chip_ontime_s3             (chip_ontime_s3),
+      .chip_midchip_s3            (chip_midchip_s3),
+      .chip_valid_s3              (chip_valid_s3),
+      .chip_end_s3                (chip_end_s3),
+      .end_tag_s3                 (end_tag_s3),
+      .end_no_context_s3          (end_no_context_s3),
+      .view_s3                    (view_s3)
   );
 
   // Result bank ownership: taken at the capture end, free again at the release

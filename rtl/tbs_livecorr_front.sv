@@ -14,7 +14,7 @@ module tbs_livecorr_front
     // Chips and capture starts
     input chip_t            [1:0] resampler_accumulator_chip,
     input logic             [1:0] resampler_livecorr_valid,
-    // The keystream takes the position itself, and no_context comes again on the chips
+    // no_context comes again on the chips
     /* verilator lint_off UNUSEDSIGNAL */
     input scrambled_start_t       resampler_livecorr_start,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,6 +23,8 @@ module tbs_livecorr_front
     input  logic [KS_CHIPS_PER_CYCLE-1:0] keystream_livecorr_chips,
     output logic [                   2:0] livecorr_keystream_take,
     output logic                          livecorr_keystream_start,
+    output logic [          KS_POS_W-1:0] livecorr_keystream_position,
+    output logic                          livecorr_keystream_epoch,
 
     // Chips and views for the lanes
     output chip_sample_t [      1:0]                 chip_ontime_s3,
@@ -46,6 +48,8 @@ module tbs_livecorr_front
     logic [CODE_LEN_W-1:0]    code_length;
     logic [BIN_IDX_W-1:0]     window_start;
     logic [BURST_CHIPS_W-1:0] burst_chips;
+    logic                     epoch;
+    logic [KS_POS_W-1:0]      position;
   } start_entry_t;
 
   typedef code_chip_e [LIVE_LANES-1:0] line_t;
@@ -90,7 +94,9 @@ module tbs_livecorr_front
           tag: resampler_livecorr_start.tag,
           code_length: resampler_livecorr_start.code_length,
           window_start: resampler_livecorr_start.window_start,
-          burst_chips: resampler_livecorr_start.burst_chips
+          burst_chips: resampler_livecorr_start.burst_chips,
+          epoch: resampler_livecorr_start.epoch,
+          position: resampler_livecorr_start.position
       };
     end
   end
@@ -197,6 +203,23 @@ module tbs_livecorr_front
   end
 
   assign livecorr_keystream_start = keystream_start_q;
+
+  // The stream that the start names goes with it
+  logic [KS_POS_W-1:0] keystream_position_q;
+  logic                keystream_epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keystream_position_q <= '0;
+      keystream_epoch_q    <= 1'b0;
+    end else if (keystream_start) begin
+      keystream_position_q <= head_start ? head.position : resampler_livecorr_start.position;
+      keystream_epoch_q    <= head_start ? head.epoch : resampler_livecorr_start.epoch;
+    end
+  end
+
+  assign livecorr_keystream_position = keystream_position_q;
+  assign livecorr_keystream_epoch = keystream_epoch_q;
 
   // s1: chip, distance and the started capture's window
   logic         [              1:0]             valid_s1;

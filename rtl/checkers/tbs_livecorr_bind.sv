@@ -7,6 +7,7 @@ bind tbs_livecorr tbs_livecorr_checker u_livecorr_checker (
     .keystream_livecorr_count      (keystream_livecorr_count),
     .livecorr_keystream_take       (livecorr_keystream_take),
     .livecorr_keystream_start      (livecorr_keystream_start),
+    .livecorr_keystream_name       ({livecorr_keystream_epoch, livecorr_keystream_position}),
     .livecorr_postcorr_job_valid   (livecorr_postcorr_job_valid),
     .postcorr_livecorr_job_ready   (postcorr_livecorr_job_ready),
     .livecorr_postcorr_job_tag     (livecorr_postcorr_job_tag),

@@ -6,20 +6,21 @@ module tbs_livecorr_checker
     input logic rst_n,
 
     // Ports
-    input logic [      1:0] resampler_livecorr_valid,
-    input logic             start_valid,
-    input logic [      2:0] keystream_livecorr_count,
-    input logic [      2:0] livecorr_keystream_take,
-    input logic             livecorr_keystream_start,
-    input logic             livecorr_postcorr_job_valid,
-    input logic             postcorr_livecorr_job_ready,
-    input logic [TAG_W-1:0] livecorr_postcorr_job_tag,
-    input logic             postcorr_livecorr_read_valid,
-    input logic             livecorr_postcorr_read_valid,
-    input tap_t [      1:0] livecorr_postcorr_read_ontime,
-    input tap_t [      1:0] livecorr_postcorr_read_midchip,
-    input logic             postcorr_livecorr_release,
-    input logic             dropped_valid,
+    input logic [       1:0] resampler_livecorr_valid,
+    input logic              start_valid,
+    input logic [       2:0] keystream_livecorr_count,
+    input logic [       2:0] livecorr_keystream_take,
+    input logic              livecorr_keystream_start,
+    input logic [KS_POS_W:0] livecorr_keystream_name,
+    input logic              livecorr_postcorr_job_valid,
+    input logic              postcorr_livecorr_job_ready,
+    input logic [ TAG_W-1:0] livecorr_postcorr_job_tag,
+    input logic              postcorr_livecorr_read_valid,
+    input logic              livecorr_postcorr_read_valid,
+    input tap_t [       1:0] livecorr_postcorr_read_ontime,
+    input tap_t [       1:0] livecorr_postcorr_read_midchip,
+    input logic              postcorr_livecorr_release,
+    input logic              dropped_valid,
 
     // Front, s0
     input logic  [      1:0]                 valid_s0,
@@ -81,6 +82,12 @@ module tbs_livecorr_checker
       head_valid || start_valid
   ))
   else $error("tbs_livecorr: keystream start with no scrambled capture queued");
+
+  keystream_start_named_a :
+  assert property (@(posedge clk) disable iff (!armed) livecorr_keystream_start |-> !$isunknown(
+      livecorr_keystream_name
+  ))
+  else $error("tbs_livecorr: keystream start with an unknown position or epoch");
 
   // Chip stream
   // Each chip follows the one before by one chip, or by up to four past a slipped unit, and the

@@ -45,7 +45,8 @@ class Capture:
         self.guard_periods = math.ceil((window_start + LANES) / code_length)
         self.periods = burst_periods + self.guard_periods
         self.keystream = [rng.choice((1, -1)) for _ in range(self.burst_chips)]
-        self.position = rng.randrange(1 << 40)
+        self.position = rng.randrange(1 << 64)
+        self.epoch = rng.randrange(2)
         self.dropped = False
 
         # Units over the whole capture, in chip order; the last one holds the end and stays
@@ -115,7 +116,7 @@ class Capture:
 
     def start_fields(self):
         return {
-            "valid": 1, "tag": self.tag, "no_context": int(self.no_context),
+            "valid": 1, "tag": self.tag, "no_context": int(self.no_context), "epoch": self.epoch,
             "code_length": self.code_length, "window_start": self.window_start,
             "burst_chips": self.burst_chips, "position": self.position,
         }

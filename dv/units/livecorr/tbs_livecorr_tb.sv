@@ -9,6 +9,7 @@ module tbs_livecorr_tb
     input  logic [                         6:0] keystream,
     input  logic [                         7:0] requests,
     output logic [                        12:0] status,
+    output logic [                  KS_POS_W:0] keystream_name,
     output logic [          2*$bits(tap_t)-1:0] data_ontime,
     output logic [          2*$bits(tap_t)-1:0] data_midchip
 );
@@ -20,6 +21,8 @@ module tbs_livecorr_tb
   logic             [                3:0] keystream_chips;
   logic             [                2:0] keystream_take;
   logic                                   keystream_start;
+  logic             [       KS_POS_W-1:0] keystream_position;
+  logic                                   keystream_epoch;
   logic                                   job_valid;
   logic                                   job_ready;
   logic             [          TAG_W-1:0] job_tag;
@@ -42,6 +45,7 @@ module tbs_livecorr_tb
   assign status = {
     keystream_take, keystream_start, job_valid, job_tag, data_valid, dropped.valid, dropped.tag
   };
+  assign keystream_name = {keystream_epoch, keystream_position};
   assign data_ontime = ontime;
   assign data_midchip = midchip;
 
@@ -55,6 +59,8 @@ module tbs_livecorr_tb
       .keystream_livecorr_chips      (keystream_chips),
       .livecorr_keystream_take       (keystream_take),
       .livecorr_keystream_start      (keystream_start),
+      .livecorr_keystream_position   (keystream_position),
+      .livecorr_keystream_epoch      (keystream_epoch),
       .livecorr_postcorr_job_valid   (job_valid),
       .postcorr_livecorr_job_ready   (job_ready),
       .livecorr_postcorr_job_tag     (job_tag),

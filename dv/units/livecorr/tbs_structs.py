@@ -15,8 +15,8 @@ CHIP_FIELDS = [
 ]
 
 SCRAMBLED_START_FIELDS = [
-    ("valid", 1), ("tag", TAG_W), ("no_context", 1), ("code_length", 11), ("window_start", 10),
-    ("burst_chips", 27), ("position", 64),
+    ("valid", 1), ("tag", TAG_W), ("no_context", 1), ("epoch", 1), ("code_length", 11),
+    ("window_start", 10), ("burst_chips", 27), ("position", 64),
 ]
 
 TAP_FIELDS = [("q", TAP_W), ("i", TAP_W)]

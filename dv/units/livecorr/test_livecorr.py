@@ -68,7 +68,9 @@ class Keystream:
             chips |= self.rng.randrange(2) << index
         return count, chips
 
-    def consume(self, take, start):
+    def consume(self, take, start, name=None):
+        """Chips taken this cycle, and a start with the stream it names as (position, epoch),
+        which must be that of the next scrambled capture in start order."""
         self.pointer += take
         if self.capture is not None:
             self.taken[self.capture] += take
@@ -79,6 +81,9 @@ class Keystream:
             if not self.pending:
                 raise AssertionError("keystream start with no scrambled capture left")
             capture = self.pending.popleft()
+            assert name == (capture.position, capture.epoch), \
+                f"tag {capture.tag}: start names position {name[0]} epoch {name[1]}, expected " \
+                f"position {capture.position} epoch {capture.epoch}"
             tail = [self.rng.choice((1, -1)) for _ in range(STREAM_TAIL)]
             self.stream = list(capture.keystream) + tail
             self.pointer = 0
@@ -236,7 +241,11 @@ class Bench:
             count, chips = self.keystream.present(need)
             assert status["take"] <= count, \
                 f"cycle {cycle}: take {status['take']} beyond the count {count}"
-            self.keystream.consume(status["take"], status["keystream_start"])
+            name = None
+            if status["keystream_start"]:
+                word = dut.keystream_name.value.to_unsigned()
+                name = (word & ((1 << 64) - 1), word >> 64)
+            self.keystream.consume(status["take"], status["keystream_start"], name)
 
             job_ready, read, release = self.postcorr.step(cycle, status, ontime, midchip)
 
@@ -425,5 +434,27 @@ async def reset_in_traffic(dut):
     assert 0 in schedule.starts
     bench = Bench(dut, 73, second, schedule=schedule, postcorr=prompt_postcorr(rng))
     await bench.reset(start_clock=False)
+    await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def queued_starts(dut):
+    """Starts that arrive long before their first chip, while the capture before still takes its
+    keystream, so that they wait in the queue and each start names its own capture's stream."""
+    rng = seeded(81)
+    captures = [Capture(rng, index % 8, rng.choice((15, 31)), rng.randint(2, 4),
+                        rng.choice((0, 5)), slips=rng.randint(0, 1)) for index in range(12)]
+    schedule = Schedule(rng, captures, tight=1.0, single_rate=0.0, empty_rate=0.0,
+                        start_lead=(40, 90))
+    start_cycles = sorted(schedule.starts)
+    first_chips = [cycle for cycle, (valid, pair) in enumerate(schedule.cycles)
+                   for slot in range(2) if valid[slot] and pair[slot]["capture_start"]]
+    queued = sum(1 for index in range(1, len(captures))
+                 if start_cycles[index] < first_chips[index - 1]
+                 + (captures[index - 1].burst_chips + captures[index - 1].window_start) // 2)
+    assert queued >= 4, f"only {queued} starts arrive while the capture before takes its stream"
+    bench = Bench(dut, 82, captures, schedule=schedule, postcorr=prompt_postcorr(rng))
+    await bench.reset()
     await bench.run()
     bench.finish()
