@@ -663,7 +663,8 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``control_scramble_next``
      - ``scramble_cfg_t``
      - the pattern and counter that the next scrambled capture will use: the pending set during
-       the 96-cycle hold after a commit that changed them, else the set in force
+       the 96-cycle hold after a commit that changed them, else the set in force. Its epoch
+       toggles at every such commit and names the set
    * - ``control_keystream_key``
      - 128 bits
      - the key of that same set. Reaches only the keystream unit
@@ -683,13 +684,23 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``livecorr_keystream_start``
      - pulse
      - the live correlator starts a slot's capture: from the next cycle the keystream gives
-       the chips from ``resampler_keystream_next.position`` as it stood in this cycle
+       the stream that the position and epoch below name
+   * - ``livecorr_keystream_position``, ``livecorr_keystream_epoch``
+     - ``KS_POS_W`` bits, 1 bit
+     - the capture's keystream position and the epoch of the set it took, from its
+       ``resampler_livecorr_start``, valid with the start
    * - ``keystream_control_ready``
      - level
-     - the first two blocks for ``resampler_keystream_next`` are buffered
+     - the first two blocks for ``resampler_keystream_next`` under ``control_scramble_next``
+       are buffered, in the prepared buffer or as the current stream's continuation
+   * - ``keystream_control_late``
+     - pulse
+     - a start found its stream neither prepared nor running on, and the keystream restarted it
+       (one cycle after the start). Control counts it
    * - ``resampler_livecorr_start``
      - ``scrambled_start_t``
-     - a scrambled capture started at the numberer, ahead of its first chip
+     - a scrambled capture started at the numberer, ahead of its first chip, with the position
+       and the epoch of the set it took. Goes to the live correlator and the keystream
    * - ``resampler_livecorr_valid``
      - 2 bits
      - like ``resampler_accumulator_valid`` on the same ``chip_t`` pair, for the chips of
@@ -741,8 +752,8 @@ by at most four in a cycle. Both hold when no two slipped units come closer than
 which the elastic buffer's drift rate guarantees.
 
 Each scrambled start waits in a queue of four entries until the first chip of its capture
-reaches s0. ``livecorr_keystream_start`` rises once for each start, in the cycle after the
-start arrives, or later when the capture before has not yet taken its last keystream chip, and
+reaches s0. ``livecorr_keystream_start`` rises once for each start, with the position and epoch
+of that start, in the cycle after the start arrives, or later when the capture before has not yet taken its last keystream chip, and
 at the latest in the cycle after the capture's first chip reaches s0. In that last case the
 capture's first keystream chip can be taken in the next cycle, which is the first cycle in which
 the keystream gives the new stream. Because of the guard
@@ -766,16 +777,50 @@ Keystream generator
 (``tbs_keystream_aes``). At any time one buffer serves the current stream and the other prepares
 the next slot. Each buffer keeps two 128-bit blocks, the counter block it will ask for next and
 its own copy of the key, so a commit that changes the key never reaches a stream that is already
-running. A start swaps the roles. The prepared buffer becomes current with its two blocks and
-goes on asking for blocks 2, 3 and so on, and the old current buffer is emptied and waits until
-``resampler_keystream_next`` moves.
+running.
 
-A new valid position, or a ``control_scramble_load`` while the position is valid, restarts the
-preparing buffer with ``control_scramble_next.counter + floor(pos / 128)``, the key of that cycle
-and bit offset ``pos mod 128``. This happens in the cycle of the start too, so a position that
-moves together with a start becomes the current stream, as the interface defines. A position
-that goes invalid empties the preparing buffer. ``keystream_control_ready`` is high while the
-preparing buffer holds both blocks and the position has not moved in the same cycle.
+We name every stream by the position of its next chip and the epoch of its scrambler set. The
+prepared buffer carries the name it restarted at. The current stream keeps its name at the
+output register, where the position steps with every take. A start names the stream of its
+capture (``livecorr_keystream_position`` and ``livecorr_keystream_epoch``), and the unit finds
+it in one of three ways:
+
+#. The prepared buffer has that name. It becomes current, and the other buffer starts preparing
+   ``resampler_keystream_next`` in the same cycle.
+#. The current stream's next chip has that name. The stream simply runs on, output register
+   included. This is the usual case for back-to-back slots, because every slot takes exactly
+   ``burst_chips`` chips and the next slot starts where the last one stopped. It also serves a
+   slot that starts in the hold under the old set while the prepared buffer already holds the
+   new one.
+#. Neither. The current buffer restarts at the named position under the key and counter of the
+   named epoch, the code line waits about two blocks, and ``keystream_control_late`` pulses in
+   the next cycle. The checker treats it as an error, because control and the numberer must
+   never let it happen.
+
+The unit keeps the key and counter of both epochs. The set of ``control_scramble_next.epoch`` is
+always on the ports, and the other one stays in a register from the last cycle it was there, so
+during a hold the old set is still at hand for a late restart. A load names a new set, and any
+stream of the same epoch then belongs to a set two commits back, so its name is cleared and it
+can be neither taken nor run on.
+
+A slot start at the numberer (``resampler_livecorr_start``) comes before the live correlator's
+start, and the numberer moves ``resampler_keystream_next`` to the following slot in the same
+cycle. When the prepared buffer holds the announced name, the slot claims it, and the buffer
+keeps that stream until the slot's start even though the position has moved on. The preparation
+of the new position begins at the start. A slot whose stream is the current stream's
+continuation needs no claim. With A = 0, N = 15 and P_S = 1, slots come 45 cycles apart and a
+start can come up to 60 cycles after its slot, so a slot is often announced before the previous
+slot's start. That slot then finds the prepared buffer claimed and is served by the current
+stream's continuation instead.
+
+Preparation is driven by comparison rather than by events. Whenever the prepared buffer is not
+claimed and its name differs from ``resampler_keystream_next`` under
+``control_scramble_next.epoch``, it restarts with ``counter + floor(pos / 128)``, the key of
+that cycle and bit offset ``pos mod 128``. A position that goes invalid empties it. A late
+restart uses the restart inputs of its cycle, so the preparation then follows one cycle later.
+``keystream_control_ready`` is high while the prepared buffer holds both blocks under the name
+of the next slot, or while the current stream's next chip is the next slot's and its buffer
+holds both blocks.
 
 The engine does the initial AddRoundKey on the way into its state register and one round a
 cycle after that, so a block takes 11 cycles, and the next block can be taken in the cycle its
@@ -791,14 +836,23 @@ preparing buffer takes every other free cycle. Refills of a running stream are a
 cycles apart, so at most two of them fall between a new position and its second block, and the
 two blocks are buffered after at most four blocks of engine time (44 cycles) plus the cycles of
 restart and write. A stale block in flight costs nothing, because it is dropped. This is within
-the 56 cycles that the 96-cycle hold leaves after the numberer's 40.
+the 56 cycles that the 96-cycle hold leaves after the numberer's 40. The bound holds only
+without late starts, because a late restart takes the engine first.
+
+Note that a claim defers the preparation. A commit that comes just after a slot start finds the
+prepared buffer claimed, and the new set's blocks are prepared only after that slot's start,
+which can come 60 cycles later. Ready can therefore come up to 60 + 56 = 116 cycles after the
+load, past the end of the hold. The slots that start in the hold take the old set and need no
+preparation, so only a first new-set slot within those 20 cycles after the hold would start
+before its blocks are buffered.
 
 The output register holds up to four chips. Each cycle it keeps the chips that were not taken and
 fills up from the current buffer's read pointer, which cuts a four-chip window from two
-neighbouring 4-bit groups of the buffer. At a start it is emptied and filled from the prepared
-buffer, so a stream that was ready at its start offers four chips from the next cycle on and,
-at four chips a cycle, never fewer. A start before the blocks are buffered offers its first chips
-once they arrive. Chip lines above the count are zero.
+neighbouring 4-bit groups of the buffer. When a start takes the prepared buffer or restarts the
+current one, the register is emptied and filled from the new stream, so a stream that was ready
+at its start offers four chips from the next cycle on and, at four chips a cycle, never fewer. A
+stream that runs on keeps its chips. A start before the blocks are buffered offers its first
+chips once they arrive. Chip lines above the count are zero.
 
 .. list-table:: Keystream generator, measured
    :header-rows: 1
