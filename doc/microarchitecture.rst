@@ -860,12 +860,18 @@ chips once they arrive. Chip lines above the count are zero.
 
    * - quantity
      - value
-   * - position valid to ``keystream_control_ready`` at four chips a cycle, worst of 14 seeds of
+   * - position valid to ``keystream_control_ready`` at four chips a cycle, worst of 6 seeds of
        about 450 positions each
-     - 45 cycles (bound 56)
+     - 43 cycles (bound 56)
+   * - load to ``keystream_control_ready`` in numberer order, slots claimed across the load,
+       worst of 6 seeds of 78 loads each
+     - 113 cycles (bound 116)
+   * - late starts in numberer order (A = 0 at N = 15 and P_S = 1, longer slots, commits in the
+       hold)
+     - 0
    * - cycles with fewer than four chips after a ready start, at four chips a cycle
      - 0
    * - synthesis alone at the slow corner, unplaced
-     - 13,851 cells, 1,395 registers, 1,392 um^2
+     - 17,949 cells, 2,042 registers, 1,865 um^2
    * - worst setup slack at the 90% synthesis aim, unplaced
-     - 94 ps on the 128-bit counter increment, 130 ps on the round key
+     - 61 ps from the take through the start's name compare to the restart counter block
