@@ -1150,7 +1150,7 @@ Committing the scrambler
 
 The key, the counter and the pattern fields (``SCR_CONTROL``, ``SCR_BURST``, ``SCR_WINDOW``,
 ``SCR_MATCH``, ``SCR_ANCHOR``) are capture-level. A commit that changes any of them stays pending
-(``STATUS.COMMIT_PENDING``) for 96 cycles, in which the block finds the next slot under the new
+(``STATUS.COMMIT_PENDING``) for 128 cycles, in which the block finds the next slot under the new
 set and buffers its first keystream blocks. A capture start in that time takes the whole
 previous set, so no capture sees half a configuration and none starts without its code. A
 commit that changes none of them takes effect as before.

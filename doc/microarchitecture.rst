@@ -670,7 +670,7 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``control_scramble_next``
      - ``scramble_cfg_t``
      - the pattern and counter that the next scrambled capture will use: the pending set during
-       the 96-cycle hold after a commit that changed them, else the set in force. Its epoch
+       the 128-cycle hold after a commit that changed them, else the set in force. Its epoch
        toggles at every such commit and names the set
    * - ``control_keystream_key``
      - 128 bits
@@ -843,15 +843,15 @@ preparing buffer takes every other free cycle. Refills of a running stream are a
 cycles apart, so at most two of them fall between a new position and its second block, and the
 two blocks are buffered after at most four blocks of engine time (44 cycles) plus the cycles of
 restart and write. A stale block in flight costs nothing, because it is dropped. This is within
-the 56 cycles that the 96-cycle hold leaves after the numberer's 40. The bound holds only
+the 56 cycles that a hold of 96 cycles would leave after the numberer's 40. The bound holds only
 without late starts, because a late restart takes the engine first.
 
 Note that a claim defers the preparation. A commit that comes just after a slot start finds the
 prepared buffer claimed, and the new set's blocks are prepared only after that slot's start,
 which can come 60 cycles later. Ready can therefore come up to 60 + 56 = 116 cycles after the
-load, past the end of the hold. The slots that start in the hold take the old set and need no
-preparation, so only a first new-set slot within those 20 cycles after the hold would start
-before its blocks are buffered.
+load. The hold is therefore 128 cycles, which covers the claim's 60 cycles and the 56 of the
+preparation with 12 to spare. The slots that start in the hold take the old set and need no
+preparation.
 
 The output register holds up to four chips. Each cycle it keeps the chips that were not taken and
 fills up from the current buffer's read pointer, which cuts a four-chip window from two

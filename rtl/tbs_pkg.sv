@@ -50,7 +50,7 @@ package tbs_pkg;
   localparam int unsigned GUARD_W = 7;
   localparam int unsigned PATTERN_PERIOD_W = 26;
   localparam int unsigned BURST_CHIPS_W = 27;
-  localparam int unsigned SCRAMBLE_HOLD_CYCLES = 96;
+  localparam int unsigned SCRAMBLE_HOLD_CYCLES = 128;
 
   // Time, capture contexts and the bus
   localparam int unsigned TIME_W = 64;

@@ -192,6 +192,9 @@ module tbs_top
   logic             [KS_CHIPS_PER_CYCLE-1:0] keystream_livecorr_chips;
   logic             [                2:0] livecorr_keystream_take;
   logic                                   livecorr_keystream_start;
+  logic             [       KS_POS_W-1:0] livecorr_keystream_position;
+  logic                                   livecorr_keystream_epoch;
+  logic                                   keystream_control_late;
   scrambled_start_t                       resampler_livecorr_start;
   logic             [                1:0] resampler_livecorr_valid;
   capture_kind_e                          resampler_control_next_kind;
@@ -395,7 +398,11 @@ module tbs_top
       .control_keystream_key   (control_keystream_key),
       .control_scramble_load   (control_scramble_load),
       .resampler_keystream_next(resampler_keystream_next),
+      .resampler_livecorr_start(resampler_livecorr_start),
       .livecorr_keystream_start(livecorr_keystream_start),
+      .livecorr_keystream_position(livecorr_keystream_position),
+      .livecorr_keystream_epoch(livecorr_keystream_epoch),
+      .keystream_control_late(keystream_control_late),
       .livecorr_keystream_take (livecorr_keystream_take),
       .keystream_livecorr_count(keystream_livecorr_count),
       .keystream_livecorr_chips(keystream_livecorr_chips),
@@ -412,6 +419,8 @@ module tbs_top
       .keystream_livecorr_chips      (keystream_livecorr_chips),
       .livecorr_keystream_take       (livecorr_keystream_take),
       .livecorr_keystream_start      (livecorr_keystream_start),
+      .livecorr_keystream_position   (livecorr_keystream_position),
+      .livecorr_keystream_epoch      (livecorr_keystream_epoch),
       .livecorr_postcorr_job_valid   (livecorr_postcorr_job_valid),
       .postcorr_livecorr_job_ready   (postcorr_livecorr_job_ready),
       .livecorr_postcorr_job_tag     (livecorr_postcorr_job_tag),
