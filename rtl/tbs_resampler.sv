@@ -3,8 +3,10 @@
 // The timing NCO places chip instants on the derotated sample stream, and the cubic Farrow
 // filter computes each chip's on-time and mid-chip values. The numberer gives every chip its
 // bin, shifted by the acquired alignment in tracking mode, decides the capture boundaries and
-// copies every chip to tracking. The elastic buffer hands the accumulator two chips a cycle,
-// slipping and logging whole slip units when it fills.
+// copies every chip to tracking. The pattern of scrambled captures decides their slots and
+// keystream positions. The elastic buffer hands the accumulator two chips a cycle, or the live
+// correlator the chips of scrambled captures, slipping and logging whole slip units when it
+// fills.
 module tbs_resampler
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -15,6 +17,8 @@ module tbs_resampler
     input  logic                            rst_n,
     input  run_cfg_t                        control_run_cfg,
     input  capture_cfg_t                    control_capture_cfg,
+    input  scramble_cfg_t                   control_scramble_next,
+    input  logic                            control_scramble_load,
     // Timestamps come with the beats, so the time counter itself is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic           [    TIME_W-1:0] control_time,
@@ -38,6 +42,11 @@ module tbs_resampler
     output capture_clip_t                   resampler_control_clip,
     output chip_t          [           1:0] resampler_accumulator_chip,
     output logic           [           1:0] resampler_accumulator_valid,
+    output logic           [           1:0] resampler_livecorr_valid,
+    output scrambled_start_t                resampler_livecorr_start,
+    output capture_kind_e                   resampler_control_next_kind,
+    output logic           [RUN_PERIOD_W-1:0] resampler_control_run_period,
+    output keystream_next_t                 resampler_keystream_next,
     output track_chip_t    [CHIP_LANES-1:0] resampler_tracking_chip
 );
 
@@ -58,6 +67,17 @@ module tbs_resampler
   logic [CODE_LEN_W-1:0] farrow_numberer_next_delta_wrap;
 
   numbered_chip_t [CHIP_LANES-1:0] numberer_elastic_chip;
+
+  logic numberer_pattern_run_start;
+  logic numberer_pattern_step;
+  logic numberer_pattern_armed;
+  logic pattern_numberer_slot;
+  logic pattern_numberer_wait;
+  logic pattern_numberer_span;
+  logic pattern_numberer_first_slot;
+  logic [KS_POS_W-1:0] pattern_numberer_position;
+  logic [PERIOD_W-1:0] pattern_numberer_span_last;
+  logic [RUN_PERIOD_LOW_W-1:0] pattern_numberer_period_low;
 
   tbs_resampler_nco u_nco (
       .clk                        (clk),
@@ -113,6 +133,16 @@ module tbs_resampler
       .farrow_numberer_next_align      (farrow_numberer_next_align),
       .farrow_numberer_next_delta      (farrow_numberer_next_delta),
       .farrow_numberer_next_delta_wrap (farrow_numberer_next_delta_wrap),
+      .pattern_numberer_slot           (pattern_numberer_slot),
+      .pattern_numberer_wait           (pattern_numberer_wait),
+      .pattern_numberer_span           (pattern_numberer_span),
+      .pattern_numberer_first_slot     (pattern_numberer_first_slot),
+      .pattern_numberer_position       (pattern_numberer_position),
+      .pattern_numberer_span_last      (pattern_numberer_span_last),
+      .pattern_numberer_period_low     (pattern_numberer_period_low),
+      .numberer_pattern_run_start      (numberer_pattern_run_start),
+      .numberer_pattern_step           (numberer_pattern_step),
+      .numberer_pattern_armed          (numberer_pattern_armed),
       .numberer_elastic_chip           (numberer_elastic_chip),
       .resampler_tracking_chip         (resampler_tracking_chip),
       .resampler_control_start         (resampler_control_start),
@@ -120,7 +150,29 @@ module tbs_resampler
       .resampler_control_dropped       (resampler_control_dropped),
       .resampler_control_aborted       (resampler_control_aborted),
       .resampler_control_gap           (resampler_control_gap),
-      .resampler_control_clip          (resampler_control_clip)
+      .resampler_control_clip          (resampler_control_clip),
+      .resampler_livecorr_start        (resampler_livecorr_start)
+  );
+
+  tbs_resampler_pattern u_pattern (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .control_scramble            (control_capture_cfg.scramble),
+      .control_scramble_next       (control_scramble_next),
+      .control_scramble_load       (control_scramble_load),
+      .numberer_pattern_run_start  (numberer_pattern_run_start),
+      .numberer_pattern_step       (numberer_pattern_step),
+      .numberer_pattern_armed      (numberer_pattern_armed),
+      .pattern_numberer_slot       (pattern_numberer_slot),
+      .pattern_numberer_wait       (pattern_numberer_wait),
+      .pattern_numberer_span       (pattern_numberer_span),
+      .pattern_numberer_first_slot (pattern_numberer_first_slot),
+      .pattern_numberer_position   (pattern_numberer_position),
+      .pattern_numberer_span_last  (pattern_numberer_span_last),
+      .pattern_numberer_period_low (pattern_numberer_period_low),
+      .resampler_control_run_period(resampler_control_run_period),
+      .resampler_control_next_kind (resampler_control_next_kind),
+      .resampler_keystream_next    (resampler_keystream_next)
   );
 
   tbs_resampler_elastic #(
@@ -131,6 +183,7 @@ module tbs_resampler
       .numberer_elastic_chip      (numberer_elastic_chip),
       .resampler_accumulator_chip (resampler_accumulator_chip),
       .resampler_accumulator_valid(resampler_accumulator_valid),
+      .resampler_livecorr_valid   (resampler_livecorr_valid),
       .resampler_control_slip     (resampler_control_slip)
   );
 

@@ -5,7 +5,9 @@
 // against the free count of that cycle less six entries for the units judged just before it,
 // and a unit that does not fit with one spare entry left over is slipped whole and logged. Its
 // period and capture start marks go to the next admitted chip, and a capture end moves to the
-// youngest chip of its capture still held, or to the spare entry with zero values.
+// youngest chip of its capture still held, or to the spare entry with zero values. Chips of
+// scrambled captures leave on the live correlator's valid instead of the accumulator's, and the
+// slips of a capture with no context are not reported, since no context holds its tag.
 module tbs_resampler_elastic
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -18,6 +20,7 @@ module tbs_resampler_elastic
     input  numbered_chip_t [CHIP_LANES-1:0] numberer_elastic_chip,
     output chip_t          [           1:0] resampler_accumulator_chip,
     output logic           [           1:0] resampler_accumulator_valid,
+    output logic           [           1:0] resampler_livecorr_valid,
     output capture_slip_t                   resampler_control_slip
 );
 
@@ -40,6 +43,7 @@ module tbs_resampler_elastic
   } partner_e;
 
   typedef struct packed {
+    logic no_context;
     logic [TAG_W-1:0] tag;
     logic [PERIOD_W-1:0] period;
     logic [BIN_IDX_W-1:0] bin;
@@ -322,6 +326,7 @@ module tbs_resampler_elastic
               partner_next = lane.unit_pair ? PARTNER_ADMIT : PARTNER_NONE;
             end else begin
               slip_valid[index] = 1'b1;
+              slip_data[index].no_context = lane.chip.no_context;
               slip_data[index].tag = lane.chip.tag;
               slip_data[index].period = lane.period;
               slip_data[index].bin = lane.chip.bin;
@@ -500,8 +505,14 @@ module tbs_resampler_elastic
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resampler_accumulator_valid <= '0;
+      resampler_livecorr_valid <= '0;
     end else begin
-      resampler_accumulator_valid <= {pop_second, pop_first};
+      resampler_accumulator_valid <= {
+        pop_second && !head_second.chip.scrambled, pop_first && !head_first.chip.scrambled
+      };
+      resampler_livecorr_valid <= {
+        pop_second && head_second.chip.scrambled, pop_first && head_first.chip.scrambled
+      };
     end
   end
 
@@ -550,7 +561,7 @@ module tbs_resampler_elastic
       resampler_control_slip <= '0;
     end else begin
       log_count_q <= log_count_next;
-      resampler_control_slip.valid <= log_pop;
+      resampler_control_slip.valid <= log_pop && !log_q[log_head_q].no_context;
       if (log_pop) begin
         resampler_control_slip.tag <= log_q[log_head_q].tag;
         resampler_control_slip.period <= log_q[log_head_q].period;

@@ -2,16 +2,18 @@
 //
 // Every chip of a run gets its bin, counting from the run's start bin modulo N. Captures begin
 // on a bin-0 chip while control enables them, and end on the bin N-1 chip of their last period,
-// which is the P-th or the one in which control asked to end. We also mark each chip's slip
-// unit and bank for the elastic buffer, raise the capture events for control, and copy every
-// chip of the run to tracking with its code phase and capture.
+// which is the P-th, the one before a scrambled slot or the one in which control asked to end.
+// A capture that starts at a slot is scrambled, lasts P_S + G periods and runs with or without
+// a context. We also mark each chip's slip unit and bank for the elastic buffer, raise the
+// capture events for control and the live correlator, and copy every chip of the run to
+// tracking with its code phase, capture and run period.
 module tbs_resampler_numberer
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
 (
     input  logic                                               clk,
     input  logic                                               rst_n,
-    // Only P is taken from the capture configuration
+    // Only P and the window of scrambled captures are taken from the capture configuration
     /* verilator lint_off UNUSEDSIGNAL */
     input  capture_cfg_t                                       control_capture_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,6 +36,16 @@ module tbs_resampler_numberer
     input  logic                                               farrow_numberer_next_align,
     input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_next_delta,
     input  logic           [CODE_LEN_W-1:0]                    farrow_numberer_next_delta_wrap,
+    input  logic                                               pattern_numberer_slot,
+    input  logic                                               pattern_numberer_wait,
+    input  logic                                               pattern_numberer_span,
+    input  logic                                               pattern_numberer_first_slot,
+    input  logic           [  KS_POS_W-1:0]                    pattern_numberer_position,
+    input  logic           [  PERIOD_W-1:0]                    pattern_numberer_span_last,
+    input  logic           [RUN_PERIOD_LOW_W-1:0]              pattern_numberer_period_low,
+    output logic                                               numberer_pattern_run_start,
+    output logic                                               numberer_pattern_step,
+    output logic                                               numberer_pattern_armed,
     output numbered_chip_t [CHIP_LANES-1:0]                    numberer_elastic_chip,
     output track_chip_t    [CHIP_LANES-1:0]                    resampler_tracking_chip,
     output capture_start_t                                     resampler_control_start,
@@ -41,7 +53,8 @@ module tbs_resampler_numberer
     output capture_mark_t                                      resampler_control_dropped,
     output capture_mark_t                                      resampler_control_aborted,
     output capture_mark_t                                      resampler_control_gap,
-    output capture_clip_t                                      resampler_control_clip
+    output capture_clip_t                                      resampler_control_clip,
+    output scrambled_start_t                                   resampler_livecorr_start
 );
 
   localparam int unsigned CLIP_SUM_W = CLIP_COUNT_W + 2;
@@ -69,6 +82,8 @@ module tbs_resampler_numberer
   logic [BIN_IDX_W-1:0] last_bin_q;
   logic [BIN_IDX_W-1:0] bin_q;
   capture_state_e state_q;
+  capture_kind_e kind_q;
+  logic no_context_q;
   logic [TAG_W-1:0] tag_q;
   logic [PERIOD_W-1:0] periods_done_q;
   logic [PERIOD_W-1:0] periods_last_q;
@@ -77,6 +92,7 @@ module tbs_resampler_numberer
 
   // This cycle
   logic beat;
+  logic run_start_beat;
   logic [CODE_LEN_W-1:0] code_length;
   logic [BIN_IDX_W-1:0] last_bin;
   logic code_odd;
@@ -102,11 +118,14 @@ module tbs_resampler_numberer
   logic end_wanted;
 
   capture_state_e state_next;
+  capture_kind_e kind_next;
+  logic no_context_next;
   logic [TAG_W-1:0] tag_next;
   logic [PERIOD_W-1:0] periods_next;
   numbered_chip_t [CHIP_LANES-1:0] lane;
   logic [BIN_IDX_W-1:0] bin_next;
   logic start_event;
+  logic scrambled_event;
   logic drop_event;
   logic end_event;
   logic [CHIP_LANES-1:0] start_lane;
@@ -114,13 +133,19 @@ module tbs_resampler_numberer
   capture_state_e open_state;
   logic aborted_event;
   capture_state_e owner_state;
+  logic owner_no_context;
   logic [TAG_W-1:0] owner_tag;
+  logic period_step;
+  logic [CHIP_LANES-1:0] lane_span;
+  logic [CHIP_LANES-1:0][RUN_PERIOD_LOW_W-1:0] lane_period_low;
   logic [CLIP_SUM_W-1:0] clip_sum;
 
   // Lanes to the elastic buffer
   logic [CHIP_LANES-1:0] lane_valid_q;
   logic [CHIP_LANES-1:0] lane_keep_q;
   numbered_chip_t lane_data_q[CHIP_LANES];
+  logic [CHIP_LANES-1:0] lane_span_q;
+  logic [RUN_PERIOD_LOW_W-1:0] lane_period_low_q[CHIP_LANES];
 
   // Tracking copy
   logic [BIN_IDX_W-1:0] run_offset;
@@ -135,10 +160,18 @@ module tbs_resampler_numberer
   chip_sample_t track_midchip_q[CHIP_LANES];
   logic [BIN_IDX_W-1:0] track_phase_q[CHIP_LANES];
   capture_mark_t track_capture_q[CHIP_LANES];
+  logic [CHIP_LANES-1:0] track_span_q;
+  logic [RUN_PERIOD_LOW_W-1:0] track_period_low_q[CHIP_LANES];
 
   // Event stage
   logic start_n0_q;
   logic [TAG_W-1:0] start_tag_n0_q;
+  logic scrambled_n0_q;
+  logic [TAG_W-1:0] scrambled_tag_n0_q;
+  capture_kind_e start_kind_n0_q;
+  logic scrambled_no_context_n0_q;
+  logic [KS_POS_W-1:0] scrambled_position_n0_q;
+  logic [CODE_LEN_W-1:0] scrambled_length_n0_q;
   logic [START_LOW_W-1:0] start_low[CHIP_LANES];
   logic [START_LOW_W-1:0] start_low_n0_q[CHIP_LANES];
   logic [CHIP_LANES-1:0] start_lane_n0_q;
@@ -183,6 +216,11 @@ module tbs_resampler_numberer
       end
     end
   end
+
+  // Run period steps for the pattern
+  assign numberer_pattern_run_start = run_start_beat;
+  assign numberer_pattern_step = beat && period_step;
+  assign numberer_pattern_armed = run_armed_q;
 
   // Bins of this beat
   assign beat = farrow_numberer_valid;
@@ -239,49 +277,106 @@ module tbs_resampler_numberer
 
   // Captures along the chips of the beat
   // A run start or an abort closes the open capture with no end mark, and an abort also
-  // keeps a new capture from starting in the same cycle.
+  // keeps a new capture from starting in the same cycle. The pattern's flags describe the
+  // period after the current one. In the run-start beat chip 0 opens period 0, whose slot flag
+  // comes from the anchor, and a later bin 0 of that beat is taken as no slot, because no
+  // capture can start there.
+  assign run_start_beat = beat && farrow_numberer_run_start[RUN_START_STATE];
+
   always_comb begin
     logic first_bin;
     logic final_bin;
+    logic slot_here;
+    logic wait_here;
+    logic cut_here;
+    logic chip_start;
+    logic stepped;
     state_next = state_q;
-    if (beat && farrow_numberer_run_start[RUN_START_STATE]) begin
+    if (run_start_beat) begin
       state_next = CAPTURE_IDLE;
     end
     if (control_resampler_abort) begin
       state_next = CAPTURE_IDLE;
     end
     open_state = state_next;
+    kind_next = kind_q;
+    no_context_next = no_context_q;
     tag_next = tag_q;
     periods_next = periods_done_q;
     bin_next = bin_q;
     distance_next = last_bin - bin_q;
     start_event = 1'b0;
+    scrambled_event = 1'b0;
     drop_event = 1'b0;
     end_event = 1'b0;
     start_lane = '0;
     end_tag = tag_q;
     owner_state = state_next;
+    owner_no_context = no_context_next;
     owner_tag = tag_next;
+    stepped = 1'b0;
+    period_step = 1'b0;
+    lane_span = '0;
+    lane_period_low = '0;
 
     for (int index = 0; index < CHIP_LANES; index++) begin
       lane[index] = '0;
       first_bin   = lane_first_bin[index];
       final_bin   = lane_final_bin[index];
+      chip_start  = 1'b0;
+      slot_here   = run_start_beat ? (index == 0) && pattern_numberer_first_slot :
+          pattern_numberer_slot;
+      wait_here   = !run_start_beat && pattern_numberer_wait;
+      cut_here    = !run_start_beat && pattern_numberer_slot;
       if (beat && farrow_numberer_chip[index].valid) begin
         bin_next = bin[index+1];
         distance_next = distance_after[index+1];
 
+        // Run period and pattern of this chip
+        if (first_bin && !(run_start_beat && index == 0)) begin
+          stepped = 1'b1;
+        end
+        if (run_start_beat) begin
+          lane_span[index] = !stepped && pattern_numberer_first_slot;
+          lane_period_low[index] = RUN_PERIOD_LOW_W'(stepped);
+        end else begin
+          lane_span[index] = stepped ? (pattern_numberer_slot || pattern_numberer_wait) :
+              pattern_numberer_span;
+          lane_period_low[index] = pattern_numberer_period_low + RUN_PERIOD_LOW_W'(stepped);
+        end
+
+        // Capture start: a scrambled one at a slot, with or without a context, none inside a
+        // slot's span, else a periodic one
         if (first_bin && state_next == CAPTURE_IDLE && control_resampler_capture_enable &&
             run_armed && !control_resampler_abort) begin
-          periods_next = '0;
-          if (control_resampler_tag_valid) begin
+          if (slot_here) begin
+            periods_next = '0;
             state_next = CAPTURE_RUN;
-            tag_next = control_resampler_tag;
-            start_event = 1'b1;
-            start_lane[index] = 1'b1;
-          end else begin
-            state_next = CAPTURE_DROP;
-            drop_event = 1'b1;
+            kind_next = KIND_SCRAMBLED;
+            no_context_next = !control_resampler_tag_valid;
+            scrambled_event = 1'b1;
+            chip_start = 1'b1;
+            if (control_resampler_tag_valid) begin
+              tag_next = control_resampler_tag;
+              start_event = 1'b1;
+              start_lane[index] = 1'b1;
+            end else begin
+              drop_event = 1'b1;
+            end
+          end else if (!wait_here) begin
+            periods_next = '0;
+            kind_next = KIND_PERIODIC;
+            no_context_next = 1'b0;
+            if (control_resampler_tag_valid) begin
+              state_next = CAPTURE_RUN;
+              tag_next = control_resampler_tag;
+              start_event = 1'b1;
+              start_lane[index] = 1'b1;
+              chip_start = 1'b1;
+            end else begin
+              state_next = CAPTURE_DROP;
+              drop_event = 1'b1;
+            end
           end
         end
 
@@ -293,7 +388,9 @@ module tbs_resampler_numberer
         lane[index].chip.bin = bin[index];
         lane[index].chip.tag = tag_next;
         lane[index].chip.period_start = first_bin && (state_next == CAPTURE_RUN);
-        lane[index].chip.capture_start = start_lane[index];
+        lane[index].chip.capture_start = chip_start;
+        lane[index].chip.scrambled = (state_next == CAPTURE_RUN) && (kind_next == KIND_SCRAMBLED);
+        lane[index].chip.no_context = (state_next == CAPTURE_RUN) && no_context_next;
         if (code_odd && final_bin) begin
           lane[index].unit_first = 1'b1;
           lane[index].unit_pair = 1'b0;
@@ -306,15 +403,19 @@ module tbs_resampler_numberer
 
         if (index == 0) begin
           owner_state = state_next;
-          owner_tag   = tag_next;
+          owner_no_context = no_context_next;
+          owner_tag = tag_next;
         end
 
+        // Capture end: the last period, an end request, or a periodic capture before a slot
         if (final_bin && state_next != CAPTURE_IDLE) begin
-          if (final_period || end_wanted) begin
+          if (final_period || end_wanted || (cut_here && kind_next == KIND_PERIODIC)) begin
             if (state_next == CAPTURE_RUN) begin
               lane[index].chip.capture_end = 1'b1;
-              end_event = 1'b1;
-              end_tag = tag_next;
+              if (!no_context_next) begin
+                end_event = 1'b1;
+                end_tag = tag_next;
+              end
             end
             state_next = CAPTURE_IDLE;
           end else begin
@@ -323,10 +424,11 @@ module tbs_resampler_numberer
         end
       end
     end
+    period_step = stepped;
   end
 
   // A capture closed with no end, by an abort or by a run start, is reported as aborted
-  assign aborted_event = (state_q == CAPTURE_RUN) &&
+  assign aborted_event = (state_q == CAPTURE_RUN) && !no_context_q &&
       (control_resampler_abort || (beat && farrow_numberer_run_start[RUN_START_STATE]));
 
   // Clip count of the beat, the chain's count plus our own clamps
@@ -341,6 +443,8 @@ module tbs_resampler_numberer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CAPTURE_IDLE;
+      kind_q <= KIND_PERIODIC;
+      no_context_q <= 1'b0;
       tag_q <= '0;
       periods_done_q <= '0;
       bin_q <= '0;
@@ -349,6 +453,8 @@ module tbs_resampler_numberer
       last_bin_q <= '1;
     end else begin
       state_q <= state_next;
+      kind_q <= kind_next;
+      no_context_q <= no_context_next;
       tag_q <= tag_next;
       periods_done_q <= periods_next;
       if (beat) begin
@@ -411,13 +517,15 @@ module tbs_resampler_numberer
     end
   end
 
-  // P - 1 of the capture, taken in the cycle control sees the start, as control does. The
-  // final period is then found by an equality and not behind an adder.
+  // P - 1 of the capture, or P_S + G - 1 of a scrambled one, taken in the cycle control sees
+  // the start, as control does. The final period is then found by an equality and not behind an
+  // adder.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       periods_last_q <= '1;
     end else if (resampler_control_start.valid || resampler_control_dropped.valid) begin
-      periods_last_q <= control_capture_cfg.periods - 1'b1;
+      periods_last_q <= (kind_q == KIND_SCRAMBLED) ? pattern_numberer_span_last :
+          control_capture_cfg.periods - 1'b1;
     end
   end
 
@@ -438,6 +546,8 @@ module tbs_resampler_numberer
     for (int index = 0; index < CHIP_LANES; index++) begin
       if (lane[index].valid) begin
         lane_data_q[index] <= lane[index];
+        lane_span_q[index] <= lane_span[index];
+        lane_period_low_q[index] <= lane_period_low[index];
       end
     end
   end
@@ -496,8 +606,11 @@ module tbs_resampler_numberer
         track_ontime_q[index] <= lane_data_q[index].chip.ontime;
         track_midchip_q[index] <= lane_data_q[index].chip.midchip;
         track_phase_q[index] <= track_phase[index];
-        track_capture_q[index].valid <= lane_keep_q[index];
+        track_capture_q[index].valid <= lane_keep_q[index] &&
+            !lane_data_q[index].chip.no_context;
         track_capture_q[index].tag <= lane_data_q[index].chip.tag;
+        track_span_q[index] <= lane_span_q[index];
+        track_period_low_q[index] <= lane_period_low_q[index];
       end
     end
   end
@@ -509,6 +622,8 @@ module tbs_resampler_numberer
       resampler_tracking_chip[index].ontime = track_ontime_q[index];
       resampler_tracking_chip[index].midchip = track_midchip_q[index];
       resampler_tracking_chip[index].code_phase = track_phase_q[index];
+      resampler_tracking_chip[index].scrambled = track_span_q[index];
+      resampler_tracking_chip[index].run_period_low = track_period_low_q[index];
       resampler_tracking_chip[index].capture = track_capture_q[index];
     end
   end
@@ -517,6 +632,7 @@ module tbs_resampler_numberer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_n0_q <= 1'b0;
+      scrambled_n0_q <= 1'b0;
       drop_n0_q <= 1'b0;
       aborted_n0_q <= 1'b0;
       end_n0_q <= 1'b0;
@@ -524,11 +640,13 @@ module tbs_resampler_numberer
       clip_n0_q <= 1'b0;
     end else begin
       start_n0_q <= start_event;
+      scrambled_n0_q <= scrambled_event;
       drop_n0_q <= drop_event;
       aborted_n0_q <= aborted_event;
       end_n0_q <= end_event;
-      gap_n0_q <= beat && farrow_numberer_info.gap_before && (open_state == CAPTURE_RUN);
-      clip_n0_q <= beat && (clip_sum != '0) && (owner_state == CAPTURE_RUN);
+      gap_n0_q <= beat && farrow_numberer_info.gap_before && (open_state == CAPTURE_RUN) &&
+          !no_context_q;
+      clip_n0_q <= beat && (clip_sum != '0) && (owner_state == CAPTURE_RUN) && !owner_no_context;
     end
   end
 
@@ -562,6 +680,15 @@ module tbs_resampler_numberer
   always_ff @(posedge clk) begin
     if (start_event) begin
       start_tag_n0_q <= tag_next;
+      start_kind_n0_q <= kind_next;
+    end
+    // The keystream position of a slot at chip 0 of the run is 0, and the slots have not
+    // restarted yet in that cycle
+    if (scrambled_event) begin
+      scrambled_tag_n0_q <= tag_next;
+      scrambled_no_context_n0_q <= no_context_next;
+      scrambled_position_n0_q <= run_start_beat ? '0 : pattern_numberer_position;
+      scrambled_length_n0_q <= code_length;
     end
     if (aborted_event) begin
       aborted_tag_n0_q <= tag_q;
@@ -622,6 +749,7 @@ module tbs_resampler_numberer
       resampler_control_aborted <= '0;
       resampler_control_gap <= '0;
       resampler_control_clip <= '0;
+      resampler_livecorr_start <= '0;
     end else begin
       resampler_control_start.valid <= start_n0_q;
       resampler_control_end.valid <= end_n0_q;
@@ -629,9 +757,21 @@ module tbs_resampler_numberer
       resampler_control_aborted.valid <= aborted_n0_q;
       resampler_control_gap.valid <= gap_n0_q;
       resampler_control_clip.valid <= clip_n0_q;
+      resampler_livecorr_start.valid <= scrambled_n0_q;
       if (start_n0_q) begin
         resampler_control_start.tag <= start_tag_n0_q;
+        resampler_control_start.kind <= start_kind_n0_q;
+        resampler_control_start.position <= (start_kind_n0_q == KIND_SCRAMBLED) ?
+            scrambled_position_n0_q : '0;
         resampler_control_start.timestamp <= {start_high_moved, start_low_picked[TIME_LOW_W-1:0]};
+      end
+      if (scrambled_n0_q) begin
+        resampler_livecorr_start.tag <= scrambled_tag_n0_q;
+        resampler_livecorr_start.no_context <= scrambled_no_context_n0_q;
+        resampler_livecorr_start.code_length <= scrambled_length_n0_q;
+        resampler_livecorr_start.window_start <= control_capture_cfg.scramble.window_start;
+        resampler_livecorr_start.burst_chips <= control_capture_cfg.scramble.burst_chips;
+        resampler_livecorr_start.position <= scrambled_position_n0_q;
       end
       if (aborted_n0_q) begin
         resampler_control_aborted.tag <= aborted_tag_n0_q;

@@ -5,6 +5,8 @@
 ../tbs_resampler_product.sv
 ../tbs_resampler_horner.sv
 ../tbs_resampler_farrow.sv
+../tbs_resampler_slots.sv
+../tbs_resampler_pattern.sv
 ../tbs_resampler_numberer.sv
 ../tbs_resampler_elastic.sv
 ../tbs_resampler.sv
