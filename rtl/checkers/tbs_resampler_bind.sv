@@ -14,7 +14,8 @@ bind tbs_resampler tbs_resampler_checker #(
     .resampler_control_gap      (resampler_control_gap),
     .resampler_control_clip     (resampler_control_clip),
     .resampler_accumulator_chip (resampler_accumulator_chip),
-    .resampler_accumulator_valid(resampler_accumulator_valid),
+    // Conservation covers every chip that leaves, to the accumulator or the live correlator
+    .resampler_accumulator_valid(resampler_accumulator_valid | resampler_livecorr_valid),
     .acquisition_resampler_align(acquisition_resampler_align),
     .resampler_tracking_chip    (resampler_tracking_chip),
     .run_start_s0               (u_nco.run_start_s0),
@@ -54,4 +55,26 @@ bind tbs_resampler tbs_resampler_checker #(
     .verdict                    (u_elastic.verdict),
     .entries                    (u_elastic.entry_q),
     .stage_entries              (u_elastic.stage_data)
+);
+
+bind tbs_resampler tbs_resampler_pattern_checker u_resampler_pattern_checker (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .control_capture_cfg         (control_capture_cfg),
+    .control_scramble_load       (control_scramble_load),
+    .resampler_control_start     (resampler_control_start),
+    .resampler_control_dropped   (resampler_control_dropped),
+    .resampler_accumulator_chip  (resampler_accumulator_chip),
+    .resampler_accumulator_valid (resampler_accumulator_valid),
+    .resampler_livecorr_valid    (resampler_livecorr_valid),
+    .resampler_livecorr_start    (resampler_livecorr_start),
+    .resampler_control_next_kind (resampler_control_next_kind),
+    .resampler_control_run_period(resampler_control_run_period),
+    .resampler_keystream_next    (resampler_keystream_next),
+    .resampler_tracking_chip     (resampler_tracking_chip),
+    .numberer_lanes              (u_numberer.lane),
+    .numberer_end_wanted         (u_numberer.end_wanted),
+    .numberer_periods_last       (u_numberer.periods_last_q),
+    .numberer_run_start          (u_numberer.run_start_beat),
+    .numberer_slot_next          (u_numberer.pattern_numberer_slot)
 );
