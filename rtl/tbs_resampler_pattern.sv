@@ -77,6 +77,7 @@ module tbs_resampler_pattern
   /* verilator lint_on UNUSEDSIGNAL */
   logic [KS_POS_W-1:0] next_position;
   logic next_behind;
+  logic next_settled_q;
   keystream_next_t keystream_q[KEYSTREAM_DELAY];
 
   // Run period
@@ -202,18 +203,35 @@ module tbs_resampler_pattern
       .slots_behind        (next_behind)
   );
 
+  // A restart clears the position's valid until the slots have caught up. Stepping past a slot
+  // later on moves the position while it stays valid.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_settled_q <= 1'b0;
+    end else if (next_restart) begin
+      next_settled_q <= 1'b0;
+    end else if (!next_behind) begin
+      next_settled_q <= 1'b1;
+    end
+  end
+
   // The position leaves two cycles late, so it still shows a starting slot's own position in
-  // the cycle of resampler_livecorr_start and the one after, when the live correlator takes it
+  // the cycle of resampler_livecorr_start and the one after, when the live correlator takes it.
+  // A restart clears the whole delay line, so no old position shows after a load.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < KEYSTREAM_DELAY; stage++) begin
         keystream_q[stage] <= '0;
       end
     end else begin
-      keystream_q[0].valid <= control_scramble_next.enable && !next_restart && !next_behind;
+      keystream_q[0].valid <= control_scramble_next.enable && !next_restart &&
+          (next_settled_q || !next_behind);
       keystream_q[0].position <= next_position;
       for (int stage = 1; stage < KEYSTREAM_DELAY; stage++) begin
         keystream_q[stage] <= keystream_q[stage-1];
+        if (next_restart) begin
+          keystream_q[stage].valid <= 1'b0;
+        end
       end
     end
   end
