@@ -25,6 +25,11 @@ class Segment:
         self.outputs = []
         self.events = {name: [] for name in ("start", "end", "dropped", "aborted", "slip", "gap",
                                              "clip")}
+        self.live = []
+        self.pairs = []
+        self.live_starts = []
+        self.keystream = []
+        self.next_kind = []
         self.periods_at = {}
         self.aborts = []
         self.end_requests = []
@@ -47,7 +52,10 @@ class ResamplerBench:
         self.table = load_farrow_table()
         self.segments = []
         self.config = dict(mode=0, code_length=31, timing_step=STEP_TWO, timing_phase=0,
-                           bin_offset=0, periods=1)
+                           bin_offset=0, periods=1, scramble={})
+        self.scramble_next = {}
+        self.scramble_load = 0
+        self.watch_pattern = False
         self.enable = 0
         self.tag = 0
         self.tag_valid = 1
@@ -80,6 +88,8 @@ class ResamplerBench:
         self.dut.tracking_resampler_update.value = 0
         self.dut.acquisition_resampler_align.value = 0
         self.dut.control_time.value = 0
+        self.dut.control_scramble_next.value = 0
+        self.dut.control_scramble_load.value = 0
 
     def drive_config(self):
         run = fields.pack(fields.RUN_CFG, {
@@ -87,7 +97,8 @@ class ResamplerBench:
             "timing_step": self.config["timing_step"], "timing_phase": self.config["timing_phase"]})
         capture = fields.pack(fields.CAPTURE_CFG, {
             "mode": self.config["mode"], "code_length": self.config["code_length"],
-            "periods": self.config["periods"], "bin_offset": self.config["bin_offset"]})
+            "periods": self.config["periods"], "bin_offset": self.config["bin_offset"],
+            "scramble": self.config["scramble"]})
         self.dut.control_run_cfg.value = run
         self.dut.control_capture_cfg.value = capture
 
@@ -106,6 +117,7 @@ class ResamplerBench:
     def check_idle_in_reset(self):
         valid = int(self.dut.resampler_accumulator_valid.value)
         assert valid == 0, "chips offered during reset"
+        assert int(self.dut.resampler_livecorr_valid.value) == 0, "live chips offered during reset"
         for name in ("start", "end", "dropped", "aborted", "slip", "gap", "clip"):
             handle = getattr(self.dut, f"resampler_control_{name}")
             assert int(handle.value) >> (len(handle) - 1) == 0, f"{name} event during reset"
@@ -141,6 +153,9 @@ class ResamplerBench:
                 "s1": {"i": samples[1][0], "q": samples[1][1]},
                 "s2": {"i": samples[2][0], "q": samples[2][1]},
                 "s3": {"i": samples[3][0], "q": samples[3][1]}})
+        self.dut.control_scramble_next.value = fields.pack(fields.SCRAMBLE_CFG, self.scramble_next)
+        self.dut.control_scramble_load.value = self.scramble_load
+        self.scramble_load = 0
         controls = (self.enable, self.tag, self.tag_valid, self.end_request, self.abort,
                     self.update is not None)
         if controls != self.driven:
@@ -164,7 +179,8 @@ class ResamplerBench:
             self.dut.acquisition_resampler_align.value = 0
             self.align_driven = False
         segment.cycles.append({"beat": beat, "update": self.update, "align": align,
-                               "config": dict(self.config)})
+                               "config": dict(self.config), "enable": self.enable,
+                               "tag_valid": self.tag_valid})
         segment.periods_at[number] = self.config["periods"]
         if self.abort:
             segment.aborts.append(number)
@@ -176,14 +192,23 @@ class ResamplerBench:
         self.abort = 0
 
     def read_outputs(self, segment, number):
+        size = fields.width(fields.CHIP)
         valid = int(self.dut.resampler_accumulator_valid.value)
-        if valid:
-            # Chip 1 holds its last value, possibly unknown, while only chip 0 is valid
+        live = int(self.dut.resampler_livecorr_valid.value)
+        if valid or live:
+            # A chip that is not valid may hold its last value, possibly unknown
             bits = str(self.dut.resampler_accumulator_chip.value)
-            chips = [fields.unpack(fields.CHIP, int(bits[56:], 2))]
-            if valid & 2:
-                chips.append(fields.unpack(fields.CHIP, int(bits[:56], 2)))
-            segment.outputs.append((number, chips))
+            pair = [bits[size:], bits[:size]]
+            if valid:
+                segment.outputs.append((number, [fields.unpack(fields.CHIP, int(pair[lane], 2))
+                                                 for lane in (0, 1) if valid >> lane & 1]))
+            if live:
+                segment.live.append((number, [fields.unpack(fields.CHIP, int(pair[lane], 2))
+                                              for lane in (0, 1) if live >> lane & 1], live))
+            for lane in (0, 1):
+                if (valid | live) >> lane & 1:
+                    segment.pairs.append((number, fields.unpack(fields.CHIP, int(pair[lane], 2)),
+                                          "live" if live >> lane & 1 else "accumulator"))
         layouts = {"start": fields.START, "end": fields.END, "dropped": fields.MARK,
                    "aborted": fields.MARK, "slip": fields.SLIP, "gap": fields.MARK,
                    "clip": fields.CLIP}
@@ -194,6 +219,13 @@ class ResamplerBench:
                 segment.events[name].append((number, event))
                 if name == "start" and self.tag_follow:
                     self.tag = (self.tag + 1) % 8
+        raw = int(self.dut.resampler_livecorr_start.value)
+        if raw >> (fields.width(fields.SCRAMBLED_START) - 1):
+            segment.live_starts.append((number, fields.unpack(fields.SCRAMBLED_START, raw)))
+        if self.watch_pattern:
+            segment.keystream.append(fields.unpack(
+                fields.KEYSTREAM_NEXT, int(self.dut.resampler_keystream_next.value)))
+            segment.next_kind.append(int(self.dut.resampler_control_next_kind.value))
         self.read_tracking(segment, number)
         if self.watch_occupancy:
             segment.occupancy.append(int(self.dut.u_elastic.count_q.value))

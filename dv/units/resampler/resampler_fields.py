@@ -11,7 +11,7 @@ SAMPLE_BEAT = [
 CHIP = [
     ("ontime", CHIP_SAMPLE), ("midchip", CHIP_SAMPLE), ("bin", 10, False),
     ("period_start", 1, False), ("capture_start", 1, False), ("capture_end", 1, False),
-    ("tag", 3, False),
+    ("scrambled", 1, False), ("no_context", 1, False), ("tag", 3, False),
 ]
 
 LFSR = [("degree", 4, False), ("taps", 10, False), ("seed", 10, False)]
@@ -25,21 +25,36 @@ RUN_CFG = [
     ("slot3", SLOT), ("slot2", SLOT), ("slot1", SLOT), ("slot0", SLOT),
 ]
 
+SCRAMBLE_CFG = [
+    ("enable", 1, False), ("periodic_count", 8, False), ("burst_periods", 17, False),
+    ("guard_periods", 7, False), ("pattern_periods", 26, False), ("burst_chips", 27, False),
+    ("anchor", 48, False), ("window_start", 10, False), ("noise_start", 6, False),
+    ("noise_log2", 3, False), ("match_factor", 16, False), ("counter", 128, False),
+]
+
 CAPTURE_CFG = [
     ("mode", 1, False), ("code_length", 11, False), ("code_count", 3, False),
     ("periods", 17, False), ("format", 2, False), ("floor_removal", 4, False),
     ("bin_offset", 10, False), ("noise_start", 10, False), ("noise_log2", 4, False),
     ("fp_threshold", 16, False), ("fp_window", 7, False), ("tap_spacing", 1, False),
+    ("scramble", SCRAMBLE_CFG),
 ]
 
 ALIGN = [("valid", 1, False), ("half_sample", 1, False), ("bin_delta", 10, False)]
 
 TRACK_CHIP = [
     ("valid", 1, False), ("aligned", 1, False), ("ontime", CHIP_SAMPLE), ("midchip", CHIP_SAMPLE),
-    ("code_phase", 10, False), ("capture", [("valid", 1, False), ("tag", 3, False)]),
+    ("code_phase", 10, False), ("scrambled", 1, False), ("run_period_low", 8, False),
+    ("capture", [("valid", 1, False), ("tag", 3, False)]),
 ]
 
-START = [("valid", 1, False), ("tag", 3, False), ("timestamp", 64, False)]
+START = [("valid", 1, False), ("tag", 3, False), ("timestamp", 64, False), ("kind", 1, False),
+         ("position", 64, False)]
+SCRAMBLED_START = [
+    ("valid", 1, False), ("tag", 3, False), ("no_context", 1, False), ("code_length", 11, False),
+    ("window_start", 10, False), ("burst_chips", 27, False), ("position", 64, False),
+]
+KEYSTREAM_NEXT = [("valid", 1, False), ("position", 64, False)]
 END = [("valid", 1, False), ("tag", 3, False), ("periods_done", 17, False)]
 MARK = [("valid", 1, False), ("tag", 3, False)]
 SLIP = [("valid", 1, False), ("tag", 3, False), ("period", 17, False), ("bin", 10, False)]

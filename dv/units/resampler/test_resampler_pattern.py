@@ -1,0 +1,388 @@
+"""Tests of the resampler's scrambled-capture pattern against the pattern reference."""
+
+import random
+
+import cocotb
+
+from pattern_reference import PatternReference, expected_stream, pattern
+from resampler_bench import STEP_TWO, BeatSource, ResamplerBench
+from resampler_reference import ONE, Scoreboard
+
+CODE_LENGTH = 63
+LATENCY = 11
+
+
+def report(errors):
+    assert not errors, "\n".join(errors[:20])
+
+
+class Run:
+    """A shared-reference run at step 2.0: beat c carries chips 2(c - first) and one more."""
+
+    def __init__(self, bench, source):
+        self.bench = bench
+        self.source = source
+        self.first = None
+
+    async def beats(self, cycles, hook=None):
+        for _ in range(cycles):
+            start = self.first is None
+            if start:
+                self.first = self.bench.cycle
+            if hook is not None:
+                hook(self)
+            await self.bench.step(self.source.beat(self.bench.cycle, start))
+
+    def period_seen(self, cycle=None):
+        """Run period of the chips that the numberer takes in a cycle, and the chip's bin."""
+        cycle = self.bench.cycle if cycle is None else cycle
+        k = 2 * (cycle - LATENCY - self.first)
+        return k // CODE_LENGTH, k % CODE_LENGTH
+
+    async def to_mid_period(self):
+        """Step to a cycle whose numbered chips lie mid-period, far from every bin 0."""
+        while not 28 <= self.period_seen(self.bench.cycle + 1)[1] <= 34:
+            await self.beats(1)
+
+
+async def start_bench(dut, seed, cycles, pattern_set, periods=2, code_length=CODE_LENGTH):
+    bench = ResamplerBench(dut, watchdog_cycles=cycles)
+    bench.watch_pattern = True
+    await bench.start()
+    bench.set_config(mode=0, code_length=code_length, periods=periods, timing_step=STEP_TWO,
+                     timing_phase=0, scramble=pattern_set)
+    bench.enable = 1
+    return bench, BeatSource(random.Random(seed))
+
+
+async def finish(bench, run, cycles=None):
+    """Stop enabling captures mid-period and let every open capture leave."""
+    await run.to_mid_period()
+    bench.enable = 0
+    await run.beats(cycles or 40 * CODE_LENGTH)
+
+
+def events_in_order(segment):
+    """Capture starts and drops as control sees them, oldest first."""
+    merged = [(cycle, "start", event) for cycle, event in segment.events["start"]]
+    merged += [(cycle, "drop", event) for cycle, event in segment.events["dropped"]]
+    return sorted(merged, key=lambda item: item[0])
+
+
+def check_pattern(bench, plan, slipped_events=True):
+    """Starts, drops, ends, live starts, the chip pair and the tracking copy against the plan."""
+    segment = bench.segments[-1]
+    reference = bench.reference()
+    scoreboard = Scoreboard(reference, segment.outputs, segment.events, segment.periods_at)
+    errors = []
+    planned = plan.captures
+
+    # Starts and drops, in order, with their kinds and positions
+    order = events_in_order(segment)
+    if len(order) < len(planned):
+        errors.append(f"{len(order)} starts and drops, {len(planned)} captures planned")
+    started = {}
+    for index, (capture, (cycle, what, event)) in enumerate(zip(planned, order)):
+        if what != ("start" if capture.context else "drop"):
+            errors.append(f"capture {index} ({capture.kind} at chip {capture.first}): {what} "
+                          f"at cycle {cycle}, context {capture.context} planned")
+            break
+        if what == "start":
+            chip = scoreboard.run_of_time(event["timestamp"])
+            got = (chip.run, chip.k) if chip else None
+            kind = "scrambled" if event["kind"] else "periodic"
+            if got != (capture.run, capture.first) or kind != capture.kind or \
+                    event["position"] != capture.position:
+                errors.append(f"capture {index}: start on {got} {kind} position "
+                              f"{event['position']}, planned {(capture.run, capture.first)} "
+                              f"{capture.kind} position {capture.position}")
+                break
+            started[index] = (cycle, event["tag"])
+    report(errors)
+
+    # Ends of the captures with a context
+    ends = [event["periods_done"] for _, event in segment.events["end"]]
+    wanted = [c.periods_done for c in planned if c.context]
+    if ends[:len(wanted)] != wanted:
+        errors.append(f"periods done {ends[:len(wanted)]}, planned {wanted}")
+
+    # Live starts: every scrambled capture, kept or not
+    live = [(event["position"], event["no_context"], event["code_length"],
+             event["window_start"], event["burst_chips"]) for _, event in segment.live_starts]
+    wanted = []
+    for capture in planned:
+        if capture.kind == "scrambled":
+            scramble = bench.config["scramble"]
+            wanted.append((capture.position, int(not capture.context),
+                           reference.runs[capture.run].code_length, scramble["window_start"],
+                           scramble["burst_chips"]))
+    if live[:len(wanted)] != wanted:
+        errors.append(f"live starts {live[:len(wanted)]}, planned {wanted}")
+    report(errors)
+
+    # Chips on the pair, with the slips that were logged for a capture with a context
+    slipped = {}
+    if slipped_events:
+        # Slips of captures after the plan's end are left out
+        every_start = [(cycle, event["tag"], index) for index, (cycle, what, event)
+                       in enumerate(order) if what == "start"]
+        for cycle, slip in segment.events["slip"]:
+            owners = [index for start_cycle, tag, index in every_start
+                      if tag == slip["tag"] and start_cycle < cycle]
+            if not owners:
+                errors.append(f"slip at cycle {cycle} names no capture")
+                continue
+            if owners[-1] >= len(planned):
+                continue
+            capture = planned[owners[-1]]
+            length = reference.runs[capture.run].code_length
+            k = capture.first + slip["period"] * length + slip["bin"]
+            size = 1 if length % 2 and slip["bin"] == length - 1 else 2
+            slipped.setdefault(owners[-1], set()).update(range(k, k + size))
+    stream = expected_stream(plan, reference, slipped)
+    pairs = segment.pairs
+    index = 0
+    spare = 0
+    for cycle, got, where in pairs:
+        if index >= len(stream):
+            break
+        want = stream[index]
+        capture = planned[want["capture"]]
+        chip = want["chip"]
+        if got["capture_end"] and got["ontime"] == {"i": 0, "q": 0} and \
+                got["midchip"] == {"i": 0, "q": 0} and index > 0 and \
+                stream[index - 1]["capture"] != want["capture"] and \
+                want["capture"] - 1 in slipped:
+            # A spare end entry of the previous capture, whose last unit slipped
+            spare += 1
+            continue
+        flags = (got["scrambled"], got["no_context"], where)
+        wanted_flags = (int(capture.kind == "scrambled"), int(not capture.context),
+                        "live" if capture.kind == "scrambled" else "accumulator")
+        values = (got["bin"], (got["ontime"]["i"], got["ontime"]["q"]),
+                  (got["midchip"]["i"], got["midchip"]["q"]))
+        wanted_values = (chip.bin, chip.ontime, chip.midchip)
+        marks = (got["capture_start"], got["period_start"])
+        wanted_marks = (int(want["start"]), int(want["period_start"]))
+        tag_ok = not capture.context or got["tag"] == started[want["capture"]][1]
+        end_ok = got["capture_end"] == int(want["end"]) or \
+            (want["end"] and want["capture"] in slipped)
+        if flags != wanted_flags or values != wanted_values or marks != wanted_marks or \
+                not tag_ok or not end_ok:
+            errors.append(f"cycle {cycle}: chip {index} of the stream, capture "
+                          f"{want['capture']} ({capture.kind}) chip {chip.k}: got {flags} "
+                          f"{values} marks {marks} end {got['capture_end']} tag {got['tag']}, "
+                          f"expected {wanted_flags} {wanted_values} marks {wanted_marks} "
+                          f"end {int(want['end'])}")
+            break
+        index += 1
+    if index < len(stream) and not errors:
+        errors.append(f"{index} of {len(stream)} planned chips left the buffer")
+    report(errors)
+
+    # Tracking copy: run period, pattern and capture of every chip
+    owner = {}
+    for number, capture in enumerate(planned):
+        for k in capture.chips:
+            owner[(capture.run, k)] = (number, capture)
+    checked = 0
+    for (cycle, got), beat in zip(segment.tracking, reference.complete_beats()):
+        for lane, (chip_got, chip) in enumerate(zip(got, beat.chips)):
+            period = plan.run_period(chip.run, chip.k) if (chip.run, chip.k) in plan.periods \
+                else None
+            if period is None:
+                continue
+            number, capture = owner.get((chip.run, chip.k), (None, None))
+            if capture is not None and capture.context:
+                mark = {"valid": 1, "tag": started[number][1]}
+            else:
+                mark = None
+            got_mark = chip_got["capture"] if chip_got["capture"]["valid"] else None
+            wanted = (period % 256, int(plan.scrambled_period(chip.run, period)), mark)
+            seen = (chip_got["run_period_low"], chip_got["scrambled"], got_mark)
+            if seen != wanted:
+                errors.append(f"cycle {cycle} lane {lane}: run {chip.run} chip {chip.k} "
+                              f"tracking {seen}, expected {wanted}")
+                break
+            checked += 1
+        if errors:
+            break
+    report(errors)
+    assert checked > 100, "too few tracking chips checked"
+    return stream, slipped
+
+
+@cocotb.test()
+async def test_pattern_counts(dut):
+    """A = 0, 1 and 3 from an anchor ahead of the run start: kinds, cuts, lengths, positions."""
+    bench = None
+    for count, seed in ((0, 3), (1, 5), (3, 7)):
+        scramble = pattern(count, 2, 10, CODE_LENGTH, 2, anchor=3)
+        if bench is None:
+            bench, source = await start_bench(dut, seed, 60000, scramble)
+        else:
+            bench.set_config(scramble=scramble)
+            bench.enable = 1
+            await bench.reset()
+        run = Run(bench, source)
+        await run.beats(scramble["pattern_periods"] * 4 * CODE_LENGTH // 2 + 200)
+        await finish(bench, run)
+        plan = PatternReference(bench.reference(), bench.segments[-1].cycles)
+        check_pattern(bench, plan)
+        kinds = [c.kind for c in plan.captures]
+        scrambled = [c for c in plan.captures if c.kind == "scrambled"]
+        assert len(scrambled) >= 3, f"A = {count}: {kinds}"
+        assert [c.position for c in scrambled] == \
+            [m * scramble["burst_chips"] for m in range(len(scrambled))]
+        assert all(c.periods_done == 4 for c in scrambled), "scrambled length not P_S + G"
+        if count:
+            # The periodic capture of periods 2 and 3 is cut at the slot of period 3
+            assert plan.captures[1].kind == "periodic" and plan.captures[1].periods_done == 1
+            between = kinds[kinds.index("scrambled") + 1:]
+            assert between[:count] == ["periodic"] * count
+        else:
+            assert kinds[2:] == ["scrambled"] * (len(kinds) - 2)
+
+
+@cocotb.test()
+async def test_anchor_commits(dut):
+    """Anchors committed mid-run ahead of, at and behind the current run period."""
+    base = pattern(1, 1, 0, CODE_LENGTH, 3, anchor=0, enable=0)
+    bench, source = await start_bench(dut, 11, 80000, base, periods=3)
+    run = Run(bench, source)
+    await run.beats(12 * CODE_LENGTH // 2)
+    commits = []
+    for where in ("ahead", "current", "behind"):
+        await run.to_mid_period()
+        current, _ = run.period_seen()
+        period = base["pattern_periods"]
+        anchor = {"ahead": current + 3, "current": current,
+                  "behind": max(0, current - 2 * period - 1)}[where]
+        bench.set_config(scramble=pattern(1, 1, 0, CODE_LENGTH, 3, anchor=anchor))
+        commits.append((where, current, anchor))
+        await run.beats(4 * period * CODE_LENGTH // 2)
+    await finish(bench, run)
+    plan = PatternReference(bench.reference(), bench.segments[-1].cycles)
+    check_pattern(bench, plan)
+    scrambled = [c for c in plan.captures if c.kind == "scrambled"]
+    assert len(scrambled) >= 6, f"{commits}: {[c.kind for c in plan.captures]}"
+    bursts = pattern(1, 1, 0, CODE_LENGTH, 3, 0)["burst_chips"]
+    # Each commit restarts m: the first slot after "current" and "behind" has m > 0
+    for where, current, anchor in commits:
+        first = next(c for c in scrambled if c.period > current)
+        m = (first.period - anchor) // base["pattern_periods"]
+        assert first.position == m * bursts, f"{where}: position {first.position}, m = {m}"
+        if where == "ahead":
+            assert m == 0
+        else:
+            assert m >= 1, f"{where}: slot of the current period started"
+
+
+@cocotb.test()
+async def test_no_context_positions(dut):
+    """A scrambled capture with no context still runs, and positions go on across it."""
+    scramble = pattern(1, 1, 20, CODE_LENGTH, 2, anchor=2)
+    bench, source = await start_bench(dut, 13, 60000, scramble)
+    run = Run(bench, source)
+    refused = []
+
+    def control(state):
+        # Control has no context from mid-period before the second and the fourth slot to
+        # mid-period after them
+        period, bin_index = state.period_seen(bench.cycle + 1)
+        chip = period * CODE_LENGTH + bin_index
+        slots = [scramble["anchor"] + m * scramble["pattern_periods"] for m in (1, 3)]
+        near = any(abs(chip - slot * CODE_LENGTH) < 30 for slot in slots)
+        bench.tag_valid = 0 if near else 1
+        if near:
+            refused.append(period)
+
+    await run.beats(6 * scramble["pattern_periods"] * CODE_LENGTH // 2, hook=control)
+    bench.tag_valid = 1
+    await finish(bench, run)
+    plan = PatternReference(bench.reference(), bench.segments[-1].cycles)
+    stream, _ = check_pattern(bench, plan)
+    scrambled = [c for c in plan.captures if c.kind == "scrambled"]
+    assert [c.context for c in scrambled[:5]] == [True, False, True, False, True], \
+        [(c.period, c.context) for c in scrambled]
+    assert [c.position for c in scrambled] == \
+        [m * scramble["burst_chips"] for m in range(len(scrambled))]
+    assert refused
+    assert any(not plan.captures[entry["capture"]].context for entry in stream)
+    segment = bench.segments[-1]
+    no_context_chips = [chip for _, chip, where in segment.pairs if chip["no_context"]]
+    assert no_context_chips and all(chip["scrambled"] for chip in no_context_chips)
+
+
+@cocotb.test()
+async def test_keystream_next(dut):
+    """The next slot's position for the keystream: after a load, and at every slot start."""
+    scramble = pattern(1, 2, 0, CODE_LENGTH, 2, anchor=4)
+    bench, source = await start_bench(dut, 17, 60000, scramble)
+    bench.scramble_next = dict(scramble)
+    run = Run(bench, source)
+    await run.beats(3 * scramble["pattern_periods"] * CODE_LENGTH // 2)
+    segment = bench.segments[-1]
+
+    # A load of a new set for the next capture: valid within 40 cycles at its next slot
+    await run.to_mid_period()
+    current, _ = run.period_seen()
+    moved = pattern(1, 2, 0, CODE_LENGTH, 2, anchor=current - 3)
+    load_cycle = len(segment.cycles)
+    bench.scramble_next = dict(moved)
+    bench.scramble_load = 1
+    await run.beats(60)
+    upcoming = current + 1
+    m = -(-(upcoming - moved["anchor"]) // moved["pattern_periods"])
+    wanted = m * moved["burst_chips"]
+    after = segment.keystream[load_cycle + 1:load_cycle + 41]
+    settled = [index for index, value in enumerate(after)
+               if value == {"valid": 1, "position": wanted}]
+    assert settled, f"no position {wanted} within 40 cycles of the load: {after}"
+    assert all(value == {"valid": 1, "position": wanted} for value in after[settled[0]:]), after
+    assert all(not value["valid"] or value["position"] == wanted for value in after)
+
+    # Back to the set in force: the keystream shows each live start's own position in the
+    # start's cycle and the next one, and moves on by P_S N before the next slot
+    await run.to_mid_period()
+    bench.scramble_next = dict(scramble)
+    bench.scramble_load = 1
+    first_live = len(segment.live_starts)
+    await run.beats(4 * scramble["pattern_periods"] * CODE_LENGTH // 2)
+    starts = segment.live_starts[first_live:]
+    assert len(starts) >= 3
+    for cycle, start in starts:
+        for offset in (0, 1):
+            assert segment.keystream[cycle + offset] == {"valid": 1, "position":
+                                                         start["position"]}, \
+                f"keystream at cycle {cycle + offset}: {segment.keystream[cycle + offset]}"
+        later = segment.keystream[cycle + 2:cycle + CODE_LENGTH]
+        assert {"valid": 1, "position": start["position"] + scramble["burst_chips"]} in later
+    await finish(bench, run)
+    plan = PatternReference(bench.reference(), segment.cycles)
+    check_pattern(bench, plan)
+
+
+@cocotb.test()
+async def test_scrambled_slip(dut):
+    """Chips faster than two a cycle fill the buffer, and scrambled captures slip whole units."""
+    code_length = 31
+    scramble = pattern(1, 6, 0, code_length, 2, anchor=1)
+    bench = ResamplerBench(dut, watchdog_cycles=40000)
+    bench.watch_pattern = True
+    await bench.start()
+    bench.set_config(mode=0, code_length=code_length, periods=2, timing_step=int(1.9 * ONE),
+                     timing_phase=0, scramble=scramble)
+    bench.enable = 1
+    source = BeatSource(random.Random(19))
+    for index in range(5 * scramble["pattern_periods"] * code_length // 2):
+        await bench.step(source.beat(bench.cycle, index == 0))
+    bench.enable = 0
+    for _ in range(30 * code_length):
+        await bench.step(source.beat(bench.cycle))
+    plan = PatternReference(bench.reference(), bench.segments[-1].cycles)
+    _, slipped = check_pattern(bench, plan)
+    scrambled = [index for index, c in enumerate(plan.captures) if c.kind == "scrambled"
+                 and c.periods_done is not None]
+    assert any(index in slipped for index in scrambled), \
+        f"no slip inside a scrambled capture: {sorted(slipped)} of {scrambled}"
