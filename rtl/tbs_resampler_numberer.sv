@@ -11,50 +11,50 @@ module tbs_resampler_numberer
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
 (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
+    input logic clk,
+    input logic rst_n,
     // Only P and the window of scrambled captures are taken from the capture configuration
     /* verilator lint_off UNUSEDSIGNAL */
-    input  capture_cfg_t                                       control_capture_cfg,
+    input capture_cfg_t control_capture_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                               control_resampler_capture_enable,
-    input  logic                                               control_resampler_end_request,
-    input  logic                                               control_resampler_abort,
-    input  logic           [     TAG_W-1:0]                    control_resampler_tag,
-    input  logic                                               control_resampler_tag_valid,
-    input  logic                                               farrow_numberer_valid,
-    input  logic                                               farrow_numberer_valid_copy,
+    input logic control_resampler_capture_enable,
+    input logic control_resampler_end_request,
+    input logic control_resampler_abort,
+    input logic [TAG_W-1:0] control_resampler_tag,
+    input logic control_resampler_tag_valid,
+    input logic farrow_numberer_valid,
+    input logic farrow_numberer_valid_copy,
     // The bin delta is taken a cycle early from the next beat's fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  beat_info_t                                         farrow_numberer_info,
+    input beat_info_t farrow_numberer_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  run_starts_t                                        farrow_numberer_run_start,
-    input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_start_last_bin,
-    input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_start_distance,
-    input  farrow_chip_t   [CHIP_LANES-1:0]                    farrow_numberer_chip,
-    input  logic           [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
-    input  logic                                               farrow_numberer_next_align,
-    input  logic           [ BIN_IDX_W-1:0]                    farrow_numberer_next_delta,
-    input  logic           [CODE_LEN_W-1:0]                    farrow_numberer_next_delta_wrap,
-    input  logic                                               pattern_numberer_slot,
-    input  logic                                               pattern_numberer_wait,
-    input  logic                                               pattern_numberer_span,
-    input  logic                                               pattern_numberer_first_slot,
-    input  logic           [  KS_POS_W-1:0]                    pattern_numberer_position,
-    input  logic           [  PERIOD_W-1:0]                    pattern_numberer_span_last,
-    input  logic           [RUN_PERIOD_LOW_W-1:0]              pattern_numberer_period_low,
-    output logic                                               numberer_pattern_run_start,
-    output logic                                               numberer_pattern_step,
-    output logic                                               numberer_pattern_armed,
-    output numbered_chip_t [CHIP_LANES-1:0]                    numberer_elastic_chip,
-    output track_chip_t    [CHIP_LANES-1:0]                    resampler_tracking_chip,
-    output capture_start_t                                     resampler_control_start,
-    output capture_end_t                                       resampler_control_end,
-    output capture_mark_t                                      resampler_control_dropped,
-    output capture_mark_t                                      resampler_control_aborted,
-    output capture_mark_t                                      resampler_control_gap,
-    output capture_clip_t                                      resampler_control_clip,
-    output scrambled_start_t                                   resampler_livecorr_start
+    input run_starts_t farrow_numberer_run_start,
+    input logic [BIN_IDX_W-1:0] farrow_numberer_start_last_bin,
+    input logic [BIN_IDX_W-1:0] farrow_numberer_start_distance,
+    input farrow_chip_t [CHIP_LANES-1:0] farrow_numberer_chip,
+    input logic [CHIP_LANES-1:0][CLAMP_COUNT_W-1:0] farrow_numberer_clamp,
+    input logic farrow_numberer_next_align,
+    input logic [BIN_IDX_W-1:0] farrow_numberer_next_delta,
+    input logic [CODE_LEN_W-1:0] farrow_numberer_next_delta_wrap,
+    input logic pattern_numberer_slot,
+    input logic pattern_numberer_wait,
+    input logic pattern_numberer_span,
+    input logic pattern_numberer_first_slot,
+    input logic [KS_POS_W-1:0] pattern_numberer_position,
+    input logic [PERIOD_W-1:0] pattern_numberer_span_last,
+    input logic [RUN_PERIOD_LOW_W-1:0] pattern_numberer_period_low,
+    output logic numberer_pattern_run_start,
+    output logic numberer_pattern_step,
+    output logic numberer_pattern_armed,
+    output numbered_chip_t [CHIP_LANES-1:0] numberer_elastic_chip,
+    output track_chip_t [CHIP_LANES-1:0] resampler_tracking_chip,
+    output capture_start_t resampler_control_start,
+    output capture_end_t resampler_control_end,
+    output capture_mark_t resampler_control_dropped,
+    output capture_mark_t resampler_control_aborted,
+    output capture_mark_t resampler_control_gap,
+    output capture_clip_t resampler_control_clip,
+    output scrambled_start_t resampler_livecorr_start
 );
 
   localparam int unsigned CLIP_SUM_W = CLIP_COUNT_W + 2;
@@ -321,13 +321,13 @@ module tbs_resampler_numberer
 
     for (int index = 0; index < CHIP_LANES; index++) begin
       lane[index] = '0;
-      first_bin   = lane_first_bin[index];
-      final_bin   = lane_final_bin[index];
-      chip_start  = 1'b0;
+      first_bin = lane_first_bin[index];
+      final_bin = lane_final_bin[index];
+      chip_start = 1'b0;
       slot_here   = run_start_beat ? (index == 0) && pattern_numberer_first_slot :
           pattern_numberer_slot;
-      wait_here   = !run_start_beat && pattern_numberer_wait;
-      cut_here    = !run_start_beat && pattern_numberer_slot;
+      wait_here = !run_start_beat && pattern_numberer_wait;
+      cut_here = !run_start_beat && pattern_numberer_slot;
       if (beat && farrow_numberer_chip[index].valid) begin
         bin_next = bin[index+1];
         distance_next = distance_after[index+1];
@@ -414,7 +414,7 @@ module tbs_resampler_numberer
               lane[index].chip.capture_end = 1'b1;
               if (!no_context_next) begin
                 end_event = 1'b1;
-                end_tag = tag_next;
+                end_tag   = tag_next;
               end
             end
             state_next = CAPTURE_IDLE;
@@ -606,8 +606,7 @@ module tbs_resampler_numberer
         track_ontime_q[index] <= lane_data_q[index].chip.ontime;
         track_midchip_q[index] <= lane_data_q[index].chip.midchip;
         track_phase_q[index] <= track_phase[index];
-        track_capture_q[index].valid <= lane_keep_q[index] &&
-            !lane_data_q[index].chip.no_context;
+        track_capture_q[index].valid <= lane_keep_q[index] && !lane_data_q[index].chip.no_context;
         track_capture_q[index].tag <= lane_data_q[index].chip.tag;
         track_span_q[index] <= lane_span_q[index];
         track_period_low_q[index] <= lane_period_low_q[index];
@@ -679,7 +678,7 @@ module tbs_resampler_numberer
 
   always_ff @(posedge clk) begin
     if (start_event) begin
-      start_tag_n0_q <= tag_next;
+      start_tag_n0_q  <= tag_next;
       start_kind_n0_q <= kind_next;
     end
     // The keystream position of a slot at chip 0 of the run is 0, and the slots have not

@@ -9,27 +9,27 @@
 module tbs_resampler_pattern
   import tbs_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // Only the pattern fields of either set are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  scramble_cfg_t                      control_scramble,
-    input  scramble_cfg_t                      control_scramble_next,
+    input  scramble_cfg_t                          control_scramble,
+    input  scramble_cfg_t                          control_scramble_next,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               control_scramble_load,
-    input  logic                               numberer_pattern_run_start,
-    input  logic                               numberer_pattern_step,
-    input  logic                               numberer_pattern_armed,
-    output logic                               pattern_numberer_slot,
-    output logic                               pattern_numberer_wait,
-    output logic                               pattern_numberer_span,
-    output logic                               pattern_numberer_first_slot,
-    output logic           [     KS_POS_W-1:0] pattern_numberer_position,
-    output logic           [     PERIOD_W-1:0] pattern_numberer_span_last,
-    output logic           [RUN_PERIOD_LOW_W-1:0] pattern_numberer_period_low,
-    output logic           [ RUN_PERIOD_W-1:0] resampler_control_run_period,
-    output capture_kind_e                      resampler_control_next_kind,
-    output keystream_next_t                    resampler_keystream_next
+    input  logic                                   control_scramble_load,
+    input  logic                                   numberer_pattern_run_start,
+    input  logic                                   numberer_pattern_step,
+    input  logic                                   numberer_pattern_armed,
+    output logic                                   pattern_numberer_slot,
+    output logic                                   pattern_numberer_wait,
+    output logic                                   pattern_numberer_span,
+    output logic                                   pattern_numberer_first_slot,
+    output logic            [        KS_POS_W-1:0] pattern_numberer_position,
+    output logic            [        PERIOD_W-1:0] pattern_numberer_span_last,
+    output logic            [RUN_PERIOD_LOW_W-1:0] pattern_numberer_period_low,
+    output logic            [    RUN_PERIOD_W-1:0] resampler_control_run_period,
+    output capture_kind_e                          resampler_control_next_kind,
+    output keystream_next_t                        resampler_keystream_next
 );
 
   localparam int unsigned SPAN_W = PERIOD_W + 1;

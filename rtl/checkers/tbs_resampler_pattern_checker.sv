@@ -5,25 +5,25 @@ module tbs_resampler_pattern_checker
 (
     // Configurations and events come whole, and the checker reads only a few of their fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                              clk,
-    input logic                              rst_n,
-    input capture_cfg_t                      control_capture_cfg,
-    input logic                              control_scramble_load,
-    input capture_start_t                    resampler_control_start,
-    input capture_mark_t                     resampler_control_dropped,
-    input chip_t            [           1:0] resampler_accumulator_chip,
-    input logic             [           1:0] resampler_accumulator_valid,
-    input logic             [           1:0] resampler_livecorr_valid,
-    input scrambled_start_t                  resampler_livecorr_start,
-    input capture_kind_e                     resampler_control_next_kind,
+    input logic                                clk,
+    input logic                                rst_n,
+    input capture_cfg_t                        control_capture_cfg,
+    input logic                                control_scramble_load,
+    input capture_start_t                      resampler_control_start,
+    input capture_mark_t                       resampler_control_dropped,
+    input chip_t            [             1:0] resampler_accumulator_chip,
+    input logic             [             1:0] resampler_accumulator_valid,
+    input logic             [             1:0] resampler_livecorr_valid,
+    input scrambled_start_t                    resampler_livecorr_start,
+    input capture_kind_e                       resampler_control_next_kind,
     input logic             [RUN_PERIOD_W-1:0] resampler_control_run_period,
-    input keystream_next_t                   resampler_keystream_next,
+    input keystream_next_t                     resampler_keystream_next,
     input track_chip_t      [  CHIP_LANES-1:0] resampler_tracking_chip,
     input numbered_chip_t   [  CHIP_LANES-1:0] numberer_lanes,
-    input logic                              numberer_end_wanted,
+    input logic                                numberer_end_wanted,
     input logic             [    PERIOD_W-1:0] numberer_periods_last,
-    input logic                              numberer_run_start,
-    input logic                              numberer_slot_next
+    input logic                                numberer_run_start,
+    input logic                                numberer_slot_next
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -55,7 +55,7 @@ module tbs_resampler_pattern_checker
   logic [127:0] position_product;
   logic [127:0] period_product;
 
-  assign scramble = control_capture_cfg.scramble;
+  assign scramble  = control_capture_cfg.scramble;
   assign span_last = scramble.burst_periods + PERIOD_W'(scramble.guard_periods) - 1'b1;
 
   // The pattern fields in force have not moved for a few cycles, and no run has just started
@@ -65,7 +65,7 @@ module tbs_resampler_pattern_checker
       changed_q  <= '1;
     end else begin
       scramble_q <= scramble;
-      changed_q <= {changed_q[STABLE_CYCLES-2:0], (scramble != scramble_q) || numberer_run_start};
+      changed_q  <= {changed_q[STABLE_CYCLES-2:0], (scramble != scramble_q) || numberer_run_start};
     end
   end
 
@@ -99,23 +99,30 @@ module tbs_resampler_pattern_checker
     live_only_scrambled_a :
     assert property (@(posedge clk) disable iff (!armed)
         resampler_livecorr_valid[lane] |-> resampler_accumulator_chip[lane].scrambled)
-    else $error("tbs_resampler: chip %0d of a periodic capture offered to the live correlator",
-                lane);
+    else
+      $error("tbs_resampler: chip %0d of a periodic capture offered to the live correlator", lane);
 
     live_chip_known_a :
     assert property (@(posedge clk) disable iff (!armed)
-        resampler_livecorr_valid[lane] |-> !$isunknown(resampler_accumulator_chip[lane]))
+        resampler_livecorr_valid[lane] |-> !$isunknown(
+        resampler_accumulator_chip[lane]
+    ))
     else $error("tbs_resampler: unknown live chip %0d while valid", lane);
   end
 
   live_valid_known_a :
-  assert property (@(posedge clk) disable iff (!armed)
-      !$isunknown(resampler_livecorr_valid) && !$isunknown(resampler_livecorr_start.valid))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
+      resampler_livecorr_valid
+  ) && !$isunknown(
+      resampler_livecorr_start.valid
+  ))
   else $error("tbs_resampler: unknown live valid");
 
   live_start_known_a :
   assert property (@(posedge clk) disable iff (!armed)
-      resampler_livecorr_start.valid |-> !$isunknown(resampler_livecorr_start))
+      resampler_livecorr_start.valid |-> !$isunknown(
+      resampler_livecorr_start
+  ))
   else $error("tbs_resampler: unknown payload of a live start");
 
   live_pair_ordered_a :
@@ -125,9 +132,9 @@ module tbs_resampler_pattern_checker
   else $error("tbs_resampler: live chip 1 alone without a capture starting on it");
 
   pattern_outputs_known_a :
-  assert property (@(posedge clk) disable iff (!armed)
-      !$isunknown({resampler_control_next_kind, resampler_control_run_period,
-                   resampler_keystream_next}))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
+      {resampler_control_next_kind, resampler_control_run_period, resampler_keystream_next}
+  ))
   else $error("tbs_resampler: unknown run period, next kind or keystream position");
 
   for (genvar lane = 0; lane < CHIP_LANES; lane++) begin : g_lane
