@@ -175,9 +175,18 @@ def check_pattern(bench, plan, slipped_events=True):
                           f"expected {wanted_flags} {wanted_values} marks {wanted_marks} "
                           f"end {int(want['end'])}")
             break
+        want["cycle"] = cycle
         index += 1
     if index < len(stream) and not errors:
         errors.append(f"{index} of {len(stream)} planned chips left the buffer")
+    report(errors)
+
+    # Every live start leads its capture's first chip by at least three cycles
+    firsts = [entry["cycle"] for entry in stream[:index]
+              if entry["start"] and planned[entry["capture"]].kind == "scrambled"]
+    for (cycle, _), first in zip(segment.live_starts, firsts):
+        if first - cycle < 3:
+            errors.append(f"live start at cycle {cycle}, first chip at cycle {first}")
     report(errors)
 
     # Tracking copy: run period, pattern and capture of every chip
