@@ -697,3 +697,40 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``livecorr_control_dropped``
      - ``capture_mark_t``
      - a scrambled capture ended while the bank was full, and is dropped
+
+Scrambled slots in the numberer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The numberer counts run periods in a 48-bit register. The count is 0 from chip 0 of the run and
+steps at every later bin-0 chip, also before the alignment. In tracking mode the aligned beat
+shifts the bins and the count simply goes on: a bin 0 that the shift skips is not counted and
+one that the aligned beat lands on is. From the alignment on, every transmitter period therefore
+steps the count once, which is all that the anchor needs.
+
+A slot tracker holds the next slot's run period and keystream position. A run start or any
+change of the pattern fields in force puts it at the anchor with position 0. Whenever the slot
+lies behind the next run period it adds T to the slot and ``P_S * N`` to the position, one step
+a cycle, and keeps the slot it left as the previous one. The same step moves past a slot as the
+run reaches it and catches up after an anchor that lies behind. A catch-up over k slots takes k
+cycles, so an anchor up to about 30 patterns behind settles well inside the 40 cycles that the
+keystream allows. A slot at the current period counts as passed, so its capture does not start
+but its span is kept. Until the tracker has settled no slot and no span is known, and a capture
+that starts then is periodic.
+
+From the tracker we register three flags for the next period: it starts a slot, it lies in a
+slot's span after the first period, and (for the tracking copy) whether the current period lies
+in a span. A bin-0 chip at a slot starts a scrambled capture of ``P_S + G`` periods whether or
+not control offers a context. Without a context it raises ``resampler_control_dropped``, its chips
+still enter the elastic buffer with ``no_context`` set, and its slips are not reported. A
+bin-0 chip inside a span waits, and a periodic capture ends at the bin N-1 chip before a slot.
+``resampler_livecorr_start`` leaves with ``resampler_control_start``, two cycles after the
+capture's bin-0 chip and at least three cycles before that chip leaves the elastic buffer.
+
+A second tracker follows ``control_scramble_next`` for the keystream. A load (and the cycle after
+it) or a run start restarts it and clears ``resampler_keystream_next.valid``. Its position leaves
+through two registers, so in the cycle of ``resampler_livecorr_start`` and the one after it shows
+the starting capture's own position, and it moves on by ``P_S * N`` in the cycle after that.
+
+The tracking copy marks a chip ``scrambled`` when its run period lies in a slot's span of the set
+in force when the period began, whether or not a capture holds it, and gives the low eight bits of
+its run period. A chip of a capture without a context carries no capture mark.
