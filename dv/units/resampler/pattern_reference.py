@@ -185,3 +185,28 @@ def expected_stream(plan, reference, slipped=None):
             stream.append(dict(capture=index, chip=chip, start=position == 0,
                                end=position == len(kept) - 1, period_start=period_start))
     return stream
+
+
+def check_run_periods(reference, tracking):
+    """The tracking copy's run period of every chip: 0 from chip 0 of the run, one step at every
+    later bin-0 chip. Bins already hold an alignment's shift, so a bin 0 that the shift skips is
+    not counted and one that the aligned beat lands on is."""
+    errors = []
+    period = {}
+    for run in reference.runs:
+        count = 0
+        for chip in run.chips:
+            if chip.k > 0 and chip.bin == 0:
+                count += 1
+            period[(run.index, chip.k)] = count
+    checked = 0
+    for (cycle, got), beat in zip(tracking, reference.complete_beats()):
+        for lane, (chip_got, chip) in enumerate(zip(got, beat.chips)):
+            wanted = period[(chip.run, chip.k)] % 256
+            if chip_got["run_period_low"] != wanted or chip_got["scrambled"]:
+                errors.append(f"cycle {cycle} lane {lane}: run {chip.run} chip {chip.k} run "
+                              f"period {chip_got['run_period_low']} scrambled "
+                              f"{chip_got['scrambled']}, expected {wanted} and no pattern")
+                return errors, checked
+            checked += 1
+    return errors, checked

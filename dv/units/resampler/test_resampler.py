@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from pattern_reference import check_run_periods
 from resampler_bench import STEP_TWO, BeatSource, ResamplerBench
 from resampler_reference import ONE, check_tracking, check_tracking_captures, step_from_ppm, unit_of
 
@@ -503,6 +504,18 @@ async def test_alignment(dut):
     gap_cycles = [number for number, record in enumerate(segment.cycles)
                   if record["align"] is not None and record["beat"] is None]
     assert len(gap_cycles) == 3, f"pulses in gap cycles: {gap_cycles}"
+
+    # Run periods go on across the alignment, counting the bin-0 chips as numbered
+    errors, checked = check_run_periods(reference, segment.tracking)
+    report(errors)
+    assert checked > 1000
+    crossed = []
+    for run in reference.runs[:len(cases)]:
+        first = next(chip for chip in run.chips if chip.aligned)
+        before = run.chips[first.k - 1].bin
+        if first.bin <= before and first.bin != (before + 1) % code_length:
+            crossed.append(run.index)
+    assert crossed, "no alignment shifted the bins across bin 0"
 
 
 @cocotb.test()
