@@ -7,7 +7,8 @@
 // unit's first chip carries the follower's mark in its period field, which only the slip log
 // reads, so a record names exactly one unit. Every other chip carries zero, so the proof needs
 // no chip or period numbers that could wrap. Each real chip has midchip.i set, which tells it
-// apart from a spare end entry.
+// apart from a spare end entry. The stream carries no chip of a scrambled capture and none without
+// a context, so every chip leaves on one of the two valids, and we follow their union.
 //
 // The buffer judges a unit a cycle after it is offered and admits it in the next, so the
 // followers watch the stream two cycles late, in the cycle of admission, and count ages from
@@ -52,6 +53,8 @@ module tbs_resampler_elastic_formal
   numbered_chip_t [CHIP_LANES-1:0] lanes;
   chip_t [1:0] out_chip;
   logic [1:0] out_valid;
+  logic [1:0] out_accumulator_valid;
+  logic [1:0] out_live_valid;
   capture_slip_t slip;
 
   tbs_resampler_elastic #(
@@ -61,9 +64,12 @@ module tbs_resampler_elastic_formal
       .rst_n                      (rst_n),
       .numberer_elastic_chip      (lanes),
       .resampler_accumulator_chip (out_chip),
-      .resampler_accumulator_valid(out_valid),
+      .resampler_accumulator_valid(out_accumulator_valid),
+      .resampler_livecorr_valid   (out_live_valid),
       .resampler_control_slip     (slip)
   );
+
+  assign out_valid = out_accumulator_valid | out_live_valid;
 
   // Reset in the first cycle only
   logic first_q = 1'b1;
@@ -653,6 +659,15 @@ module tbs_resampler_elastic_formal
 `endif
       assert (u_elastic.judged_start_q == u_elastic.unit_start);
       assert ((u_elastic.judged_admit_q & ~u_elastic.unit_start) == '0);
+      // No chip without a context ever entered, so every slip record is reported
+      for (int index = 0; index < CHIP_LANES; index++) begin
+        assert (!(u_elastic.intake_valid_q[index] && u_elastic.intake_chip_q[index].chip.no_context));
+        assert (!(u_elastic.judged_valid_q[index] && u_elastic.judged_chip_q[index].chip.no_context));
+      end
+      for (int position = 0; position < LOG_DEPTH; position++) begin
+        assert (!(position < int'(u_elastic.log_count_q) &&
+                  u_elastic.log_q[record_slot[position]].no_context));
+      end
       for (int index = 0; index < CHIP_LANES; index++) begin
         if (2'(index) < stage_writes) begin
           assert (u_elastic.stage_ptr_q[index] == ring_offset(read_ptr, int'(landed) + index));
