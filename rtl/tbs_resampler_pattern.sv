@@ -8,6 +8,7 @@
 // five cycles apart.
 module tbs_resampler_pattern
   import tbs_pkg::*;
+  import tbs_resampler_pkg::*;
 (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -51,13 +52,16 @@ module tbs_resampler_pattern
   // Set in force
   pattern_key_t force_key;
   pattern_key_t force_key_q;
+  logic force_change;
+  logic handover;
   logic force_restart;
-  logic [RUN_PERIOD_W-1:0] force_slot;
-  logic [KS_POS_W-1:0] force_position;
-  logic [RUN_PERIOD_W-1:0] force_previous;
-  logic force_previous_valid;
+  slot_state_t force_state;
   logic force_behind;
-  logic [SPAN_W-1:0] span_q;
+  logic [RUN_PERIOD_W-1:0] source_slot;
+  logic [RUN_PERIOD_W-1:0] source_previous;
+  logic source_previous_valid;
+  logic source_behind;
+  logic [SPAN_W-1:0] span;
   logic [RUN_PERIOD_W-1:0] since_previous;
   logic in_previous_span;
 
@@ -69,16 +73,25 @@ module tbs_resampler_pattern
   logic [PERIOD_W-1:0] span_last_q;
 
   // Set of the next scrambled capture
+  pattern_key_t next_key;
   logic next_load_q;
   logic next_restart;
-  // The next slot's run period is only needed inside the tracker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RUN_PERIOD_W-1:0] next_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [KS_POS_W-1:0] next_position;
+  slot_state_t next_state;
   logic next_behind;
   logic next_settled_q;
   keystream_next_t keystream_q[KEYSTREAM_DELAY];
+
+  // The key leaves out the window, the statistics and the counter
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pattern_key_t key_of(input scramble_cfg_t scramble);
+    key_of.enable = scramble.enable;
+    key_of.burst_periods = scramble.burst_periods;
+    key_of.guard_periods = scramble.guard_periods;
+    key_of.pattern_periods = scramble.pattern_periods;
+    key_of.burst_chips = scramble.burst_chips;
+    key_of.anchor = scramble.anchor;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Run period
   // A step in the run-start beat itself is a bin 0 after chip 0, so the beat ends in period 1
@@ -96,15 +109,12 @@ module tbs_resampler_pattern
   end
 
   // Slots of the set in force
-  // A change of any pattern field starts the slots again from the anchor, as does a run start
-  assign force_key = '{
-          enable: control_scramble.enable,
-          burst_periods: control_scramble.burst_periods,
-          guard_periods: control_scramble.guard_periods,
-          pattern_periods: control_scramble.pattern_periods,
-          burst_chips: control_scramble.burst_chips,
-          anchor: control_scramble.anchor
-      };
+  // A change of any pattern field starts the slots again from the anchor, as does a run start.
+  // When the new set is the one that the keystream's tracker already follows, as at the end of
+  // the scrambler hold, we take that tracker's state instead, and the flags of the same cycle are
+  // formed from it. A slot just after the hold then starts with no catch-up gap.
+  assign force_key = key_of(control_scramble);
+  assign next_key  = key_of(control_scramble_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,36 +124,41 @@ module tbs_resampler_pattern
     end
   end
 
-  assign force_restart = numberer_pattern_run_start || (force_key != force_key_q);
+  assign force_change = force_key != force_key_q;
+  assign handover = force_change && (force_key == next_key) && next_settled_q && !next_restart;
+  assign force_restart = numberer_pattern_run_start || (force_change && !handover);
 
   tbs_resampler_slots u_force_slots (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .pattern_enable      (control_scramble.enable),
-      .pattern_anchor      (control_scramble.anchor),
-      .pattern_periods     (control_scramble.pattern_periods),
-      .pattern_burst_chips (control_scramble.burst_chips),
-      .slots_restart       (force_restart),
-      .slots_upcoming      (upcoming_q),
-      .slots_slot          (force_slot),
-      .slots_position      (force_position),
-      .slots_previous      (force_previous),
-      .slots_previous_valid(force_previous_valid),
-      .slots_behind        (force_behind)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pattern_enable     (control_scramble.enable),
+      .pattern_anchor     (control_scramble.anchor),
+      .pattern_periods    (control_scramble.pattern_periods),
+      .pattern_burst_chips(control_scramble.burst_chips),
+      .slots_restart      (force_restart),
+      .slots_load         (handover),
+      .slots_load_state   (next_state),
+      .slots_upcoming     (upcoming_q),
+      .slots_state        (force_state),
+      .slots_behind       (force_behind)
   );
 
+  assign source_slot = handover ? next_state.slot : force_state.slot;
+  assign source_previous = handover ? next_state.previous : force_state.previous;
+  assign source_previous_valid = handover ? next_state.previous_valid : force_state.previous_valid;
+  assign source_behind = handover ? next_behind : force_behind;
+
   // Span of the slot behind the upcoming period
-  assign since_previous = upcoming_q - force_previous;
-  assign in_previous_span = force_previous_valid &&
-      (since_previous[RUN_PERIOD_W-1:SPAN_W] == '0) && (since_previous[SPAN_W-1:0] < span_q);
+  assign span = SPAN_W'(control_scramble.burst_periods) + SPAN_W'(control_scramble.guard_periods);
+  assign since_previous = upcoming_q - source_previous;
+  assign in_previous_span = source_previous_valid &&
+      (since_previous[RUN_PERIOD_W-1:SPAN_W] == '0) && (since_previous[SPAN_W-1:0] < span);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      span_q <= '0;
-      span_last_q <= '0;
+      span_last_q  <= '0;
       first_slot_q <= 1'b0;
     end else begin
-      span_q <= SPAN_W'(control_scramble.burst_periods) + SPAN_W'(control_scramble.guard_periods);
       span_last_q <= control_scramble.burst_periods +
           PERIOD_W'(control_scramble.guard_periods) - 1'b1;
       first_slot_q <= control_scramble.enable && (control_scramble.anchor == '0);
@@ -157,9 +172,9 @@ module tbs_resampler_pattern
       slot_q <= 1'b0;
       wait_q <= 1'b0;
     end else begin
-      slot_q <= control_scramble.enable && !force_restart && !force_behind &&
-          (force_slot == upcoming_q);
-      wait_q <= control_scramble.enable && !force_restart && !force_behind && in_previous_span;
+      slot_q <= control_scramble.enable && !force_restart && !source_behind &&
+          (source_slot == upcoming_q);
+      wait_q <= control_scramble.enable && !force_restart && !source_behind && in_previous_span;
     end
   end
 
@@ -186,21 +201,18 @@ module tbs_resampler_pattern
   assign next_restart = numberer_pattern_run_start || control_scramble_load || next_load_q;
 
   tbs_resampler_slots u_next_slots (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .pattern_enable      (control_scramble_next.enable),
-      .pattern_anchor      (control_scramble_next.anchor),
-      .pattern_periods     (control_scramble_next.pattern_periods),
-      .pattern_burst_chips (control_scramble_next.burst_chips),
-      .slots_restart       (next_restart),
-      .slots_upcoming      (upcoming_q),
-      .slots_slot          (next_slot),
-      .slots_position      (next_position),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .slots_previous      (),
-      .slots_previous_valid(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .slots_behind        (next_behind)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pattern_enable     (control_scramble_next.enable),
+      .pattern_anchor     (control_scramble_next.anchor),
+      .pattern_periods    (control_scramble_next.pattern_periods),
+      .pattern_burst_chips(control_scramble_next.burst_chips),
+      .slots_restart      (next_restart),
+      .slots_load         (1'b0),
+      .slots_load_state   ('0),
+      .slots_upcoming     (upcoming_q),
+      .slots_state        (next_state),
+      .slots_behind       (next_behind)
   );
 
   // A restart clears the position's valid until the slots have caught up. Stepping past a slot
@@ -226,7 +238,7 @@ module tbs_resampler_pattern
     end else begin
       keystream_q[0].valid <= control_scramble_next.enable && !next_restart &&
           (next_settled_q || !next_behind);
-      keystream_q[0].position <= next_position;
+      keystream_q[0].position <= next_state.position;
       for (int stage = 1; stage < KEYSTREAM_DELAY; stage++) begin
         keystream_q[stage] <= keystream_q[stage-1];
         if (next_restart) begin
@@ -241,7 +253,7 @@ module tbs_resampler_pattern
   assign pattern_numberer_wait = wait_q;
   assign pattern_numberer_span = span_now_q;
   assign pattern_numberer_first_slot = first_slot_q;
-  assign pattern_numberer_position = force_position;
+  assign pattern_numberer_position = force_state.position;
   assign pattern_numberer_span_last = span_last_q;
   assign pattern_numberer_period_low = run_period_q[RUN_PERIOD_LOW_W-1:0];
   assign resampler_control_run_period = run_period_q;

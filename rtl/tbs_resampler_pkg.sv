@@ -93,4 +93,12 @@ package tbs_resampler_pkg;
     logic mark_only;
   } elastic_entry_t;
 
+  // A slot tracker: the next slot's run period and keystream position, and the slot before it
+  typedef struct packed {
+    logic [RUN_PERIOD_W-1:0] slot;
+    logic [KS_POS_W-1:0] position;
+    logic [RUN_PERIOD_W-1:0] previous;
+    logic previous_valid;
+  } slot_state_t;
+
 endpackage

@@ -3,58 +3,52 @@
 // A restart puts slot 0 at the anchor with position 0. From then on, whenever the slot lies
 // behind the upcoming run period we step one slot a cycle, adding T to the slot and P_S x N to
 // the position, so the same adder both catches up after a restart and moves past each slot as
-// the run reaches it. The slot before the current one is kept for the span of its capture.
+// the run reaches it. The slot before the current one is kept for the span of its capture. A
+// load takes the whole state of another tracker that follows the same set.
 module tbs_resampler_slots
   import tbs_pkg::*;
+  import tbs_resampler_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        pattern_enable,
-    input  logic [    RUN_PERIOD_W-1:0] pattern_anchor,
-    input  logic [PATTERN_PERIOD_W-1:0] pattern_periods,
-    input  logic [   BURST_CHIPS_W-1:0] pattern_burst_chips,
-    input  logic                        slots_restart,
-    input  logic [    RUN_PERIOD_W-1:0] slots_upcoming,
-    output logic [    RUN_PERIOD_W-1:0] slots_slot,
-    output logic [        KS_POS_W-1:0] slots_position,
-    output logic [    RUN_PERIOD_W-1:0] slots_previous,
-    output logic                        slots_previous_valid,
-    output logic                        slots_behind
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               pattern_enable,
+    input  logic        [    RUN_PERIOD_W-1:0] pattern_anchor,
+    input  logic        [PATTERN_PERIOD_W-1:0] pattern_periods,
+    input  logic        [   BURST_CHIPS_W-1:0] pattern_burst_chips,
+    input  logic                               slots_restart,
+    input  logic                               slots_load,
+    input  slot_state_t                        slots_load_state,
+    input  logic        [    RUN_PERIOD_W-1:0] slots_upcoming,
+    output slot_state_t                        slots_state,
+    output logic                               slots_behind
 );
 
-  logic [RUN_PERIOD_W-1:0] slot_q;
-  logic [KS_POS_W-1:0] position_q;
-  logic [RUN_PERIOD_W-1:0] previous_q;
-  logic previous_valid_q;
+  slot_state_t state_q;
   logic behind;
   logic advance;
 
-  assign behind  = slot_q < slots_upcoming;
+  assign behind  = state_q.slot < slots_upcoming;
   assign advance = pattern_enable && behind;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_q <= '0;
-      position_q <= '0;
-      previous_q <= '0;
-      previous_valid_q <= 1'b0;
+      state_q <= '0;
     end else if (slots_restart) begin
-      slot_q <= pattern_anchor;
-      position_q <= '0;
-      previous_q <= '0;
-      previous_valid_q <= 1'b0;
+      state_q.slot <= pattern_anchor;
+      state_q.position <= '0;
+      state_q.previous <= '0;
+      state_q.previous_valid <= 1'b0;
+    end else if (slots_load) begin
+      state_q <= slots_load_state;
     end else if (advance) begin
-      slot_q <= slot_q + RUN_PERIOD_W'(pattern_periods);
-      position_q <= position_q + KS_POS_W'(pattern_burst_chips);
-      previous_q <= slot_q;
-      previous_valid_q <= 1'b1;
+      state_q.slot <= state_q.slot + RUN_PERIOD_W'(pattern_periods);
+      state_q.position <= state_q.position + KS_POS_W'(pattern_burst_chips);
+      state_q.previous <= state_q.slot;
+      state_q.previous_valid <= 1'b1;
     end
   end
 
-  assign slots_slot = slot_q;
-  assign slots_position = position_q;
-  assign slots_previous = previous_q;
-  assign slots_previous_valid = previous_valid_q;
+  assign slots_state  = state_q;
   assign slots_behind = behind;
 
 endmodule
