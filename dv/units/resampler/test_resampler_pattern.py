@@ -395,3 +395,62 @@ async def test_scrambled_slip(dut):
                  and c.periods_done is not None]
     assert any(index in slipped for index in scrambled), \
         f"no slip inside a scrambled capture: {sorted(slipped)} of {scrambled}"
+
+
+@cocotb.test()
+async def test_hold_handover(dut):
+    """Sets whose slots coincide take over from each other at the end of a hold, swept from 30
+    cycles before a slot's bin-0 chip to 10 after it: every slot still starts a scrambled
+    capture, at the position of the one set or the other, and no span holds a start."""
+    first_set = pattern(1, 1, 0, CODE_LENGTH, 2, anchor=2)
+    period = first_set["pattern_periods"]
+    second_set = pattern(1, 1, 0, CODE_LENGTH, 2, anchor=2 + 2 * period)
+    bench, source = await start_bench(dut, 23, 60000, first_set)
+    bench.scramble_next = dict(first_set)
+    run = Run(bench, source)
+    offsets = list(range(-30, 11, 2))
+    schedule = {}
+    for index, offset in enumerate(offsets):
+        slot = 2 + (index + 3) * period
+        switch = (slot * CODE_LENGTH) // 2 + LATENCY + offset
+        new = second_set if index % 2 == 0 else first_set
+        schedule[switch - 96] = ("load", new)
+        schedule[switch] = ("switch", new)
+
+    def control(state):
+        action = schedule.get(bench.cycle + 1 - state.first)
+        if action is None:
+            return
+        kind, new = action
+        if kind == "load":
+            bench.scramble_next = dict(new)
+            bench.scramble_load = 1
+        else:
+            bench.set_config(scramble=new)
+
+    last = max(schedule) + 3 * period * CODE_LENGTH // 2
+    await run.beats(last, hook=control)
+    await finish(bench, run)
+
+    segment = bench.segments[-1]
+    reference = bench.reference()
+    scoreboard = Scoreboard(reference, segment.outputs, segment.events, segment.periods_at)
+    slots_seen = set()
+    for cycle, event in segment.events["start"]:
+        chip = scoreboard.run_of_time(event["timestamp"])
+        assert chip is not None and chip.bin == 0, f"start at cycle {cycle} off bin 0"
+        start_period = chip.k // CODE_LENGTH
+        into = (start_period - 2) % period if start_period >= 2 else None
+        if into == 0:
+            slots_seen.add(start_period)
+            positions = {((start_period - s["anchor"]) // period) * s["burst_chips"]
+                         for s in (first_set, second_set) if start_period >= s["anchor"]}
+            assert event["kind"] == 1 and event["position"] in positions, \
+                f"slot at period {start_period}: kind {event['kind']} position " \
+                f"{event['position']}, positions {positions}"
+        else:
+            assert event["kind"] == 0, f"scrambled capture at period {start_period}"
+            assert into is None or into >= first_set["burst_periods"] + \
+                first_set["guard_periods"], f"capture starts inside a span at {start_period}"
+    wanted = {2 + m * period for m in range(3, 3 + len(offsets))}
+    assert wanted <= slots_seen, f"slots with no scrambled capture: {sorted(wanted - slots_seen)}"
