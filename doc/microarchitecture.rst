@@ -717,6 +717,13 @@ keystream allows. A slot at the current period counts as passed, so its capture 
 but its span is kept. Until the tracker has settled no slot and no span is known, and a capture
 that starts then is periodic.
 
+At the end of the scrambler hold the set in force becomes the set that the keystream's tracker
+(below) has followed since the load. In that case the tracker of the set in force takes the other
+tracker's state in the cycle of the change, and the flags of that cycle come from it, so a slot
+whose bin-0 chip follows the change by a cycle or two still starts a scrambled capture. Any other
+change of the set in force restarts its tracker, and the flags read no slot for the two or more
+cycles that the restart and the catch-up take.
+
 From the tracker we register three flags for the next period: it starts a slot, it lies in a
 slot's span after the first period, and (for the tracking copy) whether the current period lies
 in a span. A bin-0 chip at a slot starts a scrambled capture of ``P_S + G`` periods whether or
