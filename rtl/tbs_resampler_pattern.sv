@@ -50,9 +50,8 @@ module tbs_resampler_pattern
   logic [RUN_PERIOD_W-1:0] upcoming_q;
 
   // Set in force
-  pattern_key_t force_key;
   pattern_key_t force_key_q;
-  logic force_change;
+  logic force_change_q;
   logic handover;
   logic force_restart;
   slot_state_t force_state;
@@ -61,7 +60,7 @@ module tbs_resampler_pattern
   logic [RUN_PERIOD_W-1:0] source_previous;
   logic source_previous_valid;
   logic source_behind;
-  logic [SPAN_W-1:0] span;
+  logic [SPAN_W-1:0] span_q;
   logic [RUN_PERIOD_W-1:0] since_previous;
   logic in_previous_span;
 
@@ -73,8 +72,9 @@ module tbs_resampler_pattern
   logic [PERIOD_W-1:0] span_last_q;
 
   // Set of the next scrambled capture
-  pattern_key_t next_key;
+  pattern_key_t next_key_q;
   logic next_load_q;
+  logic next_load_late_q;
   logic next_restart;
   slot_state_t next_state;
   logic next_behind;
@@ -109,32 +109,35 @@ module tbs_resampler_pattern
   end
 
   // Slots of the set in force
-  // A change of any pattern field starts the slots again from the anchor, as does a run start.
-  // When the new set is the one that the keystream's tracker already follows, as at the end of
-  // the scrambler hold, we take that tracker's state instead, and the flags of the same cycle are
-  // formed from it. A slot just after the hold then starts with no catch-up gap.
-  assign force_key = key_of(control_scramble);
-  assign next_key  = key_of(control_scramble_next);
-
+  // The pattern fields of both sets are registered first, because they come from control's
+  // registers and feed the trackers' adders. A change of any of them starts the slots again from
+  // the anchor, as does a run start. When the new set is the one that the keystream's tracker
+  // already follows, as at the end of the scrambler hold, we take that tracker's state instead,
+  // and the flags of the same cycle are formed from it. A slot just after the hold then starts
+  // with no catch-up gap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       force_key_q <= '0;
+      force_change_q <= 1'b0;
+      next_key_q <= '0;
     end else begin
-      force_key_q <= force_key;
+      force_key_q <= key_of(control_scramble);
+      force_change_q <= key_of(control_scramble) != force_key_q;
+      next_key_q <= key_of(control_scramble_next);
     end
   end
 
-  assign force_change = force_key != force_key_q;
-  assign handover = force_change && (force_key == next_key) && next_settled_q && !next_restart;
-  assign force_restart = numberer_pattern_run_start || (force_change && !handover);
+  assign handover = force_change_q && (force_key_q == next_key_q) && next_settled_q &&
+      !next_restart;
+  assign force_restart = numberer_pattern_run_start || (force_change_q && !handover);
 
   tbs_resampler_slots u_force_slots (
       .clk                (clk),
       .rst_n              (rst_n),
-      .pattern_enable     (control_scramble.enable),
-      .pattern_anchor     (control_scramble.anchor),
-      .pattern_periods    (control_scramble.pattern_periods),
-      .pattern_burst_chips(control_scramble.burst_chips),
+      .pattern_enable     (force_key_q.enable),
+      .pattern_anchor     (force_key_q.anchor),
+      .pattern_periods    (force_key_q.pattern_periods),
+      .pattern_burst_chips(force_key_q.burst_chips),
       .slots_restart      (force_restart),
       .slots_load         (handover),
       .slots_load_state   (next_state),
@@ -149,16 +152,17 @@ module tbs_resampler_pattern
   assign source_behind = handover ? next_behind : force_behind;
 
   // Span of the slot behind the upcoming period
-  assign span = SPAN_W'(control_scramble.burst_periods) + SPAN_W'(control_scramble.guard_periods);
   assign since_previous = upcoming_q - source_previous;
   assign in_previous_span = source_previous_valid &&
-      (since_previous[RUN_PERIOD_W-1:SPAN_W] == '0) && (since_previous[SPAN_W-1:0] < span);
+      (since_previous[RUN_PERIOD_W-1:SPAN_W] == '0) && (since_previous[SPAN_W-1:0] < span_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      span_last_q  <= '0;
+      span_q <= '0;
+      span_last_q <= '0;
       first_slot_q <= 1'b0;
     end else begin
+      span_q <= SPAN_W'(control_scramble.burst_periods) + SPAN_W'(control_scramble.guard_periods);
       span_last_q <= control_scramble.burst_periods +
           PERIOD_W'(control_scramble.guard_periods) - 1'b1;
       first_slot_q <= control_scramble.enable && (control_scramble.anchor == '0);
@@ -172,9 +176,9 @@ module tbs_resampler_pattern
       slot_q <= 1'b0;
       wait_q <= 1'b0;
     end else begin
-      slot_q <= control_scramble.enable && !force_restart && !source_behind &&
+      slot_q <= force_key_q.enable && !force_restart && !source_behind &&
           (source_slot == upcoming_q);
-      wait_q <= control_scramble.enable && !force_restart && !source_behind && in_previous_span;
+      wait_q <= force_key_q.enable && !force_restart && !source_behind && in_previous_span;
     end
   end
 
@@ -192,21 +196,24 @@ module tbs_resampler_pattern
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_load_q <= 1'b0;
+      next_load_late_q <= 1'b0;
     end else begin
       next_load_q <= control_scramble_load;
+      next_load_late_q <= next_load_q;
     end
   end
 
-  // The load's cycle and the one after both restart, so a set that lands a cycle late is taken
-  assign next_restart = numberer_pattern_run_start || control_scramble_load || next_load_q;
+  // The two cycles after a load both restart, the first with the registered set of the load's
+  // cycle, the second with that of the cycle after, so a set that lands a cycle late is taken
+  assign next_restart = numberer_pattern_run_start || next_load_q || next_load_late_q;
 
   tbs_resampler_slots u_next_slots (
       .clk                (clk),
       .rst_n              (rst_n),
-      .pattern_enable     (control_scramble_next.enable),
-      .pattern_anchor     (control_scramble_next.anchor),
-      .pattern_periods    (control_scramble_next.pattern_periods),
-      .pattern_burst_chips(control_scramble_next.burst_chips),
+      .pattern_enable     (next_key_q.enable),
+      .pattern_anchor     (next_key_q.anchor),
+      .pattern_periods    (next_key_q.pattern_periods),
+      .pattern_burst_chips(next_key_q.burst_chips),
       .slots_restart      (next_restart),
       .slots_load         (1'b0),
       .slots_load_state   ('0),
@@ -229,19 +236,19 @@ module tbs_resampler_pattern
 
   // The position leaves two cycles late, so it still shows a starting slot's own position in
   // the cycle of resampler_livecorr_start and the one after, when the live correlator takes it.
-  // A restart clears the whole delay line, so no old position shows after a load.
+  // A load or a restart clears the whole delay line, so no old position shows after a load.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < KEYSTREAM_DELAY; stage++) begin
         keystream_q[stage] <= '0;
       end
     end else begin
-      keystream_q[0].valid <= control_scramble_next.enable && !next_restart &&
+      keystream_q[0].valid <= next_key_q.enable && !control_scramble_load && !next_restart &&
           (next_settled_q || !next_behind);
       keystream_q[0].position <= next_state.position;
       for (int stage = 1; stage < KEYSTREAM_DELAY; stage++) begin
         keystream_q[stage] <= keystream_q[stage-1];
-        if (next_restart) begin
+        if (control_scramble_load || next_restart) begin
           keystream_q[stage].valid <= 1'b0;
         end
       end
