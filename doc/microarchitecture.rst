@@ -707,15 +707,16 @@ shifts the bins and the count simply goes on: a bin 0 that the shift skips is no
 one that the aligned beat lands on is. From the alignment on, every transmitter period therefore
 steps the count once, which is all that the anchor needs.
 
-A slot tracker holds the next slot's run period and keystream position. A run start or any
-change of the pattern fields in force puts it at the anchor with position 0. Whenever the slot
-lies behind the next run period it adds T to the slot and ``P_S * N`` to the position, one step
-a cycle, and keeps the slot it left as the previous one. The same step moves past a slot as the
-run reaches it and catches up after an anchor that lies behind. A catch-up over k slots takes k
-cycles, so an anchor up to about 30 patterns behind settles well inside the 40 cycles that the
-keystream allows. A slot at the current period counts as passed, so its capture does not start
-but its span is kept. Until the tracker has settled no slot and no span is known, and a capture
-that starts then is periodic.
+A slot tracker holds the next slot's run period and keystream position. It works on a registered
+copy of the pattern fields, so a change reaches it a cycle after it reaches the port. A run
+start or any change of the pattern fields in force puts it at the anchor with position 0.
+Whenever the slot lies behind the next run period it adds T to the slot and ``P_S * N`` to the
+position, one step a cycle, and keeps the slot it left as the previous one. The same step moves
+past a slot as the run reaches it and catches up after an anchor that lies behind. A catch-up
+over k slots takes k cycles, so an anchor up to about 30 patterns behind settles well inside the
+40 cycles that the keystream allows. A slot at the current period counts as passed, so its
+capture does not start but its span is kept. Until the tracker has settled no slot and no span
+is known, and a capture that starts then is periodic.
 
 At the end of the scrambler hold the set in force becomes the set that the keystream's tracker
 (below) has followed since the load. In that case the tracker of the set in force takes the other
@@ -724,20 +725,22 @@ whose bin-0 chip follows the change by a cycle or two still starts a scrambled c
 change of the set in force restarts its tracker, and the flags read no slot for the two or more
 cycles that the restart and the catch-up take.
 
-From the tracker we register three flags for the next period: it starts a slot, it lies in a
-slot's span after the first period, and (for the tracking copy) whether the current period lies
-in a span. A bin-0 chip at a slot starts a scrambled capture of ``P_S + G`` periods whether or
-not control offers a context. Without a context it raises ``resampler_control_dropped``, its chips
-still enter the elastic buffer with ``no_context`` set, and its slips are not reported. A
-bin-0 chip inside a span waits, and a periodic capture ends at the bin N-1 chip before a slot.
-``resampler_livecorr_start`` leaves with ``resampler_control_start``, two cycles after the
-capture's bin-0 chip and at least three cycles before that chip leaves the elastic buffer.
+From the tracker we register two flags for the next period, whether it starts a slot and whether
+it lies in a slot's span after its first period. A bin-0 chip at a slot starts a scrambled
+capture of ``P_S + G`` periods whether or not control offers a context. Without a context it
+raises ``resampler_control_dropped``, its chips still enter the elastic buffer with
+``no_context`` set, and its slips are not reported. A bin-0 chip inside a span waits, and a
+periodic capture ends at the bin N-1 chip before a slot. ``resampler_livecorr_start`` leaves with
+``resampler_control_start``, two cycles after the capture's bin-0 chip and at least three cycles
+before that chip leaves the elastic buffer.
 
-A second tracker follows ``control_scramble_next`` for the keystream. A load (and the cycle after
-it) or a run start restarts it and clears ``resampler_keystream_next.valid``. Its position leaves
-through two registers, so in the cycle of ``resampler_livecorr_start`` and the one after it shows
-the starting capture's own position, and it moves on by ``P_S * N`` in the cycle after that.
+A second tracker follows ``control_scramble_next`` for the keystream. A load clears
+``resampler_keystream_next.valid`` in its own cycle, and the two cycles after it (or a run start)
+restart the tracker, so a set that arrives a cycle after its load pulse is still taken. The
+position leaves through two registers, so in the cycle of ``resampler_livecorr_start`` and the
+one after it still shows the starting capture's own position, and it moves on by ``P_S * N`` in
+the cycle after that.
 
 The tracking copy marks a chip ``scrambled`` when its run period lies in a slot's span of the set
-in force when the period began, whether or not a capture holds it, and gives the low eight bits of
-its run period. A chip of a capture without a context carries no capture mark.
+that was in force when the period began, whether or not a capture holds it, and gives the low
+eight bits of its run period. A chip of a capture without a context carries no capture mark.
