@@ -454,3 +454,18 @@ async def test_hold_handover(dut):
                 first_set["guard_periods"], f"capture starts inside a span at {start_period}"
     wanted = {2 + m * period for m in range(3, 3 + len(offsets))}
     assert wanted <= slots_seen, f"slots with no scrambled capture: {sorted(wanted - slots_seen)}"
+
+
+@cocotb.test()
+async def test_anchor_at_run_start(dut):
+    """An anchor of 0: the run's first capture is scrambled, on chip 0, at position 0."""
+    scramble = pattern(1, 2, 30, CODE_LENGTH, 3, anchor=0)
+    bench, source = await start_bench(dut, 29, 40000, scramble, periods=3)
+    run = Run(bench, source)
+    await run.beats(3 * scramble["pattern_periods"] * CODE_LENGTH // 2)
+    await finish(bench, run)
+    plan = PatternReference(bench.reference(), bench.segments[-1].cycles)
+    check_pattern(bench, plan)
+    first = plan.captures[0]
+    assert (first.kind, first.first, first.position) == ("scrambled", 0, 0)
+    assert [c.kind for c in plan.captures[:4]] == ["scrambled", "periodic"] * 2
