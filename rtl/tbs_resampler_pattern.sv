@@ -5,7 +5,7 @@
 // next period starts a slot or lies in a slot's span, and one on the set that the next
 // scrambled capture will use, which gives the keystream the position of the next slot. All
 // flags describe the upcoming period and are registered, because bin-0 chips are at least
-// five cycles apart.
+// five cycles apart except at the alignment, which comes before captures are enabled.
 module tbs_resampler_pattern
   import tbs_pkg::*;
   import tbs_resampler_pkg::*;
@@ -35,6 +35,8 @@ module tbs_resampler_pattern
 
   localparam int unsigned SPAN_W = PERIOD_W + 1;
   localparam int unsigned KEYSTREAM_DELAY = 2;
+  localparam int unsigned UPCOMING_LOW_W = 8;
+  localparam int unsigned UPCOMING_HIGH_W = RUN_PERIOD_W - UPCOMING_LOW_W;
 
   typedef struct packed {
     logic enable;
@@ -48,6 +50,7 @@ module tbs_resampler_pattern
   // Run period
   logic [RUN_PERIOD_W-1:0] run_period_q;
   logic [RUN_PERIOD_W-1:0] upcoming_q;
+  logic [UPCOMING_HIGH_W-1:0] upcoming_high_next_q;
 
   // Set in force
   pattern_key_t force_key_q;
@@ -94,7 +97,9 @@ module tbs_resampler_pattern
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Run period
-  // A step in the run-start beat itself is a bin 0 after chip 0, so the beat ends in period 1
+  // A step in the run-start beat itself is a bin 0 after chip 0, so the beat ends in period 1.
+  // The upcoming period's high bits take their sum from a register, which is always ready
+  // because they move only once in 256 steps. An alignment can bring two steps a cycle apart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_period_q <= '0;
@@ -104,7 +109,18 @@ module tbs_resampler_pattern
       upcoming_q   <= numberer_pattern_step ? RUN_PERIOD_W'(2) : RUN_PERIOD_W'(1);
     end else if (numberer_pattern_step) begin
       run_period_q <= upcoming_q;
-      upcoming_q   <= upcoming_q + 1'b1;
+      upcoming_q[UPCOMING_LOW_W-1:0] <= upcoming_q[UPCOMING_LOW_W-1:0] + 1'b1;
+      if (&upcoming_q[UPCOMING_LOW_W-1:0]) begin
+        upcoming_q[RUN_PERIOD_W-1:UPCOMING_LOW_W] <= upcoming_high_next_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upcoming_high_next_q <= UPCOMING_HIGH_W'(1);
+    end else begin
+      upcoming_high_next_q <= upcoming_q[RUN_PERIOD_W-1:UPCOMING_LOW_W] + 1'b1;
     end
   end
 

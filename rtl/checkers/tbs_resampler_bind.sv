@@ -76,5 +76,7 @@ bind tbs_resampler tbs_resampler_pattern_checker u_resampler_pattern_checker (
     .numberer_end_wanted         (u_numberer.end_wanted),
     .numberer_periods_last       (u_numberer.periods_last_q),
     .numberer_run_start          (u_numberer.run_start_beat),
-    .numberer_slot_next          (u_numberer.pattern_numberer_slot)
+    .numberer_slot_next          (u_numberer.pattern_numberer_slot),
+    .numberer_step               (u_numberer.numberer_pattern_step),
+    .pattern_upcoming            (u_pattern.upcoming_q)
 );

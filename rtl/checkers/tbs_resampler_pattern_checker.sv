@@ -23,7 +23,9 @@ module tbs_resampler_pattern_checker
     input logic                                numberer_end_wanted,
     input logic             [    PERIOD_W-1:0] numberer_periods_last,
     input logic                                numberer_run_start,
-    input logic                                numberer_slot_next
+    input logic                                numberer_slot_next,
+    input logic                                numberer_step,
+    input logic             [RUN_PERIOD_W-1:0] pattern_upcoming
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -221,6 +223,14 @@ module tbs_resampler_pattern_checker
       resampler_livecorr_start.no_context == resampler_control_dropped.valid &&
       resampler_livecorr_start.no_context != resampler_control_start.valid)
   else $error("tbs_resampler: live start neither started nor dropped at control");
+
+  // The upcoming run period steps by one at every step, even two cycles running
+  upcoming_steps_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      numberer_step && !numberer_run_start |=> pattern_upcoming == $past(
+      pattern_upcoming
+  ) + 1'b1)
+  else $error("tbs_resampler: upcoming run period did not step by one");
 
   // Every live capture start is announced before its first chip leaves
   always_comb begin
