@@ -469,3 +469,24 @@ async def test_anchor_at_run_start(dut):
     first = plan.captures[0]
     assert (first.kind, first.first, first.position) == ("scrambled", 0, 0)
     assert [c.kind for c in plan.captures[:4]] == ["scrambled", "periodic"] * 2
+
+
+@cocotb.test()
+async def test_wait_in_span(dut):
+    """Captures enabled inside a slot's span wait for its end, and a periodic capture follows."""
+    scramble = pattern(1, 3, 0, CODE_LENGTH, 2, anchor=2)
+    bench, source = await start_bench(dut, 31, 40000, scramble)
+    bench.enable = 0
+    run = Run(bench, source)
+    while run.first is None or run.period_seen(bench.cycle + 1) < (4, 30):
+        await run.beats(1)
+    bench.enable = 1
+    await run.beats(3 * scramble["pattern_periods"] * CODE_LENGTH // 2)
+    await finish(bench, run)
+    plan = PatternReference(bench.reference(), bench.segments[-1].cycles)
+    check_pattern(bench, plan)
+    span_end = scramble["anchor"] + scramble["burst_periods"] + scramble["guard_periods"]
+    first = plan.captures[0]
+    assert (first.kind, first.period) == ("periodic", span_end), \
+        [(c.kind, c.period) for c in plan.captures]
+    assert plan.captures[1].kind == "scrambled"
