@@ -172,6 +172,7 @@ module tbs_resampler_numberer
   logic scrambled_no_context_n0_q;
   logic [KS_POS_W-1:0] scrambled_position_n0_q;
   logic [CODE_LEN_W-1:0] scrambled_length_n0_q;
+  logic [PERIOD_W-1:0] scrambled_last_n0_q;
   logic [START_LOW_W-1:0] start_low[CHIP_LANES];
   logic [START_LOW_W-1:0] start_low_n0_q[CHIP_LANES];
   logic [CHIP_LANES-1:0] start_lane_n0_q;
@@ -517,14 +518,14 @@ module tbs_resampler_numberer
     end
   end
 
-  // P - 1 of the capture, or P_S + G - 1 of a scrambled one, taken in the cycle control sees
-  // the start, as control does. The final period is then found by an equality and not behind an
-  // adder.
+  // P - 1 of the capture, taken in the cycle control sees the start, as control does, or
+  // P_S + G - 1 of a scrambled one, from the set that decided its kind. The final period is then
+  // found by an equality and not behind an adder.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       periods_last_q <= '1;
     end else if (resampler_control_start.valid || resampler_control_dropped.valid) begin
-      periods_last_q <= (kind_q == KIND_SCRAMBLED) ? pattern_numberer_span_last :
+      periods_last_q <= (kind_q == KIND_SCRAMBLED) ? scrambled_last_n0_q :
           control_capture_cfg.periods - 1'b1;
     end
   end
@@ -688,6 +689,7 @@ module tbs_resampler_numberer
       scrambled_no_context_n0_q <= no_context_next;
       scrambled_position_n0_q <= run_start_beat ? '0 : pattern_numberer_position;
       scrambled_length_n0_q <= code_length;
+      scrambled_last_n0_q <= pattern_numberer_span_last;
     end
     if (aborted_event) begin
       aborted_tag_n0_q <= tag_q;

@@ -179,8 +179,7 @@ module tbs_resampler_pattern
       first_slot_q <= 1'b0;
     end else begin
       span_q <= SPAN_W'(control_scramble.burst_periods) + SPAN_W'(control_scramble.guard_periods);
-      span_last_q <= control_scramble.burst_periods +
-          PERIOD_W'(control_scramble.guard_periods) - 1'b1;
+      span_last_q <= force_key_q.burst_periods + PERIOD_W'(force_key_q.guard_periods) - 1'b1;
       first_slot_q <= control_scramble.enable && (control_scramble.anchor == '0);
     end
   end
