@@ -732,7 +732,12 @@ raises ``resampler_control_dropped``, its chips still enter the elastic buffer w
 ``no_context`` set, and its slips are not reported. A bin-0 chip inside a span waits, and a
 periodic capture ends at the bin N-1 chip before a slot. ``resampler_livecorr_start`` leaves with
 ``resampler_control_start``, two cycles after the capture's bin-0 chip and at least three cycles
-before that chip leaves the elastic buffer.
+before that chip leaves the elastic buffer. A bin-0 chip numbered in cycle d is decided with the
+pattern fields that stood at the port in cycle d - 2, one register for the fields and one for the
+flags, and its kind, length and position all come from that set. The window start and
+``P_S * N`` in ``resampler_livecorr_start`` are taken from the port in cycle d + 1, and control
+takes P into a periodic capture's context in cycle d + 2, so control must not switch the set in
+force between d - 2 and d + 2 of a start it wants under one set.
 
 A second tracker follows ``control_scramble_next`` for the keystream. A load clears
 ``resampler_keystream_next.valid`` in its own cycle, and the two cycles after it (or a run start)
