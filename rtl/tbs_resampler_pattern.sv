@@ -57,7 +57,10 @@ module tbs_resampler_pattern
   logic force_change_q;
   logic handover;
   logic force_restart;
+  // The tracker's own sum of the position's high half is not read here
+  /* verilator lint_off UNUSEDSIGNAL */
   slot_state_t force_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic force_behind;
   logic [RUN_PERIOD_W-1:0] source_slot;
   logic [RUN_PERIOD_W-1:0] source_previous;

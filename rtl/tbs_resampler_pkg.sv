@@ -93,10 +93,15 @@ package tbs_resampler_pkg;
     logic mark_only;
   } elastic_entry_t;
 
-  // A slot tracker: the next slot's run period and keystream position, and the slot before it
+  // A slot tracker: the next slot's run period and keystream position, the position's high half
+  // plus one, and the slot before it
+  localparam int unsigned POSITION_LOW_W = 32;
+  localparam int unsigned POSITION_HIGH_W = KS_POS_W - POSITION_LOW_W;
+
   typedef struct packed {
     logic [RUN_PERIOD_W-1:0] slot;
     logic [KS_POS_W-1:0] position;
+    logic [POSITION_HIGH_W-1:0] position_high_next;
     logic [RUN_PERIOD_W-1:0] previous;
     logic previous_valid;
   } slot_state_t;
