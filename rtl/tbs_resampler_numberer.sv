@@ -770,6 +770,7 @@ module tbs_resampler_numberer
         resampler_livecorr_start.tag <= scrambled_tag_n0_q;
         resampler_livecorr_start.no_context <= scrambled_no_context_n0_q;
         resampler_livecorr_start.code_length <= scrambled_length_n0_q;
+        resampler_livecorr_start.epoch <= control_capture_cfg.scramble.epoch;
         resampler_livecorr_start.window_start <= control_capture_cfg.scramble.window_start;
         resampler_livecorr_start.burst_chips <= control_capture_cfg.scramble.burst_chips;
         resampler_livecorr_start.position <= scrambled_position_n0_q;
