@@ -82,7 +82,7 @@ module tbs_firstpath
   logic [FP_CONTEXTS-1:0] context_scan_valid;
   logic [FP_CONTEXTS-1:0][SHIFT_W-1:0] context_scan_shift;
   logic [FP_CONTEXTS-1:0][1:0] context_scan_lane;
-  logic [FP_CONTEXTS-1:0][WINDOW_W-1:0] context_scan_window;
+  logic [FP_CONTEXTS-1:0][SEARCH_REACH_W-1:0] context_scan_reach;
   logic [FP_CONTEXTS-1:0][SIZE_W-1:0] context_scan_size;
   logic [FP_CONTEXTS-1:0][15:0] context_scan_factor;
   logic [FP_CONTEXTS-1:0][2*TAP_W-1:0] context_scan_noise;
@@ -330,7 +330,7 @@ module tbs_firstpath
         .context_scan_valid     (context_scan_valid[c]),
         .context_scan_shift     (context_scan_shift[c]),
         .context_scan_lane      (context_scan_lane[c]),
-        .context_scan_window    (context_scan_window[c]),
+        .context_scan_reach     (context_scan_reach[c]),
         .context_scan_size      (context_scan_size[c]),
         .context_scan_factor    (context_scan_factor[c]),
         .context_scan_noise     (context_scan_noise[c]),
@@ -377,7 +377,7 @@ module tbs_firstpath
       .context_scan_snapshot(context_scan_snapshot),
       .context_scan_shift   (context_scan_shift),
       .context_scan_lane    (context_scan_lane),
-      .context_scan_window  (context_scan_window),
+      .context_scan_reach   (context_scan_reach),
       .context_scan_size    (context_scan_size),
       .context_scan_factor  (context_scan_factor),
       .context_scan_noise   (context_scan_noise),

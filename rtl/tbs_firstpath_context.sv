@@ -46,7 +46,7 @@ module tbs_firstpath_context
     output logic                                                   context_scan_valid,
     output logic         [             SHIFT_W-1:0]                context_scan_shift,
     output logic         [                     1:0]                context_scan_lane,
-    output logic         [            WINDOW_W-1:0]                context_scan_window,
+    output logic         [      SEARCH_REACH_W-1:0]                context_scan_reach,
     output logic         [              SIZE_W-1:0]                context_scan_size,
     output logic         [                    15:0]                context_scan_factor,
     output logic         [             2*TAP_W-1:0]                context_scan_noise,
@@ -365,12 +365,14 @@ module tbs_firstpath_context
   assign scan_here = scan_context_done && (scan_context_ctx == CTX_ID);
 
   // Time of arrival of the final path: capture time + (32 c + delta) mod 64N
-  // The tap, the delay and the capture time's upper part plus one are registered every cycle,
-  // and CX_FINISH only adds the delay to the lower part. Their inputs settle at least two cycles
-  // before CX_FINISH (the last pick comes before the amplitudes, and a scan that finds nothing
-  // leaves found_q clear), so the registers hold the final values there. The increment takes two
-  // cycles, a half in each, which is safe because the capture time is loaded at the take. The
-  // delay lies in [0, 64N) after one wrap, since the delta is within eight chips of the path's tap.
+  // The tap, the delay and the capture time's upper part plus and minus one are registered every
+  // cycle, and CX_FINISH only adds the delay to the lower part. Their inputs settle at least two
+  // cycles before CX_FINISH (the last pick comes before the amplitudes, and a scan that finds
+  // nothing leaves found_q clear), so the registers hold the final values there. The increment
+  // takes two cycles, a half in each, which is safe because the capture time is loaded at the
+  // take. The delay lies in [0, 64N) after one wrap, since the delta is within eight chips of the
+  // path's tap. A scrambled window does not wrap: its tap c counts from 2 D0, and the delay is
+  // negative for a path a little before the window's first tap.
   localparam int unsigned DELAY_W = HALF_IDX_W + 8;
   localparam int unsigned UP_LOW_W = (TIME_W - DELAY_W) / 2;
   localparam int unsigned UP_HIGH_W = TIME_W - DELAY_W - UP_LOW_W;
@@ -382,6 +384,9 @@ module tbs_firstpath_context
   logic [UP_LOW_W:0] timestamp_up_low_q;
   logic [UP_HIGH_W-1:0] timestamp_up_high_q;
   logic [TIME_W-DELAY_W-1:0] timestamp_up;
+  logic [UP_LOW_W:0] timestamp_down_low_q;
+  logic [UP_HIGH_W-1:0] timestamp_down_high_q;
+  logic [TIME_W-DELAY_W-1:0] timestamp_down;
   logic [DELAY_W:0] toa_low;
   logic [TIME_W-DELAY_W-1:0] toa_high;
   logic [TIME_W-1:0] toa_next;
@@ -390,9 +395,12 @@ module tbs_firstpath_context
     path_tap = $signed({2'b00, record_q.peak});
     if (found_q) begin
       path_tap = path_tap - (HALF_IDX_W + 2)'(dist_q);
-      if (path_tap < 0) begin
+      if (path_tap < 0 && !record_q.line) begin
         path_tap = path_tap + $signed({2'b00, record_q.size});
       end
+    end
+    if (record_q.line) begin
+      path_tap = path_tap + $signed({3'b000, record_q.window_start, 1'b0});
     end
   end
 
@@ -400,10 +408,12 @@ module tbs_firstpath_context
     logic signed [DELAY_W-1:0] span;
     span  = $signed({3'b000, record_q.size, 5'd0});
     delay = (DELAY_W'(path_tap_q) <<< 5) + DELAY_W'(found_q ? delta_early_q : delta_strong_q);
-    if (delay < 0) begin
-      delay = delay + span;
-    end else if (delay >= span) begin
-      delay = delay - span;
+    if (!record_q.line) begin
+      if (delay < 0) begin
+        delay = delay + span;
+      end else if (delay >= span) begin
+        delay = delay - span;
+      end
     end
   end
 
@@ -413,12 +423,24 @@ module tbs_firstpath_context
     timestamp_up_low_q <= {1'b0, record_q.timestamp[DELAY_W+:UP_LOW_W]} + 1'b1;
     timestamp_up_high_q <= record_q.timestamp[TIME_W-1-:UP_HIGH_W]
         + UP_HIGH_W'(timestamp_up_low_q[UP_LOW_W]);
+    timestamp_down_low_q <= {1'b0, record_q.timestamp[DELAY_W+:UP_LOW_W]} - 1'b1;
+    timestamp_down_high_q <= record_q.timestamp[TIME_W-1-:UP_HIGH_W]
+        - UP_HIGH_W'(timestamp_down_low_q[UP_LOW_W]);
   end
 
   assign timestamp_up = {timestamp_up_high_q, timestamp_up_low_q[UP_LOW_W-1:0]};
+  assign timestamp_down = {timestamp_down_high_q, timestamp_down_low_q[UP_LOW_W-1:0]};
 
+  // A negative delay adds all ones above its own bits, so a carry out of the lower part leaves
+  // the upper part as it is and no carry takes one from it
   assign toa_low = {1'b0, record_q.timestamp[DELAY_W-1:0]} + {1'b0, delay_q};
-  assign toa_high = toa_low[DELAY_W] ? timestamp_up : record_q.timestamp[TIME_W-1:DELAY_W];
+  always_comb begin
+    if (delay_q < 0) begin
+      toa_high = toa_low[DELAY_W] ? record_q.timestamp[TIME_W-1:DELAY_W] : timestamp_down;
+    end else begin
+      toa_high = toa_low[DELAY_W] ? timestamp_up : record_q.timestamp[TIME_W-1:DELAY_W];
+    end
+  end
   assign toa_next = {toa_high, toa_low[DELAY_W-1:0]};
 
   // Sequencer
@@ -785,8 +807,13 @@ module tbs_firstpath_context
   // Search back request
   assign context_scan_valid = (state_q == CX_SCAN) && snapshot_noise_valid;
   assign context_scan_shift = record_q.shift;
-  assign context_scan_lane = record_q.peak_lane;
-  assign context_scan_window = record_q.window;
+  assign context_scan_lane  = record_q.peak_lane;
+  // A scrambled window's search stops at its first tap
+  logic [SEARCH_REACH_W-1:0] reach_full;
+
+  assign reach_full = {record_q.window, 1'b0};
+  assign context_scan_reach = (record_q.line && (HALF_IDX_W'(reach_full) > record_q.peak))
+      ? SEARCH_REACH_W'(record_q.peak) : reach_full;
   assign context_scan_size = record_q.size;
   assign context_scan_factor = record_q.factor;
   assign context_scan_noise = snapshot_noise;

@@ -52,6 +52,7 @@ module tbs_firstpath_intake
     logic [SLOT_IDX_W-1:0] code;
     logic code_last;
     logic capture_last;
+    logic scrambled;
     logic [TAG_W-1:0] tag;
   } transfer_t;
 
@@ -131,6 +132,7 @@ module tbs_firstpath_intake
           code: postcorr_firstpath_taps.code,
           code_last: postcorr_firstpath_taps.code_last,
           capture_last: postcorr_firstpath_taps.capture_last,
+          scrambled: postcorr_firstpath_taps.scrambled,
           tag: postcorr_firstpath_taps.tag
       };
     end
@@ -335,6 +337,7 @@ module tbs_firstpath_intake
   // Stored taps at the running shift
   logic valid_s8;
   transfer_t transfer_s8;
+  logic line_first_s8;
   logic new_peak_s8;
   logic [1:0] run_lane_s8;
   logic [TOP_BITS_W-1:0] run_top_bits_s8;
@@ -355,6 +358,7 @@ module tbs_firstpath_intake
   always_ff @(posedge clk) begin
     if (valid_s7) begin
       transfer_s8 <= transfer_s7;
+      line_first_s8 <= transfer_s7.scrambled && (transfer_s7.index == '0);
       new_peak_s8 <= new_peak_s7;
       run_lane_s8 <= run_s7.lane;
       run_top_bits_s8 <= run_s7.top_bits;
@@ -370,6 +374,8 @@ module tbs_firstpath_intake
   end
 
   // Sliding window of the latest taps, newest in slot 0
+  // A scrambled window has no taps before its first one, so its first pair clears the older
+  // taps. The snapshot then reads zeros there, and the shift field of a zero tap is never used.
   stored_tap_t [WINDOW_SLOTS-1:0] window_q;
   stored_tap_t [WINDOW_SLOTS-1:0] window_next;
 
@@ -377,6 +383,10 @@ module tbs_firstpath_intake
     for (int s = 0; s < int'(WINDOW_SLOTS); s++) begin
       window_next[s] = (s < int'(IN_LANES)) ? stored_s8[int'(IN_LANES)-1-s]
           : window_q[s-int'(IN_LANES)];
+      if (s >= int'(IN_LANES) && line_first_s8) begin
+        window_next[s].i = '0;
+        window_next[s].q = '0;
+      end
     end
   end
 
@@ -398,7 +408,8 @@ module tbs_firstpath_intake
   logic keep_new;
 
   assign first_s8 = valid_s8 && (transfer_s8.index == '0);
-  assign length_s8 = control_ctx_cfg[transfer_s8.tag].code_length;
+  assign length_s8 = transfer_s8.scrambled ? CODE_LEN_W'(LIVE_LANES)
+      : control_ctx_cfg[transfer_s8.tag].code_length;
   assign window_cfg_s8 = control_ctx_cfg[transfer_s8.tag].fp_window;
   assign window_chips = (window_cfg_s8 > 7'(WINDOW_MAX)) ? 7'(WINDOW_MAX) : window_cfg_s8;
   assign computable = length_s8 >= CODE_LEN_W'(CODE_MIN);
@@ -458,7 +469,9 @@ module tbs_firstpath_intake
     intake_snapshot_record = '0;
     intake_snapshot_record.tag = transfer_s8.tag;
     intake_snapshot_record.code = transfer_s8.code;
-    intake_snapshot_record.size = {length_s8, 1'b0};
+    intake_snapshot_record.size = transfer_s8.scrambled ? SIZE_W'(LINE_SIZE) : {length_s8, 1'b0};
+    intake_snapshot_record.line = transfer_s8.scrambled;
+    intake_snapshot_record.window_start = control_ctx_cfg[transfer_s8.tag].scramble.window_start;
     intake_snapshot_record.window = window_chips;
     intake_snapshot_record.factor = control_ctx_cfg[transfer_s8.tag].fp_threshold;
     intake_snapshot_record.timestamp = control_ctx_status[transfer_s8.tag].timestamp;

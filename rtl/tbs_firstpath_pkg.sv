@@ -37,8 +37,16 @@ package tbs_firstpath_pkg;
   localparam int unsigned SCAN_LANES = 8;
   localparam int unsigned WINDOW_MAX = 64;
   localparam int unsigned WINDOW_W = 7;
+  // Search-back reach in half-chips, 2W or less
+  localparam int unsigned SEARCH_REACH_W = WINDOW_W + 1;
   // Shortest code the estimator answers. Windows longer than the code wrap round the CIR.
   localparam int unsigned CODE_MIN = 15;
+
+  // A scrambled capture's window is a line of 128 half-chip taps, which the estimator places on a
+  // circle of 512 with zeros beyond the line. Nothing the estimator reads around a path reaches
+  // round that circle, so the line never meets its own far end.
+  localparam int unsigned LINE_HALF_TAPS = 2 * LIVE_LANES;
+  localparam int unsigned LINE_SIZE = 512;
 
   // Working windows: 45 half-chip taps around a path, the path's tap in lane 22
   localparam int unsigned WIN_TAPS = 45;
@@ -98,6 +106,8 @@ package tbs_firstpath_pkg;
     logic [WINDOW_W-1:0] window;
     logic [15:0] factor;
     logic [TIME_W-1:0] timestamp;
+    logic line;
+    logic [BIN_IDX_W-1:0] window_start;
     logic [HALF_IDX_W-1:0] peak;
     logic [1:0] peak_lane;
     logic [SHIFT_W-1:0] shift;

@@ -1,7 +1,7 @@
 // First-path search back, shared by the engine contexts
 //
-// The scan shifts a context's snapshot out eight slots a cycle, from the latest tap down to 2W
-// + 22 half-chips before the peak, and takes each tap's power with the strongest path removed.
+// The scan shifts a context's snapshot out eight slots a cycle, from the latest tap down to the
+// reach (2W, or less in a scrambled window) + 22 half-chips before the peak, and takes each tap's power with the strongest path removed.
 // A tap in the window is a candidate when its power is over the threshold and over the sidelobe
 // mask of the 14 taps after it. Later chunks hold earlier taps, so each chunk with a candidate
 // replaces the result, which is its earliest candidate moved to the top of its lobe and the 45
@@ -18,7 +18,7 @@ module tbs_firstpath_scan
     input  logic        [ FP_CONTEXTS-1:0][$clog2(FP_SNAPSHOTS)-1:0] context_scan_snapshot,
     input  logic        [ FP_CONTEXTS-1:0][             SHIFT_W-1:0] context_scan_shift,
     input  logic        [ FP_CONTEXTS-1:0][                     1:0] context_scan_lane,
-    input  logic        [ FP_CONTEXTS-1:0][            WINDOW_W-1:0] context_scan_window,
+    input  logic        [ FP_CONTEXTS-1:0][      SEARCH_REACH_W-1:0] context_scan_reach,
     input  logic        [ FP_CONTEXTS-1:0][              SIZE_W-1:0] context_scan_size,
     input  logic        [ FP_CONTEXTS-1:0][                    15:0] context_scan_factor,
     input  logic        [ FP_CONTEXTS-1:0][             2*TAP_W-1:0] context_scan_noise,
@@ -59,7 +59,7 @@ module tbs_firstpath_scan
   logic [SNAP_IDX_W-1:0] snapshot_q;
   logic [SHIFT_W-1:0] shift_q;
   logic signed [REL_W-1:0] lead_rel_q;
-  logic [WINDOW_W-1:0] window_q;
+  logic [SEARCH_REACH_W-1:0] reach_q;
   logic [SIZE_W-1:0] size_q;
   logic [CHUNK_W-1:0] chunks_q;
   logic [CHUNK_W-1:0] read_q;
@@ -74,7 +74,7 @@ module tbs_firstpath_scan
     scan_context_grant[grant_ctx] = grant;
   end
 
-  // Chunks from slot 0 to the earliest tap the window can need, 2W + 22 before the peak
+  // Chunks from slot 0 to the earliest tap the window can need, reach + 22 before the peak
   logic reading;
   logic finishing;
 
@@ -110,9 +110,9 @@ module tbs_firstpath_scan
       logic [CHUNK_W+3:0] taps;
       shift_q <= context_scan_shift[grant_ctx];
       lead_rel_q <= REL_W'(SNAP_LEAD) - REL_W'(context_scan_lane[grant_ctx]);
-      window_q <= context_scan_window[grant_ctx];
+      reach_q <= context_scan_reach[grant_ctx];
       size_q <= context_scan_size[grant_ctx];
-      taps = 9'({context_scan_window[grant_ctx], 1'b0}) + 9'(SNAP_LEAD + WIN_CENTRE + 1)
+      taps = 9'(context_scan_reach[grant_ctx]) + 9'(SNAP_LEAD + WIN_CENTRE + 1)
           - 9'(context_scan_lane[grant_ctx]);
       chunks_q <= CHUNK_W'((taps + 9'(SCAN_LANES - 1)) >> 3);
     end
@@ -410,7 +410,7 @@ module tbs_firstpath_scan
       power = p4_power_q[i];
       rel = (REL_W + 2)'(lead_rel_q) - (REL_W + 2)'(p4_chunk_q) * (REL_W + 2)'(SCAN_LANES)
           - (REL_W + 2)'(i);
-      accept = (rel <= -2) && (rel >= -$signed({3'b0, window_q, 1'b0})) && (power > capped_q) &&
+      accept = (rel <= -2) && (rel >= -$signed({3'b0, reach_q})) && (power > capped_q) &&
           (power > floor_q);
       for (int j = int'(MASK_FIRST); j <= int'(MASK_LAST); j++) begin
         logic [POWER_W+18:0] scaled;

@@ -3,7 +3,8 @@
 // Slot q holds half-chip tap (lead - q) mod 2N. A new running peak loads the intake's window
 // into slots 22 and up, and every later tap goes to its own slot, the code's last taps included,
 // which belong below tap 0. A peak among the last taps also needs the code's first 24 taps, which
-// we keep and replay into their slots after the code's last pair.
+// we keep and replay into their slots after the code's last pair. A scrambled window is a line,
+// so the replay writes zeros past its last tap instead.
 module tbs_firstpath_snapshot
   import tbs_pkg::*;
   import tbs_firstpath_pkg::*;
@@ -71,9 +72,12 @@ module tbs_firstpath_snapshot
 
   // A code of fewer than 24 chips repeats inside the working windows' slots, which we fill from
   // the slots one period nearer once every tap has landed
+  logic [SIZE_W-1:0] extent;
+
+  assign extent = record_q.line ? SIZE_W'(LINE_HALF_TAPS) : record_q.size;
   assign folds = (record_q.size <= SIZE_W'(WIN_SLOT_TOP));
   assign wraps_late = intake_lanes.new_peak
-      ? (intake_lanes.base + HALF_IDX_W'(SNAP_LEAD) >= record_q.size) : (lead_q >= record_q.size);
+      ? (intake_lanes.base + HALF_IDX_W'(SNAP_LEAD) >= extent) : (lead_q >= extent);
 
   // Ownership
   logic stream_end;
@@ -210,9 +214,13 @@ module tbs_firstpath_snapshot
       if (replaying) begin
         index = HALF_IDX_W'(replay_step_q) * HALF_IDX_W'(IN_LANES) + HALF_IDX_W'(l);
         lane_data[l] = '0;
-        for (int r = 0; r < int'(REPLAY_STEPS); r++) begin
-          if (replay_step_q == STEP_W'(r)) begin
-            lane_data[l] = head_q[r*int'(IN_LANES)+l];
+        if (record_q.line) begin
+          index = index + HALF_IDX_W'(LINE_HALF_TAPS);
+        end else begin
+          for (int r = 0; r < int'(REPLAY_STEPS); r++) begin
+            if (replay_step_q == STEP_W'(r)) begin
+              lane_data[l] = head_q[r*int'(IN_LANES)+l];
+            end
           end
         end
       end else begin
