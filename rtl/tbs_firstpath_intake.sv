@@ -375,7 +375,7 @@ module tbs_firstpath_intake
 
   // Sliding window of the latest taps, newest in slot 0
   // A scrambled window has no taps before its first one, so its first pair clears the older
-  // taps. The snapshot then reads zeros there, and the shift field of a zero tap is never used.
+  // taps and the snapshot reads zeros there.
   stored_tap_t [WINDOW_SLOTS-1:0] window_q;
   stored_tap_t [WINDOW_SLOTS-1:0] window_next;
 
@@ -384,8 +384,7 @@ module tbs_firstpath_intake
       window_next[s] = (s < int'(IN_LANES)) ? stored_s8[int'(IN_LANES)-1-s]
           : window_q[s-int'(IN_LANES)];
       if (s >= int'(IN_LANES) && line_first_s8) begin
-        window_next[s].i = '0;
-        window_next[s].q = '0;
+        window_next[s] = '0;
       end
     end
   end
