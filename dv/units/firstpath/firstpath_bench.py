@@ -12,6 +12,8 @@ from tbs_model.compress import statistics
 from tbs_model.firstpath import FirstPathEstimator
 from tbs_model.pulse import raised_cosine
 
+from line_reference import line_estimate
+
 CLOCK_NS = 2.778
 CLOCK_PS = 2778
 TAP_W = 36
@@ -117,6 +119,11 @@ class Code:
     capture_last: bool = True
     noise_delay: int = None
     noise_given: int = None
+    # A scrambled capture's window: 64 taps from window_start, while the context keeps the
+    # committed N as context_length
+    scrambled: bool = False
+    window_start: int = 0
+    context_length: int = None
 
     def prepare(self):
         tap_i = self.ontime.real.astype(np.int64)
@@ -126,6 +133,12 @@ class Code:
             self.noise_mean = self.noise_given
         # Window values above 64 act as 64; the model's estimator takes its window as given
         window = min(self.window, WINDOW_MAX)
+        if self.scrambled:
+            delay, self.earlier = line_estimate(self.ontime, self.midchip, self.noise_mean,
+                                                self.factor, window)
+            self.delay = 64 * self.window_start + delay
+            self.expected = (self.timestamp + self.delay) & TIME_MASK
+            return
         if self.length < CODE_MIN:
             self.expected = None
             return
@@ -146,6 +159,7 @@ class Code:
                 "index": index, "upper_valid": int(upper), "code": self.slot,
                 "code_last": int(index + 2 >= self.length), "tag": self.tag,
                 "capture_last": int(self.capture_last and index + 2 >= self.length),
+                "scrambled": int(self.scrambled),
             }
             if upper:
                 fields.update({
@@ -292,11 +306,13 @@ class Bench:
     def configure(self, code):
         """Capture context of the code's tag: length, noise window and first-path settings."""
         self.contexts_cfg[code.tag] = {
-            "code_length": code.length, "code_count": 4, "periods": code.periods,
-            "noise_start": code.noise_start, "noise_log2": code.noise_log2,
-            "fp_threshold": code.factor, "fp_window": code.window,
+            "code_length": code.context_length or code.length, "code_count": 4,
+            "periods": code.periods, "noise_start": code.noise_start,
+            "noise_log2": code.noise_log2, "fp_threshold": code.factor, "fp_window": code.window,
+            "scr_window_start": code.window_start,
         }
-        self.contexts_status[code.tag] = {"timestamp": code.timestamp}
+        self.contexts_status[code.tag] = {"timestamp": code.timestamp,
+                                          "kind": int(code.scrambled)}
         self.dut.control_ctx_cfg.value = pack_array(CAPTURE_CFG_FIELDS, self.contexts_cfg)
         self.dut.control_ctx_status.value = pack_array(CAPTURE_STATUS_FIELDS, self.contexts_status)
 
