@@ -4,7 +4,8 @@
 // for a slot and streams its beats into the payload FIFO. The wait entry keeps the header fields,
 // statistics and TOAs until the header is built, and answers are matched by order, never by tag.
 // When the store runs nearly full, the oldest record still missing answers is given up and its
-// late answers are dropped by count.
+// late answers are dropped by count. A scrambled capture, as its context status says, is a record
+// of one code with a third fixed header beat that holds its keystream block.
 module tbs_readout_intake
   import tbs_pkg::*;
   import tbs_readout_pkg::*;
@@ -70,12 +71,21 @@ module tbs_readout_intake
     code_mask = SLOTS'((1 << codes) - 1);
   endfunction
 
+  // Taps of one code: N, 2N in half-chip spacing, and 64 or 128 in a scrambled capture
+  function automatic logic [TAP_COUNT_W-1:0] record_taps(
+      input logic scrambled, input tap_spacing_e spacing, input logic [CODE_LEN_W-1:0] length);
+    logic [CODE_LEN_W-1:0] chips;
+    chips = scrambled ? CODE_LEN_W'(LIVE_LANES) : length;
+    record_taps = (spacing == SPACING_HALF) ? {chips, 1'b0} : TAP_COUNT_W'(chips);
+  endfunction
+
   // A capture after its last beat, and as it waits in the header queue with its counts
   typedef struct packed {
     logic accepted;
     logic [WAIT_W-1:0] entry;
     logic [TAG_W-1:0] tag;
     logic [CODE_COUNT_W-1:0] codes;
+    logic scrambled;
     logic floor_missing;
   } closed_t;
 
@@ -101,6 +111,10 @@ module tbs_readout_intake
     format_e format;
     mode_e mode;
     tap_spacing_e tap_spacing;
+    capture_kind_e kind;
+    logic match;
+    logic [KS_BIT_W-1:0] ks_bit;
+    logic [KS_BLOCK_W-1:0] ks_block;
   } header_fields_t;
 
   // Counts that a record carries, kept until it is published or lost
@@ -168,6 +182,7 @@ module tbs_readout_intake
     /* verilator lint_off UNUSEDSIGNAL */
     capture_cfg_t cfg;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic scrambled;
     logic [TAP_COUNT_W-1:0] taps;
     logic [RECORD_BEATS_W-1:0] groups;
     logic [RECORD_BEATS_W-1:0] quads;
@@ -176,17 +191,18 @@ module tbs_readout_intake
     logic [RECORD_BEATS_W-1:0] record;
 
     assign cfg = control_ctx_cfg[context_index];
+    assign scrambled = (control_ctx_status[context_index].kind == KIND_SCRAMBLED);
     assign per_code_q = context_per_code_q[context_index];
-    assign taps = (cfg.tap_spacing == SPACING_HALF) ? {cfg.code_length, 1'b0}
-        : TAP_COUNT_W'(cfg.code_length);
+    assign taps = record_taps(scrambled, cfg.tap_spacing, cfg.code_length);
     assign groups = RECORD_BEATS_W'(taps[TAP_COUNT_W-1:4]) + RECORD_BEATS_W'(taps[3:0] != '0);
     assign quads = RECORD_BEATS_W'(taps[TAP_COUNT_W-1:2]) + RECORD_BEATS_W'(taps[1:0] != '0);
     assign per_code = (cfg.format == FORMAT_RAW) ? (groups << 3) + groups
         : (cfg.format == FORMAT_TAP_FLOAT) ? quads : groups << 2;
 
-    // K payloads and the 2 + K header beats
+    // K payloads and the 2 + K header beats, or one payload and four header beats
     always_comb begin
-      unique case (cfg.code_count)
+      unique case (scrambled ? CODE_COUNT_W'(0) : cfg.code_count)
+        CODE_COUNT_W'(0): record = per_code_q + RECORD_BEATS_W'(SCRAMBLED_HEADER_FIXED_BEATS + 1);
         CODE_COUNT_W'(2): record = (per_code_q << 1) + RECORD_BEATS_W'(4);
         CODE_COUNT_W'(3): record = (per_code_q << 1) + per_code_q + RECORD_BEATS_W'(5);
         CODE_COUNT_W'(4): record = (per_code_q << 2) + RECORD_BEATS_W'(6);
@@ -217,6 +233,8 @@ module tbs_readout_intake
   /* verilator lint_off UNUSEDSIGNAL */
   capture_cfg_t beat_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic beat_scrambled;
+  logic [CODE_COUNT_W-1:0] beat_codes;
   logic beat_fire;
   logic first_beat;
   logic accepted_now;
@@ -226,6 +244,8 @@ module tbs_readout_intake
 
   assign beat = compressor_readout_beat;
   assign beat_cfg = control_ctx_cfg[beat.tag];
+  assign beat_scrambled = (control_ctx_status[beat.tag].kind == KIND_SCRAMBLED);
+  assign beat_codes = beat_scrambled ? CODE_COUNT_W'(1) : beat_cfg.code_count;
   assign readout_compressor_ready = payload_push_ready
       && (in_capture_q || (tracker_intake_room && wait_room && !control_readout_ring_init
       && sizes_settled));
@@ -233,10 +253,12 @@ module tbs_readout_intake
   assign first_beat = !in_capture_q;
   assign accepted_now = first_beat ? tracker_intake_accept : accepted_q;
   assign floor_missing_now = (!first_beat && floor_missing_q)
-      || (beat_cfg.floor_removal[beat.code] && !beat.floor_applied);
+      || (beat_cfg.floor_removal[beat.code] && !beat.floor_applied && !beat_scrambled);
 
   assign intake_tracker_start = beat_fire && first_beat;
-  assign intake_tracker_codes = beat_cfg.code_count;
+  // The tracker counts the header beats after the first two: K, or two for a scrambled record
+  assign intake_tracker_codes = beat_scrambled ? CODE_COUNT_W'(SCRAMBLED_HEADER_FIXED_BEATS
+      - HEADER_FIXED_BEATS + 1) : beat_cfg.code_count;
   assign intake_tracker_fits = context_fits_q[beat.tag];
 
   assign payload_push_valid = beat_fire && accepted_now;
@@ -309,11 +331,10 @@ module tbs_readout_intake
   always_ff @(posedge clk) begin
     if (intake_tracker_start) begin
       size_record_q[1] <= tracker_intake_record;
-      size_codes_q[1] <= beat_cfg.code_count;
+      size_codes_q[1] <= beat_codes;
       size_raw_q[1] <= (beat_cfg.format == FORMAT_RAW);
       size_tap_float_q[1] <= (beat_cfg.format == FORMAT_TAP_FLOAT);
-      size_taps_q <= (beat_cfg.tap_spacing == SPACING_HALF) ? {beat_cfg.code_length, 1'b0}
-          : TAP_COUNT_W'(beat_cfg.code_length);
+      size_taps_q <= record_taps(beat_scrambled, beat_cfg.tap_spacing, beat_cfg.code_length);
     end
     if (size_valid_q[1]) begin
       size_record_q[2] <= size_record_q[1];
@@ -419,7 +440,7 @@ module tbs_readout_intake
       .firstpath_readout_toa        (firstpath_readout_toa),
       .intake_answers_start         (intake_tracker_start),
       .intake_answers_wait_ptr      (wait_ptr_q),
-      .intake_answers_codes         (beat_cfg.code_count),
+      .intake_answers_codes         (beat_codes),
       .intake_answers_tag           (beat.tag),
       .intake_answers_crowded       (crowded),
       .intake_answers_head_closed   (pending_valid),
@@ -522,7 +543,8 @@ module tbs_readout_intake
       close_q.accepted <= accepted_now;
       close_q.entry <= beat_entry;
       close_q.tag <= beat.tag;
-      close_q.codes <= beat_cfg.code_count;
+      close_q.codes <= beat_codes;
+      close_q.scrambled <= beat_scrambled;
       close_q.floor_missing <= floor_missing_now;
     end
     if (last_accepted) begin
@@ -540,6 +562,10 @@ module tbs_readout_intake
       close_fields_q.format <= beat_cfg.format;
       close_fields_q.mode <= beat_cfg.mode;
       close_fields_q.tap_spacing <= beat_cfg.tap_spacing;
+      close_fields_q.kind <= beat_status.kind;
+      close_fields_q.match <= beat_scrambled && beat.match;
+      close_fields_q.ks_bit <= beat_scrambled ? beat_status.ks_bit : '0;
+      close_fields_q.ks_block <= beat_status.ks_block;
     end
   end
 
@@ -588,18 +614,24 @@ module tbs_readout_intake
 
   // Header writer
   // The oldest closed capture is taken once its results are all in (or given up) and, when it
-  // was accepted, a header buffer is free. Step s writes header beat s, and step c + 1 reads the
-  // stored words of code c for step c + 2. The wait entry is given back after the last step.
+  // was accepted, a header buffer is free. Step s writes header beat s, and the step before each
+  // code beat reads that code's stored words. The wait entry is given back after the last step.
   logic [HEADER_BEAT_W-1:0] writer_step_q;
   logic [RECORD_W-1:0] writer_header_q;
   logic toa_computed_q;
   logic writer_last;
   logic header_done_q;
+  logic [HEADER_BEAT_W-1:0] writer_code_step;
+  logic [HEADER_BEAT_W-1:0] writer_last_step;
+
+  // Code beats start at step 2, or at step 3 after a scrambled record's keystream block
+  assign writer_code_step = HEADER_BEAT_W'(HEADER_FIXED_BEATS)
+      + HEADER_BEAT_W'(writer_q.capture.scrambled);
+  assign writer_last_step = writer_code_step + HEADER_BEAT_W'(writer_q.capture.codes) - 1'b1;
 
   assign pending_pop = pending_valid && !writer_busy_q && !header_done_q && head_answered
       && (!pending_head.capture.accepted || tracker_intake_header_room);
-  assign writer_last = writer_busy_q
-      && (writer_step_q == HEADER_BEAT_W'(HEADER_FIXED_BEATS - 1) + HEADER_BEAT_W'(writer_q.capture.codes));
+  assign writer_last = writer_busy_q && (writer_step_q == writer_last_step);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -627,9 +659,11 @@ module tbs_readout_intake
 
   assign entry_release = (pending_pop && !pending_head.capture.accepted) || writer_last;
 
-  assign stats_read = writer_busy_q && (writer_step_q != '0)
-      && (writer_step_q <= HEADER_BEAT_W'(writer_q.capture.codes));
-  assign code_read_addr = {writer_q.capture.entry, SLOT_IDX_W'(writer_step_q - 1'b1)};
+  assign stats_read = writer_busy_q && (writer_step_q + 1'b1 >= writer_code_step)
+      && (writer_step_q < writer_last_step);
+  assign code_read_addr = {
+    writer_q.capture.entry, SLOT_IDX_W'(writer_step_q + 1'b1 - writer_code_step)
+  };
 
   // Header beats
   logic [COUNT_W-1:0] header_dropped;
@@ -649,6 +683,9 @@ module tbs_readout_intake
     beat_zero.format = writer_fields.format;
     beat_zero.mode = writer_fields.mode;
     beat_zero.tap_spacing = writer_fields.tap_spacing;
+    beat_zero.kind = writer_fields.kind;
+    beat_zero.match = writer_fields.match;
+    beat_zero.ks_bit = writer_fields.ks_bit;
     beat_zero.periods_done = writer_fields.periods_done;
     beat_zero.missed_periods = writer_fields.missed_periods;
     beat_zero.flags[FLAG_MISS_RUN] = writer_fields.miss_run;
@@ -692,7 +729,8 @@ module tbs_readout_intake
     if (writer_busy_q) begin
       header_addr_q <= {writer_header_q, writer_step_q};
       header_data_q <= (writer_step_q == '0) ? AXI_DATA_W'(beat_zero)
-          : (writer_step_q == HEADER_BEAT_W'(1)) ? AXI_DATA_W'(beat_one) : AXI_DATA_W'(beat_code);
+          : (writer_step_q == HEADER_BEAT_W'(1)) ? AXI_DATA_W'(beat_one)
+          : (writer_step_q < writer_code_step) ? writer_fields.ks_block : AXI_DATA_W'(beat_code);
     end
     if (writer_last) begin
       header_record_q <= writer_header_q;

@@ -25,11 +25,13 @@ package tbs_readout_pkg;
   // Header beat 0
   typedef struct packed {
     logic [COUNT_W-1:0] dropped;
-    logic [6:0] reserved_105;
+    logic [KS_BIT_W-1:0] ks_bit;
     logic [8:0] flags;
     logic [MISSED_COUNT_W-1:0] missed_periods;
     logic [PERIOD_W-1:0] periods_done;
-    logic [5:0] reserved_58;
+    logic [3:0] reserved_60;
+    logic match;
+    capture_kind_e kind;
     tap_spacing_e tap_spacing;
     mode_e mode;
     logic [1:0] reserved_54;

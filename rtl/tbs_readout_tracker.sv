@@ -21,6 +21,7 @@ module tbs_readout_tracker
     input  logic                             control_readout_ring_init,
     // Intake
     input  logic                             intake_tracker_start,
+    // Header beats after the first two: K, or two for a scrambled record
     input  logic        [  CODE_COUNT_W-1:0] intake_tracker_codes,
     input  logic                             intake_tracker_fits,
     output logic                             tracker_intake_room,

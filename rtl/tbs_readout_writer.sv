@@ -195,18 +195,37 @@ module tbs_readout_writer
   end
 
   // Stub rewrite
+  // A stub keeps every header field but the code words, so a scrambled stub keeps its keystream
+  // block. Its kind is taken from beat 0, which is fetched before beat 2 even when a page
+  // boundary splits the header, and no other header comes between.
   logic [AXI_DATA_W-1:0] fetched;
+  header_fixed_t fetched_fixed;
   header_fixed_t stub_fixed;
+  logic stub_scrambled_q;
+  logic stub_code_beat;
+
+  assign fetched_fixed = header_fixed_t'(header_read_data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stub_scrambled_q <= 1'b0;
+    end else if (fetch_valid_q && fetch_header_q && fetch_header_beat_q == '0) begin
+      stub_scrambled_q <= (fetched_fixed.kind == KIND_SCRAMBLED);
+    end
+  end
+
+  assign stub_code_beat = (fetch_header_beat_q >= HEADER_BEAT_W'(SCRAMBLED_HEADER_FIXED_BEATS))
+      || (fetch_header_beat_q == HEADER_BEAT_W'(HEADER_FIXED_BEATS) && !stub_scrambled_q);
 
   always_comb begin
-    stub_fixed = header_fixed_t'(header_read_data);
+    stub_fixed = fetched_fixed;
     stub_fixed.flags[FLAG_BUS_ERROR] = 1'b1;
     stub_fixed.flags[FLAG_TOA_NOT_COMPUTED] = 1'b1;
     fetched = fetch_header_q ? header_read_data : fetch_data_q;
     if (fetch_header_q && fetch_stub_q) begin
       if (fetch_header_beat_q == '0) begin
         fetched = AXI_DATA_W'(stub_fixed);
-      end else if (fetch_header_beat_q >= HEADER_BEAT_W'(HEADER_FIXED_BEATS)) begin
+      end else if (stub_code_beat) begin
         fetched = '0;
       end
     end

@@ -4,79 +4,85 @@ module tbs_readout_checker
 #(
     parameter int unsigned W_QUEUE = 4
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input ring_cfg_t                                      control_readout_ring,
-    input logic                                           control_readout_ring_init,
-    input logic                                           compressor_readout_valid,
-    input logic                                           readout_compressor_ready,
-    input payload_beat_t                                  compressor_readout_beat,
-    input logic                                           firstpath_readout_valid,
-    input toa_result_t                                    firstpath_readout_toa,
-    input capture_mark_t                                  readout_control_release,
-    input logic          [            15:0]               readout_control_producer,
-    input logic                                           readout_control_published,
-    input logic                                           readout_control_discarded,
-    input logic                                           readout_control_bus_error,
-    input logic                                           readout_control_fatal,
-    input logic                                           readout_control_busy,
-    input logic          [    AXI_ID_W-1:0]               m_axi_awid,
-    input logic          [  AXI_ADDR_W-1:0]               m_axi_awaddr,
-    input logic          [             7:0]               m_axi_awlen,
-    input logic          [             2:0]               m_axi_awsize,
-    input logic          [             1:0]               m_axi_awburst,
-    input logic                                           m_axi_awlock,
-    input logic          [             3:0]               m_axi_awcache,
-    input logic          [             2:0]               m_axi_awprot,
-    input logic          [             3:0]               m_axi_awqos,
-    input logic                                           m_axi_awvalid,
-    input logic                                           m_axi_awready,
-    input logic          [  AXI_DATA_W-1:0]               m_axi_wdata,
-    input logic          [AXI_DATA_W/8-1:0]               m_axi_wstrb,
-    input logic                                           m_axi_wlast,
-    input logic                                           m_axi_wvalid,
-    input logic                                           m_axi_wready,
-    input logic          [    AXI_ID_W-1:0]               m_axi_bid,
-    input logic          [             1:0]               m_axi_bresp,
-    input logic                                           m_axi_bvalid,
-    input logic                                           m_axi_bready,
-    input logic                                           fetch_valid,
-    input logic                                           fetch_last,
-    input logic                                           queue_push_ready,
-    input logic          [     W_QUEUE-1:0][AXI_DATA_W:0] queue_entries,
-    input logic          [             2:0]               queue_count,
-    input logic          [             1:0]               queue_read,
-    input logic                                           queue_valid,
-    input logic          [             4:0]               burst_count,
-    input logic          [             2:0]               aw_queue_count,
-    input logic                                           aw_valid,
-    input logic                                           aw_skid_valid,
-    input logic                                           plan_fire,
-    input logic          [             6:0]               unclaimed,
-    input logic          [             6:0]               payload_count,
-    input logic                                           pending_push,
-    input logic                                           pending_push_ready,
-    input logic                                           result_push_ready,
-    input logic                                           result_match,
-    input logic          [       TAG_W-1:0]               result_tag,
-    input logic          [  SLOT_IDX_W-1:0]               result_code,
-    input logic          [       TAG_W-1:0]               awaiting_tag,
-    input logic          [  SLOT_IDX_W-1:0]               awaiting_code,
-    input logic                                           awaiting_push,
-    input logic                                           wait_room,
-    input logic                                           result_skip,
-    input logic                                           give_up,
-    input logic          [CODE_COUNT_W-1:0]               given_up_codes,
-    input logic          [            15:0]               skip_count,
-    input logic                                           done_push,
-    input logic                                           done_push_ready,
-    input logic                                           header_built,
-    input logic                                           header_room,
-    input capture_cfg_t  [    CONTEXTS-1:0]               control_ctx_cfg,
-    input logic                                           slot_accept,
-    input logic                                           slot_ring_full,
-    input logic                                           slot_halted,
-    input logic          [            23:0]               stride_in_force
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input ring_cfg_t                                        control_readout_ring,
+    input logic                                             control_readout_ring_init,
+    input logic                                             compressor_readout_valid,
+    input logic                                             readout_compressor_ready,
+    input payload_beat_t                                    compressor_readout_beat,
+    input logic                                             firstpath_readout_valid,
+    input toa_result_t                                      firstpath_readout_toa,
+    input capture_mark_t                                    readout_control_release,
+    input logic            [            15:0]               readout_control_producer,
+    input logic                                             readout_control_published,
+    input logic                                             readout_control_discarded,
+    input logic                                             readout_control_bus_error,
+    input logic                                             readout_control_fatal,
+    input logic                                             readout_control_busy,
+    input logic            [    AXI_ID_W-1:0]               m_axi_awid,
+    input logic            [  AXI_ADDR_W-1:0]               m_axi_awaddr,
+    input logic            [             7:0]               m_axi_awlen,
+    input logic            [             2:0]               m_axi_awsize,
+    input logic            [             1:0]               m_axi_awburst,
+    input logic                                             m_axi_awlock,
+    input logic            [             3:0]               m_axi_awcache,
+    input logic            [             2:0]               m_axi_awprot,
+    input logic            [             3:0]               m_axi_awqos,
+    input logic                                             m_axi_awvalid,
+    input logic                                             m_axi_awready,
+    input logic            [  AXI_DATA_W-1:0]               m_axi_wdata,
+    input logic            [AXI_DATA_W/8-1:0]               m_axi_wstrb,
+    input logic                                             m_axi_wlast,
+    input logic                                             m_axi_wvalid,
+    input logic                                             m_axi_wready,
+    input logic            [    AXI_ID_W-1:0]               m_axi_bid,
+    input logic            [             1:0]               m_axi_bresp,
+    input logic                                             m_axi_bvalid,
+    input logic                                             m_axi_bready,
+    input logic                                             fetch_valid,
+    input logic                                             fetch_last,
+    input logic                                             queue_push_ready,
+    input logic            [     W_QUEUE-1:0][AXI_DATA_W:0] queue_entries,
+    input logic            [             2:0]               queue_count,
+    input logic            [             1:0]               queue_read,
+    input logic                                             queue_valid,
+    input logic            [             4:0]               burst_count,
+    input logic            [             2:0]               aw_queue_count,
+    input logic                                             aw_valid,
+    input logic                                             aw_skid_valid,
+    input logic                                             plan_fire,
+    input logic            [             6:0]               unclaimed,
+    input logic            [             6:0]               payload_count,
+    input logic                                             pending_push,
+    input logic                                             pending_push_ready,
+    input logic                                             result_push_ready,
+    input logic                                             result_match,
+    input logic            [       TAG_W-1:0]               result_tag,
+    input logic            [  SLOT_IDX_W-1:0]               result_code,
+    input logic            [       TAG_W-1:0]               awaiting_tag,
+    input logic            [  SLOT_IDX_W-1:0]               awaiting_code,
+    input logic                                             awaiting_push,
+    input logic                                             wait_room,
+    input logic                                             result_skip,
+    input logic                                             give_up,
+    input logic            [CODE_COUNT_W-1:0]               given_up_codes,
+    input logic            [            15:0]               skip_count,
+    input logic                                             done_push,
+    input logic                                             done_push_ready,
+    input logic                                             header_built,
+    input logic                                             header_room,
+    input capture_cfg_t    [    CONTEXTS-1:0]               control_ctx_cfg,
+    input capture_status_t [    CONTEXTS-1:0]               control_ctx_status,
+    input logic            [CODE_COUNT_W-1:0]               slot_codes,
+    input logic                                             header_last,
+    input logic            [             2:0]               header_step,
+    input logic                                             header_scrambled,
+    input logic            [CODE_COUNT_W-1:0]               header_codes,
+    input logic                                             slot_accept,
+    input logic                                             slot_ring_full,
+    input logic                                             slot_halted,
+    input logic            [            23:0]               stride_in_force
 );
 
   // Checks begin at the first reset
@@ -536,21 +542,28 @@ module tbs_readout_checker
   // own registered sizes, which trail a context change by three cycles.
   localparam int unsigned CONTEXT_SETTLE = 3;
 
-  // The size reads only some fields of the context
+  // The size reads only some fields of the context. A scrambled record has one code of 64 chips
+  // and four header beats.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic int unsigned record_bytes(capture_cfg_t cfg);
+  function automatic int unsigned record_bytes(capture_cfg_t cfg, capture_kind_e kind);
+    int unsigned chips;
     int unsigned taps;
     int unsigned per_code;
-    taps = int'(cfg.code_length) * ((cfg.tap_spacing == SPACING_HALF) ? 2 : 1);
+    chips = (kind == KIND_SCRAMBLED) ? LIVE_LANES : int'(cfg.code_length);
+    taps  = chips * ((cfg.tap_spacing == SPACING_HALF) ? 2 : 1);
     case (cfg.format)
       FORMAT_RAW: per_code = 9 * ((taps + 15) / 16);
       FORMAT_TAP_FLOAT: per_code = (taps + 3) / 4;
       default: per_code = 4 * ((taps + 15) / 16);
     endcase
+    if (kind == KIND_SCRAMBLED) begin
+      return 16 * (SCRAMBLED_HEADER_FIXED_BEATS + 1 + per_code);
+    end
     return 16 * (2 + int'(cfg.code_count) * (1 + per_code));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic [CONTEXTS-1:0] context_kind_before_q;
   capture_cfg_t [CONTEXTS-1:0] context_before_q;
   logic [CONTEXTS-1:0][1:0] context_age_q;
   int unsigned first_record_bytes;
@@ -559,11 +572,14 @@ module tbs_readout_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       context_before_q <= '0;
+      context_kind_before_q <= '0;
       context_age_q <= '0;
     end else begin
       context_before_q <= control_ctx_cfg;
       for (int index = 0; index < int'(CONTEXTS); index++) begin
-        if (control_ctx_cfg[index] != context_before_q[index]) begin
+        context_kind_before_q[index] <= control_ctx_status[index].kind;
+        if (control_ctx_cfg[index] != context_before_q[index]
+            || control_ctx_status[index].kind != context_kind_before_q[index]) begin
           context_age_q[index] <= 2'd1;
         end else if (context_age_q[index] != 2'(CONTEXT_SETTLE)) begin
           context_age_q[index] <= context_age_q[index] + 2'd1;
@@ -572,9 +588,15 @@ module tbs_readout_checker
     end
   end
 
-  assign first_record_bytes = record_bytes(control_ctx_cfg[compressor_readout_beat.tag]);
+  capture_kind_e first_kind;
+
+  assign first_kind = control_ctx_status[compressor_readout_beat.tag].kind;
+  assign first_record_bytes = record_bytes(
+      control_ctx_cfg[compressor_readout_beat.tag], first_kind
+  );
   assign first_context_settled =
       (control_ctx_cfg[compressor_readout_beat.tag] == context_before_q[compressor_readout_beat.tag])
+      && (first_kind == context_kind_before_q[compressor_readout_beat.tag])
       && (context_age_q[compressor_readout_beat.tag] == 2'(CONTEXT_SETTLE));
 
   context_settled_a :
@@ -606,6 +628,37 @@ module tbs_readout_checker
         first_record_bytes,
         stride_in_force
     );
+
+  // Header layout: 2 + K beats, or 4 beats of one code for a scrambled record
+  scrambled_slot_header_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      awaiting_push && first_kind == KIND_SCRAMBLED
+      |-> slot_codes == CODE_COUNT_W'(SCRAMBLED_HEADER_FIXED_BEATS + 1 - HEADER_FIXED_BEATS))
+  else $error("tbs_readout: scrambled record given %0d header beats", 2 + slot_codes);
+
+  periodic_slot_header_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      awaiting_push && first_kind == KIND_PERIODIC
+      |-> slot_codes == control_ctx_cfg[compressor_readout_beat.tag].code_count)
+  else $error("tbs_readout: periodic record given %0d header beats", 2 + slot_codes);
+
+  scrambled_header_beats_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      header_last && header_scrambled
+      |-> header_codes == CODE_COUNT_W'(1)
+      && header_step == 3'(SCRAMBLED_HEADER_FIXED_BEATS))
+  else
+    $error(
+        "tbs_readout: scrambled header built in %0d beats of %0d codes",
+        header_step + 1,
+        header_codes
+    );
+
+  periodic_header_beats_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      header_last && !header_scrambled
+      |-> header_step == 3'(HEADER_FIXED_BEATS - 1) + 3'(header_codes))
+  else $error("tbs_readout: header of %0d codes built in %0d beats", header_codes, header_step + 1);
 
   done_room_a :
   assert property (@(posedge clk) disable iff (!armed) done_push |-> done_push_ready)
