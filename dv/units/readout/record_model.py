@@ -9,6 +9,12 @@ FLAG_DISCARDED, FLAG_BUS_ERROR, FLAG_TOA, FLAG_FLOOR, FLAG_MISS_RUN = 4, 5, 6, 7
 MASK16 = (1 << 16) - 1
 ADDRESS_SPACE = 1 << 40
 
+# Scrambled captures (Record of a scrambled capture)
+KIND_PERIODIC, KIND_SCRAMBLED = 0, 1
+SCRAMBLED_CHIPS = 64
+SCRAMBLED_HEADER_BEATS = 4
+HEADER_KIND_BIT, HEADER_MATCH_BIT, HEADER_KS_BIT_LSB = 58, 59, 105
+
 
 def taps_per_code(length, spacing):
     """T: N taps in chip spacing, 2N in half-chip spacing."""
@@ -72,6 +78,13 @@ class Capture:
         extra = random.Random(sequence)
         self.missed = extra.choice([0, extra.getrandbits(15)])
         self.miss_run = extra.randint(0, 1)
+        # Fields of scrambled captures that a periodic record must never show: the context's
+        # keystream position and the compressor's match flag hold junk
+        junk = random.Random(sequence + 0x5C4A)
+        self.kind = KIND_PERIODIC
+        self.ks_block = junk.getrandbits(128)
+        self.ks_bit = junk.getrandbits(7)
+        self.match = junk.randint(0, 1)
         self.given_up_from = None  # first code still unanswered when the record was given up
         self.fate = None      # allocated, discarded, lost
         self.slot = None
@@ -89,6 +102,14 @@ class Capture:
         return [result if code < cut else (0, 0) for code, result in enumerate(self.results)]
 
     @property
+    def context_codes(self):
+        return self.codes
+
+    def floor_missing(self):
+        return any((self.floor_removal >> code) & 1 and not self.floor_applied[code]
+                   for code in range(self.codes))
+
+    @property
     def payload_beats(self):
         return self.codes * self.per_code
 
@@ -101,7 +122,7 @@ class Capture:
         return 16 * (self.header_beats + self.payload_beats)
 
     def cfg(self):
-        return {"mode": self.mode, "code_length": self.length, "code_count": self.codes,
+        return {"mode": self.mode, "code_length": self.length, "code_count": self.context_codes,
                 "periods": 2, "format": self.fmt, "floor_removal": self.floor_removal,
                 "noise_start": 0, "noise_log2": 4, "fp_threshold": 0x400, "fp_window": 32,
                 "tap_spacing": self.spacing}
@@ -111,7 +132,8 @@ class Capture:
                 "periods_done": self.periods_done, "slip_count": self.slips,
                 "clip_count": self.clip, "dropped_before": self.dropped_before,
                 "missed_periods": self.missed, "miss_run": self.miss_run,
-                "lock_lost": self.lock_lost, "sample_gap": self.sample_gap, "ended": 1}
+                "lock_lost": self.lock_lost, "sample_gap": self.sample_gap, "ended": 1,
+                "kind": self.kind, "ks_block": self.ks_block, "ks_bit": self.ks_bit}
 
     def beats(self):
         """Payload beats as the compressor sends them."""
@@ -123,7 +145,8 @@ class Capture:
                             "capture_last": int(last and code == self.codes - 1),
                             "floor_applied": self.floor_applied[code], "tag": self.tag,
                             "noise_mean": self.noise[code] if last else 0,
-                            "peak_power": self.peak[code] if last else 0})
+                            "peak_power": self.peak[code] if last else 0,
+                            "match": self.match if last else 0})
         return out
 
     def header(self, discarded, dropped_carry):
@@ -132,8 +155,7 @@ class Capture:
         discarded = min(MASK16, discarded)
         answers = self.answers()
         toa_missing = any(not computed for computed, _ in answers)
-        floor_missing = any((self.floor_removal >> code) & 1 and not self.floor_applied[code]
-                            for code in range(self.codes))
+        floor_missing = self.floor_missing()
         flags = (self.lock_lost << FLAG_LOCK_LOST) | (self.sample_gap << FLAG_SAMPLE_GAP)
         flags |= int(self.slips != 0) << FLAG_SLIPS
         flags |= int(dropped != 0) << FLAG_DROPPED
@@ -163,6 +185,46 @@ class Capture:
         if not self.stub:
             for code in range(self.codes):
                 beats += self.data[code]
+        return beats
+
+
+class ScrambledCapture(Capture):
+    """A scrambled capture: one code of 64 taps (128 in half-chip spacing) whatever N and K its
+    context holds, and a header of three fixed beats, the third the keystream block, then the
+    code's beat. Beat 0 carries the kind, the match flag and the keystream bit."""
+
+    def __init__(self, rng, sequence, tag, fmt=None, spacing=CHIP, dropped=0, computed=0.8,
+                 length=None):
+        super().__init__(rng, sequence, tag, length=length, codes=1, fmt=fmt, dropped=dropped,
+                         computed=computed, spacing=spacing)
+        self.kind = KIND_SCRAMBLED
+        self.committed_codes = rng.randint(1, 4)
+        self.ks_block = rng.getrandbits(128)
+        self.ks_bit = rng.getrandbits(7)
+        self.match = rng.randint(0, 1)
+        # Floor removal requested for the slot but never applied: flag 7 stays clear all the same
+        self.floor_removal |= 1
+        self.floor_applied = [0]
+        self.per_code = beats_per_code(self.fmt, SCRAMBLED_CHIPS, self.spacing)
+        self.data = [[rng.getrandbits(128) for _ in range(self.per_code)]]
+
+    @property
+    def context_codes(self):
+        return self.committed_codes
+
+    @property
+    def header_beats(self):
+        return SCRAMBLED_HEADER_BEATS
+
+    def floor_missing(self):
+        return False
+
+    def header(self, discarded, dropped_carry):
+        beats = super().header(discarded, dropped_carry)
+        beats[0] |= ((1 << HEADER_KIND_BIT) | (self.match << HEADER_MATCH_BIT)
+                     | (self.ks_bit << HEADER_KS_BIT_LSB))
+        # A stub keeps the keystream block and clears only the code beat
+        beats.insert(2, self.ks_block)
         return beats
 
 

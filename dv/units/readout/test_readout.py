@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, SimTimeoutError, Timer
 
 from axi_write_slave import DECERR, OKAY, SLVERR, AxiWriteSlave
 from record_model import (ADDRESS_SPACE, BLOCK_FLOAT, CHIP, GIVE_UP_AT, HALF_CHIP, RAW, TAP_FLOAT,
-                          Capture, Ring, gap_free_limit, record_beats)
+                          Capture, Ring, ScrambledCapture, gap_free_limit, record_beats)
 from tbs_structs import (CAPTURE_CFG_FIELDS, CAPTURE_STATUS_FIELDS, CONTEXTS, PAYLOAD_BEAT_FIELDS,
                          RING_CFG_FIELDS, TOA_RESULT_FIELDS, pack, pack_array)
 
@@ -1615,3 +1615,111 @@ async def oversize_after_ring_init(dut):
     assert [c.fate for c in bench.captures] == ["discarded", "allocated", "allocated", "discarded"]
     assert [c.sequence for c in bench.published] == [1, 2]
     assert (bench.published[0].header_seen[1] >> 80) & 0xFFFF == 1
+
+
+def scrambled_fields(capture):
+    """Kind, match, keystream bit and block as a published header shows them."""
+    header = capture.header_seen
+    block = header[2] if capture.header_beats == 4 else None
+    return ((header[0] >> 58) & 1, (header[0] >> 59) & 1, (header[0] >> 105) & 0x7F, block,
+            (header[0] >> 48) & 7)
+
+
+@cocotb.test()
+async def scrambled_records_all_formats(dut):
+    """Scrambled records of every format and spacing between periodic ones in one ring. A
+    scrambled record has four header beats, K = 1 whatever K its context holds, its kind, match
+    flag and keystream bit in beat 0 and its keystream block in beat 2, and a payload of 64 or
+    128 taps. The periodic records around it show none of those fields although their contexts
+    and beats carry junk in them."""
+    bench = Bench(dut, 1201)
+    await bench.start()
+    bench.ring_init(0x03_0000_0100, 0x800, 64)
+    for round_number in range(2):
+        for fmt in (RAW, TAP_FLOAT, BLOCK_FLOAT):
+            for spacing in (CHIP, HALF_CHIP):
+                number = len(bench.captures)
+                scrambled = ScrambledCapture(bench.rng, number, number % CONTEXTS, fmt=fmt,
+                                             spacing=spacing, length=bench.rng.randint(15, 1024),
+                                             dropped=bench.rng.randint(0, 2))
+                scrambled.match = (number // 2) % 2
+                bench.add(scrambled)
+                number += 1
+                bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, spacing=spacing,
+                                  length=bench.rng.randint(15, 40), codes=bench.rng.randint(1, 2),
+                                  dropped=bench.rng.randint(0, 2)))
+    await bench.run_until_idle(40000)
+    bench.final_checks()
+    assert len(bench.published) == len(bench.captures) == 24
+    scrambled = [c for c in bench.published if isinstance(c, ScrambledCapture)]
+    periodic = [c for c in bench.published if not isinstance(c, ScrambledCapture)]
+    for capture in scrambled:
+        kind, match, bit, block, codes = scrambled_fields(capture)
+        assert (kind, match, bit, block, codes) == (1, capture.match, capture.ks_bit,
+                                                     capture.ks_block, 1), capture.sequence
+        assert capture.committed_codes >= 1
+    for capture in periodic:
+        assert scrambled_fields(capture)[:3] == (0, 0, 0), capture.sequence
+    assert {c.match for c in scrambled} == {0, 1}
+    assert {(c.fmt, c.spacing) for c in scrambled} == {(f, s) for f in (RAW, TAP_FLOAT, BLOCK_FLOAT)
+                                                       for s in (CHIP, HALF_CHIP)}
+    assert any(c.committed_codes > 1 for c in scrambled) and not spacing_bits(bench)
+    sizes = sorted({c.record_bytes for c in scrambled})
+    dut._log.info(f"{len(scrambled)} scrambled and {len(periodic)} periodic records checked, "
+                  f"scrambled sizes {sizes}")
+    assert sizes == [320, 576, 640, 1216]
+
+
+@cocotb.test()
+async def scrambled_stubs_and_discards(dut):
+    """Scrambled and periodic records mixed in a small ring under random backpressure and
+    reordered B responses. Payload errors turn scrambled records into stubs that keep their
+    keystream block, one of them with its header split by a 4 KB boundary after beat 1.
+    Scrambled raw records in half-chip spacing (1,216 bytes) are over the 656-byte stride and
+    are discarded whole, while raw ones in chip spacing (640 bytes) fit, and records are
+    discarded for a full ring as well."""
+    bench = Bench(dut, 1202)
+    await bench.start()
+    stride = 0x290
+    # Slot 1's header starts 32 bytes before a 4 KB boundary
+    bench.ring_init(0x7F_FFFF_F000 - stride - 0x20, stride, 12)
+    bench.slave.aw_ready_prob = 0.7
+    bench.slave.w_ready_prob = 0.7
+    bench.slave.b_delay = (0, 60)
+    bench.slave.reorder = True
+    bench.in_idle = 0.2
+    bench.consume_delay = (0, 400)
+    for number in range(60):
+        if number in (1, 2) or bench.rng.random() < 0.5:
+            spacing = bench.rng.choice([CHIP, HALF_CHIP]) if number > 2 else CHIP
+            fmt = RAW if number in (1, 2) else bench.rng.choice([RAW, RAW, TAP_FLOAT, BLOCK_FLOAT])
+            bench.add(ScrambledCapture(bench.rng, number, number % CONTEXTS, fmt=fmt,
+                                       spacing=spacing, length=bench.rng.randint(15, 255),
+                                       dropped=bench.rng.randint(0, 2)))
+        else:
+            bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT,
+                              length=bench.rng.randint(15, 28), codes=bench.rng.randint(1, 2),
+                              spacing=bench.rng.choice([CHIP, HALF_CHIP]),
+                              dropped=bench.rng.randint(0, 2)))
+    errors = [1, 2, 7, 13, 20, 31, 44]
+    for number in errors:
+        bench.inject[(number, "payload", number % 2)] = SLVERR if number % 3 else DECERR
+    await bench.run_until_idle(120000)
+    bench.final_checks()
+    scrambled = [c for c in bench.captures if isinstance(c, ScrambledCapture)]
+    oversize = [c for c in scrambled if c.record_bytes > stride]
+    stubs = [c for c in bench.published if c.stub]
+    scrambled_stubs = [c for c in stubs if isinstance(c, ScrambledCapture)]
+    full = [c for c in bench.captures if c.fate == "discarded" and c.record_bytes <= stride]
+    dut._log.info(f"{len(bench.published)} published, {len(stubs)} stubs of which "
+                  f"{len(scrambled_stubs)} scrambled, {len(oversize)} scrambled records over the "
+                  f"stride, {len(full)} discarded at a full ring, {bench.header_tails} header "
+                  f"tails after a 4 KB boundary")
+    assert all(c.fate == "discarded" for c in oversize) and len(oversize) >= 3
+    assert bench.captures[1].stub and bench.captures[1].slot == 1 and bench.captures[1].published
+    assert len(scrambled_stubs) >= 2 and full and bench.header_tails > 0
+    for capture in scrambled_stubs:
+        kind, _, bit, block, codes = scrambled_fields(capture)
+        assert (kind, bit, block, codes) == (1, capture.ks_bit, capture.ks_block, 1)
+        assert capture.header_seen[3] == 0 and (capture.header_seen[0] >> 101) & 1
+
