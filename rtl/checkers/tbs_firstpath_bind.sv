@@ -47,7 +47,16 @@ bind tbs_firstpath tbs_firstpath_checker u_firstpath_checker (
     .intake_length(u_intake.length_s8),
     .snapshot_intake_free(snapshot_intake_free),
     .intake_order_valid(intake_order_valid),
-    .order_push_ready(order_push_ready)
+    .order_push_ready(order_push_ready),
+    .postcorr_firstpath_scrambled(postcorr_firstpath_taps.scrambled),
+    .postcorr_firstpath_code_last(postcorr_firstpath_taps.code_last),
+    .postcorr_firstpath_upper_valid(postcorr_firstpath_taps.upper_valid),
+    .context_line({g_context[1].u_context.record_q.line, g_context[0].u_context.record_q.line}),
+    .context_peak({g_context[1].u_context.record_q.peak, g_context[0].u_context.record_q.peak}),
+    .context_window({
+      g_context[1].u_context.record_q.window, g_context[0].u_context.record_q.window
+    }),
+    .context_scan_reach(context_scan_reach)
 );
 
 bind tbs_firstpath_scan tbs_firstpath_scan_checker #(

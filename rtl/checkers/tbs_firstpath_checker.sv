@@ -38,7 +38,14 @@ module tbs_firstpath_checker
     input logic [CODE_LEN_W-1:0] intake_length,
     input logic snapshot_intake_free,
     input logic intake_order_valid,
-    input logic order_push_ready
+    input logic order_push_ready,
+    input logic postcorr_firstpath_scrambled,
+    input logic postcorr_firstpath_code_last,
+    input logic postcorr_firstpath_upper_valid,
+    input logic [FP_CONTEXTS-1:0] context_line,
+    input logic [FP_CONTEXTS-1:0][HALF_IDX_W-1:0] context_peak,
+    input logic [FP_CONTEXTS-1:0][WINDOW_W-1:0] context_window,
+    input logic [FP_CONTEXTS-1:0][SEARCH_REACH_W-1:0] context_scan_reach
 );
 
   // Checks begin at the first reset
@@ -202,6 +209,26 @@ module tbs_firstpath_checker
     images_three_c :
     cover property (@(posedge clk) disable iff (!armed) $countones(context_images[c]) == 3);
   end
+  // Scrambled windows: 32 whole tap pairs, and a search back that never passes the first tap
+  scrambled_window_pairs_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      postcorr_firstpath_valid && postcorr_firstpath_scrambled && postcorr_firstpath_code_last
+      |-> postcorr_firstpath_index == BIN_IDX_W'(LIVE_LANES - 2) && postcorr_firstpath_upper_valid)
+  else $error("tbs_firstpath: scrambled window ends at pair %0d", postcorr_firstpath_index);
+
+  for (genvar c = 0; c < int'(FP_CONTEXTS); c++) begin : g_line
+    line_reach_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        context_scan_valid[c] && context_line[c]
+        |-> HALF_IDX_W'(context_scan_reach[c]) <= context_peak[c])
+    else $error("tbs_firstpath: scrambled search back reaches before tap 0");
+
+    line_reach_cut_c :
+    cover property (@(posedge clk) disable iff (!armed)
+        scan_context_grant[c] && context_line[c]
+        && context_scan_reach[c] < {context_window[c], 1'b0});
+  end
+
   abandon_c :
   cover property (@(posedge clk) disable iff (!armed) intake_snapshot_abandon);
   context_fail_c :
