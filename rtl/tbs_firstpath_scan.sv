@@ -1,7 +1,8 @@
 // First-path search back, shared by the engine contexts
 //
 // The scan shifts a context's snapshot out eight slots a cycle, from the latest tap down to the
-// reach (2W, or less in a scrambled window) + 22 half-chips before the peak, and takes each tap's power with the strongest path removed.
+// reach (2W, or less in a scrambled window) + 22 half-chips before the peak, and takes each
+// tap's power with the strongest path removed.
 // A tap in the window is a candidate when its power is over the threshold and over the sidelobe
 // mask of the 14 taps after it. Later chunks hold earlier taps, so each chunk with a candidate
 // replaces the result, which is its earliest candidate moved to the top of its lobe and the 45

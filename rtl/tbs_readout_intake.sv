@@ -201,13 +201,15 @@ module tbs_readout_intake
 
     // K payloads and the 2 + K header beats, or one payload and four header beats
     always_comb begin
-      unique case (scrambled ? CODE_COUNT_W'(0) : cfg.code_count)
-        CODE_COUNT_W'(0): record = per_code_q + RECORD_BEATS_W'(SCRAMBLED_HEADER_FIXED_BEATS + 1);
+      unique case (cfg.code_count)
         CODE_COUNT_W'(2): record = (per_code_q << 1) + RECORD_BEATS_W'(4);
         CODE_COUNT_W'(3): record = (per_code_q << 1) + per_code_q + RECORD_BEATS_W'(5);
         CODE_COUNT_W'(4): record = (per_code_q << 2) + RECORD_BEATS_W'(6);
         default: record = per_code_q + RECORD_BEATS_W'(3);
       endcase
+      if (scrambled) begin
+        record = per_code_q + RECORD_BEATS_W'(SCRAMBLED_HEADER_FIXED_BEATS + 1);
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -590,9 +592,10 @@ module tbs_readout_intake
   assign pending_entry.dropped_carry = dropped_carry_q;
 
   // The output stage is sliced so that the header writer's pop reaches the wide pending
-  // entries through a gate per slice rather than through one net. The narrow entries of the
-  // proof's small store stay in one slice.
-  localparam int unsigned PENDING_SLICES = ($bits(pending_t) >= 64) ? 8 : 1;
+  // entries through a gate per slice rather than through one net. The proof's small store stays
+  // in one slice. The choice goes by the store's depth, because the entries of the full store
+  // (48 bits) are narrower than a width rule of 64 bits would slice.
+  localparam int unsigned PENDING_SLICES = (WAITING >= 64) ? 8 : 1;
 
   tbs_fifo #(
       .WIDTH ($bits(pending_t)),
