@@ -1723,3 +1723,41 @@ async def scrambled_stubs_and_discards(dut):
         assert (kind, bit, block, codes) == (1, capture.ks_bit, capture.ks_block, 1)
         assert capture.header_seen[3] == 0 and (capture.header_seen[0] >> 101) & 1
 
+
+
+@cocotb.test()
+async def scrambled_reset_mid_burst(dut):
+    """A reset while a scrambled record's bursts are in flight, then RING_INIT and the first beat
+    of a scrambled capture in the first cycle after it, and a periodic record behind it."""
+    bench = Bench(dut, 1203)
+    await bench.start()
+    bench.ring_init(0x05_8000_0000, 0x800, 8)
+    bench.slave.w_ready_prob = 0.5
+    bench.slave.b_delay = (10, 30)
+    for number in range(3):
+        bench.add(ScrambledCapture(bench.rng, number, number % CONTEXTS, fmt=RAW,
+                                   spacing=HALF_CHIP, length=255))
+    started = False
+    for _ in range(4000):
+        await bench.step()
+        if int(dut.m_axi_wvalid.value) and bench.slave.outstanding and bench.cycle > 60:
+            started = True
+            break
+    assert started, "no burst in flight to reset under"
+    await reset_under_traffic(dut, bench)
+    bench.add(ScrambledCapture(bench.rng, 100, 3, fmt=BLOCK_FLOAT, spacing=HALF_CHIP, length=31))
+    bench.add(Capture(bench.rng, 101, 4, fmt=RAW, codes=2, length=17))
+    for _ in range(CONTEXT_LEAD):
+        await bench.step()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.ring_init(0x06_8000_0000, 0x800, 4)
+    bench.slave.w_ready_prob = 1.0
+    await bench.cycle_work()
+    assert int(dut.compressor_readout_valid.value) == 1, "first beat not offered after reset"
+    assert int(dut.control_readout_ring_init.value) == 1
+    await bench.run_until_idle(10000)
+    bench.final_checks()
+    assert [c.sequence for c in bench.published] == [100, 101]
+    assert scrambled_fields(bench.published[0])[0] == 1
+    assert scrambled_fields(bench.published[1])[:3] == (0, 0, 0)
