@@ -1087,9 +1087,17 @@ therefore takes ``16 * (4 + beats(T))`` bytes, T = 64 or 128: 640 and 1,216 byte
 The statistics use their own window: the noise mean is the mean on-time power of the
 ``2^SCR_WINDOW.NOISE_LOG2`` taps from tap ``SCR_WINDOW.NOISE_START`` of the window, and the peak
 is the largest on-time tap power of the 64. Match is ``peak >= (SCR_MATCH / 256) * mean``,
-compared exactly on the 72-bit powers. The first-path estimator searches back from the peak
-no further than tap 0 of the window, never wrapping, and the TOA is the capture timestamp
-plus ``64 * (D0 + tap) + fraction``.
+compared exactly on the 72-bit powers. The first-path estimator sees the window as a line with
+zeros outside it. It searches back from the peak no further than tap 0 of the window, never
+wrapping, and the TOA is the capture timestamp plus ``64 * (D0 + tap) + fraction``, which can lie
+up to half a chip before tap D0. Near either end of the window half of the pulse lies outside
+it, so D0 should place the expected paths a few chips inside. For example, a lone noise-free
+path at tap 0 reads 11/64 chip late, and a lone path at tap 63.5 gains a false earlier path
+3.4 chips before it.
+
+A payload bus error turns a scrambled record into a stub as for a periodic one. The stub keeps
+beats 0 to 2 with the kind, the match flag and the keystream position, and only beat 3 (TOA and
+statistics) is zero.
 
 Tracking with a pattern
 ~~~~~~~~~~~~~~~~~~~~~~~
