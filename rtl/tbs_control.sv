@@ -3,8 +3,9 @@
 // Software reaches the block through the AXI4-Lite front end and the register file, which keeps
 // the shadow, committed and in-force configuration sets. The sequencer turns commands, trigger
 // edges, commits and lock flags into run starts, loop enables and capture control, and the
-// context table follows every capture until its record is released. Drop marks, clip counts and
-// period decisions are registered here first, because each feeds a wide add.
+// context table follows every capture until its record is released. The scrambler set with its
+// hold and the miss-run reports sit beside the register file. Drop marks, clip counts and period
+// decisions are registered here first, because each feeds a wide add.
 module tbs_control
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -80,7 +81,14 @@ module tbs_control
     input  logic                                   readout_control_discarded,
     input  logic                                   readout_control_bus_error,
     input  logic                                   readout_control_fatal,
-    input  logic                                   readout_control_busy
+    input  logic                                   readout_control_busy,
+    output scramble_cfg_t                          control_scramble_next,
+    output logic             [       KS_BLOCK_W-1:0] control_keystream_key,
+    output logic                                   control_scramble_load,
+    input  logic                                   keystream_control_ready,
+    input  capture_kind_e                          resampler_control_next_kind,
+    input  logic             [     RUN_PERIOD_W-1:0] resampler_control_run_period,
+    input  capture_mark_t                          livecorr_control_dropped
 );
 
   // Bus front end and register file
@@ -122,6 +130,7 @@ module tbs_control
   logic [RECORD_SIZE_W-1:0] contexts_regs_live_beats;
   logic [RECORD_SIZE_W-1:0] contexts_regs_recent_beats;
   logic [RECORD_SIZE_W-1:0] regs_contexts_force_beats;
+  logic [RECORD_SIZE_W-1:0] regs_contexts_force_scrambled_beats;
   logic contexts_regs_memory_live;
   logic contexts_regs_drop_event;
   logic [31:0] contexts_regs_captures_started;
@@ -130,6 +139,31 @@ module tbs_control
   logic [31:0] contexts_regs_slip_last;
   slot_kind_e [SLOTS-1:0] regs_contexts_slot_kind;
 
+  // Scrambler set and miss runs
+  logic regs_scramble_write_valid;
+  logic [AXIL_DATA_W-1:0] regs_scramble_write_mask;
+  logic [AXIL_DATA_W-1:0] regs_scramble_write_merged;
+  mode_e regs_scramble_shadow_mode;
+  logic [CODE_LEN_W-1:0] regs_scramble_shadow_code_length;
+  logic [PERIOD_W-1:0] regs_scramble_shadow_periods;
+  logic [CODE_LEN_W-1:0] regs_scramble_committed_code_length;
+  logic regs_scramble_commit_accept;
+  logic regs_scramble_take_shadow;
+  logic regs_scramble_take_committed;
+  logic regs_sequencer_hold;
+  scramble_regs_t scramble_regs_shadow;
+  logic scramble_regs_valid;
+  logic scramble_regs_changes;
+  logic scramble_regs_hold;
+  logic scramble_regs_hold_end;
+  scramble_cfg_t scramble_regs_force;
+  logic [31:0] missrun_regs_run_period_lo;
+  logic [31:0] missrun_regs_run_period_hi;
+  logic [31:0] missrun_regs_start_lo;
+  logic [31:0] missrun_regs_start_hi;
+  logic [31:0] missrun_regs_length;
+  logic missrun_regs_report;
+
   // Time
   logic time_trigger_edge;
   logic [TIME_W-1:0] time_trigger_time;
@@ -137,6 +171,8 @@ module tbs_control
   // Registered event inputs
   logic [TAG_W-1:0] accumulator_control_dropped_tag_q;
   logic [CONTEXTS-1:0] accumulator_control_dropped_hot_q;
+  logic [TAG_W-1:0] livecorr_control_dropped_tag_q;
+  logic [CONTEXTS-1:0] livecorr_control_dropped_hot_q;
   capture_clip_t resampler_control_clip_q;
   logic resampler_control_dropped_valid_q;
   period_decision_t acquisition_control_period_q;
@@ -157,14 +193,19 @@ module tbs_control
     if (!rst_n) begin
       accumulator_control_dropped_tag_q <= '0;
       accumulator_control_dropped_hot_q <= '0;
+      livecorr_control_dropped_tag_q <= '0;
+      livecorr_control_dropped_hot_q <= '0;
       resampler_control_clip_q <= '0;
       resampler_control_dropped_valid_q <= 1'b0;
       acquisition_control_period_q <= '0;
     end else begin
       accumulator_control_dropped_tag_q <= accumulator_control_dropped.tag;
+      livecorr_control_dropped_tag_q <= livecorr_control_dropped.tag;
       for (int c = 0; c < CONTEXTS; c++) begin
         accumulator_control_dropped_hot_q[c] <= accumulator_control_dropped.valid &&
             accumulator_control_dropped.tag == TAG_W'(c);
+        livecorr_control_dropped_hot_q[c] <= livecorr_control_dropped.valid &&
+            livecorr_control_dropped.tag == TAG_W'(c);
       end
       resampler_control_clip_q <= resampler_control_clip;
       resampler_control_dropped_valid_q <= resampler_control_dropped.valid;
@@ -243,6 +284,7 @@ module tbs_control
       .contexts_regs_live_beats       (contexts_regs_live_beats),
       .contexts_regs_recent_beats     (contexts_regs_recent_beats),
       .regs_contexts_force_beats      (regs_contexts_force_beats),
+      .regs_contexts_force_scrambled_beats(regs_contexts_force_scrambled_beats),
       .contexts_regs_memory_live      (contexts_regs_memory_live),
       .contexts_regs_drop_event       (contexts_regs_drop_event),
       .contexts_regs_captures_started (contexts_regs_captures_started),
@@ -250,6 +292,7 @@ module tbs_control
       .contexts_regs_slip_total       (contexts_regs_slip_total),
       .contexts_regs_slip_last        (contexts_regs_slip_last),
       .resampler_control_start_valid  (resampler_control_start.valid),
+      .resampler_control_start_kind   (resampler_control_start.kind),
       .resampler_control_slip_valid   (resampler_control_slip.valid),
       .control_time                   (control_time),
       .time_trigger_time              (time_trigger_time),
@@ -273,7 +316,75 @@ module tbs_control
       .control_readout_ring           (control_readout_ring),
       .control_readout_ring_init      (control_readout_ring_init),
       .control_ingress_dc_measure     (control_ingress_dc_measure),
-      .irq                            (irq)
+      .irq                            (irq),
+      .regs_scramble_write_valid      (regs_scramble_write_valid),
+      .regs_scramble_write_mask       (regs_scramble_write_mask),
+      .regs_scramble_write_merged     (regs_scramble_write_merged),
+      .regs_scramble_shadow_mode      (regs_scramble_shadow_mode),
+      .regs_scramble_shadow_code_length(regs_scramble_shadow_code_length),
+      .regs_scramble_shadow_periods   (regs_scramble_shadow_periods),
+      .regs_scramble_committed_code_length(regs_scramble_committed_code_length),
+      .regs_scramble_commit_accept    (regs_scramble_commit_accept),
+      .regs_scramble_take_shadow      (regs_scramble_take_shadow),
+      .regs_scramble_take_committed   (regs_scramble_take_committed),
+      .regs_sequencer_hold            (regs_sequencer_hold),
+      .scramble_regs_shadow           (scramble_regs_shadow),
+      .scramble_regs_valid            (scramble_regs_valid),
+      .scramble_regs_changes          (scramble_regs_changes),
+      .scramble_regs_hold             (scramble_regs_hold),
+      .scramble_regs_hold_end         (scramble_regs_hold_end),
+      .scramble_regs_force            (scramble_regs_force),
+      .missrun_regs_run_period_lo     (missrun_regs_run_period_lo),
+      .missrun_regs_run_period_hi     (missrun_regs_run_period_hi),
+      .missrun_regs_start_lo          (missrun_regs_start_lo),
+      .missrun_regs_start_hi          (missrun_regs_start_hi),
+      .missrun_regs_length            (missrun_regs_length),
+      .missrun_regs_report            (missrun_regs_report)
+  );
+
+  tbs_control_scramble u_scramble (
+      .clk                                (clk),
+      .rst_n                              (rst_n),
+      .regs_scramble_write_valid          (regs_scramble_write_valid),
+      .regs_scramble_write_addr           (axil_regs_write_addr[AXIL_ADDR_W-1:2]),
+      .regs_scramble_write_data           (axil_regs_write_data),
+      .regs_scramble_write_mask           (regs_scramble_write_mask),
+      .regs_scramble_write_merged         (regs_scramble_write_merged),
+      .regs_scramble_shadow_mode          (regs_scramble_shadow_mode),
+      .regs_scramble_shadow_code_length   (regs_scramble_shadow_code_length),
+      .regs_scramble_shadow_periods       (regs_scramble_shadow_periods),
+      .regs_scramble_committed_code_length(regs_scramble_committed_code_length),
+      .regs_scramble_commit_accept        (regs_scramble_commit_accept),
+      .regs_scramble_take_shadow          (regs_scramble_take_shadow),
+      .regs_scramble_take_committed       (regs_scramble_take_committed),
+      .scramble_regs_shadow               (scramble_regs_shadow),
+      .scramble_regs_valid                (scramble_regs_valid),
+      .scramble_regs_changes              (scramble_regs_changes),
+      .scramble_regs_hold                 (scramble_regs_hold),
+      .scramble_regs_hold_end             (scramble_regs_hold_end),
+      .scramble_regs_force                (scramble_regs_force),
+      .control_scramble_next              (control_scramble_next),
+      .control_keystream_key              (control_keystream_key),
+      .control_scramble_load              (control_scramble_load)
+  );
+
+  tbs_control_missrun u_missrun (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .acquisition_missrun_valid     (acquisition_control_period_q.valid),
+      .acquisition_missrun_miss      (acquisition_control_period_q.miss),
+      .acquisition_missrun_period_low(acquisition_control_period_q.run_period_low),
+      .resampler_control_run_period(resampler_control_run_period),
+      .sequencer_missrun_run_start (control_ingress_run_start),
+      .sequencer_missrun_loss      (sequencer_regs_lock_lost),
+      .regs_missrun_read_valid     (axil_regs_read_valid),
+      .regs_missrun_read_addr      (axil_regs_read_addr[AXIL_ADDR_W-1:2]),
+      .missrun_regs_run_period_lo  (missrun_regs_run_period_lo),
+      .missrun_regs_run_period_hi  (missrun_regs_run_period_hi),
+      .missrun_regs_start_lo       (missrun_regs_start_lo),
+      .missrun_regs_start_hi       (missrun_regs_start_hi),
+      .missrun_regs_length         (missrun_regs_length),
+      .missrun_regs_report         (missrun_regs_report)
   );
 
   tbs_control_sequencer u_sequencer (
@@ -289,10 +400,13 @@ module tbs_control
       .regs_sequencer_mode             (regs_sequencer_mode),
       .regs_sequencer_run_change       (regs_sequencer_run_change),
       .regs_sequencer_run_commit       (regs_sequencer_run_commit),
+      .regs_sequencer_hold             (regs_sequencer_hold),
       .time_trigger_edge               (time_trigger_edge),
       .accumulator_control_ready       (accumulator_control_ready),
       .accumulator_control_clean       (accumulator_control_clean),
       .accumulator_control_correlating (accumulator_control_correlating),
+      .resampler_control_next_kind     (resampler_control_next_kind),
+      .keystream_control_ready         (keystream_control_ready),
       .contexts_sequencer_free         (control_resampler_tag_valid),
       .contexts_sequencer_running      (contexts_sequencer_running),
       .contexts_sequencer_counted_drop (contexts_sequencer_counted_drop),
@@ -326,6 +440,7 @@ module tbs_control
       .control_capture_cfg              (control_capture_cfg),
       .regs_contexts_slot_kind          (regs_contexts_slot_kind),
       .regs_contexts_force_beats        (regs_contexts_force_beats),
+      .regs_contexts_force_scrambled_beats(regs_contexts_force_scrambled_beats),
       .resampler_control_start          (resampler_control_start),
       .resampler_control_end            (resampler_control_end),
       .resampler_control_dropped_valid  (resampler_control_dropped.valid),
@@ -337,6 +452,8 @@ module tbs_control
       .acquisition_control_period_q     (acquisition_control_period_q),
       .accumulator_control_dropped_tag_q(accumulator_control_dropped_tag_q),
       .accumulator_control_dropped_hot_q(accumulator_control_dropped_hot_q),
+      .livecorr_control_dropped_tag_q   (livecorr_control_dropped_tag_q),
+      .livecorr_control_dropped_hot_q   (livecorr_control_dropped_hot_q),
       .readout_control_release          (readout_control_release),
       .sequencer_contexts_counted       (sequencer_contexts_counted),
       .sequencer_contexts_lock_lost     (sequencer_contexts_lock_lost),

@@ -5,9 +5,10 @@
 // time, at least three cycles apart, so a shadow write has always reached record_beats_q before a
 // COMMIT that follows it is served. We keep the record size of the committed set and of the
 // capture set in force, which is the one a capture start loads, and check a new ring stride
-// against both and against the largest record of the live capture contexts. The shadow set's size
-// is checked against the stride apart from its fields, because a RING_INIT that travels with a
-// COMMIT must hold it whether or not the fields pass.
+// against both and against the largest record of the live capture contexts. A set with a pattern
+// can also produce a scrambled record, so each set's size is the larger of its two records. The
+// shadow set's size is checked against the stride apart from its fields, because a RING_INIT that
+// travels with a COMMIT must hold it whether or not the fields pass.
 module tbs_control_commit
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -19,6 +20,7 @@ module tbs_control_commit
     input  logic         [     PERIOD_W-1:0] regs_commit_periods,
     input  logic         [              1:0] regs_commit_format,
     input  tap_spacing_e                     regs_commit_tap_spacing,
+    input  logic                             regs_commit_scramble_enable,
     input  run_regs_t                        regs_commit_run_committed,
     input  logic         [ CODE_COUNT_W-1:0] regs_commit_committed_code_count,
     input  logic         [             23:4] regs_commit_stride,
@@ -27,6 +29,7 @@ module tbs_control_commit
     input  logic                             regs_commit_force_take_shadow,
     input  logic                             regs_commit_force_take_committed,
     input  logic                             regs_commit_start_valid,
+    input  capture_kind_e                    regs_commit_start_kind,
     input  logic         [RECORD_SIZE_W-1:0] contexts_commit_live_beats,
     input  logic         [RECORD_SIZE_W-1:0] contexts_commit_recent_beats,
     output logic                             commit_regs_shadow_valid,
@@ -35,7 +38,8 @@ module tbs_control_commit
     output logic                             commit_regs_live_fits,
     output logic                             commit_regs_run_differs,
     output logic                             commit_regs_has_memory,
-    output logic         [RECORD_SIZE_W-1:0] commit_contexts_force_beats
+    output logic         [RECORD_SIZE_W-1:0] commit_contexts_force_beats,
+    output logic         [RECORD_SIZE_W-1:0] commit_contexts_force_scrambled_beats
 );
 
   localparam logic [34:0] TIMING_STEP_NOMINAL = {3'd2, 32'd0};
@@ -69,9 +73,15 @@ module tbs_control_commit
   logic [TAPS_W-1:0] tap_quads;
   logic [CODE_BEATS_W-1:0] beats_per_code_q;
   logic [RECORD_SIZE_W-1:0] record_beats_q;
+  logic [RECORD_SIZE_W-1:0] scrambled_beats_q;
+  logic [RECORD_SIZE_W-1:0] largest_beats;
   logic [RECORD_SIZE_W-1:0] committed_beats_q;
+  logic [RECORD_SIZE_W-1:0] committed_scrambled_q;
+  logic [RECORD_SIZE_W-1:0] committed_largest;
   logic committed_seen_q;
   logic [RECORD_SIZE_W-1:0] force_beats_q;
+  logic [RECORD_SIZE_W-1:0] force_scrambled_q;
+  logic [RECORD_SIZE_W-1:0] start_beats;
   logic [RECORD_SIZE_W-1:0] code_beats;
   logic run_differs_q;
   logic slots_ok;
@@ -97,8 +107,18 @@ module tbs_control_commit
     if (!rst_n) begin
       beats_per_code_q <= '0;
       record_beats_q <= '0;
+      scrambled_beats_q <= '0;
       run_differs_q <= 1'b0;
     end else begin
+      if (!regs_commit_scramble_enable) begin
+        scrambled_beats_q <= '0;
+      end else if (format_e'(regs_commit_format) == FORMAT_RAW) begin
+        scrambled_beats_q <= (regs_commit_tap_spacing == SPACING_HALF) ?
+            RECORD_SIZE_W'(SCRAMBLED_RAW_HALF_BEATS) : RECORD_SIZE_W'(SCRAMBLED_RAW_BEATS);
+      end else begin
+        scrambled_beats_q <= (regs_commit_tap_spacing == SPACING_HALF) ?
+            RECORD_SIZE_W'(SCRAMBLED_FLOAT_HALF_BEATS) : RECORD_SIZE_W'(SCRAMBLED_FLOAT_BEATS);
+      end
       unique case (format_e'(regs_commit_format))
         FORMAT_TAP_FLOAT: beats_per_code_q <= CODE_BEATS_W'(tap_quads);
         FORMAT_BLOCK_FLOAT: beats_per_code_q <= CODE_BEATS_W'(tap_groups) << 2;
@@ -115,34 +135,45 @@ module tbs_control_commit
   // commit is not checked against the reset configuration. The size in force follows every load
   // of the capture set in force in the same cycle, so a capture start always finds the size of
   // the set it loads.
+  assign largest_beats = (scrambled_beats_q > record_beats_q) ? scrambled_beats_q : record_beats_q;
+  assign committed_largest = (committed_scrambled_q > committed_beats_q) ?
+      committed_scrambled_q : committed_beats_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_beats_q <= RESET_RECORD_BEATS;
+      committed_scrambled_q <= '0;
       committed_seen_q <= 1'b0;
       force_beats_q <= RESET_RECORD_BEATS;
+      force_scrambled_q <= '0;
     end else begin
       if (regs_commit_accept) begin
         committed_beats_q <= record_beats_q;
-        committed_seen_q  <= 1'b1;
+        committed_scrambled_q <= scrambled_beats_q;
+        committed_seen_q <= 1'b1;
       end
       if (regs_commit_force_take_shadow) begin
         force_beats_q <= record_beats_q;
+        force_scrambled_q <= scrambled_beats_q;
       end else if (regs_commit_force_take_committed) begin
         force_beats_q <= committed_beats_q;
+        force_scrambled_q <= committed_scrambled_q;
       end
     end
   end
 
   assign commit_contexts_force_beats = force_beats_q;
+  assign commit_contexts_force_scrambled_beats = force_scrambled_q;
   assign commit_regs_record_fits = !committed_seen_q ||
-      20'(committed_beats_q) <= regs_commit_ring_stride;
+      20'(committed_largest) <= regs_commit_ring_stride;
 
   // Records that a new ring stride must hold besides the committed one
   // A start in this cycle loads the set in force. The starts of the two cycles before are held
   // apart from the maximum over the live contexts, which covers every earlier one.
+  assign start_beats = (regs_commit_start_kind == KIND_SCRAMBLED) ? force_scrambled_q : force_beats_q;
   assign commit_regs_live_fits = 20'(contexts_commit_live_beats) <= regs_commit_ring_stride &&
       20'(contexts_commit_recent_beats) <= regs_commit_ring_stride &&
-      !(regs_commit_start_valid && 20'(force_beats_q) > regs_commit_ring_stride);
+      !(regs_commit_start_valid && 20'(start_beats) > regs_commit_ring_stride);
 
   // Tracking runs need a step of exactly 2.0 samples and the tracked bin inside the code
   assign tracking_ok = regs_commit_run_shadow.mode != MODE_TRACKING ||
@@ -184,7 +215,7 @@ module tbs_control_commit
         regs_commit_format != 2'(FORMAT_RESERVED);
   end
 
-  assign commit_regs_shadow_fits = 20'(record_beats_q) <= regs_commit_stride;
+  assign commit_regs_shadow_fits = 20'(largest_beats) <= regs_commit_stride;
 
   always_comb begin
     commit_regs_has_memory = 1'b0;

@@ -4,7 +4,8 @@
 // capture from its start until the readout has copied its header fields. We offer the lowest
 // free tag, load the capture set in force at a start and fold each capture's events into its
 // status. A dropped capture keeps its context until the numberer ends it and a short cooling time
-// has passed, so its tag is never offered while chips or a period decision may still arrive.
+// has passed, so its tag is never offered while chips or a period decision may still arrive. The
+// live correlator's drop of a scrambled capture is handled as the accumulator's drop is.
 module tbs_control_contexts
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -14,6 +15,7 @@ module tbs_control_contexts
     input  capture_cfg_t                         control_capture_cfg,
     input  slot_kind_e       [        SLOTS-1:0] regs_contexts_slot_kind,
     input  logic             [RECORD_SIZE_W-1:0] regs_contexts_force_beats,
+    input  logic             [RECORD_SIZE_W-1:0] regs_contexts_force_scrambled_beats,
     input  capture_start_t                       resampler_control_start,
     input  capture_end_t                         resampler_control_end,
     input  logic                                 resampler_control_dropped_valid,
@@ -25,6 +27,8 @@ module tbs_control_contexts
     input  period_decision_t                     acquisition_control_period_q,
     input  logic             [        TAG_W-1:0] accumulator_control_dropped_tag_q,
     input  logic             [     CONTEXTS-1:0] accumulator_control_dropped_hot_q,
+    input  logic             [        TAG_W-1:0] livecorr_control_dropped_tag_q,
+    input  logic             [     CONTEXTS-1:0] livecorr_control_dropped_hot_q,
     input  capture_mark_t                        readout_control_release,
     input  logic                                 sequencer_contexts_counted,
     input  logic                                 sequencer_contexts_lock_lost,
@@ -105,13 +109,27 @@ module tbs_control_contexts
   logic [CONTEXTS-1:0] drop_select;
   logic accumulator_drop_hit;
   logic accumulator_drop_ended;
+  logic [CONTEXTS-1:0] live_drop_select;
+  logic live_drop_hit;
+  logic live_drop_ended;
+  logic [15:0] live_drop_amount;
+  logic [15:0] live_amount_q;
+  logic live_drop_q;
+  logic [RECORD_SIZE_W-1:0] start_beats;
+
+  // Keystream block of a scrambled start, added a cycle after it
+  logic ks_pending_q;
+  logic [TAG_W-1:0] ks_tag_q;
+  logic [KS_BLOCK_W-1:0] ks_counter_q;
+  logic [KS_POS_W-KS_BIT_W-1:0] ks_offset_q;
+  logic [KS_BLOCK_W-1:0] ks_block;
   logic abort_hit;
   logic abort_hands_on;
   logic abort_of_start;
   logic [15:0] dropped_drop_amount;
   logic [15:0] abort_amount_q;
   logic [15:0] drop_amount_q;
-  logic [17:0] dropped_sum;
+  logic [18:0] dropped_sum;
   logic [15:0] dropped_pending;
   logic [1:0] drops_now;
   logic accumulator_drop_q;
@@ -119,6 +137,10 @@ module tbs_control_contexts
   logic start_uses_memory;
 
   capture_status_t start_status;
+
+  // The run period of a decision is only for the miss-run reports
+  logic unused_period_low;
+  assign unused_period_low = ^acquisition_control_period_q.run_period_low;
 
   // Drops and aborts
   // A drop only counts for a context that still takes events. When the numberer has already
@@ -136,7 +158,16 @@ module tbs_control_contexts
   assign abort_hands_on = resampler_control_aborted.valid &&
       allocated_q[resampler_control_aborted.tag] && !dropped_q[resampler_control_aborted.tag] &&
       !(accumulator_drop_hit &&
-        accumulator_control_dropped_tag_q == resampler_control_aborted.tag);
+        accumulator_control_dropped_tag_q == resampler_control_aborted.tag) &&
+      !(live_drop_hit && livecorr_control_dropped_tag_q == resampler_control_aborted.tag);
+
+  // The live correlator drops a scrambled capture when its result bank is still full at the
+  // capture's end, so its context has usually ended already and starts to cool at once
+  assign live_drop_select = livecorr_control_dropped_hot_q & allocated_q & ~dropped_q;
+  assign live_drop_hit = |live_drop_select;
+  assign live_drop_ended = status_q[livecorr_control_dropped_tag_q].ended ||
+      (resampler_control_end.valid &&
+       resampler_control_end.tag == livecorr_control_dropped_tag_q);
 
   // Allocation and release
   // A free request for a context that is not allocated is ignored, so a late mark can never
@@ -157,6 +188,12 @@ module tbs_control_contexts
       dropped_set[accumulator_control_dropped_tag_q] = 1'b1;
       if (accumulator_drop_ended) begin
         cool_start[accumulator_control_dropped_tag_q] = 1'b1;
+      end
+    end
+    if (live_drop_hit) begin
+      dropped_set[livecorr_control_dropped_tag_q] = 1'b1;
+      if (live_drop_ended) begin
+        cool_start[livecorr_control_dropped_tag_q] = 1'b1;
       end
     end
     if (resampler_control_end.valid && dropped_q[resampler_control_end.tag] &&
@@ -232,14 +269,18 @@ module tbs_control_contexts
   // alone. A start never follows an abort within 32 cycles or the accumulator's drop of the
   // capture before it within a cycle, so the counts reach the next capture.
   always_comb begin
-    drops_now = 2'(resampler_control_dropped_valid_q) + 2'(accumulator_drop_hit);
-    drops_late = 2'(resampler_control_dropped_valid_q) + 2'(accumulator_drop_q);
+    drops_now = 2'(resampler_control_dropped_valid_q) + 2'(accumulator_drop_hit) +
+        2'(live_drop_hit);
+    drops_late = 2'(resampler_control_dropped_valid_q) + 2'(accumulator_drop_q) + 2'(live_drop_q);
     dropped_drop_amount = '0;
+    live_drop_amount = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       dropped_drop_amount |= drop_select[c] ? status_q[c].dropped_before : '0;
+      live_drop_amount |= live_drop_select[c] ? status_q[c].dropped_before : '0;
     end
-    dropped_sum = 18'(dropped_since_q) + 18'(drops_late) + 18'(drop_amount_q) + 18'(abort_amount_q);
-    dropped_pending = (dropped_sum > 18'(COUNT16_MAX)) ? COUNT16_MAX : dropped_sum[15:0];
+    dropped_sum = 19'(dropped_since_q) + 19'(drops_late) + 19'(drop_amount_q) +
+        19'(abort_amount_q) + 19'(live_amount_q);
+    dropped_pending = (dropped_sum > 19'(COUNT16_MAX)) ? COUNT16_MAX : dropped_sum[15:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,8 +288,12 @@ module tbs_control_contexts
       abort_amount_q <= '0;
       drop_amount_q <= '0;
       accumulator_drop_q <= 1'b0;
+      live_amount_q <= '0;
+      live_drop_q <= 1'b0;
     end else begin
       accumulator_drop_q <= accumulator_drop_hit;
+      live_drop_q <= live_drop_hit;
+      live_amount_q <= live_drop_amount;
       abort_amount_q <= abort_hands_on ? status_q[resampler_control_aborted.tag].dropped_before :
           '0;
       drop_amount_q <= dropped_drop_amount;
@@ -271,7 +316,33 @@ module tbs_control_contexts
     start_status.sequence_number = captures_started;
     start_status.timestamp = resampler_control_start.timestamp;
     start_status.dropped_before = dropped_pending;
+    start_status.kind = resampler_control_start.kind;
+    if (resampler_control_start.kind == KIND_SCRAMBLED) begin
+      start_status.ks_bit = resampler_control_start.position[KS_BIT_W-1:0];
+    end
   end
+
+  // One adder serves every start, because two starts are at least seven cycles apart
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ks_pending_q <= 1'b0;
+      ks_tag_q <= '0;
+      ks_counter_q <= '0;
+      ks_offset_q <= '0;
+    end else begin
+      ks_pending_q <= resampler_control_start.valid &&
+          resampler_control_start.kind == KIND_SCRAMBLED;
+      if (resampler_control_start.valid) begin
+        ks_tag_q <= resampler_control_start.tag;
+        ks_counter_q <= control_capture_cfg.scramble.counter;
+        ks_offset_q <= resampler_control_start.position[KS_POS_W-1:KS_BIT_W];
+      end
+    end
+  end
+
+  assign ks_block = ks_counter_q + KS_BLOCK_W'(ks_offset_q);
+  assign start_beats = (resampler_control_start.kind == KIND_SCRAMBLED) ?
+      regs_contexts_force_scrambled_beats : regs_contexts_force_beats;
 
   // Table
   always_ff @(posedge clk or negedge rst_n) begin
@@ -299,6 +370,7 @@ module tbs_control_contexts
     logic clip_hit;
     logic lock_hit;
     logic period_hit;
+    logic block_hit;
     logic update;
     logic [CLIP_LOW_W:0] clip_low_sum;
     logic clip_carry;
@@ -328,8 +400,9 @@ module tbs_control_contexts
     // start cycle of its next capture
     assign period_hit = live && !start_hit && acquisition_control_period_q.valid &&
         acquisition_control_period_q.tag == TAG_W'(i);
+    assign block_hit = ks_pending_q && ks_tag_q == TAG_W'(i) && allocated_q[i];
     assign update = start_hit || end_hit || slip_hit || gap_hit || clip_hit || lock_hit ||
-        period_hit;
+        period_hit || block_hit;
 
     always_comb begin
       status_next = start_hit ? start_status : status_q[i];
@@ -344,6 +417,9 @@ module tbs_control_contexts
       end
       if (gap_hit) begin
         status_next.sample_gap = 1'b1;
+      end
+      if (block_hit) begin
+        status_next.ks_block = ks_block;
       end
       if (lock_hit) begin
         status_next.lock_lost = 1'b1;
@@ -379,7 +455,7 @@ module tbs_control_contexts
       end else begin
         if (start_hit) begin
           cfg_q[i] <= control_capture_cfg;
-          record_beats_q[i] <= regs_contexts_force_beats;
+          record_beats_q[i] <= start_beats;
           counted_q[i] <= sequencer_contexts_counted;
           uses_memory_q[i] <= start_uses_memory;
         end
@@ -421,7 +497,7 @@ module tbs_control_contexts
       pair_beats_q <= pair_beats;
       live_beats_q <= (quad_beats[0] > quad_beats[1]) ? quad_beats[0] : quad_beats[1];
       if (resampler_control_start.valid) begin
-        recent_beats_q <= regs_contexts_force_beats;
+        recent_beats_q <= start_beats;
       end else if (!recent_hold_q) begin
         recent_beats_q <= '0;
       end
@@ -490,7 +566,8 @@ module tbs_control_contexts
       count_slip_bin_q <= '0;
       slip_last_q <= '0;
     end else begin
-      counted_drop_q <= accumulator_drop_hit && counted_q[accumulator_control_dropped_tag_q];
+      counted_drop_q <= (accumulator_drop_hit && counted_q[accumulator_control_dropped_tag_q]) ||
+          (live_drop_hit && counted_q[livecorr_control_dropped_tag_q]);
       if (resampler_control_start.valid && !abort_of_start) begin
         dropped_since_q <= '0;
       end else begin

@@ -6,7 +6,7 @@ package tbs_control_pkg;
   // Identification
   localparam logic [31:0] BLOCK_ID = 32'h5442_5355;
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
-  localparam logic [15:0] VERSION_MINOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd2;
   localparam logic [31:0] BLOCK_VERSION = {VERSION_MAJOR, VERSION_MINOR};
 
   // Register offsets
@@ -52,6 +52,12 @@ package tbs_control_pkg;
   localparam logic [15:0] ADDR_DC_OFFSET = 16'h0138;
   localparam logic [15:0] ADDR_FP_CONTROL = 16'h0140;
   localparam logic [15:0] ADDR_TAP_SPACING = 16'h0144;
+  localparam logic [15:0] ADDR_SCR_CONTROL = 16'h0148;
+  localparam logic [15:0] ADDR_SCR_BURST = 16'h014C;
+  localparam logic [15:0] ADDR_SCR_WINDOW = 16'h0150;
+  localparam logic [15:0] ADDR_SCR_MATCH = 16'h0154;
+  localparam logic [15:0] ADDR_SCR_ANCHOR_LO = 16'h0158;
+  localparam logic [15:0] ADDR_SCR_ANCHOR_HI = 16'h015C;
   localparam logic [15:0] ADDR_ACQ_CONTROL = 16'h0160;
   localparam logic [15:0] ADDR_ACQ_DETECT = 16'h0164;
   localparam logic [15:0] ADDR_ACQ_BIT = 16'h0168;
@@ -70,6 +76,13 @@ package tbs_control_pkg;
   localparam logic [15:0] ADDR_TRACK_FREQ = 16'h019C;
   localparam logic [15:0] ADDR_TRACK_RATE = 16'h01A0;
   localparam logic [15:0] ADDR_TRACK_ERRORS = 16'h01A4;
+  localparam logic [15:0] ADDR_SCR_KEY_BASE = 16'h01B0;
+  localparam logic [15:0] ADDR_SCR_COUNTER_BASE = 16'h01C0;
+  localparam logic [15:0] ADDR_RUN_PERIOD_LO = 16'h01D0;
+  localparam logic [15:0] ADDR_RUN_PERIOD_HI = 16'h01D4;
+  localparam logic [15:0] ADDR_MISS_RUN_START_LO = 16'h01D8;
+  localparam logic [15:0] ADDR_MISS_RUN_START_HI = 16'h01DC;
+  localparam logic [15:0] ADDR_MISS_RUN_LENGTH = 16'h01E0;
   localparam logic [15:0] ADDR_SLOT_BASE = 16'h0200;
   localparam logic [15:0] ADDR_RING_BASE_LO = 16'h0300;
   localparam logic [15:0] ADDR_RING_BASE_HI = 16'h0304;
@@ -95,7 +108,7 @@ package tbs_control_pkg;
   localparam int unsigned CTRL_RING_INIT = 6;
 
   // IRQ_STATUS bits
-  localparam int unsigned IRQ_BITS = 10;
+  localparam int unsigned IRQ_BITS = 11;
   localparam int unsigned IRQ_RECORD = 0;
   localparam int unsigned IRQ_DISCARD = 1;
   localparam int unsigned IRQ_DROP = 2;
@@ -106,9 +119,28 @@ package tbs_control_pkg;
   localparam int unsigned IRQ_COMMIT_ERROR = 7;
   localparam int unsigned IRQ_TRIGGER = 8;
   localparam int unsigned IRQ_RUN_DONE = 9;
+  localparam int unsigned IRQ_MISS_RUN = 10;
 
   // Record size in 16-byte beats, wide enough for any shadow set
   localparam int unsigned RECORD_SIZE_W = 14;
+
+  // Scrambled record: three fixed header beats, one per-code beat and a 64-tap window
+  localparam int unsigned SCRAMBLED_RAW_BEATS = SCRAMBLED_HEADER_FIXED_BEATS + 1 + 36;
+  localparam int unsigned SCRAMBLED_RAW_HALF_BEATS = SCRAMBLED_HEADER_FIXED_BEATS + 1 + 72;
+  localparam int unsigned SCRAMBLED_FLOAT_BEATS = SCRAMBLED_HEADER_FIXED_BEATS + 1 + 16;
+  localparam int unsigned SCRAMBLED_FLOAT_HALF_BEATS = SCRAMBLED_HEADER_FIXED_BEATS + 1 + 32;
+
+  // Scrambler register fields, shadowed and committed as one set
+  localparam int unsigned WINDOW_TAP_W = 6;
+  localparam int unsigned NOISE_LOG2_W = 3;
+  localparam int unsigned MATCH_W = 16;
+  localparam int unsigned KEY_W = 128;
+  // A * P + P_S, the pattern length before its guard periods
+  localparam int unsigned PATTERN_BASE_W = PATTERN_PERIOD_W - 1;
+
+  // Miss-run report
+  localparam int unsigned MISS_LENGTH_W = 16;
+  localparam int unsigned MISS_COUNT_W = 16;
 
   // AXI responses
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -170,6 +202,18 @@ package tbs_control_pkg;
     tap_spacing_e tap_spacing;
   } capture_regs_t;
 
+  typedef struct packed {
+    logic enable;
+    logic [PATTERN_COUNT_W-1:0] periodic_count;
+    logic [PERIOD_W-1:0] burst_periods;
+    logic [RUN_PERIOD_W-1:0] anchor;
+    logic [BIN_IDX_W-1:0] window_start;
+    logic [WINDOW_TAP_W-1:0] noise_start;
+    logic [NOISE_LOG2_W-1:0] noise_log2;
+    logic [MATCH_W-1:0] match_factor;
+    logic [KS_BLOCK_W-1:0] counter;
+  } scramble_regs_t;
+
   function automatic run_regs_t run_regs_reset();
     run_regs_t value;
     value = '0;
@@ -207,7 +251,18 @@ package tbs_control_pkg;
     return value;
   endfunction
 
+  function automatic scramble_regs_t scramble_regs_reset();
+    scramble_regs_t value;
+    value = '0;
+    value.burst_periods = PERIOD_W'(1);
+    value.noise_start = WINDOW_TAP_W'(32);
+    value.noise_log2 = NOISE_LOG2_W'(5);
+    value.match_factor = MATCH_W'(16'h1000);
+    return value;
+  endfunction
+
   localparam run_regs_t RUN_REGS_RESET = run_regs_reset();
+  localparam scramble_regs_t SCRAMBLE_REGS_RESET = scramble_regs_reset();
   localparam capture_regs_t CAPTURE_REGS_RESET = capture_regs_reset();
 
 endpackage

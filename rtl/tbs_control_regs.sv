@@ -5,6 +5,8 @@
 // commands. COMMIT copies the shadow set into the committed set in one cycle when the checks of
 // tbs_control_commit pass. A commit that changes run-level fields is flagged for the sequencer,
 // and its capture-level fields stay out of force until the run restarts with the new run fields.
+// A commit that changes the scrambler keeps the whole capture set out of force until its hold
+// ends, and so does every commit that comes during a hold.
 module tbs_control_regs
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -41,6 +43,7 @@ module tbs_control_regs
     input  logic           [RECORD_SIZE_W-1:0] contexts_regs_live_beats,
     input  logic           [RECORD_SIZE_W-1:0] contexts_regs_recent_beats,
     output logic           [RECORD_SIZE_W-1:0] regs_contexts_force_beats,
+    output logic           [RECORD_SIZE_W-1:0] regs_contexts_force_scrambled_beats,
     input  logic                               contexts_regs_memory_live,
     input  logic                               contexts_regs_drop_event,
     input  logic           [             31:0] contexts_regs_captures_started,
@@ -48,6 +51,7 @@ module tbs_control_regs
     input  logic           [             31:0] contexts_regs_slip_total,
     input  logic           [             31:0] contexts_regs_slip_last,
     input  logic                               resampler_control_start_valid,
+    input  capture_kind_e                      resampler_control_start_kind,
     input  logic                               resampler_control_slip_valid,
     input  logic           [       TIME_W-1:0] control_time,
     input  logic           [       TIME_W-1:0] time_trigger_time,
@@ -71,7 +75,30 @@ module tbs_control_regs
     output ring_cfg_t                          control_readout_ring,
     output logic                               control_readout_ring_init,
     output logic                               control_ingress_dc_measure,
-    output logic                               irq
+    output logic                               irq,
+    output logic                               regs_scramble_write_valid,
+    output logic           [  AXIL_DATA_W-1:0] regs_scramble_write_mask,
+    output logic           [  AXIL_DATA_W-1:0] regs_scramble_write_merged,
+    output mode_e                              regs_scramble_shadow_mode,
+    output logic           [   CODE_LEN_W-1:0] regs_scramble_shadow_code_length,
+    output logic           [     PERIOD_W-1:0] regs_scramble_shadow_periods,
+    output logic           [   CODE_LEN_W-1:0] regs_scramble_committed_code_length,
+    output logic                               regs_scramble_commit_accept,
+    output logic                               regs_scramble_take_shadow,
+    output logic                               regs_scramble_take_committed,
+    output logic                               regs_sequencer_hold,
+    input  scramble_regs_t                     scramble_regs_shadow,
+    input  logic                               scramble_regs_valid,
+    input  logic                               scramble_regs_changes,
+    input  logic                               scramble_regs_hold,
+    input  logic                               scramble_regs_hold_end,
+    input  scramble_cfg_t                      scramble_regs_force,
+    input  logic           [             31:0] missrun_regs_run_period_lo,
+    input  logic           [             31:0] missrun_regs_run_period_hi,
+    input  logic           [             31:0] missrun_regs_start_lo,
+    input  logic           [             31:0] missrun_regs_start_hi,
+    input  logic           [             31:0] missrun_regs_length,
+    input  logic                               missrun_regs_report
 );
 
   localparam int unsigned PORT_READ = 0;
@@ -174,6 +201,8 @@ module tbs_control_regs
   logic force_has_memory;
   logic [23:4] commit_stride;
   logic capture_take_shadow;
+  logic capture_take_committed;
+  logic sets_valid;
 
   // Access decode
   logic [1:0][AXIL_ADDR_W-1:0] port_addr;
@@ -275,6 +304,36 @@ module tbs_control_regs
         ADDR_FP_CONTROL:
         port_view[port] = {9'd0, capture_shadow_q.fp_window, capture_shadow_q.fp_threshold};
         ADDR_TAP_SPACING: port_view[port] = 32'(capture_shadow_q.tap_spacing);
+        ADDR_SCR_CONTROL:
+        port_view[port] = {
+          16'd0, scramble_regs_shadow.periodic_count, 7'd0, scramble_regs_shadow.enable
+        };
+        ADDR_SCR_BURST: port_view[port] = 32'(scramble_regs_shadow.burst_periods);
+        ADDR_SCR_WINDOW:
+        port_view[port] = {
+          5'd0,
+          scramble_regs_shadow.noise_log2,
+          2'd0,
+          scramble_regs_shadow.noise_start,
+          6'd0,
+          scramble_regs_shadow.window_start
+        };
+        ADDR_SCR_MATCH: port_view[port] = 32'(scramble_regs_shadow.match_factor);
+        ADDR_SCR_ANCHOR_LO: port_view[port] = scramble_regs_shadow.anchor[31:0];
+        ADDR_SCR_ANCHOR_HI: port_view[port] = 32'(scramble_regs_shadow.anchor[RUN_PERIOD_W-1:32]);
+        {
+          ADDR_SCR_KEY_BASE[15:4], 4'b??00
+        } :
+        port_view[port] = '0;
+        {
+          ADDR_SCR_COUNTER_BASE[15:4], 4'b??00
+        } :
+        port_view[port] = scramble_regs_shadow.counter[KS_BLOCK_W-1-32*port_addr[port][3:2]-:32];
+        ADDR_RUN_PERIOD_LO: port_view[port] = missrun_regs_run_period_lo;
+        ADDR_RUN_PERIOD_HI: port_view[port] = missrun_regs_run_period_hi;
+        ADDR_MISS_RUN_START_LO: port_view[port] = missrun_regs_start_lo;
+        ADDR_MISS_RUN_START_HI: port_view[port] = missrun_regs_start_hi;
+        ADDR_MISS_RUN_LENGTH: port_view[port] = missrun_regs_length;
         ADDR_ACQ_CONTROL: port_view[port] = 32'(run_shadow_q.acq_segments);
         ADDR_ACQ_DETECT: port_view[port] = 32'(run_shadow_q.acq_detect);
         ADDR_ACQ_BIT: port_view[port] = 32'(run_shadow_q.acq_bit);
@@ -384,8 +443,9 @@ module tbs_control_regs
   assign regs_sequencer_abort = write_ok && ctrl_write && axil_regs_write_data[CTRL_ABORT];
   assign regs_sequencer_arm = write_ok && ctrl_write && axil_regs_write_data[CTRL_ARM];
   assign regs_sequencer_disarm = write_ok && ctrl_write && axil_regs_write_data[CTRL_DISARM];
-  assign commit_accept = write_ok && commit_request && shadow_valid && shadow_fits;
-  assign commit_refuse = commit_request && !(write_ok && shadow_valid && shadow_fits);
+  assign sets_valid = shadow_valid && scramble_regs_valid;
+  assign commit_accept = write_ok && commit_request && sets_valid && shadow_fits;
+  assign commit_refuse = commit_request && !(write_ok && sets_valid && shadow_fits);
   assign regs_sequencer_run_kind = run_kind_q;
   assign regs_sequencer_capture_count = capture_count_q;
   assign regs_sequencer_mode = run_committed_q.mode;
@@ -484,14 +544,16 @@ module tbs_control_regs
       .regs_commit_periods             (capture_shadow_q.periods),
       .regs_commit_format              (capture_shadow_q.format),
       .regs_commit_tap_spacing         (capture_shadow_q.tap_spacing),
+      .regs_commit_scramble_enable     (scramble_regs_shadow.enable),
       .regs_commit_run_committed       (run_committed_q),
       .regs_commit_committed_code_count(capture_committed_q.code_count),
       .regs_commit_stride              (commit_stride),
       .regs_commit_ring_stride         (ring_stride_q),
       .regs_commit_accept              (commit_accept),
       .regs_commit_force_take_shadow   (capture_take_shadow),
-      .regs_commit_force_take_committed(sequencer_regs_run_load),
+      .regs_commit_force_take_committed(capture_take_committed),
       .regs_commit_start_valid         (resampler_control_start_valid),
+      .regs_commit_start_kind          (resampler_control_start_kind),
       .contexts_commit_live_beats      (contexts_regs_live_beats),
       .contexts_commit_recent_beats    (contexts_regs_recent_beats),
       .commit_regs_shadow_valid        (shadow_valid),
@@ -500,7 +562,8 @@ module tbs_control_regs
       .commit_regs_live_fits           (live_fits),
       .commit_regs_run_differs         (run_differs),
       .commit_regs_has_memory          (committed_has_memory),
-      .commit_contexts_force_beats     (regs_contexts_force_beats)
+      .commit_contexts_force_beats     (regs_contexts_force_beats),
+      .commit_contexts_force_scrambled_beats(regs_contexts_force_scrambled_beats)
   );
 
   // Code-memory write refusal
@@ -540,12 +603,12 @@ module tbs_control_regs
       end
       if (capture_take_shadow) begin
         capture_force_q <= capture_shadow_q;
-      end else if (sequencer_regs_run_load) begin
+      end else if (capture_take_committed) begin
         capture_force_q <= capture_committed_q;
       end
       if (commit_accept) begin
         commit_pending_q <= 1'b1;
-      end else if (resampler_control_start_valid && !run_change_q) begin
+      end else if (resampler_control_start_valid && !run_change_q && !scramble_regs_hold) begin
         commit_pending_q <= 1'b0;
       end
       if (commit_accept) begin
@@ -562,9 +625,12 @@ module tbs_control_regs
   end
 
   // A capture-level commit is in force from the next cycle, unless a run-level change waits for
-  // its restart, in which case the run load brings both
-  assign capture_take_shadow = commit_accept && !run_differs &&
-      (!run_change_q || sequencer_regs_run_load);
+  // its restart, in which case the run load brings both, or a scrambler hold is on. The sequencer
+  // never loads a run during a hold.
+  assign capture_take_shadow = commit_accept && !run_differs && !scramble_regs_changes &&
+      !scramble_regs_hold && (!run_change_q || sequencer_regs_run_load);
+  assign capture_take_committed = sequencer_regs_run_load ||
+      (scramble_regs_hold_end && !run_change_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -627,6 +693,7 @@ module tbs_control_regs
     control_capture_cfg.fp_threshold = capture_force_q.fp_threshold;
     control_capture_cfg.fp_window = capture_force_q.fp_window;
     control_capture_cfg.tap_spacing = capture_force_q.tap_spacing;
+    control_capture_cfg.scramble = scramble_regs_force;
   end
 
   // Registers that act at once, and the ring
@@ -699,6 +766,7 @@ module tbs_control_regs
     irq_set[IRQ_COMMIT_ERROR] = commit_refuse;
     irq_set[IRQ_TRIGGER] = time_trigger_edge;
     irq_set[IRQ_RUN_DONE] = sequencer_regs_run_done;
+    irq_set[IRQ_MISS_RUN] = missrun_regs_report;
     irq_clear = '0;
     if (write_ok && {axil_regs_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_IRQ_STATUS) begin
       irq_clear = axil_regs_write_data[IRQ_BITS-1:0] & write_mask[IRQ_BITS-1:0];
@@ -769,5 +837,18 @@ module tbs_control_regs
       end
     end
   end
+
+  // Scrambler set
+  assign regs_scramble_write_valid = write_ok;
+  assign regs_scramble_write_mask = write_mask;
+  assign regs_scramble_write_merged = write_merged;
+  assign regs_scramble_shadow_mode = run_shadow_q.mode;
+  assign regs_scramble_shadow_code_length = run_shadow_q.code_length;
+  assign regs_scramble_shadow_periods = capture_shadow_q.periods;
+  assign regs_scramble_committed_code_length = run_committed_q.code_length;
+  assign regs_scramble_commit_accept = commit_accept;
+  assign regs_scramble_take_shadow = capture_take_shadow;
+  assign regs_scramble_take_committed = capture_take_committed;
+  assign regs_sequencer_hold = scramble_regs_hold;
 
 endmodule

@@ -1,8 +1,9 @@
 // Capture sequencer
 //
-// A start waits in PENDING until the accumulator is ready, a clean buffer and a free context
-// exist and the chain has been quiet for a while, and then starts the run with one run-start
-// cycle. In tracking mode the run then waits in ACQUIRE and PULL_IN for the locks. Single and
+// A start waits in PENDING until the accumulator is ready, a free context exists, the capture
+// that comes next has what it needs (a clean buffer, or the first keystream blocks when it is
+// scrambled), no scrambler hold is on and the chain has been quiet for a while, and then starts
+// the run with one run-start cycle. In tracking mode the run then waits in ACQUIRE and PULL_IN for the locks. Single and
 // counted runs give back a capture the accumulator drops, so it is retaken, and STOP, ABORT, a
 // committed run-level change or a lost lock end the run.
 module tbs_control_sequencer
@@ -24,10 +25,13 @@ module tbs_control_sequencer
     input  mode_e             regs_sequencer_mode,
     input  logic              regs_sequencer_run_change,
     input  logic              regs_sequencer_run_commit,
+    input  logic              regs_sequencer_hold,
     input  logic              time_trigger_edge,
     input  logic              accumulator_control_ready,
     input  logic              accumulator_control_clean,
     input  logic              accumulator_control_correlating,
+    input  capture_kind_e     resampler_control_next_kind,
+    input  logic              keystream_control_ready,
     input  logic              contexts_sequencer_free,
     input  logic              contexts_sequencer_running,
     input  logic              contexts_sequencer_counted_drop,
@@ -97,6 +101,8 @@ module tbs_control_sequencer
   logic loops_locked;
   logic acquisition_state;
   logic tracking_state;
+  logic next_capture_ready;
+  logic run_load_allowed;
 
   // Commands
   // ABORT and STOP mask a START written with them, and DISARM wins over ARM.
@@ -110,8 +116,14 @@ module tbs_control_sequencer
   // it has run out no start can still be on its way from the numberer.
   assign settled = (settle_q == '0);
 
-  assign start_allowed = accumulator_control_ready && accumulator_control_clean &&
-      contexts_sequencer_free && !contexts_sequencer_running && settled &&
+  // A scrambled capture takes no accumulator buffer, and a run is never loaded during a hold, so
+  // that the set it loads is the one in force when the hold ends
+  assign next_capture_ready = (resampler_control_next_kind == KIND_SCRAMBLED) ?
+      keystream_control_ready : accumulator_control_clean;
+  assign run_load_allowed = regs_sequencer_run_change && !accumulator_control_correlating &&
+      settled && !regs_sequencer_hold;
+  assign start_allowed = accumulator_control_ready && next_capture_ready &&
+      contexts_sequencer_free && !contexts_sequencer_running && settled && !regs_sequencer_hold &&
       (!regs_sequencer_run_change || !accumulator_control_correlating);
   assign counted_run_ends = !continuous_q && remaining_zero &&
       !contexts_sequencer_counted_drop && !contexts_sequencer_running && settled;
@@ -136,16 +148,14 @@ module tbs_control_sequencer
           state_next = ((held_start_q && !regs_sequencer_stop && !regs_sequencer_abort) ||
               start_request) ? SEQ_PENDING : SEQ_IDLE;
         end
-        sequencer_regs_run_load = regs_sequencer_run_change && !accumulator_control_correlating &&
-            settled;
+        sequencer_regs_run_load = run_load_allowed;
         sequencer_regs_run_done = empty_run;
       end
       SEQ_IDLE: begin
         if (start_request || trigger_start) begin
           state_next = SEQ_PENDING;
         end
-        sequencer_regs_run_load = regs_sequencer_run_change && !accumulator_control_correlating &&
-            settled;
+        sequencer_regs_run_load = run_load_allowed;
         sequencer_regs_run_done = empty_run;
       end
       SEQ_PENDING: begin

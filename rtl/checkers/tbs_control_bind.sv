@@ -67,7 +67,18 @@ bind tbs_control tbs_control_checker u_control_checker (
     .force_take_shadow               (u_regs.capture_take_shadow),
     .run_load                        (sequencer_regs_run_load),
     .ctx_cfg                         (control_ctx_cfg),
-    .ctx_record_beats                (u_contexts.record_beats_q)
+    .ctx_record_beats                (u_contexts.record_beats_q),
+    .ctx_status                      (control_ctx_status),
+    .resampler_control_start_kind    (resampler_control_start.kind),
+    .keystream_control_ready         (keystream_control_ready),
+    .scramble_hold                   (scramble_regs_hold),
+    .scramble_changes                (scramble_regs_changes),
+    .control_scramble_load           (control_scramble_load),
+    .control_capture_cfg             (control_capture_cfg),
+    .axil_regs_read_valid            (axil_regs_read_valid),
+    .axil_regs_read_addr             (axil_regs_read_addr[AXIL_ADDR_W-1:4]),
+    .regs_axil_read_data             (regs_axil_read_data),
+    .missrun_report                  (missrun_regs_report)
 );
 
 bind tbs_control_counter tbs_control_counter_checker #(

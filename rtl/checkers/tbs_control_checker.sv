@@ -79,7 +79,19 @@ module tbs_control_checker
     input logic                                               force_take_shadow,
     input logic                                               run_load,
     input capture_cfg_t [    CONTEXTS-1:0]                    ctx_cfg,
-    input logic         [    CONTEXTS-1:0][RECORD_SIZE_W-1:0] ctx_record_beats
+    input logic         [    CONTEXTS-1:0][RECORD_SIZE_W-1:0] ctx_record_beats,
+    input capture_status_t [ CONTEXTS-1:0]                    ctx_status,
+    // Scrambled captures
+    input capture_kind_e                                      resampler_control_start_kind,
+    input logic                                               keystream_control_ready,
+    input logic                                               scramble_hold,
+    input logic                                               scramble_changes,
+    input logic                                               control_scramble_load,
+    input capture_cfg_t                                       control_capture_cfg,
+    input logic                                               axil_regs_read_valid,
+    input logic         [ AXIL_ADDR_W-1:4]                    axil_regs_read_addr,
+    input logic         [ AXIL_DATA_W-1:0]                    regs_axil_read_data,
+    input logic                                               missrun_report
 );
 
   // Checks begin at the first reset
@@ -475,20 +487,35 @@ module tbs_control_checker
     );
 
   // Ring stride against live records
+  logic [CONTEXTS-1:0] ctx_scrambled;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_kind
+    assign ctx_scrambled[c] = ctx_status[c].kind == KIND_SCRAMBLED;
+  end
+
   // Sizes are worked out here from each context's configuration. A context loaded from the reset
   // set, before any commit reached the set in force, is exempt at its load, because no stride is
   // checked against the reset configuration.
+  // A scrambled capture's record has three fixed beats and one code of 64 or 128 taps
   function automatic int unsigned record_bytes(input logic [CODE_LEN_W-1:0] code_length,
                                                input logic [CODE_COUNT_W-1:0] code_count,
-                                               input format_e format, input tap_spacing_e spacing);
+                                               input format_e format, input tap_spacing_e spacing,
+                                               input logic scrambled);
     int unsigned taps;
     int unsigned beats;
-    taps = (spacing == SPACING_HALF) ? 2 * int'(code_length) : int'(code_length);
+    if (scrambled) begin
+      taps = (spacing == SPACING_HALF) ? 128 : 64;
+    end else begin
+      taps = (spacing == SPACING_HALF) ? 2 * int'(code_length) : int'(code_length);
+    end
     unique case (format)
       FORMAT_TAP_FLOAT: beats = (taps + 3) / 4;
       FORMAT_BLOCK_FLOAT: beats = 4 * ((taps + 15) / 16);
       default: beats = 9 * ((taps + 15) / 16);
     endcase
+    if (scrambled) begin
+      return 16 * (3 + 1 + beats);
+    end
     return 16 * (2 + int'(code_count) * (1 + beats));
   endfunction
 
@@ -527,7 +554,8 @@ module tbs_control_checker
               ctx_cfg[c].code_length,
               ctx_cfg[c].code_count,
               ctx_cfg[c].format,
-              ctx_cfg[c].tap_spacing
+              ctx_cfg[c].tap_spacing,
+              ctx_scrambled[c]
           ) > int'(ring_stride)) begin
         live_records_fit = 1'b0;
       end
@@ -536,7 +564,8 @@ module tbs_control_checker
       ctx_cfg[loaded_tag_q].code_length,
       ctx_cfg[loaded_tag_q].code_count,
       ctx_cfg[loaded_tag_q].format,
-      ctx_cfg[loaded_tag_q].tap_spacing
+      ctx_cfg[loaded_tag_q].tap_spacing,
+      ctx_scrambled[loaded_tag_q]
     );
   end
 
@@ -554,5 +583,103 @@ module tbs_control_checker
       loaded_q |-> 16 * int'(ctx_record_beats[loaded_tag_q]) == loaded_bytes)
   else
     $error("tbs_control: context %0d stored a record size unlike its configuration", loaded_tag_q);
+
+  // Scrambler hold
+  // The set in force, scrambler fields and all, stays as it was for the whole hold, so a capture
+  // that starts in it takes the previous set.
+  hold_pending_a :
+  assert property (@(posedge clk) disable iff (!armed) scramble_hold |-> commit_pending)
+  else $error("tbs_control: scrambler hold without STATUS.COMMIT_PENDING");
+
+  hold_starts_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      commit_accept && scramble_changes |=> scramble_hold && control_scramble_load)
+  else $error("tbs_control: scrambler commit without a hold and a load pulse");
+
+  hold_length_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      commit_accept && scramble_changes |=> scramble_hold [* SCRAMBLE_HOLD_CYCLES])
+  else $error("tbs_control: scrambler hold shorter than %0d cycles", SCRAMBLE_HOLD_CYCLES);
+
+  load_at_commit_a :
+  assert property (@(posedge clk) disable iff (!armed) control_scramble_load |-> $past(
+      commit_accept
+  ))
+  else $error("tbs_control: scrambler load pulse with no commit");
+
+  hold_stable_a :
+  assert property (@(posedge clk) disable iff (!armed) scramble_hold && $past(
+      scramble_hold
+  ) |-> $stable(
+      control_capture_cfg
+  ))
+  else $error("tbs_control: capture set in force changed during a scrambler hold");
+
+  no_run_load_in_hold_a :
+  assert property (@(posedge clk) disable iff (!armed) scramble_hold |-> !run_load)
+  else $error("tbs_control: run loaded during a scrambler hold");
+
+  // Derived fields of the pattern in force
+  logic [31:0] guard_span;
+  logic [31:0] window_end;
+  logic [31:0] pattern_expected;
+  logic [31:0] burst_expected;
+
+  always_comb begin
+    guard_span = 32'(control_capture_cfg.scramble.guard_periods) *
+        32'(control_capture_cfg.code_length);
+    window_end = 32'(control_capture_cfg.scramble.window_start) + 32'(LIVE_LANES);
+    pattern_expected = 32'(control_capture_cfg.scramble.periodic_count) *
+        32'(control_capture_cfg.periods) + 32'(control_capture_cfg.scramble.burst_periods) +
+        32'(control_capture_cfg.scramble.guard_periods);
+    burst_expected = 32'(control_capture_cfg.scramble.burst_periods) *
+        32'(control_capture_cfg.code_length);
+  end
+
+  guard_periods_a :
+  assert property (@(posedge clk) disable iff (!armed) control_capture_cfg.scramble.enable |->
+      guard_span >= window_end && guard_span - 32'(control_capture_cfg.code_length) < window_end)
+  else $error("tbs_control: guard periods in force are not ceil((D0 + 64) / N)");
+
+  pattern_periods_a :
+  assert property (@(posedge clk) disable iff (!armed) control_capture_cfg.scramble.enable |->
+      32'(control_capture_cfg.scramble.pattern_periods) == pattern_expected)
+  else $error("tbs_control: pattern length in force is not A * P + P_S + G");
+
+  burst_chips_a :
+  assert property (@(posedge clk) disable iff (!armed) control_capture_cfg.scramble.enable |->
+      32'(control_capture_cfg.scramble.burst_chips) == burst_expected)
+  else $error("tbs_control: burst chips in force are not P_S * N");
+
+  // Keystream
+  // A start is reported up to two cycles after the numberer took it, so the ready level of any
+  // of those cycles will do.
+  scrambled_start_ready_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      resampler_control_start_valid && resampler_control_start_kind == KIND_SCRAMBLED &&
+      !scramble_hold && !$past(
+      scramble_hold, 1
+  ) && !$past(
+      scramble_hold, 2
+  ) |-> keystream_control_ready || $past(
+      keystream_control_ready, 1
+  ) || $past(
+      keystream_control_ready, 2
+  ))
+  else $error("tbs_control: scrambled capture started with the keystream not ready");
+
+  // The key registers read as zero
+  logic key_read;
+  assign key_read = axil_regs_read_valid &&
+      {axil_regs_read_addr, 4'd0} == ADDR_SCR_KEY_BASE;
+
+  key_reads_zero_a :
+  assert property (@(posedge clk) disable iff (!armed) key_read |-> regs_axil_read_data == '0)
+  else $error("tbs_control: a key register read returned key bits");
+
+  // Miss runs
+  miss_run_irq_a :
+  assert property (@(posedge clk) disable iff (!armed) missrun_report |=> irq_status[IRQ_MISS_RUN])
+  else $error("tbs_control: miss run reported without IRQ_STATUS.MISS_RUN");
 
 endmodule

@@ -5,9 +5,9 @@
 #include <stdint.h>
 
 #define TBS_BLOCK_ID      0x54425355u
-#define TBS_BLOCK_VERSION 0x00010001u
+#define TBS_BLOCK_VERSION 0x00010002u
 
-/* VERSION fields: version 1.1 */
+/* VERSION fields: version 1.2 */
 #define TBS_VERSION_MAJOR_SHIFT   16u
 #define TBS_VERSION_MAJOR_MASK    0xFFFF0000u
 #define TBS_VERSION_MINOR_SHIFT   0u
@@ -74,6 +74,27 @@
 #define TBS_REG_TRACK_FREQ        0x19Cu
 #define TBS_REG_TRACK_RATE        0x1A0u
 #define TBS_REG_TRACK_ERRORS      0x1A4u
+#define TBS_REG_SCR_CONTROL       0x148u
+#define TBS_REG_SCR_BURST         0x14Cu
+#define TBS_REG_SCR_WINDOW        0x150u
+#define TBS_REG_SCR_MATCH         0x154u
+#define TBS_REG_SCR_ANCHOR_LO     0x158u
+#define TBS_REG_SCR_ANCHOR_HI     0x15Cu
+#define TBS_REG_SCR_KEY(w)        (0x1B0u + 4u * (w))
+#define TBS_REG_SCR_KEY0          0x1B0u
+#define TBS_REG_SCR_KEY1          0x1B4u
+#define TBS_REG_SCR_KEY2          0x1B8u
+#define TBS_REG_SCR_KEY3          0x1BCu
+#define TBS_REG_SCR_COUNTER(w)    (0x1C0u + 4u * (w))
+#define TBS_REG_SCR_COUNTER0      0x1C0u
+#define TBS_REG_SCR_COUNTER1      0x1C4u
+#define TBS_REG_SCR_COUNTER2      0x1C8u
+#define TBS_REG_SCR_COUNTER3      0x1CCu
+#define TBS_REG_RUN_PERIOD_LO     0x1D0u
+#define TBS_REG_RUN_PERIOD_HI     0x1D4u
+#define TBS_REG_MISS_RUN_START_LO 0x1D8u
+#define TBS_REG_MISS_RUN_START_HI 0x1DCu
+#define TBS_REG_MISS_RUN_LENGTH   0x1E0u
 #define TBS_REG_RING_BASE_LO      0x300u
 #define TBS_REG_RING_BASE_HI      0x304u
 #define TBS_REG_RING_STRIDE       0x308u
@@ -81,7 +102,10 @@
 #define TBS_REG_RING_PRODUCER     0x310u
 #define TBS_REG_RING_CONSUMER     0x314u
 
-/* TIME, TRIGGER_TIME and STAT_POWER are read low word first, which latches the high word */
+/*
+ * TIME, TRIGGER_TIME, STAT_POWER, RUN_PERIOD and MISS_RUN_START are read low word first, which
+ * latches the high word. The key registers are write-only and read as 0.
+ */
 
 /* Code slots s = 0..3 */
 #define TBS_SLOTS                 4u
@@ -143,7 +167,8 @@
 #define TBS_IRQ_COMMIT_ERROR      (1u << 7)
 #define TBS_IRQ_TRIGGER           (1u << 8)
 #define TBS_IRQ_RUN_DONE          (1u << 9)
-#define TBS_IRQ_ALL               0x000003FFu
+#define TBS_IRQ_MISS_RUN          (1u << 10)
+#define TBS_IRQ_ALL               0x000007FFu
 
 /* RUN_CONTROL */
 #define TBS_RUN_KIND_SHIFT        0u
@@ -216,6 +241,35 @@
 #define TBS_TAP_SPACING_MASK      0x00000001u
 #define TBS_TAP_SPACING_CHIP      0u
 #define TBS_TAP_SPACING_HALF      1u
+
+/* SCR_CONTROL, SCR_BURST, SCR_WINDOW, SCR_MATCH and SCR_ANCHOR_HI */
+#define TBS_SCR_ENABLE              (1u << 0)
+#define TBS_SCR_PERIODIC_SHIFT      8u
+#define TBS_SCR_PERIODIC_MASK       0x0000FF00u
+#define TBS_SCR_BURST_MASK          0x0001FFFFu
+#define TBS_SCR_BURST_MIN           1u
+#define TBS_SCR_BURST_MAX           65536u
+#define TBS_SCR_WINDOW_START_SHIFT  0u
+#define TBS_SCR_WINDOW_START_MASK   0x000003FFu
+#define TBS_SCR_NOISE_START_SHIFT   16u
+#define TBS_SCR_NOISE_START_MASK    0x003F0000u
+#define TBS_SCR_NOISE_LOG2_SHIFT    24u
+#define TBS_SCR_NOISE_LOG2_MASK     0x07000000u
+#define TBS_SCR_WINDOW_TAPS         64u
+#define TBS_SCR_MATCH_MASK          0x0000FFFFu
+#define TBS_SCR_ANCHOR_HI_MASK      0x0000FFFFu
+#define TBS_SCR_HOLD_CYCLES         96u
+
+/* Key and counter: byte 4w + i of the key or counter block in bits [31 - 8i : 24 - 8i] of word w */
+#define TBS_SCR_KEY_WORDS           4u
+#define TBS_SCR_BYTE_SHIFT(i)       (24u - 8u * (i))
+
+/* RUN_PERIOD_HI, MISS_RUN_START_HI and MISS_RUN_LENGTH */
+#define TBS_RUN_PERIOD_HI_MASK      0x0000FFFFu
+#define TBS_MISS_RUN_LENGTH_SHIFT   0u
+#define TBS_MISS_RUN_LENGTH_MASK    0x0000FFFFu
+#define TBS_MISS_RUN_COUNT_SHIFT    16u
+#define TBS_MISS_RUN_COUNT_MASK     0xFFFF0000u
 
 /* Acquisition and tracking */
 #define TBS_ACQ_SEGMENTS_MASK       0x0000000Fu
@@ -303,6 +357,10 @@
 #define TBS_TAP_FLOAT_BEATS(t)    (((t) + 3u) / 4u)
 #define TBS_BLOCK_FLOAT_BEATS(t)  (4u * (((t) + 15u) / 16u))
 
+/* A scrambled record: three fixed header beats, one code beat and a window of 64 taps, or 128 */
+#define TBS_SCR_HEADER_BEATS      4u
+#define TBS_SCR_TAPS(spacing)     (64u << (spacing))
+
 /* Record header, as 32-bit words from the start of the slot */
 #define TBS_HDR_SEQUENCE_WORD          0u
 #define TBS_HDR_N_WORD                 1u
@@ -344,6 +402,24 @@
 #define TBS_HDR_TOA_HI_WORD(k)         (9u + 4u * (k))
 #define TBS_HDR_NOISE_MEAN_WORD(k)     (10u + 4u * (k))
 #define TBS_HDR_PEAK_POWER_WORD(k)     (11u + 4u * (k))
+
+/* Scrambled record: kind, match and keystream bit in beat 0, counter block in beat 2 (word 8 least
+ * significant), and the code's TOA, noise mean and peak in beat 3 */
+#define TBS_HDR_KIND_WORD              1u
+#define TBS_HDR_KIND_SHIFT             26u
+#define TBS_HDR_KIND_MASK              0x04000000u
+#define TBS_HDR_KIND_PERIODIC          0u
+#define TBS_HDR_KIND_SCRAMBLED         1u
+#define TBS_HDR_MATCH_WORD             1u
+#define TBS_HDR_MATCH_MASK             0x08000000u
+#define TBS_HDR_KS_BIT_WORD            3u
+#define TBS_HDR_KS_BIT_SHIFT           9u
+#define TBS_HDR_KS_BIT_MASK            0x0000FE00u
+#define TBS_HDR_KS_BLOCK_WORD(i)       (8u + (i))
+#define TBS_HDR_SCR_TOA_LO_WORD        12u
+#define TBS_HDR_SCR_TOA_HI_WORD        13u
+#define TBS_HDR_SCR_NOISE_MEAN_WORD    14u
+#define TBS_HDR_SCR_PEAK_POWER_WORD    15u
 
 /*
  * Payload, code after code. A payload is read here as little-endian 32-bit words, so bit b of a

@@ -59,6 +59,9 @@ class Outputs:
                        lambda word: spec.unpack_array(spec.CAPTURE_STATUS, word, spec.CONTEXTS)),
         "ring": ("control_readout_ring", lambda word: spec.RING_CFG.unpack(word)),
         "loop_cfg": ("control_loop_cfg", lambda word: spec.LOOP_CFG.unpack(word)),
+        "scramble_next": ("control_scramble_next", lambda word: spec.SCRAMBLE_CFG.unpack(word)),
+        "key": ("control_keystream_key", None),
+        "scramble_load": ("control_scramble_load", None),
         "acq_enable": ("control_acquisition_enable", None),
         "track_enable": ("control_tracking_enable", None),
         "state": ("sequencer_regs_state", None),
@@ -100,7 +103,7 @@ class Inputs:
     """Inputs the stand-ins drive in one cycle."""
 
     def __init__(self):
-        self.start = None  # (tag, timestamp)
+        self.start = None  # (tag, timestamp), or (tag, timestamp, kind, position)
         self.end = None  # (tag, periods_done)
         self.dropped = False
         self.aborted = None  # tag
@@ -109,6 +112,7 @@ class Inputs:
         self.clip = None  # (tag, count)
         self.period = None  # (tag, miss)
         self.acc_dropped = None  # tag
+        self.live_dropped = None  # tag
         self.release = None  # tag
         self.published = 0
         self.discarded = 0
@@ -136,6 +140,8 @@ class Resampler:
         self.auto = True
         self.event_rate = 0.0
         self.forced = {}
+        # Kind and keystream position of the capture decided at each boundary, by decision index
+        self.plan = lambda index: (spec.PERIODIC, 0)
         self.rng = bench.rng
         self.reset()
 
@@ -191,7 +197,8 @@ class Resampler:
                 if out.tag_valid:
                     assert out.tag not in self.owned, (
                         f"cycle {cycle}: tag {out.tag} offered while the numberer still owns that capture")
-                    self._schedule(cycle + delay, "start", (out.tag, self.rng.getrandbits(64)))
+                    kind, position = self.plan(len(self.decisions))
+                    self._schedule(cycle + delay, "start", (out.tag, self.rng.getrandbits(64), kind, position))
                     self.capture = {"tag": out.tag, "periods": None, "done": 0, "report": cycle + delay}
                     self.owned[out.tag] = float("inf")
                     self.decisions.append((cycle, out.tag))
@@ -297,11 +304,16 @@ class Accumulator:
         self.dropped = []  # (cycle, tag)
         self.correlated = []  # (cycle, tag)
         self.cleared = []  # (cycle, tag) of aborted captures given a clear-only pass
+        self.live = set()  # scrambled captures open at the numberer
+        self.live_drops = set()  # scrambled captures whose result the live correlator drops
         self.held_clean = None  # force clean low while set
         self.drop_next = 0  # drop this many captures although a buffer is clean
 
     def ready(self, cycle):
         return cycle >= self.clear_cycles
+
+    def scrambled(self, start):
+        return len(start) > 2 and start[2] == spec.SCRAMBLED
 
     def clean(self):
         return self.held_clean is None and any(b["state"] == "clean" for b in self.buffers)
@@ -310,9 +322,18 @@ class Accumulator:
         return any(b["state"] in ("corr", "clear") for b in self.buffers)
 
     def step(self, cycle, out, inputs):
-        if inputs.start is not None:
+        # A scrambled capture takes no buffer, and its record follows its end
+        if inputs.start is not None and self.scrambled(inputs.start):
+            self.live.add(inputs.start[0])
+        elif inputs.start is not None:
             self.starts.append((cycle + self.latency, inputs.start[0]))
-        if inputs.end is not None:
+        if inputs.end is not None and inputs.end[0] in self.live:
+            self.live.discard(inputs.end[0])
+            if inputs.end[0] in self.live_drops:
+                self.live_drops.discard(inputs.end[0])
+            else:
+                self.bench.readout.queue_release(cycle + self.correlate, inputs.end[0])
+        elif inputs.end is not None:
             self.ends.append((cycle + self.latency, inputs.end[0]))
         if out.acc_abort["valid"]:
             self.aborts.append((cycle + self.abort_latency, out.acc_abort["tag"]))
@@ -455,6 +476,8 @@ class ContextModel:
         self.released = 0
         self.late_clip = None
         self.late_drop = None
+        self.late_live = None
+        self.late_block = None
         self.late_period = None
         self.late_hand = 0
         self.cooling = {}  # tag -> cycle in which its context is freed
@@ -487,11 +510,13 @@ class ContextModel:
 
         clip, self.late_clip = self.late_clip, inputs.clip
         drop_tag, self.late_drop = self.late_drop, inputs.acc_dropped
+        live_tag, self.late_live = self.late_live, inputs.live_dropped
         decision, self.late_period = self.late_period, inputs.period
         start, end, aborted = inputs.start, inputs.end, inputs.aborted
+        block, self.late_block = self.late_block, None
         self.changed = any(item is not None for item in (
-            start, end, inputs.slip, inputs.gap, clip, drop_tag, inputs.release, aborted, decision)) or \
-            inputs.dropped or bool(self.late_hand) or bool(self.cooling)
+            start, end, inputs.slip, inputs.gap, clip, drop_tag, live_tag, inputs.release, aborted, decision,
+            block)) or inputs.dropped or bool(self.late_hand) or bool(self.cooling)
 
         free = {tag for tag, last in self.cooling.items() if last == cycle}
         for tag in free:
@@ -505,6 +530,15 @@ class ContextModel:
             deafen = drop_tag
             if self.allocated[drop_tag]["ended"] or (end is not None and end[0] == drop_tag):
                 self.cooling[drop_tag] = cycle + self.COOL_CYCLES
+        # The live correlator's drop of a scrambled capture counts as the accumulator's does
+        live_hit = live_tag is not None and live_tag in self.allocated and live_tag not in self.deaf
+        deafen_live = None
+        if live_hit:
+            handed_on += 1
+            self.late_hand += self.allocated[live_tag]["dropped_before"]
+            deafen_live = live_tag
+            if self.allocated[live_tag]["ended"] or (end is not None and end[0] == live_tag):
+                self.cooling[live_tag] = cycle + self.COOL_CYCLES
         if end is not None and end[0] in self.deaf and end[0] not in self.cooling:
             self.cooling[end[0]] = cycle + self.COOL_CYCLES
         abort_of_start = aborted is not None and start is not None and start[0] == aborted
@@ -512,7 +546,8 @@ class ContextModel:
         if aborted is not None and (aborted in self.allocated or abort_of_start):
             free.add(aborted)
             self.expected_abort = aborted
-            if aborted in self.allocated and aborted not in self.deaf and not (drop_hit and drop_tag == aborted):
+            if aborted in self.allocated and aborted not in self.deaf and not (drop_hit and drop_tag == aborted) \
+                    and not (live_hit and live_tag == aborted):
                 self.late_hand += self.allocated[aborted]["dropped_before"]
         if inputs.release is not None:
             self.released += 1
@@ -521,18 +556,27 @@ class ContextModel:
         if inputs.dropped:
             handed_on += 1
         pending = self._sat(self.dropped_since + handed_on, 16)
-        self.dropped += int(drop_hit) + int(inputs.dropped)
+        self.dropped += int(drop_hit) + int(live_hit) + int(inputs.dropped)
 
         live = {tag for tag in self.allocated if tag not in self.deaf}
+        if block is not None and block[0] in self.allocated:
+            self.allocated[block[0]]["ks_block"] = block[1]
         if start is not None:
-            tag, timestamp = start
+            tag, timestamp = start[:2]
+            kind, position = start[2:] if len(start) > 2 else (spec.PERIODIC, 0)
             assert tag not in self.allocated, f"cycle {cycle}: start on allocated tag {tag}"
             self.allocated[tag] = {
                 "sequence_number": self.started & 0xFFFFFFFF, "timestamp": timestamp, "periods_done": 0,
                 "slip_count": 0, "clip_count": 0, "dropped_before": pending,
                 "missed_periods": 0, "miss_run": 0, "lock_lost": 0, "sample_gap": 0, "ended": 0,
+                "kind": kind, "ks_block": 0, "ks_bit": position % 128 if kind == spec.SCRAMBLED else 0,
             }
             live.add(tag)
+            # The block is the counter of the set in force plus the position's block, mod 2^128,
+            # and lands a cycle after the start
+            if kind == spec.SCRAMBLED:
+                counter = spec.SCRAMBLE_CFG.unpack(out.capture_cfg["scramble"])["counter"]
+                self.late_block = (tag, (counter + (position >> 7)) % (1 << 128))
         # While an end request for a lost lock is out, the capture still open carries the flag
         if out.end_request:
             for tag in live:
@@ -568,6 +612,8 @@ class ContextModel:
             self.deaf.discard(tag)
         if deafen is not None and deafen not in free:
             self.deaf.add(deafen)
+        if deafen_live is not None and deafen_live not in free:
+            self.deaf.add(deafen_live)
         self.published += inputs.published
 
 
@@ -680,6 +726,8 @@ class ControlBench:
         self.acq_status = spec.ACQ_STATUS.pack()
         self.track_status = spec.TRACK_STATUS.pack()
         self.readout_flags = {"discarded": 0, "bus_error": 0, "fatal": 0}
+        self.keystream_ready = 1
+        self.run_period = 0
         self.producer = 0
         self.stride_in_force = 0
         self.trace = []  # (cycle, Outputs, Inputs)
@@ -764,8 +812,15 @@ class ControlBench:
     def _drive(self, inputs):
         dut = self.dut
         start = inputs.start
+        kind, position = start[2:] if start is not None and len(start) > 2 else (spec.PERIODIC, 0)
         self._set("resampler_control_start", spec.CAPTURE_START.pack(
-            valid=int(start is not None), tag=start[0] if start else 0, timestamp=start[1] if start else 0))
+            valid=int(start is not None), tag=start[0] if start else 0, timestamp=start[1] if start else 0,
+            kind=kind, position=position))
+        self._set("livecorr_control_dropped", spec.CAPTURE_MARK.pack(
+            valid=int(inputs.live_dropped is not None), tag=inputs.live_dropped or 0))
+        self._set("resampler_control_next_kind", self.resampler.plan(len(self.resampler.decisions))[0])
+        self._set("resampler_control_run_period", self.run_period)
+        self._set("keystream_control_ready", self.keystream_ready)
         end = inputs.end
         self._set("resampler_control_end", spec.CAPTURE_END.pack(
             valid=int(end is not None), tag=end[0] if end else 0, periods_done=end[1] if end else 0))
@@ -784,7 +839,7 @@ class ControlBench:
         period = inputs.period
         self._set("acquisition_control_period", spec.PERIOD_DECISION.pack(
             valid=int(period is not None), tag=self._held_tag("period", period[0] if period else None),
-            miss=period[1] if period else 0))
+            miss=period[1] if period else 0, run_period_low=period[2] if period and len(period) > 2 else 0))
         self._set("accumulator_control_dropped", spec.CAPTURE_MARK.pack(
             valid=int(inputs.acc_dropped is not None), tag=inputs.acc_dropped or 0))
         self._set("readout_control_release", spec.CAPTURE_MARK.pack(

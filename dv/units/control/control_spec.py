@@ -4,7 +4,7 @@ import dataclasses
 
 ID_VALUE = 0x54425355
 VERSION_MAJOR = 1
-VERSION_MINOR = 1
+VERSION_MINOR = 2
 VERSION_VALUE = VERSION_MAJOR << 16 | VERSION_MINOR
 
 OKAY, SLVERR, DECERR = 0, 2, 3
@@ -37,8 +37,8 @@ REGISTERS = [
     Register("VERSION", 0x004, "RO", VERSION_VALUE),
     Register("CTRL", 0x008, "WO", 0, 0x7F),
     Register("STATUS", 0x00C, "RO", 0, 0x71FF),
-    Register("IRQ_STATUS", 0x010, "W1C", 0, 0x3FF),
-    Register("IRQ_ENABLE", 0x014, "RW", 0, 0x3FF),
+    Register("IRQ_STATUS", 0x010, "W1C", 0, 0x7FF),
+    Register("IRQ_ENABLE", 0x014, "RW", 0, 0x7FF),
     Register("RUN_CONTROL", 0x018, "RW", 0, 0x3),
     Register("CAPTURE_COUNT", 0x01C, "RW", 1),
     Register("TIME_LO", 0x020, "RO", 0),
@@ -75,6 +75,12 @@ REGISTERS = [
     Register("DC_OFFSET", 0x138, "RW", 0, 0x0FFF0FFF),
     Register("FP_CONTROL", 0x140, "RW", 0x00201800, 0x007FFFFF),
     Register("TAP_SPACING", 0x144, "RW", 0, 0x1),
+    Register("SCR_CONTROL", 0x148, "RW", 0, 0x0000FF01),
+    Register("SCR_BURST", 0x14C, "RW", 1, 0x1FFFF),
+    Register("SCR_WINDOW", 0x150, "RW", 0x05200000, 0x073F03FF),
+    Register("SCR_MATCH", 0x154, "RW", 0x1000, 0xFFFF),
+    Register("SCR_ANCHOR_LO", 0x158, "RW", 0),
+    Register("SCR_ANCHOR_HI", 0x15C, "RW", 0, 0xFFFF),
     Register("ACQ_CONTROL", 0x160, "RW", 0x4, 0xF),
     Register("ACQ_DETECT", 0x164, "RW", 0x400, 0xFFFF),
     Register("ACQ_BIT", 0x168, "RW", 0x200, 0xFFFF),
@@ -93,6 +99,13 @@ REGISTERS = [
     Register("TRACK_FREQ", 0x19C, "RO", 0),
     Register("TRACK_RATE", 0x1A0, "RO", 0),
     Register("TRACK_ERRORS", 0x1A4, "RO", 0),
+    *[Register(f"SCR_KEY{word}", 0x1B0 + 4 * word, "WO", 0) for word in range(4)],
+    *[Register(f"SCR_COUNTER{word}", 0x1C0 + 4 * word, "RW", 0) for word in range(4)],
+    Register("RUN_PERIOD_LO", 0x1D0, "RO", 0),
+    Register("RUN_PERIOD_HI", 0x1D4, "RO", 0, 0xFFFF),
+    Register("MISS_RUN_START_LO", 0x1D8, "RO", 0),
+    Register("MISS_RUN_START_HI", 0x1DC, "RO", 0, 0xFFFF),
+    Register("MISS_RUN_LENGTH", 0x1E0, "RO", 0),
     *_slot_registers(),
     Register("RING_BASE_LO", 0x300, "RW", 0, 0xFFFFFFF0),
     Register("RING_BASE_HI", 0x304, "RW", 0, 0xFF),
@@ -133,7 +146,7 @@ def state_of(status):
 
 # IRQ bits
 IRQ_NAMES = ["RECORD", "DISCARD", "DROP", "BUS_ERROR", "FATAL", "LOCK_LOST", "SLIP",
-             "COMMIT_ERROR", "TRIGGER", "RUN_DONE"]
+             "COMMIT_ERROR", "TRIGGER", "RUN_DONE", "MISS_RUN"]
 IRQ = {name: 1 << bit for bit, name in enumerate(IRQ_NAMES)}
 
 SINGLE, COUNTED, CONTINUOUS = 0, 1, 2
@@ -160,6 +173,57 @@ def payload_beats(taps, fmt):
 def record_bytes(n, k, fmt, spacing=CHIP_SPACING):
     taps = 2 * n if spacing == HALF_CHIP_SPACING else n
     return 16 * (2 + k + k * payload_beats(taps, fmt))
+
+
+PERIODIC, SCRAMBLED = 0, 1
+WINDOW_TAPS = 64
+SCRAMBLE_HOLD_CYCLES = 96
+
+
+def scrambled_record_bytes(fmt, spacing=CHIP_SPACING):
+    """A scrambled record: three fixed header beats, one code beat and a window of 64 taps (128 at
+    half-chip spacing)."""
+    taps = 2 * WINDOW_TAPS if spacing == HALF_CHIP_SPACING else WINDOW_TAPS
+    return 16 * (3 + 1 + payload_beats(taps, fmt))
+
+
+def scramble_fields(config):
+    """Pattern fields of a dict of register values."""
+    window = config.get("SCR_WINDOW", 0x05200000)
+    return {
+        "enable": config.get("SCR_CONTROL", 0) & 1,
+        "periodic_count": config.get("SCR_CONTROL", 0) >> 8 & 0xFF,
+        "burst_periods": config.get("SCR_BURST", 1) & 0x1FFFF,
+        "window_start": window & 0x3FF,
+        "noise_start": window >> 16 & 0x3F,
+        "noise_log2": window >> 24 & 0x7,
+        "match_factor": config.get("SCR_MATCH", 0x1000) & 0xFFFF,
+        "anchor": (config.get("SCR_ANCHOR_HI", 0) & 0xFFFF) << 32 | config.get("SCR_ANCHOR_LO", 0),
+        "counter": sum(config.get(f"SCR_COUNTER{word}", 0) << (96 - 32 * word) for word in range(4)),
+    }
+
+
+def derived_pattern(n, periods, fields):
+    """Guard periods G = ceil((D0 + 64) / N), pattern length T = A * P + P_S + G and burst chips P_S * N,
+    by plain integer arithmetic."""
+    guard = -(-(fields["window_start"] + WINDOW_TAPS) // n)
+    pattern = fields["periodic_count"] * periods + fields["burst_periods"] + guard
+    return {"guard_periods": guard, "pattern_periods": pattern, "burst_chips": fields["burst_periods"] * n}
+
+
+def scramble_fields_ok(config):
+    fields = scramble_fields(config)
+    if not 1 <= fields["burst_periods"] <= 65536:
+        return False
+    if fields["noise_start"] + (1 << fields["noise_log2"]) > WINDOW_TAPS:
+        return False
+    if fields["enable"] and config["MODE"] & 1 == TRACKING and fields["periodic_count"] == 0:
+        return False
+    n = config["CODE_LENGTH"] & 0x7FF
+    if fields["enable"] and 15 <= n:
+        if derived_pattern(n, config["PERIODS"] & 0x1FFFF, fields)["pattern_periods"] > (1 << 26) - 1:
+            return False
+    return True
 
 
 def lfsr_word(taps, seed, degree):
@@ -192,13 +256,19 @@ def shadow_fields_ok(config):
 
 
 def shadow_record_bytes(config):
-    return record_bytes(config["CODE_LENGTH"] & 0x7FF, config["CODE_COUNT"] & 0x7, config["FORMAT"] & 0x3,
-                        config.get("TAP_SPACING", 0) & 1)
+    """Largest record of a set: its periodic record, or its scrambled one when a pattern is enabled."""
+    spacing = config.get("TAP_SPACING", 0) & 1
+    periodic = record_bytes(config["CODE_LENGTH"] & 0x7FF, config["CODE_COUNT"] & 0x7, config["FORMAT"] & 0x3,
+                            spacing)
+    if config.get("SCR_CONTROL", 0) & 1:
+        return max(periodic, scrambled_record_bytes(config["FORMAT"] & 0x3, spacing))
+    return periodic
 
 
 def commit_ok(config, stride):
     """Whether COMMIT accepts the shadow set, against the ring stride in force."""
-    return shadow_fields_ok(config) and (stride & 0x00FFFFF0) >= shadow_record_bytes(config)
+    return shadow_fields_ok(config) and scramble_fields_ok(config) and \
+        (stride & 0x00FFFFF0) >= shadow_record_bytes(config)
 
 
 def ctrl_outcome(bits, config, stride_in_force, committed_record, live_records=()):
@@ -266,22 +336,26 @@ class Struct:
         return values
 
 
+SCRAMBLE_CFG = Struct([("enable", 1), ("periodic_count", 8), ("burst_periods", 17), ("guard_periods", 7),
+                       ("pattern_periods", 26), ("burst_chips", 27), ("anchor", 48), ("window_start", 10),
+                       ("noise_start", 6), ("noise_log2", 3), ("match_factor", 16), ("counter", 128)])
 CAPTURE_CFG = Struct([("mode", 1), ("code_length", 11), ("code_count", 3), ("periods", 17),
                       ("format", 2), ("floor_removal", 4), ("bin_offset", 10), ("noise_start", 10),
                       ("noise_log2", 4), ("fp_threshold", 16), ("fp_window", 7),
-                      ("tap_spacing", 1)])
+                      ("tap_spacing", 1), ("scramble", SCRAMBLE_CFG.width)])
 CAPTURE_STATUS = Struct([("sequence_number", 32), ("timestamp", 64), ("periods_done", 17),
                          ("slip_count", 16), ("clip_count", 32), ("dropped_before", 16),
-                         ("missed_periods", 15), ("miss_run", 1), ("lock_lost", 1), ("sample_gap", 1), ("ended", 1)])
+                         ("missed_periods", 15), ("miss_run", 1), ("lock_lost", 1), ("sample_gap", 1), ("ended", 1),
+                         ("kind", 1), ("ks_block", 128), ("ks_bit", 7)])
 SLOT_CFG = Struct([("kind", 2), ("degree_a", 4), ("taps_a", 10), ("seed_a", 10), ("degree_b", 4),
                    ("taps_b", 10), ("seed_b", 10), ("mem_base", 10)])
 RUN_CFG = Struct([("mode", 1), ("code_length", 11), ("carrier_freq", 32), ("carrier_phase", 32),
                   ("timing_step", 35), ("timing_phase", 32), ("dc_shift", 4), ("dc_offset_i", 12),
                   ("dc_offset_q", 12), ("stat_log2_window", 5), ("slots", 4 * SLOT_CFG.width)])
-CAPTURE_START = Struct([("valid", 1), ("tag", 3), ("timestamp", 64)])
+CAPTURE_START = Struct([("valid", 1), ("tag", 3), ("timestamp", 64), ("kind", 1), ("position", 64)])
 CAPTURE_END = Struct([("valid", 1), ("tag", 3), ("periods_done", 17)])
 CAPTURE_MARK = Struct([("valid", 1), ("tag", 3)])
-PERIOD_DECISION = Struct([("valid", 1), ("tag", 3), ("miss", 1)])
+PERIOD_DECISION = Struct([("valid", 1), ("tag", 3), ("miss", 1), ("run_period_low", 8)])
 CAPTURE_SLIP = Struct([("valid", 1), ("tag", 3), ("period", 17), ("bin", 10)])
 CAPTURE_CLIP = Struct([("valid", 1), ("tag", 3), ("count", 5)])
 INGRESS_STATS = Struct([("power", 40), ("peak", 8), ("clip_total", 32), ("dc_i", 12), ("dc_q", 12)])

@@ -14,7 +14,7 @@ import control_spec as spec
 from control_bench import CLOCK_PERIOD_NS, TIME_PER_CYCLE, ControlBench, Inputs, Outputs, value
 
 LIVE = {"TIME_LO", "TIME_HI", "STATUS"}
-UNMAPPED_EDGES = [0x04C, 0x068, 0x0FC, 0x13C, 0x148, 0x15C, 0x1A8, 0x1AC, 0x1FC, 0x240, 0x2FC, 0x318,
+UNMAPPED_EDGES = [0x04C, 0x068, 0x0FC, 0x13C, 0x1A8, 0x1AC, 0x1E4, 0x1FC, 0x240, 0x2FC, 0x318,
                   0x31C, 0xFFC, 0x1100, 0x1104, 0x2000, 0x8000, 0xFFFC]
 
 
@@ -65,8 +65,11 @@ async def reset_values(dut):
     assert status == spec.READY | spec.IDLE << 12, f"STATUS {status:#x} after the clear"
     assert (await bench.read("TIME_HI")) == 0
     out = bench.trace[-1][1]
+    scramble = spec.SCRAMBLE_CFG.pack(burst_periods=1, guard_periods=1, pattern_periods=2, burst_chips=255,
+                                      noise_start=32, noise_log2=5, match_factor=0x1000)
     assert out.capture_cfg == spec.CAPTURE_CFG.unpack(spec.CAPTURE_CFG.pack(
-        code_length=255, code_count=1, periods=1, fp_threshold=0x1800, fp_window=0x20)), out.capture_cfg
+        code_length=255, code_count=1, periods=1, fp_threshold=0x1800, fp_window=0x20,
+        scramble=scramble)), out.capture_cfg
     slots = spec.run_slots(out.run_cfg)
     assert all(slot["kind"] == spec.UNUSED for slot in slots), slots
     assert out.run_cfg["timing_step"] == 2 << 32 and out.run_cfg["dc_shift"] == 8
@@ -1419,6 +1422,15 @@ def header_checks():
         "TBS_LFSR_SEED_SHIFT": 10, "TBS_LFSR_DEGREE_SHIFT": 24, "TBS_NOISE_LOG2_SHIFT": 16,
         "TBS_FP_WINDOW_SHIFT": 16, "TBS_SLIP_LAST_PERIOD_SHIFT": 10, "TBS_GAIN_INTEGRAL_SHIFT": 8,
         "TBS_TAP_SPACING_MASK": 0x1, "TBS_TAP_SPACING_CHIP": 0, "TBS_TAP_SPACING_HALF": 1,
+        "TBS_SCR_ENABLE": 1, "TBS_SCR_PERIODIC_MASK": 0xFF << 8, "TBS_SCR_PERIODIC_SHIFT": 8,
+        "TBS_SCR_BURST_MASK": 0x1FFFF, "TBS_SCR_BURST_MIN": 1, "TBS_SCR_BURST_MAX": 65536,
+        "TBS_SCR_WINDOW_START_MASK": 0x3FF, "TBS_SCR_NOISE_START_MASK": 0x3F << 16,
+        "TBS_SCR_NOISE_START_SHIFT": 16, "TBS_SCR_NOISE_LOG2_MASK": 0x7 << 24, "TBS_SCR_NOISE_LOG2_SHIFT": 24,
+        "TBS_SCR_WINDOW_TAPS": spec.WINDOW_TAPS, "TBS_SCR_MATCH_MASK": 0xFFFF, "TBS_SCR_ANCHOR_HI_MASK": 0xFFFF,
+        "TBS_SCR_HOLD_CYCLES": spec.SCRAMBLE_HOLD_CYCLES, "TBS_SCR_KEY_WORDS": 4, "TBS_SCR_BYTE_SHIFT(0u)": 24,
+        "TBS_SCR_BYTE_SHIFT(3u)": 0, "TBS_REG_SCR_KEY(3u)": 0x1BC, "TBS_REG_SCR_COUNTER(1u)": 0x1C4,
+        "TBS_RUN_PERIOD_HI_MASK": 0xFFFF, "TBS_MISS_RUN_LENGTH_MASK": 0xFFFF,
+        "TBS_MISS_RUN_COUNT_MASK": 0xFFFF0000, "TBS_MISS_RUN_COUNT_SHIFT": 16,
     }
     for name, mask in masks.items():
         equal(name, mask)
@@ -1441,6 +1453,15 @@ def header_checks():
         header[f"TBS_HDR_TOA_HI_WORD({k})"] = 4 * (2 + k) + 1
         header[f"TBS_HDR_NOISE_MEAN_WORD({k})"] = 4 * (2 + k) + 2
         header[f"TBS_HDR_PEAK_POWER_WORD({k})"] = 4 * (2 + k) + 3
+    # Scrambled record: beat 0 bits 58, 59 and 111:105, the counter block in beat 2, the code in beat 3
+    header.update({
+        "TBS_HDR_KIND_WORD": 58 // 32, "TBS_HDR_KIND_MASK": 1 << (58 % 32), "TBS_HDR_KIND_SHIFT": 58 % 32,
+        "TBS_HDR_KIND_SCRAMBLED": spec.SCRAMBLED, "TBS_HDR_MATCH_WORD": 59 // 32,
+        "TBS_HDR_MATCH_MASK": 1 << (59 % 32), "TBS_HDR_KS_BIT_WORD": 105 // 32, "TBS_HDR_KS_BIT_SHIFT": 105 % 32,
+        "TBS_HDR_KS_BIT_MASK": 0x7F << (105 % 32), "TBS_HDR_KS_BLOCK_WORD(0u)": 8, "TBS_HDR_KS_BLOCK_WORD(3u)": 11,
+        "TBS_HDR_SCR_TOA_LO_WORD": 12, "TBS_HDR_SCR_TOA_HI_WORD": 13, "TBS_HDR_SCR_NOISE_MEAN_WORD": 14,
+        "TBS_HDR_SCR_PEAK_POWER_WORD": 15,
+    })
     for name, word in header.items():
         equal(name, word)
     for n in (15, 16, 17, 255, 1023, 1024):
@@ -1449,6 +1470,10 @@ def header_checks():
             for name, fmt in (("RAW", spec.RAW), ("TAP_FLOAT", spec.TAP_FLOAT), ("BLOCK_FLOAT", spec.BLOCK_FLOAT)):
                 equal(f"TBS_{name}_BEATS({taps})", spec.payload_beats(n * (1 + spacing), fmt))
     equal("TBS_HEADER_BEATS(4u)", 6)
+    for spacing in (spec.CHIP_SPACING, spec.HALF_CHIP_SPACING):
+        for name, fmt in (("RAW", spec.RAW), ("TAP_FLOAT", spec.TAP_FLOAT), ("BLOCK_FLOAT", spec.BLOCK_FLOAT)):
+            equal(f"16u * (TBS_SCR_HEADER_BEATS + TBS_{name}_BEATS(TBS_SCR_TAPS({spacing}u)))",
+                  spec.scrambled_record_bytes(fmt, spacing))
     equal("TBS_BEAT_BYTES", 16)
     # Payload layouts
     payload = {
