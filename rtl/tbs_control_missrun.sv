@@ -11,22 +11,22 @@ module tbs_control_missrun
     // Cycles from a loss to the last decision it ends, with margin
     parameter int unsigned LOSS_DELAY = 4
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     acquisition_missrun_valid,
-    input  logic                                     acquisition_missrun_miss,
-    input  logic             [RUN_PERIOD_LOW_W-1:0] acquisition_missrun_period_low,
-    input  logic             [    RUN_PERIOD_W-1:0] resampler_control_run_period,
-    input  logic                                     sequencer_missrun_run_start,
-    input  logic                                     sequencer_missrun_loss,
-    input  logic                                     regs_missrun_read_valid,
-    input  logic             [     AXIL_ADDR_W-1:2] regs_missrun_read_addr,
-    output logic             [                31:0] missrun_regs_run_period_lo,
-    output logic             [                31:0] missrun_regs_run_period_hi,
-    output logic             [                31:0] missrun_regs_start_lo,
-    output logic             [                31:0] missrun_regs_start_hi,
-    output logic             [                31:0] missrun_regs_length,
-    output logic                                     missrun_regs_report
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        acquisition_missrun_valid,
+    input  logic                        acquisition_missrun_miss,
+    input  logic [RUN_PERIOD_LOW_W-1:0] acquisition_missrun_period_low,
+    input  logic [    RUN_PERIOD_W-1:0] resampler_control_run_period,
+    input  logic                        sequencer_missrun_run_start,
+    input  logic                        sequencer_missrun_loss,
+    input  logic                        regs_missrun_read_valid,
+    input  logic [     AXIL_ADDR_W-1:2] regs_missrun_read_addr,
+    output logic [                31:0] missrun_regs_run_period_lo,
+    output logic [                31:0] missrun_regs_run_period_hi,
+    output logic [                31:0] missrun_regs_start_lo,
+    output logic [                31:0] missrun_regs_start_hi,
+    output logic [                31:0] missrun_regs_length,
+    output logic                        missrun_regs_report
 );
 
   localparam int unsigned HIGH_W = RUN_PERIOD_W - 32;
@@ -72,7 +72,7 @@ module tbs_control_missrun
       decided_valid_q <= acquisition_missrun_valid;
       if (acquisition_missrun_valid) begin
         decided_period_q <= run_period_q - RUN_PERIOD_W'(behind);
-        decided_miss_q <= acquisition_missrun_miss;
+        decided_miss_q   <= acquisition_missrun_miss;
       end
       loss_q <= {loss_q[LOSS_DELAY-2:0], sequencer_missrun_loss};
     end

@@ -321,10 +321,7 @@ module tbs_control_regs
         ADDR_SCR_MATCH: port_view[port] = 32'(scramble_regs_shadow.match_factor);
         ADDR_SCR_ANCHOR_LO: port_view[port] = scramble_regs_shadow.anchor[31:0];
         ADDR_SCR_ANCHOR_HI: port_view[port] = 32'(scramble_regs_shadow.anchor[RUN_PERIOD_W-1:32]);
-        {
-          ADDR_SCR_KEY_BASE[15:4], 4'b??00
-        } :
-        port_view[port] = '0;
+        {ADDR_SCR_KEY_BASE[15:4], 4'b??00} : port_view[port] = '0;
         {
           ADDR_SCR_COUNTER_BASE[15:4], 4'b??00
         } :
@@ -537,32 +534,32 @@ module tbs_control_regs
   end
 
   tbs_control_commit u_commit (
-      .clk                             (clk),
-      .rst_n                           (rst_n),
-      .regs_commit_run_shadow          (run_shadow_q),
-      .regs_commit_code_count          (capture_shadow_q.code_count),
-      .regs_commit_periods             (capture_shadow_q.periods),
-      .regs_commit_format              (capture_shadow_q.format),
-      .regs_commit_tap_spacing         (capture_shadow_q.tap_spacing),
-      .regs_commit_scramble_enable     (scramble_regs_shadow.enable),
-      .regs_commit_run_committed       (run_committed_q),
-      .regs_commit_committed_code_count(capture_committed_q.code_count),
-      .regs_commit_stride              (commit_stride),
-      .regs_commit_ring_stride         (ring_stride_q),
-      .regs_commit_accept              (commit_accept),
-      .regs_commit_force_take_shadow   (capture_take_shadow),
-      .regs_commit_force_take_committed(capture_take_committed),
-      .regs_commit_start_valid         (resampler_control_start_valid),
-      .regs_commit_start_kind          (resampler_control_start_kind),
-      .contexts_commit_live_beats      (contexts_regs_live_beats),
-      .contexts_commit_recent_beats    (contexts_regs_recent_beats),
-      .commit_regs_shadow_valid        (shadow_valid),
-      .commit_regs_shadow_fits         (shadow_fits),
-      .commit_regs_record_fits         (record_fits),
-      .commit_regs_live_fits           (live_fits),
-      .commit_regs_run_differs         (run_differs),
-      .commit_regs_has_memory          (committed_has_memory),
-      .commit_contexts_force_beats     (regs_contexts_force_beats),
+      .clk                                  (clk),
+      .rst_n                                (rst_n),
+      .regs_commit_run_shadow               (run_shadow_q),
+      .regs_commit_code_count               (capture_shadow_q.code_count),
+      .regs_commit_periods                  (capture_shadow_q.periods),
+      .regs_commit_format                   (capture_shadow_q.format),
+      .regs_commit_tap_spacing              (capture_shadow_q.tap_spacing),
+      .regs_commit_scramble_enable          (scramble_regs_shadow.enable),
+      .regs_commit_run_committed            (run_committed_q),
+      .regs_commit_committed_code_count     (capture_committed_q.code_count),
+      .regs_commit_stride                   (commit_stride),
+      .regs_commit_ring_stride              (ring_stride_q),
+      .regs_commit_accept                   (commit_accept),
+      .regs_commit_force_take_shadow        (capture_take_shadow),
+      .regs_commit_force_take_committed     (capture_take_committed),
+      .regs_commit_start_valid              (resampler_control_start_valid),
+      .regs_commit_start_kind               (resampler_control_start_kind),
+      .contexts_commit_live_beats           (contexts_regs_live_beats),
+      .contexts_commit_recent_beats         (contexts_regs_recent_beats),
+      .commit_regs_shadow_valid             (shadow_valid),
+      .commit_regs_shadow_fits              (shadow_fits),
+      .commit_regs_record_fits              (record_fits),
+      .commit_regs_live_fits                (live_fits),
+      .commit_regs_run_differs              (run_differs),
+      .commit_regs_has_memory               (committed_has_memory),
+      .commit_contexts_force_beats          (regs_contexts_force_beats),
       .commit_contexts_force_scrambled_beats(regs_contexts_force_scrambled_beats)
   );
 

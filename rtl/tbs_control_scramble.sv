@@ -10,29 +10,29 @@ module tbs_control_scramble
   import tbs_pkg::*;
   import tbs_control_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  regs_scramble_write_valid,
-    input  logic           [   AXIL_ADDR_W-1:2]   regs_scramble_write_addr,
-    input  logic           [   AXIL_DATA_W-1:0]   regs_scramble_write_data,
-    input  logic           [   AXIL_DATA_W-1:0]   regs_scramble_write_mask,
-    input  logic           [   AXIL_DATA_W-1:0]   regs_scramble_write_merged,
-    input  mode_e                                 regs_scramble_shadow_mode,
-    input  logic           [    CODE_LEN_W-1:0]   regs_scramble_shadow_code_length,
-    input  logic           [      PERIOD_W-1:0]   regs_scramble_shadow_periods,
-    input  logic           [    CODE_LEN_W-1:0]   regs_scramble_committed_code_length,
-    input  logic                                  regs_scramble_commit_accept,
-    input  logic                                  regs_scramble_take_shadow,
-    input  logic                                  regs_scramble_take_committed,
-    output scramble_regs_t                        scramble_regs_shadow,
-    output logic                                  scramble_regs_valid,
-    output logic                                  scramble_regs_changes,
-    output logic                                  scramble_regs_hold,
-    output logic                                  scramble_regs_hold_end,
-    output scramble_cfg_t                         scramble_regs_force,
-    output scramble_cfg_t                         control_scramble_next,
-    output logic           [         KEY_W-1:0]   control_keystream_key,
-    output logic                                  control_scramble_load
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             regs_scramble_write_valid,
+    input  logic           [AXIL_ADDR_W-1:2] regs_scramble_write_addr,
+    input  logic           [AXIL_DATA_W-1:0] regs_scramble_write_data,
+    input  logic           [AXIL_DATA_W-1:0] regs_scramble_write_mask,
+    input  logic           [AXIL_DATA_W-1:0] regs_scramble_write_merged,
+    input  mode_e                            regs_scramble_shadow_mode,
+    input  logic           [ CODE_LEN_W-1:0] regs_scramble_shadow_code_length,
+    input  logic           [   PERIOD_W-1:0] regs_scramble_shadow_periods,
+    input  logic           [ CODE_LEN_W-1:0] regs_scramble_committed_code_length,
+    input  logic                             regs_scramble_commit_accept,
+    input  logic                             regs_scramble_take_shadow,
+    input  logic                             regs_scramble_take_committed,
+    output scramble_regs_t                   scramble_regs_shadow,
+    output logic                             scramble_regs_valid,
+    output logic                             scramble_regs_changes,
+    output logic                             scramble_regs_hold,
+    output logic                             scramble_regs_hold_end,
+    output scramble_cfg_t                    scramble_regs_force,
+    output scramble_cfg_t                    control_scramble_next,
+    output logic           [      KEY_W-1:0] control_keystream_key,
+    output logic                             control_scramble_load
 );
 
   localparam int unsigned HOLD_W = $clog2(SCRAMBLE_HOLD_CYCLES + 1);
@@ -95,12 +95,13 @@ module tbs_control_scramble
         ADDR_SCR_BURST: shadow_next.burst_periods = regs_scramble_write_merged[PERIOD_W-1:0];
         ADDR_SCR_WINDOW: begin
           shadow_next.window_start = regs_scramble_write_merged[BIN_IDX_W-1:0];
-          shadow_next.noise_start = regs_scramble_write_merged[21:16];
-          shadow_next.noise_log2 = regs_scramble_write_merged[26:24];
+          shadow_next.noise_start  = regs_scramble_write_merged[21:16];
+          shadow_next.noise_log2   = regs_scramble_write_merged[26:24];
         end
         ADDR_SCR_MATCH: shadow_next.match_factor = regs_scramble_write_merged[MATCH_W-1:0];
         ADDR_SCR_ANCHOR_LO: shadow_next.anchor[31:0] = regs_scramble_write_merged;
-        ADDR_SCR_ANCHOR_HI: shadow_next.anchor[RUN_PERIOD_W-1:32] = regs_scramble_write_merged[15:0];
+        ADDR_SCR_ANCHOR_HI:
+        shadow_next.anchor[RUN_PERIOD_W-1:32] = regs_scramble_write_merged[15:0];
         {
           ADDR_SCR_KEY_BASE[15:4], 4'b??00
         } : begin
@@ -274,8 +275,8 @@ module tbs_control_scramble
   end
 
   // Outside a hold the committed set is the one in force, or the one the restarting run will load
-  assign scramble_regs_shadow = shadow_q;
-  assign scramble_regs_force = force_q;
+  assign scramble_regs_shadow  = shadow_q;
+  assign scramble_regs_force   = force_q;
   assign control_scramble_next = committed_cfg;
   assign control_keystream_key = key_committed_q;
   assign control_scramble_load = load_q;
