@@ -579,3 +579,73 @@ async def run_period_pair(dut):
         await bench.cycles(3)
         high = await bench.read("RUN_PERIOD_HI")
         assert (high << 32 | low) == value, f"RUN_PERIOD {high << 32 | low:#x}, expected {value:#x}"
+
+
+
+def decide_each_cycle(bench, state, misses):
+    """A hook that gives the open capture one decision a cycle while state["left"] counts down, a miss
+    where misses(index) says so, with run periods counting up from state["period"]. Only a capture
+    whose start has been reported and that has not ended gets one."""
+    def hook(cycle, out, inputs):
+        capture = bench.resampler.capture
+        if not state["left"] or capture is None or capture["tag"] not in bench.model.allocated:
+            return
+        if bench.model.allocated[capture["tag"]]["ended"]:
+            return
+        index = state["count"] - state["left"]
+        inputs.period = (capture["tag"], int(bool(misses(index))), state["period"] & 0xFF)
+        bench.run_period = state["period"] + state.get("lead", 0)
+        state["period"] += 1
+        state["left"] -= 1
+    return hook
+
+
+@cocotb.test(timeout_time=60000, timeout_unit="us")
+async def miss_run_saturates(dut):
+    """A run of 65,540 misses, one decision a cycle across capture boundaries, reports a length of
+    65,535. The context model and the trace are off, which keeps the run to seconds."""
+    bench = await tracking_bench(dut, seed=210, periods=2000)
+    bench.keep_trace = False
+    bench.check_model = False
+    await tracking_start(bench)
+    await lock_up(bench)
+    misses = 65540
+    state = {"left": misses + 1, "count": misses + 1, "period": 5000, "lead": 2}
+    bench.hooks.append(decide_each_cycle(bench, state, lambda index: index < misses))
+    await bench.until(lambda: not state["left"], misses + 5000, "decisions")
+    await bench.cycles(8)
+    low = await bench.read("MISS_RUN_START_LO")
+    length = await bench.read("MISS_RUN_LENGTH")
+    assert low == 5000 and length == 0xFFFF | 1 << 16, f"MISS_RUN_START_LO {low}, MISS_RUN_LENGTH {length:#x}"
+    await bench.ctrl(spec.ABORT)
+    await bench.cycles(50)
+
+
+@cocotb.test(timeout_time=5000, timeout_unit="us")
+async def miss_run_after_stop(dut):
+    """An open run that an ABORT leaves unreported does not join the first run after the next run start,
+    and the count of runs starts again from 1."""
+    bench = await tracking_bench(dut, seed=211, periods=200)
+    await tracking_start(bench)
+    await lock_up(bench)
+    state = {"left": 6, "count": 6, "period": 9000}
+    hook = decide_each_cycle(bench, state, lambda index: index in (0, 3, 4, 5))
+    bench.hooks.append(hook)
+    await bench.until(lambda: not state["left"], 400, "open run")
+    bench.hooks.remove(hook)
+    await bench.cycles(8)
+    assert await bench.read("MISS_RUN_LENGTH") == 1 | 1 << 16
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
+    await wait_released(bench)
+    await tracking_start(bench)
+    await lock_up(bench)
+    state.update(left=3, count=3, period=300)
+    bench.hooks.append(decide_each_cycle(bench, state, lambda index: index < 2))
+    await bench.until(lambda: not state["left"], 400, "second run's decisions")
+    await bench.cycles(8)
+    low = await bench.read("MISS_RUN_START_LO")
+    length = await bench.read("MISS_RUN_LENGTH")
+    assert (low, length) == (300, 2 | 1 << 16), f"first report of the new run: start {low}, length {length:#x}"
+    await bench.ctrl(spec.ABORT)
+    await bench.cycles(50)
