@@ -405,16 +405,21 @@ async def scrambled_captures_and_drops(dut):
         return spec.SCRAMBLED, positions.setdefault(index, rng.getrandbits(64))
     bench.resampler.plan = plan
 
-    # The live correlator drops the scrambled captures started 4th and 8th, a few cycles after their end
+    # The live correlator drops the scrambled captures started 4th and 8th, the first a few cycles
+    # after its end and the second before it
     drop_targets = {3, 7}
     seen = set()
     doomed = set()
 
     def drop_hook(cycle, out, inputs):
         if inputs.start is not None and len(bench.resampler.starts) - 1 in drop_targets:
-            doomed.add(inputs.start[0])
-            seen.add(len(bench.resampler.starts) - 1)
+            index = len(bench.resampler.starts) - 1
+            seen.add(index)
             bench.accumulator.live_drops.add(inputs.start[0])
+            if index == 3:
+                doomed.add(inputs.start[0])
+            else:
+                bench.resampler.forced[cycle + 5] = {"live_dropped": inputs.start[0]}
         if inputs.end is not None and inputs.end[0] in doomed:
             doomed.discard(inputs.end[0])
             bench.resampler.forced[cycle + 3] = {"live_dropped": inputs.end[0]}
