@@ -117,6 +117,21 @@ module tbs_control_contexts
   logic live_drop_q;
   logic [RECORD_SIZE_W-1:0] start_beats;
 
+  // Capture whose record follows each one, for the live correlator's drops
+  logic last_start_valid_q;
+  logic [TAG_W-1:0] last_start_tag_q;
+  logic [CONTEXTS-1:0] follow_valid_q;
+  logic [TAG_W-1:0] follow_tag_q[CONTEXTS];
+  logic [TAG_W-1:0] live_follow_tag;
+  logic live_follow_ok;
+  logic hand_valid_q;
+  logic [TAG_W-1:0] hand_tag_q;
+  logic [16:0] hand_amount_q;
+  logic hand_lost;
+  logic [16:0] hand_back_q;
+  logic [17:0] hand_sum;
+  logic [15:0] hand_value;
+
   // Keystream block of a scrambled start, added a cycle after it
   logic ks_pending_q;
   logic [TAG_W-1:0] ks_tag_q;
@@ -129,7 +144,7 @@ module tbs_control_contexts
   logic [15:0] dropped_drop_amount;
   logic [15:0] abort_amount_q;
   logic [15:0] drop_amount_q;
-  logic [18:0] dropped_sum;
+  logic [19:0] dropped_sum;
   logic [15:0] dropped_pending;
   logic [1:0] drops_now;
   logic accumulator_drop_q;
@@ -168,6 +183,53 @@ module tbs_control_contexts
   assign live_drop_ended = status_q[livecorr_control_dropped_tag_q].ended ||
       (resampler_control_end.valid &&
        resampler_control_end.tag == livecorr_control_dropped_tag_q);
+
+  // The next record after a live drop is usually that of a capture that has already started,
+  // when the drop comes at the end. We then add the drop and the count it hands on to that
+  // capture's context a cycle later, and give them back to the next start if that capture is
+  // dropped or aborted in that cycle. A capture that starts in the cycle of the drop counts as
+  // its follower too.
+  assign live_follow_tag = follow_valid_q[livecorr_control_dropped_tag_q] ?
+      follow_tag_q[livecorr_control_dropped_tag_q] : resampler_control_start.tag;
+  assign live_follow_ok = follow_valid_q[livecorr_control_dropped_tag_q] ?
+      (allocated_q[live_follow_tag] && !dropped_q[live_follow_tag] &&
+       !drop_select[live_follow_tag] &&
+       !(resampler_control_aborted.valid && resampler_control_aborted.tag == live_follow_tag)) :
+      (resampler_control_start.valid && !abort_of_start && last_start_valid_q &&
+       last_start_tag_q == livecorr_control_dropped_tag_q);
+  assign hand_lost = !allocated_q[hand_tag_q] || dropped_q[hand_tag_q] || drop_select[hand_tag_q] ||
+      live_drop_select[hand_tag_q] || (abort_hit && resampler_control_aborted.tag == hand_tag_q);
+  assign hand_sum = 18'(status_q[hand_tag_q].dropped_before) + 18'(hand_amount_q);
+  assign hand_value = (hand_sum > 18'(COUNT16_MAX)) ? COUNT16_MAX : hand_sum[15:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_start_valid_q <= 1'b0;
+      last_start_tag_q <= '0;
+      follow_valid_q <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        follow_tag_q[c] <= '0;
+      end
+      hand_valid_q <= 1'b0;
+      hand_tag_q <= '0;
+      hand_amount_q <= '0;
+      hand_back_q <= '0;
+    end else begin
+      if (resampler_control_start.valid && !abort_of_start) begin
+        last_start_valid_q <= 1'b1;
+        last_start_tag_q   <= resampler_control_start.tag;
+        if (last_start_valid_q) begin
+          follow_valid_q[last_start_tag_q] <= 1'b1;
+          follow_tag_q[last_start_tag_q]   <= resampler_control_start.tag;
+        end
+        follow_valid_q[resampler_control_start.tag] <= 1'b0;
+      end
+      hand_valid_q <= live_drop_hit && live_follow_ok;
+      hand_tag_q <= live_follow_tag;
+      hand_amount_q <= 17'd1 + 17'(live_drop_amount);
+      hand_back_q <= (hand_valid_q && hand_lost) ? hand_amount_q : '0;
+    end
+  end
 
   // Allocation and release
   // A free request for a context that is not allocated is ignored, so a late mark can never
@@ -278,9 +340,9 @@ module tbs_control_contexts
       dropped_drop_amount |= drop_select[c] ? status_q[c].dropped_before : '0;
       live_drop_amount |= live_drop_select[c] ? status_q[c].dropped_before : '0;
     end
-    dropped_sum = 19'(dropped_since_q) + 19'(drops_late) + 19'(drop_amount_q) +
-        19'(abort_amount_q) + 19'(live_amount_q);
-    dropped_pending = (dropped_sum > 19'(COUNT16_MAX)) ? COUNT16_MAX : dropped_sum[15:0];
+    dropped_sum = 20'(dropped_since_q) + 20'(drops_late) + 20'(drop_amount_q) +
+        20'(abort_amount_q) + 20'(live_amount_q) + 20'(hand_back_q);
+    dropped_pending = (dropped_sum > 20'(COUNT16_MAX)) ? COUNT16_MAX : dropped_sum[15:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -292,8 +354,8 @@ module tbs_control_contexts
       live_drop_q <= 1'b0;
     end else begin
       accumulator_drop_q <= accumulator_drop_hit;
-      live_drop_q <= live_drop_hit;
-      live_amount_q <= live_drop_amount;
+      live_drop_q <= live_drop_hit && !live_follow_ok;
+      live_amount_q <= live_follow_ok ? '0 : live_drop_amount;
       abort_amount_q <= abort_hands_on ? status_q[resampler_control_aborted.tag].dropped_before :
           '0;
       drop_amount_q <= dropped_drop_amount;
@@ -371,6 +433,7 @@ module tbs_control_contexts
     logic lock_hit;
     logic period_hit;
     logic block_hit;
+    logic hand_hit;
     logic update;
     logic [CLIP_LOW_W:0] clip_low_sum;
     logic clip_carry;
@@ -401,8 +464,9 @@ module tbs_control_contexts
     assign period_hit = live && !start_hit && acquisition_control_period_q.valid &&
         acquisition_control_period_q.tag == TAG_W'(i);
     assign block_hit = ks_pending_q && ks_tag_q == TAG_W'(i) && allocated_q[i];
+    assign hand_hit = hand_valid_q && !hand_lost && hand_tag_q == TAG_W'(i);
     assign update = start_hit || end_hit || slip_hit || gap_hit || clip_hit || lock_hit ||
-        period_hit || block_hit;
+        period_hit || block_hit || hand_hit;
 
     always_comb begin
       status_next = start_hit ? start_status : status_q[i];
@@ -420,6 +484,9 @@ module tbs_control_contexts
       end
       if (block_hit) begin
         status_next.ks_block = ks_block;
+      end
+      if (hand_hit) begin
+        status_next.dropped_before = hand_value;
       end
       if (lock_hit) begin
         status_next.lock_lost = 1'b1;

@@ -478,6 +478,10 @@ class ContextModel:
         self.late_drop = None
         self.late_live = None
         self.late_block = None
+        self.late_add = None  # (tag, count) that a live drop adds to the next record's context
+        self.late_count = 0
+        self.last_start = None
+        self.follow = {}  # tag -> tag of the capture that started after it
         self.late_period = None
         self.late_hand = 0
         self.cooling = {}  # tag -> cycle in which its context is freed
@@ -516,12 +520,16 @@ class ContextModel:
         block, self.late_block = self.late_block, None
         self.changed = any(item is not None for item in (
             start, end, inputs.slip, inputs.gap, clip, drop_tag, live_tag, inputs.release, aborted, decision,
-            block)) or inputs.dropped or bool(self.late_hand) or bool(self.cooling)
+            block)) or inputs.dropped or bool(self.late_hand) or bool(self.cooling) or \
+            self.late_add is not None or bool(self.late_count)
 
         free = {tag for tag, last in self.cooling.items() if last == cycle}
         for tag in free:
             del self.cooling[tag]
         handed_on, self.late_hand = self.late_hand, 0
+        handed_on += self.late_count
+        self.late_count = 0
+        add, self.late_add = self.late_add, None
         deafen = None
         drop_hit = drop_tag is not None and drop_tag in self.allocated and drop_tag not in self.deaf
         if drop_hit:
@@ -530,12 +538,33 @@ class ContextModel:
             deafen = drop_tag
             if self.allocated[drop_tag]["ended"] or (end is not None and end[0] == drop_tag):
                 self.cooling[drop_tag] = cycle + self.COOL_CYCLES
-        # The live correlator's drop of a scrambled capture counts as the accumulator's does
+        # The live correlator's drop of a scrambled capture counts in the next record, which is that
+        # of the capture that started after it when there is one, a cycle later
         live_hit = live_tag is not None and live_tag in self.allocated and live_tag not in self.deaf
         deafen_live = None
+        starting = start is not None and not (aborted is not None and start[0] == aborted)
+        if add is not None:
+            tag, amount = add
+            lost = tag not in self.allocated or tag in self.deaf or (drop_hit and drop_tag == tag) or \
+                (live_hit and live_tag == tag) or aborted == tag
+            if lost:
+                self.late_hand += amount
+            else:
+                status = self.allocated[tag]
+                status["dropped_before"] = self._sat(status["dropped_before"] + amount, 16)
         if live_hit:
-            handed_on += 1
-            self.late_hand += self.allocated[live_tag]["dropped_before"]
+            follower = self.follow.get(live_tag)
+            if follower is not None:
+                ok = follower in self.allocated and follower not in self.deaf and \
+                    not (drop_hit and drop_tag == follower) and aborted != follower
+            else:
+                follower = start[0] if starting else None
+                ok = starting and self.last_start == live_tag
+            if ok:
+                self.late_add = (follower, 1 + self.allocated[live_tag]["dropped_before"])
+            else:
+                self.late_count += 1
+                self.late_hand += self.allocated[live_tag]["dropped_before"]
             deafen_live = live_tag
             if self.allocated[live_tag]["ended"] or (end is not None and end[0] == live_tag):
                 self.cooling[live_tag] = cycle + self.COOL_CYCLES
@@ -572,6 +601,11 @@ class ContextModel:
                 "kind": kind, "ks_block": 0, "ks_bit": position % 128 if kind == spec.SCRAMBLED else 0,
             }
             live.add(tag)
+            if not abort_of_start:
+                if self.last_start is not None:
+                    self.follow[self.last_start] = tag
+                self.follow.pop(tag, None)
+                self.last_start = tag
             # The block is the counter of the set in force plus the position's block, mod 2^128,
             # and lands a cycle after the start
             if kind == spec.SCRAMBLED:

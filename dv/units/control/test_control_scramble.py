@@ -424,6 +424,12 @@ async def scrambled_captures_and_drops(dut):
             doomed.discard(inputs.end[0])
             bench.resampler.forced[cycle + 3] = {"live_dropped": inputs.end[0]}
     bench.hooks.append(drop_hook)
+    copies = {}
+
+    def copy_hook(cycle, out, inputs):
+        if inputs.release is not None:
+            copies[inputs.release, cycle] = out.ctx_status[inputs.release]["dropped_before"]
+    bench.hooks.append(copy_hook)
     await bench.write("RUN_CONTROL", spec.COUNTED)
     await bench.write("CAPTURE_COUNT", 10)
     await bench.ctrl(spec.START)
@@ -440,6 +446,15 @@ async def scrambled_captures_and_drops(dut):
     buffer_starts = len([1 for index in range(len(starts)) if index % 2 == 0])
     assert len(bench.accumulator.correlated) == buffer_starts, "scrambled captures took accumulator buffers"
     assert await bench.read("RECORDS_PUBLISHED") == 10
+
+    # Each drop is counted in the record of the capture started next, the first one through the
+    # context of a capture that had already started when the drop came
+    released = sorted(copies.items(), key=lambda item: item[0][1])
+    counts = {}
+    for (tag, cycle), count in released:
+        index = max(i for i, (start, start_tag) in enumerate(starts) if start_tag == tag and start < cycle)
+        counts[index] = count
+    assert counts == {index: int(index in (4, 8)) for index in range(12) if index not in drop_targets}, counts
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
@@ -654,3 +669,42 @@ async def miss_run_after_stop(dut):
     assert (low, length) == (300, 2 | 1 << 16), f"first report of the new run: start {low}, length {length:#x}"
     await bench.ctrl(spec.ABORT)
     await bench.cycles(50)
+
+
+@cocotb.test(timeout_time=5000, timeout_unit="us")
+async def live_drop_meets_next_drop(dut):
+    """A live drop whose next record's capture is dropped by the accumulator in the very cycle the count
+    would reach its context: both drops are counted in the record after them."""
+    bench = ControlBench(dut, seed=212)
+    await bench.start()
+    await bench.wait_ready()
+    await bench.write("SCR_CONTROL", 1 | 1 << 8)
+    await bench.configure(n=31, k=1, periods=2, stride=0x10000)
+    await bench.cycles(spec.SCRAMBLE_HOLD_CYCLES + 4)
+    bench.resampler.plan = lambda index: (spec.SCRAMBLED, 128 * index) if index % 2 else (spec.PERIODIC, 0)
+    copies = {}
+
+    def hook(cycle, out, inputs):
+        if inputs.start is not None and len(bench.resampler.starts) == 4:
+            bench.accumulator.live_drops.add(inputs.start[0])
+        if inputs.end is not None and len(bench.resampler.starts) == 5:
+            # The end of capture 3 comes with the start of capture 4, which the accumulator drops
+            # five cycles on; the live drop of capture 3 is timed to hand its count on in that cycle
+            bench.accumulator.drop_next = 1
+            bench.resampler.forced[cycle + 4] = {"live_dropped": inputs.end[0]}
+        if inputs.release is not None:
+            copies[inputs.release, cycle] = out.ctx_status[inputs.release]["dropped_before"]
+    bench.hooks.append(hook)
+    await bench.write("RUN_CONTROL", spec.COUNTED)
+    await bench.write("CAPTURE_COUNT", 8)
+    await bench.ctrl(spec.START)
+    await wait_idle(bench, 5000)
+    await wait_released(bench)
+    starts = bench.resampler.starts
+    assert len(bench.accumulator.dropped) == 1 and bench.accumulator.dropped[0][1] == starts[4][1]
+    assert await bench.read("CAPTURES_DROPPED") == 2
+    counts = {}
+    for (tag, cycle), count in sorted(copies.items(), key=lambda item: item[0][1]):
+        index = max(i for i, (start, start_tag) in enumerate(starts) if start_tag == tag and start < cycle)
+        counts[index] = count
+    assert counts == {index: 2 * (index == 5) for index in range(len(starts)) if index not in (3, 4)}, counts
