@@ -138,6 +138,7 @@ module tbs_control_contexts
   logic [KS_BLOCK_W-1:0] ks_counter_q;
   logic [KS_POS_W-KS_BIT_W-1:0] ks_offset_q;
   logic [KS_BLOCK_W-1:0] ks_block;
+
   logic abort_hit;
   logic abort_hands_on;
   logic abort_of_start;

@@ -205,7 +205,7 @@ module tbs_control_regs
   logic sets_valid;
 
   // Access decode
-  logic [1:0][AXIL_ADDR_W-1:0] port_addr;
+  logic [1:0][AXIL_ADDR_W-1:2] port_addr;
   logic [1:0][31:0] port_view;
   logic [1:0] port_mapped;
   logic [31:0] write_mask;
@@ -219,13 +219,15 @@ module tbs_control_regs
   logic ring_init_request;
   logic readout_busy;
   logic [15:0] status_word;
-  logic [31:0] acq_status_word;
-  logic [31:0] track_status_word;
   logic [AXIL_ADDR_W-1:0] read_word_addr;
 
+  // Registers are whole words, and the strobes pick the byte lanes
+  logic unused_byte_address;
+  assign unused_byte_address   = ^{axil_regs_write_addr[1:0], axil_regs_read_addr[1:0]};
+
   // Register views, one decoder shared by the read and the write port
-  assign port_addr[PORT_READ]  = axil_regs_read_addr;
-  assign port_addr[PORT_WRITE] = axil_regs_write_addr;
+  assign port_addr[PORT_READ]  = axil_regs_read_addr[AXIL_ADDR_W-1:2];
+  assign port_addr[PORT_WRITE] = axil_regs_write_addr[AXIL_ADDR_W-1:2];
 
   always_comb begin
     status_word = '0;
@@ -241,163 +243,46 @@ module tbs_control_regs
     status_word[14:12] = sequencer_regs_state;
   end
 
-  always_comb begin
-    acq_status_word = '0;
-    acq_status_word[1:0] = acquisition_control_status.state;
-    acq_status_word[15:8] = acquisition_control_status.run_count;
-    track_status_word = '0;
-    track_status_word[1:0] = tracking_control_status.stage;
-    track_status_word[2] = tracking_control_status.carrier_lock;
-    track_status_word[3] = tracking_control_status.code_lock;
-  end
-
-  always_comb begin
-    for (int port = 0; port < 2; port++) begin
-      port_view[port]   = '0;
-      port_mapped[port] = 1'b1;
-      unique casez ({
-        port_addr[port][AXIL_ADDR_W-1:2], 2'b00
-      })
-        ADDR_ID: port_view[port] = BLOCK_ID;
-        ADDR_VERSION: port_view[port] = BLOCK_VERSION;
-        ADDR_CTRL: port_view[port] = '0;
-        ADDR_STATUS: port_view[port] = 32'(status_word);
-        ADDR_IRQ_STATUS: port_view[port] = 32'(irq_status_q);
-        ADDR_IRQ_ENABLE: port_view[port] = 32'(irq_enable_q);
-        ADDR_RUN_CONTROL: port_view[port] = 32'(run_kind_q);
-        ADDR_CAPTURE_COUNT: port_view[port] = capture_count_q;
-        ADDR_TIME_LO: port_view[port] = control_time[31:0];
-        ADDR_TIME_HI: port_view[port] = time_hi_q;
-        ADDR_TRIGGER_TIME_LO: port_view[port] = time_trigger_time[31:0];
-        ADDR_TRIGGER_TIME_HI: port_view[port] = trigger_time_hi_q;
-        ADDR_CAPTURES_STARTED: port_view[port] = contexts_regs_captures_started;
-        ADDR_CAPTURES_DROPPED: port_view[port] = contexts_regs_captures_dropped;
-        ADDR_RECORDS_PUBLISHED: port_view[port] = records_published;
-        ADDR_RECORDS_DISCARDED: port_view[port] = records_discarded;
-        ADDR_SLIP_TOTAL: port_view[port] = contexts_regs_slip_total;
-        ADDR_SLIP_LAST: port_view[port] = contexts_regs_slip_last;
-        ADDR_DC_CONTROL: port_view[port] = 32'(dc_measure_q);
-        ADDR_STAT_POWER_LO: port_view[port] = ingress_control_stats.power[31:0];
-        ADDR_STAT_POWER_HI: port_view[port] = 32'(stat_power_hi_q);
-        ADDR_STAT_PEAK: port_view[port] = 32'(ingress_control_stats.peak);
-        ADDR_CLIP_TOTAL: port_view[port] = ingress_control_stats.clip_total;
-        ADDR_STAT_DC:
-        port_view[port] = {4'd0, ingress_control_stats.dc_q, 4'd0, ingress_control_stats.dc_i};
-        ADDR_STAT_WINDOW: port_view[port] = 32'(stat_window_q);
-        ADDR_MODE: port_view[port] = 32'(run_shadow_q.mode);
-        ADDR_CODE_LENGTH: port_view[port] = 32'(run_shadow_q.code_length);
-        ADDR_CODE_COUNT: port_view[port] = 32'(capture_shadow_q.code_count);
-        ADDR_PERIODS: port_view[port] = 32'(capture_shadow_q.periods);
-        ADDR_FORMAT: port_view[port] = 32'(capture_shadow_q.format);
-        ADDR_FLOOR_REMOVAL: port_view[port] = 32'(capture_shadow_q.floor_removal);
-        ADDR_BIN_OFFSET: port_view[port] = 32'(run_shadow_q.bin_offset);
-        ADDR_NOISE_WINDOW:
-        port_view[port] = {12'd0, capture_shadow_q.noise_log2, 6'd0, capture_shadow_q.noise_start};
-        ADDR_CARRIER_FREQ: port_view[port] = run_shadow_q.carrier_freq;
-        ADDR_CARRIER_PHASE: port_view[port] = run_shadow_q.carrier_phase;
-        ADDR_TIMING_STEP_LO: port_view[port] = run_shadow_q.timing_step[31:0];
-        ADDR_TIMING_STEP_HI: port_view[port] = 32'(run_shadow_q.timing_step[34:32]);
-        ADDR_TIMING_PHASE: port_view[port] = run_shadow_q.timing_phase;
-        ADDR_DC_SHIFT: port_view[port] = 32'(run_shadow_q.dc_shift);
-        ADDR_DC_OFFSET:
-        port_view[port] = {4'd0, run_shadow_q.dc_offset_q, 4'd0, run_shadow_q.dc_offset_i};
-        ADDR_FP_CONTROL:
-        port_view[port] = {9'd0, capture_shadow_q.fp_window, capture_shadow_q.fp_threshold};
-        ADDR_TAP_SPACING: port_view[port] = 32'(capture_shadow_q.tap_spacing);
-        ADDR_SCR_CONTROL:
-        port_view[port] = {
-          16'd0, scramble_regs_shadow.periodic_count, 7'd0, scramble_regs_shadow.enable
-        };
-        ADDR_SCR_BURST: port_view[port] = 32'(scramble_regs_shadow.burst_periods);
-        ADDR_SCR_WINDOW:
-        port_view[port] = {
-          5'd0,
-          scramble_regs_shadow.noise_log2,
-          2'd0,
-          scramble_regs_shadow.noise_start,
-          6'd0,
-          scramble_regs_shadow.window_start
-        };
-        ADDR_SCR_MATCH: port_view[port] = 32'(scramble_regs_shadow.match_factor);
-        ADDR_SCR_ANCHOR_LO: port_view[port] = scramble_regs_shadow.anchor[31:0];
-        ADDR_SCR_ANCHOR_HI: port_view[port] = 32'(scramble_regs_shadow.anchor[RUN_PERIOD_W-1:32]);
-        {ADDR_SCR_KEY_BASE[15:4], 4'b??00} : port_view[port] = '0;
-        {
-          ADDR_SCR_COUNTER_BASE[15:4], 4'b??00
-        } :
-        port_view[port] = scramble_regs_shadow.counter[KS_BLOCK_W-1-32*port_addr[port][3:2]-:32];
-        ADDR_RUN_PERIOD_LO: port_view[port] = missrun_regs_run_period_lo;
-        ADDR_RUN_PERIOD_HI: port_view[port] = missrun_regs_run_period_hi;
-        ADDR_MISS_RUN_START_LO: port_view[port] = missrun_regs_start_lo;
-        ADDR_MISS_RUN_START_HI: port_view[port] = missrun_regs_start_hi;
-        ADDR_MISS_RUN_LENGTH: port_view[port] = missrun_regs_length;
-        ADDR_ACQ_CONTROL: port_view[port] = 32'(run_shadow_q.acq_segments);
-        ADDR_ACQ_DETECT: port_view[port] = 32'(run_shadow_q.acq_detect);
-        ADDR_ACQ_BIT: port_view[port] = 32'(run_shadow_q.acq_bit);
-        ADDR_ACQ_COUNTS:
-        port_view[port] = {
-          12'd0,
-          run_shadow_q.acq_noise_shift,
-          run_shadow_q.acq_loss_count,
-          run_shadow_q.acq_lock_count
-        };
-        ADDR_TRACK_CONTROL:
-        port_view[port] = {27'd0, run_shadow_q.track_fll_enable, run_shadow_q.track_log2_periods};
-        ADDR_PLL_GAINS:
-        port_view[port] = {19'd0, run_shadow_q.pll_integral, 3'd0, run_shadow_q.pll_proportional};
-        ADDR_DLL_GAINS:
-        port_view[port] = {19'd0, run_shadow_q.dll_integral, 3'd0, run_shadow_q.dll_proportional};
-        ADDR_FLL_GAIN: port_view[port] = 32'(run_shadow_q.fll_shift);
-        ADDR_LOCK_THRESHOLD:
-        port_view[port] = {run_shadow_q.code_threshold, run_shadow_q.lock_threshold};
-        ADDR_ACQ_STATUS: port_view[port] = acq_status_word;
-        ADDR_ACQ_PHASE: port_view[port] = 32'(acquisition_control_status.phase);
-        ADDR_ACQ_NOISE: port_view[port] = acquisition_control_status.noise;
-        ADDR_ACQ_DWELLS: port_view[port] = acquisition_control_status.dwells;
-        ADDR_ACQ_EVENTS:
-        port_view[port] = {
-          acquisition_control_status.misses, acquisition_control_status.detections
-        };
-        ADDR_TRACK_STATUS: port_view[port] = track_status_word;
-        ADDR_TRACK_FREQ: port_view[port] = tracking_control_status.freq;
-        ADDR_TRACK_RATE: port_view[port] = tracking_control_status.rate;
-        ADDR_TRACK_ERRORS:
-        port_view[port] = {tracking_control_status.code_error, tracking_control_status.phase_error};
-        {
-          ADDR_SLOT_BASE[15:6], 6'b??_??00
-        } : begin
-          unique case (port_addr[port][3:2])
-            SLOT_REG_KIND: port_view[port] = 32'(run_shadow_q.slot[port_addr[port][5:4]].kind);
-            SLOT_REG_LFSR_A:
-            port_view[port] = {
-              4'd0,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_a.degree,
-              4'd0,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_a.seed,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_a.taps
-            };
-            SLOT_REG_LFSR_B:
-            port_view[port] = {
-              4'd0,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_b.degree,
-              4'd0,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_b.seed,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_b.taps
-            };
-            SLOT_REG_MEM_BASE:
-            port_view[port] = 32'(run_shadow_q.slot[port_addr[port][5:4]].mem_base);
-          endcase
-        end
-        ADDR_RING_BASE_LO: port_view[port] = {ring_base_lo_q, 4'd0};
-        ADDR_RING_BASE_HI: port_view[port] = 32'(ring_base_hi_q);
-        ADDR_RING_STRIDE: port_view[port] = {8'd0, ring_stride_q, 4'd0};
-        ADDR_RING_COUNT: port_view[port] = 32'(ring_count_q);
-        ADDR_RING_PRODUCER: port_view[port] = 32'(readout_control_producer);
-        ADDR_RING_CONSUMER: port_view[port] = 32'(ring_consumer_q);
-        default: port_mapped[port] = 1'b0;
-      endcase
-    end
-  end
+  tbs_control_views u_views (
+      .regs_views_addr             (port_addr),
+      .regs_views_status           (status_word),
+      .regs_views_irq_status       (irq_status_q),
+      .regs_views_irq_enable       (irq_enable_q),
+      .regs_views_run_kind         (run_kind_q),
+      .regs_views_capture_count    (capture_count_q),
+      .regs_views_time_lo          (control_time[31:0]),
+      .regs_views_time_hi          (time_hi_q),
+      .regs_views_trigger_time_lo  (time_trigger_time[31:0]),
+      .regs_views_trigger_time_hi  (trigger_time_hi_q),
+      .regs_views_captures_started (contexts_regs_captures_started),
+      .regs_views_captures_dropped (contexts_regs_captures_dropped),
+      .regs_views_records_published(records_published),
+      .regs_views_records_discarded(records_discarded),
+      .regs_views_slip_total       (contexts_regs_slip_total),
+      .regs_views_slip_last        (contexts_regs_slip_last),
+      .regs_views_dc_measure       (dc_measure_q),
+      .ingress_control_stats       (ingress_control_stats),
+      .regs_views_stat_power_hi    (stat_power_hi_q),
+      .regs_views_stat_window      (stat_window_q),
+      .regs_views_run_shadow       (run_shadow_q),
+      .regs_views_capture_shadow   (capture_shadow_q),
+      .regs_views_scramble_shadow  (scramble_regs_shadow),
+      .acquisition_control_status  (acquisition_control_status),
+      .tracking_control_status     (tracking_control_status),
+      .missrun_regs_run_period_lo  (missrun_regs_run_period_lo),
+      .missrun_regs_run_period_hi  (missrun_regs_run_period_hi),
+      .missrun_regs_start_lo       (missrun_regs_start_lo),
+      .missrun_regs_start_hi       (missrun_regs_start_hi),
+      .missrun_regs_length         (missrun_regs_length),
+      .regs_views_ring_base_lo     (ring_base_lo_q),
+      .regs_views_ring_base_hi     (ring_base_hi_q),
+      .regs_views_ring_stride      (ring_stride_q),
+      .regs_views_ring_count       (ring_count_q),
+      .readout_control_producer    (readout_control_producer),
+      .regs_views_ring_consumer    (ring_consumer_q),
+      .views_regs_view             (port_view),
+      .views_regs_mapped           (port_mapped)
+  );
 
   assign regs_axil_read_data = port_view[PORT_READ];
   assign regs_axil_read_resp = port_mapped[PORT_READ] ? RESP_OKAY : RESP_DECERR;

@@ -5,6 +5,7 @@
 ../tbs_control_commit.sv
 ../tbs_control_scramble.sv
 ../tbs_control_missrun.sv
+../tbs_control_views.sv
 ../tbs_control_regs.sv
 ../tbs_control_sequencer.sv
 ../tbs_control_contexts.sv
