@@ -5,6 +5,8 @@
 // commands. COMMIT copies the shadow set into the committed set in one cycle when the checks of
 // tbs_control_commit pass. A commit that changes run-level fields is flagged for the sequencer,
 // and its capture-level fields stay out of force until the run restarts with the new run fields.
+// A commit that changes the scrambler keeps the whole capture set out of force until its hold
+// ends, and so does every commit that comes during a hold.
 module tbs_control_regs
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -41,6 +43,7 @@ module tbs_control_regs
     input  logic           [RECORD_SIZE_W-1:0] contexts_regs_live_beats,
     input  logic           [RECORD_SIZE_W-1:0] contexts_regs_recent_beats,
     output logic           [RECORD_SIZE_W-1:0] regs_contexts_force_beats,
+    output logic           [RECORD_SIZE_W-1:0] regs_contexts_force_scrambled_beats,
     input  logic                               contexts_regs_memory_live,
     input  logic                               contexts_regs_drop_event,
     input  logic           [             31:0] contexts_regs_captures_started,
@@ -48,6 +51,7 @@ module tbs_control_regs
     input  logic           [             31:0] contexts_regs_slip_total,
     input  logic           [             31:0] contexts_regs_slip_last,
     input  logic                               resampler_control_start_valid,
+    input  capture_kind_e                      resampler_control_start_kind,
     input  logic                               resampler_control_slip_valid,
     input  logic           [       TIME_W-1:0] control_time,
     input  logic           [       TIME_W-1:0] time_trigger_time,
@@ -71,7 +75,30 @@ module tbs_control_regs
     output ring_cfg_t                          control_readout_ring,
     output logic                               control_readout_ring_init,
     output logic                               control_ingress_dc_measure,
-    output logic                               irq
+    output logic                               irq,
+    output logic                               regs_scramble_write_valid,
+    output logic           [  AXIL_DATA_W-1:0] regs_scramble_write_mask,
+    output logic           [  AXIL_DATA_W-1:0] regs_scramble_write_merged,
+    output mode_e                              regs_scramble_shadow_mode,
+    output logic           [   CODE_LEN_W-1:0] regs_scramble_shadow_code_length,
+    output logic           [     PERIOD_W-1:0] regs_scramble_shadow_periods,
+    output logic           [   CODE_LEN_W-1:0] regs_scramble_committed_code_length,
+    output logic                               regs_scramble_commit_accept,
+    output logic                               regs_scramble_take_shadow,
+    output logic                               regs_scramble_take_committed,
+    output logic                               regs_sequencer_hold,
+    input  scramble_regs_t                     scramble_regs_shadow,
+    input  logic                               scramble_regs_valid,
+    input  logic                               scramble_regs_changes,
+    input  logic                               scramble_regs_hold,
+    input  logic                               scramble_regs_hold_end,
+    input  scramble_cfg_t                      scramble_regs_force,
+    input  logic           [             31:0] missrun_regs_run_period_lo,
+    input  logic           [             31:0] missrun_regs_run_period_hi,
+    input  logic           [             31:0] missrun_regs_start_lo,
+    input  logic           [             31:0] missrun_regs_start_hi,
+    input  logic           [             31:0] missrun_regs_length,
+    input  logic                               missrun_regs_report
 );
 
   localparam int unsigned PORT_READ = 0;
@@ -174,9 +201,11 @@ module tbs_control_regs
   logic force_has_memory;
   logic [23:4] commit_stride;
   logic capture_take_shadow;
+  logic capture_take_committed;
+  logic sets_valid;
 
   // Access decode
-  logic [1:0][AXIL_ADDR_W-1:0] port_addr;
+  logic [1:0][AXIL_ADDR_W-1:2] port_addr;
   logic [1:0][31:0] port_view;
   logic [1:0] port_mapped;
   logic [31:0] write_mask;
@@ -190,13 +219,15 @@ module tbs_control_regs
   logic ring_init_request;
   logic readout_busy;
   logic [15:0] status_word;
-  logic [31:0] acq_status_word;
-  logic [31:0] track_status_word;
   logic [AXIL_ADDR_W-1:0] read_word_addr;
 
+  // Registers are whole words, and the strobes pick the byte lanes
+  logic unused_byte_address;
+  assign unused_byte_address   = ^{axil_regs_write_addr[1:0], axil_regs_read_addr[1:0]};
+
   // Register views, one decoder shared by the read and the write port
-  assign port_addr[PORT_READ]  = axil_regs_read_addr;
-  assign port_addr[PORT_WRITE] = axil_regs_write_addr;
+  assign port_addr[PORT_READ]  = axil_regs_read_addr[AXIL_ADDR_W-1:2];
+  assign port_addr[PORT_WRITE] = axil_regs_write_addr[AXIL_ADDR_W-1:2];
 
   always_comb begin
     status_word = '0;
@@ -212,136 +243,46 @@ module tbs_control_regs
     status_word[14:12] = sequencer_regs_state;
   end
 
-  always_comb begin
-    acq_status_word = '0;
-    acq_status_word[1:0] = acquisition_control_status.state;
-    acq_status_word[15:8] = acquisition_control_status.run_count;
-    track_status_word = '0;
-    track_status_word[1:0] = tracking_control_status.stage;
-    track_status_word[2] = tracking_control_status.carrier_lock;
-    track_status_word[3] = tracking_control_status.code_lock;
-  end
-
-  always_comb begin
-    for (int port = 0; port < 2; port++) begin
-      port_view[port]   = '0;
-      port_mapped[port] = 1'b1;
-      unique casez ({
-        port_addr[port][AXIL_ADDR_W-1:2], 2'b00
-      })
-        ADDR_ID: port_view[port] = BLOCK_ID;
-        ADDR_VERSION: port_view[port] = BLOCK_VERSION;
-        ADDR_CTRL: port_view[port] = '0;
-        ADDR_STATUS: port_view[port] = 32'(status_word);
-        ADDR_IRQ_STATUS: port_view[port] = 32'(irq_status_q);
-        ADDR_IRQ_ENABLE: port_view[port] = 32'(irq_enable_q);
-        ADDR_RUN_CONTROL: port_view[port] = 32'(run_kind_q);
-        ADDR_CAPTURE_COUNT: port_view[port] = capture_count_q;
-        ADDR_TIME_LO: port_view[port] = control_time[31:0];
-        ADDR_TIME_HI: port_view[port] = time_hi_q;
-        ADDR_TRIGGER_TIME_LO: port_view[port] = time_trigger_time[31:0];
-        ADDR_TRIGGER_TIME_HI: port_view[port] = trigger_time_hi_q;
-        ADDR_CAPTURES_STARTED: port_view[port] = contexts_regs_captures_started;
-        ADDR_CAPTURES_DROPPED: port_view[port] = contexts_regs_captures_dropped;
-        ADDR_RECORDS_PUBLISHED: port_view[port] = records_published;
-        ADDR_RECORDS_DISCARDED: port_view[port] = records_discarded;
-        ADDR_SLIP_TOTAL: port_view[port] = contexts_regs_slip_total;
-        ADDR_SLIP_LAST: port_view[port] = contexts_regs_slip_last;
-        ADDR_DC_CONTROL: port_view[port] = 32'(dc_measure_q);
-        ADDR_STAT_POWER_LO: port_view[port] = ingress_control_stats.power[31:0];
-        ADDR_STAT_POWER_HI: port_view[port] = 32'(stat_power_hi_q);
-        ADDR_STAT_PEAK: port_view[port] = 32'(ingress_control_stats.peak);
-        ADDR_CLIP_TOTAL: port_view[port] = ingress_control_stats.clip_total;
-        ADDR_STAT_DC:
-        port_view[port] = {4'd0, ingress_control_stats.dc_q, 4'd0, ingress_control_stats.dc_i};
-        ADDR_STAT_WINDOW: port_view[port] = 32'(stat_window_q);
-        ADDR_MODE: port_view[port] = 32'(run_shadow_q.mode);
-        ADDR_CODE_LENGTH: port_view[port] = 32'(run_shadow_q.code_length);
-        ADDR_CODE_COUNT: port_view[port] = 32'(capture_shadow_q.code_count);
-        ADDR_PERIODS: port_view[port] = 32'(capture_shadow_q.periods);
-        ADDR_FORMAT: port_view[port] = 32'(capture_shadow_q.format);
-        ADDR_FLOOR_REMOVAL: port_view[port] = 32'(capture_shadow_q.floor_removal);
-        ADDR_BIN_OFFSET: port_view[port] = 32'(run_shadow_q.bin_offset);
-        ADDR_NOISE_WINDOW:
-        port_view[port] = {12'd0, capture_shadow_q.noise_log2, 6'd0, capture_shadow_q.noise_start};
-        ADDR_CARRIER_FREQ: port_view[port] = run_shadow_q.carrier_freq;
-        ADDR_CARRIER_PHASE: port_view[port] = run_shadow_q.carrier_phase;
-        ADDR_TIMING_STEP_LO: port_view[port] = run_shadow_q.timing_step[31:0];
-        ADDR_TIMING_STEP_HI: port_view[port] = 32'(run_shadow_q.timing_step[34:32]);
-        ADDR_TIMING_PHASE: port_view[port] = run_shadow_q.timing_phase;
-        ADDR_DC_SHIFT: port_view[port] = 32'(run_shadow_q.dc_shift);
-        ADDR_DC_OFFSET:
-        port_view[port] = {4'd0, run_shadow_q.dc_offset_q, 4'd0, run_shadow_q.dc_offset_i};
-        ADDR_FP_CONTROL:
-        port_view[port] = {9'd0, capture_shadow_q.fp_window, capture_shadow_q.fp_threshold};
-        ADDR_TAP_SPACING: port_view[port] = 32'(capture_shadow_q.tap_spacing);
-        ADDR_ACQ_CONTROL: port_view[port] = 32'(run_shadow_q.acq_segments);
-        ADDR_ACQ_DETECT: port_view[port] = 32'(run_shadow_q.acq_detect);
-        ADDR_ACQ_BIT: port_view[port] = 32'(run_shadow_q.acq_bit);
-        ADDR_ACQ_COUNTS:
-        port_view[port] = {
-          12'd0,
-          run_shadow_q.acq_noise_shift,
-          run_shadow_q.acq_loss_count,
-          run_shadow_q.acq_lock_count
-        };
-        ADDR_TRACK_CONTROL:
-        port_view[port] = {27'd0, run_shadow_q.track_fll_enable, run_shadow_q.track_log2_periods};
-        ADDR_PLL_GAINS:
-        port_view[port] = {19'd0, run_shadow_q.pll_integral, 3'd0, run_shadow_q.pll_proportional};
-        ADDR_DLL_GAINS:
-        port_view[port] = {19'd0, run_shadow_q.dll_integral, 3'd0, run_shadow_q.dll_proportional};
-        ADDR_FLL_GAIN: port_view[port] = 32'(run_shadow_q.fll_shift);
-        ADDR_LOCK_THRESHOLD:
-        port_view[port] = {run_shadow_q.code_threshold, run_shadow_q.lock_threshold};
-        ADDR_ACQ_STATUS: port_view[port] = acq_status_word;
-        ADDR_ACQ_PHASE: port_view[port] = 32'(acquisition_control_status.phase);
-        ADDR_ACQ_NOISE: port_view[port] = acquisition_control_status.noise;
-        ADDR_ACQ_DWELLS: port_view[port] = acquisition_control_status.dwells;
-        ADDR_ACQ_EVENTS:
-        port_view[port] = {
-          acquisition_control_status.misses, acquisition_control_status.detections
-        };
-        ADDR_TRACK_STATUS: port_view[port] = track_status_word;
-        ADDR_TRACK_FREQ: port_view[port] = tracking_control_status.freq;
-        ADDR_TRACK_RATE: port_view[port] = tracking_control_status.rate;
-        ADDR_TRACK_ERRORS:
-        port_view[port] = {tracking_control_status.code_error, tracking_control_status.phase_error};
-        {
-          ADDR_SLOT_BASE[15:6], 6'b??_??00
-        } : begin
-          unique case (port_addr[port][3:2])
-            SLOT_REG_KIND: port_view[port] = 32'(run_shadow_q.slot[port_addr[port][5:4]].kind);
-            SLOT_REG_LFSR_A:
-            port_view[port] = {
-              4'd0,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_a.degree,
-              4'd0,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_a.seed,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_a.taps
-            };
-            SLOT_REG_LFSR_B:
-            port_view[port] = {
-              4'd0,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_b.degree,
-              4'd0,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_b.seed,
-              run_shadow_q.slot[port_addr[port][5:4]].lfsr_b.taps
-            };
-            SLOT_REG_MEM_BASE:
-            port_view[port] = 32'(run_shadow_q.slot[port_addr[port][5:4]].mem_base);
-          endcase
-        end
-        ADDR_RING_BASE_LO: port_view[port] = {ring_base_lo_q, 4'd0};
-        ADDR_RING_BASE_HI: port_view[port] = 32'(ring_base_hi_q);
-        ADDR_RING_STRIDE: port_view[port] = {8'd0, ring_stride_q, 4'd0};
-        ADDR_RING_COUNT: port_view[port] = 32'(ring_count_q);
-        ADDR_RING_PRODUCER: port_view[port] = 32'(readout_control_producer);
-        ADDR_RING_CONSUMER: port_view[port] = 32'(ring_consumer_q);
-        default: port_mapped[port] = 1'b0;
-      endcase
-    end
-  end
+  tbs_control_views u_views (
+      .regs_views_addr             (port_addr),
+      .regs_views_status           (status_word),
+      .regs_views_irq_status       (irq_status_q),
+      .regs_views_irq_enable       (irq_enable_q),
+      .regs_views_run_kind         (run_kind_q),
+      .regs_views_capture_count    (capture_count_q),
+      .regs_views_time_lo          (control_time[31:0]),
+      .regs_views_time_hi          (time_hi_q),
+      .regs_views_trigger_time_lo  (time_trigger_time[31:0]),
+      .regs_views_trigger_time_hi  (trigger_time_hi_q),
+      .regs_views_captures_started (contexts_regs_captures_started),
+      .regs_views_captures_dropped (contexts_regs_captures_dropped),
+      .regs_views_records_published(records_published),
+      .regs_views_records_discarded(records_discarded),
+      .regs_views_slip_total       (contexts_regs_slip_total),
+      .regs_views_slip_last        (contexts_regs_slip_last),
+      .regs_views_dc_measure       (dc_measure_q),
+      .ingress_control_stats       (ingress_control_stats),
+      .regs_views_stat_power_hi    (stat_power_hi_q),
+      .regs_views_stat_window      (stat_window_q),
+      .regs_views_run_shadow       (run_shadow_q),
+      .regs_views_capture_shadow   (capture_shadow_q),
+      .regs_views_scramble_shadow  (scramble_regs_shadow),
+      .acquisition_control_status  (acquisition_control_status),
+      .tracking_control_status     (tracking_control_status),
+      .missrun_regs_run_period_lo  (missrun_regs_run_period_lo),
+      .missrun_regs_run_period_hi  (missrun_regs_run_period_hi),
+      .missrun_regs_start_lo       (missrun_regs_start_lo),
+      .missrun_regs_start_hi       (missrun_regs_start_hi),
+      .missrun_regs_length         (missrun_regs_length),
+      .regs_views_ring_base_lo     (ring_base_lo_q),
+      .regs_views_ring_base_hi     (ring_base_hi_q),
+      .regs_views_ring_stride      (ring_stride_q),
+      .regs_views_ring_count       (ring_count_q),
+      .readout_control_producer    (readout_control_producer),
+      .regs_views_ring_consumer    (ring_consumer_q),
+      .views_regs_view             (port_view),
+      .views_regs_mapped           (port_mapped)
+  );
 
   assign regs_axil_read_data = port_view[PORT_READ];
   assign regs_axil_read_resp = port_mapped[PORT_READ] ? RESP_OKAY : RESP_DECERR;
@@ -384,8 +325,9 @@ module tbs_control_regs
   assign regs_sequencer_abort = write_ok && ctrl_write && axil_regs_write_data[CTRL_ABORT];
   assign regs_sequencer_arm = write_ok && ctrl_write && axil_regs_write_data[CTRL_ARM];
   assign regs_sequencer_disarm = write_ok && ctrl_write && axil_regs_write_data[CTRL_DISARM];
-  assign commit_accept = write_ok && commit_request && shadow_valid && shadow_fits;
-  assign commit_refuse = commit_request && !(write_ok && shadow_valid && shadow_fits);
+  assign sets_valid = shadow_valid && scramble_regs_valid;
+  assign commit_accept = write_ok && commit_request && sets_valid && shadow_fits;
+  assign commit_refuse = commit_request && !(write_ok && sets_valid && shadow_fits);
   assign regs_sequencer_run_kind = run_kind_q;
   assign regs_sequencer_capture_count = capture_count_q;
   assign regs_sequencer_mode = run_committed_q.mode;
@@ -477,30 +419,33 @@ module tbs_control_regs
   end
 
   tbs_control_commit u_commit (
-      .clk                             (clk),
-      .rst_n                           (rst_n),
-      .regs_commit_run_shadow          (run_shadow_q),
-      .regs_commit_code_count          (capture_shadow_q.code_count),
-      .regs_commit_periods             (capture_shadow_q.periods),
-      .regs_commit_format              (capture_shadow_q.format),
-      .regs_commit_tap_spacing         (capture_shadow_q.tap_spacing),
-      .regs_commit_run_committed       (run_committed_q),
-      .regs_commit_committed_code_count(capture_committed_q.code_count),
-      .regs_commit_stride              (commit_stride),
-      .regs_commit_ring_stride         (ring_stride_q),
-      .regs_commit_accept              (commit_accept),
-      .regs_commit_force_take_shadow   (capture_take_shadow),
-      .regs_commit_force_take_committed(sequencer_regs_run_load),
-      .regs_commit_start_valid         (resampler_control_start_valid),
-      .contexts_commit_live_beats      (contexts_regs_live_beats),
-      .contexts_commit_recent_beats    (contexts_regs_recent_beats),
-      .commit_regs_shadow_valid        (shadow_valid),
-      .commit_regs_shadow_fits         (shadow_fits),
-      .commit_regs_record_fits         (record_fits),
-      .commit_regs_live_fits           (live_fits),
-      .commit_regs_run_differs         (run_differs),
-      .commit_regs_has_memory          (committed_has_memory),
-      .commit_contexts_force_beats     (regs_contexts_force_beats)
+      .clk                                  (clk),
+      .rst_n                                (rst_n),
+      .regs_commit_run_shadow               (run_shadow_q),
+      .regs_commit_code_count               (capture_shadow_q.code_count),
+      .regs_commit_periods                  (capture_shadow_q.periods),
+      .regs_commit_format                   (capture_shadow_q.format),
+      .regs_commit_tap_spacing              (capture_shadow_q.tap_spacing),
+      .regs_commit_scramble_enable          (scramble_regs_shadow.enable),
+      .regs_commit_run_committed            (run_committed_q),
+      .regs_commit_committed_code_count     (capture_committed_q.code_count),
+      .regs_commit_stride                   (commit_stride),
+      .regs_commit_ring_stride              (ring_stride_q),
+      .regs_commit_accept                   (commit_accept),
+      .regs_commit_force_take_shadow        (capture_take_shadow),
+      .regs_commit_force_take_committed     (capture_take_committed),
+      .regs_commit_start_valid              (resampler_control_start_valid),
+      .regs_commit_start_kind               (resampler_control_start_kind),
+      .contexts_commit_live_beats           (contexts_regs_live_beats),
+      .contexts_commit_recent_beats         (contexts_regs_recent_beats),
+      .commit_regs_shadow_valid             (shadow_valid),
+      .commit_regs_shadow_fits              (shadow_fits),
+      .commit_regs_record_fits              (record_fits),
+      .commit_regs_live_fits                (live_fits),
+      .commit_regs_run_differs              (run_differs),
+      .commit_regs_has_memory               (committed_has_memory),
+      .commit_contexts_force_beats          (regs_contexts_force_beats),
+      .commit_contexts_force_scrambled_beats(regs_contexts_force_scrambled_beats)
   );
 
   // Code-memory write refusal
@@ -540,12 +485,12 @@ module tbs_control_regs
       end
       if (capture_take_shadow) begin
         capture_force_q <= capture_shadow_q;
-      end else if (sequencer_regs_run_load) begin
+      end else if (capture_take_committed) begin
         capture_force_q <= capture_committed_q;
       end
       if (commit_accept) begin
         commit_pending_q <= 1'b1;
-      end else if (resampler_control_start_valid && !run_change_q) begin
+      end else if (resampler_control_start_valid && !run_change_q && !scramble_regs_hold) begin
         commit_pending_q <= 1'b0;
       end
       if (commit_accept) begin
@@ -562,9 +507,12 @@ module tbs_control_regs
   end
 
   // A capture-level commit is in force from the next cycle, unless a run-level change waits for
-  // its restart, in which case the run load brings both
-  assign capture_take_shadow = commit_accept && !run_differs &&
-      (!run_change_q || sequencer_regs_run_load);
+  // its restart, in which case the run load brings both, or a scrambler hold is on. The sequencer
+  // never loads a run during a hold.
+  assign capture_take_shadow = commit_accept && !run_differs && !scramble_regs_changes &&
+      !scramble_regs_hold && (!run_change_q || sequencer_regs_run_load);
+  assign capture_take_committed = sequencer_regs_run_load ||
+      (scramble_regs_hold_end && !run_change_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -627,6 +575,7 @@ module tbs_control_regs
     control_capture_cfg.fp_threshold = capture_force_q.fp_threshold;
     control_capture_cfg.fp_window = capture_force_q.fp_window;
     control_capture_cfg.tap_spacing = capture_force_q.tap_spacing;
+    control_capture_cfg.scramble = scramble_regs_force;
   end
 
   // Registers that act at once, and the ring
@@ -699,6 +648,7 @@ module tbs_control_regs
     irq_set[IRQ_COMMIT_ERROR] = commit_refuse;
     irq_set[IRQ_TRIGGER] = time_trigger_edge;
     irq_set[IRQ_RUN_DONE] = sequencer_regs_run_done;
+    irq_set[IRQ_MISS_RUN] = missrun_regs_report;
     irq_clear = '0;
     if (write_ok && {axil_regs_write_addr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_IRQ_STATUS) begin
       irq_clear = axil_regs_write_data[IRQ_BITS-1:0] & write_mask[IRQ_BITS-1:0];
@@ -769,5 +719,18 @@ module tbs_control_regs
       end
     end
   end
+
+  // Scrambler set
+  assign regs_scramble_write_valid = write_ok;
+  assign regs_scramble_write_mask = write_mask;
+  assign regs_scramble_write_merged = write_merged;
+  assign regs_scramble_shadow_mode = run_shadow_q.mode;
+  assign regs_scramble_shadow_code_length = run_shadow_q.code_length;
+  assign regs_scramble_shadow_periods = capture_shadow_q.periods;
+  assign regs_scramble_committed_code_length = run_committed_q.code_length;
+  assign regs_scramble_commit_accept = commit_accept;
+  assign regs_scramble_take_shadow = capture_take_shadow;
+  assign regs_scramble_take_committed = capture_take_committed;
+  assign regs_sequencer_hold = scramble_regs_hold;
 
 endmodule
