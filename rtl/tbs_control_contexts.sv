@@ -463,6 +463,7 @@ module tbs_control_contexts
     // A decision counts in a context that still takes events, ended or not, and never in the
     // start cycle of its next capture
     assign period_hit = live && !start_hit && acquisition_control_period_q.valid &&
+        acquisition_control_period_q.in_capture &&
         acquisition_control_period_q.tag == TAG_W'(i);
     assign block_hit = ks_pending_q && ks_tag_q == TAG_W'(i) && allocated_q[i];
     assign hand_hit = hand_valid_q && !hand_lost && hand_tag_q == TAG_W'(i);

@@ -56,6 +56,7 @@ module tbs_control_scramble
   logic [PATTERN_BASE_W-1:0] base_committed_q;
   logic [BURST_CHIPS_W-1:0] burst_committed_q;
   logic [GUARD_W-1:0] guard_committed_q;
+  logic epoch_committed_q;
   scramble_cfg_t force_q;
   scramble_cfg_t committed_cfg;
   scramble_cfg_t shadow_commit_cfg;
@@ -172,12 +173,16 @@ module tbs_control_scramble
       burst_committed_q <= RESET_BURST_CHIPS;
       hold_q <= '0;
       load_q <= 1'b0;
+      epoch_committed_q <= 1'b0;
     end else begin
       if (regs_scramble_commit_accept) begin
         committed_q <= shadow_q;
         key_committed_q <= key_shadow_q;
         base_committed_q <= shadow_base_q;
         burst_committed_q <= shadow_burst_q;
+      end
+      if (regs_scramble_commit_accept && scramble_regs_changes) begin
+        epoch_committed_q <= !epoch_committed_q;
       end
       if (regs_scramble_commit_accept && scramble_regs_changes) begin
         hold_q <= HOLD_W'(SCRAMBLE_HOLD_CYCLES);
@@ -229,6 +234,7 @@ module tbs_control_scramble
   // A commit that starts no hold leaves D0 and N alone, so the guard periods already held apply
   // to its new pattern length.
   always_comb begin
+    committed_cfg.epoch = epoch_committed_q;
     committed_cfg.enable = committed_q.enable;
     committed_cfg.periodic_count = committed_q.periodic_count;
     committed_cfg.burst_periods = committed_q.burst_periods;
@@ -255,6 +261,7 @@ module tbs_control_scramble
   // and otherwise takes the committed set with them at the end of the hold or at a run load.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      force_q.epoch <= 1'b0;
       force_q.enable <= SCRAMBLE_REGS_RESET.enable;
       force_q.periodic_count <= SCRAMBLE_REGS_RESET.periodic_count;
       force_q.burst_periods <= SCRAMBLE_REGS_RESET.burst_periods;

@@ -194,7 +194,11 @@ module tbs_top
   logic                                   livecorr_keystream_start;
   logic             [       KS_POS_W-1:0] livecorr_keystream_position;
   logic                                   livecorr_keystream_epoch;
+  // A late keystream start cannot happen under the specified conditions, and only the
+  // keystream's checker watches for one
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                   keystream_control_late;
+  /* verilator lint_on UNUSEDSIGNAL */
   scrambled_start_t                       resampler_livecorr_start;
   logic             [                1:0] resampler_livecorr_valid;
   capture_kind_e                          resampler_control_next_kind;

@@ -50,7 +50,8 @@ bind tbs_control tbs_control_checker u_control_checker (
     .acquisition_control_lock        (acquisition_control_lock),
     .tracking_control_carrier_lock   (tracking_control_carrier_lock),
     .tracking_control_code_lock      (tracking_control_code_lock),
-    .period_valid                    (acquisition_control_period_q.valid),
+    .period_valid                    (acquisition_control_period_q.valid &&
+                                      acquisition_control_period_q.in_capture),
     .period_tag                      (acquisition_control_period_q.tag),
     .readout_control_release_valid   (readout_control_release.valid),
     .readout_control_release_tag     (readout_control_release.tag),

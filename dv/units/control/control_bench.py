@@ -872,7 +872,9 @@ class ControlBench:
             valid=int(clip is not None), tag=clip[0] if clip else 0, count=clip[1] if clip else 0))
         period = inputs.period
         self._set("acquisition_control_period", spec.PERIOD_DECISION.pack(
-            valid=int(period is not None), tag=self._held_tag("period", period[0] if period else None),
+            valid=int(period is not None),
+            in_capture=int(period[3]) if period and len(period) > 3 else 1,
+            tag=self._held_tag("period", period[0] if period else None),
             miss=period[1] if period else 0, run_period_low=period[2] if period and len(period) > 2 else 0))
         self._set("accumulator_control_dropped", spec.CAPTURE_MARK.pack(
             valid=int(inputs.acc_dropped is not None), tag=inputs.acc_dropped or 0))

@@ -355,7 +355,8 @@ RUN_CFG = Struct([("mode", 1), ("code_length", 11), ("carrier_freq", 32), ("carr
 CAPTURE_START = Struct([("valid", 1), ("tag", 3), ("timestamp", 64), ("kind", 1), ("position", 64)])
 CAPTURE_END = Struct([("valid", 1), ("tag", 3), ("periods_done", 17)])
 CAPTURE_MARK = Struct([("valid", 1), ("tag", 3)])
-PERIOD_DECISION = Struct([("valid", 1), ("tag", 3), ("miss", 1), ("run_period_low", 8)])
+PERIOD_DECISION = Struct([("valid", 1), ("in_capture", 1), ("tag", 3), ("miss", 1),
+                          ("run_period_low", 8)])
 CAPTURE_SLIP = Struct([("valid", 1), ("tag", 3), ("period", 17), ("bin", 10)])
 CAPTURE_CLIP = Struct([("valid", 1), ("tag", 3), ("count", 5)])
 INGRESS_STATS = Struct([("power", 40), ("peak", 8), ("clip_total", 32), ("dc_i", 12), ("dc_q", 12)])
