@@ -1015,7 +1015,11 @@ only in shared-reference mode.
 In shared-reference mode software knows the transmitter's schedule from the run start and
 commits the anchor before START or during the run. In tracking mode software finds it from the
 miss runs that the block reports (see Miss runs). When the committed anchor lies behind the
-current run period, the block moves to the first slot at or after it.
+current run period, the block moves to the first slot after it, one slot a cycle, so an anchor
+up to about 35 patterns behind settles within 40 cycles. An anchor equal to the current run
+period counts as passed. While the block catches up, captures start periodic. In tracking mode
+the count goes on through the alignment: a bin 0 that the alignment jump skips is not counted,
+and from the alignment on each transmitter period steps it once.
 
 Keystream position
 ~~~~~~~~~~~~~~~~~~
@@ -1151,23 +1155,38 @@ threshold, with or without a pattern: when a run ends (a decided period hits, or
 decisions) ``MISS_RUN_START`` takes the run period of its first missed period,
 ``MISS_RUN_LENGTH`` its length, and ``IRQ_STATUS.MISS_RUN`` is set. A decided period's run period
 is that of its last chip. A burst shows as a run of ``P_S`` or ``P_S + 1`` misses, and software
-computes the anchor from its start.
+computes the anchor from its start. Every tested period counts, also
+in PULL_IN and outside a capture, so a burst during pull-in is reported. A run start clears the
+count of reports and drops an open run unreported.
 
 Committing the scrambler
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The key, the counter and the pattern fields (``SCR_CONTROL``, ``SCR_BURST``, ``SCR_WINDOW``,
-``SCR_MATCH``, ``SCR_ANCHOR``) are capture-level. A commit that changes any of them stays pending
-(``STATUS.COMMIT_PENDING``) for 128 cycles, in which the block finds the next slot under the new
-set and buffers its first keystream blocks. A capture start in that time takes the whole
-previous set, so no capture sees half a configuration and none starts without its code. A
-commit that changes none of them takes effect as before.
+``SCR_MATCH``, ``SCR_ANCHOR``) are capture-level. A commit that changes any of them, or that
+changes N while ``ENABLE`` is set, starts a hold of 128 cycles, in which the block finds the next
+slot under the new set and buffers its first keystream blocks. A capture start in the cycle of
+the commit or in the 128 cycles after it takes the whole previous capture set, and the new set
+applies to starts from the 129th cycle on. So no capture sees half a configuration and none
+starts without its code. ``STATUS.COMMIT_PENDING`` stays set through the hold and until a
+capture start takes the new set. A commit during a hold that changes no scrambler field joins
+the held set, and a second scrambler commit restarts the hold. A run does not start or restart
+during a hold, and a start waits in PENDING until it has ended. A commit that changes no
+scrambler field takes effect as before.
 
-The commit checks, besides the others: ``1 <= P_S <= 65,536``; ``NOISE_START +
-2^NOISE_LOG2 <= 64``; ``A >= 1`` in tracking mode; ``T <= 2^26 - 1``; and, while ``ENABLE`` is
-set, a stride that holds the scrambled record. The ring-stride checks at commit and at RING_INIT
-use the largest record that the committed set or any live capture context can produce, and a
-committed pattern counts its scrambled record besides its periodic one.
+The commit checks, besides the others: ``1 <= P_S <= 65,536``, ``NOISE_START +
+2^NOISE_LOG2 <= 64``, and while ``ENABLE`` is set ``A >= 1`` in tracking mode and a stride that
+holds the scrambled record. T then never exceeds ``255 * 65,536 + 65,536 + 73``, so it needs no
+check of its own. The ring-stride checks at commit and at RING_INIT use the largest record that
+the committed set or any live capture context can produce, and a committed pattern counts its
+scrambled record besides its periodic one. A live scrambled context counts its scrambled record.
+
+A scrambled capture needs a free context but no clean accumulator buffer. A capture that finds no
+free context is dropped as a periodic one is, and so is one that ends while the result bank is
+full. Either drop counts in ``CAPTURES_DROPPED`` and ``IRQ_STATUS.DROP``, and a result-bank drop
+counts in the record of the capture that started after the dropped one (or the next capture to
+start, if that one has not started yet). A dropped scrambled capture still takes its slot, so
+the next one starts at the next slot's position.
 
 Gap-free scrambled captures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

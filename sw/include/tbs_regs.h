@@ -258,7 +258,7 @@
 #define TBS_SCR_WINDOW_TAPS         64u
 #define TBS_SCR_MATCH_MASK          0x0000FFFFu
 #define TBS_SCR_ANCHOR_HI_MASK      0x0000FFFFu
-#define TBS_SCR_HOLD_CYCLES         96u
+#define TBS_SCR_HOLD_CYCLES        128u
 
 /* Key and counter: byte 4w + i of the key or counter block in bits [31 - 8i : 24 - 8i] of word w */
 #define TBS_SCR_KEY_WORDS           4u

@@ -177,7 +177,7 @@ def record_bytes(n, k, fmt, spacing=CHIP_SPACING):
 
 PERIODIC, SCRAMBLED = 0, 1
 WINDOW_TAPS = 64
-SCRAMBLE_HOLD_CYCLES = 96
+SCRAMBLE_HOLD_CYCLES = 128
 
 
 def scrambled_record_bytes(fmt, spacing=CHIP_SPACING):
@@ -336,7 +336,8 @@ class Struct:
         return values
 
 
-SCRAMBLE_CFG = Struct([("enable", 1), ("periodic_count", 8), ("burst_periods", 17), ("guard_periods", 7),
+SCRAMBLE_CFG = Struct([("epoch", 1), ("enable", 1), ("periodic_count", 8), ("burst_periods", 17),
+                       ("guard_periods", 7),
                        ("pattern_periods", 26), ("burst_chips", 27), ("anchor", 48), ("window_start", 10),
                        ("noise_start", 6), ("noise_log2", 3), ("match_factor", 16), ("counter", 128)])
 CAPTURE_CFG = Struct([("mode", 1), ("code_length", 11), ("code_count", 3), ("periods", 17),
