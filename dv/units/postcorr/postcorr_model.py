@@ -109,7 +109,13 @@ def expected_code(bank, chips, floor_flag):
 # Bit layouts of tbs_pkg types (packed, first field at the top)
 
 # scramble_cfg_t, the last field of capture_cfg_t, which the post-correlator never reads
-SCRAMBLE_CFG_W = 1 + 8 + 17 + 7 + 26 + 27 + 48 + 10 + 6 + 3 + 16 + 128
+SCRAMBLE_CFG_FIELDS = [
+    ("epoch", 1), ("enable", 1), ("periodic_count", 8), ("burst_periods", 17),
+    ("guard_periods", 7), ("pattern_periods", 26), ("burst_chips", 27), ("anchor", 48),
+    ("window_start", 10), ("noise_start", 6), ("noise_log2", 3), ("match_factor", 16),
+    ("counter", 128),
+]
+SCRAMBLE_CFG_W = sum(width for _, width in SCRAMBLE_CFG_FIELDS)
 
 CAPTURE_CFG_FIELDS = [
     ("mode", 1), ("code_length", 11), ("code_count", 3), ("periods", 17), ("format", 2),
