@@ -4,7 +4,9 @@
 // and 64 lanes sum taps D0 to D0 + 63 as the chips arrive, two a cycle, through a registered
 // fan-out of eight groups. At a capture end every lane moves its sums into the result bank in one
 // cycle, and the post-correlator drains the bank pair by pair through a job. A capture that ends
-// while the bank is full is dropped, and one without a context is discarded.
+// while the bank is full is dropped, and one without a context is discarded. The job is announced
+// as pending from the cycle after the capture's last chip, so that the post-correlator can order
+// it against the accumulator's jobs long before the bank is written.
 module tbs_livecorr
   import tbs_pkg::*;
 (
@@ -28,6 +30,7 @@ module tbs_livecorr
     output logic                          livecorr_keystream_epoch,
 
     // Post-correlator
+    output logic                       livecorr_postcorr_job_pending,
     output logic                       livecorr_postcorr_job_valid,
     input  logic                       postcorr_livecorr_job_ready,
     output logic [          TAG_W-1:0] livecorr_postcorr_job_tag,
@@ -85,9 +88,37 @@ module tbs_livecorr
   logic                      job_valid_q;
   logic          [TAG_W-1:0] job_tag_q;
   capture_mark_t             dropped_q;
+  logic                      bank_drop_s3;
+  logic                      kept_end;
+  logic                      pending_q;
 
   assign capture_end_s3 = |chip_end_s3;
   assign bank_write_s3  = capture_end_s3 && !end_no_context_s3 && !bank_full_q;
+  assign bank_drop_s3   = capture_end_s3 && !end_no_context_s3 && bank_full_q;
+
+  // Job pending
+  // Set straight from the chip port by a last chip with a context, and cleared when the job rises
+  // or the capture is dropped. The post-correlator orders the job from this rise, six cycles
+  // before the job itself.
+  always_comb begin
+    kept_end = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      if (resampler_livecorr_valid[c] && resampler_accumulator_chip[c].capture_end
+          && !resampler_accumulator_chip[c].no_context) begin
+        kept_end = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (kept_end) begin
+      pending_q <= 1'b1;
+    end else if (bank_write_s5 || bank_drop_s3) begin
+      pending_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,7 +146,7 @@ module tbs_livecorr
         job_valid_q <= 1'b0;
       end
 
-      dropped_q.valid <= capture_end_s3 && !end_no_context_s3 && bank_full_q;
+      dropped_q.valid <= bank_drop_s3;
       if (capture_end_s3) begin
         dropped_q.tag <= end_tag_s3;
       end
@@ -132,6 +163,7 @@ module tbs_livecorr
     end
   end
 
+  assign livecorr_postcorr_job_pending = pending_q;
   assign livecorr_postcorr_job_valid = job_valid_q;
   assign livecorr_postcorr_job_tag = job_tag_q;
   assign livecorr_control_dropped = dropped_q;

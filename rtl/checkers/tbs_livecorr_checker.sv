@@ -6,21 +6,23 @@ module tbs_livecorr_checker
     input logic rst_n,
 
     // Ports
-    input logic [       1:0] resampler_livecorr_valid,
-    input logic              start_valid,
-    input logic [       2:0] keystream_livecorr_count,
-    input logic [       2:0] livecorr_keystream_take,
-    input logic              livecorr_keystream_start,
-    input logic [KS_POS_W:0] livecorr_keystream_name,
-    input logic              livecorr_postcorr_job_valid,
-    input logic              postcorr_livecorr_job_ready,
-    input logic [ TAG_W-1:0] livecorr_postcorr_job_tag,
-    input logic              postcorr_livecorr_read_valid,
-    input logic              livecorr_postcorr_read_valid,
-    input tap_t [       1:0] livecorr_postcorr_read_ontime,
-    input tap_t [       1:0] livecorr_postcorr_read_midchip,
-    input logic              postcorr_livecorr_release,
-    input logic              dropped_valid,
+    input logic  [       1:0] resampler_livecorr_valid,
+    input chip_t [       1:0] resampler_accumulator_chip,
+    input logic               start_valid,
+    input logic  [       2:0] keystream_livecorr_count,
+    input logic  [       2:0] livecorr_keystream_take,
+    input logic               livecorr_keystream_start,
+    input logic  [KS_POS_W:0] livecorr_keystream_name,
+    input logic               livecorr_postcorr_job_pending,
+    input logic               livecorr_postcorr_job_valid,
+    input logic               postcorr_livecorr_job_ready,
+    input logic  [ TAG_W-1:0] livecorr_postcorr_job_tag,
+    input logic               postcorr_livecorr_read_valid,
+    input logic               livecorr_postcorr_read_valid,
+    input tap_t  [       1:0] livecorr_postcorr_read_ontime,
+    input tap_t  [       1:0] livecorr_postcorr_read_midchip,
+    input logic               postcorr_livecorr_release,
+    input logic               dropped_valid,
 
     // Front, s0
     input logic  [      1:0]                 valid_s0,
@@ -194,6 +196,57 @@ module tbs_livecorr_checker
   ))
   else $error("tbs_livecorr: unknown taps read from the bank");
 
+  // Job pending
+  // Pending rises in the cycle after a last chip with a context is on the port, and it ends in the
+  // cycle in which the job rises or the drop is reported, at most six cycles later.
+  logic kept_end;
+
+  always_comb begin
+    kept_end = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      kept_end |= resampler_livecorr_valid[c] && resampler_accumulator_chip[c].capture_end
+          && !resampler_accumulator_chip[c].no_context;
+    end
+  end
+
+  pending_after_end_a :
+  assert property (@(posedge clk) disable iff (!armed) kept_end |=> livecorr_postcorr_job_pending)
+  else $error("tbs_livecorr: job pending not raised in the cycle after a capture's last chip");
+
+  pending_cause_a :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      livecorr_postcorr_job_pending
+  ) |-> $past(
+      kept_end
+  ))
+  else $error("tbs_livecorr: job pending raised with no last chip of a kept capture");
+
+  pending_one_end_a :
+  assert property (@(posedge clk) disable iff (!armed) kept_end |-> !livecorr_postcorr_job_pending)
+  else $error("tbs_livecorr: a capture ended while the job of the one before was still pending");
+
+  pending_before_job_a :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      livecorr_postcorr_job_valid
+  ) |-> $past(
+      livecorr_postcorr_job_pending
+  ) && !livecorr_postcorr_job_pending)
+  else $error("tbs_livecorr: job offered without pending before it, or pending kept with it");
+
+  pending_fall_a :
+  assert property (@(posedge clk) disable iff (!armed) $fell(
+      livecorr_postcorr_job_pending
+  ) |-> $rose(
+      livecorr_postcorr_job_valid
+  ) || dropped_valid)
+  else $error("tbs_livecorr: job pending withdrawn with neither a job nor a drop");
+
+  pending_bound_a :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      livecorr_postcorr_job_pending
+  ) |-> ##[1:6] !livecorr_postcorr_job_pending)
+  else $error("tbs_livecorr: job pending held for more than six cycles");
+
   drop_when_full_a :
   assert property (@(posedge clk) disable iff (!armed) dropped_valid |-> $past(
       capture_end_s3 && bank_full
@@ -203,7 +256,8 @@ module tbs_livecorr_checker
   // Outputs
   quiet_in_reset_a :
   assert property (@(posedge clk)
-      reset_seen && !rst_n |-> !livecorr_postcorr_job_valid && !livecorr_postcorr_read_valid
+      reset_seen && !rst_n |-> !livecorr_postcorr_job_pending && !livecorr_postcorr_job_valid
+      && !livecorr_postcorr_read_valid
       && !livecorr_keystream_start && (livecorr_keystream_take == '0)
       && !dropped_valid)
   else $error("tbs_livecorr: a port is active during reset");
@@ -211,6 +265,7 @@ module tbs_livecorr_checker
   control_known_a :
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {
+        livecorr_postcorr_job_pending,
         livecorr_postcorr_job_valid,
         livecorr_postcorr_read_valid,
         livecorr_keystream_start,

@@ -8,7 +8,7 @@ module tbs_livecorr_tb
     input  logic [$bits(scrambled_start_t)-1:0] start,
     input  logic [                         6:0] keystream,
     input  logic [                         7:0] requests,
-    output logic [                        12:0] status,
+    output logic [                        13:0] status,
     output logic [                  KS_POS_W:0] keystream_name,
     output logic [          2*$bits(tap_t)-1:0] data_ontime,
     output logic [          2*$bits(tap_t)-1:0] data_midchip
@@ -23,6 +23,7 @@ module tbs_livecorr_tb
   logic                                   keystream_start;
   logic             [       KS_POS_W-1:0] keystream_position;
   logic                                   keystream_epoch;
+  logic                                   job_pending;
   logic                                   job_valid;
   logic                                   job_ready;
   logic             [          TAG_W-1:0] job_tag;
@@ -43,7 +44,14 @@ module tbs_livecorr_tb
 
   // Responses
   assign status = {
-    keystream_take, keystream_start, job_valid, job_tag, data_valid, dropped.valid, dropped.tag
+    keystream_take,
+    keystream_start,
+    job_pending,
+    job_valid,
+    job_tag,
+    data_valid,
+    dropped.valid,
+    dropped.tag
   };
   assign keystream_name = {keystream_epoch, keystream_position};
   assign data_ontime = ontime;
@@ -61,6 +69,7 @@ module tbs_livecorr_tb
       .livecorr_keystream_start      (keystream_start),
       .livecorr_keystream_position   (keystream_position),
       .livecorr_keystream_epoch      (keystream_epoch),
+      .livecorr_postcorr_job_pending (job_pending),
       .livecorr_postcorr_job_valid   (job_valid),
       .postcorr_livecorr_job_ready   (job_ready),
       .livecorr_postcorr_job_tag     (job_tag),

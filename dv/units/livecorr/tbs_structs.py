@@ -23,7 +23,7 @@ TAP_FIELDS = [("q", TAP_W), ("i", TAP_W)]
 
 # Status word of the harness, most significant first
 STATUS_FIELDS = [
-    ("take", 3), ("keystream_start", 1), ("job_valid", 1), ("job_tag", TAG_W),
+    ("take", 3), ("keystream_start", 1), ("job_pending", 1), ("job_valid", 1), ("job_tag", TAG_W),
     ("data_valid", 1), ("dropped_valid", 1), ("dropped_tag", TAG_W),
 ]
 

@@ -21,6 +21,12 @@ STREAM_TAIL = 256
 # uses it to hold back every chip that is not needed, so a take later than this starves.
 TAKE_LATENCY = 3
 
+# Cycles from a capture's last chip at the port to the rise of its job with the bank free, and to
+# the drop report with the bank full. Job pending rises in the cycle after the last chip and
+# falls with either.
+JOB_LATENCY = 7
+DROP_LATENCY = 5
+
 
 def seeded(value):
     """A generator for one test, moved by the run's seed so that --seed gives other cases."""
@@ -195,6 +201,11 @@ class Bench:
             self.postcorr.expected_jobs = collections.deque(jobs)
         self.expected_drops = collections.deque(c.tag for c in captures if c.dropped)
         self.cycle = 0
+        # Job pending: the capture whose last chip came and whose job or drop has not, and what
+        # each such capture saw as (tag, slot of the last chip, "job" or "drop", cycles)
+        self.pending_open = None
+        self.job_valid_before = 0
+        self.pending_log = []
 
     async def reset(self, start_clock=True):
         dut = self.dut
@@ -228,6 +239,8 @@ class Bench:
                 ontime = unpack_taps(dut.data_ontime.value.to_unsigned())
                 midchip = unpack_taps(dut.data_midchip.value.to_unsigned())
 
+            self.check_pending(cycle, status)
+
             # Drops
             if status["dropped_valid"]:
                 assert self.expected_drops, \
@@ -257,6 +270,8 @@ class Bench:
             else:
                 word = 0
             dut.chips.value = word
+            if cycle < len(cycles):
+                self.note_end(cycle, *cycles[cycle])
             capture = self.schedule.starts.get(cycle)
             dut.start.value = pack(SCRAMBLED_START_FIELDS, capture.start_fields()) if capture \
                 else 0
@@ -271,7 +286,36 @@ class Bench:
                     break
             assert cycle < max_cycles, "test ran out of cycles"
 
+    def note_end(self, cycle, valid, pair):
+        for slot in range(2):
+            chip = pair[slot]
+            if valid[slot] and chip["capture_end"] and not chip.get("no_context", 0):
+                assert self.pending_open is None, \
+                    f"cycle {cycle}: capture {chip['tag']} ends with a job still pending"
+                self.pending_open = (chip["tag"], slot, cycle)
+
+    def check_pending(self, cycle, status):
+        """Pending from the cycle after a kept capture's last chip until the cycle in which its
+        job rises or its drop is reported, and low at every other time."""
+        job_rose = status["job_valid"] and not self.job_valid_before
+        self.job_valid_before = status["job_valid"]
+        if self.pending_open is None:
+            assert not status["job_pending"], f"cycle {cycle}: job pending with no capture ended"
+            assert not job_rose, f"cycle {cycle}: job offered with no capture ended"
+            return
+        tag, slot, end = self.pending_open
+        if job_rose or status["dropped_valid"]:
+            assert not status["job_pending"], \
+                f"cycle {cycle}: tag {tag} job pending still high with its job or drop"
+            self.pending_log.append((tag, slot, "job" if job_rose else "drop", cycle - end))
+            self.pending_open = None
+        else:
+            assert status["job_pending"], \
+                f"cycle {cycle}: tag {tag} job pending low {cycle - end} cycles after its last chip"
+
     def finish(self):
+        assert self.pending_open is None, f"job or drop of tag {self.pending_open[0]} never came"
+
         assert not self.expected_drops, f"drops never came for tags {list(self.expected_drops)}"
         assert self.postcorr.idle(), "jobs left over"
         assert self.keystream.starts == len(self.captures), \
@@ -458,3 +502,58 @@ async def queued_starts(dut):
     await bench.reset()
     await bench.run()
     bench.finish()
+
+
+@cocotb.test()
+async def job_pending(dut):
+    """Job pending for kept, discarded and dropped captures: it rises in the cycle after the last
+    chip, whichever chip slot that chip is in, and falls in the cycle in which the job rises,
+    seven cycles after the last chip, or the drop is reported, five cycles after. A capture
+    without a context never raises it."""
+    rng = seeded(91)
+    specs = [(15, 1, 0, False), (31, 2, 5, False), (15, 1, 0, False), (15, 3, 0, True),
+             (31, 1, 100, False), (127, 1, 0, True), (15, 2, 5, False), (15, 1, 0, False)]
+    captures = [Capture(rng, index, n, p, d, no_context=nc)
+                for index, (n, p, d, nc) in enumerate(specs)]
+    # The job of tag 1 is held until tag 2 has ended, so tag 2 is dropped, and the job of tag 4
+    # is held over tags 5 (no context) and 6, which is dropped
+    captures[2].dropped = True
+    captures[6].dropped = True
+    schedule = Schedule(rng, captures, tight=0.6, gap=(2, 4), beside=0.5)
+    ends = {}
+    for cycle, (valid, pair) in enumerate(schedule.cycles):
+        for slot in range(2):
+            if valid[slot] and pair[slot]["capture_end"]:
+                ends[pair[slot]["tag"]] = cycle
+
+    def hold(capture, cycle):
+        if capture.tag == 1:
+            return cycle < ends[2] + 10
+        if capture.tag == 4:
+            return cycle < ends[6] + 10
+        return False
+
+    # Each held job is drained in about 35 cycles, before the next kept capture ends
+    assert ends[2] + 50 < ends[4] and ends[6] + 50 < ends[7], \
+        f"captures too close for this case: ends {ends}"
+    postcorr = PostCorrelator(rng, [], accept_delay=(0, 0), gap=0.0, release_delay=(0, 0),
+                              hold=hold)
+    bench = Bench(dut, 92, captures, schedule=schedule, postcorr=postcorr)
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+
+    kept = [entry for entry in bench.pending_log if entry[2] == "job"]
+    dropped = [entry for entry in bench.pending_log if entry[2] == "drop"]
+    assert [entry[0] for entry in kept] == [c.tag for c in captures
+                                            if not c.no_context and not c.dropped]
+    assert [entry[0] for entry in dropped] == [c.tag for c in captures if c.dropped]
+    for tag, slot, kind, latency in bench.pending_log:
+        expected = JOB_LATENCY if kind == "job" else DROP_LATENCY
+        assert latency == expected, \
+            f"tag {tag}: pending ended with its {kind} {latency} cycles after the last chip " \
+            f"(slot {slot}), expected {expected}"
+    slots = {slot for _, slot, _, _ in bench.pending_log}
+    assert slots == {0, 1}, f"last chips seen only in slots {slots}"
+    cocotb.log.info(f"pending: {len(kept)} jobs at +{JOB_LATENCY}, {len(dropped)} drops at "
+                    f"+{DROP_LATENCY}, last chips in slots {sorted(slots)}")
