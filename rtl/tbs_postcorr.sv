@@ -41,6 +41,7 @@ module tbs_postcorr
     output logic         [                1:0] postcorr_codegen_shadow_take,
     input  code_chip_e   [     CHIP_LANES-1:0] codegen_postcorr_shadow_chip,
     input  logic                               codegen_postcorr_shadow_valid,
+    input  logic                               livecorr_postcorr_job_pending,
     input  logic                               livecorr_postcorr_job_valid,
     output logic                               postcorr_livecorr_job_ready,
     input  logic         [          TAG_W-1:0] livecorr_postcorr_job_tag,
@@ -207,6 +208,7 @@ module tbs_postcorr
   tbs_postcorr_drain u_drain (
       .clk                                (clk),
       .rst_n                              (rst_n),
+      .livecorr_postcorr_job_pending      (livecorr_postcorr_job_pending),
       .livecorr_postcorr_job_valid        (livecorr_postcorr_job_valid),
       .postcorr_livecorr_job_ready        (postcorr_livecorr_job_ready),
       .livecorr_postcorr_job_tag          (livecorr_postcorr_job_tag),

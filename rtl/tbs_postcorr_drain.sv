@@ -2,15 +2,17 @@
 //
 // A scrambled capture's job moves the live correlator's result bank onto the tap stream as one
 // code of 64 taps, two on-time and two mid-chip taps a cycle, through a small queue of its own.
-// A drain job is taken only while the accumulator offers none, and no accumulator job is taken
-// from then until the bank is released, so jobs leave in the order their captures ended. The
-// reads wait until the taps of every correlation job taken before have left the tap stream.
+// The scrambled capture claims its place in the job order while its job is pending, and from
+// then until the bank is released no accumulator job is taken, so jobs leave in the order their
+// captures ended. The reads wait until the taps of every correlation job taken before have left
+// the tap stream.
 module tbs_postcorr_drain
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
 (
     input  logic                            clk,
     input  logic                            rst_n,
+    input  logic                            livecorr_postcorr_job_pending,
     input  logic                            livecorr_postcorr_job_valid,
     output logic                            postcorr_livecorr_job_ready,
     input  logic      [          TAG_W-1:0] livecorr_postcorr_job_tag,
@@ -50,6 +52,9 @@ module tbs_postcorr_drain
   logic         [          TAG_W-1:0] tag_q;
   logic         [         JOBS_W-1:0] jobs_ahead_q;
   logic                               job_take;
+  logic                               live_waiting;
+  logic                               claim_q;
+  logic                               claimed;
   logic                               periodic_take;
   logic                               periodic_done;
   logic                               issue;
@@ -78,15 +83,30 @@ module tbs_postcorr_drain
   end
 
   // Job order
-  // An accumulator job that is offered when a drain job arrives belongs to a capture that
-  // ended earlier, because the live correlator offers its job within fewer cycles of the
-  // capture's end than the shortest period lasts. The accumulator therefore goes first in a tie.
+  // Pending rises a cycle after the scrambled capture's last chip. By then every accumulator job
+  // of an earlier capture is on offer, or queued behind the one on offer and offered in the cycle
+  // after its take, and the next capture's job is at least seven cycles away. We let those jobs
+  // go first and claim the order in the first cycle with no accumulator offer. A dropped capture
+  // lowers pending without a job, and its claim lapses with it.
+  assign live_waiting = livecorr_postcorr_job_pending || livecorr_postcorr_job_valid;
+  assign claimed = claim_q && live_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_q <= 1'b0;
+    end else begin
+      claim_q <= live_waiting && !job_take && (claim_q || !accumulator_postcorr_job_valid);
+    end
+  end
+
   assign postcorr_livecorr_job_ready = active_q && (state_q == DRAIN_IDLE)
-      && !accumulator_postcorr_job_valid;
+      && (claimed || !accumulator_postcorr_job_valid);
   assign job_take = livecorr_postcorr_job_valid && postcorr_livecorr_job_ready;
 
-  assign drain_sequencer_job_valid = accumulator_postcorr_job_valid && (state_q == DRAIN_IDLE);
-  assign postcorr_accumulator_job_ready = sequencer_drain_job_ready && (state_q == DRAIN_IDLE);
+  assign drain_sequencer_job_valid = accumulator_postcorr_job_valid && (state_q == DRAIN_IDLE)
+      && !claimed;
+  assign postcorr_accumulator_job_ready = sequencer_drain_job_ready && (state_q == DRAIN_IDLE)
+      && !claimed;
 
   // Correlation jobs whose taps have not all left
   assign periodic_take = drain_sequencer_job_valid && sequencer_drain_job_ready

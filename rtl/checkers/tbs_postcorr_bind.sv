@@ -81,6 +81,7 @@ bind tbs_postcorr_dc tbs_postcorr_sums_checker u_sums_checker (
 bind tbs_postcorr_drain tbs_postcorr_drain_checker u_drain_checker (
     .clk                           (clk),
     .rst_n                         (rst_n),
+    .livecorr_postcorr_job_pending (livecorr_postcorr_job_pending),
     .livecorr_postcorr_job_valid   (livecorr_postcorr_job_valid),
     .postcorr_livecorr_job_ready   (postcorr_livecorr_job_ready),
     .livecorr_postcorr_job_tag     (livecorr_postcorr_job_tag),
@@ -90,6 +91,7 @@ bind tbs_postcorr_drain tbs_postcorr_drain_checker u_drain_checker (
     .postcorr_livecorr_release     (postcorr_livecorr_release),
     .accumulator_postcorr_job_valid(accumulator_postcorr_job_valid),
     .postcorr_accumulator_job_ready(postcorr_accumulator_job_ready),
+    .sequencer_drain_job_ready     (sequencer_drain_job_ready),
     .holding_drain_valid           (holding_drain_valid),
     .holding_drain_scrambled       (holding_drain_taps.scrambled),
     .postcorr_compressor_valid     (postcorr_compressor_valid),

@@ -4,6 +4,7 @@ module tbs_postcorr_drain_checker
 (
     input logic                            clk,
     input logic                            rst_n,
+    input logic                            livecorr_postcorr_job_pending,
     input logic                            livecorr_postcorr_job_valid,
     input logic                            postcorr_livecorr_job_ready,
     input logic      [          TAG_W-1:0] livecorr_postcorr_job_tag,
@@ -13,6 +14,7 @@ module tbs_postcorr_drain_checker
     input logic                            postcorr_livecorr_release,
     input logic                            accumulator_postcorr_job_valid,
     input logic                            postcorr_accumulator_job_ready,
+    input logic                            sequencer_drain_job_ready,
     input logic                            holding_drain_valid,
     input logic                            holding_drain_scrambled,
     input logic                            postcorr_compressor_valid,
@@ -80,9 +82,50 @@ module tbs_postcorr_drain_checker
   assert property (@(posedge clk) disable iff (!armed) job_take |-> !open_q)
   else $error("tbs_postcorr: drain job taken while the bank was still held");
 
+  // Job order against the accumulator
+  // From the rise of pending, the accumulator jobs on offer belong to earlier captures, and so
+  // does the second buffer's job when it follows one of them without a gap. Once a cycle passes
+  // with no accumulator offer, every later offer belongs to a capture that ended after the
+  // scrambled one, and none may be taken before the drain job.
+  logic live_waiting;
+  logic after_gap_q;
+
+  assign live_waiting = livecorr_postcorr_job_pending || livecorr_postcorr_job_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_gap_q <= 1'b0;
+    end else if (!live_waiting || job_take || open_q) begin
+      after_gap_q <= 1'b0;
+    end else if (!accumulator_postcorr_job_valid) begin
+      after_gap_q <= 1'b1;
+    end
+  end
+
+  later_periodic_waits_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      after_gap_q && live_waiting |-> !(accumulator_postcorr_job_valid
+      && postcorr_accumulator_job_ready))
+  else $error("tbs_postcorr: accumulator job offered after a pending drain job was taken first");
+
   periodic_first_a :
-  assert property (@(posedge clk) disable iff (!armed) job_take |-> !accumulator_postcorr_job_valid)
-  else $error("tbs_postcorr: drain job taken ahead of an offered accumulator job");
+  assert property (@(posedge clk) disable iff (!armed)
+      job_take |-> !accumulator_postcorr_job_valid || after_gap_q)
+  else $error("tbs_postcorr: drain job taken ahead of an accumulator job of an earlier capture");
+
+  // The next capture's accumulator job comes at least eight cycles after pending rises, so the
+  // gap must come within seven
+  gap_in_time_a :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      live_waiting
+  ) && !open_q |-> ##[0:7] (!accumulator_postcorr_job_valid || job_take))
+  else $error("tbs_postcorr: accumulator jobs kept a pending drain job out for eight cycles");
+
+  // A pending job that never comes holds nothing back
+  no_claim_without_job_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      !live_waiting && !open_q |-> postcorr_accumulator_job_ready == sequencer_drain_job_ready)
+  else $error("tbs_postcorr: accumulator job held back with no drain job pending or open");
 
   no_periodic_in_drain_a :
   assert property (@(posedge clk) disable iff (!armed) open_q |-> !postcorr_accumulator_job_ready)
@@ -198,6 +241,10 @@ module tbs_postcorr_drain_checker
     );
 
   // Corners worth seeing
+  claim_over_periodic_c :
+  cover property (@(posedge clk) disable iff (!armed)
+      after_gap_q && livecorr_postcorr_job_pending && accumulator_postcorr_job_valid);
+
   both_offered_c :
   cover property (@(posedge clk) disable iff (!armed)
       livecorr_postcorr_job_valid && accumulator_postcorr_job_valid && !open_q);

@@ -49,6 +49,8 @@ class Job:
         self.clear_only = clear_only
         self.reads = []  # (cycle, pair, clear)
         self.offer_at = 0  # earliest cycle of the offer, the capture's end
+        # Cycle of the capture's last chip where a test gives it, else the offer stands for it
+        self.last_chip = None
         self.end_cycle = None
         self.take_cycle = None
         self.release_cycle = None
@@ -100,17 +102,26 @@ class Job:
 
 class ScrambledJob:
     """A scrambled capture's result bank: 64 on-time and 64 mid-chip taps that the live
-    correlator offers a few cycles after the capture's end, and that must leave as one code."""
+    correlator offers a few cycles after the capture's end, and that must leave as one code.
+
+    Job pending is high from `pending_latency` cycles after the capture's last chip until the
+    job is offered. The bank is taken, or the capture dropped for a held bank, `decide_latency`
+    cycles after the last chip (at the offer unless given), and a dropped capture lowers pending
+    in the next cycle, or at the offer if that comes first. `drop` drops it whatever the bank."""
 
     serial = 0
     clear_only = False
 
-    def __init__(self, tag, end_cycle, latency, taps):
+    def __init__(self, tag, end_cycle, latency, taps, pending_latency=1, decide_latency=None,
+                 drop=False):
         ScrambledJob.serial += 1
         self.serial = ScrambledJob.serial
         self.tag = tag
         self.end_cycle = end_cycle
         self.offer_at = end_cycle + latency
+        self.pending_at = end_cycle + pending_latency
+        self.decide_at = self.offer_at if decide_latency is None else end_cycle + decide_latency
+        self.force_drop = drop
         self.taps = taps  # rail -> 64 values
         self.length = LIVE_TAPS
         self.reads = []  # (cycle, pair)
@@ -130,6 +141,13 @@ class ScrambledJob:
                 "midchip": [(taps["mid_i"][lower], taps["mid_q"][lower]),
                             (taps["mid_i"][lower + 1], taps["mid_q"][lower + 1])],
             })
+
+    @property
+    def pending_until(self):
+        """First cycle in which pending is low again."""
+        if self.dropped:
+            return min(self.decide_at + 1, self.offer_at)
+        return self.offer_at
 
     def read(self, pair):
         words = []
@@ -242,8 +260,11 @@ class Bench:
         self.run_cfg_cycle = 0
         # Code memory write strobe for the next cycle
         self.memory_write = False
-        # Live correlator: captures not yet ended, the offer, the bank's job, read data due
+        # Live correlator: captures not yet decided, kept ones not yet offered, dropped ones whose
+        # pending has not yet fallen, the offer, the bank's job, read data due
         self.live_pending = collections.deque()
+        self.live_kept = collections.deque()
+        self.live_fading = []
         self.live_offered = None
         self.live_bank = None
         self.live_response = None
@@ -277,6 +298,7 @@ class Bench:
         dut.codegen_postcorr_shadow_chip.value = 0
         dut.codegen_postcorr_shadow_valid.value = 0
         dut.compressor_postcorr_ready.value = 0
+        dut.livecorr_postcorr_job_pending.value = 0
         dut.livecorr_postcorr_job_valid.value = 0
         dut.livecorr_postcorr_job_tag.value = 0
         dut.livecorr_postcorr_read_valid.value = 0
@@ -329,6 +351,8 @@ class Bench:
         self.outstanding.clear()
         self.pending.clear()
         self.live_pending.clear()
+        self.live_kept.clear()
+        self.live_fading = []
         self.live_offered = None
         self.live_bank = None
         self.live_response = None
@@ -338,7 +362,8 @@ class Bench:
         """Wait until every queued job has been released and all its taps seen."""
         start = self.cycle
         while (self.pending or self.offered or self.outstanding or any(self.owned.values())
-               or self.live_pending or self.live_offered or self.live_bank or self.order):
+               or self.live_pending or self.live_kept or self.live_offered or self.live_bank
+               or self.order):
             assert not self.errors, self.errors[0]
             if self.cycle - start >= limit:
                 raise SimTimeoutError(
@@ -384,7 +409,7 @@ class Bench:
                 dut.control_ctx_cfg.value = model.pack_contexts(self.contexts)
                 self.offered = job
                 self.owned[job.buffer] = job
-                job.end_cycle = self.cycle
+                job.end_cycle = self.cycle if job.last_chip is None else job.last_chip
                 if not job.clear_only:
                     self._ordered(job)
         job = self.offered
@@ -405,17 +430,25 @@ class Bench:
             dut.accumulator_postcorr_read_ontime.value = response[0]
             dut.accumulator_postcorr_read_midchip.value = response[1]
 
-        # Live correlator: a capture whose job is due while the bank is held is dropped
+        # Live correlator: a capture that finds the bank held when it is decided is dropped
         while (self.live_pending and not self.in_reset
-               and self.cycle >= self.live_pending[0].offer_at):
+               and self.cycle >= self.live_pending[0].decide_at):
             job = self.live_pending.popleft()
-            if self.live_bank is None:
+            if self.live_bank is None and not job.force_drop:
                 self.live_bank = job
-                self.live_offered = job
+                self.live_kept.append(job)
                 self._ordered(job)
             else:
                 job.dropped = True
                 self.live_dropped.append(job)
+                self.live_fading.append(job)
+        if (self.live_offered is None and self.live_kept
+                and self.cycle >= self.live_kept[0].offer_at):
+            self.live_offered = self.live_kept.popleft()
+        self.live_fading = [job for job in self.live_fading if self.cycle < job.pending_until]
+        pending = any(job.pending_at <= self.cycle < job.pending_until
+                      for job in list(self.live_pending) + list(self.live_kept) + self.live_fading)
+        dut.livecorr_postcorr_job_pending.value = int(pending and not self.in_reset)
         dut.livecorr_postcorr_job_valid.value = int(self.live_offered is not None)
         dut.livecorr_postcorr_job_tag.value = (
             self.live_offered.tag if self.live_offered is not None else self.rng.randrange(8))

@@ -102,6 +102,7 @@ module tbs_postcorr_joint_tb
       .postcorr_codegen_shadow_take       (postcorr_codegen_shadow_take),
       .codegen_postcorr_shadow_chip       (codegen_postcorr_shadow_chip),
       .codegen_postcorr_shadow_valid      (codegen_postcorr_shadow_valid),
+      .livecorr_postcorr_job_pending      (1'b0),
       .livecorr_postcorr_job_valid        (1'b0),
       .postcorr_livecorr_job_ready        (),
       .livecorr_postcorr_job_tag          ('0),

@@ -698,3 +698,80 @@ async def scrambled_reset(dut):
         bench.add_scrambled(job)
         await bench.run_until_idle(1000)
         assert job in bench.done
+
+
+# Job latencies of the real units, in cycles after the capture's last chip
+ACC_JOB_LATENCY = 2
+LIVE_DECIDE_LATENCY = 4
+
+
+def periodic_after(bench, length, slots, last_chip):
+    """A periodic capture whose last chip comes at last_chip, offered as the accumulator does."""
+    job = make_job(bench, length, slots)
+    job.last_chip = last_chip
+    job.offer_at = last_chip + ACC_JOB_LATENCY
+    return job
+
+
+def live_after(bench, last_chip, job_latency, pending_latency, drop=False):
+    return ScrambledJob(bench.rng.randrange(8), last_chip, job_latency,
+                        random_live_taps(bench.rng), pending_latency=pending_latency,
+                        decide_latency=LIVE_DECIDE_LATENCY, drop=drop)
+
+
+@cocotb.test()
+async def scrambled_order_pending(dut):
+    """A scrambled capture followed by a periodic capture of one period at N = 15. The live
+    correlator raises pending 1 or 2 cycles after the scrambled capture's last chip and offers
+    its job 7 to 12 cycles after it, and the accumulator offers its job 2 cycles after the
+    periodic capture's last chip. The periodic capture has 15 chips, or 13 past a slipped unit,
+    and starts beside the scrambled capture's last chip or in the next cycle. The drain must go
+    first in every case, including those in which the periodic job is offered first. A capture
+    that lowers pending without a job holds no periodic job back."""
+    bench = await new_bench(dut)
+    length = 15
+    slots = [mseq(length)]
+    bench.set_slots(slots, length)
+    await bench.wait_cycles(4)
+    cases = periodic_first = 0
+    for pending_latency in (1, 2):
+        for job_latency in (7, 8, 9, 12):
+            for chips in (15, 13):
+                for beside in (True, False):
+                    # One pattern of A = 1, P = 1, P_S = 1 and G = 5: a periodic capture, the
+                    # scrambled one 45 cycles later, and the next periodic capture
+                    start = bench.cycle + 4
+                    before = periodic_after(bench, length, slots, start)
+                    live_end = start + 45
+                    live = live_after(bench, live_end, job_latency, pending_latency)
+                    spread = ceil_div(chips - 1, 2) if beside else ceil_div(chips, 2)
+                    after = periodic_after(bench, length, slots, live_end + spread)
+                    bench.add_job(before)
+                    bench.add_scrambled(live)
+                    bench.add_job(after)
+                    await bench.run_until_idle(1000)
+                    assert all(job in bench.done for job in (before, live, after))
+                    assert live.take_cycle < after.take_cycle, (
+                        f"pending +{pending_latency}, job +{job_latency}, {chips} chips: periodic "
+                        f"job taken at +{after.take_cycle - live_end}, drain at "
+                        f"+{live.take_cycle - live_end}")
+                    cases += 1
+                    periodic_first += int(after.offer_at <= live.offer_at)
+    dut._log.info(f"{cases} cases in order, {periodic_first} with the periodic job offered no "
+                  "later than the drain job")
+    assert periodic_first >= 8, "too few cases that the job offer alone would order wrongly"
+
+    # Pending that falls without a job: the periodic job behind it waits at most until the fall
+    for pending_latency in (1, 2):
+        for spread in (1, 7):
+            start = bench.cycle + 4
+            live = live_after(bench, start, 7, pending_latency, drop=True)
+            after = periodic_after(bench, length, slots, start + spread)
+            bench.add_scrambled(live)
+            bench.add_job(after)
+            await bench.run_until_idle(1000)
+            assert after in bench.done and live.dropped
+            assert after.take_cycle <= max(after.offer_at, live.pending_until), (
+                f"periodic job offered at +{after.offer_at - start} taken at "
+                f"+{after.take_cycle - start} behind a pending that fell at "
+                f"+{live.pending_until - start}")
