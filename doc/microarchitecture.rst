@@ -719,6 +719,11 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``resampler_control_run_period``
      - 48 bits
      - the current run period at the numberer
+   * - ``livecorr_postcorr_job_pending``
+     - level
+     - a scrambled capture with a context has ended, and its job or its drop is still to come.
+       Rises in the cycle after the capture's last chip is on ``resampler_livecorr_valid`` and
+       falls in the cycle in which the job is offered or the drop is reported
    * - ``livecorr_postcorr_job_valid``, ``postcorr_livecorr_job_ready``, ``livecorr_postcorr_job_tag``
      - handshake
      - the result bank holds a finished capture
@@ -774,7 +779,35 @@ The bank is taken when the end leaves s3, if it is free and the capture has a co
 that finds the bank full pulses ``livecorr_control_dropped`` one cycle later, and one without a
 context neither writes nor drops. The job rises three cycles after the bank is taken, when the
 lanes have written it, and the bank is free again in the cycle after
-``postcorr_livecorr_release``. A read of pair p returns R[2p], R[2p + 1], M[2p] and M[2p + 1]
+``postcorr_livecorr_release``.
+
+The post-correlator needs to know about the job much earlier than that (see Drain of the result
+bank), so ``livecorr_postcorr_job_pending`` is set by a flop straight from the chip port. With
+the capture's last chip on ``resampler_livecorr_valid`` in cycle t, the timing is:
+
+.. list-table:: Capture end in the live correlator
+   :header-rows: 1
+   :widths: 20 80
+
+   * - cycle
+     - event
+   * - t
+     - last chip on the port, with ``capture_end``
+   * - t + 1
+     - pending rises, the chip is at s0
+   * - t + 4
+     - the end leaves s3, and the bank is taken or the capture dropped
+   * - t + 5
+     - a dropped capture pulses ``livecorr_control_dropped``, and pending falls with it
+   * - t + 7
+     - the job is offered, and pending falls with it
+
+A capture without a context never raises pending, because its flag is on the chip. A capture
+with a context always raises it, even if the bank is full at t + 1, because a release up to
+t + 3 still frees the bank in time. The checker asserts that pending rises in the cycle after
+every last chip with a context and at no other time, that every job rises in the cycle in which
+pending falls, that pending falls only with a job or a drop, and that it lasts at most six
+cycles. A read of pair p returns R[2p], R[2p + 1], M[2p] and M[2p + 1]
 in the next cycle from a 32-way multiplexer, and reads may come in any order.
 
 Keystream generator
@@ -895,29 +928,45 @@ drain back without loss. The pairs leave as code 0 of a one-code capture, ``inde
 ``code_last`` and ``capture_last``. ``postcorr_livecorr_release`` is pulsed in the cycle in
 which pair 31 returns. A correlation pass never sets ``scrambled``.
 
-Jobs leave in the order in which their captures ended. We keep this order with two rules:
+Jobs leave in the order in which their captures ended. The accumulator offers a job 2 cycles
+after its capture's last chip, but the live correlator's job comes 7 cycles after it, once the
+lanes have written the bank (see Inside the live correlator). The next capture can be a single
+period of N = 15, whose last chip is at most 7.5 cycles later, so the job alone would leave one
+cycle of margin at best, and none once a slipped unit shortens that capture. We therefore order the
+scrambled capture from ``livecorr_postcorr_job_pending``, which rises in the cycle after its
+last chip.
 
-* a drain job is taken only in a cycle in which the accumulator offers no job, and
-* from the take of a drain job until one cycle after its release, no accumulator job is taken.
+Take the scrambled capture's last chip in cycle t, so pending rises at t + 1. At that time every
+accumulator job of a capture that ended earlier is on offer, or waits behind the one on offer
+(the other buffer's) and is offered in the cycle after that one is taken. The next capture's
+last chip comes at t + 7 at the earliest (15 chips at two a cycle, the first beside the
+scrambled capture's last chip), so its job is offered at t + 9 or later. The drain keeps the
+order with three rules:
+
+* From the rise of pending, accumulator jobs go first as long as one is on offer in every
+  cycle. In the first cycle with no accumulator offer, the scrambled capture claims its place.
+* While the claim stands, no accumulator job is taken, and the drain job is taken as soon as it
+  is offered, even beside an accumulator job (which must belong to a later capture).
+* From the take of a drain job until one cycle after its release, no accumulator job is taken.
+
+An offered job counts as pending, so a job without pending before it is ordered from its offer.
+The claim must come by t + 8. The only thing that can hold the earlier accumulator jobs is the
+drain of the previous scrambled capture, and for this capture to be kept, that drain must have
+released the bank by t + 3. The earlier jobs are then taken at t + 4 and t + 5, and the claim
+comes at t + 6 at the latest. The checker asserts that the claim comes within seven cycles of
+the rise, and that no accumulator job is taken while it stands.
+
+A dropped capture lowers pending at t + 5 without a job, and its claim lapses in the same
+cycle. The next capture's job cannot come before t + 9, so nothing waits for a job that will
+not come. When an accumulator job and a drain job are offered in one cycle with no claim, the
+accumulator's job goes first. This happens when a periodic capture ends while a drain is held
+by backpressure and is still on offer when the next scrambled capture ends.
 
 The drain then waits until the last tap of every correlation job taken before it has left the
 tap stream, so its taps follow those of the captures that ended earlier and come before those
 of the captures that end later. The queue of the drain is only ever filled while the holding
 bank has nothing to offer, and it has priority on the tap stream, so a pair on offer never
 changes its source.
-
-The rules rely on one bound on the live correlator. Its job must be offered no later than 4
-cycles after the cycle in which the capture's last chip is on ``resampler_livecorr_valid``.
-The next capture lasts at least one period, so its last chip comes at least 7 cycles later
-(15 chips at two a cycle), and the accumulator offers its job 2 cycles after that chip is on
-the chip port, 9 cycles after the scrambled capture's end at the earliest. An accumulator job
-that is on offer when the drain job arrives therefore always belongs to a capture that ended
-earlier. At most two such jobs can wait, one per buffer, and the sequencer takes each in the
-cycle it is offered, so the drain job is taken no later than 6 cycles after its capture's end,
-before any later capture's job can be offered. When both are offered
-in one cycle, the accumulator's job goes first. This case occurs when a periodic capture ends
-while a drain is held by backpressure and the next scrambled capture is offered right after the
-release.
 
 A drain moves the bank in 32 cycles when the compressor is always ready, so the correlator
 waits for it only when a periodic capture ends while the bank is still draining.
