@@ -51,6 +51,8 @@ class Job:
         self.offer_at = 0  # earliest cycle of the offer, the capture's end
         # Cycle of the capture's last chip where a test gives it, else the offer stands for it
         self.last_chip = None
+        # The offer found the job's buffer still held, which the accumulator never allows
+        self.buffer_waited = False
         self.end_cycle = None
         self.take_cycle = None
         self.release_cycle = None
@@ -403,6 +405,7 @@ class Bench:
         if (self.offered is None and self.pending and not self.in_reset
                 and self.cycle > self.run_cfg_cycle + 2 and self.cycle >= self.pending[0].offer_at):
             job = self.pending[0]
+            job.buffer_waited |= self.owned[job.buffer] is not None
             if self.owned[job.buffer] is None:
                 self.pending.popleft()
                 self.contexts[job.tag] = job.context()

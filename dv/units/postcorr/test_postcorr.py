@@ -775,3 +775,50 @@ async def scrambled_order_pending(dut):
                 f"periodic job offered at +{after.offer_at - start} taken at "
                 f"+{after.take_cycle - start} behind a pending that fell at "
                 f"+{live.pending_until - start}")
+
+
+@cocotb.test()
+async def scrambled_order_real_latency(dut):
+    """Patterns at N = 15 with the job latencies of the real units: one or two periodic captures,
+    the first of them a single period (sometimes 13 chips, past a slipped unit), then a scrambled
+    capture of P_S + G periods, with the chips at two a cycle. Under backpressure some drains are
+    held, periodic jobs wait behind them and scrambled captures are dropped for a held bank. The
+    taps must leave in the order in which the captures ended."""
+    length = 15
+    guard = ceil_div(64, length)
+    bench = await new_bench(dut)
+    slots = [mseq(length)]
+    bench.set_slots(slots, length)
+    await bench.wait_cycles(4)
+    for ready, patterns in ((1.0, 40), (0.7, 40)):
+        bench.ready_probability = ready
+        base = bench.cycle + 10
+        chip = 0
+        jobs = []
+        for _ in range(patterns):
+            for index in range(bench.rng.choice((1, 2))):
+                periods = 1 if index == 0 and bench.rng.random() < 0.6 else bench.rng.choice((4, 6))
+                chips = periods * length
+                if periods == 1 and bench.rng.random() < 0.3:
+                    chips -= 2
+                chip += chips
+                job = periodic_after(bench, length, slots, base + (chip - 1) // 2)
+                jobs.append(job)
+                bench.add_job(job)
+            chip += (bench.rng.choice((1, 2)) + guard) * length
+            job = live_after(bench, base + (chip - 1) // 2, 7, 1)
+            jobs.append(job)
+            bench.add_scrambled(job)
+        await bench.run_until_idle(chip + 5000)
+        periodic = [job for job in jobs if not isinstance(job, ScrambledJob)]
+        live = [job for job in jobs if isinstance(job, ScrambledJob)]
+        assert not any(job.buffer_waited for job in periodic), (
+            "a periodic job waited for its buffer, so the pattern is too dense for this case")
+        kept = [job for job in live if not job.dropped]
+        assert all(job in bench.done for job in periodic + kept)
+        close = sum(1 for job in periodic for other in kept
+                    if 0 < job.offer_at - other.end_cycle <= 9)
+        dut._log.info(f"ready {ready}: {len(periodic)} periodic and {len(kept)} scrambled "
+                      f"captures in order, {len(live) - len(kept)} scrambled dropped, "
+                      f"{close} periodic jobs offered within 9 cycles of a scrambled end")
+        assert close >= 10, "too few periodic captures right behind a scrambled one"
