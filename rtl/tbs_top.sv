@@ -203,6 +203,7 @@ module tbs_top
   logic             [                1:0] resampler_livecorr_valid;
   capture_kind_e                          resampler_control_next_kind;
   logic             [   RUN_PERIOD_W-1:0] resampler_control_run_period;
+  logic                                   livecorr_postcorr_job_pending;
   logic                                   livecorr_postcorr_job_valid;
   logic                                   postcorr_livecorr_job_ready;
   logic             [          TAG_W-1:0] livecorr_postcorr_job_tag;
@@ -425,6 +426,7 @@ module tbs_top
       .livecorr_keystream_start      (livecorr_keystream_start),
       .livecorr_keystream_position   (livecorr_keystream_position),
       .livecorr_keystream_epoch      (livecorr_keystream_epoch),
+      .livecorr_postcorr_job_pending (livecorr_postcorr_job_pending),
       .livecorr_postcorr_job_valid   (livecorr_postcorr_job_valid),
       .postcorr_livecorr_job_ready   (postcorr_livecorr_job_ready),
       .livecorr_postcorr_job_tag     (livecorr_postcorr_job_tag),
@@ -555,6 +557,7 @@ module tbs_top
       .postcorr_codegen_shadow_take       (postcorr_codegen_shadow_take),
       .codegen_postcorr_shadow_chip       (codegen_postcorr_shadow_chip),
       .codegen_postcorr_shadow_valid      (codegen_postcorr_shadow_valid),
+      .livecorr_postcorr_job_pending      (livecorr_postcorr_job_pending),
       .livecorr_postcorr_job_valid        (livecorr_postcorr_job_valid),
       .postcorr_livecorr_job_ready        (postcorr_livecorr_job_ready),
       .livecorr_postcorr_job_tag          (livecorr_postcorr_job_tag),
