@@ -18,7 +18,7 @@ BUFFERS = 2
 CONTEXTS = 8
 READY_CYCLE = 512
 READ_LATENCY = 3
-CHIP_BITS = 56
+CHIP_BITS = 58
 BIN_BITS = 52
 CHIP_LIMIT = 511
 
@@ -52,13 +52,13 @@ class Chip:
     def pack(self):
         assert 0 <= self.tag < CONTEXTS and 0 <= self.bin < self.code_length
         value = self.tag
-        value |= int(self.capture_end) << 3
-        value |= int(self.capture_start) << 4
-        value |= int(self.period_start) << 5
-        value |= self.bin << 6
+        value |= int(self.capture_end) << 5
+        value |= int(self.capture_start) << 6
+        value |= int(self.period_start) << 7
+        value |= self.bin << 8
         fields = (self.midchip[0], self.midchip[1], self.ontime[0], self.ontime[1])
         for index, field in enumerate(fields):
-            value |= (field & ((1 << CHIP_W) - 1)) << (16 + CHIP_W * index)
+            value |= (field & ((1 << CHIP_W) - 1)) << (18 + CHIP_W * index)
         return value
 
 

@@ -16,7 +16,7 @@ TAP_PAIR_FIELDS = [
 
 # scramble_cfg_t, flattened into capture_cfg_t with a prefix
 SCRAMBLE_CFG_FIELDS = [
-    ("enable", 1), ("periodic_count", 8), ("burst_periods", 17), ("guard_periods", 7),
+    ("epoch", 1), ("enable", 1), ("periodic_count", 8), ("burst_periods", 17), ("guard_periods", 7),
     ("pattern_periods", 26), ("burst_chips", 27), ("anchor", 48), ("window_start", 10),
     ("noise_start", 6), ("noise_log2", 3), ("match_factor", 16), ("counter", 128),
 ]

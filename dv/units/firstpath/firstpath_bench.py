@@ -31,7 +31,7 @@ TAP_PAIR_FIELDS = [
 ]
 # scramble_cfg_t flattened into capture_cfg_t, its fields prefixed scr_
 SCRAMBLE_CFG_FIELDS = [
-    ("scr_enable", 1), ("scr_periodic_count", 8), ("scr_burst_periods", 17),
+    ("scr_epoch", 1), ("scr_enable", 1), ("scr_periodic_count", 8), ("scr_burst_periods", 17),
     ("scr_guard_periods", 7), ("scr_pattern_periods", 26), ("scr_burst_chips", 27),
     ("scr_anchor", 48), ("scr_window_start", 10), ("scr_noise_start", 6), ("scr_noise_log2", 3),
     ("scr_match_factor", 16), ("scr_counter", 128),

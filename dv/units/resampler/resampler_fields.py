@@ -26,7 +26,8 @@ RUN_CFG = [
 ]
 
 SCRAMBLE_CFG = [
-    ("enable", 1, False), ("periodic_count", 8, False), ("burst_periods", 17, False),
+    ("epoch", 1, False), ("enable", 1, False), ("periodic_count", 8, False),
+    ("burst_periods", 17, False),
     ("guard_periods", 7, False), ("pattern_periods", 26, False), ("burst_chips", 27, False),
     ("anchor", 48, False), ("window_start", 10, False), ("noise_start", 6, False),
     ("noise_log2", 3, False), ("match_factor", 16, False), ("counter", 128, False),
@@ -51,7 +52,8 @@ TRACK_CHIP = [
 START = [("valid", 1, False), ("tag", 3, False), ("timestamp", 64, False), ("kind", 1, False),
          ("position", 64, False)]
 SCRAMBLED_START = [
-    ("valid", 1, False), ("tag", 3, False), ("no_context", 1, False), ("code_length", 11, False),
+    ("valid", 1, False), ("tag", 3, False), ("no_context", 1, False), ("epoch", 1, False),
+    ("code_length", 11, False),
     ("window_start", 10, False), ("burst_chips", 27, False), ("position", 64, False),
 ]
 KEYSTREAM_NEXT = [("valid", 1, False), ("position", 64, False)]
