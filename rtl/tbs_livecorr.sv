@@ -6,7 +6,8 @@
 // cycle, and the post-correlator drains the bank pair by pair through a job. A capture that ends
 // while the bank is full is dropped, and one without a context is discarded. The job is announced
 // as pending from the cycle after the capture's last chip, so that the post-correlator can order
-// it against the accumulator's jobs long before the bank is written.
+// it against the accumulator's jobs long before the bank is written. A capture cut off without
+// its end is abandoned when the next capture starts, and leaves no trace.
 module tbs_livecorr
   import tbs_pkg::*;
 (
@@ -15,6 +16,7 @@ module tbs_livecorr
 
     // Chips and capture starts
     input chip_t            [1:0] resampler_accumulator_chip,
+    input logic             [1:0] resampler_accumulator_valid,
     input logic             [1:0] resampler_livecorr_valid,
     input scrambled_start_t       resampler_livecorr_start,
 
@@ -52,6 +54,7 @@ module tbs_livecorr
   chip_sample_t [      1:0]                 chip_ontime_s3;
   chip_sample_t [      1:0]                 chip_midchip_s3;
   logic         [      1:0]                 chip_valid_s3;
+  logic         [      1:0]                 chip_start_s3;
   logic         [      1:0]                 chip_end_s3;
   logic         [TAG_W-1:0]                 end_tag_s3;
   logic                                     end_no_context_s3;
@@ -61,6 +64,7 @@ module tbs_livecorr
       .clk                        (clk),
       .rst_n                      (rst_n),
       .resampler_accumulator_chip (resampler_accumulator_chip),
+      .resampler_accumulator_valid(resampler_accumulator_valid),
       .resampler_livecorr_valid   (resampler_livecorr_valid),
       .resampler_livecorr_start   (resampler_livecorr_start),
       .keystream_livecorr_chips   (keystream_livecorr_chips),
@@ -71,6 +75,7 @@ module tbs_livecorr
       .chip_ontime_s3             (chip_ontime_s3),
       .chip_midchip_s3            (chip_midchip_s3),
       .chip_valid_s3              (chip_valid_s3),
+      .chip_start_s3              (chip_start_s3),
       .chip_end_s3                (chip_end_s3),
       .end_tag_s3                 (end_tag_s3),
       .end_no_context_s3          (end_no_context_s3),
@@ -172,6 +177,7 @@ module tbs_livecorr
   chip_sample_t [    GROUPS-1:0][1:0]                  group_ontime_s4;
   chip_sample_t [    GROUPS-1:0][1:0]                  group_midchip_s4;
   logic         [    GROUPS-1:0][1:0]                  group_valid_s4;
+  logic         [    GROUPS-1:0][1:0]                  group_start_s4;
   logic         [    GROUPS-1:0][1:0]                  group_end_s4;
   logic         [    GROUPS-1:0]                       group_write_s4;
   code_chip_e   [    GROUPS-1:0][1:0][GROUP_LANES-1:0] group_view_s4;
@@ -183,10 +189,12 @@ module tbs_livecorr
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         group_valid_s4[g] <= '0;
+        group_start_s4[g] <= '0;
         group_end_s4[g]   <= '0;
         group_write_s4[g] <= 1'b0;
       end else begin
         group_valid_s4[g] <= chip_valid_s3;
+        group_start_s4[g] <= chip_start_s3;
         group_end_s4[g]   <= chip_end_s3;
         group_write_s4[g] <= bank_write_s3;
       end
@@ -211,6 +219,7 @@ module tbs_livecorr
           .chip_ontime (group_ontime_s4[g]),
           .chip_midchip(group_midchip_s4[g]),
           .chip_valid  (group_valid_s4[g]),
+          .chip_start  (group_start_s4[g]),
           .chip_end    (group_end_s4[g]),
           .chip_code   ({group_view_s4[g][1][l], group_view_s4[g][0][l]}),
           .bank_write  (group_write_s4[g]),

@@ -4,7 +4,8 @@
 // a slipped unit, and each new position gets a zero or the next keystream chip. s1 decides which
 // positions take keystream chips, s2 takes them and builds one view of the line for each chip of
 // the cycle, and s3 registers the views for the lanes. When chip 1 starts a capture, its view
-// starts from an empty line.
+// starts from an empty line. A capture cut off without its end is abandoned by the next chip that
+// starts a capture of either kind, and a start whose first chip never comes is retired.
 module tbs_livecorr_front
   import tbs_pkg::*;
 (
@@ -13,6 +14,7 @@ module tbs_livecorr_front
 
     // Chips and capture starts
     input chip_t            [1:0] resampler_accumulator_chip,
+    input logic             [1:0] resampler_accumulator_valid,
     input logic             [1:0] resampler_livecorr_valid,
     // no_context comes again on the chips
     /* verilator lint_off UNUSEDSIGNAL */
@@ -30,6 +32,7 @@ module tbs_livecorr_front
     output chip_sample_t [      1:0]                 chip_ontime_s3,
     output chip_sample_t [      1:0]                 chip_midchip_s3,
     output logic         [      1:0]                 chip_valid_s3,
+    output logic         [      1:0]                 chip_start_s3,
     output logic         [      1:0]                 chip_end_s3,
     output logic         [TAG_W-1:0]                 end_tag_s3,
     output logic                                     end_no_context_s3,
@@ -42,6 +45,8 @@ module tbs_livecorr_front
   localparam int unsigned QUEUE_PTR_W = 2;
   localparam int unsigned QUEUE_COUNT_W = 3;
   localparam int unsigned LINE_EXT = LIVE_LANES + STEP_MAX;
+  localparam int unsigned STALE_WAIT = 32;
+  localparam int unsigned WAIT_W = 6;
 
   typedef struct packed {
     logic [TAG_W-1:0]         tag;
@@ -62,6 +67,8 @@ module tbs_livecorr_front
   logic         [QUEUE_COUNT_W-1:0] queue_count_q;
   logic                             queue_push;
   logic                             queue_pop;
+  logic                             head_taken;
+  logic                             head_retired;
   logic                             head_valid;
   // The queued tag is only checked against the first chip's tag
   /* verilator lint_off UNUSEDSIGNAL */
@@ -69,6 +76,7 @@ module tbs_livecorr_front
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign queue_push = resampler_livecorr_start.valid;
+  assign queue_pop = head_taken || head_retired;
   assign head_valid = queue_count_q != '0;
   assign head = queue_entry_q[queue_read_q];
 
@@ -101,15 +109,42 @@ module tbs_livecorr_front
     end
   end
 
-  // s0: intake
-  chip_t [1:0] chip_s0;
-  logic  [1:0] valid_s0;
+  // Stale starts
+  // A start reaches us at most 22 cycles before its first chip, and the next scrambled start
+  // comes more than 32 cycles after it. A start that has waited 32 cycles at the head with no
+  // chip at all on the port lost its first chip to a slipped unit and an abort or a run start, so
+  // we retire it. Chips on the port restart the wait, which keeps a start queued behind a running
+  // capture.
+  logic [WAIT_W-1:0] head_wait_q;
+
+  assign head_retired = head_valid && (head_wait_q == WAIT_W'(STALE_WAIT))
+      && !(|resampler_livecorr_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s0 <= '0;
+      head_wait_q <= '0;
+    end else if (!head_valid || queue_pop || (|resampler_livecorr_valid)) begin
+      head_wait_q <= '0;
+    end else if (head_wait_q != WAIT_W'(STALE_WAIT)) begin
+      head_wait_q <= head_wait_q + 1'b1;
+    end
+  end
+
+  // s0: intake
+  chip_t [1:0] chip_s0;
+  logic  [1:0] valid_s0;
+  logic  [1:0] periodic_start_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s0          <= '0;
+      periodic_start_s0 <= '0;
     end else begin
       valid_s0 <= resampler_livecorr_valid;
+      for (int c = 0; c < 2; c++) begin
+        periodic_start_s0[c] <= resampler_accumulator_valid[c]
+            && resampler_accumulator_chip[c].capture_start;
+      end
     end
   end
 
@@ -131,7 +166,7 @@ module tbs_livecorr_front
 
   assign start_s0[0] = valid_s0[0] && chip_s0[0].capture_start;
   assign start_s0[1] = valid_s0[1] && chip_s0[1].capture_start;
-  assign queue_pop = |start_s0;
+  assign head_taken = |start_s0;
 
   assign chip_code_length_s0[0] = code_length_q;
   assign chip_code_length_s0[1] = start_s0[0] ? head.code_length : code_length_q;
@@ -154,7 +189,7 @@ module tbs_livecorr_front
       code_length_q <= CODE_LEN_W'(CODE_LEN_MIN);
       last_bin_q    <= '0;
     end else begin
-      if (queue_pop) begin
+      if (head_taken) begin
         code_length_q <= head.code_length;
       end
       if (valid_s0[1]) begin
@@ -162,6 +197,37 @@ module tbs_livecorr_front
       end else if (valid_s0[0]) begin
         last_bin_q <= chip_s0[0].bin;
       end
+    end
+  end
+
+  // s0: abandoned capture
+  // Every chip of a capture comes before the first chip of the next one, so a chip that starts a
+  // capture of either kind while a scrambled capture is still open means that the open one was
+  // cut off by an abort or a run start. It gets no end, so it writes no bank and raises nothing,
+  // and its sums go when the next scrambled capture starts.
+  logic open_q;
+  logic open_next;
+  logic abandon_s0;
+
+  always_comb begin
+    open_next  = open_q;
+    abandon_s0 = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      if (start_s0[c] || periodic_start_s0[c]) begin
+        abandon_s0 = abandon_s0 || open_next;
+        open_next  = start_s0[c];
+      end
+      if (valid_s0[c] && chip_s0[c].capture_end) begin
+        open_next = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= open_next;
     end
   end
 
@@ -177,10 +243,14 @@ module tbs_livecorr_front
   logic       arrival_start;
   logic       keystream_start;
   logic       keystream_start_q;
-  logic [1:0] finished_s1;
+  logic       finished_old_s1;
+  logic       finished_new_s1;
+  logic       retired_stream;
 
   assign stream_busy = streams_started_q != streams_finished_q;
-  assign head_start = head_valid && !head_started_q && (!stream_busy || queue_pop);
+  assign head_start = head_valid && !head_started_q && !head_retired
+      && (!stream_busy || head_taken);
+  assign retired_stream = head_retired && head_started_q;
   assign arrival_start = !head_valid && queue_push && !stream_busy;
   assign keystream_start = head_start || arrival_start;
 
@@ -191,8 +261,9 @@ module tbs_livecorr_front
       head_started_q     <= 1'b0;
       keystream_start_q  <= 1'b0;
     end else begin
-      streams_started_q  <= streams_started_q + 2'(keystream_start);
-      streams_finished_q <= streams_finished_q + 2'(finished_s1[0]) + 2'(finished_s1[1]);
+      streams_started_q <= streams_started_q + 2'(keystream_start);
+      streams_finished_q <= streams_finished_q + 2'(finished_old_s1) + 2'(finished_new_s1)
+          + 2'(retired_stream);
       if (queue_pop) begin
         head_started_q <= 1'b0;
       end else if (keystream_start) begin
@@ -224,6 +295,7 @@ module tbs_livecorr_front
   // s1: chip, distance and the started capture's window
   logic         [              1:0]             valid_s1;
   logic         [              1:0]             start_s1;
+  logic                                         abandon_s1;
   logic         [              1:0]             end_s1;
   logic         [              1:0][STEP_W-1:0] step_s1;
   chip_sample_t [              1:0]             ontime_s1;
@@ -235,12 +307,14 @@ module tbs_livecorr_front
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= '0;
-      start_s1 <= '0;
-      step_s1  <= '0;
+      valid_s1   <= '0;
+      start_s1   <= '0;
+      abandon_s1 <= 1'b0;
+      step_s1    <= '0;
     end else begin
-      valid_s1 <= valid_s0;
-      start_s1 <= start_s0;
+      valid_s1   <= valid_s0;
+      start_s1   <= start_s0;
+      abandon_s1 <= abandon_s0;
       for (int c = 0; c < 2; c++) begin
         step_s1[c] <= valid_s0[c] ? STEP_W'(distance_s0[c]) : '0;
       end
@@ -260,7 +334,7 @@ module tbs_livecorr_front
   end
 
   always_ff @(posedge clk) begin
-    if (queue_pop) begin
+    if (head_taken) begin
       start_window_s1 <= head.window_start;
       start_burst_s1  <= head.burst_chips;
     end
@@ -327,6 +401,11 @@ module tbs_livecorr_front
   logic                                          burst_wide_s1;
   logic   [      SMALL_W-1:0]                    lead_small;
   logic   [      SMALL_W-1:0]                    remain_small;
+  logic   [      SMALL_W-1:0]                    old_remain;
+  logic   [        RUN_W-1:0]                    old_keys;
+  logic                                          old_end;
+  logic   [        RUN_W-1:0]                    new_keys;
+  logic                                          new_end;
   logic   [        RUN_W-1:0]                    positions;
   run_t                                          joint_run;
   run_t                                          first_run;
@@ -338,7 +417,7 @@ module tbs_livecorr_front
   count_t                                        remain_next;
 
   always_ff @(posedge clk) begin
-    if (queue_pop) begin
+    if (head_taken) begin
       window_small_s1 <= saturate(BURST_CHIPS_W'(head.window_start));
       burst_small_s1  <= saturate(head.burst_chips);
       window_wide_s1  <= head.window_start >= BIN_IDX_W'(WIDE_LIMIT);
@@ -346,12 +425,15 @@ module tbs_livecorr_front
     end
   end
 
+  // An abandoned capture takes no more keystream chips, because the next capture's stream may
+  // already be on the port in its last cycle
+  assign old_remain = abandon_s1 ? '0 : remain_small_q;
   assign lead_small = start_s1[0] ? window_small_s1 : lead_small_q;
-  assign remain_small = start_s1[0] ? burst_small_s1 : remain_small_q;
+  assign remain_small = start_s1[0] ? burst_small_s1 : old_remain;
   assign positions = RUN_W'(step_s1[0]) + RUN_W'(step_s1[1]);
 
   assign joint_run = split_run(lead_small, remain_small, positions);
-  assign first_run = split_run(lead_small_q, remain_small_q, RUN_W'(step_s1[0]));
+  assign first_run = split_run(lead_small_q, old_remain, RUN_W'(step_s1[0]));
   assign second_run = split_run(window_small_s1, burst_small_s1, RUN_W'(step_s1[1]));
 
   always_comb begin
@@ -374,20 +456,30 @@ module tbs_livecorr_front
     end
   end
 
-  // A capture has taken its last keystream chip, or ended before it
+  // A capture has taken its last keystream chip, or ended or was abandoned before it. The capture
+  // that was running at the start of the cycle counts apart from one that starts in it.
   always_comb begin
     if (start_s1[1]) begin
-      finished_s1[0] = valid_s1[0] && (((remain_small_q != '0)
-          && (remain_small_q == SMALL_W'(first_run.keys)))
-          || (end_s1[0] && (remain_small_q != SMALL_W'(first_run.keys))));
-      finished_s1[1] = ((burst_small_s1 != '0) && (burst_small_s1 == SMALL_W'(second_run.keys)))
-          || (end_s1[1] && (burst_small_s1 != SMALL_W'(second_run.keys)));
+      old_keys = first_run.keys;
+      old_end  = valid_s1[0] && end_s1[0];
+      new_keys = second_run.keys;
+      new_end  = end_s1[1];
+    end else if (start_s1[0]) begin
+      old_keys = '0;
+      old_end  = 1'b0;
+      new_keys = joint_run.keys;
+      new_end  = |(end_s1 & valid_s1);
     end else begin
-      finished_s1[0] = (|valid_s1) && (((remain_small != '0)
-          && (remain_small == SMALL_W'(joint_run.keys)))
-          || (|(end_s1 & valid_s1) && (remain_small != SMALL_W'(joint_run.keys))));
-      finished_s1[1] = 1'b0;
+      old_keys = joint_run.keys;
+      old_end  = |(end_s1 & valid_s1);
+      new_keys = '0;
+      new_end  = 1'b0;
     end
+    finished_old_s1 = (remain_small_q != '0)
+        && ((remain_small_q == SMALL_W'(old_keys)) || old_end || abandon_s1);
+    finished_new_s1 = (|start_s1) && (((burst_small_s1 != '0)
+        && (burst_small_s1 == SMALL_W'(new_keys)))
+        || (new_end && (burst_small_s1 != SMALL_W'(new_keys))));
   end
 
   assign take_total_s1 = start_s1[1] ? 3'(first_run.keys + second_run.keys) : 3'(joint_run.keys);
@@ -504,9 +596,11 @@ module tbs_livecorr_front
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chip_valid_s3 <= '0;
+      chip_start_s3 <= '0;
       chip_end_s3   <= '0;
     end else begin
       chip_valid_s3 <= valid_s2;
+      chip_start_s3 <= valid_s2 & start_s2;
       chip_end_s3   <= valid_s2 & end_s2;
     end
   end

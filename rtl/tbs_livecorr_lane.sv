@@ -4,7 +4,8 @@
 // chips are added into a registered step, so the three-input sum is split at that register. The
 // step then joins the running sum. At a capture end the finished sum goes into the lane's slot of
 // the result bank, and the sum restarts from the part of the cycle that belongs to the next
-// capture (chip 1 when chip 0 ended a capture, else nothing).
+// capture (chip 1 when chip 0 ended a capture, else nothing). Every capture start also restarts
+// the sum, so whatever an abandoned capture left behind is dropped.
 module tbs_livecorr_lane
   import tbs_pkg::*;
 (
@@ -13,6 +14,7 @@ module tbs_livecorr_lane
     input  chip_sample_t [1:0] chip_ontime,
     input  chip_sample_t [1:0] chip_midchip,
     input  logic         [1:0] chip_valid,
+    input  logic         [1:0] chip_start,
     input  logic         [1:0] chip_end,
     input  code_chip_e   [1:0] chip_code,
     input  logic               bank_write,
@@ -31,6 +33,7 @@ module tbs_livecorr_lane
 
   logic                        active_q;
   logic                        restart_q;
+  logic                        fresh_q;
   logic                        write_q;
   logic                        live_q;
   logic signed [   STEP_W-1:0] step_q    [RAILS];
@@ -59,10 +62,14 @@ module tbs_livecorr_lane
     end
   end
 
-  // Split of the cycle at a capture end
+  // Split of the cycle at a capture end, or before chip 1 when it starts a capture
+  logic split;
+
+  assign split = chip_end[0] || (chip_valid[1] && chip_start[1]);
+
   for (genvar r = 0; r < RAILS; r++) begin : g_split
     always_comb begin
-      if (chip_end[0]) begin
+      if (split) begin
         step[r]    = STEP_W'(weighed[0][r]);
         opening[r] = weighed[1][r];
       end else begin
@@ -77,10 +84,12 @@ module tbs_livecorr_lane
     if (!rst_n) begin
       active_q  <= 1'b0;
       restart_q <= 1'b0;
+      fresh_q   <= 1'b0;
       write_q   <= 1'b0;
     end else begin
       active_q  <= |chip_valid;
-      restart_q <= |(chip_valid & chip_end);
+      restart_q <= |(chip_valid & chip_end) || (chip_valid[1] && chip_start[1]);
+      fresh_q   <= chip_valid[0] && chip_start[0];
       write_q   <= bank_write;
     end
   end
@@ -94,7 +103,7 @@ module tbs_livecorr_lane
 
   // Running sums
   for (genvar r = 0; r < RAILS; r++) begin : g_sum
-    assign sum[r] = (live_q ? sum_q[r] : '0) + TAP_W'(step_q[r]);
+    assign sum[r] = ((live_q && !fresh_q) ? sum_q[r] : '0) + TAP_W'(step_q[r]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,6 +3,7 @@ bind tbs_livecorr tbs_livecorr_checker u_livecorr_checker (
     .clk                           (clk),
     .rst_n                         (rst_n),
     .resampler_livecorr_valid      (resampler_livecorr_valid),
+    .resampler_accumulator_valid   (resampler_accumulator_valid),
     .resampler_accumulator_chip    (resampler_accumulator_chip),
     .start_valid                   (resampler_livecorr_start.valid),
     .keystream_livecorr_count      (keystream_livecorr_count),

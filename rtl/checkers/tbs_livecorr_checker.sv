@@ -7,6 +7,7 @@ module tbs_livecorr_checker
 
     // Ports
     input logic  [       1:0] resampler_livecorr_valid,
+    input logic  [       1:0] resampler_accumulator_valid,
     input chip_t [       1:0] resampler_accumulator_chip,
     input logic               start_valid,
     input logic  [       2:0] keystream_livecorr_count,
@@ -116,27 +117,63 @@ module tbs_livecorr_checker
   assert property (@(posedge clk) disable iff (!armed) !(end_s0[0] && end_s0[1]))
   else $error("tbs_livecorr: two capture ends in one cycle");
 
-  // A capture starts only after the one before has ended
-  logic in_capture_q;
+  // Open scrambled capture
+  // A chip that starts a capture of either kind while a scrambled capture is open abandons the
+  // open one, which was cut off by an abort or a run start.
+  logic [1:0] periodic_start_s0;
+  logic       in_capture_q;
+  logic       in_capture_next;
+  logic [1:0] in_capture_before;
+  logic       abandon_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      periodic_start_s0 <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        periodic_start_s0[c] <= resampler_accumulator_valid[c]
+            && resampler_accumulator_chip[c].capture_start;
+      end
+    end
+  end
+
+  always_comb begin
+    in_capture_next = in_capture_q;
+    abandon_s0 = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      in_capture_before[c] = in_capture_next;
+      if (start_s0[c] || periodic_start_s0[c]) begin
+        abandon_s0 |= in_capture_next;
+        in_capture_next = start_s0[c];
+      end
+      if (end_s0[c]) begin
+        in_capture_next = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_capture_q <= 1'b0;
-    end else if (valid_s0[1]) begin
-      in_capture_q <= !end_s0[1];
-    end else if (valid_s0[0]) begin
-      in_capture_q <= !end_s0[0];
+    end else begin
+      in_capture_q <= in_capture_next;
     end
   end
 
-  start_after_end_a :
+  one_kind_a :
   assert property (@(posedge clk) disable iff (!armed)
-      (start_s0[0] |-> !in_capture_q) and (start_s0[1] && !start_s0[0]
-      |-> (valid_s0[0] ? end_s0[0] : !in_capture_q)))
-  else $error("tbs_livecorr: a capture starts before the one before has ended");
+      !(|(resampler_livecorr_valid & resampler_accumulator_valid)))
+  else $error("tbs_livecorr: a chip valid for both the live correlator and the accumulator");
+
+  // An abandoned capture has no end, so it must not reach the bank in the cycle that abandons it
+  abandon_no_end_a :
+  assert property (@(posedge clk) disable iff (!armed) abandon_s0 |-> ##3 !capture_end_s3)
+  else $error("tbs_livecorr: an abandoned capture ends in the result bank");
 
   chip_in_capture_a :
-  assert property (@(posedge clk) disable iff (!armed) valid_s0[0] && !start_s0[0] |-> in_capture_q)
+  assert property (@(posedge clk) disable iff (!armed)
+      (valid_s0[0] && !start_s0[0] |-> in_capture_before[0])
+      and (valid_s0[1] && !start_s0[1] |-> in_capture_before[1]))
   else $error("tbs_livecorr: chip outside a scrambled capture");
 
   // Start queue
@@ -246,6 +283,19 @@ module tbs_livecorr_checker
       livecorr_postcorr_job_pending
   ) |-> ##[1:6] !livecorr_postcorr_job_pending)
   else $error("tbs_livecorr: job pending held for more than six cycles");
+
+  // Only an end raises a job or a drop, so an abandoned capture raises neither
+  job_from_end_a :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      livecorr_postcorr_job_valid
+  ) |-> $past(
+      kept_end, 7
+  ))
+  else $error("tbs_livecorr: job offered that no capture end asked for seven cycles before");
+
+  drop_from_end_a :
+  assert property (@(posedge clk) disable iff (!armed) dropped_valid |-> $past(kept_end, 5))
+  else $error("tbs_livecorr: drop reported that no capture end asked for five cycles before");
 
   drop_when_full_a :
   assert property (@(posedge clk) disable iff (!armed) dropped_valid |-> $past(

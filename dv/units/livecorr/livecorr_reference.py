@@ -3,7 +3,8 @@
 The sums follow the specification's definition directly: chip k of a scrambled capture, counted
 from bin 0 of its first period, adds o[k] * s[k - D0 - i] into R[i] and m[k] * s[k - D0 - i] into
 M[i], with s the capture's keystream for 0 <= j < P_S * N and 0 elsewhere. Slipped units are
-simply missing from the sum.
+simply missing from the sum. A capture cut off by an abort or a run start keeps only its first
+chips and has no end, so it gives no sums at all.
 """
 
 import math
@@ -32,10 +33,14 @@ def slip_units(code_length):
 
 
 class Capture:
-    """One scrambled capture: its keystream, its chips after slips, and its expected sums."""
+    """One scrambled capture: its keystream, its chips after slips, and its expected sums.
+
+    keep cuts the capture off after that many chips with no end mark, as an abort or a run start
+    does, and lost removes every chip, as when the first unit slipped and the capture was cut off
+    before its next unit."""
 
     def __init__(self, rng, tag, code_length, burst_periods, window_start, no_context=False,
-                 slips=0, slip_first=False):
+                 slips=0, slip_first=False, keep=None, lost=False):
         self.tag = tag
         self.code_length = code_length
         self.burst_periods = burst_periods
@@ -83,6 +88,13 @@ class Capture:
                 "midchip": midchip,
             })
             last_period = period
+        self.lost = lost
+        self.abandoned = lost or keep is not None
+        if lost:
+            self.chips = []
+        elif keep is not None:
+            assert 1 <= keep < len(self.chips)
+            self.chips = self.chips[:keep]
 
     def code(self, j):
         return self.keystream[j] if 0 <= j < self.burst_chips else 0
@@ -122,6 +134,15 @@ class Capture:
         }
 
 
+class Periodic:
+    """The chips of a periodic capture, which reach only the accumulator: the first one carries
+    the capture start."""
+
+    def __init__(self, rng, chips):
+        self.chips = [dict(filler_chip(rng), capture_start=int(index == 0))
+                      for index in range(chips)]
+
+
 def filler_chip(rng):
     """A chip of a periodic capture, never valid for the live correlator."""
     return {
@@ -134,15 +155,18 @@ def filler_chip(rng):
 class Schedule:
     """Cycles of chip pairs, capture starts and keystream needs for a list of captures.
 
-    Each cycle holds two chip slots with their valid bits. The chips of one capture come at up to
-    two a cycle. Between captures there is either a gap of periodic chips or none, in which case
-    the next capture may start in chip slot 1 beside the last chip of the one before, or beside
-    a periodic chip in slot 0.
+    Each cycle holds two chip slots with the live correlator's and the accumulator's valid bits.
+    The chips of one capture come at up to two a cycle. Between captures there is either a gap of
+    chips that neither unit takes or none, in which case the next capture may start in chip slot 1
+    beside the last chip of the one before, or beside such a chip in slot 0. A Periodic in the
+    list puts its chips on the accumulator's valid. A lost capture has only its start, followed
+    by lost_gap cycles without a chip for the live correlator.
     """
 
     def __init__(self, rng, captures, single_rate=0.05, empty_rate=0.03, gap=(0, 6),
-                 tight=0.5, start_lead=(1, 6), idle_first=8, beside=0.3):
+                 tight=0.5, start_lead=(1, 6), idle_first=8, beside=0.3, lost_gap=45):
         self.cycles = []
+        self.periodic = []
         self.starts = {}
         self.needs = []
         slot = []
@@ -150,9 +174,12 @@ class Schedule:
 
         def close_cycle():
             valid = [int(entry[1]) for entry in slot] + [0] * (2 - len(slot))
+            periodic = [int(entry[3]) if len(entry) > 3 else 0 for entry in slot]
+            periodic += [0] * (2 - len(slot))
             chips = [entry[0] for entry in slot] + [filler_chip(rng)] * (2 - len(slot))
             need = sum(entry[2] for entry in slot)
             self.cycles.append((valid, chips))
+            self.periodic.append(periodic)
             self.needs.append(need)
             slot.clear()
 
@@ -170,10 +197,28 @@ class Schedule:
                         close_cycle()
                     if rng.random() < beside:
                         slot.append((filler_chip(rng), False, 0))
+            if isinstance(capture, Periodic):
+                for chip in capture.chips:
+                    slot.append((chip, False, 0, True))
+                    if len(slot) == 2:
+                        close_cycle()
+                continue
+            if capture.lost:
+                if slot:
+                    close_cycle()
+                start_cycle = max(previous_start + 1, len(self.cycles))
+                while len(self.cycles) <= start_cycle:
+                    close_cycle()
+                self.starts[start_cycle] = capture
+                previous_start = start_cycle
+                for _ in range(lost_gap):
+                    close_cycle()
+                continue
             needs = capture.keystream_needs()
             first_cycle = None
             for chip, need in zip(capture.chips, needs):
-                entry = dict(chip, scrambled=1, no_context=int(capture.no_context), tag=capture.tag)
+                entry = dict(chip, scrambled=1, no_context=int(capture.no_context), tag=capture.tag,
+                             owner=capture, need=need)
                 if first_cycle is None:
                     first_cycle = len(self.cycles)
                     lead = rng.randint(*start_lead)
@@ -191,3 +236,26 @@ class Schedule:
                     close_cycle()
         if slot:
             close_cycle()
+
+    def first_chips(self):
+        """Cycle of each scrambled capture's first chip at the port, by capture."""
+        firsts = {}
+        for cycle, (valid, pair) in enumerate(self.cycles):
+            for slot in range(2):
+                if valid[slot] and pair[slot]["capture_start"]:
+                    firsts[pair[slot]["owner"]] = cycle
+        return firsts
+
+    def expected_takes(self, capture):
+        """Keystream chips that a capture takes: every chip's need, except that the last chip of
+        an abandoned capture takes none when a capture of either kind starts beside it."""
+        total = 0
+        for (valid, pair), periodic in zip(self.cycles, self.periodic):
+            starts = [bool((valid[slot] or periodic[slot]) and pair[slot]["capture_start"])
+                      for slot in range(2)]
+            for slot in range(2):
+                if valid[slot] and pair[slot].get("owner") is capture:
+                    if capture.abandoned and slot == 0 and starts[1]:
+                        continue
+                    total += pair[slot]["need"]
+        return total

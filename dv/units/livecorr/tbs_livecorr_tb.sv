@@ -4,7 +4,7 @@ module tbs_livecorr_tb
 (
     input  logic                                clk,
     input  logic                                rst_n,
-    input  logic [         2*$bits(chip_t)+1:0] chips,
+    input  logic [         2*$bits(chip_t)+3:0] chips,
     input  logic [$bits(scrambled_start_t)-1:0] start,
     input  logic [                         6:0] keystream,
     input  logic [                         7:0] requests,
@@ -16,6 +16,7 @@ module tbs_livecorr_tb
 
   chip_t            [                1:0] chip;
   logic             [                1:0] chip_valid;
+  logic             [                1:0] periodic_valid;
   scrambled_start_t                       capture_start;
   logic             [                2:0] keystream_count;
   logic             [                3:0] keystream_chips;
@@ -35,9 +36,9 @@ module tbs_livecorr_tb
   logic                                   release_bank;
   capture_mark_t                          dropped;
 
-  // Stimulus: chips with their valid bits on top, the keystream count over its chips, then the
-  // post-correlator's requests
-  assign {chip_valid, chip} = chips;
+  // Stimulus: chips with the accumulator's and our valid bits on top, the keystream count over its
+  // chips, then the post-correlator's requests
+  assign {periodic_valid, chip_valid, chip} = chips;
   assign capture_start = start;
   assign {keystream_count, keystream_chips} = keystream;
   assign {job_ready, read_valid, read_pair, release_bank} = requests;
@@ -61,6 +62,7 @@ module tbs_livecorr_tb
       .clk                           (clk),
       .rst_n                         (rst_n),
       .resampler_accumulator_chip    (chip),
+      .resampler_accumulator_valid   (periodic_valid),
       .resampler_livecorr_valid      (chip_valid),
       .resampler_livecorr_start      (capture_start),
       .keystream_livecorr_count      (keystream_count),

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from livecorr_reference import PAIRS, Capture, Schedule, make_rng, slip_units
+from livecorr_reference import PAIRS, Capture, Periodic, Schedule, make_rng, slip_units
 from tbs_structs import (
     CHIP_FIELDS, SCRAMBLED_START_FIELDS, STATUS_FIELDS, pack, unpack, unpack_taps, width,
 )
@@ -46,7 +46,9 @@ def chip_word(chip):
 
 class Keystream:
     """Stand-in keystream: each start pulse switches, from the next cycle, to the stream of the
-    next scrambled capture, which is its burst followed by chips that no sum may use."""
+    next scrambled capture, which is its burst followed by chips that no sum may use. A lost
+    capture (a start with no chips) may be passed over, since it can be retired before its
+    stream is asked for."""
 
     def __init__(self, rng, captures, stall=False):
         self.rng = rng
@@ -58,6 +60,8 @@ class Keystream:
         self.taken = {}
         self.switch = False
         self.starts = 0
+        self.passed_over = []
+        self.start_cycles = {}
 
     def present(self, need):
         """Count and chips of this cycle. In stall mode the count is random but never below
@@ -74,7 +78,7 @@ class Keystream:
             chips |= self.rng.randrange(2) << index
         return count, chips
 
-    def consume(self, take, start, name=None):
+    def consume(self, take, start, name=None, cycle=None):
         """Chips taken this cycle, and a start with the stream it names as (position, epoch),
         which must be that of the next scrambled capture in start order."""
         self.pointer += take
@@ -87,6 +91,9 @@ class Keystream:
             if not self.pending:
                 raise AssertionError("keystream start with no scrambled capture left")
             capture = self.pending.popleft()
+            while capture.lost and name != (capture.position, capture.epoch) and self.pending:
+                self.passed_over.append(capture)
+                capture = self.pending.popleft()
             assert name == (capture.position, capture.epoch), \
                 f"tag {capture.tag}: start names position {name[0]} epoch {name[1]}, expected " \
                 f"position {capture.position} epoch {capture.epoch}"
@@ -95,6 +102,7 @@ class Keystream:
             self.pointer = 0
             self.capture = capture
             self.taken[capture] = 0
+            self.start_cycles[capture] = cycle
 
 
 class PostCorrelator:
@@ -192,20 +200,22 @@ class Bench:
     def __init__(self, dut, seed, captures, schedule=None, stall=False, postcorr=None):
         self.dut = dut
         self.rng = seeded(seed)
-        self.captures = captures
         self.schedule = schedule or Schedule(self.rng, captures)
-        self.keystream = Keystream(self.rng, captures, stall=stall)
-        jobs = [c for c in captures if not c.no_context and not c.dropped]
+        scrambled = [c for c in captures if isinstance(c, Capture)]
+        self.captures = scrambled
+        self.keystream = Keystream(self.rng, scrambled, stall=stall)
+        jobs = [c for c in scrambled if not c.no_context and not c.dropped and not c.abandoned]
         self.postcorr = postcorr or PostCorrelator(self.rng, jobs)
         if postcorr is not None:
             self.postcorr.expected_jobs = collections.deque(jobs)
-        self.expected_drops = collections.deque(c.tag for c in captures if c.dropped)
+        self.expected_drops = collections.deque(c.tag for c in scrambled if c.dropped)
         self.cycle = 0
         # Job pending: the capture whose last chip came and whose job or drop has not, and what
         # each such capture saw as (tag, slot of the last chip, "job" or "drop", cycles)
         self.pending_open = None
         self.job_valid_before = 0
         self.pending_log = []
+        self.queue_peak = 0
 
     async def reset(self, start_clock=True):
         dut = self.dut
@@ -258,14 +268,18 @@ class Bench:
             if status["keystream_start"]:
                 word = dut.keystream_name.value.to_unsigned()
                 name = (word & ((1 << 64) - 1), word >> 64)
-            self.keystream.consume(status["take"], status["keystream_start"], name)
+            self.keystream.consume(status["take"], status["keystream_start"], name, cycle)
+            self.queue_peak = max(self.queue_peak,
+                                  dut.u_livecorr.u_front.queue_count_q.value.to_unsigned())
 
             job_ready, read, release = self.postcorr.step(cycle, status, ontime, midchip)
 
             # Chips and starts of this cycle
             if cycle < len(cycles):
                 valid, pair = cycles[cycle]
-                word = (valid[1] << 1 | valid[0]) << (2 * CHIP_BITS)
+                periodic = self.schedule.periodic[cycle]
+                word = (periodic[1] << 3 | periodic[0] << 2 | valid[1] << 1 | valid[0]) \
+                    << (2 * CHIP_BITS)
                 word |= chip_word(pair[1]) << CHIP_BITS | chip_word(pair[0])
             else:
                 word = 0
@@ -318,12 +332,16 @@ class Bench:
 
         assert not self.expected_drops, f"drops never came for tags {list(self.expected_drops)}"
         assert self.postcorr.idle(), "jobs left over"
-        assert self.keystream.starts == len(self.captures), \
-            f"{self.keystream.starts} keystream starts for {len(self.captures)} captures"
+        passed_over = len(self.keystream.passed_over)
+        assert self.keystream.starts + passed_over == len(self.captures), \
+            f"{self.keystream.starts} keystream starts and {passed_over} passed over for " \
+            f"{len(self.captures)} captures"
         for capture in self.captures:
             taken = self.keystream.taken.get(capture, 0)
-            assert taken == capture.burst_chips, \
-                f"tag {capture.tag}: {taken} keystream chips taken, expected {capture.burst_chips}"
+            expected = self.schedule.expected_takes(capture) if capture.abandoned \
+                else capture.burst_chips
+            assert taken == expected, \
+                f"tag {capture.tag}: {taken} keystream chips taken, expected {expected}"
         cocotb.log.info(f"{len(self.captures)} captures, {len(self.postcorr.done)} checked jobs, "
                         f"{self.cycle} cycles")
 
@@ -557,3 +575,175 @@ async def job_pending(dut):
     assert slots == {0, 1}, f"last chips seen only in slots {slots}"
     cocotb.log.info(f"pending: {len(kept)} jobs at +{JOB_LATENCY}, {len(dropped)} drops at "
                     f"+{DROP_LATENCY}, last chips in slots {sorted(slots)}")
+
+
+def abandonment_slots(schedule):
+    """Chip slot of every chip that abandons an open scrambled capture, with the kind of capture
+    it starts, as ("scrambled" or "periodic", slot)."""
+    found = []
+    open_capture = None
+    for (valid, pair), periodic in zip(schedule.cycles, schedule.periodic):
+        for slot in range(2):
+            chip = pair[slot]
+            if (valid[slot] or periodic[slot]) and chip["capture_start"]:
+                if open_capture is not None:
+                    found.append(("scrambled" if valid[slot] else "periodic", slot))
+                open_capture = chip["owner"] if valid[slot] else None
+            if valid[slot] and chip["capture_end"]:
+                open_capture = None
+    return found
+
+
+def cut_point(rng, capture, inside_burst):
+    """Chips kept by a capture cut off inside its burst, or inside its guard periods."""
+    if inside_burst:
+        return rng.randint(1, max(1, capture.burst_chips + capture.window_start - 4))
+    return rng.randint(capture.burst_chips + capture.window_start + 2, len(capture.chips) - 2)
+
+
+def cut(rng, tag, code_length, burst_periods, window_start, inside_burst, **options):
+    """A capture cut off by an abort or a run start, with the same draws as a whole one."""
+    whole = Capture(rng, tag, code_length, burst_periods, window_start, **options)
+    keep = cut_point(rng, whole, inside_burst)
+    whole.chips = whole.chips[:keep]
+    whole.abandoned = True
+    return whole
+
+
+@cocotb.test()
+async def abandoned_then_scrambled(dut):
+    """A scrambled capture cut off inside its burst or its guard is followed by a whole one: the
+    second's sums are exact, and the first raises no job, no drop and no pending. The next
+    capture starts beside the cut one's last chip (chip slot 1) or in a later cycle."""
+    rng = seeded(101)
+    captures = []
+    for index in range(8):
+        code_length = rng.choice((15, 31, 127))
+        captures.append(cut(rng, (2 * index) % 8, code_length, rng.randint(1, 3),
+                            rng.choice((0, 5, 100)), inside_burst=index % 2 == 0,
+                            slips=rng.randint(0, 2)))
+        captures.append(Capture(rng, (2 * index + 1) % 8, rng.choice((15, 31, 127)),
+                                rng.randint(1, 3), rng.choice((0, 5, 100)),
+                                slips=rng.randint(0, 2)))
+    schedule = Schedule(rng, captures, tight=0.7, single_rate=0.0, empty_rate=0.0, beside=0.0)
+    slots = abandonment_slots(schedule)
+    assert len(slots) == 8 and {slot for _, slot in slots} == {0, 1}, slots
+    bench = Bench(dut, 102, captures, schedule=schedule, postcorr=prompt_postcorr(rng))
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+    assert [c.tag for c in bench.postcorr.done] == [c.tag for c in captures[1::2]]
+    assert all(entry[0] in {c.tag for c in captures[1::2]} for entry in bench.pending_log)
+
+
+@cocotb.test()
+async def abandoned_by_periodic(dut):
+    """An abort in the middle of a scrambled capture and a new run whose first capture is
+    periodic, then scrambled. The periodic capture's first chip closes the cut one, so the next
+    scrambled start asks for its keystream at once and its sums are exact."""
+    rng = seeded(111)
+    captures = []
+    for index in range(6):
+        captures.append(cut(rng, (2 * index) % 8, rng.choice((15, 31, 127)), rng.randint(1, 3),
+                            rng.choice((0, 5, 100)), inside_burst=index % 3 != 2,
+                            no_context=index == 4, slips=rng.randint(0, 1)))
+        captures.append(Periodic(rng, rng.randint(20, 40)))
+        captures.append(Capture(rng, (2 * index + 1) % 8, rng.choice((15, 31, 127)),
+                                rng.randint(1, 3), rng.choice((0, 5, 100)),
+                                slips=rng.randint(0, 1)))
+    schedule = Schedule(rng, captures, tight=0.7, single_rate=0.0, empty_rate=0.0,
+                        start_lead=(3, 6), beside=0.0)
+    slots = abandonment_slots(schedule)
+    assert len(slots) == 6 and all(kind == "periodic" for kind, _ in slots), slots
+    assert {slot for _, slot in slots} == {0, 1}, slots
+    bench = Bench(dut, 112, captures, schedule=schedule, postcorr=prompt_postcorr(rng))
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+
+    whole = [c for c in captures if isinstance(c, Capture) and not c.abandoned]
+    assert [c.tag for c in bench.postcorr.done] == [c.tag for c in whole]
+    # A start that had to wait for the first chip would pulse two cycles after it
+    firsts = schedule.first_chips()
+    for capture in whole:
+        started = bench.keystream.start_cycles[capture]
+        assert started <= firsts[capture], \
+            f"tag {capture.tag}: keystream start in cycle {started}, first chip in " \
+            f"{firsts[capture]}"
+
+
+@cocotb.test()
+async def no_context_abandoned(dut):
+    """Captures without a context cut off by a scrambled start and by a periodic one, and a cut
+    capture with a context while the bank is full: none raises a job, a drop or pending, and the
+    whole captures after them are exact."""
+    rng = seeded(121)
+    captures = [
+        Capture(rng, 0, 31, 2, 5),
+        cut(rng, 0, 15, 3, 0, inside_burst=True, no_context=True),
+        cut(rng, 1, 31, 2, 100, inside_burst=True),
+        Capture(rng, 2, 15, 2, 0),
+        cut(rng, 2, 127, 1, 5, inside_burst=False, no_context=True),
+        Periodic(rng, 25),
+        Capture(rng, 3, 31, 1, 0, slips=1),
+        cut(rng, 3, 15, 2, 0, inside_burst=True, no_context=True, slip_first=True),
+        Capture(rng, 4, 15, 3, 5),
+    ]
+    schedule = Schedule(rng, captures, tight=0.5, single_rate=0.0, empty_rate=0.0, gap=(2, 4))
+    assert len(abandonment_slots(schedule)) == 4
+    firsts = schedule.first_chips()
+    # The first job is held until the cut capture with a context has been abandoned, so that
+    # capture would find the bank full if it were taken for ended
+    hold_until = firsts[captures[3]] + 10
+
+    def hold(capture, cycle):
+        return capture.tag == 0 and cycle < hold_until
+
+    assert hold_until + 60 < firsts[captures[6]]
+    postcorr = PostCorrelator(rng, [], accept_delay=(0, 0), gap=0.0, release_delay=(0, 0),
+                              hold=hold)
+    bench = Bench(dut, 122, captures, schedule=schedule, postcorr=postcorr)
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+    assert [c.tag for c in bench.postcorr.done] == [0, 2, 3, 4]
+    assert [entry[0] for entry in bench.pending_log] == [0, 2, 3, 4]
+
+
+@cocotb.test()
+async def repeated_abandonment(dut):
+    """Cut captures over and over, of every kind: starts whose first chip never comes, captures
+    of a few chips, captures cut by periodic starts, with whole captures between them. The start
+    queue never holds more than two entries, and every whole capture is exact."""
+    rng = seeded(131)
+    captures = []
+    tag = 0
+    for index in range(24):
+        kind = index % 6
+        code_length = rng.choice((15, 31))
+        if kind in (0, 3):
+            captures.append(Capture(rng, tag, code_length, rng.randint(1, 2), rng.choice((0, 5)),
+                                    lost=True, no_context=kind == 3))
+        elif kind == 1:
+            captures.append(cut(rng, tag, code_length, 2, 0, inside_burst=True,
+                                slips=rng.randint(0, 1)))
+            captures.append(Periodic(rng, rng.randint(16, 30)))
+        elif kind == 2:
+            captures.append(cut(rng, tag, code_length, 1, 5, inside_burst=rng.random() < 0.5,
+                                no_context=rng.random() < 0.3))
+        else:
+            captures.append(Capture(rng, tag, code_length, rng.randint(1, 2), rng.choice((0, 5)),
+                                    slips=rng.randint(0, 1)))
+        tag = (tag + 1) % 8
+    schedule = Schedule(rng, captures, tight=0.6, single_rate=0.0, empty_rate=0.0)
+    bench = Bench(dut, 132, captures, schedule=schedule, postcorr=prompt_postcorr(rng))
+    await bench.reset()
+    await bench.run()
+    bench.finish()
+
+    whole = [c for c in captures if isinstance(c, Capture) and not c.abandoned]
+    lost = [c for c in captures if isinstance(c, Capture) and c.lost]
+    assert [c.tag for c in bench.postcorr.done] == [c.tag for c in whole]
+    assert bench.queue_peak <= 2, f"start queue held {bench.queue_peak} entries"
+    cocotb.log.info(f"{len(lost)} lost starts, {len(bench.keystream.passed_over)} passed over by "
+                    f"the keystream, queue peak {bench.queue_peak}")
