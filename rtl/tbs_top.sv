@@ -418,6 +418,7 @@ module tbs_top
       .clk                           (clk),
       .rst_n                         (rst_n_sync),
       .resampler_accumulator_chip    (resampler_accumulator_chip),
+      .resampler_accumulator_valid   (resampler_accumulator_valid),
       .resampler_livecorr_valid      (resampler_livecorr_valid),
       .resampler_livecorr_start      (resampler_livecorr_start),
       .keystream_livecorr_count      (keystream_livecorr_count),
