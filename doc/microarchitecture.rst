@@ -712,6 +712,10 @@ numberer, which alone decides the kind, the length and the keystream position of
      - 2 bits
      - like ``resampler_accumulator_valid`` on the same ``chip_t`` pair, for the chips of
        scrambled captures only; the accumulator never sees one
+   * - ``resampler_accumulator_valid``
+     - 2 bits
+     - also reaches the live correlator, which uses only the capture starts it qualifies (see
+       Captures cut off without an end)
    * - ``resampler_control_next_kind``
      - ``capture_kind_e``
      - kind of the capture that starts next, so control offers a scrambled capture a context
@@ -809,6 +813,60 @@ every last chip with a context and at no other time, that every job rises in the
 pending falls, that pending falls only with a job or a drop, and that it lasts at most six
 cycles. A read of pair p returns R[2p], R[2p + 1], M[2p] and M[2p + 1]
 in the next cycle from a 32-way multiplexer, and reads may come in any order.
+
+Captures cut off without an end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abort or a run start closes the numberer's open capture at once, and no end mark follows it.
+The chips already numbered for that capture still reach us, so a scrambled capture can stay open
+in the live correlator with nothing to close it. This is the same with or without a context,
+and a capture without a context does not even get an abort report.
+
+Our rule is that an open scrambled capture is abandoned by the next chip that starts a capture
+of either kind, on ``resampler_livecorr_valid`` or on ``resampler_accumulator_valid``. The
+elastic buffer hands out chips in the order they were numbered, so every chip of the cut capture
+comes before that chip and the rule is exact. A new ``resampler_livecorr_start`` closes nothing
+by itself, because with A = 0 the next start regularly arrives while the guard chips of the
+capture before are still in the elastic buffer. An abandoned capture leaves no trace:
+
+* It has no end, so it takes no bank and raises no job, no drop and no
+  ``livecorr_postcorr_job_pending``.
+* From the cycle that abandons it, it takes no more keystream chips, and its stream counts as
+  finished, so the next start can ask for its own stream.
+* Its sums are dropped when the next scrambled capture starts. Every capture start restarts the
+  lane sums, from chip 1 alone when chip 1 starts the capture and from both chips when chip 0
+  does.
+
+Take an abort in the middle of scrambled capture X, followed by a new run whose first capture is
+periodic capture P and whose second is scrambled capture Y. P's first chip reaches the port in
+cycle t on the accumulator's valid. X is abandoned at s0 in t + 1 and its stream is finished in
+t + 2. A start of Y that is already waiting pulses ``livecorr_keystream_start`` at t + 4, and a
+later one in the cycle after it arrives, as usual. Y's first chip then finds its own entry at the
+head of the queue and an empty code line. If the new run starts with Y instead, Y's first chip
+abandons X itself, and Y's keystream start comes in the cycle after that chip reaches s0, which
+is the latest time given above. When Y's first chip sits in chip slot 1 beside X's last chip,
+that last chip takes no keystream chip, because Y's stream may already be on the port in that
+cycle.
+
+A start can also lose its first chip altogether. When the elastic buffer slips the first unit of
+a scrambled capture, the start mark moves on to the next admitted chip, and an abort or a run
+start in the cycle after the start leaves the capture with no chip at all. Its start would then
+wait at the head of the queue and be handed to the first chip of the next capture, so we retire
+it. A start reaches us at most 22 cycles before its first chip, because the elastic buffer holds
+at most 39 chips and they leave at two a cycle. After an abort the sequencer holds the next run
+for at least 32 cycles, so the next scrambled start comes more than 32 cycles after the lost one.
+A start that has waited 32 cycles at the head of the queue with no chip on
+``resampler_livecorr_valid`` is therefore retired, and its stream, if it was started, counts as
+finished. Chips restart the wait, so a start that waits behind a capture that is still running
+stays queued even when it came far earlier than the specified timing allows. In operation the
+queue holds one start at a time, and the unit tests see no more than one under repeated cuts and
+lost starts.
+
+The checker asserts that a job rises only seven cycles after a last chip with a context and a
+drop only five cycles after one, so an abandoned capture can raise neither. It also asserts that
+no end reaches s3 in the cycle that abandons a capture, that no chip is valid for both units, that
+every chip other than a capture start arrives inside an open capture, and that the queue never
+overflows.
 
 Keystream generator
 -------------------
