@@ -845,8 +845,10 @@ later one in the cycle after it arrives, as usual. Y's first chip then finds its
 head of the queue and an empty code line. If the new run starts with Y instead, Y's first chip
 abandons X itself, and Y's keystream start comes in the cycle after that chip reaches s0, which
 is the latest time given above. When Y's first chip sits in chip slot 1 beside X's last chip,
-that last chip takes no keystream chip, because Y's stream may already be on the port in that
-cycle.
+which only a run start can bring about, that last chip takes no keystream chip, because Y's
+stream may already be on the port in that cycle. X's first chip never shares a cycle with Y's,
+because two starts at the numberer are at least seven cycles apart, and the checker asserts that
+no cycle holds two capture starts.
 
 A start can also lose its first chip altogether. When the elastic buffer slips the first unit of
 a scrambled capture, the start mark moves on to the next admitted chip, and an abort or a run

@@ -113,6 +113,12 @@ module tbs_livecorr_checker
       resampler_livecorr_valid[1] && !resampler_livecorr_valid[0] |=> start_s0[1])
   else $error("tbs_livecorr: chip 1 without chip 0 that does not start a capture");
 
+  // Two starts at the numberer are at least seven cycles apart, so even a capture cut off early
+  // keeps its first chip out of the cycle of the next capture's first chip
+  one_start_a :
+  assert property (@(posedge clk) disable iff (!armed) !(start_s0[0] && start_s0[1]))
+  else $error("tbs_livecorr: two capture starts in one cycle");
+
   one_end_a :
   assert property (@(posedge clk) disable iff (!armed) !(end_s0[0] && end_s0[1]))
   else $error("tbs_livecorr: two capture ends in one cycle");

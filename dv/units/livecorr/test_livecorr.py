@@ -595,19 +595,29 @@ def abandonment_slots(schedule):
 
 
 def cut_point(rng, capture, inside_burst):
-    """Chips kept by a capture cut off inside its burst, or inside its guard periods."""
+    """Chips kept by a capture cut off inside its burst, or inside its guard periods. Two capture
+    starts are at least seven cycles apart at the numberer, so a cut capture keeps at least a few
+    chips and its first chip never shares a cycle with the next capture's first chip."""
     if inside_burst:
-        return rng.randint(1, max(1, capture.burst_chips + capture.window_start - 4))
+        return rng.randint(4, max(4, capture.burst_chips + capture.window_start - 4))
     return rng.randint(capture.burst_chips + capture.window_start + 2, len(capture.chips) - 2)
 
 
-def cut(rng, tag, code_length, burst_periods, window_start, inside_burst, **options):
-    """A capture cut off by an abort or a run start, with the same draws as a whole one."""
+def cut(rng, tag, code_length, burst_periods, window_start, inside_burst, parity=None,
+        **options):
+    """A capture cut off by an abort or a run start, with the same draws as a whole one. With
+    parity, the number of chips kept has that parity."""
     whole = Capture(rng, tag, code_length, burst_periods, window_start, **options)
     keep = cut_point(rng, whole, inside_burst)
+    if parity is not None and keep % 2 != parity:
+        keep += 1 if keep < 5 else -1
     whole.chips = whole.chips[:keep]
     whole.abandoned = True
     return whole
+
+
+def chip_count(item):
+    return len(item.chips)
 
 
 @cocotb.test()
@@ -617,15 +627,19 @@ async def abandoned_then_scrambled(dut):
     capture starts beside the cut one's last chip (chip slot 1) or in a later cycle."""
     rng = seeded(101)
     captures = []
+    chips = 0
     for index in range(8):
+        # With no gaps the chips fill the slots in turn, so an odd chip count ahead of the next
+        # start puts that start in chip slot 1
         code_length = rng.choice((15, 31, 127))
         captures.append(cut(rng, (2 * index) % 8, code_length, rng.randint(1, 3),
                             rng.choice((0, 5, 100)), inside_burst=index % 2 == 0,
-                            slips=rng.randint(0, 2)))
+                            parity=(chips + index // 2) % 2, slips=rng.randint(0, 2)))
         captures.append(Capture(rng, (2 * index + 1) % 8, rng.choice((15, 31, 127)),
                                 rng.randint(1, 3), rng.choice((0, 5, 100)),
                                 slips=rng.randint(0, 2)))
-    schedule = Schedule(rng, captures, tight=0.7, single_rate=0.0, empty_rate=0.0, beside=0.0)
+        chips += chip_count(captures[-2]) + chip_count(captures[-1])
+    schedule = Schedule(rng, captures, tight=1.0, single_rate=0.0, empty_rate=0.0)
     slots = abandonment_slots(schedule)
     assert len(slots) == 8 and {slot for _, slot in slots} == {0, 1}, slots
     bench = Bench(dut, 102, captures, schedule=schedule, postcorr=prompt_postcorr(rng))
@@ -643,16 +657,19 @@ async def abandoned_by_periodic(dut):
     scrambled start asks for its keystream at once and its sums are exact."""
     rng = seeded(111)
     captures = []
+    chips = 0
     for index in range(6):
         captures.append(cut(rng, (2 * index) % 8, rng.choice((15, 31, 127)), rng.randint(1, 3),
                             rng.choice((0, 5, 100)), inside_burst=index % 3 != 2,
-                            no_context=index == 4, slips=rng.randint(0, 1)))
+                            parity=(chips + index) % 2, no_context=index == 4,
+                            slips=rng.randint(0, 1)))
         captures.append(Periodic(rng, rng.randint(20, 40)))
         captures.append(Capture(rng, (2 * index + 1) % 8, rng.choice((15, 31, 127)),
                                 rng.randint(1, 3), rng.choice((0, 5, 100)),
                                 slips=rng.randint(0, 1)))
-    schedule = Schedule(rng, captures, tight=0.7, single_rate=0.0, empty_rate=0.0,
-                        start_lead=(3, 6), beside=0.0)
+        chips += sum(chip_count(item) for item in captures[-3:])
+    schedule = Schedule(rng, captures, tight=1.0, single_rate=0.0, empty_rate=0.0,
+                        start_lead=(3, 6))
     slots = abandonment_slots(schedule)
     assert len(slots) == 6 and all(kind == "periodic" for kind, _ in slots), slots
     assert {slot for _, slot in slots} == {0, 1}, slots
