@@ -855,8 +855,9 @@ a scrambled capture, the start mark moves on to the next admitted chip, and an a
 start in the cycle after the start leaves the capture with no chip at all. Its start would then
 wait at the head of the queue and be handed to the first chip of the next capture, so we retire
 it. A start reaches us at most 22 cycles before its first chip, because the elastic buffer holds
-at most 39 chips and they leave at two a cycle. After an abort the sequencer holds the next run
-for at least 32 cycles, so the next scrambled start comes more than 32 cycles after the lost one.
+at most 39 chips and they leave at two a cycle. The sequencer holds a run start until 32 cycles
+have passed since the last capture start, end or abort, so the next scrambled start comes more
+than 32 cycles after the lost one.
 A start that has waited 32 cycles at the head of the queue with no chip on
 ``resampler_livecorr_valid`` is therefore retired, and its stream, if it was started, counts as
 finished. Chips restart the wait, so a start that waits behind a capture that is still running
