@@ -105,7 +105,6 @@ module tbs_accumulator_ownership_props
   // Post-correlator and chip stream side of the protocol
   always_comb begin
     if (rst_n) begin
-      assume (!chip_valid[1] || chip_valid[0]);
       if (request_valid) begin
         assume (held_q[request_buffer] && (held_age_q[request_buffer] >= 2'd2));
         assume (!(release_valid && (release_buffer == request_buffer)));

@@ -6,6 +6,7 @@ bind tbs_accumulator tbs_accumulator_checker #(
     .rst_n                              (rst_n),
     .resampler_accumulator_valid_0      (resampler_accumulator_valid[0]),
     .resampler_accumulator_valid_1      (resampler_accumulator_valid[1]),
+    .chip_1_capture_start               (resampler_accumulator_chip[1].capture_start),
     .accumulator_control_ready          (accumulator_control_ready),
     .accumulator_control_clean          (accumulator_control_clean),
     .accumulator_control_correlating    (accumulator_control_correlating),

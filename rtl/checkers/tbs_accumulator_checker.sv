@@ -14,6 +14,7 @@ module tbs_accumulator_checker
     // Ports
     input logic             resampler_accumulator_valid_0,
     input logic             resampler_accumulator_valid_1,
+    input logic             chip_1_capture_start,
     input logic             accumulator_control_ready,
     input logic             accumulator_control_clean,
     input logic             accumulator_control_correlating,
@@ -175,10 +176,12 @@ module tbs_accumulator_checker
   end
 
   // Chip stream
+  // Chip 1 comes alone only as the first chip of a capture whose chip 0 neighbour belongs to a
+  // scrambled capture, which the live correlator takes
   chip_pair_ordered_a :
   assert property (@(posedge clk) disable iff (!armed)
-      resampler_accumulator_valid_1 |-> resampler_accumulator_valid_0)
-  else $error("tbs_accumulator: chip 1 valid without chip 0");
+      resampler_accumulator_valid_1 && !resampler_accumulator_valid_0 |-> chip_1_capture_start)
+  else $error("tbs_accumulator: chip 1 valid without chip 0 and not starting a capture");
 
   accepted_chips_apart_a :
   assert property (@(posedge clk) disable iff (!armed)
