@@ -38,3 +38,9 @@ export TNS_END_PERCENT = 100
 
 # Sign-off figures per corner for the layout check
 export POST_FINAL_REPORT_TCL = $(TBS_SYN_DIR)signoff.tcl
+
+# The control unit hands every context's whole capture set to the back end, scrambler fields
+# included, which is more pins than every second track of its die edge holds
+ifeq ($(DESIGN_NAME),tbs_control)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
