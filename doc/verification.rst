@@ -1516,6 +1516,11 @@ Long entries run only in ``make test-long``, 38 of them in this release: the fiv
 release 1.0 took 16 minutes (``top_full_scale_65536``, 497,000 cycles), 17 minutes
 (``top_tracking_limit_memory_1023``), 24 minutes (``top_acquisition_full``), 30 minutes
 (``top_tracking_slips``) and 36 minutes (``top_tracking_limit_memory_minus``) in release 1.0.
+On the 1.1 RTL, run one after the other beside eight other jobs on 8 cores, the three tracking
+entries took 22 minutes (``top_tracking_slips``), 42 minutes
+(``top_tracking_limit_memory_minus``, 332 records, none dropped, 14 slips where the model has
+14) and 26 minutes (``top_tracking_limit_memory_1023``). Every long entry has passed on the 1.1
+RTL.
 
 That first CI run on a clean clone took 3,678 s. ``make test`` passed 382 test cases, failed
 none and skipped 39 (the 38 long entries, and a trace replay that only runs at the elastic
