@@ -2,8 +2,10 @@
 
 The shared-reference integer path (ingress to correlation) and compression are bit-exact
 against the interface specification, and so is acquisition. The first-path estimator is the
-study's behavioural reference. The loop arithmetic is exact, while a closed-loop tracking run
-(tracking.py) is behavioural in its timing and its elastic buffer. Drops are not modelled.
+study's behavioural reference. Scrambled captures (scrambled.py) take the same chips through
+the live correlation against an AES-128 counter-mode keystream. The loop arithmetic is exact,
+while a closed-loop tracking run (tracking.py) is behavioural in its timing and its elastic
+buffer. Drops are not modelled.
 
 Typical use::
 
@@ -28,7 +30,11 @@ from .firstpath import FirstPath, FirstPathEstimator
 from .frontend import RunSettings, derotate, farrow, front_end, load_farrow_table, sin_cos
 from .loops import CORDIC_ANGLES, TrackingLoops, TrackSettings, cordic, fingers, normalize
 from .pulse import ROLL_OFF, raised_cosine
-from .record import (SPACING_CHIP, SPACING_HALF, Header, code_taps_count, gap_free_limit, interleave, pack_record,
-                     pack_stub, parse_header, parse_payload, parse_record, payload_beats, record_bytes)
+from .record import (KIND_PERIODIC, KIND_SCRAMBLED, SPACING_CHIP, SPACING_HALF, Header, code_taps_count,
+                     gap_free_limit, interleave, pack_record, pack_stub, parse_header, parse_payload, parse_record,
+                     payload_beats, record_bytes, scrambled_record_bytes)
+from .scrambled import (HOLD_CYCLES, Planned, ScrambleSet, ScrambledCapture, chip_position, keystream_blocks,
+                        keystream_bits, keystream_chips, largest_record, live_taps, next_capture, registers_of,
+                        schedule, scramble_commit_errors, scrambled_capture, transmitter_chips, window_statistics)
 
 __all__ = [name for name in dir() if not name.startswith("_")]

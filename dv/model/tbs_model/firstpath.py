@@ -131,11 +131,14 @@ class FirstPathEstimator:
         cir = np.floor(cir.real / 2 ** shift) + 1j * np.floor(cir.imag / 2 ** shift)
         return cir, noise_mean / 4.0 ** shift
 
-    def _search_back(self, residual, peak, peak_power, noise_mean):
-        """Earliest tap in the window over the threshold and over the sidelobe mask."""
+    def _search_back(self, residual, peak, peak_power, noise_mean, floor=None):
+        """Earliest tap in the window over the threshold and over the sidelobe mask, from `floor` on if given."""
         size = residual.size
         power = np.abs(residual) ** 2
-        taps = np.arange(peak - 2 * self.window, peak - 1)
+        start = peak - 2 * self.window if floor is None else max(floor, peak - 2 * self.window)
+        taps = np.arange(start, peak - 1)
+        if taps.size == 0:
+            return None
         level = power[taps % size]
         later = power[(taps[:, None] + np.arange(MASK_FIRST, MASK_LAST + 1)[None, :]) % size]
         # The floor under the peak keeps the cancellation residue of a strong path out of the
@@ -160,6 +163,23 @@ class FirstPathEstimator:
         cir = np.empty(2 * len(ontime), dtype=complex)
         cir[0::2] = ontime
         cir[1::2] = midchip
+        return self._estimate(cir, noise_mean)
+
+    def estimate_window(self, ontime, midchip, noise_mean):
+        """FirstPath of a scrambled capture's window, delays from its tap 0.
+
+        The window is not circular, so we surround it with zero taps wide enough that no
+        neighbourhood wraps, and the search back stops at the window's first tap.
+        """
+        pad = 2 * TABLE_REACH // HALF + 2 * self.half_width
+        cir = np.zeros(2 * len(ontime) + 2 * pad, dtype=complex)
+        cir[pad:pad + 2 * len(ontime):2] = ontime
+        cir[pad + 1:pad + 2 * len(ontime):2] = midchip
+        path = self._estimate(cir, noise_mean, floor=pad)
+        shift = pad * HALF
+        return FirstPath(path.delay - shift, path.earlier_path, path.peak_delay - shift)
+
+    def _estimate(self, cir, noise_mean, floor=None):
         span = cir.size * HALF
         peak = int(np.argmax(np.abs(cir) ** 2))
         cir, noise_mean = self._normalize(cir, peak, noise_mean)
@@ -168,7 +188,7 @@ class FirstPathEstimator:
         strong = self._delay(cir, peak * HALF, np.conj(cir[peak]))
         strong_amp = self._amplitude(cir, strong)
         residual = self._without(cir, strong, strong_amp)
-        first = self._search_back(residual, peak, abs(cir[peak]) ** 2, noise_mean)
+        first = self._search_back(residual, peak, abs(cir[peak]) ** 2, noise_mean, floor)
         if first is None:
             return FirstPath(strong % span, False, strong % span)
         early = self._delay(residual, first * HALF, np.conj(residual[first % cir.size]))

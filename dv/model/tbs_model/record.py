@@ -7,6 +7,8 @@ from .compress import (FORMAT_BLOCK_FLOAT, FORMAT_RAW, FORMAT_TAP_FLOAT, block_f
 
 BEAT_BYTES = 16
 HEADER_FIXED_BEATS = 2
+SCRAMBLED_FIXED_BEATS = 3
+WINDOW_TAPS = 64
 RAW_GROUP_TAPS = 16
 RAW_GROUP_BEATS = 9
 TAP_FLOAT_PER_BEAT = 4
@@ -14,6 +16,10 @@ BLOCK_GROUP_BEATS = 4
 
 SPACING_CHIP = 0
 SPACING_HALF = 1
+
+KIND_PERIODIC = 0
+KIND_SCRAMBLED = 1
+KS_BIT_BITS = 7
 
 FLAG_LOCK_LOST = 0
 FLAG_SAMPLE_GAP = 1
@@ -50,6 +56,11 @@ def payload_beats(fmt, length, spacing=SPACING_CHIP):
 
 def record_bytes(fmt, length, codes, spacing=SPACING_CHIP):
     return BEAT_BYTES * (HEADER_FIXED_BEATS + codes + codes * payload_beats(fmt, length, spacing))
+
+
+def scrambled_record_bytes(fmt, spacing=SPACING_CHIP):
+    """Bytes of a scrambled record: three fixed header beats, one code beat and a window of 64 taps."""
+    return BEAT_BYTES * (SCRAMBLED_FIXED_BEATS + 1 + payload_beats(fmt, WINDOW_TAPS, spacing))
 
 
 def gap_free_limit(fmt, length, codes, spacing=SPACING_CHIP):
@@ -123,6 +134,20 @@ class Header:
     noise_mean: list = field(default_factory=list)
     peak: list = field(default_factory=list)
     spacing: int = SPACING_CHIP
+    kind: int = KIND_PERIODIC
+    match: int = 0
+    ks_bit: int = 0
+    ks_block: int = 0
+
+    @property
+    def fixed_beats(self):
+        return SCRAMBLED_FIXED_BEATS if self.kind == KIND_SCRAMBLED else HEADER_FIXED_BEATS
+
+    @property
+    def taps_per_code(self):
+        """Taps of each code's payload: the window in a scrambled record, else the code."""
+        length = WINDOW_TAPS if self.kind == KIND_SCRAMBLED else self.length
+        return code_taps_count(length, self.spacing)
 
 
 def pack_payload(fmt, tap_i, tap_q):
@@ -168,15 +193,20 @@ def pack_header(header):
              | (header.fmt & 0x3) << 52
              | (header.mode & 0x1) << 56
              | (header.spacing & 0x1) << 57
+             | (header.kind & 0x1) << 58
+             | (header.match & 0x1) << 59
              | (header.periods_done & 0x1FFFF) << 64
              | saturate(header.missed, MISSED_BITS) << 81
              | (header.flags & 0x1FF) << 96
+             | (header.ks_bit & 0x7F) << 105
              | saturate(header.dropped_before, 16) << 112)
     beat1 = ((header.timestamp & (2 ** 64 - 1))
              | saturate(header.slips, 16) << 64
              | saturate(header.discarded_before, 16) << 80
              | saturate(header.clips, 32) << 96)
     out = beats_to_bytes(beat0, 1) + beats_to_bytes(beat1, 1)
+    if header.kind == KIND_SCRAMBLED:
+        out += beats_to_bytes(header.ks_block & (2 ** 128 - 1), 1)
     for k in range(header.codes):
         toa = header.toa[k] if k < len(header.toa) else 0
         noise = header.noise_mean[k] if k < len(header.noise_mean) else 0
@@ -229,12 +259,15 @@ def parse_header(data):
         sequence=field_bits(beat0, 0, 32), length=field_bits(beat0, 32, 11), codes=codes,
         fmt=field_bits(beat0, 52, 2), mode=field_bits(beat0, 56, 1), spacing=field_bits(beat0, 57, 1),
         periods_done=field_bits(beat0, 64, 17), missed=field_bits(beat0, 81, MISSED_BITS),
-        flags=field_bits(beat0, 96, 9),
-        dropped_before=field_bits(beat0, 112, 16), timestamp=field_bits(beat1, 0, 64),
+        flags=field_bits(beat0, 96, 9), kind=field_bits(beat0, 58, 1), match=field_bits(beat0, 59, 1),
+        ks_bit=field_bits(beat0, 105, KS_BIT_BITS), dropped_before=field_bits(beat0, 112, 16), timestamp=field_bits(beat1, 0, 64),
         slips=field_bits(beat1, 64, 16), discarded_before=field_bits(beat1, 80, 16),
         clips=field_bits(beat1, 96, 32))
+    if header.kind == KIND_SCRAMBLED:
+        header.ks_block = int.from_bytes(data[32:48], "little")
+    first = header.fixed_beats
     for k in range(codes):
-        beat = int.from_bytes(data[16 * (2 + k):16 * (3 + k)], "little")
+        beat = int.from_bytes(data[16 * (first + k):16 * (first + 1 + k)], "little")
         header.toa.append(field_bits(beat, 0, 64))
         header.noise_mean.append(field_bits(beat, 64, 32))
         header.peak.append(field_bits(beat, 96, 32))
@@ -276,9 +309,9 @@ def parse_payload(fmt, data, length):
 def parse_record(data):
     """Parse record bytes into (Header, [(values_i, values_q, exponents) per code])."""
     header = parse_header(data)
-    offset = BEAT_BYTES * (HEADER_FIXED_BEATS + header.codes)
-    size = BEAT_BYTES * payload_beats(header.fmt, header.length, header.spacing)
-    taps = code_taps_count(header.length, header.spacing)
+    offset = BEAT_BYTES * (header.fixed_beats + header.codes)
+    taps = header.taps_per_code
+    size = BEAT_BYTES * payload_beats(header.fmt, taps)
     codes = []
     if not header.flags & (1 << FLAG_BUS_ERROR):
         for k in range(header.codes):
