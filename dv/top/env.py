@@ -143,7 +143,9 @@ class RegisterAgent(uvm_component):
         code = int(response.resp)
         if expect is not None and code != expect:
             raise TestFailure(f"write {address:#06x} <= {value:#x} answered {code}, expected {expect}")
-        if code == reg.OKAY and (reg.BY_OFFSET.get(address) is None or reg.BY_OFFSET[address].access == "RW"):
+        # The key registers read 0, so software keeps its own copy of them with the shadow set
+        known = reg.BY_OFFSET.get(address)
+        if code == reg.OKAY and (known is None or known.access == "RW" or known.name.startswith("SCR_KEY")):
             self.shadow[address] = value & 0xFFFFFFFF
         return code
 
@@ -596,10 +598,18 @@ class Scoreboard(uvm_subscriber):
             self.fail(f"record {sequence} in slot {record.slot} was not expected ({header})"
                       + self._same_time(record, header))
             return
+        # A capture whose configuration may be either of two sets matches one of them whole
+        alternatives = getattr(capture, "alternatives", None)
+        if callable(alternatives):
+            alternatives = alternatives()
+        if alternatives:
+            capture = self.pick_alternative(alternatives, record, header, missing)
+            self.expected[sequence] = capture
         config = capture.config
-        top_coverage.sample_record(header, [top_coverage.code_source(config.slots[code], config.code_length,
-                                                                     config.code_memory)
-                                            for code in range(config.code_count)])
+        top_coverage.sample_record(header, [] if header.scrambled else
+                                   [top_coverage.code_source(config.slots[code], config.code_length,
+                                                             config.code_memory)
+                                    for code in range(config.code_count)])
         if header.dropped:
             top_coverage.sample_drops(header.dropped)
         if not header.stub:
@@ -619,6 +629,16 @@ class Scoreboard(uvm_subscriber):
         if not stub and header.fmt in (records.TAP_FLOAT, records.BLOCK_FLOAT):
             self.check_float(header, record.data, capture)
 
+    def pick_alternative(self, alternatives, record, header, missing):
+        """The first alternative whose record matches byte for byte, else the first one."""
+        errors = len(self.errors)
+        for capture in alternatives:
+            expected = self.expected_bytes(capture, missing, False, header)
+            del self.errors[errors:]
+            if expected is not None and record.data[:len(expected)] == expected:
+                return capture
+        return alternatives[0]
+
     def _same_time(self, record, header):
         """For a record with an unexpected sequence number: is it an expected capture under another number?"""
         for capture in self.expected.values():
@@ -635,7 +655,8 @@ class Scoreboard(uvm_subscriber):
     def _compare_loose(self, record, header, expected_header, reference):
         """Everything but the dropped and discarded counts and flags must match."""
         mask = ~(records.FLAG_DROPPED | records.FLAG_DISCARDED) & 0xFF
-        fields = ("sequence", "length", "codes", "fmt", "mode", "spacing", "periods", "timestamp", "slips", "clips")
+        fields = ("sequence", "length", "codes", "fmt", "mode", "spacing", "kind", "match", "ks_bit", "ks_block",
+                  "periods", "timestamp", "slips", "clips")
         for name in fields:
             if getattr(header, name) != getattr(expected_header, name):
                 self.fail(f"record {header.sequence}: {name} {getattr(header, name)}, "
@@ -674,8 +695,8 @@ class Scoreboard(uvm_subscriber):
         got = records.parse_header(record.data)
         want = records.parse_header(expected)
         lines = [f"record {got.sequence} in slot {record.slot} differs from the model"]
-        for name in ("sequence", "length", "codes", "fmt", "mode", "spacing", "periods", "flags", "dropped",
-                     "timestamp", "slips", "discarded", "clips", "reserved"):
+        for name in ("sequence", "length", "codes", "fmt", "mode", "spacing", "kind", "match", "ks_bit", "ks_block",
+                     "periods", "flags", "dropped", "timestamp", "slips", "discarded", "clips", "reserved"):
             if getattr(got, name) != getattr(want, name):
                 lines.append(f"  {name}: {getattr(got, name)} expected {getattr(want, name)}")
         for code, (a, b) in enumerate(zip(got.code_words, want.code_words)):

@@ -9,7 +9,7 @@ from the model's capture().
 import copy
 
 import numpy as np
-from tbs_model import Config, Header, accumulate, front_end
+from tbs_model import KIND_SCRAMBLED, Config, Header, accumulate, front_end, scrambled_capture
 from tbs_model.capture import Capture, correlate_capture
 from tbs_model.frontend import capture_timestamp
 
@@ -50,6 +50,19 @@ class RunModel:
         """TB cycle of the beat that holds a chip's on-time instant."""
         return self.origin + int(self.chips.beat_cycle[self.chips.beat[chip]])
 
+    def _span(self, first_chip, span):
+        """Clips, sample-gap flag and first and last beat cycles of the chips of one capture."""
+        chips = self.chips
+        window = slice(first_chip, first_chip + span)
+        owned = (self.beat_first_chip >= first_chip) & (self.beat_first_chip < first_chip + span)
+        clips = int(chips.beat_clips[self.beats[owned]].sum()) + int(chips.chip_clips[window].sum())
+        first_cycle = chips.beat_cycle[chips.beat[first_chip]]
+        last_cycle = chips.beat_cycle[chips.beat[first_chip + span - 1]]
+        flags = 0
+        if np.any((self.gaps > first_cycle) & (self.gaps < last_cycle)):
+            flags |= 1 << 1
+        return clips, flags, int(first_cycle), int(last_cycle)
+
     def capture(self, config, first_chip, sequence, index=0):
         """The capture that starts at first_chip (a multiple of N) with this configuration."""
         length = config.code_length
@@ -61,23 +74,57 @@ class RunModel:
         bins = np.arange(span) % length
         accumulated = accumulate(bins, chips.ontime_i[window], chips.ontime_q[window], chips.midchip_i[window],
                                  chips.midchip_q[window], length)
-
-        owned = (self.beat_first_chip >= first_chip) & (self.beat_first_chip < first_chip + span)
-        clips = int(chips.beat_clips[self.beats[owned]].sum()) + int(chips.chip_clips[window].sum())
-        first_cycle = chips.beat_cycle[chips.beat[first_chip]]
-        last_cycle = chips.beat_cycle[chips.beat[first_chip + span - 1]]
-        flags = 0
-        if np.any((self.gaps > first_cycle) & (self.gaps < last_cycle)):
-            flags |= 1 << 1
-
+        clips, flags, first_cycle, last_cycle = self._span(first_chip, span)
         header = Header(sequence=sequence, length=length, codes=config.code_count, fmt=config.fmt,
                         mode=config.mode, periods_done=config.periods, flags=flags,
                         timestamp=capture_timestamp(chips, first_chip, self.time_origin), clips=clips)
         taps, applied, results, record = correlate_capture(config, accumulated, header, estimate_toa=True)
         out = Capture(index, first_chip, accumulated, taps, applied, header, results, record)
         out.config = config
-        out.start_cycle = self.origin + int(first_cycle)
-        out.end_cycle = self.origin + int(last_cycle)
+        out.start_cycle = self.origin + first_cycle
+        out.end_cycle = self.origin + last_cycle
+        return out
+
+    def scrambled(self, config, scramble, first_chip, sequence, position, index=0):
+        """The scrambled capture that starts at first_chip, its keystream from `position`."""
+        length = config.code_length
+        span = scramble.span(length) * length
+        if first_chip + span > self.chip_count:
+            return None
+        chips = self.chips
+        window = slice(first_chip, first_chip + span)
+        ontime = chips.ontime_i[window] + 1j * chips.ontime_q[window]
+        midchip = chips.midchip_i[window] + 1j * chips.midchip_q[window]
+        clips, flags, first_cycle, last_cycle = self._span(first_chip, span)
+        header = Header(sequence=sequence, length=length, codes=1, fmt=config.fmt, mode=config.mode,
+                        periods_done=0, flags=flags, timestamp=capture_timestamp(chips, first_chip, self.time_origin),
+                        clips=clips)
+        result = scrambled_capture(config, scramble, ontime, midchip, position, header)
+        out = Capture(index, first_chip, None, [result.taps], [True], result.header, [result.result], result.record)
+        out.config = config
+        out.scramble = scramble
+        out.position = position
+        out.start_cycle = self.origin + first_cycle
+        out.end_cycle = self.origin + last_cycle
+        return out
+
+    def pattern_captures(self, plan, configs, sequence_start=0):
+        """Captures of a pattern run: plan is the list of tbs_model Planned entries from the run start,
+        configs one Config or a function of the capture index."""
+        pick = configs if callable(configs) else (lambda index: configs)
+        out = []
+        for index, planned in enumerate(plan):
+            config = pick(index)
+            first_chip = planned.start_period * config.code_length
+            sequence = sequence_start + index
+            if planned.kind == KIND_SCRAMBLED:
+                result = self.scrambled(config, planned.scramble, first_chip, sequence, planned.position, index)
+            else:
+                result = self.capture(with_changes(config, periods=planned.periods), first_chip, sequence, index)
+            if result is None:
+                break
+            result.planned = planned
+            out.append(result)
         return out
 
     def captures(self, configs, sequence_start=0, count=None, first_chip=0):

@@ -9,6 +9,8 @@ FLAG_LOCK_LOST, FLAG_SAMPLE_GAP, FLAG_SLIPS, FLAG_DROPPED, FLAG_DISCARDED, FLAG_
     FLAG_NO_FLOOR, FLAG_MISS_RUN = (1 << bit for bit in range(9))
 RAW, TAP_FLOAT, BLOCK_FLOAT = 0, 1, 2
 CHIP, HALF_CHIP = 0, 1
+PERIODIC, SCRAMBLED = 0, 1
+WINDOW_TAPS = 64
 
 
 def bits(value, low, width):
@@ -41,6 +43,11 @@ def payload_beats(fmt, length, spacing=CHIP):
 def record_size(fmt, length, codes, stub=False, spacing=CHIP):
     beats = 2 + codes + (0 if stub else codes * payload_beats(fmt, length, spacing))
     return BEAT * beats
+
+
+def scrambled_record_size(fmt, spacing=CHIP, stub=False):
+    """A scrambled record: three fixed header beats, one code beat and the window's 64 taps."""
+    return BEAT * (4 + (0 if stub else payload_beats(fmt, WINDOW_TAPS, spacing)))
 
 
 def gap_free_periods(fmt, length, codes, spacing=CHIP):
@@ -89,16 +96,30 @@ class RecordHeader:
     reserved: int = 0
     missed: int = 0
     spacing: int = CHIP
+    kind: int = PERIODIC
+    match: int = 0
+    ks_bit: int = 0
+    ks_block: int = 0
 
     @property
     def stub(self):
         return bool(self.flags & FLAG_BUS_ERROR)
 
     @property
+    def scrambled(self):
+        return self.kind == SCRAMBLED
+
+    @property
+    def fixed_beats(self):
+        return 3 if self.scrambled else 2
+
+    @property
     def taps(self):
-        return taps_per_code(self.length, self.spacing)
+        return taps_per_code(WINDOW_TAPS if self.scrambled else self.length, self.spacing)
 
     def size(self):
+        if self.scrambled:
+            return scrambled_record_size(self.fmt, self.spacing, self.stub)
         return record_size(self.fmt, self.length, self.codes, self.stub, self.spacing)
 
     def flag_names(self):
@@ -107,8 +128,8 @@ class RecordHeader:
 
 # Bits of beat 0 that hold no field
 BEAT0_RESERVED = ((1 << 128) - 1) ^ (
-    (0xFFFFFFFF) | (0x7FF << 32) | (0x7 << 48) | (0x3 << 52) | (1 << 56) | (1 << 57) | (0x1FFFF << 64)
-    | (0x7FFF << 81) | (0x1FF << 96) | (0xFFFF << 112))
+    (0xFFFFFFFF) | (0x7FF << 32) | (0x7 << 48) | (0x3 << 52) | (1 << 56) | (1 << 57) | (1 << 58) | (1 << 59)
+    | (0x1FFFF << 64) | (0x7FFF << 81) | (0x1FF << 96) | (0x7F << 105) | (0xFFFF << 112))
 
 
 def parse_header(data):
@@ -119,9 +140,12 @@ def parse_header(data):
         fmt=bits(beat0, 52, 2), mode=bits(beat0, 56, 1), spacing=bits(beat0, 57, 1), periods=bits(beat0, 64, 17),
         missed=bits(beat0, 81, 15), flags=bits(beat0, 96, 9), dropped=bits(beat0, 112, 16), timestamp=bits(beat1, 0, 64),
         slips=bits(beat1, 64, 16), discarded=bits(beat1, 80, 16), clips=bits(beat1, 96, 32),
-        reserved=beat0 & BEAT0_RESERVED)
+        reserved=beat0 & BEAT0_RESERVED, kind=bits(beat0, 58, 1), match=bits(beat0, 59, 1),
+        ks_bit=bits(beat0, 105, 7))
+    if header.scrambled:
+        header.ks_block = int.from_bytes(data[2 * BEAT:3 * BEAT], "little")
     for code in range(min(header.codes, 4)):
-        start = BEAT * (2 + code)
+        start = BEAT * (header.fixed_beats + code)
         beat = int.from_bytes(data[start:start + BEAT], "little")
         header.code_words.append(CodeWord(bits(beat, 0, 64), bits(beat, 64, 32), bits(beat, 96, 32)))
     return header
@@ -192,8 +216,8 @@ def parse(data):
     header = parse_header(data)
     codes = []
     if not header.stub and header.fmt in (RAW, TAP_FLOAT, BLOCK_FLOAT):
-        size = BEAT * payload_beats(header.fmt, header.length, header.spacing)
-        offset = BEAT * (2 + header.codes)
+        size = BEAT * payload_beats(header.fmt, header.taps)
+        offset = BEAT * (header.fixed_beats + header.codes)
         for code in range(header.codes):
             start = offset + code * size
             codes.append(parse_code(header.fmt, data[start:start + size], header.taps))

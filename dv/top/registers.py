@@ -17,11 +17,11 @@ class Register:
 def _registers():
     table = [
         ("ID", 0x000, "RO", 0x54425355, 0xFFFFFFFF),
-        ("VERSION", 0x004, "RO", 0x00010001, 0xFFFFFFFF),
+        ("VERSION", 0x004, "RO", 0x00010002, 0xFFFFFFFF),
         ("CTRL", 0x008, "WO", 0, 0x7F),
         ("STATUS", 0x00C, "RO", 0, 0x71FF),
-        ("IRQ_STATUS", 0x010, "W1C", 0, 0x3FF),
-        ("IRQ_ENABLE", 0x014, "RW", 0, 0x3FF),
+        ("IRQ_STATUS", 0x010, "W1C", 0, 0x7FF),
+        ("IRQ_ENABLE", 0x014, "RW", 0, 0x7FF),
         ("RUN_CONTROL", 0x018, "RW", 0, 0x3),
         ("CAPTURE_COUNT", 0x01C, "RW", 1, 0xFFFFFFFF),
         ("TIME_LO", 0x020, "RO", 0, 0xFFFFFFFF),
@@ -58,6 +58,12 @@ def _registers():
         ("DC_OFFSET", 0x138, "RW", 0, 0x0FFF0FFF),
         ("FP_CONTROL", 0x140, "RW", 0x00201800, 0x007FFFFF),
         ("TAP_SPACING", 0x144, "RW", 0, 0x1),
+        ("SCR_CONTROL", 0x148, "RW", 0, 0xFF01),
+        ("SCR_BURST", 0x14C, "RW", 1, 0x1FFFF),
+        ("SCR_WINDOW", 0x150, "RW", 0x05200000, 0x073F03FF),
+        ("SCR_MATCH", 0x154, "RW", 0x1000, 0xFFFF),
+        ("SCR_ANCHOR_LO", 0x158, "RW", 0, 0xFFFFFFFF),
+        ("SCR_ANCHOR_HI", 0x15C, "RW", 0, 0xFFFF),
         ("ACQ_CONTROL", 0x160, "RW", 0x4, 0xF),
         ("ACQ_DETECT", 0x164, "RW", 0x400, 0xFFFF),
         ("ACQ_BIT", 0x168, "RW", 0x200, 0xFFFF),
@@ -76,6 +82,15 @@ def _registers():
         ("TRACK_FREQ", 0x19C, "RO", 0, 0xFFFFFFFF),
         ("TRACK_RATE", 0x1A0, "RO", 0, 0xFFFFFFFF),
         ("TRACK_ERRORS", 0x1A4, "RO", 0, 0xFFFFFFFF),
+    ]
+    table += [(f"SCR_KEY{word}", 0x1B0 + 4 * word, "WO", 0, 0xFFFFFFFF) for word in range(4)]
+    table += [(f"SCR_COUNTER{word}", 0x1C0 + 4 * word, "RW", 0, 0xFFFFFFFF) for word in range(4)]
+    table += [
+        ("RUN_PERIOD_LO", 0x1D0, "RO", 0, 0xFFFFFFFF),
+        ("RUN_PERIOD_HI", 0x1D4, "RO", 0, 0xFFFF),
+        ("MISS_RUN_START_LO", 0x1D8, "RO", 0, 0xFFFFFFFF),
+        ("MISS_RUN_START_HI", 0x1DC, "RO", 0, 0xFFFF),
+        ("MISS_RUN_LENGTH", 0x1E0, "RO", 0, 0xFFFFFFFF),
     ]
     for slot in range(4):
         base = 0x200 + 16 * slot
@@ -125,13 +140,16 @@ def status_state(status):
 
 # IRQ_STATUS bits
 IRQ_RECORD, IRQ_DISCARD, IRQ_DROP, IRQ_BUS_ERROR, IRQ_FATAL, IRQ_LOCK_LOST, IRQ_SLIP, IRQ_COMMIT_ERROR, \
-    IRQ_TRIGGER, IRQ_RUN_DONE = (1 << bit for bit in range(10))
+    IRQ_TRIGGER, IRQ_RUN_DONE, IRQ_MISS_RUN = (1 << bit for bit in range(11))
 
 # Run kinds
 RUN_SINGLE, RUN_COUNTED, RUN_CONTINUOUS = 0, 1, 2
 
 # Configuration registers by how a committed change acts
 CAPTURE_LEVEL = {"CODE_COUNT", "PERIODS", "FORMAT", "FLOOR_REMOVAL", "NOISE_WINDOW", "FP_CONTROL", "TAP_SPACING"}
+# Capture-level registers whose committed change waits out the scrambler hold
+SCRAMBLER = {"SCR_CONTROL", "SCR_BURST", "SCR_WINDOW", "SCR_MATCH", "SCR_ANCHOR_LO", "SCR_ANCHOR_HI"} \
+    | {f"SCR_KEY{w}" for w in range(4)} | {f"SCR_COUNTER{w}" for w in range(4)}
 RUN_LEVEL = {"MODE", "CODE_LENGTH", "BIN_OFFSET", "CARRIER_FREQ", "CARRIER_PHASE", "TIMING_STEP_LO",
              "TIMING_STEP_HI", "TIMING_PHASE", "DC_SHIFT", "DC_OFFSET", "ACQ_CONTROL", "ACQ_DETECT",
              "ACQ_BIT", "ACQ_COUNTS", "TRACK_CONTROL", "PLL_GAINS", "DLL_GAINS", "FLL_GAIN",

@@ -34,6 +34,8 @@ COVER_POINTS = [
     "top.record.spacing_by_format_by_floor",
     "top.record.lock_lost", "top.record.sample_gap", "top.record.slips", "top.record.captures_dropped",
     "top.record.records_discarded", "top.record.bus_error", "top.record.floor_not_applied",
+    "top.record.kind", "top.scrambled.match", "top.scrambled.format", "top.scrambled.spacing",
+    "top.scrambled.format_by_spacing",
     "top.event.abort", "top.event.reset", "top.event.bus_error", "top.event.config_change", "top.event.run",
     "top.event.ring", "top.event.drop", "top.event.code_memory_write", "top.event.backpressure",
     "top.event.slip", "top.event.slip_position",
@@ -112,15 +114,29 @@ def sample_mode(mode):
 @CoverPoint("top.record.records_discarded", xf=flag(4), bins=[True, False])
 @CoverPoint("top.record.bus_error", xf=flag(5), bins=[True, False])
 @CoverPoint("top.record.floor_not_applied", xf=flag(7), bins=[True, False])
+@CoverPoint("top.record.kind", xf=lambda header: "scrambled" if header.kind else "periodic",
+            bins=["periodic", "scrambled"])
 @CoverCross("top.record.format_by_codes", items=["top.record.format", "top.record.codes"])
 @CoverCross("top.record.format_by_length", items=["top.record.format", "top.record.length"])
 def _sample_header(header):
     pass
 
 
+# Scrambled records by format, spacing and match flag
+@CoverPoint("top.scrambled.match", xf=lambda header: bool(header.match), bins=[True, False])
+@CoverPoint("top.scrambled.format", xf=lambda header: FORMATS[header.fmt] if header.fmt < 3 else "undefined",
+            bins=FORMATS)
+@CoverPoint("top.scrambled.spacing", xf=lambda header: SPACINGS[header.spacing & 1], bins=SPACINGS)
+@CoverCross("top.scrambled.format_by_spacing", items=["top.scrambled.format", "top.scrambled.spacing"])
+def _sample_scrambled(header):
+    pass
+
+
 def sample_record(header, sources=()):
     """One published record, with the code source of each code when the test knows it."""
     _sample_header(header)
+    if header.kind:
+        _sample_scrambled(header)
     sample_mode(MODES[2] if header.mode else MODES[0])
     for source in sources:
         sample_code_source(source)

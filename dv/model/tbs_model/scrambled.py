@@ -6,7 +6,7 @@ import numpy as np
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
 from .firstpath import FirstPathEstimator
-from .record import (FLAG_TOA_NOT_COMPUTED, KIND_PERIODIC, KIND_SCRAMBLED, SPACING_CHIP, WINDOW_TAPS, CodeResult,
+from .record import (FLAG_TOA_NOT_COMPUTED, KIND_PERIODIC, KIND_SCRAMBLED, WINDOW_TAPS, CodeResult,
                      Header, ceil_div, pack_record, record_bytes, scrambled_record_bytes)
 
 BLOCK_BITS = 128

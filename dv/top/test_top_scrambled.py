@@ -1,0 +1,660 @@
+"""Scrambled captures in shared-reference mode: bit-exact records against the model, the guard periods,
+the anchor, drops, commits against the scrambler hold, the ring stride and the key registers."""
+
+import copy
+
+import numpy as np
+import pyuvm
+from tbs_model import KIND_SCRAMBLED, ScrambleSet, registers_of
+from tbs_model.record import record_bytes, scrambled_record_bytes
+
+import records
+import registers as reg
+import stimulus
+from env import TestFailure, TopTest, watchdog
+from expected import config_from
+from guarded_memory import SlotGuard, guarded_stride
+from pattern_run import PatternSpec, header_problems, period_cycle, random_key, start_pattern_run
+from registers import SLVERR
+
+# Cycles from a beat at the converter port to its chips being numbered, as a bound
+CHAIN_CYCLES = 32
+# Cycles from a COMMIT's effect in the block to its B response, as a bound
+COMMIT_TO_B_CYCLES = 8
+HOLD_CYCLES = 96
+# A scrambler commit must be out of its hold before a START, or capture 0 would take the old set
+AFTER_COMMIT_CYCLES = HOLD_CYCLES + 24
+
+
+def shifted_paths(rng, window_start, count=2, spread=24.0, amplitude=40):
+    return [(window_start + 2.0 + delay, value)
+            for delay, value in stimulus.random_paths(rng, count, spread, amplitude)]
+
+
+def plan_with(spec, scrambled, after=1):
+    """The plan from run period 0 up to `scrambled` scrambled captures and `after` captures behind them."""
+    horizon = spec.scramble.anchor + (scrambled + 2) * spec.scramble.pattern(spec.length, spec.periods) + 4
+    plan = spec.plan(horizon)
+    seen = 0
+    for index, planned in enumerate(plan):
+        seen += planned.kind == KIND_SCRAMBLED
+        if seen == scrambled:
+            return plan[:min(len(plan), index + 1 + after)]
+    raise ValueError("horizon too short")
+
+
+class PatternTest(TopTest):
+    ring_slots = 64
+
+    def build_phase(self):
+        super().build_phase()
+        self.problems = []
+
+    async def setup_ring(self, limit, slots=None):
+        stride = -(-limit // 16) * 16
+        await self.env.ring.configure(self.ring_base, stride, slots or self.ring_slots)
+        self.env.ring.run()
+
+    async def program(self, values):
+        """Commit, and wait out the scrambler hold so that the next START takes the new set."""
+        env = self.env
+        await env.program(values)
+        status = await env.regs.status()
+        if status & reg.COMMIT_ERROR:
+            raise TestFailure(f"commit refused (STATUS {status:#x})")
+        await env.ticker.wait(AFTER_COMMIT_CYCLES)
+
+    async def counted(self, spec, scrambled=3, after=1):
+        env = self.env
+        plan = plan_with(spec, scrambled, after)
+        total = plan[-1].start_period + plan[-1].periods + 2
+        await self.program(spec.registers())
+        run = await start_pattern_run(env, spec.stream_factory(plan, total), plan)
+        limit = total * spec.length // 2 + 8000
+        await env.wait_records(range(run.sequence_start, run.sequence_start + run.count), limit)
+        await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
+        self.problems += header_problems(run, env.scoreboard.received)
+        return run
+
+    async def run_specs(self, specs, scrambled=3):
+        await self.setup_ring(max(spec.record_limit() for spec in specs))
+        runs = []
+        for spec in specs:
+            scramble = spec.scramble
+            self.logger.info(f"N = {spec.length}, P = {spec.periods}, A = {scramble.periodic}, P_S = {scramble.burst}, "
+                             f"D0 = {scramble.window_start}, G = {scramble.guard(spec.length)}, format {spec.fmt}, "
+                             f"spacing {spec.spacing}")
+            runs.append(await self.counted(spec, scrambled))
+        await self.env.settle()
+        for run in runs:
+            self.env.scoreboard.check_received(range(run.sequence_start, run.sequence_start + run.count))
+        self.finish()
+        return runs
+
+    def finish(self):
+        board = self.env.scoreboard
+        problems = list(self.problems) + board.errors
+        kinds = [record.header.kind for record in board.received.values()]
+        self.logger.info(f"{len(kinds)} records, {sum(kinds)} scrambled, {len(problems)} problems")
+        if problems:
+            raise TestFailure(f"{len(problems)} problems, first: {problems[0]}")
+
+
+def case(rng, length, periods, periodic, burst, window_start, fmt=records.RAW, spacing=records.CHIP, anchor=1,
+         seed=1, **fields):
+    scramble = ScrambleSet(enable=True, periodic=periodic, burst=burst, window_start=window_start, anchor=anchor,
+                           key=random_key(rng), counter=int(rng.integers(0, 1 << 62)) << 66 | int(rng.integers(0, 1 << 62)),
+                           **fields)
+    return PatternSpec(length, periods, scramble, fmt=fmt, spacing=spacing, seed=seed,
+                       paths=shifted_paths(rng, window_start))
+
+
+@pyuvm.test(**watchdog(200_000))
+class ScrambledRaw(PatternTest):
+    """Raw scrambled CIRs in chip spacing, N = 15 to 255, P_S = 1, 2 and 8, D0 = 0, 5 and 40, A = 0, 1 and 3."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(160)
+        await self.run_specs([
+            case(rng, 15, 8, 1, 1, 0, seed=1),
+            case(rng, 15, 4, 3, 2, 5, seed=2),
+            case(rng, 15, 4, 1, 8, 40, seed=3),
+            case(rng, 31, 4, 1, 2, 40, seed=4),
+            case(rng, 127, 2, 1, 1, 5, seed=5),
+            case(rng, 255, 4, 1, 2, 0, seed=6),
+            case(rng, 255, 4, 3, 1, 40, seed=7, anchor=0),
+        ])
+
+
+@pyuvm.test(**watchdog(200_000))
+class ScrambledHalfChip(PatternTest):
+    """Raw scrambled CIRs in half-chip spacing: 128 taps, R[0], M[0], R[1], ..."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(161)
+        await self.run_specs([
+            case(rng, 15, 8, 1, 2, 0, spacing=records.HALF_CHIP, seed=11),
+            case(rng, 31, 4, 1, 1, 5, spacing=records.HALF_CHIP, seed=12),
+            case(rng, 127, 2, 1, 8, 40, spacing=records.HALF_CHIP, seed=13),
+            case(rng, 255, 4, 1, 1, 0, spacing=records.HALF_CHIP, seed=14),
+        ])
+
+
+@pyuvm.test(**watchdog(200_000))
+class ScrambledFloats(PatternTest):
+    """Per-tap and block float scrambled records in both spacings, bit-exact and within half an ulp."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(162)
+        await self.run_specs([
+            case(rng, 31, 4, 1, 8, 0, fmt=records.TAP_FLOAT, seed=21),
+            case(rng, 15, 8, 1, 1, 5, fmt=records.BLOCK_FLOAT, seed=22),
+            case(rng, 127, 2, 1, 2, 5, fmt=records.BLOCK_FLOAT, spacing=records.HALF_CHIP, seed=23),
+            case(rng, 255, 4, 1, 1, 40, fmt=records.TAP_FLOAT, spacing=records.HALF_CHIP, seed=24),
+            case(rng, 15, 8, 1, 2, 40, fmt=records.TAP_FLOAT, spacing=records.HALF_CHIP, seed=25),
+            case(rng, 31, 4, 1, 1, 0, fmt=records.BLOCK_FLOAT, seed=26),
+        ])
+        if self.env.scoreboard.float_checks == 0:
+            raise TestFailure("no float tap was checked to half an ulp")
+
+
+@pyuvm.test(**watchdog(200_000))
+class EveryCaptureScrambled(PatternTest):
+    """A = 0 in shared-reference mode: every capture scrambled, the positions m x P_S x N in a row,
+    and a transmitter with another key, whose bursts the records must not match."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(163)
+        specs = [case(rng, 15, 8, 0, 4, 0, anchor=0, seed=31),
+                 case(rng, 31, 8, 0, 2, 5, anchor=0, seed=32, fmt=records.TAP_FLOAT),
+                 case(rng, 255, 4, 0, 1, 0, anchor=0, seed=33)]
+        wrong = case(rng, 127, 2, 0, 8, 0, anchor=0, seed=34)
+        other = copy.deepcopy(wrong.scramble)
+        other.key = random_key(rng)
+        wrong.tx_sets = lambda planned: other
+        wrong.noise_rms = 6.0
+        specs.append(wrong)
+        runs = await self.run_specs(specs, scrambled=4)
+        received = self.env.scoreboard.received
+        matched = [received[sequence].header.match for sequence in range(runs[-1].sequence_start,
+                                                                        runs[-1].sequence_start + runs[-1].count)]
+        self.logger.info(f"match flags with the wrong key: {matched}")
+
+
+@pyuvm.test(**watchdog(100_000))
+class PathAtDelay32(PatternTest):
+    """N = 255, P = 4, A = 1, P_S = 1, D0 = 0 and one path at delay 32: tap 32 of every scrambled capture
+    sums all 255 chips, and the floor-removed off-peak taps of the periodic captures after it are exactly zero."""
+
+    async def scenario(self):
+        env = self.env
+        amplitude = 40
+        scramble = ScrambleSet(enable=True, periodic=1, burst=1, window_start=0, anchor=2,
+                               key=random_key(np.random.default_rng(164)), counter=(1 << 128) - 3)
+        spec = PatternSpec(255, 4, scramble, floor=1, paths=[(32.0, amplitude + 0j)], noise_rms=0.0)
+        runs = await self.run_specs([spec], scrambled=4)
+        run = runs[0]
+        full = 4 * amplitude * scramble.burst * 255
+        problems = []
+        checked = [0, 0]
+        for index, planned in enumerate(run.plan):
+            record = env.scoreboard.received.get(run.sequence_start + index)
+            expected = run.captures[index]
+            if record is None:
+                continue
+            _, codes = records.parse(record.data)
+            taps_i, taps_q = codes[0].mantissa_i, codes[0].mantissa_q
+            if planned.kind == KIND_SCRAMBLED:
+                model_tap = expected.taps[0][0][32]
+                if model_tap != full:
+                    problems.append(f"the model's tap 32 is {model_tap}, not {full}: the stimulus is not a clean path")
+                if (taps_i[32], taps_q[32]) != (full, 0):
+                    problems.append(f"record {record.header.sequence}: tap 32 is ({taps_i[32]}, {taps_q[32]}), "
+                                    f"expected ({full}, 0), all {scramble.burst * 255} chips")
+                checked[0] += 1
+            else:
+                off_peak = [(t, taps_i[t], taps_q[t]) for t in range(255) if t != 32 and (taps_i[t] or taps_q[t])]
+                if off_peak:
+                    problems.append(f"record {record.header.sequence} (periodic, after run period "
+                                    f"{planned.start_period}): off-peak taps not zero, first {off_peak[:3]}")
+                if not taps_i[32]:
+                    problems.append(f"record {record.header.sequence}: the path's tap is zero")
+                checked[1] += 1
+        self.logger.info(f"{checked[0]} scrambled and {checked[1]} periodic records checked at tap 32")
+        if checked[0] < 4 or checked[1] < 4:
+            problems.append(f"only {checked} scrambled and periodic records to check")
+        if problems:
+            raise TestFailure("; ".join(problems[:4]))
+
+
+@pyuvm.test(**watchdog(100_000))
+class AnchorDuringRun(PatternTest):
+    """Periodic captures, then a pattern committed during the run with its anchor ahead and off the
+    capture grid: the capture that would run past it ends there, and the slots follow from it."""
+
+    async def scenario(self):
+        env = self.env
+        rng = np.random.default_rng(165)
+        length, periods = 31, 4
+        plain = ScrambleSet(enable=False)
+        pattern = ScrambleSet(enable=True, periodic=2, burst=2, window_start=5, key=random_key(rng),
+                              counter=int(rng.integers(0, 1 << 62)))
+        commit_period = 12
+        switch_period = 28
+        pattern.anchor = 33
+        spec = PatternSpec(length, periods, plain, paths=shifted_paths(rng, 5), seed=41)
+        await self.setup_ring(max(record_bytes(records.RAW, length, 1), scrambled_record_bytes(records.RAW)))
+
+        # Captures from period 16 to 28 are the same under both sets, so the plan does not depend on
+        # the cycle in which the pattern takes over, as long as it does so before period 32
+        def set_at(period):
+            return periods, pattern if period >= switch_period else plain
+
+        plan = spec.plan(pattern.anchor + 4 * pattern.pattern(length, periods), set_at=set_at)
+        total = plan[-1].start_period + plan[-1].periods + 2
+        tx = copy.deepcopy(spec)
+        tx.scramble = pattern
+        await self.program(spec.registers())
+        run = await start_pattern_run(env, tx.stream_factory(plan, total), plan)
+        await env.regs.write_all(registers_of(pattern))
+        await env.ticker.until(period_cycle(run, length, commit_period))
+        await env.regs.commit()
+        committed = env.ticker.cycle
+        if committed + HOLD_CYCLES + CHAIN_CYCLES >= period_cycle(run, length, switch_period):
+            raise TestFailure(f"the commit at cycle {committed} was too late for the plan")
+        limit = total * length // 2 + 8000
+        await env.wait_records(range(run.sequence_start, run.sequence_start + run.count), limit)
+        await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
+        self.problems += header_problems(run, env.scoreboard.received)
+        cut = [p for p in plan if p.kind != KIND_SCRAMBLED and p.periods < periods]
+        self.logger.info(f"plan: {[(p.start_period, p.periods, p.kind) for p in plan]}")
+        if not cut:
+            raise TestFailure("the plan holds no periodic capture cut at the anchor")
+        await env.settle()
+        self.finish()
+
+
+@pyuvm.test(**watchdog(150_000))
+class ContextStarvation(PatternTest):
+    """N = 15, A = 1, P_S = 8: W held low until captures are dropped, scrambled ones among them. The
+    records after the drops keep the positions of their slots and match the model."""
+
+    async def scenario(self):
+        env = self.env
+        board = env.scoreboard
+        board.gap_policy = "drop"
+        rng = np.random.default_rng(166)
+        spec = case(rng, 15, 2, 1, 8, 0, fmt=records.TAP_FLOAT, seed=51)
+        await self.setup_ring(spec.record_limit())
+        plan = plan_with(spec, 50)
+        total = plan[-1].start_period + plan[-1].periods + 2
+        await self.program(spec.registers())
+        run = await start_pattern_run(env, spec.stream_factory(plan, total), plan, kind=reg.RUN_CONTINUOUS)
+        stall_from = period_cycle(run, 15, plan[8].start_period)
+        stall_until = stall_from + 2500
+        await env.ticker.until(stall_from)
+        env.memory.model.w_ready.stall(stall_until)
+
+        # A dropped capture still takes its sequence number, so STOP once records come from late in the plan
+        await env.wait_sequence(run.sequence_start + len(plan) - 12, total * 15 // 2 + 20_000)
+        await env.regs.control(reg.STOP)
+        await env.regs.wait_state(reg.STATE_IDLE, limit=20_000)
+        started = await env.regs.read("CAPTURES_STARTED")
+        for sequence in [sequence for sequence in board.expected if sequence >= started]:
+            del board.expected[sequence]
+        run.count = started - run.sequence_start
+        env.sequence = started
+        await env.settle()
+
+        received = sorted(board.received)
+        missing = [index for index in range(run.count) if run.sequence_start + index not in board.received]
+        scrambled_missing = [index for index in missing if plan[index].kind == KIND_SCRAMBLED]
+        later = [index for index in range(run.count) if plan[index].kind == KIND_SCRAMBLED
+                 and scrambled_missing and index > scrambled_missing[-1] and run.sequence_start + index in board.received]
+        dropped = await env.regs.read("CAPTURES_DROPPED")
+        self.logger.info(f"captures missing {missing}, scrambled among them {scrambled_missing}, "
+                         f"scrambled records after the last drop {later}, CAPTURES_DROPPED {dropped}")
+        if not scrambled_missing:
+            self.problems.append("no scrambled capture was dropped, so the test did not reach its case")
+        if not later:
+            self.problems.append("no scrambled record after a dropped scrambled capture")
+        if dropped != len(missing):
+            self.problems.append(f"CAPTURES_DROPPED {dropped}, but {len(missing)} captures have no record")
+        counted = sum(board.received[sequence].header.dropped for sequence in received)
+        if counted != len(missing):
+            self.problems.append(f"headers count {counted} drops, {len(missing)} captures have no record")
+        self.problems += header_problems(run, board.received)
+        self.finish()
+
+
+class CommitSweep(PatternTest):
+    """Commits of key, counter and pattern fields swept over offsets before a scrambled start.
+
+    Every record must match the model under exactly one set. A start less than 56 cycles after the
+    commit's B response takes the old set whatever the chain's depth, one 96 cycles or more after it
+    the new set, and one in between either, while the sets never go back.
+    """
+
+    length = 15
+    periods = 2
+    periodic = 0
+    burst = 4
+    offsets = range(0, 41, 4)
+    kinds = ("key", "counter", "pattern")
+    spacing_cycles = 320
+
+    def changed(self, rng, scramble, kind):
+        out = copy.deepcopy(scramble)
+        if kind == "key":
+            out.key = random_key(rng)
+        elif kind == "counter":
+            out.counter = (1 << 128) - int(rng.integers(1, 4)) if rng.random() < 0.3 else int(rng.integers(0, 1 << 62))
+        else:
+            out.match = int(rng.integers(0x100, 0x4000))
+            out.noise_log2 = int(rng.integers(0, 6))
+            out.noise_start = int(rng.integers(0, 64 - (1 << out.noise_log2) + 1))
+        return out
+
+    async def scenario(self):
+        env = self.env
+        board = env.scoreboard
+        rng = np.random.default_rng(167 + self.periodic)
+        first = ScrambleSet(enable=True, periodic=self.periodic, burst=self.burst, window_start=0, anchor=0,
+                            key=random_key(rng), counter=int(rng.integers(0, 1 << 62)))
+        spec = PatternSpec(self.length, self.periods, first, fmt=records.TAP_FLOAT, paths=shifted_paths(rng, 0),
+                           seed=61 + self.periodic)
+        await self.setup_ring(spec.record_limit())
+        commits = [(offset, kind) for offset in self.offsets for kind in self.kinds]
+        rng.shuffle(commits)
+
+        # The schedule does not change with these fields, so one plan serves every set
+        pattern = first.pattern(self.length, self.periods)
+        cycles_per_commit = self.spacing_cycles + pattern * self.length // 2
+        total = (len(commits) * cycles_per_commit * 2) // self.length + 4 * pattern
+        plan = spec.plan(total)
+        total = plan[-1].start_period + plan[-1].periods + 2
+        sets = [first]
+        for _, kind in commits:
+            sets.append(self.changed(rng, sets[-1], kind))
+
+        # Each commit aims at a scrambled start, whose capture keeps the old set. The transmitter
+        # changes its key and counter from the burst after it.
+        targets = []
+        starts = [p for p in plan if p.kind == KIND_SCRAMBLED]
+        next_start = 3
+        for _ in commits:
+            while starts[next_start].start_period * self.length // 2 < (len(targets) + 1) * cycles_per_commit:
+                next_start += 1
+            targets.append(starts[next_start].start_period)
+            next_start += 1
+
+        def tx_set(planned):
+            return sets[sum(1 for target in targets if planned.start_period > target)]
+
+        await self.program(spec.registers())
+        tx = copy.deepcopy(spec)
+        tx.tx_sets = tx_set
+        self.versions = []
+        self.sets = sets
+        run = await start_pattern_run(env, tx.stream_factory(plan, total), plan, kind=reg.RUN_COUNTED,
+                                      alternatives=self.alternatives)
+
+        latencies = []
+        reached = []
+        for number, ((offset, kind), target) in enumerate(zip(commits, targets)):
+            start = period_cycle(run, self.length, target)
+            values = {address: value for address, value in registers_of(sets[number + 1]).items()
+                      if registers_of(sets[number])[address] != value}
+            await env.regs.write_all(values)
+            latency = max(latencies) if latencies else 4
+            await env.ticker.until(start - offset - latency)
+            called = env.ticker.cycle
+            await env.regs.commit()
+            answered = env.ticker.cycle
+            latencies.append(answered - called)
+            status = await env.regs.status()
+            if not status & reg.COMMIT_PENDING:
+                self.problems.append(f"commit {number} ({kind}): COMMIT_PENDING clear {env.ticker.cycle - answered} "
+                                     f"cycles after it, inside the hold")
+            if status & reg.COMMIT_ERROR:
+                self.problems.append(f"commit {number} ({kind}) refused")
+            self.versions.append(answered)
+            reached.append(start - answered)
+        self.logger.info(f"commit B responses came {sorted(set(reached))} cycles before their scrambled start")
+
+        limit = total * self.length // 2 + 10_000
+        await env.wait_records(range(run.sequence_start, run.sequence_start + run.count), limit)
+        await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
+        await env.settle()
+        self.problems += self.version_problems(run)
+        self.finish()
+
+    def alternatives(self, run, capture):
+        """The captures of the sets a scrambled capture may take, asked when its record arrives, by which
+        time every commit that can reach it has had its B response."""
+        return [self.version_capture(run, capture, version) for version in self.allowed(capture.start_cycle)]
+
+    def allowed(self, start):
+        """Set versions a capture that starts at the port in cycle `start` may take."""
+        certain = 0
+        maybe = []
+        for version, answered in enumerate(self.versions, start=1):
+            if start >= answered + HOLD_CYCLES:
+                certain = version
+            elif start >= answered + HOLD_CYCLES - CHAIN_CYCLES - COMMIT_TO_B_CYCLES:
+                maybe.append(version)
+        return [certain] + [version for version in maybe if version > certain]
+
+    def version_capture(self, run, capture, version):
+        scramble = self.sets[version]
+        if version == 0:
+            return capture
+        out = run.model.scrambled(capture.config, scramble, capture.first_chip, capture.header.sequence,
+                                  capture.planned.position)
+        out.planned = copy.copy(capture.planned)
+        out.planned.scramble = scramble
+        out.version = version
+        return out
+
+    def version_problems(self, run):
+        """Every scrambled record names the set it took through its model match; the sets never go back."""
+        board = self.env.scoreboard
+        problems = []
+        taken = []
+        for index, planned in enumerate(run.plan):
+            capture = board.expected.get(run.sequence_start + index)
+            if capture is None or planned.kind != KIND_SCRAMBLED:
+                continue
+            taken.append((index, getattr(capture, "version", 0)))
+        for (index, version), (later, next_version) in zip(taken, taken[1:]):
+            if next_version < version:
+                problems.append(f"capture {later} took set {next_version} after capture {index} took set {version}")
+        self.logger.info(f"sets taken by the scrambled captures: {[version for _, version in taken]}")
+        return problems
+
+    def finish(self):
+        # The header check by plan would use the first set's counter, so it is left to the model here
+        super().finish()
+
+
+@pyuvm.test(**watchdog(300_000))
+class CommitSweepEveryCapture(CommitSweep):
+    """A = 0, N = 15, P_S = 4: commits 0 to 40 cycles before a scrambled start, in steps of 4."""
+
+
+@pyuvm.test(**watchdog(300_000))
+class CommitSweepPattern(CommitSweep):
+    """A = 1, N = 15, P = 2, P_S = 5: commits 0 to 40 cycles before a scrambled start, in steps of 4."""
+
+    periodic = 1
+    burst = 5
+
+
+@pyuvm.test(**watchdog(1_000_000))
+class CommitSweepEveryCaptureFull(CommitSweep):
+    """A = 0: every offset from 0 to 40 cycles."""
+
+    offsets = range(0, 41)
+
+
+@pyuvm.test(**watchdog(1_000_000))
+class CommitSweepPatternFull(CommitSweep):
+    """A = 1: every offset from 0 to 40 cycles."""
+
+    periodic = 1
+    burst = 5
+    offsets = range(0, 41)
+
+
+class GuardedPatternTest(PatternTest):
+    ring_slots = 12
+
+    def build_phase(self):
+        super().build_phase()
+        self.guard = SlotGuard("guard", self)
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.env.ring.ap.connect(self.guard.analysis_export)
+
+    def expected_size(self, sequence):
+        capture = self.env.scoreboard.expected.get(sequence)
+        return None if capture is None else len(capture.record)
+
+
+@pyuvm.test(**watchdog(150_000))
+class StrideRefusal(GuardedPatternTest):
+    """N = 31, K = 1, per-tap float, A = 1: a 176-byte stride holds the periodic record but not the
+    320-byte scrambled one, so the commit is refused. With a guarded stride the pattern runs with no
+    write outside a slot, a half-chip commit that outgrows it is refused, and so is a RING_INIT to a
+    stride below the scrambled record."""
+
+    async def scenario(self):
+        env = self.env
+        regs = env.regs
+        rng = np.random.default_rng(168)
+        length = 31
+        periodic_size = record_bytes(records.TAP_FLOAT, length, 1)
+        scrambled_size = scrambled_record_bytes(records.TAP_FLOAT)
+        if (periodic_size, scrambled_size) != (176, 320):
+            raise TestFailure(f"record sizes {periodic_size} and {scrambled_size}, expected 176 and 320")
+
+        # A ring of 176-byte slots takes the periodic set
+        plain = ScrambleSet(enable=False)
+        spec = PatternSpec(length, 8, plain, fmt=records.TAP_FLOAT, paths=shifted_paths(rng, 0), seed=71)
+        await self.setup_ring(periodic_size)
+        await self.program(spec.registers())
+        committed = dict(regs.committed)
+
+        # The pattern's commit is refused whole
+        pattern = ScrambleSet(enable=True, periodic=1, burst=2, window_start=0, anchor=3, key=random_key(rng),
+                              counter=int(rng.integers(0, 1 << 62)))
+        await regs.write("IRQ_STATUS", reg.IRQ_COMMIT_ERROR)
+        await regs.write_all(registers_of(pattern))
+        await regs.commit(accepted=False)
+        status = await regs.status()
+        irq = await regs.read("IRQ_STATUS")
+        if not status & reg.COMMIT_ERROR or not irq & reg.IRQ_COMMIT_ERROR:
+            self.problems.append(f"a pattern whose scrambled record outgrows the 176-byte stride was accepted "
+                                 f"(STATUS {status:#x}, IRQ_STATUS {irq:#x})")
+        regs.committed = committed
+
+        # A run on the committed set is still periodic only
+        await env.ticker.wait(AFTER_COMMIT_CYCLES)
+        plan = spec.plan(6 * 8)
+        run = await start_pattern_run(env, spec.stream_factory(plan, 6 * 8 + 2), plan)
+        await env.wait_records(range(run.sequence_start, run.sequence_start + run.count), 20_000)
+        await regs.wait_state(reg.STATE_IDLE)
+        await env.settle()
+
+        # A guarded stride that holds the scrambled record
+        stride = guarded_stride(scrambled_size)
+        self.guard.attach(env.memory.model, self.expected_size)
+        await env.ring.configure(self.ring_base, stride, self.ring_slots)
+        self.guard.set_layout(self.ring_base, stride, self.ring_slots, scrambled_size)
+        spec.scramble = pattern
+        await self.program(spec.registers())
+        plan = plan_with(spec, 4)
+        total = plan[-1].start_period + plan[-1].periods + 2
+        run = await start_pattern_run(env, spec.stream_factory(plan, total), plan)
+
+        # During the run: a half-chip commit (576-byte scrambled record) and a RING_INIT below 320 are refused
+        await env.ticker.until(period_cycle(run, length, 4))
+        await regs.write("TAP_SPACING", records.HALF_CHIP)
+        await regs.commit(accepted=False)
+        status = await regs.status()
+        if not status & reg.COMMIT_ERROR:
+            self.problems.append(f"a half-chip commit with a 576-byte scrambled record over a {stride}-byte stride "
+                                 f"was accepted (STATUS {status:#x})")
+        await regs.write("TAP_SPACING", records.CHIP)
+        limit = total * length // 2 + 8000
+        await env.wait_records(range(run.sequence_start, run.sequence_start + run.count), limit)
+        await regs.wait_state(reg.STATE_IDLE, limit=limit)
+        await env.settle()
+        await regs.write("RING_STRIDE", 304)
+        code = await regs.control(reg.RING_INIT, expect=None)
+        if code != SLVERR:
+            self.problems.append(f"RING_INIT to 304 bytes with a pattern committed answered {code}, expected SLVERR")
+        await regs.write("RING_STRIDE", stride)
+        self.problems += header_problems(run, env.scoreboard.received)
+        self.guard.check()
+        self.logger.info(f"{self.guard.records_checked} records checked whole inside their own slots")
+        self.finish()
+
+
+@pyuvm.test(**watchdog(40_000))
+class ScramblerRegisters(PatternTest):
+    """The key registers read 0 before and after a commit, the counter reads back, and the scrambler's
+    commit checks refuse P_S = 0 and above 65,536, a noise window past tap 63 and A = 0 in tracking mode."""
+
+    async def scenario(self):
+        env = self.env
+        regs = env.regs
+        rng = np.random.default_rng(169)
+        await self.setup_ring(2352)
+        scramble = ScrambleSet(enable=True, periodic=1, burst=3, key=random_key(rng), counter=(1 << 128) - 1)
+        spec = PatternSpec(31, 4, scramble)
+        await self.program(spec.registers())
+        for word in range(4):
+            for name in (f"SCR_KEY{word}",):
+                value = await regs.read(name)
+                if value:
+                    self.problems.append(f"{name} reads {value:#x} after a commit, expected 0")
+            counter = await regs.read(f"SCR_COUNTER{word}")
+            if counter != 0xFFFFFFFF:
+                self.problems.append(f"SCR_COUNTER{word} reads {counter:#x}, expected 0xffffffff")
+        await regs.write("SCR_KEY2", 0x12345678)
+        value = await regs.read("SCR_KEY2")
+        if value:
+            self.problems.append(f"SCR_KEY2 reads {value:#x} after a write, expected 0")
+
+        baseline = dict(regs.committed)
+        refusals = [
+            ("P_S = 0", {"SCR_BURST": 0}),
+            ("P_S = 65,537", {"SCR_BURST": 65537}),
+            ("noise window 57 + 8", {"SCR_WINDOW": 57 << 16 | 3 << 24}),
+            ("A = 0 in tracking mode", {"MODE": 1, "SCR_CONTROL": 1}),
+        ]
+        for label, values in refusals:
+            await regs.write("IRQ_STATUS", reg.IRQ_COMMIT_ERROR)
+            await regs.write_all(values)
+            await regs.commit(accepted=False)
+            status = await regs.status()
+            irq = await regs.read("IRQ_STATUS")
+            if not status & reg.COMMIT_ERROR or not irq & reg.IRQ_COMMIT_ERROR:
+                self.problems.append(f"{label}: commit accepted (STATUS {status:#x}, IRQ_STATUS {irq:#x})")
+            for name in values:
+                offset = reg.offset(name)
+                await regs.write(offset, baseline.get(offset, reg.REGISTERS[name].reset))
+        for label, values in [("P_S = 65,536", {"SCR_BURST": 65536}), ("noise window 56 + 8",
+                                                                       {"SCR_WINDOW": 56 << 16 | 3 << 24})]:
+            await regs.write_all(values)
+            await regs.commit()
+            status = await regs.status()
+            if status & reg.COMMIT_ERROR:
+                self.problems.append(f"{label}: commit refused (STATUS {status:#x})")
+        config = config_from(regs.committed)
+        self.logger.info(f"committed N = {config.code_length}, checks done")
+        if await regs.read("SCR_BURST") != 65536:
+            self.problems.append("SCR_BURST does not read back 65,536")
+        self.finish()
