@@ -289,14 +289,15 @@ class ContextStarvation(PatternTest):
         plan = plan_with(spec, 50)
         total = plan[-1].start_period + plan[-1].periods + 2
         await self.program(spec.registers())
-        run = await start_pattern_run(env, spec.stream_factory(plan, total), plan, kind=reg.RUN_CONTINUOUS)
+        # The stream outlasts the plan, so that the capture open at STOP can end
+        run = await start_pattern_run(env, spec.stream_factory(plan, total + 120), plan, kind=reg.RUN_CONTINUOUS)
         stall_from = period_cycle(run, 15, plan[8].start_period)
         stall_until = stall_from + 2500
         await env.ticker.until(stall_from)
         env.memory.model.w_ready.stall(stall_until)
 
         # A dropped capture still takes its sequence number, so STOP once records come from late in the plan
-        await env.wait_sequence(run.sequence_start + len(plan) - 12, total * 15 // 2 + 20_000)
+        await env.wait_sequence(run.sequence_start + len(plan) - 30, total * 15 // 2 + 20_000)
         await env.regs.control(reg.STOP)
         await env.regs.wait_state(reg.STATE_IDLE, limit=20_000)
         started = await env.regs.read("CAPTURES_STARTED")

@@ -10,8 +10,8 @@ from tbs_model.pulse import raised_cosine
 from tbs_model.record import (KIND_SCRAMBLED, SPACING_CHIP, SPACING_HALF, Header, parse_record,
                               scrambled_record_bytes)
 from tbs_model.scrambled import (HOLD_CYCLES, ScrambleSet, chip_position, hold_takes_new_set, keystream_blocks,
-                                 keystream_chips, live_taps, registers_of, schedule, scramble_commit_errors,
-                                 scrambled_capture, transmitter_chips, window_statistics)
+                                 keystream_chips, largest_record, live_taps, registers_of, schedule,
+                                 scramble_commit_errors, scrambled_capture, transmitter_chips, window_statistics)
 
 FIPS_KEY = bytes(range(16))
 FIPS_PLAIN = 0x00112233445566778899AABBCCDDEEFF
@@ -303,6 +303,9 @@ def test_commit_checks():
     config = Config(code_length=31, code_count=1, periods=8, fmt=FORMAT_TAP_FLOAT)
     scramble = ScrambleSet(enable=True, periodic=1, burst=1)
     # The periodic record is 176 bytes, the scrambled one 320
+    assert largest_record(config, ScrambleSet()) == 176 and largest_record(config, scramble) == 320
+    half = Config(code_length=255, code_count=1, periods=8, fmt=FORMAT_RAW, tap_spacing=SPACING_HALF)
+    assert largest_record(half, scramble) == 16 * (3 + 9 * 32)
     assert scramble_commit_errors(config, scramble, 176) == ["stride"]
     assert scramble_commit_errors(config, scramble, 320) == []
     assert scramble_commit_errors(config, ScrambleSet(enable=False), 176) == []
