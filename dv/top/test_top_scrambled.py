@@ -258,6 +258,14 @@ class AnchorDuringRun(PatternTest):
         run = await start_pattern_run(env, tx.stream_factory(plan, total), plan)
         await env.regs.write_all(registers_of(pattern))
         await env.ticker.until(period_cycle(run, length, commit_period))
+        before = env.ticker.cycle
+        seen = await env.regs.read("RUN_PERIOD_LO")
+        high = await env.regs.read("RUN_PERIOD_HI")
+        lowest = (2 * (before - CHAIN_CYCLES - run.start_cycle)) // length
+        highest = (2 * (env.ticker.cycle - run.start_cycle)) // length
+        if high or not lowest <= seen <= highest:
+            self.problems.append(f"RUN_PERIOD {high << 32 | seen} between cycles {before} and {env.ticker.cycle}, "
+                                 f"expected {lowest}..{highest}")
         await env.regs.commit()
         committed = env.ticker.cycle
         if committed + HOLD_CYCLES + CHAIN_CYCLES >= period_cycle(run, length, switch_period):
