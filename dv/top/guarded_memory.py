@@ -95,6 +95,8 @@ class SlotGuard(uvm_subscriber):
 
     def write(self, record):
         self.collect()
+        if self.layout is None:
+            return
         header = record.header
         size = self.expected_size(header.sequence)
         writes = self.writes.pop(record.slot, SlotWrites())

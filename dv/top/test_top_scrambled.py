@@ -100,7 +100,7 @@ class PatternTest(TopTest):
             raise TestFailure(f"{len(problems)} problems, first: {problems[0]}")
 
 
-def case(rng, length, periods, periodic, burst, window_start, fmt=records.RAW, spacing=records.CHIP, anchor=1,
+def case(rng, length, periods, periodic, burst, window_start, fmt=records.RAW, spacing=records.CHIP, anchor=4,
          seed=1, **fields):
     scramble = ScrambleSet(enable=True, periodic=periodic, burst=burst, window_start=window_start, anchor=anchor,
                            key=random_key(rng), counter=int(rng.integers(0, 1 << 62)) << 66 | int(rng.integers(0, 1 << 62)),
@@ -122,7 +122,22 @@ class ScrambledRaw(PatternTest):
             case(rng, 31, 4, 1, 2, 40, seed=4),
             case(rng, 127, 2, 1, 1, 5, seed=5),
             case(rng, 255, 4, 1, 2, 0, seed=6),
-            case(rng, 255, 4, 3, 1, 40, seed=7, anchor=0),
+            case(rng, 255, 4, 3, 1, 40, seed=7, anchor=9),
+        ])
+
+
+@pyuvm.test(**watchdog(100_000))
+class ScrambledAtRunStart(PatternTest):
+    """Slots at the run start: the anchor at run period 0 or 1, so the first blocks of the keystream
+    must be ready when the run starts."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(170)
+        await self.run_specs([
+            case(rng, 15, 8, 1, 1, 0, anchor=0, seed=81),
+            case(rng, 15, 8, 1, 2, 5, anchor=1, seed=82),
+            case(rng, 31, 4, 0, 2, 0, anchor=0, seed=83),
+            case(rng, 255, 4, 1, 1, 40, anchor=0, seed=84),
         ])
 
 
@@ -165,10 +180,10 @@ class EveryCaptureScrambled(PatternTest):
 
     async def scenario(self):
         rng = np.random.default_rng(163)
-        specs = [case(rng, 15, 8, 0, 4, 0, anchor=0, seed=31),
-                 case(rng, 31, 8, 0, 2, 5, anchor=0, seed=32, fmt=records.TAP_FLOAT),
-                 case(rng, 255, 4, 0, 1, 0, anchor=0, seed=33)]
-        wrong = case(rng, 127, 2, 0, 8, 0, anchor=0, seed=34)
+        specs = [case(rng, 15, 8, 0, 4, 0, anchor=3, seed=31),
+                 case(rng, 31, 8, 0, 2, 5, anchor=3, seed=32, fmt=records.TAP_FLOAT),
+                 case(rng, 255, 4, 0, 1, 0, anchor=2, seed=33)]
+        wrong = case(rng, 127, 2, 0, 8, 0, anchor=2, seed=34)
         other = copy.deepcopy(wrong.scramble)
         other.key = random_key(rng)
         wrong.tx_sets = lambda planned: other
@@ -368,7 +383,7 @@ class CommitSweep(PatternTest):
         env = self.env
         board = env.scoreboard
         rng = np.random.default_rng(167 + self.periodic)
-        first = ScrambleSet(enable=True, periodic=self.periodic, burst=self.burst, window_start=0, anchor=0,
+        first = ScrambleSet(enable=True, periodic=self.periodic, burst=self.burst, window_start=0, anchor=3,
                             key=random_key(rng), counter=int(rng.integers(0, 1 << 62)))
         spec = PatternSpec(self.length, self.periods, first, fmt=records.TAP_FLOAT, paths=shifted_paths(rng, 0),
                            seed=61 + self.periodic)
@@ -543,6 +558,7 @@ class StrideRefusal(GuardedPatternTest):
         regs = env.regs
         rng = np.random.default_rng(168)
         length = 31
+        self.guard.attach(env.memory.model, self.expected_size)
         periodic_size = record_bytes(records.TAP_FLOAT, length, 1)
         scrambled_size = scrambled_record_bytes(records.TAP_FLOAT)
         if (periodic_size, scrambled_size) != (176, 320):
@@ -578,7 +594,6 @@ class StrideRefusal(GuardedPatternTest):
 
         # A guarded stride that holds the scrambled record
         stride = guarded_stride(scrambled_size)
-        self.guard.attach(env.memory.model, self.expected_size)
         await env.ring.configure(self.ring_base, stride, self.ring_slots)
         self.guard.set_layout(self.ring_base, stride, self.ring_slots, scrambled_size)
         spec.scramble = pattern
