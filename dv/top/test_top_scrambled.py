@@ -382,6 +382,7 @@ class CommitSweep(PatternTest):
     async def scenario(self):
         env = self.env
         board = env.scoreboard
+        board.max_errors = 1 << 20
         rng = np.random.default_rng(167 + self.periodic)
         first = ScrambleSet(enable=True, periodic=self.periodic, burst=self.burst, window_start=0, anchor=3,
                             key=random_key(rng), counter=int(rng.integers(0, 1 << 62)))
@@ -446,11 +447,18 @@ class CommitSweep(PatternTest):
             reached.append(start - answered)
         self.logger.info(f"commit B responses came {sorted(set(reached))} cycles before their scrambled start")
 
+        # Run to the end whatever the scoreboard finds, so that every mismatch is diagnosed
         limit = total * self.length // 2 + 10_000
-        await env.wait_records(range(run.sequence_start, run.sequence_start + run.count), limit)
+        deadline = env.ticker.cycle + limit
+        wanted = set(range(run.sequence_start, run.sequence_start + run.count))
+        while not wanted.issubset(board.received) and env.ticker.cycle < deadline:
+            await env.ticker.wait(256)
         await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
         await env.settle()
+        board.check_received(sorted(wanted))
         self.problems += self.version_problems(run)
+        self.diagnose(run)
+        self.logger.info(f"commits: {[(number, kind, answered) for number, ((_, kind), answered) in enumerate(zip(commits, self.versions))]}")
         self.finish()
 
     def alternatives(self, run, capture):
@@ -495,6 +503,38 @@ class CommitSweep(PatternTest):
                 problems.append(f"capture {later} took set {next_version} after capture {index} took set {version}")
         self.logger.info(f"sets taken by the scrambled captures: {[version for _, version in taken]}")
         return problems
+
+    def diagnose(self, run, limit=6):
+        """For scrambled records that match none of their sets, look for the set and keystream position
+        whose payload they do hold, to say what the block used."""
+        board = self.env.scoreboard
+        lines = []
+        step = self.burst * self.length
+        for index, planned in enumerate(run.plan):
+            sequence = run.sequence_start + index
+            record = board.received.get(sequence)
+            capture = board.expected.get(sequence)
+            if planned.kind != KIND_SCRAMBLED or record is None or capture is None:
+                continue
+            header_beats = 4 * records.BEAT
+            if record.data[header_beats:len(capture.record)] == capture.record[header_beats:]:
+                continue
+            found = []
+            for version, scramble in enumerate(self.sets):
+                for position in sorted({planned.position + k * step for k in range(-4, 5)} | {0}):
+                    if position < 0:
+                        continue
+                    trial = run.model.scrambled(capture.config, scramble, capture.first_chip, sequence, position)
+                    if record.data[header_beats:len(trial.record)] == trial.record[header_beats:]:
+                        found.append((version, position))
+            lines.append(f"capture {index} (start cycle {capture.start_cycle}, slot position {planned.position}, "
+                         f"allowed sets {self.allowed(capture.start_cycle)}): payload matches (set, position) "
+                         f"{found or 'none of them'}")
+            if len(lines) >= limit:
+                break
+        for line in lines:
+            self.logger.info(line)
+        return lines
 
     def finish(self):
         # The header check by plan would use the first set's counter, so it is left to the model here
