@@ -319,8 +319,12 @@ class ContextStarvation(PatternTest):
         await env.ticker.until(stall_from)
         env.memory.model.w_ready.stall(stall_until)
 
-        # A dropped capture still takes its sequence number, so STOP once records come from late in the plan
-        await env.wait_sequence(run.sequence_start + len(plan) - 30, total * 15 // 2 + 20_000)
+        # A dropped capture still takes its sequence number, so STOP once records come from late in the
+        # plan. The run goes on whatever the scoreboard finds, so that the drop counts are all checked.
+        board.max_errors = 1 << 20
+        deadline = env.ticker.cycle + total * 15 // 2 + 20_000
+        while max(board.received, default=-1) < run.sequence_start + len(plan) - 30 and env.ticker.cycle < deadline:
+            await env.ticker.wait(128)
         await env.regs.control(reg.STOP)
         await env.regs.wait_state(reg.STATE_IDLE, limit=20_000)
         started = await env.regs.read("CAPTURES_STARTED")
