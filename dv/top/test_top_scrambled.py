@@ -21,7 +21,7 @@ from registers import SLVERR
 CHAIN_CYCLES = 32
 # Cycles from a COMMIT's effect in the block to its B response, as a bound
 COMMIT_TO_B_CYCLES = 8
-HOLD_CYCLES = 96
+HOLD_CYCLES = 128
 # A scrambler commit must be out of its hold before a START, or capture 0 would take the old set
 AFTER_COMMIT_CYCLES = HOLD_CYCLES + 24
 
@@ -358,9 +358,9 @@ class ContextStarvation(PatternTest):
 class CommitSweep(PatternTest):
     """Commits of key, counter and pattern fields swept over offsets before a scrambled start.
 
-    Every record must match the model under exactly one set. A start less than 56 cycles after the
-    commit's B response takes the old set whatever the chain's depth, one 96 cycles or more after it
-    the new set, and one in between either, while the sets never go back.
+    Every record must match the model under exactly one set. A start less than 88 cycles after the
+    commit's B response takes the old set whatever the chain's depth, one 128 cycles or more after
+    it the new set, and one in between either, while the sets never go back.
     """
 
     length = 15

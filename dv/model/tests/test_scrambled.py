@@ -175,8 +175,8 @@ def test_schedule_anchor_behind_and_every_capture_scrambled():
 
 
 def test_hold():
-    assert HOLD_CYCLES == 96
-    assert not hold_takes_new_set(1095, 1000) and hold_takes_new_set(1096, 1000)
+    assert HOLD_CYCLES == 128
+    assert not hold_takes_new_set(1127, 1000) and hold_takes_new_set(1128, 1000)
 
 
 # Live correlation worked by hand
@@ -317,3 +317,19 @@ def test_commit_checks():
     tracking = Config(mode=1, code_length=31, periods=8, fmt=FORMAT_TAP_FLOAT)
     assert "periodic count" in scramble_commit_errors(tracking, ScrambleSet(enable=True, periodic=0), 320)
     assert scramble_commit_errors(config, ScrambleSet(enable=True, periodic=0), 320) == []
+
+
+def test_window_edges():
+    # The specification's examples: a lone noise-free path at tap 0 reads 11/64 chip late, and one
+    # at tap 63.5 gains a false earlier path about 3.4 chips before it
+    taps = np.arange(64)
+    amplitude = 3.0e6 * np.exp(0.7j)
+    estimator = FirstPathEstimator(factor=24.0, window_chips=32, fixed_point=True)
+    for delay, late in ((0.0, 11), (63.5, None)):
+        ontime = np.round(amplitude * raised_cosine(taps - delay))
+        midchip = np.round(amplitude * raised_cosine(taps + 0.5 - delay))
+        path = estimator.estimate_window(ontime, midchip, 10.0)
+        if late is not None:
+            assert path.delay - 64 * delay == late and not path.earlier_path
+        else:
+            assert path.earlier_path and round((64 * delay - path.delay) / 64, 1) == 3.4
