@@ -5,7 +5,7 @@ import copy
 
 import numpy as np
 import pyuvm
-from tbs_model import KIND_SCRAMBLED, ScrambleSet, registers_of
+from tbs_model import KIND_SCRAMBLED, ScrambleSet, pack_record, registers_of
 from tbs_model.record import record_bytes, scrambled_record_bytes
 
 import records
@@ -71,7 +71,12 @@ class PatternTest(TopTest):
         await self.program(spec.registers())
         run = await start_pattern_run(env, spec.stream_factory(plan, total), plan)
         limit = total * spec.length // 2 + 8000
-        await env.wait_records(range(run.sequence_start, run.sequence_start + run.count), limit)
+        try:
+            await env.wait_records(range(run.sequence_start, run.sequence_start + run.count), limit)
+        except TestFailure:
+            if run.captures is not None:
+                self.diagnose(run)
+            raise
         await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
         self.problems += header_problems(run, env.scoreboard.received)
         return run
@@ -90,6 +95,54 @@ class PatternTest(TopTest):
             self.env.scoreboard.check_received(range(run.sequence_start, run.sequence_start + run.count))
         self.finish()
         return runs
+
+    def diagnose(self, run, sets=None, limit=6):
+        """For scrambled records that differ from the model, look for the set and keystream position
+        whose payload they hold (whole slots away, or a few chips off), and name the header fields
+        that differ, to say what the block used."""
+        board = self.env.scoreboard
+        if sets is None:
+            sets = []
+            for planned in run.plan:
+                if planned.kind == KIND_SCRAMBLED and planned.scramble not in sets:
+                    sets.append(planned.scramble)
+        lines = []
+        header_beats = 4 * records.BEAT
+        for index, planned in enumerate(run.plan):
+            sequence = run.sequence_start + index
+            record = board.received.get(sequence)
+            capture = board.expected.get(sequence)
+            if planned.kind != KIND_SCRAMBLED or record is None or capture is None:
+                continue
+            # A TOA that the block may leave not computed, and drop counts, are the scoreboard's business
+            model_header, codes = board.with_skips(capture, record.header)
+            model_header.dropped_before = record.header.dropped
+            if record.header.dropped:
+                model_header.flags |= records.FLAG_DROPPED
+            if record.data[:len(capture.record)] == pack_record(model_header, codes):
+                continue
+            step = planned.scramble.burst * capture.config.code_length
+            positions = {planned.position + k * step for k in range(-4, 5)} | {planned.position + d for d in
+                                                                                 range(-8, 9)} | {0}
+            found = []
+            for version, scramble in enumerate(sets):
+                for position in sorted(p for p in positions if p >= 0):
+                    trial = run.model.scrambled(capture.config, scramble, capture.first_chip, sequence, position)
+                    if record.data[header_beats:len(trial.record)] == trial.record[header_beats:]:
+                        found.append((version, position))
+            got = records.parse_header(record.data)
+            want = records.parse_header(capture.record)
+            fields = [f"{name} {getattr(got, name)} (model {getattr(want, name)})" for name in
+                      ("kind", "match", "periods", "ks_block", "ks_bit", "dropped", "flags")
+                      if getattr(got, name) != getattr(want, name)]
+            lines.append(f"capture {index} (port start cycle {capture.start_cycle}, slot position {planned.position}): "
+                         f"header {', '.join(fields) or 'as the model'}; payload matches (set, position) "
+                         f"{found or 'none of them'}")
+            if len(lines) >= limit:
+                break
+        for line in lines:
+            self.logger.info(line)
+        return lines
 
     def finish(self):
         board = self.env.scoreboard
@@ -461,7 +514,7 @@ class CommitSweep(PatternTest):
         await env.settle()
         board.check_received(sorted(wanted))
         self.problems += self.version_problems(run)
-        self.diagnose(run)
+        self.diagnose(run, sets)
         self.logger.info(f"commits: {[(number, kind, answered) for number, ((_, kind), answered) in enumerate(zip(commits, self.versions))]}")
         self.finish()
 
@@ -507,42 +560,6 @@ class CommitSweep(PatternTest):
                 problems.append(f"capture {later} took set {next_version} after capture {index} took set {version}")
         self.logger.info(f"sets taken by the scrambled captures: {[version for _, version in taken]}")
         return problems
-
-    def diagnose(self, run, limit=6):
-        """For scrambled records that match none of their sets, look for the set and keystream position
-        whose payload they do hold, to say what the block used."""
-        board = self.env.scoreboard
-        lines = []
-        step = self.burst * self.length
-        for index, planned in enumerate(run.plan):
-            sequence = run.sequence_start + index
-            record = board.received.get(sequence)
-            capture = board.expected.get(sequence)
-            if planned.kind != KIND_SCRAMBLED or record is None or capture is None:
-                continue
-            header_beats = 4 * records.BEAT
-            if record.data[header_beats:len(capture.record)] == capture.record[header_beats:]:
-                continue
-            found = []
-            for version, scramble in enumerate(self.sets):
-                for position in sorted({planned.position + k * step for k in range(-4, 5)} | {0}):
-                    if position < 0:
-                        continue
-                    trial = run.model.scrambled(capture.config, scramble, capture.first_chip, sequence, position)
-                    if record.data[header_beats:len(trial.record)] == trial.record[header_beats:]:
-                        found.append((version, position))
-            lines.append(f"capture {index} (start cycle {capture.start_cycle}, slot position {planned.position}, "
-                         f"allowed sets {self.allowed(capture.start_cycle)}): payload matches (set, position) "
-                         f"{found or 'none of them'}")
-            if len(lines) >= limit:
-                break
-        for line in lines:
-            self.logger.info(line)
-        return lines
-
-    def finish(self):
-        # The header check by plan would use the first set's counter, so it is left to the model here
-        super().finish()
 
 
 @pyuvm.test(**watchdog(300_000))
