@@ -15,7 +15,7 @@ from env import TestFailure, TopTest, watchdog
 from expected import config_from
 from guarded_memory import SlotGuard, guarded_stride
 from pattern_run import PatternSpec, header_problems, period_cycle, random_key, start_pattern_run
-from registers import SLVERR
+from registers import OKAY, SLVERR
 
 # Cycles from a beat at the converter port to its chips being numbered, as a bound
 CHAIN_CYCLES = 32
@@ -406,6 +406,42 @@ class ContextStarvation(PatternTest):
             self.problems.append(f"headers count {counted} drops, {len(missing)} captures have no record")
         self.problems += header_problems(run, board.received)
         self.finish()
+
+
+@pyuvm.test(**watchdog(100_000))
+class ScrambledStub(PatternTest):
+    """SLVERR on the last payload burst of scrambled records: each becomes a stub that keeps beats 0 to 2
+    (kind, match and keystream position) with beat 3 zero, and the records around it are untouched."""
+
+    ring_slots = 8
+
+    async def scenario(self):
+        env = self.env
+        memory = env.memory.model
+        rng = np.random.default_rng(171)
+        spec = case(rng, 127, 2, 1, 1, 5, seed=91)
+        size = scrambled_record_bytes(records.RAW)
+        await self.setup_ring(spec.record_limit())
+        stride = env.ring.stride
+        failed = []
+
+        def respond(burst):
+            slot, offset = divmod(burst.address - env.ring.base, stride)
+            if offset and offset + records.BEAT * burst.beats == size and slot in (2, 5):
+                env.scoreboard.stub_slots[slot] = True
+                failed.append(slot)
+                return SLVERR
+            return OKAY
+
+        memory.respond = respond
+        await self.run_specs([spec], scrambled=5)
+        stubs = [record.header.sequence for record in env.scoreboard.received.values() if record.header.stub]
+        self.logger.info(f"SLVERR in slots {failed}, stubs {stubs}")
+        irq = await env.regs.read("IRQ_STATUS")
+        if not failed or len(stubs) != len(failed):
+            raise TestFailure(f"SLVERR given in slots {failed}, stubs published {stubs}")
+        if not irq & reg.IRQ_BUS_ERROR:
+            raise TestFailure(f"IRQ_STATUS {irq:#x} has no BUS_ERROR after stubs")
 
 
 class CommitSweep(PatternTest):
