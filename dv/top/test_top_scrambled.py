@@ -456,7 +456,7 @@ class CommitSweep(PatternTest):
     periods = 2
     periodic = 0
     burst = 4
-    offsets = range(0, 41, 4)
+    offsets = range(0, 41)
     kinds = ("key", "counter", "pattern")
     spacing_cycles = 320
 
@@ -598,33 +598,19 @@ class CommitSweep(PatternTest):
         return problems
 
 
-@pyuvm.test(**watchdog(300_000))
+@pyuvm.test(**watchdog(1_000_000))
 class CommitSweepEveryCapture(CommitSweep):
-    """A = 0, N = 15, P_S = 4: commits 0 to 40 cycles before a scrambled start, in steps of 4."""
+    """A = 0, N = 15, P_S = 4: key, counter and pattern commits at every offset from 0 to 40 cycles
+    before a scrambled start."""
 
 
-@pyuvm.test(**watchdog(300_000))
+@pyuvm.test(**watchdog(1_000_000))
 class CommitSweepPattern(CommitSweep):
-    """A = 1, N = 15, P = 2, P_S = 5: commits 0 to 40 cycles before a scrambled start, in steps of 4."""
+    """A = 1, N = 15, P = 2, P_S = 5: key, counter and pattern commits at every offset from 0 to 40
+    cycles before a scrambled start."""
 
     periodic = 1
     burst = 5
-
-
-@pyuvm.test(**watchdog(1_000_000))
-class CommitSweepEveryCaptureFull(CommitSweep):
-    """A = 0: every offset from 0 to 40 cycles."""
-
-    offsets = range(0, 41)
-
-
-@pyuvm.test(**watchdog(1_000_000))
-class CommitSweepPatternFull(CommitSweep):
-    """A = 1: every offset from 0 to 40 cycles."""
-
-    periodic = 1
-    burst = 5
-    offsets = range(0, 41)
 
 
 class GuardedPatternTest(PatternTest):
