@@ -96,10 +96,11 @@ class PatternTest(TopTest):
         self.finish()
         return runs
 
-    def diagnose(self, run, sets=None, limit=6):
+    def diagnose(self, run, sets=None, limit=6, versions=None):
         """For scrambled records that differ from the model, look for the set and keystream position
         whose payload they hold (whole slots away, or a few chips off), and name the header fields
-        that differ, to say what the block used."""
+        that differ, to say what the block used. versions(capture), if given, lists the set numbers
+        to try for a capture. Returns one (capture index, header fields, found) entry per record."""
         board = self.env.scoreboard
         if sets is None:
             sets = []
@@ -107,6 +108,7 @@ class PatternTest(TopTest):
                 if planned.kind == KIND_SCRAMBLED and planned.scramble not in sets:
                     sets.append(planned.scramble)
         lines = []
+        entries = []
         header_beats = 4 * records.BEAT
         for index, planned in enumerate(run.plan):
             sequence = run.sequence_start + index
@@ -125,7 +127,9 @@ class PatternTest(TopTest):
             positions = {planned.position + k * step for k in range(-4, 5)} | {planned.position + d for d in
                                                                                  range(-8, 9)} | {0}
             found = []
-            for version, scramble in enumerate(sets):
+            tried = range(len(sets)) if versions is None else versions(capture)
+            for version in tried:
+                scramble = sets[version]
                 for position in sorted(p for p in positions if p >= 0):
                     trial = run.model.scrambled(capture.config, scramble, capture.first_chip, sequence, position)
                     if record.data[header_beats:len(trial.record)] == trial.record[header_beats:]:
@@ -138,11 +142,12 @@ class PatternTest(TopTest):
             lines.append(f"capture {index} (port start cycle {capture.start_cycle}, slot position {planned.position}): "
                          f"header {', '.join(fields) or 'as the model'}; payload matches (set, position) "
                          f"{found or 'none of them'}")
+            entries.append((index, capture, got, found))
             if len(lines) >= limit:
                 break
-        for line in lines:
+        for line in lines[:8]:
             self.logger.info(line)
-        return lines
+        return entries
 
     def finish(self):
         board = self.env.scoreboard
@@ -550,7 +555,7 @@ class CommitSweep(PatternTest):
         await env.settle()
         board.check_received(sorted(wanted))
         self.problems += self.version_problems(run)
-        self.diagnose(run, sets)
+        self.summarize(run, sets)
         self.logger.info(f"commits: {[(number, kind, answered) for number, ((_, kind), answered) in enumerate(zip(commits, self.versions))]}")
         self.finish()
 
@@ -558,6 +563,39 @@ class CommitSweep(PatternTest):
         """The captures of the sets a scrambled capture may take, asked when its record arrives, by which
         time every commit that can reach it has had its B response."""
         return [self.version_capture(run, capture, version) for version in self.allowed(capture.start_cycle)]
+
+    def summarize(self, run, sets):
+        """Sort the mismatching scrambled records by what they hold, against the commits around them."""
+        def nearby(capture):
+            allowed = self.allowed(capture.start_cycle)
+            return range(max(0, min(allowed) - 1), min(len(sets), max(allowed) + 2))
+
+        entries = self.diagnose(run, sets, limit=60, versions=nearby)
+        kinds = {"payload of no set near its slot": [], "payload of another position or a set outside the rule": [],
+                 "payload of an allowed set, header of another": [], "header fields only": []}
+        for index, capture, got, found in entries:
+            allowed = self.allowed(capture.start_cycle)
+            here = [version for version, position in found if position == capture.planned.position]
+            block_sets = [version for version in nearby(capture)
+                          if (sets[version].counter + capture.planned.position // 128) % (1 << 128) == got.ks_block]
+            answered = [cycle for cycle in self.versions if cycle <= capture.start_cycle]
+            since = capture.start_cycle - answered[-1] if answered else None
+            note = f"capture {index} at slot position {capture.planned.position}, {since} cycles after the last " \
+                   f"commit's B, allowed sets {allowed}, payload (set, position) {found}, header block of sets " \
+                   f"{block_sets}"
+            if not found:
+                kinds["payload of no set near its slot"].append(note)
+            elif not set(here) & set(allowed):
+                kinds["payload of another position or a set outside the rule"].append(note)
+            elif not set(block_sets) & set(here):
+                kinds["payload of an allowed set, header of another"].append(note)
+            else:
+                kinds["header fields only"].append(note)
+        for kind, notes in kinds.items():
+            if notes:
+                self.logger.info(f"{len(notes)} records with {kind}, first: {notes[0]}")
+                self.problems.append(f"{len(notes)} of the first {len(entries)} mismatching scrambled records hold "
+                                     f"{kind}, first: {notes[0]}")
 
     def allowed(self, start):
         """Set versions a capture that starts at the port in cycle `start` may take."""
