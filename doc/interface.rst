@@ -1015,7 +1015,11 @@ only in shared-reference mode.
 In shared-reference mode software knows the transmitter's schedule from the run start and
 commits the anchor before START or during the run. In tracking mode software finds it from the
 miss runs that the block reports (see Miss runs). When the committed anchor lies behind the
-current run period, the block moves to the first slot at or after it.
+current run period, the block moves to the first slot after it, one slot a cycle, so an anchor
+up to about 35 patterns behind settles within 40 cycles. An anchor equal to the current run
+period counts as passed. While the block catches up, captures start periodic. In tracking mode
+the count goes on through the alignment: a bin 0 that the alignment jump skips is not counted,
+and from the alignment on each transmitter period steps it once.
 
 Keystream position
 ~~~~~~~~~~~~~~~~~~
@@ -1087,9 +1091,17 @@ therefore takes ``16 * (4 + beats(T))`` bytes, T = 64 or 128: 640 and 1,216 byte
 The statistics use their own window: the noise mean is the mean on-time power of the
 ``2^SCR_WINDOW.NOISE_LOG2`` taps from tap ``SCR_WINDOW.NOISE_START`` of the window, and the peak
 is the largest on-time tap power of the 64. Match is ``peak >= (SCR_MATCH / 256) * mean``,
-compared exactly on the 72-bit powers. The first-path estimator searches back from the peak
-no further than tap 0 of the window, never wrapping, and the TOA is the capture timestamp
-plus ``64 * (D0 + tap) + fraction``.
+compared exactly on the 72-bit powers. The first-path estimator sees the window as a line with
+zeros outside it. It searches back from the peak no further than tap 0 of the window, never
+wrapping, and the TOA is the capture timestamp plus ``64 * (D0 + tap) + fraction``, which can lie
+up to half a chip before tap D0. Near either end of the window half of the pulse lies outside
+it, so D0 should place the expected paths a few chips inside. For example, a lone noise-free
+path at tap 0 reads 11/64 chip late, and a lone path at tap 63.5 gains a false earlier path
+3.4 chips before it.
+
+A payload bus error turns a scrambled record into a stub as for a periodic one. The stub keeps
+beats 0 to 2 with the kind, the match flag and the keystream position, and only beat 3 (TOA and
+statistics) is zero.
 
 Tracking with a pattern
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1101,6 +1113,40 @@ from its first period. In a scrambled capture the loops coast: the NCOs keep the
 frequencies, the loop filters and fingers do not update, and the lock monitor and the loss count
 pause. Tracking resumes at the next periodic capture.
 
+A tracking period coasts when any of its N chips lies in a scrambled capture, which the pattern
+decides whether or not the capture took a context. The loops send no prompt power for it, so it
+is not a decided period: it has no decision, counts in no record, and neither extends nor ends a
+run of misses. Its finger sums are dropped, and an update block that was open goes on with the
+next period that reaches the loops. The FLL takes no difference across a coasting span, so the
+first period after it only sets the FLL's reference angle. With D > 0 a scrambled capture of
+``P_S + G`` run periods touches ``P_S + G + 1`` tracking periods.
+
+The loops cannot tell at a miss whether its run will stay within ``P_S + 1``, so while a
+pattern is committed every missed period is withheld from them, whatever the length of its run.
+A withheld period is left out of its update block, which takes the next period in its place,
+and the FLL uses neither its difference nor the next period's. The lock monitor follows the
+updates, so it pauses too. A withheld period is still decided: it counts in its record's missed
+periods and in the miss runs. Because a period now waits for acquisition's verdict before it
+joins an update block, a PLL or DLL update leaves 16 cycles later than without a pattern.
+Without a pattern the loops use every period as before.
+
+Acquisition keeps the length r of the current run of misses. While a pattern is committed, a
+miss with ``r <= P_S + 1`` leaves the loss count at 0. From ``r = P_S + 2`` on the loss count is
+r (ACQ_STATUS shows it saturated at 255), and lock is lost once ``r >= LOSS_COUNT``. Lock is
+therefore lost at miss ``max(P_S + 2, LOSS_COUNT)`` of a run. For example, with ``P_S`` = 3
+and ``LOSS_COUNT`` = 3, runs of 3 and 4 misses keep lock with a count of 0, and a run of 5 loses
+it at its fifth miss. With ``LOSS_COUNT`` = 7 the count jumps from 0 to 5 at the fifth miss and
+lock is lost at the seventh.
+
+ACQUIRE decides dwells rather than periods. While a pattern is committed, a verification dwell
+that misses keeps the held phase and the run count, and the next dwell verifies again, as long
+as it starts less than ``(P_S + 1) * N + 31 * M`` slots after the first missed dwell of its run.
+Missed dwells of one run are ``31 * M + 32`` slots apart. A detection ends the run, and the first
+miss past that span returns to the search as any miss does without a pattern. At N = 127,
+M = 2 and ``P_S`` = 1 the span is 316 slots, so four consecutive missed verification dwells are
+set aside and the fifth returns to the search. Note that a false detection can then hold the
+search for up to that span.
+
 Miss runs
 ~~~~~~~~~
 
@@ -1109,23 +1155,38 @@ threshold, with or without a pattern: when a run ends (a decided period hits, or
 decisions) ``MISS_RUN_START`` takes the run period of its first missed period,
 ``MISS_RUN_LENGTH`` its length, and ``IRQ_STATUS.MISS_RUN`` is set. A decided period's run period
 is that of its last chip. A burst shows as a run of ``P_S`` or ``P_S + 1`` misses, and software
-computes the anchor from its start.
+computes the anchor from its start. Every tested period counts, also
+in PULL_IN and outside a capture, so a burst during pull-in is reported. A run start clears the
+count of reports and drops an open run unreported.
 
 Committing the scrambler
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The key, the counter and the pattern fields (``SCR_CONTROL``, ``SCR_BURST``, ``SCR_WINDOW``,
-``SCR_MATCH``, ``SCR_ANCHOR``) are capture-level. A commit that changes any of them stays pending
-(``STATUS.COMMIT_PENDING``) for 96 cycles, in which the block finds the next slot under the new
-set and buffers its first keystream blocks. A capture start in that time takes the whole
-previous set, so no capture sees half a configuration and none starts without its code. A
-commit that changes none of them takes effect as before.
+``SCR_MATCH``, ``SCR_ANCHOR``) are capture-level. A commit that changes any of them, or that
+changes N while ``ENABLE`` is set, starts a hold of 128 cycles, in which the block finds the next
+slot under the new set and buffers its first keystream blocks. A capture start in the cycle of
+the commit or in the 128 cycles after it takes the whole previous capture set, and the new set
+applies to starts from the 129th cycle on. So no capture sees half a configuration and none
+starts without its code. ``STATUS.COMMIT_PENDING`` stays set through the hold and until a
+capture start takes the new set. A commit during a hold that changes no scrambler field joins
+the held set, and a second scrambler commit restarts the hold. A run does not start or restart
+during a hold, and a start waits in PENDING until it has ended. A commit that changes no
+scrambler field takes effect as before.
 
-The commit checks, besides the others: ``1 <= P_S <= 65,536``; ``NOISE_START +
-2^NOISE_LOG2 <= 64``; ``A >= 1`` in tracking mode; ``T <= 2^26 - 1``; and, while ``ENABLE`` is
-set, a stride that holds the scrambled record. The ring-stride checks at commit and at RING_INIT
-use the largest record that the committed set or any live capture context can produce, and a
-committed pattern counts its scrambled record besides its periodic one.
+The commit checks, besides the others: ``1 <= P_S <= 65,536``, ``NOISE_START +
+2^NOISE_LOG2 <= 64``, and while ``ENABLE`` is set ``A >= 1`` in tracking mode and a stride that
+holds the scrambled record. T then never exceeds ``255 * 65,536 + 65,536 + 73``, so it needs no
+check of its own. The ring-stride checks at commit and at RING_INIT use the largest record that
+the committed set or any live capture context can produce, and a committed pattern counts its
+scrambled record besides its periodic one. A live scrambled context counts its scrambled record.
+
+A scrambled capture needs a free context but no clean accumulator buffer. A capture that finds no
+free context is dropped as a periodic one is, and so is one that ends while the result bank is
+full. Either drop counts in ``CAPTURES_DROPPED`` and ``IRQ_STATUS.DROP``, and a result-bank drop
+counts in the record of the capture that started after the dropped one (or the next capture to
+start, if that one has not started yet). A dropped scrambled capture still takes its slot, so
+the next one starts at the next slot's position.
 
 Gap-free scrambled captures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

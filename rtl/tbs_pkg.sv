@@ -50,7 +50,7 @@ package tbs_pkg;
   localparam int unsigned GUARD_W = 7;
   localparam int unsigned PATTERN_PERIOD_W = 26;
   localparam int unsigned BURST_CHIPS_W = 27;
-  localparam int unsigned SCRAMBLE_HOLD_CYCLES = 96;
+  localparam int unsigned SCRAMBLE_HOLD_CYCLES = 128;
 
   // Time, capture contexts and the bus
   localparam int unsigned TIME_W = 64;
@@ -174,8 +174,10 @@ package tbs_pkg;
   } slot_cfg_t;
 
   // Pattern and window of scrambled captures (capture level, committed with the scrambler hold).
-  // guard_periods, pattern_periods and burst_chips are derived by the commit, never written
+  // guard_periods, pattern_periods and burst_chips are derived by the commit, never written, and
+  // epoch toggles at every commit that changes a scrambler field, so that a keystream names its set
   typedef struct packed {
+    logic epoch;
     logic enable;
     logic [PATTERN_COUNT_W-1:0] periodic_count;
     logic [PERIOD_W-1:0] burst_periods;
@@ -323,6 +325,7 @@ package tbs_pkg;
     logic valid;
     logic [TAG_W-1:0] tag;
     logic no_context;
+    logic epoch;
     logic [CODE_LEN_W-1:0] code_length;
     logic [BIN_IDX_W-1:0] window_start;
     logic [BURST_CHIPS_W-1:0] burst_chips;
@@ -434,9 +437,11 @@ package tbs_pkg;
     capture_mark_t capture;
   } prompt_power_t;
 
-  // Bit-threshold decision of one period in lock, for the capture that holds its last chip
+  // Bit-threshold decision of one period in lock. in_capture is set when its last chip lies in a
+  // capture that took a context, and tag names that capture
   typedef struct packed {
     logic valid;
+    logic in_capture;
     logic [TAG_W-1:0] tag;
     logic miss;
     logic [RUN_PERIOD_LOW_W-1:0] run_period_low;

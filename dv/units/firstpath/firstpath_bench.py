@@ -12,6 +12,8 @@ from tbs_model.compress import statistics
 from tbs_model.firstpath import FirstPathEstimator
 from tbs_model.pulse import raised_cosine
 
+from line_reference import line_estimate
+
 CLOCK_NS = 2.778
 CLOCK_PS = 2778
 TAP_W = 36
@@ -25,17 +27,25 @@ TAP_PAIR_FIELDS = [
     ("ontime1_q", TAP_W), ("ontime1_i", TAP_W), ("ontime0_q", TAP_W), ("ontime0_i", TAP_W),
     ("midchip1_q", TAP_W), ("midchip1_i", TAP_W), ("midchip0_q", TAP_W), ("midchip0_i", TAP_W),
     ("index", 10), ("upper_valid", 1), ("code", 2), ("code_last", 1), ("capture_last", 1),
-    ("floor_applied", 1), ("tag", 3),
+    ("floor_applied", 1), ("scrambled", 1), ("tag", 3),
+]
+# scramble_cfg_t flattened into capture_cfg_t, its fields prefixed scr_
+SCRAMBLE_CFG_FIELDS = [
+    ("scr_epoch", 1), ("scr_enable", 1), ("scr_periodic_count", 8), ("scr_burst_periods", 17),
+    ("scr_guard_periods", 7), ("scr_pattern_periods", 26), ("scr_burst_chips", 27),
+    ("scr_anchor", 48), ("scr_window_start", 10), ("scr_noise_start", 6), ("scr_noise_log2", 3),
+    ("scr_match_factor", 16), ("scr_counter", 128),
 ]
 CAPTURE_CFG_FIELDS = [
     ("mode", 1), ("code_length", 11), ("code_count", 3), ("periods", 17), ("format", 2),
     ("floor_removal", 4), ("bin_offset", 10), ("noise_start", 10), ("noise_log2", 4),
     ("fp_threshold", 16), ("fp_window", 7), ("tap_spacing", 1),
-]
+] + SCRAMBLE_CFG_FIELDS
 CAPTURE_STATUS_FIELDS = [
     ("sequence_number", 32), ("timestamp", 64), ("periods_done", 17), ("slip_count", 16),
     ("clip_count", 32), ("dropped_before", 16), ("missed_periods", 15), ("miss_run", 1),
-    ("lock_lost", 1), ("sample_gap", 1), ("ended", 1),
+    ("lock_lost", 1), ("sample_gap", 1), ("ended", 1), ("kind", 1), ("ks_block", 128),
+    ("ks_bit", 7),
 ]
 NOISE_FIELDS = [("tag", 3), ("code", 2), ("mean", 72)]
 TOA_FIELDS = [("tag", 3), ("code", 2), ("computed", 1), ("toa", 64)]
@@ -109,6 +119,11 @@ class Code:
     capture_last: bool = True
     noise_delay: int = None
     noise_given: int = None
+    # A scrambled capture's window: 64 taps from window_start, while the context keeps the
+    # committed N as context_length
+    scrambled: bool = False
+    window_start: int = 0
+    context_length: int = None
 
     def prepare(self):
         tap_i = self.ontime.real.astype(np.int64)
@@ -118,6 +133,12 @@ class Code:
             self.noise_mean = self.noise_given
         # Window values above 64 act as 64; the model's estimator takes its window as given
         window = min(self.window, WINDOW_MAX)
+        if self.scrambled:
+            delay, self.earlier = line_estimate(self.ontime, self.midchip, self.noise_mean,
+                                                self.factor, window)
+            self.delay = 64 * self.window_start + delay
+            self.expected = (self.timestamp + self.delay) & TIME_MASK
+            return
         if self.length < CODE_MIN:
             self.expected = None
             return
@@ -138,6 +159,7 @@ class Code:
                 "index": index, "upper_valid": int(upper), "code": self.slot,
                 "code_last": int(index + 2 >= self.length), "tag": self.tag,
                 "capture_last": int(self.capture_last and index + 2 >= self.length),
+                "scrambled": int(self.scrambled),
             }
             if upper:
                 fields.update({
@@ -284,11 +306,13 @@ class Bench:
     def configure(self, code):
         """Capture context of the code's tag: length, noise window and first-path settings."""
         self.contexts_cfg[code.tag] = {
-            "code_length": code.length, "code_count": 4, "periods": code.periods,
-            "noise_start": code.noise_start, "noise_log2": code.noise_log2,
-            "fp_threshold": code.factor, "fp_window": code.window,
+            "code_length": code.context_length or code.length, "code_count": 4,
+            "periods": code.periods, "noise_start": code.noise_start,
+            "noise_log2": code.noise_log2, "fp_threshold": code.factor, "fp_window": code.window,
+            "scr_window_start": code.window_start,
         }
-        self.contexts_status[code.tag] = {"timestamp": code.timestamp}
+        self.contexts_status[code.tag] = {"timestamp": code.timestamp,
+                                          "kind": int(code.scrambled)}
         self.dut.control_ctx_cfg.value = pack_array(CAPTURE_CFG_FIELDS, self.contexts_cfg)
         self.dut.control_ctx_status.value = pack_array(CAPTURE_STATUS_FIELDS, self.contexts_status)
 
