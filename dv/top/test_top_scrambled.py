@@ -583,6 +583,7 @@ class CommitSweep(PatternTest):
             note = f"capture {index} at slot position {capture.planned.position}, {since} cycles after the last " \
                    f"commit's B, allowed sets {allowed}, payload (set, position) {found}, header block of sets " \
                    f"{block_sets}"
+            note = (since, note)
             if not found:
                 kinds["payload of no set near its slot"].append(note)
             elif not set(here) & set(allowed):
@@ -593,9 +594,11 @@ class CommitSweep(PatternTest):
                 kinds["header fields only"].append(note)
         for kind, notes in kinds.items():
             if notes:
-                self.logger.info(f"{len(notes)} records with {kind}, first: {notes[0]}")
-                self.problems.append(f"{len(notes)} of the first {len(entries)} mismatching scrambled records hold "
-                                     f"{kind}, first: {notes[0]}")
+                spread = sorted(since for since, _ in notes if since is not None)
+                text = (f"{len(notes)} of the first {len(entries)} mismatching scrambled records hold {kind}, "
+                        f"starting {spread[0]} to {spread[-1]} cycles after the last commit's B, first: {notes[0][1]}")
+                self.logger.info(text)
+                self.problems.append(text)
 
     def allowed(self, start):
         """Set versions a capture that starts at the port in cycle `start` may take."""
