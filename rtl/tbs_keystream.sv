@@ -146,9 +146,12 @@ module tbs_keystream
 
   // After a swap the bank that was current prepares at once. A late start restarts the current
   // bank and takes the shared restart inputs, so the preparation waits for the next cycle.
+  // While the numberer shows no position, as after a load, the prepared bank keeps its stream,
+  // which every start checks by name anyway. Only the bank that a swap hands back is emptied
+  // then, because its tag still names the start of a stream that it has partly given out.
   assign prepare_restart = !prepare_keep && !pulse_late && target_valid &&
       (pulse_prepared || !prepared_is_target);
-  assign prepare_clear = !prepare_keep && !target_valid;
+  assign prepare_clear = pulse_prepared && !target_valid;
 
   // Restart inputs
   logic      restart_epoch;

@@ -312,11 +312,11 @@ class KeystreamBench:
                 self.prepared.bound_cycle = self.cycle_index
 
         # Preparation of the next slot, unless a claim keeps the prepared stream. A late start
-        # uses the restart of this cycle, so a new preparation follows a cycle later.
+        # uses the restart of this cycle, so a new preparation follows a cycle later. With no
+        # position the prepared stream is kept.
         if not (claim_held or claim_old):
-            if target is None:
-                self.prepared = None
-            elif case != "late" and (self.prepared is None or self.prepared.name() != target):
+            if target is not None and case != "late" and (
+                    self.prepared is None or self.prepared.name() != target):
                 self.prepared = Prepared(target[0], target[1], self.cycle_index)
         claim_new = (announce is not None and case == "prepared" and target is not None
                      and target == (announce[0] % POSITION_MOD, announce[1]))

@@ -235,6 +235,39 @@ async def test_start_edges(dut):
     assert bench.chips_checked > 2000
 
 
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_prepared_kept_without_position(dut):
+    """A prepared stream survives a spell with no position: a start that names it is served at
+    once and at full rate, and the same position shown again is ready in the next cycle."""
+    bench = KeystreamBench(dut, 10)
+    await bench.start()
+    bench.set_scrambler(bench.rng.getrandbits(128), bench.rng.getrandbits(128))
+    await bench.cycle(load=True)
+    for trial in range(24):
+        position = bench.rng.getrandbits(64)
+        bench.set_position(position)
+        if trial % 3 == 0:
+            # The position goes away while its blocks are still on their way
+            await bench.run(bench.rng.randint(1, 8))
+        else:
+            # Ready reads a cycle behind the position
+            await bench.cycle(bench.random_want())
+            await bench.wait_ready()
+        bench.set_position(0, valid=0)
+        await bench.run(bench.rng.randint(1, 120))
+        if trial % 2 == 0:
+            bench.set_position(position)
+            await bench.cycle(bench.random_want())
+            await bench.cycle(bench.random_want())
+            assert bench.last_ready, f"trial {trial}: not ready a cycle after the position returned"
+        await bench.run(READY_BOUND)
+        await bench.cycle(bench.random_want(), pulse=(position, bench.epoch))
+        assert bench.current_guaranteed, f"trial {trial}: the kept stream was not ready at its start"
+        await bench.run(60, want=full_rate)
+    assert bench.cases["late"] == 0 and bench.cases["prepared"] == 24, bench.cases
+    assert bench.full_rate_cycles > 24 * 50
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_reset_mid_stream(dut):
     """Reset in mid-stream and mid-preparation, then a start in the first cycle after reset."""
@@ -503,6 +536,37 @@ async def test_late_provoked(dut):
     await bench.run(150)
     assert bench.late_cycles == expected, f"late at {bench.late_cycles}, expected {expected}"
     assert bench.chips_checked > 500
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_late_swap_without_position(dut):
+    """A start takes the prepared stream while no position is shown, and a second start names the
+    same stream again. The bank handed back by the swap must not serve it from its old name, so
+    the second start is late and its chips restart at the stream's first chip."""
+    bench = KeystreamBench(dut, 22)
+    await bench.start()
+    expected = []
+    bench.set_scrambler(bench.rng.getrandbits(128), bench.rng.getrandbits(128))
+    await bench.cycle(load=True)
+    for trial in range(8):
+        first = bench.rng.getrandbits(64)
+        second = bench.rng.getrandbits(64)
+        bench.set_position(first)
+        await bench.cycle(bench.random_want())
+        await bench.wait_ready()
+        await bench.cycle(start=True)
+        await bench.run(bench.rng.randint(12, 40))
+        bench.set_position(second)
+        await bench.cycle(bench.random_want())
+        await bench.wait_ready()
+        bench.set_position(0, valid=0)
+        await bench.cycle(bench.random_want(), pulse=(second, bench.epoch))
+        await bench.run(bench.rng.randint(2, 30))
+        expected.append(bench.cycle_index)
+        await bench.cycle(bench.random_want(), pulse=(second, bench.epoch))
+        await bench.run(120)
+    assert bench.late_cycles == expected, f"late at {bench.late_cycles}, expected {expected}"
+    assert bench.chips_checked > 1000
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
