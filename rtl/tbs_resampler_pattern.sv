@@ -75,12 +75,16 @@ module tbs_resampler_pattern
   logic wait_q;
   logic span_now_q;
   logic first_slot_q;
+  logic first_slot_next_q;
   logic [PERIOD_W-1:0] span_last_q;
 
   // Set of the next scrambled capture
   pattern_key_t next_key_q;
   logic next_load_q;
   logic next_load_late_q;
+  logic next_idle;
+  logic next_idle_q;
+  logic next_drop;
   logic next_restart;
   slot_state_t next_state;
   logic next_behind;
@@ -180,10 +184,12 @@ module tbs_resampler_pattern
       span_q <= '0;
       span_last_q <= '0;
       first_slot_q <= 1'b0;
+      first_slot_next_q <= 1'b0;
     end else begin
       span_q <= SPAN_W'(control_scramble.burst_periods) + SPAN_W'(control_scramble.guard_periods);
       span_last_q <= force_key_q.burst_periods + PERIOD_W'(force_key_q.guard_periods) - 1'b1;
       first_slot_q <= control_scramble.enable && (control_scramble.anchor == '0);
+      first_slot_next_q <= control_scramble_next.enable && (control_scramble_next.anchor == '0);
     end
   end
 
@@ -222,8 +228,16 @@ module tbs_resampler_pattern
   end
 
   // The two cycles after a load both restart, the first with the registered set of the load's
-  // cycle, the second with that of the cycle after, so a set that lands a cycle late is taken
-  assign next_restart = numberer_pattern_run_start || next_load_q || next_load_late_q;
+  // cycle, the second with that of the cycle after, so a set that lands a cycle late is taken.
+  // While no run is armed we hold the tracker at the anchor with position 0, which is the first
+  // slot of any run that starts now, and show it as valid so that the keystream can prepare it
+  // before the start. The run-start beat then needs no restart of its own, and the position
+  // stays valid across it. Only a run start over an armed run restarts and drops the position.
+  assign next_idle = !numberer_pattern_armed;
+  assign next_drop = control_scramble_load || next_load_q || next_load_late_q ||
+      (numberer_pattern_run_start && numberer_pattern_armed);
+  assign next_restart = next_idle || next_load_q || next_load_late_q ||
+      (numberer_pattern_run_start && numberer_pattern_armed);
 
   tbs_resampler_slots u_next_slots (
       .clk                (clk),
@@ -240,33 +254,40 @@ module tbs_resampler_pattern
       .slots_behind       (next_behind)
   );
 
-  // A restart clears the position's valid until the slots have caught up. Stepping past a slot
-  // later on moves the position while it stays valid.
+  // A load or a run start over an armed run clears the position's valid until the slots have
+  // caught up. Stepping past a slot later on moves the position while it stays valid, and so
+  // does the step past a slot at run period 0 or 1 just after the run start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_settled_q <= 1'b0;
-    end else if (next_restart) begin
-      next_settled_q <= 1'b0;
-    end else if (!next_behind) begin
-      next_settled_q <= 1'b1;
+      next_idle_q <= 1'b0;
+    end else begin
+      next_idle_q <= next_idle;
+      if (next_drop) begin
+        next_settled_q <= 1'b0;
+      end else if (next_idle || !next_behind) begin
+        next_settled_q <= 1'b1;
+      end
     end
   end
 
   // The position leaves two cycles late, so it still shows a starting slot's own position in
   // the cycle of resampler_livecorr_start and the one after, when the live correlator takes it.
-  // A load or a restart clears the whole delay line, so no old position shows after a load.
+  // A load or a run start over an armed run clears the whole delay line, so no old position
+  // shows after it. The first idle cycle after a run still holds that run's slot, so it is not
+  // shown.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < KEYSTREAM_DELAY; stage++) begin
         keystream_q[stage] <= '0;
       end
     end else begin
-      keystream_q[0].valid <= next_key_q.enable && !control_scramble_load && !next_restart &&
-          (next_settled_q || !next_behind);
+      keystream_q[0].valid <= next_key_q.enable && !next_drop &&
+          (next_idle ? next_idle_q : (next_settled_q || !next_behind));
       keystream_q[0].position <= next_state.position;
       for (int stage = 1; stage < KEYSTREAM_DELAY; stage++) begin
         keystream_q[stage] <= keystream_q[stage-1];
-        if (control_scramble_load || next_restart) begin
+        if (next_drop) begin
           keystream_q[stage].valid <= 1'b0;
         end
       end
@@ -282,7 +303,9 @@ module tbs_resampler_pattern
   assign pattern_numberer_span_last = span_last_q;
   assign pattern_numberer_period_low = run_period_q[RUN_PERIOD_LOW_W-1:0];
   assign resampler_control_run_period = run_period_q;
-  assign resampler_control_next_kind = (numberer_pattern_armed ? slot_q : first_slot_q) ?
+  // A run always loads the committed set, so before the run the kind of its first capture
+  // comes from control_scramble_next, as does the position shown to the keystream
+  assign resampler_control_next_kind = (numberer_pattern_armed ? slot_q : first_slot_next_q) ?
       KIND_SCRAMBLED : KIND_PERIODIC;
   assign resampler_keystream_next = keystream_q[KEYSTREAM_DELAY-1];
 

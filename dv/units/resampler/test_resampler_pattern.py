@@ -10,6 +10,8 @@ from resampler_reference import ONE, Scoreboard
 
 CODE_LENGTH = 63
 LATENCY = 11
+PERIODIC = 0
+SCRAMBLED = 1
 
 
 def report(errors):
@@ -370,6 +372,50 @@ async def test_keystream_next(dut):
     await finish(bench, run)
     plan = PatternReference(bench.reference(), segment.cycles)
     check_pattern(bench, plan)
+
+
+@cocotb.test()
+async def test_keystream_next_before_run(dut):
+    """Between runs the keystream sees position 0 of the committed set, valid, and control sees
+    the kind of the run's first capture. The position stays valid and at 0 across the run start
+    until the first slot's live start and the cycle after it, with the anchor at 0 and later."""
+    first_set = pattern(1, 2, 0, CODE_LENGTH, 2, anchor=0)
+    later_set = pattern(1, 2, 0, CODE_LENGTH, 2, anchor=5)
+    bench, source = await start_bench(dut, 37, 60000, first_set)
+    bench.enable = 0
+    segment = bench.segments[-1]
+    zero = {"valid": 1, "position": 0}
+    for number, (scramble, kind) in enumerate(((first_set, SCRAMBLED), (later_set, PERIODIC))):
+        # A commit between runs: the run will load the committed set
+        bench.scramble_next = dict(scramble)
+        bench.scramble_load = 1
+        await bench.step()
+        idle_from = len(segment.keystream)
+        for _ in range(20):
+            await bench.step()
+        bench.set_config(scramble=scramble)
+        for _ in range(4):
+            await bench.step()
+        assert all(value == zero for value in segment.keystream[idle_from + 6:]), \
+            f"run {number}: idle positions {segment.keystream[idle_from:]}"
+        assert all(value == kind for value in segment.next_kind[idle_from + 6:]), \
+            f"run {number}: idle kinds {segment.next_kind[idle_from:]}"
+
+        bench.enable = 1
+        run = Run(bench, source)
+        first_live = len(segment.live_starts)
+        await run.beats((scramble["anchor"] + scramble["pattern_periods"] + 2) * CODE_LENGTH // 2)
+        starts = segment.live_starts[first_live:]
+        assert len(starts) >= 2, f"run {number}: live starts {starts}"
+        cycle, start = starts[0]
+        assert start["position"] == 0
+        held = segment.keystream[idle_from + 6:cycle + 2]
+        assert all(value == zero for value in held), f"run {number}: positions up to the start {held}"
+        later = segment.keystream[cycle + 2:starts[1][0]]
+        assert all(value["valid"] for value in later), f"run {number}: position lost in the run"
+        assert {"valid": 1, "position": scramble["burst_chips"]} in later
+        assert starts[1][1]["position"] == scramble["burst_chips"]
+        await finish(bench, run)
 
 
 @cocotb.test()
