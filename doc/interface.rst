@@ -1216,7 +1216,8 @@ Capture sequencer
    * - PENDING
      - A start is held until the block is ready, a clean buffer exists, a context is free
        and 32 cycles have passed since the last capture start, end or abort, so a start is
-       never lost to a drop.
+       never lost to a drop. When the run's first capture is scrambled, the first keystream
+       blocks of position 0 must be buffered instead of a clean buffer.
    * - ACQUIRE
      - Tracking mode only. The run has started and acquisition searches for the code phase.
    * - PULL_IN

@@ -681,7 +681,8 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``resampler_keystream_next``
      - ``keystream_next_t``
      - position of the next slot's capture under ``control_scramble_next``; valid within 40
-       cycles of a load and updated at every slot start
+       cycles of a load and updated at every slot start. Between runs it is position 0, the
+       first slot of any run, and it stays valid across the run start
    * - ``keystream_livecorr_count``, ``keystream_livecorr_chips``
      - 3 bits, 4 bits
      - 0..4 keystream chips ready, chip i in bit i (0 is +1, 1 is -1), in stream order
@@ -719,7 +720,8 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``resampler_control_next_kind``
      - ``capture_kind_e``
      - kind of the capture that starts next, so control offers a scrambled capture a context
-       without asking for a clean buffer
+       without asking for a clean buffer. Between runs it is the kind of the run's first
+       capture under ``control_scramble_next``, which the run will load
    * - ``resampler_control_run_period``
      - 48 bits
      - the current run period at the numberer
@@ -917,7 +919,11 @@ stream's continuation instead.
 Preparation is driven by comparison rather than by events. Whenever the prepared buffer is not
 claimed and its name differs from ``resampler_keystream_next`` under
 ``control_scramble_next.epoch``, it restarts with ``counter + floor(pos / 128)``, the key of
-that cycle and bit offset ``pos mod 128``. A position that goes invalid empties it. A late
+that cycle and bit offset ``pos mod 128``. A position that goes invalid leaves it as it is,
+because every start checks the name anyway, and a stream of an older set is already cleared by
+the load. The one exception is a start that takes the prepared buffer while no position is
+shown. The buffer handed back then still carries the name of a stream that it has partly given
+out, so it is emptied. A late
 restart uses the restart inputs of its cycle, so the preparation then follows one cycle later.
 ``keystream_control_ready`` is high while the prepared buffer holds both blocks under the name
 of the next slot, or while the current stream's next chip is the next slot's and its buffer
@@ -1074,11 +1080,22 @@ takes P into a periodic capture's context in cycle d + 2, so control must not sw
 force between d - 2 and d + 2 of a start it wants under one set.
 
 A second tracker follows ``control_scramble_next`` for the keystream. A load clears
-``resampler_keystream_next.valid`` in its own cycle, and the two cycles after it (or a run start)
-restart the tracker, so a set that arrives a cycle after its load pulse is still taken. The
-position leaves through two registers, so in the cycle of ``resampler_livecorr_start`` and the
-one after it still shows the starting capture's own position, and it moves on by ``P_S * N`` in
-the cycle after that.
+``resampler_keystream_next.valid`` in its own cycle, and the two cycles after it restart the
+tracker, so a set that arrives a cycle after its load pulse is still taken. The position leaves
+through two registers, so in the cycle of ``resampler_livecorr_start`` and the one after it still
+shows the starting capture's own position, and it moves on by ``P_S * N`` in the cycle after
+that.
+
+While no run is armed the tracker is held at the anchor with position 0. That is the first slot
+of any run, because the run period starts at 0 and the anchor is never behind it, so we show it
+as valid from the second idle cycle on and the keystream prepares it before START. The run-start
+beat does not restart the tracker, and the position stays valid across it. With the anchor at
+run period 0 the tracker steps past that slot a cycle after the beat, which still leaves the
+slot's own position on the port for its live start. Only a run start while a run is still
+armed restarts the tracker and drops the position as a load does. For the same reason
+``resampler_control_next_kind`` gives, between runs, the kind of the first capture under
+``control_scramble_next``, which is the set that the run loads, so control holds a start whose
+first capture is scrambled in PENDING until the keystream has position 0 ready.
 
 The tracking copy marks a chip ``scrambled`` when its run period lies in a slot's span of the set
 that was in force when the period began, whether or not a capture holds it, and gives the low
