@@ -373,6 +373,45 @@ async def test_keystream_next(dut):
 
 
 @cocotb.test()
+async def test_keystream_next_far_anchor(dut):
+    """A load that keeps the pattern fields and changes only the counter and the epoch, 60
+    patterns after the anchor: the slot count goes on, so the next slot's position is valid
+    within 40 cycles of the load, as after any load."""
+    scramble = pattern(1, 2, 0, CODE_LENGTH, 2, anchor=1)
+    period_count = scramble["pattern_periods"]
+    bench, source = await start_bench(dut, 29, 80000, scramble)
+    bench.scramble_next = dict(scramble, epoch=0, counter=0x1234)
+    run = Run(bench, source)
+    await run.beats(60 * period_count * CODE_LENGTH // 2)
+    segment = bench.segments[-1]
+
+    # Mid-period, with the next slot at least three periods ahead
+    while True:
+        await run.to_mid_period()
+        current, _ = run.period_seen()
+        if (current + 1 - scramble["anchor"]) % period_count in (1, 2, 3):
+            break
+        await run.beats(CODE_LENGTH // 2)
+    upcoming = current + 1
+    m = -(-(upcoming - scramble["anchor"]) // period_count)
+    assert m >= 60
+    wanted = {"valid": 1, "position": m * scramble["burst_chips"]}
+
+    load_cycle = len(segment.cycles)
+    bench.scramble_next = dict(scramble, epoch=1, counter=0xABCDEF)
+    bench.scramble_load = 1
+    await run.beats(60)
+    after = segment.keystream[load_cycle + 1:load_cycle + 41]
+    settled = [index for index, value in enumerate(after) if value == wanted]
+    assert settled, f"no position {wanted['position']} within 40 cycles of the load: {after}"
+    assert all(value == wanted for value in after[settled[0]:]), after
+    assert all(not value["valid"] or value == wanted for value in after), after
+    await finish(bench, run)
+    plan = PatternReference(bench.reference(), segment.cycles)
+    check_pattern(bench, plan)
+
+
+@cocotb.test()
 async def test_scrambled_slip(dut):
     """Chips faster than two a cycle fill the buffer, and scrambled captures slip whole units."""
     code_length = 31
