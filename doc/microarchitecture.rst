@@ -1074,8 +1074,13 @@ takes P into a periodic capture's context in cycle d + 2, so control must not sw
 force between d - 2 and d + 2 of a start it wants under one set.
 
 A second tracker follows ``control_scramble_next`` for the keystream. A load clears
-``resampler_keystream_next.valid`` in its own cycle, and the two cycles after it (or a run start)
-restart the tracker, so a set that arrives a cycle after its load pulse is still taken. The
+``resampler_keystream_next.valid`` in its own cycle. The tracker restarts at a run start and in
+the cycle after its registered copy of the pattern fields changes, so a set that arrives a cycle
+after its load pulse is still taken. A load that changes only the key, the counter or the
+statistics keeps the anchor and therefore the slot count, so the tracker simply runs on and the
+position is valid again three cycles after the load. Restarting it instead would mean catching up
+one slot a cycle from the anchor, which after 60 patterns already takes longer than the 40 cycles
+that the keystream allows. The
 position leaves through two registers, so in the cycle of ``resampler_livecorr_start`` and the
 one after it still shows the starting capture's own position, and it moves on by ``P_S * N`` in
 the cycle after that.

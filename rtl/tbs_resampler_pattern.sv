@@ -79,8 +79,7 @@ module tbs_resampler_pattern
 
   // Set of the next scrambled capture
   pattern_key_t next_key_q;
-  logic next_load_q;
-  logic next_load_late_q;
+  logic next_change_q;
   logic next_restart;
   slot_state_t next_state;
   logic next_behind;
@@ -139,10 +138,12 @@ module tbs_resampler_pattern
       force_key_q <= '0;
       force_change_q <= 1'b0;
       next_key_q <= '0;
+      next_change_q <= 1'b0;
     end else begin
       force_key_q <= key_of(control_scramble);
       force_change_q <= key_of(control_scramble) != force_key_q;
       next_key_q <= key_of(control_scramble_next);
+      next_change_q <= key_of(control_scramble_next) != next_key_q;
     end
   end
 
@@ -211,19 +212,10 @@ module tbs_resampler_pattern
   end
 
   // Slots of the next scrambled capture's set, for the keystream
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_load_q <= 1'b0;
-      next_load_late_q <= 1'b0;
-    end else begin
-      next_load_q <= control_scramble_load;
-      next_load_late_q <= next_load_q;
-    end
-  end
-
-  // The two cycles after a load both restart, the first with the registered set of the load's
-  // cycle, the second with that of the cycle after, so a set that lands a cycle late is taken
-  assign next_restart = numberer_pattern_run_start || next_load_q || next_load_late_q;
+  // Only a change of the pattern fields restarts this tracker. A load that changes the key, the
+  // counter or the statistics keeps the anchor and so the slot count m, and a restart would have
+  // to catch up one slot a cycle over the whole run, far beyond the 40 cycles the keystream has.
+  assign next_restart = numberer_pattern_run_start || next_change_q;
 
   tbs_resampler_slots u_next_slots (
       .clk                (clk),
