@@ -905,13 +905,14 @@ stream of the same epoch then belongs to a set two commits back, so its name is 
 can be neither taken nor run on.
 
 A slot start at the numberer (``resampler_livecorr_start``) comes before the live correlator's
-start, and the numberer moves ``resampler_keystream_next`` to the following slot in the same
-cycle. When the prepared buffer holds the announced name, the slot claims it, and the buffer
-keeps that stream until the slot's start even though the position has moved on. The preparation
-of the new position begins at the start. A slot whose stream is the current stream's
-continuation needs no claim. With A = 0, N = 15 and P_S = 1, slots come 45 cycles apart and a
-start can come up to 60 cycles after its slot, so a slot is often announced before the previous
-slot's start. That slot then finds the prepared buffer claimed and is served by the current
+start. ``resampler_keystream_next`` still shows the starting slot in that cycle and the next,
+so ready sampled at the slot start describes the starting slot, and it moves to the following
+slot in the cycle after that. When the prepared buffer holds the announced name, the slot
+claims it, and the buffer keeps that stream until the slot's start even though the position has
+moved on. The preparation of the new position begins at the start. A slot whose stream is the
+current stream's continuation needs no claim. With A = 0, N = 15 and P_S = 1, slots come 45
+cycles apart and a start can come up to 60 cycles after its slot, so a slot is often announced
+before the previous slot's start. That slot then finds the prepared buffer claimed and is served by the current
 stream's continuation instead.
 
 Preparation is driven by comparison rather than by events. Whenever the prepared buffer is not
