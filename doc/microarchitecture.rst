@@ -907,13 +907,14 @@ stream of the same epoch then belongs to a set two commits back, so its name is 
 can be neither taken nor run on.
 
 A slot start at the numberer (``resampler_livecorr_start``) comes before the live correlator's
-start, and the numberer moves ``resampler_keystream_next`` to the following slot in the same
-cycle. When the prepared buffer holds the announced name, the slot claims it, and the buffer
-keeps that stream until the slot's start even though the position has moved on. The preparation
-of the new position begins at the start. A slot whose stream is the current stream's
-continuation needs no claim. With A = 0, N = 15 and P_S = 1, slots come 45 cycles apart and a
-start can come up to 60 cycles after its slot, so a slot is often announced before the previous
-slot's start. That slot then finds the prepared buffer claimed and is served by the current
+start. ``resampler_keystream_next`` still shows the starting slot in that cycle and the next,
+so ready sampled at the slot start describes the starting slot, and it moves to the following
+slot in the cycle after that. When the prepared buffer holds the announced name, the slot
+claims it, and the buffer keeps that stream until the slot's start even though the position has
+moved on. The preparation of the new position begins at the start. A slot whose stream is the
+current stream's continuation needs no claim. With A = 0, N = 15 and P_S = 1, slots come 45
+cycles apart and a start can come up to 60 cycles after its slot, so a slot is often announced
+before the previous slot's start. That slot then finds the prepared buffer claimed and is served by the current
 stream's continuation instead.
 
 Preparation is driven by comparison rather than by events. Whenever the prepared buffer is not
@@ -1080,11 +1081,16 @@ takes P into a periodic capture's context in cycle d + 2, so control must not sw
 force between d - 2 and d + 2 of a start it wants under one set.
 
 A second tracker follows ``control_scramble_next`` for the keystream. A load clears
-``resampler_keystream_next.valid`` in its own cycle, and the two cycles after it restart the
-tracker, so a set that arrives a cycle after its load pulse is still taken. The position leaves
-through two registers, so in the cycle of ``resampler_livecorr_start`` and the one after it still
-shows the starting capture's own position, and it moves on by ``P_S * N`` in the cycle after
-that.
+``resampler_keystream_next.valid`` in its own cycle. The tracker restarts at a run start and in
+the cycle after its registered copy of the pattern fields changes, so a set that arrives a cycle
+after its load pulse is still taken. A load that changes only the key, the counter or the
+statistics keeps the anchor and therefore the slot count, so the tracker simply runs on and the
+position is valid again three cycles after the load. Restarting it instead would mean catching up
+one slot a cycle from the anchor, which after 60 patterns already takes longer than the 40 cycles
+that the keystream allows. The
+position leaves through two registers, so in the cycle of ``resampler_livecorr_start`` and the
+one after it still shows the starting capture's own position, and it moves on by ``P_S * N`` in
+the cycle after that.
 
 While no run is armed the tracker is held at the anchor with position 0. That is the first slot
 of any run, because the run period starts at 0 and the anchor is never behind it, so we show it

@@ -80,8 +80,7 @@ module tbs_resampler_pattern
 
   // Set of the next scrambled capture
   pattern_key_t next_key_q;
-  logic next_load_q;
-  logic next_load_late_q;
+  logic next_change_q;
   logic next_idle;
   logic next_idle_q;
   logic next_drop;
@@ -143,10 +142,12 @@ module tbs_resampler_pattern
       force_key_q <= '0;
       force_change_q <= 1'b0;
       next_key_q <= '0;
+      next_change_q <= 1'b0;
     end else begin
       force_key_q <= key_of(control_scramble);
       force_change_q <= key_of(control_scramble) != force_key_q;
       next_key_q <= key_of(control_scramble_next);
+      next_change_q <= key_of(control_scramble_next) != next_key_q;
     end
   end
 
@@ -217,26 +218,17 @@ module tbs_resampler_pattern
   end
 
   // Slots of the next scrambled capture's set, for the keystream
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_load_q <= 1'b0;
-      next_load_late_q <= 1'b0;
-    end else begin
-      next_load_q <= control_scramble_load;
-      next_load_late_q <= next_load_q;
-    end
-  end
-
-  // The two cycles after a load both restart, the first with the registered set of the load's
-  // cycle, the second with that of the cycle after, so a set that lands a cycle late is taken.
+  // Only a change of the pattern fields restarts this tracker. A load that changes the key, the
+  // counter or the statistics keeps the anchor and so the slot count m, and a restart would have
+  // to catch up one slot a cycle over the whole run, far beyond the 40 cycles the keystream has.
   // While no run is armed we hold the tracker at the anchor with position 0, which is the first
   // slot of any run that starts now, and show it as valid so that the keystream can prepare it
   // before the start. The run-start beat then needs no restart of its own, and the position
   // stays valid across it. Only a run start over an armed run restarts and drops the position.
   assign next_idle = !numberer_pattern_armed;
-  assign next_drop = control_scramble_load || next_load_q || next_load_late_q ||
+  assign next_drop = control_scramble_load || next_change_q ||
       (numberer_pattern_run_start && numberer_pattern_armed);
-  assign next_restart = next_idle || next_load_q || next_load_late_q ||
+  assign next_restart = next_idle || next_change_q ||
       (numberer_pattern_run_start && numberer_pattern_armed);
 
   tbs_resampler_slots u_next_slots (
