@@ -636,3 +636,145 @@ while it was fixed.
      - The specification keeps a discarded record in flight until its last payload beat has
        reached the readout, as the design does.
      - ``top_ring_init_discarded_beats``, ``top_ring_init_correlating_half``
+
+Scrambled captures
+------------------
+
+Secure ranging with scrambled captures was read in the same way, from the requirements and the
+plan alone, before any of its RTL was written. Findings 59 to 63 are that review's. Findings 64
+to 72 turned up while the units were joined and run at the top level, each as a failing unit or
+top-level test or a checker that fired, and each was fixed before the release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 28 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 59
+     - Tracking mode, N = 255, D = 32, D0 = 0, A = 1, P = 4, P_S = 1. Keystream chip j reaches
+       the correlator as capture chip j + 32, so tap 32 sums only 223 of the 255 chips
+       (-0.58 dB), and the burst's last 32 chips land in bins 0 to 31 of the next periodic
+       capture, whose floor-removed taps are then no longer zero.
+     - critical
+     - A scrambled capture lasts ``P_S + G`` periods with ``G = ceil((D0 + 64) / N)`` guard
+       periods in which the code is zero, and the next periodic capture starts after them.
+     - ``top_scrambled_path_32`` (tap 32 sums every chip, the next captures' off-peak taps are
+       exactly zero), ``resampler_pattern``, ``control_scramble`` (G, T and the burst length).
+       The plan's tracking run at N = 1023 was not built.
+   * - 60
+     - Shared reference, N = 15, A = 1, P_S = 8. A scrambled capture is dropped for want of a
+       context, or aborted. A keystream that follows the chips seen leaves every later capture
+       120 chips behind, and a capture with no context has no kind, so the loops would track the
+       burst.
+     - critical
+     - The kind comes from the pattern in the numberer. The capture at slot m starts at
+       keystream chip ``m * P_S * N``, counted by an adder, kept or not, and a dropped capture's
+       chips still pass the live correlator's code line.
+     - ``top_scrambled_context_drop`` (18 drops, every later record bit-exact),
+       ``top_scrambled_abort``, ``resampler_pattern``, ``livecorr_no_context_and_drop``
+   * - 61
+     - A = 0, N = 15, P_S = 1, slots 45 cycles apart, or A = 1 with a key commit in a periodic
+       capture's last cycle. The first block of the new key takes 11 cycles or more, so the next
+       capture would run on the old stream while its record gives the new position.
+     - major
+     - A scrambler commit is held for 128 cycles, in which the next slot's first blocks are
+       buffered, and a start in the hold takes the whole previous set.
+     - ``top_scrambled_commit_sweep_a0`` and ``top_scrambled_commit_sweep_a1`` (every offset
+       from 0 to 40 cycles, every record bit-exact), ``keystream``, ``control_scramble``. The
+       plan's second round rate (two cycles a round) was not built, because one round a cycle
+       meets the clock, so it was not tested.
+   * - 62
+     - N = 31, K = 1, per-tap float, A = 1. The periodic record passes a 176-byte stride, but
+       the scrambled record needs 320 bytes and writes into the next slot.
+     - major
+     - The commit and RING_INIT checks count the scrambled record whenever a pattern is
+       committed, and a live scrambled context counts its own.
+     - ``control_scramble`` (``scrambled_ring_stride``), ``top_scrambled_stride`` (refused
+       with COMMIT_ERROR, no write outside a guarded slot)
+   * - 63
+     - N = 255, K = 4, P = 8, A = 1, P_S = 16, loss count 3, the transmitter's pattern already
+       running. Coasting only inside the receiver's own scrambled captures means every burst
+       during pull-in gives 16 misses and a return to ACQUIRE.
+     - critical
+     - With a pattern committed, runs of up to ``P_S + 1`` misses move neither the loops, the
+       lock monitor nor the loss count in any tracking state, and the block reports every run of
+       misses with its first run period, so software can anchor from one burst.
+     - ``tracking_pattern``, ``acquisition_pattern``, ``top_scrambled_tracking_plus`` and
+       ``top_scrambled_tracking_minus`` (8 patterns), ``top_scrambled_tracking_plus_full`` and
+       ``top_scrambled_tracking_minus_full`` (100 patterns, ``make test-long``)
+   * - 64
+     - The numberer moves the keystream's next position to the following slot when it starts a
+       slot, tens of cycles before the live correlator's start reaches the keystream, so the
+       start would take the following slot's stream.
+     - critical
+     - The keystream names each stream by its position and the set's epoch, the live
+       correlator's start carries the name it needs, and a slot announced at the numberer claims
+       the prepared stream until its start.
+     - ``keystream``, ``livecorr_queued_starts``
+   * - 65
+     - A scrambled capture followed by a one-period capture at N = 15. The live correlator
+       offers its job 7 cycles after the last chip and the accumulator its own 2 cycles after
+       the next capture's last chip, so in a tie the later capture's job could be taken first.
+     - major
+     - The live correlator raises a pending job in the cycle after the last chip, and the
+       post-correlator orders the drain from it.
+     - ``postcorr_scrambled`` (``scrambled_order_pending``), ``livecorr_job_pending``
+   * - 66
+     - An abort in the middle of a scrambled capture. The numberer sends no end mark, so the
+       live correlator kept the open capture's sums into the next run's first scrambled capture.
+     - major
+     - The next capture start of either kind closes an open capture without a job, a drop or a
+       pending job.
+     - ``top_scrambled_abort``, ``livecorr_abandoned_then_scrambled``,
+       ``livecorr_abandoned_by_periodic``
+   * - 67
+     - A periodic capture that starts on chip 1 of a pair whose chip 0 ends a scrambled capture.
+       The accumulator's chip 1 arrives alone, against its port rule.
+     - minor
+     - The port rule allows a lone chip 1 that starts a capture. The accumulator treats each
+       chip of the pair on its own, and its ownership proof now runs without the pair-order
+       assumption.
+     - ``top_scrambled_raw`` (the accumulator's checker), ``accumulator_ownership.sby``
+   * - 68
+     - A slot at run period 0. The numberer's tracker restarted at the run-start beat and the
+       keystream dropped its prepared stream while no position was shown, so the first capture
+       started without its code.
+     - major
+     - Between runs the numberer shows the first slot's position, the keystream keeps a
+       prepared stream while none is shown, and a run whose first capture is scrambled waits in
+       PENDING until its blocks are buffered.
+     - ``top_scrambled_run_start``, ``resampler_pattern_timing``, ``keystream``
+   * - 69
+     - A key or counter commit 130 patterns after the anchor. The numberer's tracker restarted at
+       the anchor and caught up one slot a cycle, so the next position stayed invalid past the
+       hold and the keystream's count wrapped.
+     - major
+     - Only a change of the pattern fields restarts the tracker. A key or counter commit keeps
+       the slot count.
+     - ``top_scrambled_commit_sweep_a0``, ``top_scrambled_commit_sweep_a1``,
+       ``resampler_pattern_timing``
+   * - 70
+     - A scrambler hold that ends between the numberer's decision of a start and control's load
+       of its context. The payload was correlated under the old set and the header gave the new
+       set's counter block.
+     - major
+     - See below under the hold-end rule.
+     - ``top_scrambled_commit_sweep_a0``, ``top_scrambled_commit_sweep_a1``
+   * - 71
+     - A burst during PULL_IN in tracking mode. Decisions were sent to control only inside a
+       capture, so the burst was never reported as a miss run.
+     - major
+     - Acquisition sends every tested period with a flag that says whether its last chip lies
+       in a capture, and only those count in a context.
+     - ``acquisition_phases``, ``control_scramble``, ``top_scrambled_tracking_plus``
+   * - 72
+     - A commit just after a slot start finds the prepared stream claimed, and the new set's
+       blocks are prepared only after that slot's start, up to 116 cycles after the commit
+       against a hold of 96.
+     - major
+     - The hold is 128 cycles.
+     - ``keystream`` (the preparation bound, checked in every test)

@@ -822,6 +822,74 @@ to the entry named in front of it, and the model's tests run with the other mode
    * - ``dv/model/tests/test_tracking.py``
      - The half-chip ideal CIR and its fit, and worked examples of the registered slip rule.
 
+Scrambled captures
+------------------
+
+Release 1.2 adds scrambled captures. The model gives them bit for bit: its keystream is AES-128
+in counter mode through the ``cryptography`` package, checked against FIPS-197 Appendix C.1 and
+against a second AES written from the standard in the model's own tests, and its schedule,
+live correlation, records and commit checks are written from the specification. The unit
+testbenches of the keystream and the live correlator check their units against that AES and
+against their own references of the sums. At the top level the stimulus sends the periodic code
+with keystream bursts at the pattern's slots, and every scrambled record is compared byte for
+byte with the model, its kind, match flag and keystream position included. Two suites hold the
+entries, ``top_scrambled.yaml`` in shared-reference mode and ``top_scrambled_tracking.yaml`` and
+``top_scrambled_stats.yaml`` for tracking, slips, aborts, the gap-free condition and the
+statistical targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``top_scrambled_raw``, ``top_scrambled_half_chip``, ``top_scrambled_floats``
+     - Raw, per-tap float and block float scrambled records in both spacings at N = 15 to 255,
+       P_S = 1, 2 and 8, D0 = 0, 5 and 40 and A = 1 and 3, bit for bit, float taps within half
+       an ulp.
+   * - ``top_scrambled_path_32``
+     - A path at delay 32 with D0 = 0: tap 32 sums every chip of the burst, and the next
+       periodic captures' floor-removed off-peak taps are exactly zero.
+   * - ``top_scrambled_run_start``, ``top_scrambled_every_capture``, ``top_scrambled_anchor_in_run``
+     - Slots at run period 0, A = 0 with a transmitter on a wrong key, and an anchor committed
+       during a run with the periodic capture cut at it.
+   * - ``top_scrambled_context_drop``
+     - The readout stalled until contexts run out: 18 scrambled captures dropped, every later
+       record bit-exact at its slot's position, drop counts right.
+   * - ``top_scrambled_commit_sweep_a0``, ``top_scrambled_commit_sweep_a1``
+     - Commits of key, counter and pattern fields at every offset from 0 to 40 cycles before a
+       scrambled start, A = 0 and 1, each record bit-exact under the set it took. The
+       ``_full`` entries (long) repeat the sweep four times over.
+   * - ``top_scrambled_stride``, ``top_scrambled_stub``, ``top_scrambled_registers``
+     - The stride refusal of a scrambled record and no write outside a guarded slot, a bus
+       error on a scrambled payload, and the scrambler registers (keys read 0).
+   * - ``top_scrambled_abort``
+     - ABORT in the middle of a scrambled capture and a new run: the next run's positions start
+       from 0 and its records are bit-exact.
+   * - ``top_scrambled_gap_free``
+     - N = 15 and 31 at the result bank's limit with W ready in the pattern's share of cycles:
+       no capture dropped, every record bit-exact.
+   * - ``top_scrambled_slips``
+     - A timing step 0.1% short of 2.0 with the transmitter's clock matched, so scrambled
+       captures slip: the CIRs stay aligned, within the tracking figure of the model's.
+   * - ``top_scrambled_gain``
+     - Processing gain of the scrambled correlation against 10 log10(P_S * N).
+   * - ``top_scrambled_match``, ``top_scrambled_match_full`` (long)
+     - 20 and 20 (200 and 200) captures with a wrong and the right key at -5 dB SNR per chip and
+       P_S * N = 4,080, with ``SCR_MATCH`` = 20. A wrong-key window is complex Gaussian, so the
+       flag compares the largest of 64 exponential powers with the mean of 32, and the union
+       bound puts a false match at 1.2e-5 per capture.
+   * - ``top_scrambled_ranging``, ``top_scrambled_ranging_full`` (long)
+     - Ranging on scrambled captures with the use case 3 channels, 20 (200) channels of 4,080
+       chips, every TOA equal to the model's.
+   * - ``top_scrambled_tracking_plus``, ``top_scrambled_tracking_minus`` and their ``_full``
+       entries (long)
+     - Tracking mode at +/-40 ppm and +/-250 kHz with the transmitter's pattern running at a
+       random phase before START. The block locks, reports the burst as a miss run, software
+       commits the anchor from it, and 8 (100) patterns follow with every scrambled capture
+       matched, no lock lost, no drop, and each scrambled CIR within -45 dB of the model's
+       zero-offset CIR.
+
 Requirements
 ------------
 
@@ -1000,6 +1068,16 @@ parentheses.
        ``top_ring_init_accumulating_half``, ``top_ring_init_correlating_half``,
        ``top_reset_set_over_stride``, ``top_commit_checks``, ``top_spacing_commit_refused``
      - make test
+   * - a per-period scrambled code from an AES counter-mode generator for secure ranging (later
+       work): the keystream, the pattern and anchor, the live correlation and the scrambled record
+     - ``keystream``, ``keystream_late``, ``livecorr_*``, ``resampler_pattern``,
+       ``resampler_pattern_timing``, ``resampler_slots``, ``control_scramble``,
+       ``postcorr_scrambled``, ``compressor`` (``scrambled_formats``,
+       ``scrambled_match_threshold``, ``scrambled_windows``), ``firstpath_scrambled``,
+       ``readout`` (``scrambled_records_all_formats``, ``scrambled_stubs_and_discards``),
+       ``tracking_pattern``, ``acquisition_pattern``, the model's ``test_scrambled.py``
+     - ``top_scrambled_*``
+     - make test, make test-long
    * - tests from a random initial state, with assertions on
      - every entry of ``make test`` under Verilator
      - every entry of ``make test`` under Verilator

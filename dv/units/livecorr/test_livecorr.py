@@ -243,7 +243,9 @@ class Bench:
             cycle = self.cycle
             if cycle == stop_at:
                 return
-            status = unpack(STATUS_FIELDS, dut.status.value.to_unsigned())
+            status_value = dut.status.value
+            assert status_value.is_resolvable, f"cycle {cycle}: unknown value on the status outputs"
+            status = unpack(STATUS_FIELDS, status_value.to_unsigned())
             ontime = midchip = None
             if status["data_valid"]:
                 ontime = unpack_taps(dut.data_ontime.value.to_unsigned())
