@@ -22,7 +22,7 @@ class LineEstimator(FirstPathEstimator):
         super().__init__(**kwargs)
         self.first_tap = first_tap
 
-    def _search_back(self, residual, peak, peak_power, noise_mean):
+    def _search_back(self, residual, peak, peak_power, noise_mean, floor=None):
         size = residual.size
         power = np.abs(residual) ** 2
         taps = np.arange(max(peak - 2 * self.window, self.first_tap), peak - 1)

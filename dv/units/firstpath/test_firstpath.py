@@ -556,8 +556,8 @@ class ClimbCounter(FirstPathEstimator):
     tap it accepted to the top of that tap's lobe. Used only to pick channels, and the TOAs come
     from the model's own estimator."""
 
-    def _search_back(self, residual, peak, peak_power, noise_mean):
-        first = super()._search_back(residual, peak, peak_power, noise_mean)
+    def _search_back(self, residual, peak, peak_power, noise_mean, floor=None):
+        first = super()._search_back(residual, peak, peak_power, noise_mean, floor)
         self.climb = None
         if first is not None:
             size = residual.size
