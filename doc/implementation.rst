@@ -66,6 +66,12 @@ Setup is signed off at the slow corner (WC, SS, 0.63 V, 100 C) and hold at the f
 either kind at either corner fails the layout. The flow repairs hold itself, with its own
 margin, after placement and after the clock tree. Hold is never fixed in the RTL.
 
+Every unit shares one floorplan setting, a core at 35% utilization, with its pins on every
+second track of the die edge. The control unit is the exception for pins. It hands each of the
+eight contexts' whole capture set to the back end, the scrambler fields included, which is 8,076
+pins, more than every second track of its edge holds (5,628 positions), so ``syn/config.mk``
+places its pins on every track instead.
+
 Sign-off checks
 ---------------
 
