@@ -296,6 +296,7 @@ package tbs_pkg;
     logic [TAG_W-1:0] tag;
     logic [TIME_W-1:0] timestamp;
     capture_kind_e kind;
+    logic epoch;
     logic [KS_POS_W-1:0] position;
   } capture_start_t;
 
