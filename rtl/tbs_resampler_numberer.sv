@@ -13,7 +13,8 @@ module tbs_resampler_numberer
 (
     input logic clk,
     input logic rst_n,
-    // Only P and the window of scrambled captures are taken from the capture configuration
+    // Only P, the epoch and the window of scrambled captures are taken from the capture
+    // configuration
     /* verilator lint_off UNUSEDSIGNAL */
     input capture_cfg_t control_capture_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -70,6 +71,14 @@ module tbs_resampler_numberer
   localparam int unsigned RUN_START_STATE = 2;
   localparam int unsigned RUN_START_OFFSET = 3;
   localparam logic [CLIP_SUM_W-1:0] CLIP_MAX = CLIP_SUM_W'({CLIP_COUNT_W{1'b1}});
+
+  // Fields of the set that decides a start
+  typedef struct packed {
+    logic epoch;
+    logic [PERIOD_W-1:0] periods;
+    logic [BIN_IDX_W-1:0] window_start;
+    logic [BURST_CHIPS_W-1:0] burst_chips;
+  } decision_set_t;
 
   typedef enum logic [1:0] {
     CAPTURE_IDLE = 2'd0,
@@ -163,6 +172,11 @@ module tbs_resampler_numberer
   logic [CHIP_LANES-1:0] track_span_q;
   logic [RUN_PERIOD_LOW_W-1:0] track_period_low_q[CHIP_LANES];
 
+  // Set of the decision, two cycles behind the port as the pattern's flags are
+  decision_set_t decision_port;
+  decision_set_t decision_port_q;
+  decision_set_t decision_set_q;
+
   // Event stage
   logic start_n0_q;
   logic [TAG_W-1:0] start_tag_n0_q;
@@ -173,6 +187,11 @@ module tbs_resampler_numberer
   logic [KS_POS_W-1:0] scrambled_position_n0_q;
   logic [CODE_LEN_W-1:0] scrambled_length_n0_q;
   logic [PERIOD_W-1:0] scrambled_last_n0_q;
+  logic [BIN_IDX_W-1:0] scrambled_window_n0_q;
+  logic [BURST_CHIPS_W-1:0] scrambled_burst_n0_q;
+  logic decided_epoch_n0_q;
+  logic [PERIOD_W-1:0] decided_periods_n0_q;
+  logic [PERIOD_W-1:0] start_periods;
   logic [START_LOW_W-1:0] start_low[CHIP_LANES];
   logic [START_LOW_W-1:0] start_low_n0_q[CHIP_LANES];
   logic [CHIP_LANES-1:0] start_lane_n0_q;
@@ -521,12 +540,18 @@ module tbs_resampler_numberer
   // P - 1 of the capture, taken in the cycle control sees the start, as control does, or
   // P_S + G - 1 of a scrambled one, from the set that decided its kind. The final period is then
   // found by an equality and not behind an adder.
+  // Control loads a start from the set whose epoch the start carries. When the scrambler hold
+  // has ended since the decision, that is the set before the switch, which stood unchanged
+  // through the hold, so we take P from the decision as well.
+  assign start_periods = (control_capture_cfg.scramble.epoch == decided_epoch_n0_q) ?
+      control_capture_cfg.periods : decided_periods_n0_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       periods_last_q <= '1;
     end else if (resampler_control_start.valid || resampler_control_dropped.valid) begin
       periods_last_q <= (kind_q == KIND_SCRAMBLED) ? scrambled_last_n0_q :
-          control_capture_cfg.periods - 1'b1;
+          start_periods - 1'b1;
     end
   end
 
@@ -677,10 +702,35 @@ module tbs_resampler_numberer
     end
   end
 
+  // Decision set
+  // The kind and the position of a bin-0 chip in cycle d come from the port in cycle d - 2, so
+  // the rest of its set is registered twice and taken with them. A start then uses one set
+  // throughout, even when the set in force changes at the end of the scrambler hold.
+  always_comb begin
+    decision_port.epoch = control_capture_cfg.scramble.epoch;
+    decision_port.periods = control_capture_cfg.periods;
+    decision_port.window_start = control_capture_cfg.scramble.window_start;
+    decision_port.burst_chips = control_capture_cfg.scramble.burst_chips;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_port_q <= '0;
+      decision_set_q  <= '0;
+    end else begin
+      decision_port_q <= decision_port;
+      decision_set_q  <= decision_port_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start_event) begin
       start_tag_n0_q  <= tag_next;
       start_kind_n0_q <= kind_next;
+    end
+    if (start_event || drop_event) begin
+      decided_epoch_n0_q <= decision_set_q.epoch;
+      decided_periods_n0_q <= decision_set_q.periods;
     end
     // The keystream position of a slot at chip 0 of the run is 0, and the slots have not
     // restarted yet in that cycle
@@ -690,6 +740,8 @@ module tbs_resampler_numberer
       scrambled_position_n0_q <= run_start_beat ? '0 : pattern_numberer_position;
       scrambled_length_n0_q <= code_length;
       scrambled_last_n0_q <= pattern_numberer_span_last;
+      scrambled_window_n0_q <= decision_set_q.window_start;
+      scrambled_burst_n0_q <= decision_set_q.burst_chips;
     end
     if (aborted_event) begin
       aborted_tag_n0_q <= tag_q;
@@ -762,6 +814,7 @@ module tbs_resampler_numberer
       if (start_n0_q) begin
         resampler_control_start.tag <= start_tag_n0_q;
         resampler_control_start.kind <= start_kind_n0_q;
+        resampler_control_start.epoch <= decided_epoch_n0_q;
         resampler_control_start.position <= (start_kind_n0_q == KIND_SCRAMBLED) ?
             scrambled_position_n0_q : '0;
         resampler_control_start.timestamp <= {start_high_moved, start_low_picked[TIME_LOW_W-1:0]};
@@ -770,9 +823,9 @@ module tbs_resampler_numberer
         resampler_livecorr_start.tag <= scrambled_tag_n0_q;
         resampler_livecorr_start.no_context <= scrambled_no_context_n0_q;
         resampler_livecorr_start.code_length <= scrambled_length_n0_q;
-        resampler_livecorr_start.epoch <= control_capture_cfg.scramble.epoch;
-        resampler_livecorr_start.window_start <= control_capture_cfg.scramble.window_start;
-        resampler_livecorr_start.burst_chips <= control_capture_cfg.scramble.burst_chips;
+        resampler_livecorr_start.epoch <= decided_epoch_n0_q;
+        resampler_livecorr_start.window_start <= scrambled_window_n0_q;
+        resampler_livecorr_start.burst_chips <= scrambled_burst_n0_q;
         resampler_livecorr_start.position <= scrambled_position_n0_q;
       end
       if (aborted_n0_q) begin

@@ -46,8 +46,11 @@ module tbs_resampler_pattern_checker
 
   scramble_cfg_t scramble;
   logic [PERIOD_W-1:0] span_last;
+  logic [PERIOD_W-1:0] span_last_q;
+  logic [PERIOD_W-1:0] span_decided_q;
   logic [PERIOD_W-1:0] capture_last_q;
   logic [PERIOD_W-1:0] capture_last;
+  logic [PERIOD_W-1:0] lane_capture_last[CHIP_LANES];
   logic [STABLE_CYCLES-1:0] changed_q;
   scramble_cfg_t scramble_q;
   logic pattern_stable;
@@ -73,21 +76,28 @@ module tbs_resampler_pattern_checker
 
   assign pattern_stable = (changed_q == '0) && (scramble == scramble_q);
 
-  // Last period index of the scrambled capture that the lanes carry, from its start lane
+  // Last period index of the scrambled capture that each lane carries, from its start lane. A
+  // start is decided under the set that stood at the port two cycles before its bin-0 chip, and
+  // a lane ahead of a start in the same beat still belongs to the capture before it.
   always_comb begin
     capture_last = capture_last_q;
     for (int lane = 0; lane < CHIP_LANES; lane++) begin
       if (numberer_lanes[lane].valid && numberer_lanes[lane].chip.capture_start) begin
-        capture_last = span_last;
+        capture_last = span_decided_q;
       end
+      lane_capture_last[lane] = capture_last;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_last_q <= '0;
+      span_last_q <= '0;
+      span_decided_q <= '0;
     end else begin
       capture_last_q <= capture_last;
+      span_last_q <= span_last;
+      span_decided_q <= span_last_q;
     end
   end
 
@@ -152,12 +162,12 @@ module tbs_resampler_pattern_checker
     assert property (@(posedge clk) disable iff (!armed)
         numberer_lanes[lane].valid && numberer_lanes[lane].chip.capture_end &&
         numberer_lanes[lane].chip.scrambled && !numberer_end_wanted && pattern_stable |->
-        numberer_lanes[lane].period == capture_last)
+        numberer_lanes[lane].period == lane_capture_last[lane])
     else
       $error(
           "tbs_resampler: scrambled capture ended after period %0d, not %0d",
           numberer_lanes[lane].period,
-          capture_last
+          lane_capture_last[lane]
       );
 
     periodic_length_a :
@@ -214,8 +224,10 @@ module tbs_resampler_pattern_checker
       resampler_control_start.valid |->
       (resampler_control_start.kind == KIND_SCRAMBLED) == resampler_livecorr_start.valid &&
       (resampler_control_start.kind == KIND_PERIODIC ||
-       resampler_control_start.position == resampler_livecorr_start.position))
-  else $error("tbs_resampler: control start kind or position differs from the live start");
+       (resampler_control_start.position == resampler_livecorr_start.position &&
+        resampler_control_start.epoch == resampler_livecorr_start.epoch)))
+  else
+    $error("tbs_resampler: control start kind, position or epoch differs from the live start");
 
   dropped_or_started_a :
   assert property (@(posedge clk) disable iff (!armed)

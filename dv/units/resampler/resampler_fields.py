@@ -50,7 +50,7 @@ TRACK_CHIP = [
 ]
 
 START = [("valid", 1, False), ("tag", 3, False), ("timestamp", 64, False), ("kind", 1, False),
-         ("position", 64, False)]
+         ("epoch", 1, False), ("position", 64, False)]
 SCRAMBLED_START = [
     ("valid", 1, False), ("tag", 3, False), ("no_context", 1, False), ("epoch", 1, False),
     ("code_length", 11, False),

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from pattern_reference import PatternReference, expected_stream, pattern
+from pattern_reference import PatternReference, expected_stream, in_span, pattern, slot_index
 from resampler_bench import STEP_TWO, BeatSource, ResamplerBench
 from resampler_reference import ONE, Scoreboard
 
@@ -539,6 +539,110 @@ async def test_hold_handover(dut):
                 first_set["guard_periods"], f"capture starts inside a span at {start_period}"
     wanted = {2 + m * period for m in range(3, 3 + len(offsets))}
     assert wanted <= slots_seen, f"slots with no scrambled capture: {sorted(wanted - slots_seen)}"
+
+
+@cocotb.test()
+async def test_hold_decision_set(dut):
+    """The set in force switches, as at the end of a hold, from about 8 cycles before to 8 after
+    the numbering of the bin-0 chip of a slot or of one of the two periods after its span. Both
+    sets have the same slots but differ in every field a start takes, so each start must name
+    one set whole: the kind and the position of its decision, the window, burst chips and epoch
+    of its live start, the epoch of its control start and a periodic capture's length."""
+    first_set = dict(pattern(2, 1, 0, CODE_LENGTH, 2, anchor=2), epoch=0)
+    period = first_set["pattern_periods"]
+    second_set = dict(pattern(1, 2, 40, CODE_LENGTH, 3, anchor=2 + 2 * period), epoch=1)
+    assert second_set["pattern_periods"] == period
+    sets = {0: (first_set, 2), 1: (second_set, 3)}
+    bench, source = await start_bench(dut, 37, 60000, first_set, periods=2)
+    bench.scramble_next = dict(first_set)
+    run = Run(bench, source)
+
+    # One switch every other pattern, the load well before it so that the handover applies
+    offsets = range(-2, 13)
+    plan = [(target, offset) for offset in offsets for target in (0, 3, 4)]
+    schedule = {}
+    switches = []
+    for index, (target, offset) in enumerate(plan):
+        slot = 2 + (3 + 2 * index) * period
+        switch = ((slot + target) * CODE_LENGTH) // 2 + LATENCY + offset
+        new = 1 if index % 2 == 0 else 0
+        schedule[switch - 150] = ("load", new)
+        schedule[switch] = ("switch", new)
+        switches.append((slot, target, new))
+
+    def control(state):
+        action = schedule.get(bench.cycle + 1 - state.first)
+        if action is None:
+            return
+        kind, epoch = action
+        scramble, periods = sets[epoch]
+        if kind == "load":
+            bench.scramble_next = dict(scramble)
+            bench.scramble_load = 1
+        else:
+            bench.set_config(scramble=scramble, periods=periods)
+
+    last = max(schedule) + 3 * period * CODE_LENGTH // 2
+    await run.beats(last, hook=control)
+    await finish(bench, run)
+
+    segment = bench.segments[-1]
+    scoreboard = Scoreboard(bench.reference(), segment.outputs, segment.events,
+                            segment.periods_at)
+    live = dict(segment.live_starts)
+    ends = list(segment.events["end"])
+    starts = []
+    for cycle, event in segment.events["start"]:
+        chip = scoreboard.run_of_time(event["timestamp"])
+        assert chip is not None and chip.bin == 0, f"start at cycle {cycle} off bin 0"
+        starts.append((cycle, event, chip.k // CODE_LENGTH))
+    scrambled_periods = {p for _, event, p in starts if event["kind"] == SCRAMBLED}
+
+    errors = []
+    for cycle, event, start_period in starts:
+        scramble, periods = sets[event["epoch"]]
+        slot = slot_index(scramble, start_period)
+        if event["kind"] == SCRAMBLED:
+            got = live.get(cycle)
+            if got is None:
+                errors.append(f"scrambled start at cycle {cycle} without a live start")
+                continue
+            seen = (got["epoch"], got["window_start"], got["burst_chips"], event["position"],
+                    got["position"])
+            position = None if slot is None else slot * scramble["burst_chips"]
+            wanted = (event["epoch"], scramble["window_start"], scramble["burst_chips"],
+                      position, position)
+            if seen != wanted:
+                errors.append(f"slot at period {start_period}: epoch, window, burst chips, "
+                              f"position and live position {seen}, set {event['epoch']} "
+                              f"gives {wanted}")
+            continue
+        if slot is not None or in_span(scramble, start_period):
+            errors.append(f"periodic start at period {start_period} in a span of set "
+                          f"{event['epoch']}")
+        end = next((e for c, e in ends if c > cycle and e["tag"] == event["tag"]), None)
+        if end is None:
+            errors.append(f"periodic start at period {start_period} never ended")
+            continue
+        # A periodic capture is cut short only by the slot that follows it
+        done = end["periods_done"]
+        cut = done < periods and start_period + done in scrambled_periods
+        if done != periods and not cut:
+            errors.append(f"periodic start at period {start_period} under set "
+                          f"{event['epoch']} lasted {done} periods, P is {periods}")
+    scrambled = sum(1 for _, event, _ in starts if event["kind"] == SCRAMBLED)
+    if len(live) != scrambled:
+        errors.append(f"{len(live)} live starts for {scrambled} scrambled starts")
+    report(errors)
+
+    # The sweep must reach both sides of the decision at every target
+    for target in (0, 3, 4):
+        sides = set()
+        for slot, switch_target, new in switches:
+            if switch_target == target:
+                sides |= {"new" if event["epoch"] == new else "old" for _, event, start_period
+                          in starts if slot + target <= start_period <= slot + target + 1}
+        assert sides == {"old", "new"}, f"switches at slot + {target} gave only {sides} sets"
 
 
 @cocotb.test()
