@@ -2,9 +2,10 @@
 //
 // Eight contexts, indexed by the capture tag, hold the configuration and running status of every
 // capture from its start until the readout has copied its header fields. We offer the lowest
-// free tag, load the capture set in force at a start and fold each capture's events into its
-// status. A dropped capture keeps its context until the numberer ends it and a short cooling time
-// has passed, so its tag is never offered while chips or a period decision may still arrive. The
+// free tag, load a start's capture set and fold each capture's events into its status. The set
+// is the one in force, or the one before the last switch when the start was decided under it.
+// A dropped capture keeps its context until the numberer ends it and a short cooling time has
+// passed, so its tag is never offered while chips or a period decision may still arrive. The
 // live correlator's drop of a scrambled capture is handled as the accumulator's drop is.
 module tbs_control_contexts
   import tbs_pkg::*;
@@ -13,6 +14,7 @@ module tbs_control_contexts
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  capture_cfg_t                         control_capture_cfg,
+    input  logic                                 regs_contexts_take_committed,
     input  slot_kind_e       [        SLOTS-1:0] regs_contexts_slot_kind,
     input  logic             [RECORD_SIZE_W-1:0] regs_contexts_force_beats,
     input  logic             [RECORD_SIZE_W-1:0] regs_contexts_force_scrambled_beats,
@@ -153,6 +155,15 @@ module tbs_control_contexts
   logic start_uses_memory;
 
   capture_status_t start_status;
+
+  // Set of a start, and the set in force before the last switch
+  capture_cfg_t previous_cfg_q;
+  logic [RECORD_SIZE_W-1:0] previous_beats_q;
+  logic [RECORD_SIZE_W-1:0] previous_scrambled_beats_q;
+  logic start_takes_previous;
+  capture_cfg_t start_cfg;
+  logic [RECORD_SIZE_W-1:0] start_force_beats;
+  logic [RECORD_SIZE_W-1:0] start_force_scrambled_beats;
 
   // The run period of a decision is only for the miss-run reports
   logic unused_period_low;
@@ -363,10 +374,35 @@ module tbs_control_contexts
     end
   end
 
+  // Set of a start
+  // The numberer decides a start two cycles before its first chip and we load the context two
+  // cycles after it, so the set in force can switch at the end of the scrambler hold in between.
+  // The start carries the epoch of the set it was decided under, and when that is not the epoch
+  // in force we load the set from before the switch, record sizes included. Only the end of a
+  // hold or a run load switches the set here, and both come at least 128 cycles apart.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_cfg_q <= '0;
+      previous_beats_q <= '0;
+      previous_scrambled_beats_q <= '0;
+    end else if (regs_contexts_take_committed) begin
+      previous_cfg_q <= control_capture_cfg;
+      previous_beats_q <= regs_contexts_force_beats;
+      previous_scrambled_beats_q <= regs_contexts_force_scrambled_beats;
+    end
+  end
+
+  assign start_takes_previous =
+      resampler_control_start.epoch != control_capture_cfg.scramble.epoch;
+  assign start_cfg = start_takes_previous ? previous_cfg_q : control_capture_cfg;
+  assign start_force_beats = start_takes_previous ? previous_beats_q : regs_contexts_force_beats;
+  assign start_force_scrambled_beats = start_takes_previous ? previous_scrambled_beats_q :
+      regs_contexts_force_scrambled_beats;
+
   always_comb begin
     start_uses_memory = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (CODE_COUNT_W'(s) < control_capture_cfg.code_count &&
+      if (CODE_COUNT_W'(s) < start_cfg.code_count &&
           regs_contexts_slot_kind[s] == SLOT_MEMORY) begin
         start_uses_memory = 1'b1;
       end
@@ -397,7 +433,7 @@ module tbs_control_contexts
           resampler_control_start.kind == KIND_SCRAMBLED;
       if (resampler_control_start.valid) begin
         ks_tag_q <= resampler_control_start.tag;
-        ks_counter_q <= control_capture_cfg.scramble.counter;
+        ks_counter_q <= start_cfg.scramble.counter;
         ks_offset_q <= resampler_control_start.position[KS_POS_W-1:KS_BIT_W];
       end
     end
@@ -405,7 +441,7 @@ module tbs_control_contexts
 
   assign ks_block = ks_counter_q + KS_BLOCK_W'(ks_offset_q);
   assign start_beats = (resampler_control_start.kind == KIND_SCRAMBLED) ?
-      regs_contexts_force_scrambled_beats : regs_contexts_force_beats;
+      start_force_scrambled_beats : start_force_beats;
 
   // Table
   always_ff @(posedge clk or negedge rst_n) begin
@@ -523,7 +559,7 @@ module tbs_control_contexts
         clip_high_full_q <= 1'b0;
       end else begin
         if (start_hit) begin
-          cfg_q[i] <= control_capture_cfg;
+          cfg_q[i] <= start_cfg;
           record_beats_q[i] <= start_beats;
           counted_q[i] <= sequencer_contexts_counted;
           uses_memory_q[i] <= start_uses_memory;

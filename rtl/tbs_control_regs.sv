@@ -52,6 +52,7 @@ module tbs_control_regs
     input  logic           [             31:0] contexts_regs_slip_last,
     input  logic                               resampler_control_start_valid,
     input  capture_kind_e                      resampler_control_start_kind,
+    input  logic                               resampler_control_start_epoch,
     input  logic                               resampler_control_slip_valid,
     input  logic           [       TIME_W-1:0] control_time,
     input  logic           [       TIME_W-1:0] time_trigger_time,
@@ -490,7 +491,8 @@ module tbs_control_regs
       end
       if (commit_accept) begin
         commit_pending_q <= 1'b1;
-      end else if (resampler_control_start_valid && !run_change_q && !scramble_regs_hold) begin
+      end else if (resampler_control_start_valid && !run_change_q && !scramble_regs_hold &&
+                   resampler_control_start_epoch == scramble_regs_force.epoch) begin
         commit_pending_q <= 1'b0;
       end
       if (commit_accept) begin

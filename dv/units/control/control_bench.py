@@ -103,7 +103,7 @@ class Inputs:
     """Inputs the stand-ins drive in one cycle."""
 
     def __init__(self):
-        self.start = None  # (tag, timestamp), or (tag, timestamp, kind, position)
+        self.start = None  # (tag, timestamp), (tag, timestamp, kind, position) or with the epoch after
         self.end = None  # (tag, periods_done)
         self.dropped = False
         self.aborted = None  # tag
@@ -123,13 +123,21 @@ class Inputs:
         self.mem_rdata = 0
 
 
+def epoch_of(out):
+    """Epoch of the scrambler set in force in a cycle."""
+    return spec.SCRAMBLE_CFG.field(out.capture_cfg["scramble"], "epoch")
+
+
 class Resampler:
     """Chip numberer stand-in. Its period boundaries fall every `period` cycles from `latency` cycles
     after a run start. At a boundary it decides from the enable and the offered tag of that cycle,
     and it reports a start, an end or a drop, and the slip, gap and clip events it draws, exactly
     `report_delay` cycles later, as the real numberer does. An abort request closes the open capture
     and is answered with that capture's tag `abort_delay` cycles later, never before its start. An end
-    request seen at a boundary ends the open capture there, with the periods it has done."""
+    request seen at a boundary ends the open capture there, with the periods it has done. A start
+    carries the epoch of the set in force at its decision, and takes P as control does: from the set
+    in force at the report when the epochs agree, else from the decision. A forced start without an
+    epoch gets the one in force in its own cycle."""
 
     def __init__(self, bench, period=8, latency=4, report_delay=2, abort_delay=2):
         self.bench = bench
@@ -169,7 +177,8 @@ class Resampler:
         for tag in [tag for tag, last in self.owned.items() if last < cycle]:
             del self.owned[tag]
         if self.capture is not None and self.capture["report"] == cycle:
-            self.capture["periods"] = out.capture_cfg["periods"]
+            same = self.capture["epoch"] == epoch_of(out)
+            self.capture["periods"] = out.capture_cfg["periods"] if same else self.capture["decided"]
         if out.abort:
             if self.capture is not None:
                 report = max(cycle + self.abort_delay, self.capture["report"])
@@ -198,8 +207,11 @@ class Resampler:
                     assert out.tag not in self.owned, (
                         f"cycle {cycle}: tag {out.tag} offered while the numberer still owns that capture")
                     kind, position = self.plan(len(self.decisions))
-                    self._schedule(cycle + delay, "start", (out.tag, self.rng.getrandbits(64), kind, position))
-                    self.capture = {"tag": out.tag, "periods": None, "done": 0, "report": cycle + delay}
+                    epoch = epoch_of(out)
+                    self._schedule(cycle + delay, "start",
+                                   (out.tag, self.rng.getrandbits(64), kind, position, epoch))
+                    self.capture = {"tag": out.tag, "periods": None, "done": 0, "report": cycle + delay,
+                                    "epoch": epoch, "decided": out.capture_cfg["periods"]}
                     self.owned[out.tag] = float("inf")
                     self.decisions.append((cycle, out.tag))
                 else:
@@ -221,6 +233,9 @@ class Resampler:
                 reports[name] = item(out) if callable(item) else item
         for name, item in reports.items():
             setattr(inputs, name, item)
+        if inputs.start is not None and len(inputs.start) < 5:
+            kind, position = inputs.start[2:] if len(inputs.start) > 2 else (spec.PERIODIC, 0)
+            inputs.start = (*inputs.start[:2], kind, position, epoch_of(out))
         if inputs.start is not None:
             self.starts.append((cycle, inputs.start[0]))
         if inputs.end is not None:
@@ -456,7 +471,8 @@ class ContextModel:
     its boundary, so those act one cycle after they are driven, and an aborted or dropped capture
     hands its own count of dropped captures on one cycle after its abort report or drop mark. A capture the accumulator dropped
     keeps its context for COOL_CYCLES after the numberer ended it, so that a period decision still
-    on its way never reaches the next capture to take the tag."""
+    on its way never reaches the next capture to take the tag. A start takes the capture set of its
+    epoch: the set in force, or the last one in force under that epoch before a switch."""
 
     COOL_CYCLES = 40
 
@@ -487,6 +503,7 @@ class ContextModel:
         self.cooling = {}  # tag -> cycle in which its context is freed
         self.expected_abort = None
         self.abort_marks = []  # (cycle, tag) of accumulator aborts seen
+        self.sets = {}  # epoch -> capture set last in force under it
 
     @staticmethod
     def _sat(value, bits):
@@ -512,6 +529,7 @@ class ContextModel:
         if mark["valid"]:
             self.abort_marks.append((cycle, mark["tag"]))
 
+        self.sets[epoch_of(out)] = out.capture_cfg
         clip, self.late_clip = self.late_clip, inputs.clip
         drop_tag, self.late_drop = self.late_drop, inputs.acc_dropped
         live_tag, self.late_live = self.late_live, inputs.live_dropped
@@ -592,7 +610,7 @@ class ContextModel:
             self.allocated[block[0]]["ks_block"] = block[1]
         if start is not None:
             tag, timestamp = start[:2]
-            kind, position = start[2:] if len(start) > 2 else (spec.PERIODIC, 0)
+            kind, position, epoch = start[2:]
             assert tag not in self.allocated, f"cycle {cycle}: start on allocated tag {tag}"
             self.allocated[tag] = {
                 "sequence_number": self.started & 0xFFFFFFFF, "timestamp": timestamp, "periods_done": 0,
@@ -606,10 +624,10 @@ class ContextModel:
                     self.follow[self.last_start] = tag
                 self.follow.pop(tag, None)
                 self.last_start = tag
-            # The block is the counter of the set in force plus the position's block, mod 2^128,
+            # The block is the counter of the start's set plus the position's block, mod 2^128,
             # and lands a cycle after the start
             if kind == spec.SCRAMBLED:
-                counter = spec.SCRAMBLE_CFG.unpack(out.capture_cfg["scramble"])["counter"]
+                counter = spec.SCRAMBLE_CFG.field(self.sets[epoch]["scramble"], "counter")
                 self.late_block = (tag, (counter + (position >> 7)) % (1 << 128))
         # While an end request for a lost lock is out, the capture still open carries the flag
         if out.end_request:
@@ -846,10 +864,10 @@ class ControlBench:
     def _drive(self, inputs):
         dut = self.dut
         start = inputs.start
-        kind, position = start[2:] if start is not None and len(start) > 2 else (spec.PERIODIC, 0)
+        kind, position, epoch = start[2:] if start is not None else (spec.PERIODIC, 0, 0)
         self._set("resampler_control_start", spec.CAPTURE_START.pack(
             valid=int(start is not None), tag=start[0] if start else 0, timestamp=start[1] if start else 0,
-            kind=kind, position=position))
+            kind=kind, epoch=epoch, position=position))
         self._set("livecorr_control_dropped", spec.CAPTURE_MARK.pack(
             valid=int(inputs.live_dropped is not None), tag=inputs.live_dropped or 0))
         self._set("resampler_control_next_kind", self.resampler.plan(len(self.resampler.decisions))[0])

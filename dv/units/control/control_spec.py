@@ -353,7 +353,8 @@ SLOT_CFG = Struct([("kind", 2), ("degree_a", 4), ("taps_a", 10), ("seed_a", 10),
 RUN_CFG = Struct([("mode", 1), ("code_length", 11), ("carrier_freq", 32), ("carrier_phase", 32),
                   ("timing_step", 35), ("timing_phase", 32), ("dc_shift", 4), ("dc_offset_i", 12),
                   ("dc_offset_q", 12), ("stat_log2_window", 5), ("slots", 4 * SLOT_CFG.width)])
-CAPTURE_START = Struct([("valid", 1), ("tag", 3), ("timestamp", 64), ("kind", 1), ("position", 64)])
+CAPTURE_START = Struct([("valid", 1), ("tag", 3), ("timestamp", 64), ("kind", 1), ("epoch", 1),
+                       ("position", 64)])
 CAPTURE_END = Struct([("valid", 1), ("tag", 3), ("periods_done", 17)])
 CAPTURE_MARK = Struct([("valid", 1), ("tag", 3)])
 PERIOD_DECISION = Struct([("valid", 1), ("in_capture", 1), ("tag", 3), ("miss", 1),

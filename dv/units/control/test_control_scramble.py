@@ -285,6 +285,90 @@ async def hold_meets_capture_start(dut):
     await bench.cycles(60)
 
 
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def hold_end_meets_decided_epoch(dut):
+    """Capture starts in the four cycles after the hold ends, when the numberer may still have decided
+    them under the set before the switch. A start that carries the old epoch takes that whole set
+    (every capture field, the counter behind ks_block, P and the window) and leaves COMMIT_PENDING set;
+    one that carries the new epoch takes the whole new set and clears it."""
+    bench = ControlBench(dut, seed=207, use_master=False)
+    await bench.start()
+    await bench.wait_ready()
+    bench.resampler.auto = False
+    rng = random.Random(207)
+    in_force = {}
+    bench.hooks.append(lambda cycle, out, inputs: in_force.__setitem__(cycle, out.capture_cfg))
+
+    config = baseline_config()
+    for name in ("CODE_LENGTH", "CODE_COUNT", "PERIODS", "SLOT0_KIND", "SLOT0_LFSR_A", "SLOT1_KIND",
+                 "SLOT1_LFSR_A", "SLOT1_LFSR_B"):
+        await cycle_write(bench, name, config[name])
+    await cycle_write(bench, "SCR_CONTROL", 1 | 2 << 8)
+    await cycle_write(bench, "RING_STRIDE", 0x00FFFFF0)
+    await cycle_write(bench, "CTRL", spec.COMMIT | spec.RING_INIT)
+    await bench.cycles(spec.SCRAMBLE_HOLD_CYCLES + 5)
+    await cycle_write(bench, "RUN_CONTROL", spec.CONTINUOUS)
+    await cycle_write(bench, "CTRL", spec.START)
+    await bench.until(lambda: bench.trace[-1][1].enable, 300, "capture enable")
+
+    counter = 0
+    periods = config["PERIODS"]
+    running = None
+    cases = [(after, old) for after in range(4) for old in (True, False)]
+    for after, old in cases:
+        old_counter, old_periods = counter, periods
+        counter = rng.getrandbits(128)
+        periods = rng.randrange(1, 200)
+        window = rng.randrange(0, 200)
+        for word in range(4):
+            await cycle_write(bench, f"SCR_COUNTER{word}", counter >> (96 - 32 * word) & 0xFFFFFFFF)
+        await cycle_write(bench, "SCR_WINDOW", window_word(window))
+        await cycle_write(bench, "PERIODS", periods)
+        await bench.cycles(3)
+        operation = bench.cycle_axil.submit("write", spec.addr("CTRL"), spec.COMMIT)
+        dispatch = bench.cycle + 2
+        switch = dispatch + spec.SCRAMBLE_HOLD_CYCLES + 1
+        start_cycle = switch + after
+        old_epoch = spec.SCRAMBLE_CFG.field(bench.trace[-1][1].capture_cfg["scramble"], "epoch")
+        epoch = old_epoch if old else 1 - old_epoch
+        position = rng.getrandbits(64)
+        forced = {"start": lambda out, position=position, epoch=epoch:
+                  (out.tag, rng.getrandbits(64), spec.SCRAMBLED, position, epoch)}
+        if running is not None:
+            forced["end"] = (running, 1)
+        bench.resampler.forced[start_cycle] = forced
+        await operation["event"].wait()
+        assert operation["handshake"] + 1 == dispatch, "COMMIT not served in the planned cycle"
+        assert operation["resp"] == spec.OKAY
+        await bench.until(lambda: bench.cycle >= start_cycle + 3, spec.SCRAMBLE_HOLD_CYCLES + 20,
+                          "forced start")
+        started = [tag for cycle, tag in bench.resampler.starts if cycle == start_cycle]
+        assert len(started) == 1, f"{after} cycles after the switch: starts {bench.resampler.starts[-3:]}"
+        running = started[0]
+        case = f"start {after} cycles after the switch with the {'old' if old else 'new'} epoch"
+
+        # The sets either side of the switch, each whole
+        before, behind = in_force[switch - 1], in_force[switch]
+        assert spec.SCRAMBLE_CFG.field(before["scramble"], "epoch") == old_epoch
+        assert spec.SCRAMBLE_CFG.field(behind["scramble"], "epoch") == 1 - old_epoch
+        assert (spec.SCRAMBLE_CFG.field(before["scramble"], "counter"), before["periods"]) == \
+            (old_counter, old_periods), f"{case}: set before the switch"
+        assert (spec.SCRAMBLE_CFG.field(behind["scramble"], "counter"), behind["periods"]) == \
+            (counter, periods), f"{case}: set after the switch"
+        want = before if old else behind
+        out = bench.trace[-1][1]
+        taken = out.ctx_cfg[running]
+        assert taken == want, f"{case}: context {taken}, expected {want}"
+        want_counter = old_counter if old else counter
+        block = out.ctx_status[running]["ks_block"]
+        assert block == (want_counter + (position >> 7)) % (1 << 128), f"{case}: block {block:#x}"
+        assert out.ctx_status[running]["ks_bit"] == position % 128
+        status = (await bench.cycle_axil.read(spec.addr("STATUS")))["rdata"] & spec.COMMIT_PENDING
+        assert bool(status) == old, f"{case}: COMMIT_PENDING {bool(status)}"
+    await cycle_write(bench, "CTRL", spec.ABORT)
+    await bench.cycles(60)
+
+
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def commit_during_hold(dut):
     """A commit that changes only P during a hold joins the held set: it is not in force before the
