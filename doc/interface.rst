@@ -1165,11 +1165,14 @@ Committing the scrambler
 The key, the counter and the pattern fields (``SCR_CONTROL``, ``SCR_BURST``, ``SCR_WINDOW``,
 ``SCR_MATCH``, ``SCR_ANCHOR``) are capture-level. A commit that changes any of them, or that
 changes N while ``ENABLE`` is set, starts a hold of 128 cycles, in which the block finds the next
-slot under the new set and buffers its first keystream blocks. A capture start in the cycle of
-the commit or in the 128 cycles after it takes the whole previous capture set, and the new set
-applies to starts from the 129th cycle on. So no capture sees half a configuration and none
-starts without its code. ``STATUS.COMMIT_PENDING`` stays set through the hold and until a
-capture start takes the new set. A commit during a hold that changes no scrambler field joins
+slot under the new set and buffers its first keystream blocks. The previous capture set stays
+in force in the cycle of the commit and the 128 cycles after it, and the new set from the 129th
+cycle on. A capture takes the whole set that was in force when the block decided its start,
+which is two cycles before its first chip is numbered. Its kind, length, keystream position,
+window, counter block and match rule, and every other capture field in its record, come from
+that one set, even when the hold ends between the decision and the load of its context. So no
+capture sees half a configuration and none starts without its code. ``STATUS.COMMIT_PENDING``
+stays set through the hold and until a capture start takes the new set. A commit during a hold that changes no scrambler field joins
 the held set, and a second scrambler commit restarts the hold. A run does not start or restart
 during a hold, and a start waits in PENDING until it has ended. A commit that changes no
 scrambler field takes effect as before.

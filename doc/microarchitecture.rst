@@ -114,9 +114,10 @@ gives way to the next one, which starts on the same boundary when enable is stil
 
 At a capture start the resampler takes ``control_resampler_tag`` if
 ``control_resampler_tag_valid`` is high and signals ``resampler_control_start`` with that
-tag and the timestamp. Control loads ``control_capture_cfg`` into context ``tag`` in that
-cycle and offers a new tag from the next cycle. The resampler latches P from
-``control_capture_cfg`` at the start. If ``tag_valid`` is low the capture is dropped: the
+tag and the timestamp. Control loads the start's capture set into context ``tag`` in that
+cycle and offers a new tag from the next cycle. That set is ``control_capture_cfg`` except
+just after the end of a scrambler hold (see Scrambled slots in the numberer). The resampler
+latches P from the same set at the start. If ``tag_valid`` is low the capture is dropped: the
 resampler raises ``resampler_control_dropped`` (its tag field is unused) and discards that
 capture's chips for P periods.
 
@@ -1075,10 +1076,26 @@ periodic capture ends at the bin N-1 chip before a slot. ``resampler_livecorr_st
 ``resampler_control_start``, two cycles after the capture's bin-0 chip and at least three cycles
 before that chip leaves the elastic buffer. A bin-0 chip numbered in cycle d is decided with the
 pattern fields that stood at the port in cycle d - 2, one register for the fields and one for the
-flags, and its kind, length and position all come from that set. The window start and
-``P_S * N`` in ``resampler_livecorr_start`` are taken from the port in cycle d + 1, and control
-takes P into a periodic capture's context in cycle d + 2, so control must not switch the set in
-force between d - 2 and d + 2 of a start it wants under one set.
+flags, and its kind, length and position all come from that set. We register the epoch, P, the
+window start and ``P_S * N`` of the port twice as well and take them with the decision, so
+``resampler_livecorr_start`` and the epoch in ``resampler_control_start`` name the same set.
+
+Control loads the context in cycle d + 2, and the set in force can switch at the end of the
+scrambler hold in between. Control therefore keeps a copy of the whole capture set that was in
+force before the last switch (``control_capture_cfg`` in the cycle of the switch, with its record
+sizes) and loads the set whose ``scramble.epoch`` equals the start's epoch: the set in force, or
+that copy. The counter behind ``ks_block`` comes from the same set. The numberer takes a
+periodic capture's P by the same rule, from the port in cycle d + 2 when the epochs agree and
+from the decision otherwise. The set in force stands still through the hold, so the P of the
+decision is the P of the copy. Outside the few cycles after a switch the two epochs agree and
+the set in force is loaded as before.
+
+For example, with the hold ending so that the new set is first in force in cycle d, a slot's
+bin-0 chip numbered in cycle d was decided under the old set in cycle d - 2. Its live start in
+cycle d + 2 carries the old window, burst and epoch, control sees the old epoch in the same cycle
+and loads the copy, and the record's header gives the old counter block and match rule along
+with a payload correlated under the old set. ``STATUS.COMMIT_PENDING`` stays set until a start
+with the new epoch arrives.
 
 A second tracker follows ``control_scramble_next`` for the keystream. A load clears
 ``resampler_keystream_next.valid`` in its own cycle. The tracker restarts at a run start and in
