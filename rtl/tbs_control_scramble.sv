@@ -182,7 +182,7 @@ module tbs_control_scramble
         burst_committed_q <= shadow_burst_q;
       end
       if (regs_scramble_commit_accept && scramble_regs_changes) begin
-        epoch_committed_q <= !epoch_committed_q;
+        epoch_committed_q <= !force_q.epoch;
       end
       if (regs_scramble_commit_accept && scramble_regs_changes) begin
         hold_q <= HOLD_W'(SCRAMBLE_HOLD_CYCLES);

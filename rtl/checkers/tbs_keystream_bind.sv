@@ -19,6 +19,8 @@ bind tbs_keystream tbs_keystream_checker u_keystream_checker (
     .prepare_bank               (prepare_bank),
     .prepared_position          (tag_position_q[prepare_bank]),
     .prepared_epoch             (tag_epoch_q[prepare_bank]),
+    .current_live               (tag_live[!prepare_bank]),
+    .current_epoch              (tag_epoch_q[!prepare_bank]),
     .engine_result              (engine_result),
     .engine_idle                (engine_idle),
     .engine_abort               (engine_abort),

@@ -21,6 +21,8 @@ module tbs_keystream_checker
     input logic                prepare_bank,
     input logic [KS_POS_W-1:0] prepared_position,
     input logic                prepared_epoch,
+    input logic                current_live,
+    input logic                current_epoch,
     input logic                engine_result,
     input logic                engine_idle,
     input logic                engine_abort,
@@ -97,13 +99,12 @@ module tbs_keystream_checker
   ))
   else $error("tbs_keystream: a claimed stream was dropped before its start");
 
-  // Every load names a new set, so the epoch changes with it
-  load_toggles_epoch_a :
+  // A load names the pending set, whose epoch is never that of the running stream. A second
+  // commit in one hold keeps the pending epoch, so the epoch need not change at every load.
+  load_epoch_apart_a :
   assert property (@(posedge clk) disable iff (!armed)
-      control_scramble_load |-> next_epoch != $past(
-      next_epoch
-  ))
-  else $error("tbs_keystream: a load without a new epoch");
+      control_scramble_load && current_live |-> next_epoch != current_epoch)
+  else $error("tbs_keystream: a load names the epoch of the running stream");
 
   // Take handshake
   count_range_a :

@@ -396,17 +396,26 @@ async def commit_during_hold(dut):
     out = bench.trace[-1][1]
     assert out.capture_cfg["periods"] == 9 and scramble_of(out)["match_factor"] == 0x2345
 
+    # Two scrambler commits in one hold: the pending set's epoch is the other one than the set in
+    # force after each of them, and the set in force takes it when the restarted hold ends
+    force_epoch = scramble_of(bench.trace[-1][1])["epoch"]
     await cycle_write(bench, "SCR_MATCH", 0x3456)
     third = await cycle_write(bench, "CTRL", spec.COMMIT)
     await bench.cycles(50)
+    assert bench.trace[-1][1].scramble_next["epoch"] == 1 - force_epoch, "pending epoch after a commit"
     await cycle_write(bench, "SCR_MATCH", 0x4567)
     fourth = await cycle_write(bench, "CTRL", spec.COMMIT)
     fourth_commit = fourth["handshake"] + 1
+    await bench.cycles(3)
+    assert bench.trace[-1][1].scramble_next["epoch"] == 1 - force_epoch, \
+        "a second commit in one hold moved the pending epoch onto the set in force's"
+    assert scramble_of(bench.trace[-1][1])["epoch"] == force_epoch
     await bench.until(lambda: bench.cycle >= third["handshake"] + 1 + spec.SCRAMBLE_HOLD_CYCLES + 2, 200, "hold")
     assert scramble_of(bench.trace[-1][1])["match_factor"] == 0x2345, "a restarted hold ended early"
     assert (await bench.cycle_axil.read(spec.addr("STATUS")))["rdata"] & spec.COMMIT_PENDING
     await bench.until(lambda: bench.cycle >= fourth_commit + spec.SCRAMBLE_HOLD_CYCLES + 1, 200, "second hold")
     assert scramble_of(bench.trace[-1][1])["match_factor"] == 0x4567
+    assert scramble_of(bench.trace[-1][1])["epoch"] == 1 - force_epoch
 
 
 @cocotb.test(timeout_time=5000, timeout_unit="us")
