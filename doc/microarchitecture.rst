@@ -64,21 +64,38 @@ reaches the tracking unit while the replica stream is valid, later by the cycles
 chip FIFO waits for it.
 
 ``acquisition_control_period`` carries one decision per period tested in lock whose last chip
-lies in a capture: the capture's tag and whether the period missed. It is valid for one cycle,
-exactly 11 cycles after the prompt, and the period that declares a loss is the last one before
-``acquisition_control_lock`` falls. Control registers it and counts it into the context of that
+lies in a capture: the capture's tag, whether the period missed, and the low 8 bits of the run
+period of its last chip (``run_period_low``, which the resampler puts on every tracking chip and
+the prompt power carries along). It is valid for one cycle, exactly 11 cycles after the
+prompt, and the period that declares a loss is the last one before ``acquisition_control_lock``
+falls. Control registers it and counts it into the context of that
 tag (see the specification, Missed periods). ``tracking_control_carrier_lock`` and
 ``tracking_control_code_lock`` are the lock monitor's flags, and the sequencer moves from
 PULL_IN to RUN in the first cycle both are high. ``acquisition_control_status`` and
 ``tracking_control_status`` feed the status registers.
+
+Acquisition answers every prompt power with a verdict on ``acquisition_tracking_verdict_valid``,
+``acquisition_tracking_verdict_miss`` and ``acquisition_tracking_verdict_period``, in the cycle
+its decision would leave (11 cycles after the prompt), whether or not the period was tested.
+The miss bit is set only for a tested period that missed, and the period is the prompt's
+``run_period_low``. The verdict line is flushed by a run start or a falling enable, never by a
+loss, so the loops keep getting verdicts through STOPPING and RESTART. The tracking unit keeps
+each queued period's ``run_period_low`` and finds its verdict by it. The low bits differ across
+the eight-entry queue, and a verdict that finds no queued period is dropped. While
+``control_capture_cfg.scramble.enable`` is set, the head of the queue joins an update block only
+once its verdict is in, and a withheld period leaves the queue unsummed. In the FLL stage a
+verdict comes a few cycles ahead of its period's CORDIC result, which the checker asserts.
+Both units read the pattern from ``control_capture_cfg``, the set in force, and acquisition
+also takes ``P_S`` and the commit's ``P_S * N`` from it.
 
 On ``control_ingress_run_start`` in tracking mode the tracking unit clears its state and sends
 one update with zero frequency, rate and phase corrections, which reaches the derotator before
 the run-start beat does. Loop updates are single-cycle pulses on ``tracking_derotator_update``
 and ``tracking_resampler_update`` with the new values on the same cycle. An FLL update leaves
 about 30 cycles after the last chip of its period reaches the tracking unit, and a PLL or DLL
-update 36 to 42 cycles after the last chip of its block. At N = 15 that is several periods, which
-the gain choice must allow for.
+update 36 to 42 cycles after the last chip of its block, or 16 more while a pattern is
+committed, because the block then waits for its last period's verdict. At N = 15 that is
+several periods, which the gain choice must allow for.
 
 Acquisition owns the acquisition engine of the code generator and tracking the tracking engine.
 Both use slot 0 of ``control_run_cfg``. Each restarts its engine when its enable rises or a
@@ -97,9 +114,10 @@ gives way to the next one, which starts on the same boundary when enable is stil
 
 At a capture start the resampler takes ``control_resampler_tag`` if
 ``control_resampler_tag_valid`` is high and signals ``resampler_control_start`` with that
-tag and the timestamp. Control loads ``control_capture_cfg`` into context ``tag`` in that
-cycle and offers a new tag from the next cycle. The resampler latches P from
-``control_capture_cfg`` at the start. If ``tag_valid`` is low the capture is dropped: the
+tag and the timestamp. Control loads the start's capture set into context ``tag`` in that
+cycle and offers a new tag from the next cycle. That set is ``control_capture_cfg`` except
+just after the end of a scrambler hold (see Scrambled slots in the numberer). The resampler
+latches P from the same set at the start. If ``tag_valid`` is low the capture is dropped: the
 resampler raises ``resampler_control_dropped`` (its tag field is unused) and discards that
 capture's chips for P periods.
 
@@ -554,7 +572,14 @@ so both float formats take a transfer every cycle in either spacing.
 
 The statistics watch the on-time taps at the input handshake and never stall it, so a code's
 noise mean, peak and first-path noise result are the same in both spacings and come at the
-same latency. The float32 results wait in a queue of four codes until the code's last beat is
+same latency. A scrambled capture takes its noise window from the context's
+``scramble.noise_start`` and ``scramble.noise_log2``. Its match flag is found beside the float32
+results: four 18 x 16 products of the integer mean and ``scramble.match_factor`` in the
+leading-one stage, and in the float stage one three-input sum that takes them from the peak
+power shifted left by 8, whose sign gives the flag. The even products do not overlap each other,
+nor do the odd ones, so each pair enters the sum as one word. The comparison is exact on the
+72-bit powers. The flag waits in the results queue
+with the code's float32 mean and peak. The float32 results wait in a queue of four codes until the code's last beat is
 made, and the input is held while four codes have ended and not yet been packed. Raw output is
 the only reason the compressor holds the tap stream back on its own. Otherwise it does so only
 after the readout has refused a beat, until the backlog has drained, and the checker asserts
@@ -628,3 +653,473 @@ The AXI inputs each meet a register first. AW has an output and a skid register,
 queue sees only whether the skid register is empty. The W queue is four flops with a registered
 count and read pointer, so ``wready`` only steps the pointer. B responses are registered before
 the tracker counts them, which adds one cycle to publication.
+
+Secure ranging units
+--------------------
+
+Two units serve scrambled captures (``doc/interface.rst``, Scrambled captures): the keystream
+generator ``tbs_keystream`` and the live correlator ``tbs_livecorr``. The pattern lives in the
+numberer, which alone decides the kind, the length and the keystream position of every capture.
+
+.. list-table:: Interfaces of scrambled captures
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - signal
+     - type
+     - meaning
+   * - ``control_scramble_next``
+     - ``scramble_cfg_t``
+     - the pattern and counter that the next scrambled capture will use: the pending set during
+       the 128-cycle hold after a commit that changed them, else the set in force. Its epoch
+       toggles at every such commit and names the set
+   * - ``control_keystream_key``
+     - 128 bits
+     - the key of that same set. Reaches only the keystream unit
+   * - ``control_scramble_load``
+     - pulse
+     - a commit changed the scrambler fields; the hold starts
+   * - ``resampler_keystream_next``
+     - ``keystream_next_t``
+     - position of the next slot's capture under ``control_scramble_next``; valid within 40
+       cycles of a load and updated at every slot start. Between runs it is position 0, the
+       first slot of any run, and it stays valid across the run start
+   * - ``keystream_livecorr_count``, ``keystream_livecorr_chips``
+     - 3 bits, 4 bits
+     - 0..4 keystream chips ready, chip i in bit i (0 is +1, 1 is -1), in stream order
+   * - ``livecorr_keystream_take``
+     - 3 bits
+     - chips taken this cycle, at most the count
+   * - ``livecorr_keystream_start``
+     - pulse
+     - the live correlator starts a slot's capture: from the next cycle the keystream gives
+       the stream that the position and epoch below name
+   * - ``livecorr_keystream_position``, ``livecorr_keystream_epoch``
+     - ``KS_POS_W`` bits, 1 bit
+     - the capture's keystream position and the epoch of the set it took, from its
+       ``resampler_livecorr_start``, valid with the start
+   * - ``keystream_control_ready``
+     - level
+     - the first two blocks for ``resampler_keystream_next`` under ``control_scramble_next``
+       are buffered, in the prepared buffer or as the current stream's continuation
+   * - ``keystream_control_late``
+     - pulse
+     - a start found its stream neither prepared nor running on, and the keystream restarted it
+       (one cycle after the start). Control counts it
+   * - ``resampler_livecorr_start``
+     - ``scrambled_start_t``
+     - a scrambled capture started at the numberer, ahead of its first chip, with the position
+       and the epoch of the set it took. Goes to the live correlator and the keystream
+   * - ``resampler_livecorr_valid``
+     - 2 bits
+     - like ``resampler_accumulator_valid`` on the same ``chip_t`` pair, for the chips of
+       scrambled captures only; the accumulator never sees one
+   * - ``resampler_accumulator_valid``
+     - 2 bits
+     - also reaches the live correlator, which uses only the capture starts it qualifies (see
+       Captures cut off without an end)
+   * - ``resampler_control_next_kind``
+     - ``capture_kind_e``
+     - kind of the capture that starts next, so control offers a scrambled capture a context
+       without asking for a clean buffer. Between runs it is the kind of the run's first
+       capture under ``control_scramble_next``, which the run will load
+   * - ``resampler_control_run_period``
+     - 48 bits
+     - the current run period at the numberer
+   * - ``livecorr_postcorr_job_pending``
+     - level
+     - a scrambled capture with a context has ended, and its job or its drop is still to come.
+       Rises in the cycle after the capture's last chip is on ``resampler_livecorr_valid`` and
+       falls in the cycle in which the job is offered or the drop is reported
+   * - ``livecorr_postcorr_job_valid``, ``postcorr_livecorr_job_ready``, ``livecorr_postcorr_job_tag``
+     - handshake
+     - the result bank holds a finished capture
+   * - ``postcorr_livecorr_read_valid``, ``postcorr_livecorr_read_pair``
+     - 1, 5 bits
+     - read taps 2p and 2p + 1 of the bank
+   * - ``livecorr_postcorr_read_valid``, ``livecorr_postcorr_read_ontime``, ``livecorr_postcorr_read_midchip``
+     - 1, ``tap_t [1:0]`` twice
+     - the taps, one cycle after the read
+   * - ``postcorr_livecorr_release``
+     - pulse
+     - the bank is free
+   * - ``livecorr_control_dropped``
+     - ``capture_mark_t``
+     - a scrambled capture ended while the bank was full, and is dropped
+
+Inside the live correlator
+--------------------------
+
+The live correlator takes the chips of scrambled captures from the elastic buffer's output
+pair and works in four steps before the lanes. s0 registers the pair and works out how far each
+chip lies from the one before it in the capture: one chip normally, and up to four past a
+slipped unit, from the bins, the period-start marks and the code length of the capture. s1
+decides which of the new code positions of the cycle are keystream chips. s2 takes those chips
+from the keystream port and shifts the code line. s3 registers the result for a fan-out of eight
+groups of eight lanes, and each lane registers its own step before the running sum.
+
+The code line holds 64 code chips, s[k - D0] down to s[k - D0 - 63] after chip k. A chip that
+lies n chips past the one before moves the line by n, and the n new positions are zeros while
+j = k - D0 is negative, keystream chips for 0 <= j < burst_chips and zeros after that. Each chip
+of the pair gets its own view of the line, so the view of chip 0 is the old line moved by its
+own distance and the view of chip 1 is that view moved by the distance of chip 1. When chip 1
+starts a capture, its view starts from an empty line instead. Together with up to four incoming
+positions this covers the 66 code chips that two chips of a cycle need, and a slip between the
+two chips of a cycle (which puts them three chips apart) as well. The checker asserts that a
+chip lies one to four chips past the one before and that the chips of one capture move the line
+by at most four in a cycle. Both hold when no two slipped units come closer than two chips,
+which the elastic buffer's drift rate guarantees.
+
+Each scrambled start waits in a queue of four entries until the first chip of its capture
+reaches s0. ``livecorr_keystream_start`` rises once for each start, with the position and epoch
+of that start, in the cycle after the start arrives, or later when the capture before has not yet taken its last keystream chip, and
+at the latest in the cycle after the capture's first chip reaches s0. In that last case the
+capture's first keystream chip can be taken in the next cycle, which is the first cycle in which
+the keystream gives the new stream. Because of the guard
+periods the capture before has always taken its last keystream chip long before the next start
+arrives. The take of a cycle comes from a register, three cycles after the chips reach the port,
+and the checker asserts that it never exceeds ``keystream_livecorr_count``.
+
+At a capture end the lanes move their sums into the result bank in the same cycle as the last
+chip's step, and the sum restarts from the part of the cycle that belongs to the next capture.
+The bank is taken when the end leaves s3, if it is free and the capture has a context. A capture
+that finds the bank full pulses ``livecorr_control_dropped`` one cycle later, and one without a
+context neither writes nor drops. The job rises three cycles after the bank is taken, when the
+lanes have written it, and the bank is free again in the cycle after
+``postcorr_livecorr_release``.
+
+The post-correlator needs to know about the job much earlier than that (see Drain of the result
+bank), so ``livecorr_postcorr_job_pending`` is set by a flop straight from the chip port. With
+the capture's last chip on ``resampler_livecorr_valid`` in cycle t, the timing is:
+
+.. list-table:: Capture end in the live correlator
+   :header-rows: 1
+   :widths: 20 80
+
+   * - cycle
+     - event
+   * - t
+     - last chip on the port, with ``capture_end``
+   * - t + 1
+     - pending rises, the chip is at s0
+   * - t + 4
+     - the end leaves s3, and the bank is taken or the capture dropped
+   * - t + 5
+     - a dropped capture pulses ``livecorr_control_dropped``, and pending falls with it
+   * - t + 7
+     - the job is offered, and pending falls with it
+
+A capture without a context never raises pending, because its flag is on the chip. A capture
+with a context always raises it, even if the bank is full at t + 1, because a release up to
+t + 3 still frees the bank in time. The checker asserts that pending rises in the cycle after
+every last chip with a context and at no other time, that every job rises in the cycle in which
+pending falls, that pending falls only with a job or a drop, and that it lasts at most six
+cycles. A read of pair p returns R[2p], R[2p + 1], M[2p] and M[2p + 1]
+in the next cycle from a 32-way multiplexer, and reads may come in any order.
+
+Captures cut off without an end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abort or a run start closes the numberer's open capture at once, and no end mark follows it.
+The chips already numbered for that capture still reach us, so a scrambled capture can stay open
+in the live correlator with nothing to close it. This is the same with or without a context,
+and a capture without a context does not even get an abort report.
+
+Our rule is that an open scrambled capture is abandoned by the next chip that starts a capture
+of either kind, on ``resampler_livecorr_valid`` or on ``resampler_accumulator_valid``. The
+elastic buffer hands out chips in the order they were numbered, so every chip of the cut capture
+comes before that chip and the rule is exact. A new ``resampler_livecorr_start`` closes nothing
+by itself, because with A = 0 the next start regularly arrives while the guard chips of the
+capture before are still in the elastic buffer. An abandoned capture leaves no trace:
+
+* It has no end, so it takes no bank and raises no job, no drop and no
+  ``livecorr_postcorr_job_pending``.
+* From the cycle that abandons it, it takes no more keystream chips, and its stream counts as
+  finished, so the next start can ask for its own stream.
+* Its sums are dropped when the next scrambled capture starts. Every capture start restarts the
+  lane sums, from chip 1 alone when chip 1 starts the capture and from both chips when chip 0
+  does.
+
+Take an abort in the middle of scrambled capture X, followed by a new run whose first capture is
+periodic capture P and whose second is scrambled capture Y. P's first chip reaches the port in
+cycle t on the accumulator's valid. X is abandoned at s0 in t + 1 and its stream is finished in
+t + 2. A start of Y that is already waiting pulses ``livecorr_keystream_start`` at t + 4, and a
+later one in the cycle after it arrives, as usual. Y's first chip then finds its own entry at the
+head of the queue and an empty code line. If the new run starts with Y instead, Y's first chip
+abandons X itself, and Y's keystream start comes in the cycle after that chip reaches s0, which
+is the latest time given above. When Y's first chip sits in chip slot 1 beside X's last chip,
+which only a run start can bring about, that last chip takes no keystream chip, because Y's
+stream may already be on the port in that cycle. X's first chip never shares a cycle with Y's,
+because two starts at the numberer are at least seven cycles apart, and the checker asserts that
+no cycle holds two capture starts.
+
+A start can also lose its first chip altogether. When the elastic buffer slips the first unit of
+a scrambled capture, the start mark moves on to the next admitted chip, and an abort or a run
+start in the cycle after the start leaves the capture with no chip at all. Its start would then
+wait at the head of the queue and be handed to the first chip of the next capture, so we retire
+it. A start reaches us at most 22 cycles before its first chip, because the elastic buffer holds
+at most 39 chips and they leave at two a cycle. The sequencer holds a run start until 32 cycles
+have passed since the last capture start, end or abort, so the next scrambled start comes more
+than 32 cycles after the lost one.
+A start that has waited 32 cycles at the head of the queue with no chip on
+``resampler_livecorr_valid`` is therefore retired, and its stream, if it was started, counts as
+finished. Chips restart the wait, so a start that waits behind a capture that is still running
+stays queued even when it came far earlier than the specified timing allows. In operation the
+queue holds one start at a time, and the unit tests see no more than one under repeated cuts and
+lost starts.
+
+The checker asserts that a job rises only seven cycles after a last chip with a context and a
+drop only five cycles after one, so an abandoned capture can raise neither. It also asserts that
+no end reaches s3 in the cycle that abandons a capture, that no chip is valid for both units, that
+every chip other than a capture start arrives inside an open capture, and that the queue never
+overflows.
+
+Keystream generator
+-------------------
+
+``tbs_keystream`` holds two stream buffers (``tbs_keystream_bank``) and one AES-128 engine
+(``tbs_keystream_aes``). At any time one buffer serves the current stream and the other prepares
+the next slot. Each buffer keeps two 128-bit blocks, the counter block it will ask for next and
+its own copy of the key, so a commit that changes the key never reaches a stream that is already
+running.
+
+We name every stream by the position of its next chip and the epoch of its scrambler set. The
+prepared buffer carries the name it restarted at. The current stream keeps its name at the
+output register, where the position steps with every take. A start names the stream of its
+capture (``livecorr_keystream_position`` and ``livecorr_keystream_epoch``), and the unit finds
+it in one of three ways:
+
+#. The prepared buffer has that name. It becomes current, and the other buffer starts preparing
+   ``resampler_keystream_next`` in the same cycle.
+#. The current stream's next chip has that name. The stream simply runs on, output register
+   included. This is the usual case for back-to-back slots, because every slot takes exactly
+   ``burst_chips`` chips and the next slot starts where the last one stopped. It also serves a
+   slot that starts in the hold under the old set while the prepared buffer already holds the
+   new one.
+#. Neither. The current buffer restarts at the named position under the key and counter of the
+   named epoch, the code line waits about two blocks, and ``keystream_control_late`` pulses in
+   the next cycle. The checker treats it as an error, because control and the numberer must
+   never let it happen.
+
+The unit keeps the key and counter of both epochs. The set of ``control_scramble_next.epoch`` is
+always on the ports, and the other one stays in a register from the last cycle it was there, so
+during a hold the old set is still at hand for a late restart. A load names a new set, and any
+stream of the same epoch then belongs to a set two commits back, so its name is cleared and it
+can be neither taken nor run on.
+
+A slot start at the numberer (``resampler_livecorr_start``) comes before the live correlator's
+start. ``resampler_keystream_next`` still shows the starting slot in that cycle and the next,
+so ready sampled at the slot start describes the starting slot, and it moves to the following
+slot in the cycle after that. When the prepared buffer holds the announced name, the slot
+claims it, and the buffer keeps that stream until the slot's start even though the position has
+moved on. The preparation of the new position begins at the start. A slot whose stream is the
+current stream's continuation needs no claim. With A = 0, N = 15 and P_S = 1, slots come 45
+cycles apart and a start can come up to 60 cycles after its slot, so a slot is often announced
+before the previous slot's start. That slot then finds the prepared buffer claimed and is served by the current
+stream's continuation instead.
+
+Preparation is driven by comparison rather than by events. Whenever the prepared buffer is not
+claimed and its name differs from ``resampler_keystream_next`` under
+``control_scramble_next.epoch``, it restarts with ``counter + floor(pos / 128)``, the key of
+that cycle and bit offset ``pos mod 128``. A position that goes invalid leaves it as it is,
+because every start checks the name anyway, and a stream of an older set is already cleared by
+the load. The one exception is a start that takes the prepared buffer while no position is
+shown. The buffer handed back then still carries the name of a stream that it has partly given
+out, so it is emptied. A late
+restart uses the restart inputs of its cycle, so the preparation then follows one cycle later.
+``keystream_control_ready`` is high while the prepared buffer holds both blocks under the name
+of the next slot, or while the current stream's next chip is the next slot's and its buffer
+holds both blocks.
+
+The engine does the initial AddRoundKey on the way into its state register and one round a
+cycle after that, so a block takes 11 cycles, and the next block can be taken in the cycle its
+result is written. The key schedule runs one round ahead of the state, which keeps its S-boxes
+out of the round's path. A block stays in the engine with a tag of its buffer and slot. When
+that buffer restarts or is emptied, we drop the block and free the engine in the same cycle.
+This is needed for correctness and not only for speed, because a stale block would otherwise
+land in a slot that now waits for a block of the new stream.
+
+The current buffer has the engine first. Its deadline is 32 cycles (a block at four chips a
+cycle), and in the worst case it waits 11 cycles for a preparation block already in flight. The
+preparing buffer takes every other free cycle. Refills of a running stream are at least 32
+cycles apart, so at most two of them fall between a new position and its second block, and the
+two blocks are buffered after at most four blocks of engine time (44 cycles) plus the cycles of
+restart and write. A stale block in flight costs nothing, because it is dropped. This is within
+the 56 cycles that a hold of 96 cycles would leave after the numberer's 40. The bound holds only
+without late starts, because a late restart takes the engine first.
+
+Note that a claim defers the preparation. A commit that comes just after a slot start finds the
+prepared buffer claimed, and the new set's blocks are prepared only after that slot's start,
+which can come 60 cycles later. Ready can therefore come up to 60 + 56 = 116 cycles after the
+load. The hold is therefore 128 cycles, which covers the claim's 60 cycles and the 56 of the
+preparation with 12 to spare. The slots that start in the hold take the old set and need no
+preparation.
+
+The output register holds up to four chips. Each cycle it keeps the chips that were not taken and
+fills up from the current buffer's read pointer, which cuts a four-chip window from two
+neighbouring 4-bit groups of the buffer. When a start takes the prepared buffer or restarts the
+current one, the register is emptied and filled from the new stream, so a stream that was ready
+at its start offers four chips from the next cycle on and, at four chips a cycle, never fewer. A
+stream that runs on keeps its chips. A start before the blocks are buffered offers its first
+chips once they arrive. Chip lines above the count are zero.
+
+.. list-table:: Keystream generator, measured
+   :header-rows: 1
+   :widths: 60 40
+
+   * - quantity
+     - value
+   * - position valid to ``keystream_control_ready`` at four chips a cycle, worst of 6 seeds of
+       about 450 positions each
+     - 43 cycles (bound 56)
+   * - load to ``keystream_control_ready`` in numberer order, slots claimed across the load,
+       worst of 6 seeds of 78 loads each
+     - 113 cycles (bound 116)
+   * - late starts in numberer order (A = 0 at N = 15 and P_S = 1, longer slots, commits in the
+       hold)
+     - 0
+   * - cycles with fewer than four chips after a ready start, at four chips a cycle
+     - 0
+   * - synthesis alone at the slow corner, unplaced
+     - 17,949 cells, 2,042 registers, 1,865 um^2
+   * - worst setup slack at the 90% synthesis aim, unplaced
+     - 61 ps from the take through the start's name compare to the restart counter block
+
+Drain of the result bank
+------------------------
+
+The post-correlator serves a scrambled capture with a drain job instead of passes. The job
+reads the result bank one pair a cycle, pairs 0 to 31 in order, and each pair returns a cycle
+after its read and enters a four-entry queue of its own. A read is made only while the queue,
+the read in flight and the pair being pushed leave room, so the compressor's ready holds the
+drain back without loss. The pairs leave as code 0 of a one-code capture, ``index`` 2p,
+``upper_valid`` high, ``floor_applied`` low and ``scrambled`` high, and pair 31 carries
+``code_last`` and ``capture_last``. ``postcorr_livecorr_release`` is pulsed in the cycle in
+which pair 31 returns. A correlation pass never sets ``scrambled``.
+
+Jobs leave in the order in which their captures ended. The accumulator offers a job 2 cycles
+after its capture's last chip, but the live correlator's job comes 7 cycles after it, once the
+lanes have written the bank (see Inside the live correlator). The next capture can be a single
+period of N = 15, whose last chip is at most 7.5 cycles later, so the job alone would leave one
+cycle of margin at best, and none once a slipped unit shortens that capture. We therefore order the
+scrambled capture from ``livecorr_postcorr_job_pending``, which rises in the cycle after its
+last chip.
+
+Take the scrambled capture's last chip in cycle t, so pending rises at t + 1. At that time every
+accumulator job of a capture that ended earlier is on offer, or waits behind the one on offer
+(the other buffer's) and is offered in the cycle after that one is taken. The next capture's
+last chip comes at t + 7 at the earliest (15 chips at two a cycle, the first beside the
+scrambled capture's last chip), so its job is offered at t + 9 or later. The drain keeps the
+order with three rules:
+
+* From the rise of pending, accumulator jobs go first as long as one is on offer in every
+  cycle. In the first cycle with no accumulator offer, the scrambled capture claims its place.
+* While the claim stands, no accumulator job is taken, and the drain job is taken as soon as it
+  is offered, even beside an accumulator job (which must belong to a later capture).
+* From the take of a drain job until one cycle after its release, no accumulator job is taken.
+
+An offered job counts as pending, so a job without pending before it is ordered from its offer.
+The claim must come by t + 8. The only thing that can hold the earlier accumulator jobs is the
+drain of the previous scrambled capture, and for this capture to be kept, that drain must have
+released the bank by t + 3. The earlier jobs are then taken at t + 4 and t + 5, and the claim
+comes at t + 6 at the latest. The checker asserts that the claim comes within seven cycles of
+the rise, and that no accumulator job is taken while it stands.
+
+A dropped capture lowers pending at t + 5 without a job, and its claim lapses in the same
+cycle. The next capture's job cannot come before t + 9, so nothing waits for a job that will
+not come. When an accumulator job and a drain job are offered in one cycle with no claim, the
+accumulator's job goes first. This happens when a periodic capture ends while a drain is held
+by backpressure and is still on offer when the next scrambled capture ends.
+
+The drain then waits until the last tap of every correlation job taken before it has left the
+tap stream, so its taps follow those of the captures that ended earlier and come before those
+of the captures that end later. The queue of the drain is only ever filled while the holding
+bank has nothing to offer, and it has priority on the tap stream, so a pair on offer never
+changes its source.
+
+A drain moves the bank in 32 cycles when the compressor is always ready, so the correlator
+waits for it only when a periodic capture ends while the bank is still draining.
+
+Scrambled slots in the numberer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The numberer counts run periods in a 48-bit register. The count is 0 from chip 0 of the run and
+steps at every later bin-0 chip, also before the alignment. In tracking mode the aligned beat
+shifts the bins and the count simply goes on: a bin 0 that the shift skips is not counted and
+one that the aligned beat lands on is. From the alignment on, every transmitter period therefore
+steps the count once, which is all that the anchor needs.
+
+A slot tracker holds the next slot's run period and keystream position. It works on a registered
+copy of the pattern fields, so a change reaches it a cycle after it reaches the port. A run
+start or any change of the pattern fields in force puts it at the anchor with position 0.
+Whenever the slot lies behind the next run period it adds T to the slot and ``P_S * N`` to the
+position, one step a cycle, and keeps the slot it left as the previous one. The same step moves
+past a slot as the run reaches it and catches up after an anchor that lies behind. A catch-up
+over k slots takes k cycles, so an anchor up to about 30 patterns behind settles well inside the
+40 cycles that the keystream allows. A slot at the current period counts as passed, so its
+capture does not start but its span is kept. Until the tracker has settled no slot and no span
+is known, and a capture that starts then is periodic.
+
+At the end of the scrambler hold the set in force becomes the set that the keystream's tracker
+(below) has followed since the load. In that case the tracker of the set in force takes the other
+tracker's state in the cycle of the change, and the flags of that cycle come from it, so a slot
+whose bin-0 chip follows the change by a cycle or two still starts a scrambled capture. Any other
+change of the set in force restarts its tracker, and the flags read no slot for the two or more
+cycles that the restart and the catch-up take.
+
+From the tracker we register two flags for the next period, whether it starts a slot and whether
+it lies in a slot's span after its first period. A bin-0 chip at a slot starts a scrambled
+capture of ``P_S + G`` periods whether or not control offers a context. Without a context it
+raises ``resampler_control_dropped``, its chips still enter the elastic buffer with
+``no_context`` set, and its slips are not reported. A bin-0 chip inside a span waits, and a
+periodic capture ends at the bin N-1 chip before a slot. ``resampler_livecorr_start`` leaves with
+``resampler_control_start``, two cycles after the capture's bin-0 chip and at least three cycles
+before that chip leaves the elastic buffer. A bin-0 chip numbered in cycle d is decided with the
+pattern fields that stood at the port in cycle d - 2, one register for the fields and one for the
+flags, and its kind, length and position all come from that set. We register the epoch, P, the
+window start and ``P_S * N`` of the port twice as well and take them with the decision, so
+``resampler_livecorr_start`` and the epoch in ``resampler_control_start`` name the same set.
+
+Control loads the context in cycle d + 2, and the set in force can switch at the end of the
+scrambler hold in between. Control therefore keeps a copy of the whole capture set that was in
+force before the last switch (``control_capture_cfg`` in the cycle of the switch, with its record
+sizes) and loads the set whose ``scramble.epoch`` equals the start's epoch: the set in force, or
+that copy. The counter behind ``ks_block`` comes from the same set. The numberer takes a
+periodic capture's P by the same rule, from the port in cycle d + 2 when the epochs agree and
+from the decision otherwise. The set in force stands still through the hold, so the P of the
+decision is the P of the copy. Outside the few cycles after a switch the two epochs agree and
+the set in force is loaded as before.
+
+For example, with the hold ending so that the new set is first in force in cycle d, a slot's
+bin-0 chip numbered in cycle d was decided under the old set in cycle d - 2. Its live start in
+cycle d + 2 carries the old window, burst and epoch, control sees the old epoch in the same cycle
+and loads the copy, and the record's header gives the old counter block and match rule along
+with a payload correlated under the old set. ``STATUS.COMMIT_PENDING`` stays set until a start
+with the new epoch arrives.
+
+A second tracker follows ``control_scramble_next`` for the keystream. A load clears
+``resampler_keystream_next.valid`` in its own cycle. The tracker restarts at a run start and in
+the cycle after its registered copy of the pattern fields changes, so a set that arrives a cycle
+after its load pulse is still taken. A load that changes only the key, the counter or the
+statistics keeps the anchor and therefore the slot count, so the tracker simply runs on and the
+position is valid again three cycles after the load. Restarting it instead would mean catching up
+one slot a cycle from the anchor, which after 60 patterns already takes longer than the 40 cycles
+that the keystream allows. The
+position leaves through two registers, so in the cycle of ``resampler_livecorr_start`` and the
+one after it still shows the starting capture's own position, and it moves on by ``P_S * N`` in
+the cycle after that.
+
+While no run is armed the tracker is held at the anchor with position 0. That is the first slot
+of any run, because the run period starts at 0 and the anchor is never behind it, so we show it
+as valid from the second idle cycle on and the keystream prepares it before START. The run-start
+beat does not restart the tracker, and the position stays valid across it. With the anchor at
+run period 0 the tracker steps past that slot a cycle after the beat, which still leaves the
+slot's own position on the port for its live start. Only a run start while a run is still
+armed restarts the tracker and drops the position as a load does. For the same reason
+``resampler_control_next_kind`` gives, between runs, the kind of the first capture under
+``control_scramble_next``, which is the set that the run loads, so control holds a start whose
+first capture is scrambled in PENDING until the keystream has position 0 ready.
+
+The tracking copy marks a chip ``scrambled`` when its run period lies in a slot's span of the set
+that was in force when the period began, whether or not a capture holds it, and gives the low
+eight bits of its run period. A chip of a capture without a context carries no capture mark.
