@@ -1468,6 +1468,17 @@ added up to about 41 minutes and none took longer than 2.8 minutes, so ``make mu
 runs one per core, should take about six minutes on 8 free cores. That figure is an estimate and
 was not measured.
 
+Release 1.2 drew rows M062 to M081 with seed 1221 on its own RTL: four each in the keystream
+and the live correlator and two in each of the post-correlator, compressor, readout, first-path
+estimator, tracking and acquisition. Seventeen were killed. M068 first ended its test with an
+error, because the fault left an unknown value on the live correlator's status port and the
+testbench stopped reading it. The testbench now asserts that the status is known, and the rerun
+killed M068 by that assertion. M077 survives ``firstpath``, whose channels never need the scan to
+wrap a window lane past the end of the CIR. M078 and M079 first ran against ``tracking_loops``,
+which never commits a pattern, and survived. Their rows were moved to ``tracking_pattern``, and
+they survive there too, because no test sees a verdict forced valid or a flush that needs both a
+run start and a falling enable. All three are listed in the README's known issues.
+
 Cover points
 ------------
 
