@@ -858,8 +858,7 @@ statistical targets.
        record bit-exact at its slot's position, drop counts right.
    * - ``top_scrambled_commit_sweep_a0``, ``top_scrambled_commit_sweep_a1``
      - Commits of key, counter and pattern fields at every offset from 0 to 40 cycles before a
-       scrambled start, A = 0 and 1, each record bit-exact under the set it took. The
-       ``_full`` entries (long) repeat the sweep four times over.
+       scrambled start, A = 0 and 1, each record bit-exact under the set it took.
    * - ``top_scrambled_stride``, ``top_scrambled_stub``, ``top_scrambled_registers``
      - The stride refusal of a scrambled record and no write outside a guarded slot, a bus
        error on a scrambled payload, and the scrambler registers (keys read 0).
