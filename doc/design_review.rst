@@ -663,8 +663,9 @@ top-level test or a checker that fired, and each was fixed before the release.
      - A scrambled capture lasts ``P_S + G`` periods with ``G = ceil((D0 + 64) / N)`` guard
        periods in which the code is zero, and the next periodic capture starts after them.
      - ``top_scrambled_path_32`` (tap 32 sums every chip, the next captures' off-peak taps are
-       exactly zero), ``resampler_pattern``, ``control_scramble`` (G, T and the burst length).
-       The plan's tracking run at N = 1023 was not built.
+       exactly zero), ``resampler_pattern``, ``control_scramble`` (G, T and the burst length),
+       ``top_scrambled_tracking_1023`` (tracking at N = 1023, P_S = 1, no missed period in any
+       periodic record after the anchor).
    * - 60
      - Shared reference, N = 15, A = 1, P_S = 8. A scrambled capture is dropped for want of a
        context, or aborted. A keystream that follows the chips seen leaves every later capture

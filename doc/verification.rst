@@ -889,6 +889,12 @@ statistical targets.
        commits the anchor from it, and 8 (100) patterns follow with every scrambled capture
        matched, no lock lost, no drop, and each scrambled CIR within -45 dB of the model's
        zero-offset CIR.
+   * - ``top_scrambled_tracking_1023``, ``top_scrambled_tracking_1023_full`` (long)
+     - The same run at N = 1023 with P = 16 (the gap-free limit), A = 1, P_S = 1 and D0 = 0, so
+       G = 1 and T = 18, at +40 ppm and +250 kHz. After the anchor 4 (100) patterns follow with
+       every scrambled capture matched and within -45 dB, and every periodic record with no
+       missed period and flag 8 clear, because the guard period keeps the burst's last chips out
+       of the next periodic capture. A loss in PULL_IN before RUN is allowed and logged.
 
 Requirements
 ------------
