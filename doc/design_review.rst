@@ -763,8 +763,13 @@ top-level test or a checker that fired, and each was fixed before the release.
        of its context. The payload was correlated under the old set and the header gave the new
        set's counter block.
      - major
-     - See below under the hold-end rule.
-     - ``top_scrambled_commit_sweep_a0``, ``top_scrambled_commit_sweep_a1``
+     - A capture takes the whole set that was in force when the numberer decided its start.
+       The start carries that set's epoch, control keeps the set in force before the last switch
+       and loads the one whose epoch matches, and the pending set's epoch is always the other
+       one than the set in force's, also after two commits in one hold.
+     - ``top_scrambled_commit_sweep_a0``, ``top_scrambled_commit_sweep_a1``,
+       ``resampler_pattern_timing`` (``test_hold_decision_set``), ``control_scramble``
+       (``hold_end_meets_decided_epoch``, ``commit_during_hold``)
    * - 71
      - A burst during PULL_IN in tracking mode. Decisions were sent to control only inside a
        capture, so the burst was never reported as a miss run.
