@@ -847,6 +847,9 @@ statistical targets.
      - Raw, per-tap float and block float scrambled records in both spacings at N = 15 to 255,
        P_S = 1, 2 and 8, D0 = 0, 5 and 40 and A = 1 and 3, bit for bit, float taps within half
        an ulp.
+   * - ``top_scrambled_long_bursts``
+     - Raw records of long bursts, P_S = 256 at N = 15, 128 at N = 31 and 64 at N = 63, bit for
+       bit, so that the keystream runs over tens of counter blocks within one capture.
    * - ``top_scrambled_path_32``
      - A path at delay 32 with D0 = 0: tap 32 sums every chip of the burst, and the next
        periodic captures' floor-removed off-peak taps are exactly zero.

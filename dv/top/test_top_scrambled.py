@@ -184,6 +184,20 @@ class ScrambledRaw(PatternTest):
         ])
 
 
+@pyuvm.test(**watchdog(400_000))
+class ScrambledLongBursts(PatternTest):
+    """Raw scrambled CIRs of long bursts, P_S = 64, 128 and 256, so that the keystream runs over
+    tens of counter blocks within one capture."""
+
+    async def scenario(self):
+        rng = np.random.default_rng(162)
+        await self.run_specs([
+            case(rng, 15, 8, 1, 256, 0, seed=21),
+            case(rng, 31, 4, 1, 128, 5, seed=22),
+            case(rng, 63, 4, 1, 64, 40, seed=23),
+        ])
+
+
 @pyuvm.test(**watchdog(100_000))
 class ScrambledAtRunStart(PatternTest):
     """Slots at the run start: the anchor at run period 0 or 1, so the first blocks of the keystream
