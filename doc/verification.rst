@@ -1656,6 +1656,19 @@ and the FIFO keeps one slice at the proof's size. The coverage report, rerun on 
 coverage data with the fixed exclusions, gives lines 99.6% and branches 99.6%, and the readout's
 proof tasks pass on the fixed RTL.
 
+On the 1.2 RTL the first CI run on a clean clone took 3,272 s. ``make test`` passed 485 test
+cases with ``firstpath_limit_every_code`` as its known issue (1,284 s), the proofs all passed,
+and coverage ran every entry under Verilator, all passing, but the target failed on the
+exclusion of the slip cover bin, which ``top_scrambled_slips`` now hits. ``make mutants``
+failed on M005, whose line the follow step had moved onto the numberer's scrambled branch, and
+on the three new survivors. The exclusion was dropped, M005 was pointed back at the periodic
+start and killed again, and the survivors are carried as known issues; the second run is given
+in the README. The long entries of scrambled captures ran on the final RTL:
+``top_scrambled_tracking_plus_full`` (1,435 s) and ``top_scrambled_tracking_minus_full``
+(1,512 s) and ``top_scrambled_match_full`` passed, ``top_scrambled_ranging_full`` fails as its
+known issue (94.0% against 95%), and ``top_scrambled_tracking_1023_full`` was not run. The
+38 long entries of release 1.1 were not run again on the 1.2 RTL.
+
 Every entry of ``make test`` also ran under Verilator from a random initial state with the
 checkers bound, in that ``make coverage`` run, each at its own seed. The driver starts each
 model with ``+verilator+rand+reset+2`` and ``+verilator+seed+S``, so every register and input
