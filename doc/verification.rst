@@ -1662,8 +1662,10 @@ and coverage ran every entry under Verilator, all passing, but the target failed
 exclusion of the slip cover bin, which ``top_scrambled_slips`` now hits. ``make mutants``
 failed on M005, whose line the follow step had moved onto the numberer's scrambled branch, and
 on the three new survivors. The exclusion was dropped, M005 was pointed back at the periodic
-start and killed again, and the survivors are carried as known issues; the second run is given
-in the README. The long entries of scrambled captures ran on the final RTL:
+start and killed again, and the survivors are carried as known issues. The second run passed in
+3,227 s: 486 test cases with the one known issue, coverage with every entry passing and the
+bins as listed, the 72 mutant rows that build killed or carried as known issues, and every
+proof. The long entries of scrambled captures ran on the final RTL:
 ``top_scrambled_tracking_plus_full`` (1,435 s) and ``top_scrambled_tracking_minus_full``
 (1,512 s) and ``top_scrambled_match_full`` passed, ``top_scrambled_ranging_full`` fails as its
 known issue (94.0% against 95%), and ``top_scrambled_tracking_1023_full`` was not run. The
