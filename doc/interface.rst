@@ -39,7 +39,9 @@ Ports
      - The four samples are valid. There is no ready, because a converter cannot wait.
    * - ``trigger_in``
      - in
-     - Asynchronous trigger. A rising edge starts a run when armed.
+     - Asynchronous trigger. A rising edge starts a run when armed. It must be high and low for
+       at least two ``clk`` cycles, and ``TRIGGER_TIME`` is exact to within one cycle, because
+       the pin passes a two-flop synchronizer.
    * - ``s_axil_*``
      - slave
      - AXI4-Lite, 16-bit address, 32-bit data: ``awaddr awprot awvalid awready wdata
@@ -99,7 +101,8 @@ software measures DC with the transmitter off and then holds it through acquisit
 tracking and capture. The loop keeps ``E`` per rail with 12 fraction bits. On every valid
 cycle while measuring, with ``m`` the sum of the four values ``4*s`` of that rail,
 ``E <= E + ((m << 10) - E) >>> DC_SHIFT``, and the estimate is ``(E + 2048) >>> 12``.
-MEASURE cleared to set holds E, it is not reset.
+MEASURE cleared to set holds E, it is not reset. The DC loop learns while MEASURE is set in
+either mode, and outside a run the ingress uses the DC source of the last committed mode.
 
 A cycle with ``adc_valid`` low does not advance anything downstream. If it falls inside a
 capture, that capture's sample-gap flag is set. A gap between the last beat of one capture
@@ -114,7 +117,8 @@ Clip counting
 ~~~~~~~~~~~~~
 
 A beat's clips count in the capture that owns the beat's first chip, or in the open capture for
-a beat that makes no chip. A rail value counts as clipped once at the ingress when it is -128 or
+a beat that makes no chip. A beat that makes no chip between a capture's last chip and the next
+capture's first chip counts in no capture. A rail value counts as clipped once at the ingress when it is -128 or
 +127 at the converter or the ingress clamp changes it, once more when the derotator's clamp
 changes it, and once more for each resampler output whose clamp changes it. The counts of every
 stage add into the capture's clip count in its record. ``CLIP_TOTAL`` is free-running and counts
@@ -166,8 +170,8 @@ fraction bits), the chip period in samples, nominally 2.0. On the beat that star
 ``T = TIMING_PHASE / 2^32``. During every valid beat, each instant with ``T < 4`` produces a
 chip and adds S to T, and at the end of the beat 4 is subtracted. A chip's on-time value is
 taken at T and its mid-chip value at ``T + (S >> 1)``, which may fall in the next beat.
-With offsets up to +/-200 ppm a beat produces one to three chips. Steps from 1.5 to 8
-samples are supported.
+With offsets up to +/-200 ppm a beat produces one to three chips. Steps from 1.5 up to, not
+including, 8 samples are supported.
 
 The value at an instant ``t = n + mu`` (n the global sample index, 0 <= mu < 1) comes from
 a cubic Farrow filter with eight taps per branch, applied to each rail::
@@ -414,7 +418,9 @@ there. It ends after P periods, or at the end of the current period when control
 to end (lock lost), and the next capture, if the run continues, starts on the very next
 chip. The capture timestamp is the time of its first chip's on-time instant at the
 converter port: the time of the beat's sample 0 plus ``floor(32 * t)``, where t is the
-instant within the beat in samples.
+instant within the beat in samples. A ``TIME_LO`` read returns the count of the cycle in which
+its address is accepted, and a beat's time is the count of the cycle in which it is on
+``adc_data``.
 
 Missed periods
 ~~~~~~~~~~~~~~
@@ -729,7 +735,8 @@ and K = 4 takes 36,960 and 73,824 bytes.
    * - 0
      - 103:96
      - flags: 0 lock lost, 1 sample gap, 2 slips, 3 captures dropped, 4 records
-       discarded, 5 bus error, 6 TOA not computed, 7 floor not applied
+       discarded, 5 bus error, 6 TOA not computed, 7 floor not applied. Flags 3 and 4 are set
+       when the header's counts of dropped captures and of discarded records are non-zero
    * - 0
      - 104
      - flag 8, the capture closed during a run of missed periods (see Missed periods)
@@ -766,7 +773,8 @@ order: ``RING_PRODUCER`` moves past a record, and ``IRQ_STATUS.RECORD`` is set, 
 every B response of that record and of all earlier records has returned. Software owns
 ``RING_CONSUMER`` and advances it past the records it has read. The ring is full when the
 next slot to allocate is the one before ``RING_CONSUMER``, so it holds at most
-``RING_COUNT - 1`` records.
+``RING_COUNT - 1`` records. With ``RING_COUNT`` 0 every record is discarded.
+``RING_CONSUMER`` must be below ``RING_COUNT``.
 
 The readout decides when a record's first payload beat arrives whether a slot is free. If the
 ring is full the whole record is discarded, never written in part, counted in the next record's
@@ -788,10 +796,11 @@ If a payload burst returns SLVERR or DECERR, the record becomes a header-only st
 header, with flag 5 set, no payload promised and the TOA and statistics words zero, is
 written only after every earlier B response of that record has returned, so the stub can
 never be overtaken by the original header. It is published in its turn with
-``IRQ_STATUS.BUS_ERROR``. If a header write fails, the ring halts: ``STATUS.RING_HALTED`` and
-``IRQ_STATUS.FATAL`` are set, nothing more is published, and every later record, including
-one whose header was already written, is discarded and counted until software writes
-``CTRL.RING_INIT``. Only the first failure raises FATAL. A record that is never published
+``IRQ_STATUS.RECORD`` and ``IRQ_STATUS.BUS_ERROR``. If a header write fails, the ring halts:
+``STATUS.RING_HALTED`` and ``IRQ_STATUS.FATAL`` are set, nothing more is published, and every
+later record, including one whose header was already written, is discarded and counted until
+software writes ``CTRL.RING_INIT``. The record whose header write failed is neither published
+nor counted as discarded. Only the first failure raises FATAL. A record that is never published
 hands its counts of dropped captures and discarded records on to the next published header,
 and a discarded record counts itself there too.
 
@@ -1017,7 +1026,9 @@ commits the anchor before START or during the run. In tracking mode software fin
 miss runs that the block reports (see Miss runs). When the committed anchor lies behind the
 current run period, the block moves to the first slot after it, one slot a cycle, so an anchor
 up to about 35 patterns behind settles within 40 cycles. An anchor equal to the current run
-period counts as passed. While the block catches up, captures start periodic. In tracking mode
+period counts as passed. While the block catches up, a capture that starts at a slot is
+periodic and lasts P periods, or up to the next slot, and the slot's span still holds back the
+next start, so the periods between are not captured. In tracking mode
 the count goes on through the alignment: a bin 0 that the alignment jump skips is not counted,
 and from the alignment on each transmitter period steps it once.
 
@@ -1092,7 +1103,8 @@ The statistics use their own window: the noise mean is the mean on-time power of
 ``2^SCR_WINDOW.NOISE_LOG2`` taps from tap ``SCR_WINDOW.NOISE_START`` of the window, and the peak
 is the largest on-time tap power of the 64. Match is ``peak >= (SCR_MATCH / 256) * mean``,
 compared exactly on the 72-bit powers. The first-path estimator sees the window as a line with
-zeros outside it. It searches back from the peak no further than tap 0 of the window, never
+zeros outside it. Removing a path also subtracts its pulse from the zeros outside the window,
+and later steps read those taps. It searches back from the peak no further than tap 0 of the window, never
 wrapping, and the TOA is the capture timestamp plus ``64 * (D0 + tap) + fraction``, which can lie
 up to half a chip before tap D0. Near either end of the window half of the pulse lies outside
 it, so D0 should place the expected paths a few chips inside. For example, a lone noise-free
@@ -1237,7 +1249,9 @@ Capture sequencer
 single (one capture), counted (``CAPTURE_COUNT`` captures) or continuous. In
 shared-reference mode capture 0 starts on the first cycle after PENDING ends, with bin 0 on
 sample 0 of that cycle's beat (or of the next valid beat), and the NCO phases restart from
-their programmed values. A dropped capture does not count toward a counted run.
+their programmed values. A trigger edge that starts a run clears ARMED. A dropped capture does
+not count toward a counted run. A counted run keeps its count through RESTART and makes
+``CAPTURE_COUNT`` captures in all.
 
 In tracking mode the run start leads to ACQUIRE instead, and captures start only in RUN, at
 the first chip of bin 0 after the sequencer enters it. The transitions of a tracking run are:
@@ -1367,7 +1381,7 @@ Requests that meet
    * - consumer write and publication in the same cycle
      - Both take effect. The ring-full decision of the next record uses the new consumer.
    * - trigger edge while not armed or not IDLE
-     - Timestamped in ``TRIGGER_TIME``, otherwise ignored.
+     - Timestamped in ``TRIGGER_TIME`` and sets ``IRQ_STATUS.TRIGGER``, otherwise ignored.
    * - START while a run is active
      - Ignored.
    * - ABORT while captures are correlating
@@ -1412,8 +1426,10 @@ Requests that meet
 Registers
 ---------
 
-Every register is 32 bits. Unused bits read 0 and writes to them are ignored. An address
-outside the map returns DECERR. Shadowed registers read back the shadow value. A value wider
+Every register is 32 bits. Unused bits read 0 and writes to them are ignored. A write-only
+register reads 0, and a write to a read-only register is ignored, both with OKAY. A register
+write changes only the bytes whose ``wstrb`` bit is set. An address outside the map returns
+DECERR. Shadowed registers read back the shadow value. A value wider
 than 32 bits (``TIME``, ``TRIGGER_TIME``, ``STAT_POWER``) is read low word first: reading the
 low word latches the high word, so the pair is never torn by an update between the two
 reads. The event counters (``CAPTURES_STARTED`` to ``SLIP_TOTAL``) wrap at 2^32, and a read
@@ -1471,7 +1487,7 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
      - CAPTURE_COUNT
      - RW, I
      - 1
-     - captures of a counted run. Sampled at START.
+     - [31:0] captures of a counted run. Sampled at START.
    * - 0x020
      - TIME_LO
      - RO
@@ -1521,7 +1537,7 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
      - SLIP_LAST
      - RO
      - 0
-     - [9:0] bin, [26:10] period within its capture
+     - [9:0] bin, [26:10] period within its capture, counted from 0
    * - 0x048
      - DC_CONTROL
      - RW, I
