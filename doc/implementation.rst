@@ -45,8 +45,10 @@ whole-block synthesis times every path between units through both units' logic.
 
 Inputs are driven by a ``BUFx2`` and outputs carry 2 fF. ``rst_n`` of a unit comes from the
 reset synchronizer at the top, so inside a unit it keeps its input delays and its recovery and
-removal checks. At the top ``rst_n`` and ``trigger_in`` are false paths into their
-synchronizers.
+removal checks. In ``tbs_top`` ``rst_n`` and ``trigger_in`` are false paths into their
+synchronizers. The trigger's synchronizer sits in the control unit, so ``trigger_in`` is a false
+path there as well. The rule is keyed on the design's name rather than on its ports, because the
+control unit has a ``trigger_in`` port of its own.
 
 Synthesis
 ---------

@@ -91,7 +91,15 @@ set_load 2.0 [all_outputs]
 # only the first flop of its two-flop synchronizer. Neither has a timing relation to clk, so both
 # are false paths, and the reset that the synchronizer releases is timed like any other signal.
 # A unit laid out alone takes its reset from that synchronizer, so there rst_n keeps its input
-# delays and its recovery and removal checks.
-if {[llength [get_ports -quiet trigger_in]] > 0} {
+# delays and its recovery and removal checks. The trigger synchronizer sits in the control unit,
+# which has a trigger_in port of its own, so the rule is keyed on the design's name.
+# Synthesis gives the current design as an object and the router as a bare name.
+set design_name [current_design]
+if {![string is wordchar -strict $design_name]} {
+  set design_name [get_name $design_name]
+}
+if {$design_name eq "tbs_top"} {
   set_false_path -from [get_ports {rst_n trigger_in}]
+} elseif {$design_name eq "tbs_control"} {
+  set_false_path -from [get_ports trigger_in]
 }
