@@ -568,7 +568,13 @@ therefore runs at one beat a cycle and holds the tap stream back through
 ``compressor_postcorr_ready`` (for 5 cycles in 9 in half-chip spacing). Every group fills
 exactly 9 beats, so a beat never carries taps of two codes. Block floats are assembled in a
 16-tap register and leave as four beats from an emit register while the next block assembles,
-so both float formats take a transfer every cycle in either spacing.
+so both float formats take a transfer every cycle in either spacing, with two exceptions. A
+block's last transfer is taken only as the previous block's last beat leaves, so a block of
+fewer than four transfers (the last block of a code such as N = 17) stops the back for up to
+three cycles. And where half-chip transfers follow chip-spacing block floats, the five entries
+of lanes 2 and 3 can fill while their oldest transfer still waits behind up to four chip
+transfers in the main line. In both cases the delay line fills and ``compressor_postcorr_ready``
+falls for a few cycles.
 
 The statistics watch the on-time taps at the input handshake and never stall it, so a code's
 noise mean, peak and first-path noise result are the same in both spacings and come at the

@@ -723,9 +723,14 @@ to the entry named in front of it, and the model's tests run with the other mode
      - The same on-time taps give the same noise means and peaks in both spacings, with
        mid-chip taps near full scale so that any leak into the statistics shows.
    * - ``compressor`` (``throughput``)
-     - With a ready readout, the float formats never hold the tap stream in either spacing,
-       and raw sends a beat every cycle and holds the taps back in half-chip spacing. It prints
-       the beats and cycles of each capture.
+     - With a ready readout at N = 15 and 255, the float formats never hold the tap stream in
+       either spacing, and raw sends a beat every cycle and holds the taps back in half-chip
+       spacing. It prints the beats and cycles of each capture.
+   * - ``compressor_short_blocks`` (``block_float_short_last_blocks``)
+     - Block-float captures of K = 1 to 4 in both spacings whose codes end in a block of one to
+       three transfers, back to back with a ready readout and then under stalls, and followed by
+       per-tap float, raw and other-spacing captures. The short blocks must hold the input,
+       every record is compared with the model, and the checker must accept every hold.
    * - ``readout`` (``half_chip_records_all_formats``)
      - Half-chip records of every format with K = 1 to 4 at N = 15 to 127, at lengths whose 2N
        taps fill the last raw group, per-tap beat or block and at lengths that leave it partial.

@@ -22,6 +22,7 @@ bind tbs_compressor tbs_compressor_checker u_compressor_checker (
     .delay_valid(u_front.pair_valid),
     .delay_half(u_front.pop_half),
     .half_valid(u_front.half_valid),
+    .half_full(!u_front.half_push_ready),
     .front_active(u_front.active_q),
     .front_empty(!u_front.skid_valid_q && !u_front.head_valid_q && !u_front.search_valid_q),
     .delay_count(u_front.pair_count),
@@ -29,5 +30,9 @@ bind tbs_compressor tbs_compressor_checker u_compressor_checker (
     .stats_push(u_stats.float_valid_q),
     .stats_push_ready(u_stats.queue_push_ready),
     .packer_code_last(stage_valid_q[LAST_STAGE] && mark_q[LAST_STAGE].code_last),
-    .stats_valid(stats_valid)
+    .stats_valid(stats_valid),
+    .packer_pair_valid(packer_valid),
+    .packer_pair_block(mark_q[LAST_STAGE].format == FORMAT_BLOCK_FLOAT),
+    .packer_take(packer_take),
+    .packer_out_free(u_packer.out_free)
 );

@@ -28,6 +28,7 @@ module tbs_compressor_checker
     input logic                            delay_valid,
     input logic                            delay_half,
     input logic                            half_valid,
+    input logic                            half_full,
     input logic                            front_active,
     input logic                            front_empty,
     input logic             [         3:0] delay_count,
@@ -35,7 +36,11 @@ module tbs_compressor_checker
     input logic                            stats_push,
     input logic                            stats_push_ready,
     input logic                            packer_code_last,
-    input logic                            stats_valid
+    input logic                            stats_valid,
+    input logic                            packer_pair_valid,
+    input logic                            packer_pair_block,
+    input logic                            packer_take,
+    input logic                            packer_out_free
 );
 
   // Checks begin at the first reset
@@ -176,8 +181,9 @@ module tbs_compressor_checker
   else $error("tbs_compressor: a code's first block does not start with the code");
 
   // Input ready
-  // The compressor holds the taps back only for raw output or after the readout has refused a
-  // beat, until it has drained. Float formats otherwise take a pair every cycle.
+  // The compressor holds the taps back only for raw output, after the readout has refused a
+  // beat until it has drained, and for the two short waits below. Per-tap float otherwise
+  // takes a pair every cycle.
   logic backlog_q;
   logic raw_entering;
   logic empty;
@@ -199,10 +205,63 @@ module tbs_compressor_checker
     end
   end
 
+  // Short waits
+  // A block's last pair is taken only as the previous group's last beat leaves, and any other
+  // pair only once the whole group has left, so after a short last block the back stops for up
+  // to three cycles. And where half-chip pairs follow chip-spacing block floats, the five-entry
+  // line of lanes 2 and 3 can fill while its oldest pair still waits behind chip pairs in the
+  // main line. Either stop reaches the input ready within two cycles.
+  localparam int unsigned WAIT_REACH = 2;
+  localparam int unsigned WAIT_W = 3;
+
+  logic emit_wait;
+  logic half_wait;
+  logic [WAIT_W-1:0] emit_wait_cycles_q;
+  logic [WAIT_W-1:0] emit_wait_limit;
+  logic [1:0] since_wait_q;
+  logic wait_recent;
+
+  assign emit_wait = packer_pair_valid && !packer_take && emit_left != '0 && raw_fill == '0
+      && !raw_pad;
+  assign half_wait = half_full && delay_valid && !delay_half;
+  assign emit_wait_limit = packer_pair_block ? WAIT_W'(BLOCK_GROUP_BEATS - 1)
+      : WAIT_W'(BLOCK_GROUP_BEATS);
+  assign wait_recent = since_wait_q < 2'(WAIT_REACH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_wait_cycles_q <= '0;
+      since_wait_q <= 2'(WAIT_REACH);
+    end else begin
+      if (!emit_wait) begin
+        emit_wait_cycles_q <= '0;
+      end else if (packer_out_free) begin
+        emit_wait_cycles_q <= emit_wait_cycles_q + 1'b1;
+      end
+      if (emit_wait || half_wait) begin
+        since_wait_q <= '0;
+      end else if (wait_recent) begin
+        since_wait_q <= since_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // The emit register steps whenever the output is free, so a wait ends with its beats
+  emit_wait_bounded_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      emit_wait && packer_out_free |-> emit_wait_cycles_q < emit_wait_limit)
+  else $error("tbs_compressor: pair held at the packer past the emit register's beats");
+
+  // The chip pairs ahead of a full half line belong to whole blocks, so each leaves as soon as
+  // the back moves, and the wait ends within the main line's length
+  half_wait_drains_a :
+  assert property (@(posedge clk) disable iff (!armed) half_wait && back_advance |-> pair_pop)
+  else $error("tbs_compressor: chip pair held ahead of a full half-chip line");
+
   ready_held_only_for_cause_a :
   assert property (@(posedge clk) disable iff (!armed)
-      front_active && !compressor_postcorr_ready |-> backlog_q)
-  else $error("tbs_compressor: taps held back with no raw output and no readout stall");
+      front_active && !compressor_postcorr_ready |-> backlog_q || wait_recent)
+  else $error("tbs_compressor: taps held back with no raw output, readout stall or short wait");
 
   // Statistics queue
   stats_queue_room_a :
