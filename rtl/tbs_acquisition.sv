@@ -235,6 +235,9 @@ module tbs_acquisition
   logic lock_q;
   acq_align_t align_q;
   logic [ACQ_PHASE_W-1:0] phase_q;
+  logic lock_shown;
+  acq_state_e shown_state_q;
+  logic [7:0] shown_count_q;
   logic prompt_issue;
   logic prompt_result_valid;
   logic [PROMPT_PRODUCT_W-1:0] prompt_product;
@@ -952,9 +955,24 @@ module tbs_acquisition
   end
 
   // Status
+  // The deciding dwell moves the state to LOCKED about 25 cycles before lock and its phase are
+  // loaded. The status keeps the state and count from before that dwell until lock rises, so
+  // software never reads the locked state without its phase and code lock.
+  assign lock_shown = (state_q != ACQ_LOCKED) || lock_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_state_q <= ACQ_IDLE;
+      shown_count_q <= '0;
+    end else if (state_q != ACQ_LOCKED) begin
+      shown_state_q <= state_q;
+      shown_count_q <= count_q;
+    end
+  end
+
   always_comb begin
-    acquisition_control_status.state = state_q;
-    acquisition_control_status.run_count = count_q;
+    acquisition_control_status.state = lock_shown ? state_q : shown_state_q;
+    acquisition_control_status.run_count = lock_shown ? count_q : shown_count_q;
     acquisition_control_status.phase = phase_q;
     acquisition_control_status.noise = (noise_q[ACQ_NOISE_W-1:NOISE_FRAC_W+32] != '0) ? '1
         : noise_q[NOISE_FRAC_W+:32];

@@ -132,6 +132,18 @@ module tbs_acquisition_checker
       acquisition_control_lock |-> (acquisition_control_status.state == ACQ_LOCKED))
   else $error("tbs_acquisition: lock outside the locked state");
 
+  // Software reads lock, its phase and the locked state as one event
+  assert property (@(posedge clk) disable iff (!armed)
+      (acquisition_control_status.state == ACQ_LOCKED) |-> acquisition_control_lock)
+  else $error("tbs_acquisition: locked state shown before lock and its phase");
+
+  assert property (@(posedge clk) disable iff (!armed) !$stable(
+      acquisition_control_status.phase
+  ) |-> $rose(
+      acquisition_control_lock
+  ) || (acquisition_control_status.phase == '0))
+  else $error("tbs_acquisition: phase moved outside the rise of lock");
+
   assert property (@(posedge clk) disable iff (!armed)
       (acquisition_control_status.state != ACQ_IDLE) |-> $past(
       control_acquisition_enable
