@@ -306,6 +306,12 @@ checker asserts the take handshake, that the replica buffer never runs dry, that
 arrives before the next dwell reads its first chip, the one-cycle alignment at the rise of lock,
 lock only while enabled, and no overflow of the prompt queue.
 
+``acquisition_status_lock`` reads the status every cycle through lock and loss, with lock declared
+at the search dwell (``LOCK_COUNT`` 1) and after verification (2 and 3), at N = 41 and 127. ACQ_STATUS
+must show the locked state exactly while code lock is high, and ACQ_PHASE must hold the model's
+phase whenever lock is high and change only as lock rises or a run starts. The checker asserts the
+same.
+
 Each prompt carries the capture of its period's last chip. ``test_period_decisions`` sends prompts
 outside any capture, then into captures 2, 5 and 6, with a run of misses that straddles captures 2
 and 5 and a later run that reaches the loss count. Every decision must leave for control with its
