@@ -1186,9 +1186,8 @@ scrambled record besides its periodic one. A live scrambled context counts its s
 
 A scrambled capture needs a free context but no clean accumulator buffer. A capture that finds no
 free context is dropped as a periodic one is, and so is one that ends while the result bank is
-full. Either drop counts in ``CAPTURES_DROPPED`` and ``IRQ_STATUS.DROP``, and a result-bank drop
-counts in the record of the capture that started after the dropped one (or the next capture to
-start, if that one has not started yet). A dropped scrambled capture still takes its slot, so
+full. Either drop counts in ``CAPTURES_DROPPED`` and ``IRQ_STATUS.DROP``, and in the next
+record like every drop. A dropped scrambled capture still takes its slot, so
 the next one starts at the next slot's position.
 
 Gap-free scrambled captures
@@ -1288,8 +1287,11 @@ periods).
 
 A capture that finds no clean buffer or no free context later in a run is dropped whole.
 Its chips are discarded at full rate for its P periods, the next capture starts on the
-period boundary after it, and the drop is counted in the next record, in
-``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``.
+period boundary after it, and the drop is counted in ``CAPTURES_DROPPED`` and in
+``IRQ_STATUS.DROP``. It is also counted in the next record, which is that of the next capture to
+start after the dropped one, or of a later one if that capture gives no record either. This holds
+however late the drop is known, for example when the accumulator finds no clean buffer only after
+the next capture has started at the numberer.
 
 A counted run with ``CAPTURE_COUNT`` = 0 starts nothing and raises ``RUN_DONE`` at once.
 ``RUN_DONE`` is raised whenever the sequencer returns to IDLE, including after a STOP or an

@@ -192,6 +192,23 @@ within 32 cycles of its end report, a context is released no sooner than 34 cycl
 no decision names a context in its release cycle or the cycle before, which is the copy cycle.
 The 10 cycles between 22 and 32 allow for the fingers' FIFO waiting on the replica.
 
+Control counts every dropped capture in the record of the next capture to start after it. The
+numberer's drops and aborts are seen in capture order, and they go into a count of drops since the
+last start, which the next start copies into its context. The accumulator sees a capture only once
+its first chip has passed the elastic buffer, which can hold 32 chips (16 cycles), and the live
+correlator reports its drop after the capture's end, so at N = 19, P = 2 with a slipping buffer the
+next capture has often started when the drop arrives. Control therefore keeps, for each context,
+the tag of the capture that started after it. A drop, with the count that the dropped capture
+carried, is added to that follower's context a cycle later, or goes into the count since the last
+start when no capture has started since. A start in the cycle of the drop counts as the follower.
+When the follower has itself been dropped by then (a scrambled capture's late result-bank drop
+after the accumulator dropped the periodic capture behind it), the count moves on to the
+follower's own follower a cycle later, and when it has been aborted it goes to the next start.
+The accumulator and the live correlator each have their own hand register, and two hands into one
+context add together. The checker asserts that a hand never has to move on in the cycle of a new
+drop from its own source. Every hand lands long before the readout copies the follower's header,
+because the follower's chips pass the accumulator only after those of the dropped capture.
+
 A context is freed when the readout releases it, when an abort report names it, or, for a capture
 the accumulator dropped, 40 cycles after the numberer ended it. The wait keeps the tag from being
 offered to a new capture while a decision of the dropped one may still be on its way. An abort is
@@ -218,9 +235,6 @@ counter's checker compares the count with the sum of its steps in every cycle an
 segment steps from a stale flop.
 
 A context's clip count adds in its low 16 bits in the same way and saturates at 2^32 - 1. The
-count of drops since the last record takes the accumulator's drop mark a cycle late, as it
-already took the numberer's, so its 18-bit sum starts from flops alone. A capture start never
-comes within a cycle of either mark, so the next record still carries every drop. The
 trigger timestamp takes the two synchronizer cycles off the low 16 bits of the cycle count and
 borrows from a copy of the upper bits kept from before the last carry.
 

@@ -330,6 +330,17 @@ last chip. The cases are a run of misses across a capture boundary, long runs ov
 captures, saturation at 32,767 (from a preset count), dropped and aborted captures, and
 shared-reference mode.
 
+``control_drop_order`` checks which record counts each dropped capture. A ledger in the test lists
+every capture in the order the numberer decided it and gives each record the number of captures
+dropped since the last capture that gave a record, whoever dropped them. The accumulator stand-in
+reports its drops 2 to 44 cycles after the start, against 16-cycle captures, so they arrive
+before, with and after the starts of the next two captures. The drops fall singly and two in a row,
+and on every other latency the readout stalls until the numberer drops captures for want of a
+context. A second test lets the live correlator's drop of a scrambled capture arrive 4 to 40
+cycles after its end, after the accumulator has dropped the periodic capture behind it, so the
+count must move on to the capture after that. Each record, as the readout stand-in copies it, and
+``CAPTURES_DROPPED`` must match the ledger.
+
 The segmented counter of the control unit has a testbench of its own (``control_counter_single``,
 ``control_counter_double`` and ``control_counter_cycles``, one for each shape in use). It counts
 past 2^16 by events from reset, then loads the count just below every segment boundary and below

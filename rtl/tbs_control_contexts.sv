@@ -119,20 +119,34 @@ module tbs_control_contexts
   logic live_drop_q;
   logic [RECORD_SIZE_W-1:0] start_beats;
 
-  // Capture whose record follows each one, for the live correlator's drops
+  // Capture whose record follows each one
+  logic start_counts;
   logic last_start_valid_q;
   logic [TAG_W-1:0] last_start_tag_q;
   logic [CONTEXTS-1:0] follow_valid_q;
   logic [TAG_W-1:0] follow_tag_q[CONTEXTS];
-  logic [TAG_W-1:0] live_follow_tag;
-  logic live_follow_ok;
-  logic hand_valid_q;
-  logic [TAG_W-1:0] hand_tag_q;
-  logic [16:0] hand_amount_q;
-  logic hand_lost;
-  logic [16:0] hand_back_q;
-  logic [17:0] hand_sum;
-  logic [15:0] hand_value;
+
+  // Hands of a dropped capture's count to that capture, one for each source of drops
+  localparam int unsigned HANDS = 2;
+  localparam int unsigned HAND_ACCUMULATOR = 0;
+  localparam int unsigned HAND_LIVE = 1;
+  logic [HANDS-1:0] source_hit;
+  logic [TAG_W-1:0] source_tag[HANDS];
+  logic [15:0] source_amount[HANDS];
+  logic [HANDS-1:0] source_follow_ok;
+  logic [TAG_W-1:0] source_follow_tag[HANDS];
+  logic [HANDS-1:0] hand_valid_q;
+  logic [TAG_W-1:0] hand_tag_q[HANDS];
+  logic [16:0] hand_amount_q[HANDS];
+  logic [HANDS-1:0] hand_lands;
+  logic [HANDS-1:0] hand_forward_wanted;
+  logic [HANDS-1:0] hand_forward;
+  logic [TAG_W-1:0] hand_forward_tag[HANDS];
+  logic [HANDS-1:0] hand_back;
+  logic [17:0] hand_back_q;
+  logic hand_shared;
+  logic [18:0] hand_sum[HANDS];
+  logic [15:0] hand_value[HANDS];
 
   // Keystream block of a scrambled start, added a cycle after it
   logic ks_pending_q;
@@ -196,23 +210,12 @@ module tbs_control_contexts
       (resampler_control_end.valid &&
        resampler_control_end.tag == livecorr_control_dropped_tag_q);
 
-  // The next record after a live drop is usually that of a capture that has already started,
-  // when the drop comes at the end. We then add the drop and the count it hands on to that
-  // capture's context a cycle later, and give them back to the next start if that capture is
-  // dropped or aborted in that cycle. A capture that starts in the cycle of the drop counts as
-  // its follower too.
-  assign live_follow_tag = follow_valid_q[livecorr_control_dropped_tag_q] ?
-      follow_tag_q[livecorr_control_dropped_tag_q] : resampler_control_start.tag;
-  assign live_follow_ok = follow_valid_q[livecorr_control_dropped_tag_q] ?
-      (allocated_q[live_follow_tag] && !dropped_q[live_follow_tag] &&
-       !drop_select[live_follow_tag] &&
-       !(resampler_control_aborted.valid && resampler_control_aborted.tag == live_follow_tag)) :
-      (resampler_control_start.valid && !abort_of_start && last_start_valid_q &&
-       last_start_tag_q == livecorr_control_dropped_tag_q);
-  assign hand_lost = !allocated_q[hand_tag_q] || dropped_q[hand_tag_q] || drop_select[hand_tag_q] ||
-      live_drop_select[hand_tag_q] || (abort_hit && resampler_control_aborted.tag == hand_tag_q);
-  assign hand_sum = 18'(status_q[hand_tag_q].dropped_before) + 18'(hand_amount_q);
-  assign hand_value = (hand_sum > 18'(COUNT16_MAX)) ? COUNT16_MAX : hand_sum[15:0];
+  // Follower of each capture
+  // A drop counts in the record of the next capture to start after the dropped one. The
+  // accumulator sees a capture only after the elastic buffer, up to 16 cycles late, and the live
+  // correlator at its end, so that capture has often started already. A capture that starts in
+  // the cycle of the drop counts as its follower too.
+  assign start_counts = resampler_control_start.valid && !abort_of_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,24 +225,89 @@ module tbs_control_contexts
       for (int c = 0; c < CONTEXTS; c++) begin
         follow_tag_q[c] <= '0;
       end
-      hand_valid_q <= 1'b0;
-      hand_tag_q <= '0;
-      hand_amount_q <= '0;
+    end else if (start_counts) begin
+      last_start_valid_q <= 1'b1;
+      last_start_tag_q   <= resampler_control_start.tag;
+      if (last_start_valid_q) begin
+        follow_valid_q[last_start_tag_q] <= 1'b1;
+        follow_tag_q[last_start_tag_q]   <= resampler_control_start.tag;
+      end
+      follow_valid_q[resampler_control_start.tag] <= 1'b0;
+    end
+  end
+
+  // Hands
+  // With a follower known, the drop and the count the dropped capture hands on go into the
+  // follower's context a cycle later, otherwise into the drops since the last start. A hand that
+  // finds its follower dropped in the meantime moves on to that capture's own follower, and one
+  // that finds it aborted goes to the next start, which comes only after IDLE and PENDING.
+  assign source_hit[HAND_ACCUMULATOR] = accumulator_drop_hit;
+  assign source_tag[HAND_ACCUMULATOR] = accumulator_control_dropped_tag_q;
+  assign source_amount[HAND_ACCUMULATOR] = dropped_drop_amount;
+  assign source_hit[HAND_LIVE] = live_drop_hit;
+  assign source_tag[HAND_LIVE] = livecorr_control_dropped_tag_q;
+  assign source_amount[HAND_LIVE] = live_drop_amount;
+
+  for (genvar h = 0; h < HANDS; h++) begin : g_hand
+    logic [TAG_W-1:0] target;
+    logic target_aborted;
+    logic target_dropped;
+
+    assign source_follow_ok[h] = follow_valid_q[source_tag[h]] ||
+        (start_counts && last_start_valid_q && last_start_tag_q == source_tag[h]);
+    assign source_follow_tag[h] = follow_valid_q[source_tag[h]] ?
+        follow_tag_q[source_tag[h]] : resampler_control_start.tag;
+
+    assign target = hand_tag_q[h];
+    assign target_aborted = abort_hit && resampler_control_aborted.tag == target;
+    assign target_dropped = allocated_q[target] && !target_aborted &&
+        (dropped_q[target] || drop_select[target] || live_drop_select[target]);
+    assign hand_lands[h] = hand_valid_q[h] && allocated_q[target] && !target_aborted &&
+        !target_dropped;
+    assign hand_forward_wanted[h] = hand_valid_q[h] && target_dropped &&
+        (follow_valid_q[target] ||
+         (start_counts && last_start_valid_q && last_start_tag_q == target));
+    assign hand_forward[h] = hand_forward_wanted[h] && !source_hit[h];
+    assign hand_forward_tag[h] = follow_valid_q[target] ?
+        follow_tag_q[target] : resampler_control_start.tag;
+    assign hand_back[h] = hand_valid_q[h] && !hand_lands[h] && !hand_forward[h];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hand_valid_q[h] <= 1'b0;
+        hand_tag_q[h] <= '0;
+        hand_amount_q[h] <= '0;
+      end else begin
+        hand_valid_q[h] <= (source_hit[h] && source_follow_ok[h]) || hand_forward[h];
+        if (source_hit[h]) begin
+          hand_tag_q[h] <= source_follow_tag[h];
+          hand_amount_q[h] <= 17'd1 + 17'(source_amount[h]);
+        end else if (hand_forward[h]) begin
+          hand_tag_q[h] <= hand_forward_tag[h];
+        end
+      end
+    end
+  end
+
+  // Two hands into one context add together, through the accumulator's hand
+  assign hand_shared = hand_lands[HAND_ACCUMULATOR] && hand_lands[HAND_LIVE] &&
+      hand_tag_q[HAND_ACCUMULATOR] == hand_tag_q[HAND_LIVE];
+  assign hand_sum[HAND_ACCUMULATOR] =
+      19'(status_q[hand_tag_q[HAND_ACCUMULATOR]].dropped_before) +
+      19'(hand_amount_q[HAND_ACCUMULATOR]) + (hand_shared ? 19'(hand_amount_q[HAND_LIVE]) : '0);
+  assign hand_sum[HAND_LIVE] = 19'(status_q[hand_tag_q[HAND_LIVE]].dropped_before) +
+      19'(hand_amount_q[HAND_LIVE]);
+
+  for (genvar h = 0; h < HANDS; h++) begin : g_hand_value
+    assign hand_value[h] = (hand_sum[h] > 19'(COUNT16_MAX)) ? COUNT16_MAX : hand_sum[h][15:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       hand_back_q <= '0;
     end else begin
-      if (resampler_control_start.valid && !abort_of_start) begin
-        last_start_valid_q <= 1'b1;
-        last_start_tag_q   <= resampler_control_start.tag;
-        if (last_start_valid_q) begin
-          follow_valid_q[last_start_tag_q] <= 1'b1;
-          follow_tag_q[last_start_tag_q]   <= resampler_control_start.tag;
-        end
-        follow_valid_q[resampler_control_start.tag] <= 1'b0;
-      end
-      hand_valid_q <= live_drop_hit && live_follow_ok;
-      hand_tag_q <= live_follow_tag;
-      hand_amount_q <= 17'd1 + 17'(live_drop_amount);
-      hand_back_q <= (hand_valid_q && hand_lost) ? hand_amount_q : '0;
+      hand_back_q <= (hand_back[HAND_ACCUMULATOR] ? 18'(hand_amount_q[HAND_ACCUMULATOR]) : '0) +
+          (hand_back[HAND_LIVE] ? 18'(hand_amount_q[HAND_LIVE]) : '0);
     end
   end
 
@@ -339,9 +407,9 @@ module tbs_control_contexts
   // the late mark still counts toward the capture after it.
   // The counts that an aborted or dropped capture hands on are picked into registers and added a
   // cycle later, which keeps the abort port and the drop mark's context lookup out of the sum.
-  // The accumulator's drop itself is counted a cycle later too, so the sum starts from flops
-  // alone. A start never follows an abort within 32 cycles or the accumulator's drop of the
-  // capture before it within a cycle, so the counts reach the next capture.
+  // A drop with no follower yet is counted a cycle later too, so the sum starts from flops alone.
+  // A start in the cycle of such a drop is its follower and takes a hand instead, and a start
+  // never follows an abort within 32 cycles, so the counts reach the next capture.
   always_comb begin
     drops_now = 2'(resampler_control_dropped_valid_q) + 2'(accumulator_drop_hit) +
         2'(live_drop_hit);
@@ -365,12 +433,12 @@ module tbs_control_contexts
       live_amount_q <= '0;
       live_drop_q <= 1'b0;
     end else begin
-      accumulator_drop_q <= accumulator_drop_hit;
-      live_drop_q <= live_drop_hit && !live_follow_ok;
-      live_amount_q <= live_follow_ok ? '0 : live_drop_amount;
+      accumulator_drop_q <= accumulator_drop_hit && !source_follow_ok[HAND_ACCUMULATOR];
+      drop_amount_q <= source_follow_ok[HAND_ACCUMULATOR] ? '0 : dropped_drop_amount;
+      live_drop_q <= live_drop_hit && !source_follow_ok[HAND_LIVE];
+      live_amount_q <= source_follow_ok[HAND_LIVE] ? '0 : live_drop_amount;
       abort_amount_q <= abort_hands_on ? status_q[resampler_control_aborted.tag].dropped_before :
           '0;
-      drop_amount_q <= dropped_drop_amount;
     end
   end
 
@@ -470,7 +538,7 @@ module tbs_control_contexts
     logic lock_hit;
     logic period_hit;
     logic block_hit;
-    logic hand_hit;
+    logic [HANDS-1:0] hand_hit;
     logic update;
     logic [CLIP_LOW_W:0] clip_low_sum;
     logic clip_carry;
@@ -502,9 +570,11 @@ module tbs_control_contexts
         acquisition_control_period_q.in_capture &&
         acquisition_control_period_q.tag == TAG_W'(i);
     assign block_hit = ks_pending_q && ks_tag_q == TAG_W'(i) && allocated_q[i];
-    assign hand_hit = hand_valid_q && !hand_lost && hand_tag_q == TAG_W'(i);
+    for (genvar h = 0; h < HANDS; h++) begin : g_hand_hit
+      assign hand_hit[h] = hand_lands[h] && hand_tag_q[h] == TAG_W'(i);
+    end
     assign update = start_hit || end_hit || slip_hit || gap_hit || clip_hit || lock_hit ||
-        period_hit || block_hit || hand_hit;
+        period_hit || block_hit || (|hand_hit);
 
     always_comb begin
       status_next = start_hit ? start_status : status_q[i];
@@ -523,8 +593,10 @@ module tbs_control_contexts
       if (block_hit) begin
         status_next.ks_block = ks_block;
       end
-      if (hand_hit) begin
-        status_next.dropped_before = hand_value;
+      if (hand_hit[HAND_ACCUMULATOR]) begin
+        status_next.dropped_before = hand_value[HAND_ACCUMULATOR];
+      end else if (hand_hit[HAND_LIVE]) begin
+        status_next.dropped_before = hand_value[HAND_LIVE];
       end
       if (lock_hit) begin
         status_next.lock_lost = 1'b1;

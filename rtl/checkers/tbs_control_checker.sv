@@ -64,7 +64,8 @@ module tbs_control_checker
     input logic                                                  readout_control_release_valid,
     input logic            [       TAG_W-1:0]                    readout_control_release_tag,
     // Drop counts
-    input logic                                                  accumulator_drop_hit,
+    input logic            [             1:0]                    hand_source_hit,
+    input logic            [             1:0]                    hand_forward_wanted,
     // Code-memory refusal
     input logic                                                  run_active,
     input logic                                                  sequencer_armed,
@@ -297,12 +298,11 @@ module tbs_control_checker
       (resampler_control_aborted_valid && resampler_control_aborted_tag == running_tag))
   else $error("tbs_control: capture started while capture %0d is running", running_tag);
 
-  // The accumulator's drop is added to the drops since the last record a cycle late, so no
-  // start may come in the cycle of its mark
-  no_start_at_drop_a :
-  assert property (@(posedge clk) disable iff (!armed)
-      accumulator_drop_hit |-> !resampler_control_start_valid)
-  else $error("tbs_control: capture started in the cycle of an accumulator drop");
+  // A hand that moves on to the next follower never meets a new drop of its own source, which
+  // would send it to the drops since the last start and so to a later record
+  hand_forward_alone_a :
+  assert property (@(posedge clk) disable iff (!armed) !(|(hand_forward_wanted & hand_source_hit)))
+  else $error("tbs_control: a dropped capture's count moved on in the cycle of another drop");
 
   // Commit
   commit_pending_set_a :

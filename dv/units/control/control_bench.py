@@ -494,7 +494,7 @@ class ContextModel:
         self.late_drop = None
         self.late_live = None
         self.late_block = None
-        self.late_add = None  # (tag, count) that a live drop adds to the next record's context
+        self.late_adds = []  # (tag, count) that a drop adds to the context of the next record
         self.late_count = 0
         self.last_start = None
         self.follow = {}  # tag -> tag of the capture that started after it
@@ -539,7 +539,7 @@ class ContextModel:
         self.changed = any(item is not None for item in (
             start, end, inputs.slip, inputs.gap, clip, drop_tag, live_tag, inputs.release, aborted, decision,
             block)) or inputs.dropped or bool(self.late_hand) or bool(self.cooling) or \
-            self.late_add is not None or bool(self.late_count)
+            bool(self.late_adds) or bool(self.late_count)
 
         free = {tag for tag, last in self.cooling.items() if last == cycle}
         for tag in free:
@@ -547,45 +547,44 @@ class ContextModel:
         handed_on, self.late_hand = self.late_hand, 0
         handed_on += self.late_count
         self.late_count = 0
-        add, self.late_add = self.late_add, None
-        deafen = None
-        drop_hit = drop_tag is not None and drop_tag in self.allocated and drop_tag not in self.deaf
-        if drop_hit:
-            handed_on += 1
-            self.late_hand += self.allocated[drop_tag]["dropped_before"]
-            deafen = drop_tag
-            if self.allocated[drop_tag]["ended"] or (end is not None and end[0] == drop_tag):
-                self.cooling[drop_tag] = cycle + self.COOL_CYCLES
-        # The live correlator's drop of a scrambled capture counts in the next record, which is that
-        # of the capture that started after it when there is one, a cycle later
-        live_hit = live_tag is not None and live_tag in self.allocated and live_tag not in self.deaf
-        deafen_live = None
+        adds, self.late_adds = self.late_adds, []
         starting = start is not None and not (aborted is not None and start[0] == aborted)
-        if add is not None:
-            tag, amount = add
-            lost = tag not in self.allocated or tag in self.deaf or (drop_hit and drop_tag == tag) or \
-                (live_hit and live_tag == tag) or aborted == tag
-            if lost:
-                self.late_hand += amount
-            else:
-                status = self.allocated[tag]
-                status["dropped_before"] = self._sat(status["dropped_before"] + amount, 16)
-        if live_hit:
-            follower = self.follow.get(live_tag)
+        abort_hit = aborted is not None and (aborted in self.allocated or (start is not None and start[0] == aborted))
+
+        def follower_of(tag):
+            """The capture that started after `tag`, counting one that starts in this cycle."""
+            if tag in self.follow:
+                return self.follow[tag]
+            return start[0] if starting and self.last_start == tag else None
+
+        drop_hit = drop_tag is not None and drop_tag in self.allocated and drop_tag not in self.deaf
+        live_hit = live_tag is not None and live_tag in self.allocated and live_tag not in self.deaf
+        dropping = {tag for tag, hit in ((drop_tag, drop_hit), (live_tag, live_hit)) if hit}
+        # Every drop counts in the record of the capture that started after the dropped one, a cycle
+        # later, or in the next start's when none has started yet
+        for tag in (drop_tag if drop_hit else None, live_tag if live_hit else None):
+            if tag is None:
+                continue
+            follower = follower_of(tag)
             if follower is not None:
-                ok = follower in self.allocated and follower not in self.deaf and \
-                    not (drop_hit and drop_tag == follower) and aborted != follower
-            else:
-                follower = start[0] if starting else None
-                ok = starting and self.last_start == live_tag
-            if ok:
-                self.late_add = (follower, 1 + self.allocated[live_tag]["dropped_before"])
+                self.late_adds.append((follower, 1 + self.allocated[tag]["dropped_before"]))
             else:
                 self.late_count += 1
-                self.late_hand += self.allocated[live_tag]["dropped_before"]
-            deafen_live = live_tag
-            if self.allocated[live_tag]["ended"] or (end is not None and end[0] == live_tag):
-                self.cooling[live_tag] = cycle + self.COOL_CYCLES
+                self.late_hand += self.allocated[tag]["dropped_before"]
+            if self.allocated[tag]["ended"] or (end is not None and end[0] == tag):
+                self.cooling[tag] = cycle + self.COOL_CYCLES
+        deafen = drop_tag if drop_hit else None
+        deafen_live = live_tag if live_hit else None
+        # A count that reaches a capture dropped meanwhile moves on to that capture's follower
+        for tag, amount in adds:
+            held = tag in self.allocated and not (abort_hit and aborted == tag)
+            if held and tag not in self.deaf and tag not in dropping:
+                status = self.allocated[tag]
+                status["dropped_before"] = self._sat(status["dropped_before"] + amount, 16)
+            elif held and follower_of(tag) is not None:
+                self.late_adds.append((follower_of(tag), amount))
+            else:
+                self.late_hand += amount
         if end is not None and end[0] in self.deaf and end[0] not in self.cooling:
             self.cooling[end[0]] = cycle + self.COOL_CYCLES
         abort_of_start = aborted is not None and start is not None and start[0] == aborted

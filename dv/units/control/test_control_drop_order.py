@@ -1,0 +1,188 @@
+"""Unit tests of tbs_control: every dropped capture counts in the record of the next capture to
+start after it, however late the accumulator or the live correlator reports the drop."""
+
+import cocotb
+
+import control_spec as spec
+from control_bench import ControlBench
+
+
+async def wait_idle(bench, limit=4000):
+    for _ in range(limit // 20):
+        if await bench.state() == spec.IDLE:
+            return
+        await bench.cycles(20)
+    raise AssertionError(f"sequencer not IDLE within {limit} cycles")
+
+
+async def wait_released(bench, limit=3000):
+    await bench.until(lambda: not bench.model.allocated, limit, "every context released")
+    await bench.cycles(4)
+
+
+def instance_of(starts, tag, cycle):
+    """Index in capture order of the capture that held `tag` in `cycle`."""
+    return max(index for index, (start, start_tag) in enumerate(starts) if start_tag == tag and start < cycle)
+
+
+class DropLedger:
+    """Records every capture in decision order, the drops of each kind and the count of dropped
+    captures that each record carries when the readout copies it."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.live_dropped = []  # (cycle, tag)
+        self.copies = []  # (cycle, tag, dropped_before)
+        bench.hooks.append(self.hook)
+
+    def hook(self, cycle, out, inputs):
+        if inputs.live_dropped is not None:
+            self.live_dropped.append((cycle, inputs.live_dropped))
+        if inputs.release is not None:
+            self.copies.append((cycle, inputs.release, out.ctx_status[inputs.release]["dropped_before"]))
+
+    def expected(self):
+        """Count each record must carry, worked out from the order of the captures alone: the
+        captures dropped by the numberer, the accumulator or the live correlator since the last
+        capture that gave a record."""
+        resampler = self.bench.resampler
+        starts = resampler.starts
+        order = []  # None for a capture the numberer dropped, else its index in starts
+        started = 0
+        for _, tag in resampler.decisions:
+            if tag is None:
+                order.append(None)
+            else:
+                order.append(started)
+                started += 1
+        assert started == len(starts), "stimulus problem: a decided start was not reported"
+        dropped = {instance_of(starts, tag, cycle) for cycle, tag in self.bench.accumulator.dropped}
+        dropped |= {instance_of(starts, tag, cycle) for cycle, tag in self.live_dropped}
+        records = {}
+        since = 0
+        for index in order:
+            if index is None or index in dropped:
+                since += 1
+            else:
+                records[index] = since
+                since = 0
+        return records, dropped, since
+
+    def check(self, where):
+        records, dropped, left = self.expected()
+        starts = self.bench.resampler.starts
+        seen = {instance_of(starts, tag, cycle): count for cycle, tag, count in self.copies}
+        assert set(seen) == set(records), (
+            f"{where}: records of captures {sorted(seen)}, expected {sorted(records)}")
+        wrong = {index: (seen[index], records[index]) for index in records if seen[index] != records[index]}
+        assert not wrong, (
+            f"{where}: dropped-before count (seen, expected) by capture {wrong}; dropped captures "
+            f"{sorted(dropped)}")
+        return sum(records.values()) + left
+
+
+def drop_at_accumulator(bench, indices):
+    """Make the accumulator stand-in drop the captures of these start indices."""
+    accumulator = bench.accumulator
+    step = accumulator.step
+
+    def step_and_drop(cycle, out, inputs):
+        if accumulator.starts and accumulator.starts[0][0] <= cycle:
+            due, tag = accumulator.starts[0]
+            index = instance_of(bench.resampler.starts, tag, due - accumulator.latency + 1)
+            if index in indices:
+                accumulator.drop_next = 1
+        step(cycle, out, inputs)
+
+    accumulator.step = step_and_drop
+
+
+async def run_captures(bench, count, stall=None):
+    """A continuous run stopped once `count` captures have been decided, with the readout stalled
+    over the decision indices `stall` (first, last) so that the numberer finds no context."""
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    while len(bench.resampler.decisions) < count:
+        if stall is not None:
+            bench.readout.stalled = stall[0] <= len(bench.resampler.decisions) <= stall[1]
+        await bench.cycles(1)
+    bench.readout.stalled = False
+    await bench.ctrl(spec.STOP)
+    await wait_idle(bench)
+    await wait_released(bench)
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def accumulator_drop_after_next_start(dut):
+    """The accumulator reports a drop 2 to 44 cycles after the numberer started the capture, while
+    captures last 16 cycles, so the report comes before, with and after the starts of the next
+    two captures. A lone drop, two drops in a row and a drop next to captures the numberer drops
+    for want of a context each count in the record that follows them in capture order."""
+    bench = ControlBench(dut, seed=404, period=8)
+    await bench.start()
+    bench.accumulator.correlate = 8
+    drops = {2, 5, 6, 9, 13, 20, 21}
+    drop_at_accumulator(bench, drops)
+    for latency in range(2, 45, 3):
+        where = f"accumulator {latency} cycles behind the numberer"
+        await bench.wait_ready()
+        bench.accumulator.latency = latency
+        ledger = DropLedger(bench)
+        dropped_before = await bench.read("CAPTURES_DROPPED")
+        await bench.configure(n=15, k=1, periods=2)
+        await run_captures(bench, 26, stall=(8, 18) if latency % 2 else None)
+        starts = bench.resampler.starts
+        chosen = {index for index in drops if index < len(starts)}
+        assert len(chosen) >= 5 and {instance_of(starts, tag, cycle) for cycle, tag in bench.accumulator.dropped} \
+            == chosen, f"{where}: stimulus problem, accumulator drops {bench.accumulator.dropped}"
+        if latency % 2:
+            assert None in [tag for _, tag in bench.resampler.decisions], (
+                f"{where}: stimulus problem, the numberer dropped nothing while the readout stalled")
+        counted = ledger.check(where)
+        total = await bench.read("CAPTURES_DROPPED") - dropped_before
+        assert total == counted, f"{where}: CAPTURES_DROPPED rose by {total}, the records and the rest {counted}"
+        bench.hooks.remove(ledger.hook)
+        await bench.reset()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def live_drop_after_accumulator_drop(dut):
+    """A scrambled capture's result-bank drop reaches control after the accumulator has dropped the
+    periodic capture that follows it, before or after the start of the capture after that one. The
+    two drops count together in the record of that next capture."""
+    bench = ControlBench(dut, seed=405, period=8)
+    await bench.start()
+    for delay in (4, 5, 9, 16, 17, 18, 24, 40):
+        where = f"live drop {delay} cycles after the scrambled capture's end"
+        await bench.wait_ready()
+        await bench.write("SCR_CONTROL", 1 | 1 << 8)
+        await bench.configure(n=31, k=1, periods=2, stride=0x10000)
+        await bench.cycles(spec.SCRAMBLE_HOLD_CYCLES + 4)
+        bench.resampler.plan = lambda index: (spec.SCRAMBLED, 128 * index) if index % 2 else (spec.PERIODIC, 0)
+        ledger = DropLedger(bench)
+        scrambled = 3
+
+        def hook(cycle, out, inputs):
+            if inputs.start is not None and len(bench.resampler.starts) == scrambled + 1:
+                bench.accumulator.live_drops.add(inputs.start[0])
+            if inputs.end is not None and len(bench.resampler.starts) == scrambled + 2:
+                bench.accumulator.drop_next = 1
+                bench.resampler.forced[cycle + delay] = {"live_dropped": inputs.end[0]}
+        bench.hooks.append(hook)
+        await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+        await bench.ctrl(spec.START)
+        await bench.until(lambda: len(bench.resampler.starts) >= 9, 3000, "nine captures")
+        await bench.ctrl(spec.STOP)
+        await wait_idle(bench)
+        await wait_released(bench)
+        starts = bench.resampler.starts
+        assert [instance_of(starts, tag, cycle) for cycle, tag in bench.accumulator.dropped] == [scrambled + 1], (
+            f"{where}: stimulus problem, accumulator drops {bench.accumulator.dropped}")
+        records, _, _ = ledger.expected()
+        assert records[scrambled + 2] == 2, f"{where}: expectation {records}"
+        ledger.check(where)
+        assert await bench.read("CAPTURES_DROPPED") == 2
+        bench.hooks.remove(ledger.hook)
+        bench.hooks.remove(hook)
+        bench.resampler.plan = lambda index: (spec.PERIODIC, 0)
+        await bench.reset()
