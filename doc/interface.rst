@@ -235,6 +235,12 @@ dwell that misses clears the run count and returns to the search, whose next dwe
 phases after those of the dwell that detected. The phases therefore advance by 32 half chips a
 search dwell and wrap modulo 2N, so ``ceil(2N/32)`` search dwells sweep the whole period.
 
+Lock takes effect a few tens of cycles after the deciding dwell, once the phase has been reduced
+and the bit threshold is ready. ACQ_STATUS shows the locked state, ACQ_PHASE the phase p and
+``STATUS.CODE_LOCK`` the lock from the same cycle on, so a read of any of them that sees the lock
+is followed by reads that see all three. Until then ACQ_STATUS keeps the state and run count it
+had before the deciding dwell.
+
 At lock the acquired phase is handed to the resampler as an alignment: the half-sample bit is
 ``p mod 2`` and the bin delta is ``(N - floor(p/2)) mod N``. From then on every chip instant
 lies ``p mod 2`` samples later than the timing NCO alone would put it, and every chip's bin is
