@@ -482,6 +482,11 @@ own, described in the next section.
      - W held low for 1,500 cycles: whole captures are dropped, each counted in the next
        header, in ``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``. No record is torn. Eight
        captures after W is back the run is gap-free again, so no later capture may be dropped.
+   * - ``top_drop_order_slipping``
+     - Shared reference, N = 19, K = 1, raw, P = 2, ``TIMING_STEP`` 1.5 and constant data, a
+       continuous run of over 100 captures. The elastic buffer slips and captures are dropped
+       after the next one has started at the numberer. The sequence numbers between two published
+       records must be exactly the dropped and discarded captures that the later header counts.
    * - ``top_ring_full``
      - Software stops reading: the ring holds ``RING_COUNT`` - 1 records, later ones are
        discarded whole and counted, ``IRQ_STATUS.DISCARD`` is set, the ring wraps.
