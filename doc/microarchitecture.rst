@@ -207,7 +207,8 @@ follower's own follower a cycle later, and when it has been aborted it goes to t
 The accumulator and the live correlator each have their own hand register, and two hands into one
 context add together. The checker asserts that a hand never has to move on in the cycle of a new
 drop from its own source. Every hand lands long before the readout copies the follower's header,
-because the follower's chips pass the accumulator only after those of the dropped capture.
+because the follower's chips pass the accumulator only after those of the dropped capture, and the
+checker asserts that no hand reaches a context in its copy cycle or later.
 
 A context is freed when the readout releases it, when an abort report names it, or, for a capture
 the accumulator dropped, 40 cycles after the numberer ended it. The wait keeps the tag from being

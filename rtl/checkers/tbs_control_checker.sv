@@ -66,6 +66,9 @@ module tbs_control_checker
     // Drop counts
     input logic            [             1:0]                    hand_source_hit,
     input logic            [             1:0]                    hand_forward_wanted,
+    input logic            [             1:0]                    hand_valid,
+    input logic            [       TAG_W-1:0]                    hand_accumulator_tag,
+    input logic            [       TAG_W-1:0]                    hand_live_tag,
     // Code-memory refusal
     input logic                                                  run_active,
     input logic                                                  sequencer_armed,
@@ -485,6 +488,46 @@ module tbs_control_checker
         "tbs_control: period decision for context %0d in or after its copy",
         readout_control_release_tag
     );
+
+  // A dropped capture's count reaches its follower's context before the readout copies the header,
+  // which is the cycle before the release, and never after it
+  logic [1:0][TAG_W-1:0] hand_tag;
+  logic [1:0] hand_copy_valid_q;
+  logic [1:0][TAG_W-1:0] hand_copy_tag_q;
+  logic [CONTEXTS-1:0] released_q;
+
+  assign hand_tag = {hand_live_tag, hand_accumulator_tag};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_copy_valid_q <= '0;
+      hand_copy_tag_q   <= '0;
+      released_q        <= '0;
+    end else begin
+      hand_copy_valid_q <= hand_valid;
+      hand_copy_tag_q   <= hand_tag;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (resampler_control_start_valid && resampler_control_start_tag == TAG_W'(c)) begin
+          released_q[c] <= 1'b0;
+        end else if (readout_control_release_valid && readout_control_release_tag == TAG_W'(c)) begin
+          released_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_hand
+    hand_before_copy_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        !(hand_valid[h] && released_q[hand_tag[h]]) &&
+        !(readout_control_release_valid &&
+          ((hand_valid[h] && hand_tag[h] == readout_control_release_tag) ||
+           (hand_copy_valid_q[h] && hand_copy_tag_q[h] == readout_control_release_tag))))
+    else
+      $error(
+          "tbs_control: dropped captures handed to context %0d in or after its copy", hand_tag[h]
+      );
+  end
 
   // Ring stride against live records
   logic [CONTEXTS-1:0] ctx_scrambled;
