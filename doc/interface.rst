@@ -239,6 +239,12 @@ dwell that misses clears the run count and returns to the search, whose next dwe
 phases after those of the dwell that detected. The phases therefore advance by 32 half chips a
 search dwell and wrap modulo 2N, so ``ceil(2N/32)`` search dwells sweep the whole period.
 
+Lock takes effect a few tens of cycles after the deciding dwell, once the phase has been reduced
+and the bit threshold is ready. ACQ_STATUS shows the locked state, ACQ_PHASE the phase p and
+``STATUS.CODE_LOCK`` the lock from the same cycle on, so a read of any of them that sees the lock
+is followed by reads that see all three. Until then ACQ_STATUS keeps the state and run count it
+had before the deciding dwell.
+
 At lock the acquired phase is handed to the resampler as an alignment: the half-sample bit is
 ``p mod 2`` and the bin delta is ``(N - floor(p/2)) mod N``. From then on every chip instant
 lies ``p mod 2`` samples later than the timing NCO alone would put it, and every chip's bin is
@@ -1198,9 +1204,8 @@ scrambled record besides its periodic one. A live scrambled context counts its s
 
 A scrambled capture needs a free context but no clean accumulator buffer. A capture that finds no
 free context is dropped as a periodic one is, and so is one that ends while the result bank is
-full. Either drop counts in ``CAPTURES_DROPPED`` and ``IRQ_STATUS.DROP``, and a result-bank drop
-counts in the record of the capture that started after the dropped one (or the next capture to
-start, if that one has not started yet). A dropped scrambled capture still takes its slot, so
+full. Either drop counts in ``CAPTURES_DROPPED`` and ``IRQ_STATUS.DROP``, and in the next
+record like every drop. A dropped scrambled capture still takes its slot, so
 the next one starts at the next slot's position.
 
 Gap-free scrambled captures
@@ -1302,8 +1307,11 @@ periods).
 
 A capture that finds no clean buffer or no free context later in a run is dropped whole.
 Its chips are discarded at full rate for its P periods, the next capture starts on the
-period boundary after it, and the drop is counted in the next record, in
-``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``.
+period boundary after it, and the drop is counted in ``CAPTURES_DROPPED`` and in
+``IRQ_STATUS.DROP``. It is also counted in the next record, which is that of the next capture to
+start after the dropped one, or of a later one if that capture gives no record either. This holds
+however late the drop is known, for example when the accumulator finds no clean buffer only after
+the next capture has started at the numberer.
 
 A counted run with ``CAPTURE_COUNT`` = 0 starts nothing and raises ``RUN_DONE`` at once.
 ``RUN_DONE`` is raised whenever the sequencer returns to IDLE, including after a STOP or an

@@ -306,6 +306,12 @@ checker asserts the take handshake, that the replica buffer never runs dry, that
 arrives before the next dwell reads its first chip, the one-cycle alignment at the rise of lock,
 lock only while enabled, and no overflow of the prompt queue.
 
+``acquisition_status_lock`` reads the status every cycle through lock and loss, with lock declared
+at the search dwell (``LOCK_COUNT`` 1) and after verification (2 and 3), at N = 41 and 127. ACQ_STATUS
+must show the locked state exactly while code lock is high, and ACQ_PHASE must hold the model's
+phase whenever lock is high and change only as lock rises or a run starts. The checker asserts the
+same.
+
 Each prompt carries the capture of its period's last chip. ``test_period_decisions`` sends prompts
 outside any capture, then into captures 2, 5 and 6, with a run of misses that straddles captures 2
 and 5 and a later run that reaches the loss count. Every decision must leave for control with its
@@ -323,6 +329,17 @@ ones derived from the miss pattern and the rule that a period belongs to the cap
 last chip. The cases are a run of misses across a capture boundary, long runs over two-period
 captures, saturation at 32,767 (from a preset count), dropped and aborted captures, and
 shared-reference mode.
+
+``control_drop_order`` checks which record counts each dropped capture. A ledger in the test lists
+every capture in the order the numberer decided it and gives each record the number of captures
+dropped since the last capture that gave a record, whoever dropped them. The accumulator stand-in
+reports its drops 2 to 44 cycles after the start, against 16-cycle captures, so they arrive
+before, with and after the starts of the next two captures. The drops fall singly and two in a row,
+and on every other latency the readout stalls until the numberer drops captures for want of a
+context. A second test lets the live correlator's drop of a scrambled capture arrive 4 to 40
+cycles after its end, after the accumulator has dropped the periodic capture behind it, so the
+count must move on to the capture after that. Each record, as the readout stand-in copies it, and
+``CAPTURES_DROPPED`` must match the ledger.
 
 The segmented counter of the control unit has a testbench of its own (``control_counter_single``,
 ``control_counter_double`` and ``control_counter_cycles``, one for each shape in use). It counts
@@ -465,6 +482,11 @@ own, described in the next section.
      - W held low for 1,500 cycles: whole captures are dropped, each counted in the next
        header, in ``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``. No record is torn. Eight
        captures after W is back the run is gap-free again, so no later capture may be dropped.
+   * - ``top_drop_order_slipping``
+     - Shared reference, N = 19, K = 1, raw, P = 2, ``TIMING_STEP`` 1.5 and constant data, a
+       continuous run of over 100 captures. The elastic buffer slips and captures are dropped
+       after the next one has started at the numberer. The sequence numbers between two published
+       records must be exactly the dropped and discarded captures that the later header counts.
    * - ``top_ring_full``
      - Software stops reading: the ring holds ``RING_COUNT`` - 1 records, later ones are
        discarded whole and counted, ``IRQ_STATUS.DISCARD`` is set, the ring wraps.

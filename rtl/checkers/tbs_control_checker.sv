@@ -64,7 +64,11 @@ module tbs_control_checker
     input logic                                                  readout_control_release_valid,
     input logic            [       TAG_W-1:0]                    readout_control_release_tag,
     // Drop counts
-    input logic                                                  accumulator_drop_hit,
+    input logic            [             1:0]                    hand_source_hit,
+    input logic            [             1:0]                    hand_forward_wanted,
+    input logic            [             1:0]                    hand_valid,
+    input logic            [       TAG_W-1:0]                    hand_accumulator_tag,
+    input logic            [       TAG_W-1:0]                    hand_live_tag,
     // Code-memory refusal
     input logic                                                  run_active,
     input logic                                                  sequencer_armed,
@@ -297,12 +301,11 @@ module tbs_control_checker
       (resampler_control_aborted_valid && resampler_control_aborted_tag == running_tag))
   else $error("tbs_control: capture started while capture %0d is running", running_tag);
 
-  // The accumulator's drop is added to the drops since the last record a cycle late, so no
-  // start may come in the cycle of its mark
-  no_start_at_drop_a :
-  assert property (@(posedge clk) disable iff (!armed)
-      accumulator_drop_hit |-> !resampler_control_start_valid)
-  else $error("tbs_control: capture started in the cycle of an accumulator drop");
+  // A hand that moves on to the next follower never meets a new drop of its own source, which
+  // would send it to the drops since the last start and so to a later record
+  hand_forward_alone_a :
+  assert property (@(posedge clk) disable iff (!armed) !(|(hand_forward_wanted & hand_source_hit)))
+  else $error("tbs_control: a dropped capture's count moved on in the cycle of another drop");
 
   // Commit
   commit_pending_set_a :
@@ -485,6 +488,46 @@ module tbs_control_checker
         "tbs_control: period decision for context %0d in or after its copy",
         readout_control_release_tag
     );
+
+  // A dropped capture's count reaches its follower's context before the readout copies the header,
+  // which is the cycle before the release, and never after it
+  logic [1:0][TAG_W-1:0] hand_tag;
+  logic [1:0] hand_copy_valid_q;
+  logic [1:0][TAG_W-1:0] hand_copy_tag_q;
+  logic [CONTEXTS-1:0] released_q;
+
+  assign hand_tag = {hand_live_tag, hand_accumulator_tag};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_copy_valid_q <= '0;
+      hand_copy_tag_q   <= '0;
+      released_q        <= '0;
+    end else begin
+      hand_copy_valid_q <= hand_valid;
+      hand_copy_tag_q   <= hand_tag;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (resampler_control_start_valid && resampler_control_start_tag == TAG_W'(c)) begin
+          released_q[c] <= 1'b0;
+        end else if (readout_control_release_valid && readout_control_release_tag == TAG_W'(c)) begin
+          released_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_hand
+    hand_before_copy_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        !(hand_valid[h] && released_q[hand_tag[h]]) &&
+        !(readout_control_release_valid &&
+          ((hand_valid[h] && hand_tag[h] == readout_control_release_tag) ||
+           (hand_copy_valid_q[h] && hand_copy_tag_q[h] == readout_control_release_tag))))
+    else
+      $error(
+          "tbs_control: dropped captures handed to context %0d in or after its copy", hand_tag[h]
+      );
+  end
 
   // Ring stride against live records
   logic [CONTEXTS-1:0] ctx_scrambled;
