@@ -72,9 +72,10 @@ once ``STATUS`` shows RUN the testbench opens the stream, so the run starts on a
 testbench chose (the specification puts bin 0 on sample 0 of the next valid beat). The
 cycle at which the timestamp counter reads 0 is bracketed to a few cycles by one ``TIME_LO``
 read after reset, and the first record's timestamp, which must fall in that bracket, fixes
-it. From then on every timestamp is checked exactly. The only start we take from a record is
-that of a run the block restarts on its own after a run-level change. That start must be on
-sample 0 of a beat and after the last capture of the old run.
+it. From then on every timestamp is checked exactly. We take a run's start from its first
+record only where the block chooses the beat: a run it restarts on its own after a run-level
+change, which must start after the last capture of the old run, and the run-control runs on a
+converter that plays throughout (see Run control). That start must be on sample 0 of a beat.
 
 Time of arrival
 ~~~~~~~~~~~~~~~
@@ -548,6 +549,62 @@ own, described in the next section.
        ``STATUS.ARMED`` and sets ``IRQ_STATUS.TRIGGER``. ``TRIGGER_TIME`` must be the time of
        the cycle in which the pin rose, on the time base the first record fixes. A second edge
        while not armed starts nothing and is only timestamped.
+
+Run control
+~~~~~~~~~~~
+
+The run-control entries are in ``top_run_control.yaml``. In their shared-reference runs the
+converter plays throughout, as it does in a system, so the block chooses each run's start beat.
+A first single capture started on a known beat fixes the time base. After it the scoreboard
+places every run from its first record's timestamp, which must fall between the START write and
+the ``STATUS`` read that shows RUN, and compares the record with the model byte for byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``top_run_control_early_stop``
+     - Shared reference, N = 31, K = 2, P = 4, raw. A continuous run is stopped 4 to 14 cycles
+       after its START is taken, and single runs follow 3,000 cycles apart. The stopped run
+       starts no capture, or capture 0, which must then be published. Each single run must add
+       exactly one to ``CAPTURES_STARTED`` and ``RECORDS_PUBLISHED``, none to the drop and
+       discard counts, and give its own exact record. At the end every capture started is
+       published, dropped or discarded.
+   * - ``top_run_control_early_abort``
+     - The same with ABORT. A capture 0 that the ABORT ends gives no record and no count.
+   * - ``top_run_control_tracking_stop``
+     - A tracking run on a silent converter, which never locks, is stopped and then aborted 600
+       cycles into ACQUIRE. Neither run changes a counter, both raise ``RUN_DONE``, and the
+       shared-reference single runs after them must behave as above.
+   * - ``top_run_control_counted_drops``
+     - Three counted runs of ``CAPTURE_COUNT`` 3 at N = 31, K = 4, P = 2, below the gap-free
+       limit of 8, so captures are dropped. Each run must reach IDLE with ``RUN_DONE`` within
+       ``3 (2 S + C) + 400`` cycles of its start beat (S the capture span, C its correlation),
+       with exactly three exact records that count the drops before them.
+   * - ``top_run_control_counted_drops_pattern``
+     - The same with a committed pattern, N = 15, P = 1, P_S = 1 and D0 = 0. With A = 4
+       periodic captures are dropped and with A = 1 scrambled ones. Runs of 3 and 24 captures
+       must end by the end of planned capture ``3 * CAPTURE_COUNT - 1``, plus 1,500 cycles.
+   * - ``top_run_control_slip_drops``
+     - Shared reference, ``TIMING_STEP`` 1.5 and constant converter data, so the elastic buffer
+       slips, and N = 19, K = 1, raw, P = 2 in a continuous run, so captures are dropped. Each
+       record's dropped count and flag 3 must match the sequence numbers missing before it, and
+       ``CAPTURES_DROPPED`` must equal their sum plus the captures started after the last record.
+   * - ``top_run_control_lock_registers``
+     - Tracking mode, N = 41, SEGMENTS 4, LOCK_COUNT 1, LOSS_COUNT 3, a strong clean path at
+       three delays. ``ACQ_STATUS``, ``ACQ_PHASE`` and ``STATUS`` are read in turn from START,
+       4 to 6 cycles apart. Code lock is one event, so from the first read that shows it every
+       read must show it too: state 3, the model's phase and ``CODE_LOCK``.
+   * - ``top_run_control_tracking_commit``
+     - Tracking mode, N = 127, one clean path, ``BIN_OFFSET`` 20, continuous. A commit of a new
+       offset in ACQUIRE, in PULL_IN and in RUN each restarts the run, which must lock again
+       with ``IRQ_STATUS.LOCK_LOST`` clear throughout. No record carries the lock-lost flag, and
+       every record's peak lies within one tap of the offset in force at its start.
+   * - ``top_run_control_commit_early_in_acquire``
+     - As above, with the commit in ACQUIRE made about 4 cycles after a restart from RUN has
+       reached ACQUIRE, while the old run's last capture may still be in the back end.
 
 Half-chip tap spacing and the ring stride
 -----------------------------------------
@@ -1023,7 +1080,7 @@ parentheses.
      - make test
    * - capture sequencer: single, counted and continuous runs, stop and abort
      - ``control_sequencer``
-     - ``top_counted_and_stop``, ``top_abort_*``
+     - ``top_counted_and_stop``, ``top_abort_*``, ``top_run_control_*``
      - make test
    * - trigger input
      - ``control_sequencer`` (``trigger``)
