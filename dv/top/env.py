@@ -706,7 +706,9 @@ class Scoreboard(uvm_subscriber):
             _, got_codes = records.parse(record.data)
             _, want_codes = records.parse(expected)
             for code, (a, b) in enumerate(zip(got_codes, want_codes)):
-                bad = [tap for tap in range(len(b.mantissa_i))
+                if len(a.mantissa_i) != len(b.mantissa_i):
+                    lines.append(f"  code {code}: {len(a.mantissa_i)} taps expected {len(b.mantissa_i)}")
+                bad = [tap for tap in range(min(len(a.mantissa_i), len(b.mantissa_i)))
                        if (a.mantissa_i[tap], a.mantissa_q[tap], a.exponent[tap])
                        != (b.mantissa_i[tap], b.mantissa_q[tap], b.exponent[tap])]
                 if bad:
