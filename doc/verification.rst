@@ -566,9 +566,9 @@ the ``STATUS`` read that shows RUN, and compares the record with the model byte 
    * - entry
      - what it checks
    * - ``top_run_control_early_stop``
-     - Shared reference, N = 31, K = 2, P = 4, raw. A continuous run is stopped 4 to 14 cycles
-       after its START is taken, and single runs follow 3,000 cycles apart. The stopped run
-       starts no capture, or capture 0, which must then be published. Each single run must add
+     - Shared reference, N = 31, K = 2, P = 4, raw. A continuous run is stopped 4, 7, 14 and 44
+       cycles after its START is taken, and single runs follow 3,000 cycles apart. The stopped
+       run starts no capture, or capture 0, which must then be published. Each single run must add
        exactly one to ``CAPTURES_STARTED`` and ``RECORDS_PUBLISHED``, none to the drop and
        discard counts, and give its own exact record. At the end every capture started is
        published, dropped or discarded.

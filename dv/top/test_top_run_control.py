@@ -174,8 +174,9 @@ class EarlyEnd(RunControlTest):
 
     control = reg.STOP
     control_name = "STOP"
-    # Cycles between the START's B response and the STOP write, and the single runs after each
-    rounds = ((3, 4), (0, 2), (10, 2))
+    # Cycles between the START's B response and the STOP write, and the single runs after each.
+    # The last round ends the run once capture 0 has been numbered.
+    rounds = ((3, 4), (0, 2), (10, 2), (40, 2))
 
     async def scenario(self):
         env = self.env
