@@ -1220,7 +1220,9 @@ Capture sequencer
      - A start is held until the block is ready, a clean buffer exists, a context is free
        and 32 cycles have passed since the last capture start, end or abort, so a start is
        never lost to a drop. When the run's first capture is scrambled, the first keystream
-       blocks of position 0 must be buffered instead of a clean buffer.
+       blocks of position 0 must be buffered instead of a clean buffer. A start is also held
+       until the first beat of the previous run has reached the resampler, which delays it
+       only when ``adc_valid`` has been low since that run began.
    * - ACQUIRE
      - Tracking mode only. The run has started and acquisition searches for the code phase.
    * - PULL_IN

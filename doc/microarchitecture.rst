@@ -104,10 +104,18 @@ run-start pulse arrives, and waits for the engine's ``valid`` before it pairs ch
 Chip numberer and control
 -------------------------
 
-``control_resampler_capture_enable`` is high while the sequencer wants captures. A run is armed
-by its run-start beat and disarmed when enable falls, and captures start only in an armed run,
-so chips of an old run still in the chain when control starts a new one never open a capture. A
-capture can start only on a chip with bin 0, and only while enable is high. On the ``run_start``
+``control_resampler_capture_enable`` is high while the sequencer wants captures.
+``control_resampler_run_open`` is high from a run's begin until the run can take no more captures,
+which is at STOP, ABORT, a run-level commit, a lost lock or the run's end. The numberer arms the
+run when its run-start beat arrives while the run is open, and disarms it as soon as the run
+closes. Captures start only in an armed run, so chips of an old run still in the chain never open
+a capture. A counted run whose enable falls at its count and rises again for a capture the
+accumulator dropped stays armed and takes that capture. The numberer reports each run-start beat
+on ``resampler_control_run_started`` a cycle after it, and the sequencer holds the next run in
+PENDING until the last run's beat has been reported. A beat therefore never arrives in a later
+run, and a run that closed before its beat arrived leaves nothing armed. The wait is seen only
+when ``adc_valid`` has been low since the last run began. A capture can start only on a chip with
+bin 0, and only while enable is high. On the ``run_start``
 beat with enable high, capture 0 starts on chip 0. At every later period boundary the running
 capture either continues, ends (P periods done, or ``control_resampler_end_request`` high) or
 gives way to the next one, which starts on the same boundary when enable is still high.

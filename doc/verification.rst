@@ -324,6 +324,20 @@ last chip. The cases are a run of misses across a capture boundary, long runs ov
 captures, saturation at 32,767 (from a preset count), dropped and aborted captures, and
 shared-reference mode.
 
+``control_runs`` checks the run boundaries that the numberer sees. Its numberer stand-in arms a run
+only at the run-start beat of an open run, as the numberer does. A counted run whose last capture
+the accumulator drops must raise capture enable again with the run still open and end with its
+count. A STOP right after a shared-reference start, and a STOP in ACQUIRE, end runs whose beat
+comes 120 cycles late, and the next run must not begin before that beat is reported. In the resampler's
+testbench ``resampler_run_arming`` closes runs before and after their run-start beats and opens the
+next one with enable high 30 cycles ahead of its beat. Its first capture must start on chip 0 with
+nothing aborted, and in a run that stays open a capture must start at the first bin 0 after enable
+rises again. At the top level ``top_run_arming_early_end`` stops or aborts a
+continuous run within 16 cycles of its start, and stops a tracking run in ACQUIRE, and each of four
+single runs after it must give its record. ``top_run_arming_counted_drop`` runs a counted run of
+three at N = 31, K = 4 and P = 2, which loses captures for want of a clean buffer, and must end
+with three records and ``RUN_DONE``.
+
 The segmented counter of the control unit has a testbench of its own (``control_counter_single``,
 ``control_counter_double`` and ``control_counter_cycles``, one for each shape in use). It counts
 past 2^16 by events from reset, then loads the count just below every segment boundary and below
@@ -1022,8 +1036,8 @@ parentheses.
        ``top_tracking_commit_checks``, ``top_ctrl_bit_priorities``
      - make test
    * - capture sequencer: single, counted and continuous runs, stop and abort
-     - ``control_sequencer``
-     - ``top_counted_and_stop``, ``top_abort_*``
+     - ``control_sequencer``, ``control_runs``, ``resampler_run_arming``
+     - ``top_counted_and_stop``, ``top_abort_*``, ``top_run_arming_*``
      - make test
    * - trigger input
      - ``control_sequencer`` (``trigger``)

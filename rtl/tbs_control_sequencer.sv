@@ -5,7 +5,9 @@
 // scrambled), no scrambler hold is on and the chain has been quiet for a while, and then starts
 // the run with one run-start cycle. In tracking mode the run then waits in ACQUIRE and PULL_IN for the locks. Single and
 // counted runs give back a capture the accumulator drops, so it is retaken, and STOP, ABORT, a
-// committed run-level change or a lost lock end the run.
+// committed run-level change or a lost lock end the run. The numberer takes captures only
+// while the run is open, from its begin until it can take no more captures, and the next run
+// begins only once the numberer has seen this run's run-start beat.
 module tbs_control_sequencer
   import tbs_pkg::*;
   import tbs_control_pkg::*;
@@ -40,6 +42,7 @@ module tbs_control_sequencer
     input  logic                 resampler_control_end_valid,
     input  logic                 resampler_control_dropped_valid,
     input  logic                 resampler_control_aborted_valid,
+    input  logic                 resampler_control_run_started,
     input  logic                 acquisition_control_lock,
     input  logic                 tracking_control_carrier_lock,
     input  logic                 tracking_control_code_lock,
@@ -53,6 +56,7 @@ module tbs_control_sequencer
     output logic                 sequencer_contexts_lock_lost,
     output logic                 control_ingress_run_start,
     output logic                 control_resampler_capture_enable,
+    output logic                 control_resampler_run_open,
     output logic                 control_resampler_end_request,
     output logic                 control_resampler_abort,
     output logic                 control_acquisition_enable,
@@ -83,6 +87,9 @@ module tbs_control_sequencer
   logic lock_prev_q;
   logic lock_lost_q;
   logic lock_lost_next;
+  logic run_open_q;
+  logic run_open_next;
+  logic start_owed_q;
 
   logic abort;
   logic start_request;
@@ -122,9 +129,10 @@ module tbs_control_sequencer
       keystream_control_ready : accumulator_control_clean;
   assign run_load_allowed = regs_sequencer_run_change && !accumulator_control_correlating &&
       settled && !regs_sequencer_hold;
+  // A run-start beat still on its way would find the next run open, so a run waits for it.
   assign start_allowed = accumulator_control_ready && next_capture_ready &&
       contexts_sequencer_free && !contexts_sequencer_running && settled && !regs_sequencer_hold &&
-      (!regs_sequencer_run_change || !accumulator_control_correlating);
+      (!regs_sequencer_run_change || !accumulator_control_correlating) && !start_owed_q;
   assign counted_run_ends = !continuous_q && remaining_zero &&
       !contexts_sequencer_counted_drop && !contexts_sequencer_running && settled;
   assign restart_wanted = regs_sequencer_run_change && (continuous_q || !remaining_zero);
@@ -279,6 +287,18 @@ module tbs_control_sequencer
     end
   end
 
+  // Open run
+  // The run opens at its begin and closes for good once it can take no more captures: STOP,
+  // ABORT, a run-level commit or change, a lost lock, or its end. Capture enable may fall and
+  // rise again inside an open run when a counted run gets a dropped capture back.
+  always_comb begin
+    run_open_next = run_begin || (run_open_q && !regs_sequencer_run_change);
+    if (!(state_next == SEQ_ACQUIRE || state_next == SEQ_PULL_IN || state_next == SEQ_RUN) ||
+        lock_lost_next || regs_sequencer_run_commit) begin
+      run_open_next = 1'b0;
+    end
+  end
+
   // Step of the base by one, up or down, with its carries from a prefix tree. It is written out
   // because synthesis otherwise folds the late take and give into a ripple chain.
   function automatic logic [31:0] step_by_one(input logic [31:0] value, input logic down);
@@ -322,6 +342,8 @@ module tbs_control_sequencer
       tracking_run_q <= 1'b0;
       lock_prev_q <= 1'b0;
       lock_lost_q <= 1'b0;
+      run_open_q <= 1'b0;
+      start_owed_q <= 1'b0;
       remaining_base_q <= '0;
       remaining_down_q <= 1'b0;
       remaining_up_q <= 1'b0;
@@ -339,6 +361,8 @@ module tbs_control_sequencer
       tracking_run_q <= tracking_run_next;
       lock_prev_q <= acquisition_control_lock;
       lock_lost_q <= lock_lost_next;
+      run_open_q <= run_open_next;
+      start_owed_q <= run_begin || (start_owed_q && !resampler_control_run_started);
 
       if (regs_sequencer_disarm || trigger_start) begin
         armed_q <= 1'b0;
@@ -370,10 +394,10 @@ module tbs_control_sequencer
         settle_q <= settle_q - 1'b1;
       end
 
-      // A run-level commit drops capture enable at once, so the old run takes no capture after it
+      // A run-level commit closes the run at once, so the old run takes no capture after it
       control_ingress_run_start <= run_begin;
       control_resampler_capture_enable <= (state_next == SEQ_RUN) &&
-          (continuous_q || remaining_left) && !regs_sequencer_run_commit && !lock_lost_next;
+          (continuous_q || remaining_left) && run_open_next;
       control_resampler_abort <= abort;
       control_acquisition_enable <= tracking_run_next && acquisition_state;
       control_tracking_enable <= tracking_run_next && tracking_state;
@@ -384,6 +408,7 @@ module tbs_control_sequencer
   assign sequencer_regs_armed = armed_q;
   assign sequencer_regs_run_active = (state_q != SEQ_CLEAR) && (state_q != SEQ_IDLE);
   assign sequencer_regs_lock_lost = lock_loss;
+  assign control_resampler_run_open = run_open_q;
   assign sequencer_contexts_lock_lost = lock_lost_q;
   assign control_resampler_end_request = lock_lost_q;
 

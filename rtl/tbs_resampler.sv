@@ -24,6 +24,7 @@ module tbs_resampler
     input  logic             [      TIME_W-1:0] control_time,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                control_resampler_capture_enable,
+    input  logic                                control_resampler_run_open,
     input  logic                                control_resampler_end_request,
     input  logic                                control_resampler_abort,
     input  logic             [       TAG_W-1:0] control_resampler_tag,
@@ -37,6 +38,7 @@ module tbs_resampler
     output capture_end_t                        resampler_control_end,
     output capture_mark_t                       resampler_control_dropped,
     output capture_mark_t                       resampler_control_aborted,
+    output logic                                resampler_control_run_started,
     output capture_slip_t                       resampler_control_slip,
     output capture_mark_t                       resampler_control_gap,
     output capture_clip_t                       resampler_control_clip,
@@ -118,6 +120,7 @@ module tbs_resampler
       .rst_n                           (rst_n),
       .control_capture_cfg             (control_capture_cfg),
       .control_resampler_capture_enable(control_resampler_capture_enable),
+      .control_resampler_run_open      (control_resampler_run_open),
       .control_resampler_end_request   (control_resampler_end_request),
       .control_resampler_abort         (control_resampler_abort),
       .control_resampler_tag           (control_resampler_tag),
@@ -151,7 +154,8 @@ module tbs_resampler
       .resampler_control_aborted       (resampler_control_aborted),
       .resampler_control_gap           (resampler_control_gap),
       .resampler_control_clip          (resampler_control_clip),
-      .resampler_livecorr_start        (resampler_livecorr_start)
+      .resampler_livecorr_start        (resampler_livecorr_start),
+      .resampler_control_run_started   (resampler_control_run_started)
   );
 
   tbs_resampler_pattern u_pattern (

@@ -19,6 +19,7 @@ module tbs_resampler_numberer
     input capture_cfg_t control_capture_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic control_resampler_capture_enable,
+    input logic control_resampler_run_open,
     input logic control_resampler_end_request,
     input logic control_resampler_abort,
     input logic [TAG_W-1:0] control_resampler_tag,
@@ -55,7 +56,8 @@ module tbs_resampler_numberer
     output capture_mark_t resampler_control_aborted,
     output capture_mark_t resampler_control_gap,
     output capture_clip_t resampler_control_clip,
-    output scrambled_start_t resampler_livecorr_start
+    output scrambled_start_t resampler_livecorr_start,
+    output logic resampler_control_run_started
 );
 
   localparam int unsigned CLIP_SUM_W = CLIP_COUNT_W + 2;
@@ -214,28 +216,27 @@ module tbs_resampler_numberer
   logic [TAG_W-1:0] owner_tag_n0_q;
   logic [CLIP_SUM_W-1:0] clip_sum_n0_q;
 
-  // Captures belong to a run. The run is armed by its run-start beat and disarmed when
-  // control drops capture enable, so chips of the old run still on their way when control
-  // starts a new one can never open a capture.
+  // Captures belong to a run. The run is armed by its run-start beat while control holds it
+  // open, and disarmed when control closes it, so chips of an old run still on their way never
+  // open a capture. A run-start beat that finds its run closed arms nothing. Control begins the
+  // next run only after our report of the beat, so a beat never arrives in a later run.
   logic run_armed_q;
-  logic capture_enable_q;
   logic run_armed;
+  logic run_started_q;
 
-  assign run_armed = (beat && farrow_numberer_run_start[RUN_START_STATE]) || run_armed_q;
+  assign run_armed = control_resampler_run_open && (run_start_beat || run_armed_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_armed_q <= 1'b0;
-      capture_enable_q <= 1'b0;
+      run_armed_q   <= 1'b0;
+      run_started_q <= 1'b0;
     end else begin
-      capture_enable_q <= control_resampler_capture_enable;
-      if (beat && farrow_numberer_run_start[RUN_START_STATE]) begin
-        run_armed_q <= 1'b1;
-      end else if (capture_enable_q && !control_resampler_capture_enable) begin
-        run_armed_q <= 1'b0;
-      end
+      run_armed_q   <= run_armed;
+      run_started_q <= run_start_beat;
     end
   end
+
+  assign resampler_control_run_started = run_started_q;
 
   // Run period steps for the pattern
   assign numberer_pattern_run_start = run_start_beat;

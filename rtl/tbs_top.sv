@@ -81,6 +81,8 @@ module tbs_top
   logic                                   control_ingress_run_start;
   logic                                   control_ingress_dc_measure;
   logic                                   control_resampler_capture_enable;
+  logic                                   control_resampler_run_open;
+  logic                                   resampler_control_run_started;
   logic                                   control_resampler_end_request;
   logic                                   control_resampler_abort;
   logic             [          TAG_W-1:0] control_resampler_tag;
@@ -273,6 +275,7 @@ module tbs_top
       .control_ingress_run_start       (control_ingress_run_start),
       .control_ingress_dc_measure      (control_ingress_dc_measure),
       .control_resampler_capture_enable(control_resampler_capture_enable),
+      .control_resampler_run_open      (control_resampler_run_open),
       .control_resampler_end_request   (control_resampler_end_request),
       .control_resampler_abort         (control_resampler_abort),
       .control_resampler_tag           (control_resampler_tag),
@@ -283,6 +286,7 @@ module tbs_top
       .resampler_control_end           (resampler_control_end),
       .resampler_control_dropped       (resampler_control_dropped),
       .resampler_control_aborted       (resampler_control_aborted),
+      .resampler_control_run_started   (resampler_control_run_started),
       .resampler_control_slip          (resampler_control_slip),
       .resampler_control_gap           (resampler_control_gap),
       .resampler_control_clip          (resampler_control_clip),
@@ -368,6 +372,7 @@ module tbs_top
       .control_capture_cfg             (control_capture_cfg),
       .control_time                    (control_time),
       .control_resampler_capture_enable(control_resampler_capture_enable),
+      .control_resampler_run_open      (control_resampler_run_open),
       .control_resampler_end_request   (control_resampler_end_request),
       .control_resampler_abort         (control_resampler_abort),
       .control_resampler_tag           (control_resampler_tag),
@@ -381,6 +386,7 @@ module tbs_top
       .resampler_control_end           (resampler_control_end),
       .resampler_control_dropped       (resampler_control_dropped),
       .resampler_control_aborted       (resampler_control_aborted),
+      .resampler_control_run_started   (resampler_control_run_started),
       .resampler_control_slip          (resampler_control_slip),
       .resampler_control_gap           (resampler_control_gap),
       .resampler_control_clip          (resampler_control_clip),

@@ -24,6 +24,8 @@ bind tbs_control tbs_control_checker u_control_checker (
     .sequencer_state                 (sequencer_regs_state),
     .control_ingress_run_start       (control_ingress_run_start),
     .control_resampler_capture_enable(control_resampler_capture_enable),
+    .control_resampler_run_open      (control_resampler_run_open),
+    .resampler_control_run_started   (resampler_control_run_started),
     .control_resampler_abort         (control_resampler_abort),
     .control_resampler_tag_valid     (control_resampler_tag_valid),
     .control_resampler_tag           (control_resampler_tag),

@@ -31,6 +31,8 @@ module tbs_control_checker
     input seq_state_e                                            sequencer_state,
     input logic                                                  control_ingress_run_start,
     input logic                                                  control_resampler_capture_enable,
+    input logic                                                  control_resampler_run_open,
+    input logic                                                  resampler_control_run_started,
     input logic                                                  control_resampler_abort,
     input logic                                                  control_resampler_tag_valid,
     input logic            [       TAG_W-1:0]                    control_resampler_tag,
@@ -209,6 +211,51 @@ module tbs_control_checker
       control_resampler_capture_enable)
   else $error("tbs_control: shared-reference run start without capture enable");
 
+  // Open run and its run-start beat
+  // The numberer arms on the run-start beat while the run is open, so the run must be open
+  // whenever capture enable is, and a run may begin only once the last one's beat has arrived.
+  logic beat_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_owed_q <= 1'b0;
+    end else begin
+      beat_owed_q <= control_ingress_run_start || (beat_owed_q && !resampler_control_run_started);
+    end
+  end
+
+  enable_in_open_run_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      control_resampler_capture_enable |-> control_resampler_run_open)
+  else $error("tbs_control: capture enable while the run is not open");
+
+  run_open_states_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      control_resampler_run_open |-> sequencer_state == SEQ_ACQUIRE ||
+      sequencer_state == SEQ_PULL_IN || sequencer_state == SEQ_RUN)
+  else $error("tbs_control: run open outside ACQUIRE, PULL_IN and RUN");
+
+  run_opens_at_start_a :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      control_resampler_run_open
+  ) |-> control_ingress_run_start)
+  else $error("tbs_control: run opened with no run start");
+
+  run_start_opens_a :
+  assert property (@(posedge clk) disable iff (!armed) control_ingress_run_start && !$past(
+      run_commit
+  ) |-> control_resampler_run_open)
+  else $error("tbs_control: run start with the run not open");
+
+  run_start_beat_owed_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      resampler_control_run_started |-> beat_owed_q)
+  else $error("tbs_control: run-start beat reported with none on its way");
+
+  run_start_after_beat_a :
+  assert property (@(posedge clk) disable iff (!armed) control_ingress_run_start |-> !beat_owed_q)
+  else $error("tbs_control: run start while the last run-start beat is still on its way");
+
   enable_off_at_run_commit_a :
   assert property (@(posedge clk) disable iff (!armed)
       run_commit |=> !control_resampler_capture_enable)
@@ -381,6 +428,7 @@ module tbs_control_checker
       acquisition_control_lock
   ) && control_acquisition_enable |=> irq_status[IRQ_LOCK_LOST])
   else $error("tbs_control: lock lost without IRQ_STATUS.LOCK_LOST");
+
 
   end_request_tracking_a :
   assert property (@(posedge clk) disable iff (!armed)

@@ -39,6 +39,7 @@ class Outputs:
     SIGNALS = {
         "run_start": ("control_ingress_run_start", None),
         "enable": ("control_resampler_capture_enable", None),
+        "run_open": ("control_resampler_run_open", None),
         "end_request": ("control_resampler_end_request", None),
         "abort": ("control_resampler_abort", None),
         "tag": ("control_resampler_tag", None),
@@ -107,6 +108,7 @@ class Inputs:
         self.end = None  # (tag, periods_done)
         self.dropped = False
         self.aborted = None  # tag
+        self.run_started = 0
         self.slip = None  # (tag, period, bin)
         self.gap = None  # tag
         self.clip = None  # (tag, count)
@@ -137,7 +139,9 @@ class Resampler:
     request seen at a boundary ends the open capture there, with the periods it has done. A start
     carries the epoch of the set in force at its decision, and takes P as control does: from the set
     in force at the report when the epochs agree, else from the decision. A forced start without an
-    epoch gets the one in force in its own cycle."""
+    epoch gets the one in force in its own cycle. The run-start beat comes at the first boundary and
+    is reported a cycle later. It arms the run if control holds the run open then, and the run stays
+    armed while it is open; captures start only in an armed run."""
 
     def __init__(self, bench, period=8, latency=4, report_delay=2, abort_delay=2):
         self.bench = bench
@@ -155,6 +159,8 @@ class Resampler:
 
     def reset(self):
         self.next_boundary = None
+        self.beat_at = None
+        self.armed = False
         self.capture = None
         self.dropping = 0
         self.pending = collections.defaultdict(dict)
@@ -189,7 +195,15 @@ class Resampler:
         if out.run_start:
             assert self.capture is None, f"run start in cycle {cycle} while capture {self.capture} runs"
             self.next_boundary = cycle + self.latency
+            self.beat_at = cycle + self.latency
             self.dropping = 0
+        run_open = out.run_open if self.bench.has_run_open else 1
+        if self.beat_at == cycle:
+            self.armed = bool(run_open)
+            self.beat_at = None
+            self._schedule(cycle + 1, "run_started", 1)
+        elif not run_open:
+            self.armed = False
         boundary = self.auto and self.next_boundary == cycle
         if boundary:
             self.next_boundary += self.period
@@ -202,7 +216,8 @@ class Resampler:
                     self.capture = None
             elif self.dropping:
                 self.dropping -= 1
-            if self.capture is None and self.dropping == 0 and out.enable and not out.abort:
+            if self.capture is None and self.dropping == 0 and out.enable and not out.abort and (
+                    self.armed or not self.bench.has_run_open):
                 if out.tag_valid:
                     assert out.tag not in self.owned, (
                         f"cycle {cycle}: tag {out.tag} offered while the numberer still owns that capture")
@@ -790,6 +805,8 @@ class ControlBench:
         self._held_tags = {}
         self.cycle_event = Event()
         self.axil = None
+        # The run-open and run-start-beat ports are absent from designs before the run arming
+        self.has_run_open = hasattr(dut, "control_resampler_run_open")
 
     # Setup
     async def start(self, clear_cycles=64, reset_cycles=4):
@@ -879,6 +896,8 @@ class ControlBench:
         self._set("resampler_control_dropped", spec.CAPTURE_MARK.pack(valid=int(inputs.dropped)))
         self._set("resampler_control_aborted", spec.CAPTURE_MARK.pack(
             valid=int(inputs.aborted is not None), tag=inputs.aborted or 0))
+        if self.has_run_open:
+            self._set("resampler_control_run_started", inputs.run_started)
         slip = inputs.slip
         self._set("resampler_control_slip", spec.CAPTURE_SLIP.pack(
             valid=int(slip is not None), tag=slip[0] if slip else 0, period=slip[1] if slip else 0,

@@ -57,6 +57,13 @@ class ResamplerBench:
         self.scramble_load = 0
         self.watch_pattern = False
         self.enable = 0
+        # Control holds the run open from a run start until enable falls or an abort, unless a
+        # test drives run_open itself with follow_runs cleared
+        self.run_open = 0
+        self.enable_before = 0
+        self.follow_runs = True
+        self.has_run_open = hasattr(dut, "control_resampler_run_open")
+        self.run_started = []
         self.tag = 0
         self.tag_valid = 1
         self.tag_follow = True
@@ -79,6 +86,8 @@ class ResamplerBench:
     def drive_idle(self):
         self.dut.derotator_resampler_beat.value = 0
         self.dut.control_resampler_capture_enable.value = 0
+        if self.has_run_open:
+            self.dut.control_resampler_run_open.value = 0
         self.dut.control_resampler_end_request.value = 0
         self.dut.control_resampler_abort.value = 0
         self.dut.control_resampler_tag.value = 0
@@ -156,10 +165,18 @@ class ResamplerBench:
         self.dut.control_scramble_next.value = fields.pack(fields.SCRAMBLE_CFG, self.scramble_next)
         self.dut.control_scramble_load.value = self.scramble_load
         self.scramble_load = 0
+        if self.follow_runs:
+            if self.abort or (self.enable_before and not self.enable):
+                self.run_open = 0
+            if beat is not None and beat["run_start"]:
+                self.run_open = 1
+        self.enable_before = self.enable
         controls = (self.enable, self.tag, self.tag_valid, self.end_request, self.abort,
-                    self.update is not None)
+                    self.update is not None, self.run_open)
         if controls != self.driven:
             self.dut.control_resampler_capture_enable.value = self.enable
+            if self.has_run_open:
+                self.dut.control_resampler_run_open.value = self.run_open
             self.dut.control_resampler_tag.value = self.tag
             self.dut.control_resampler_tag_valid.value = self.tag_valid
             self.dut.control_resampler_end_request.value = self.end_request
@@ -180,7 +197,7 @@ class ResamplerBench:
             self.align_driven = False
         segment.cycles.append({"beat": beat, "update": self.update, "align": align,
                                "config": dict(self.config), "enable": self.enable,
-                               "tag_valid": self.tag_valid})
+                               "tag_valid": self.tag_valid, "run_open": self.run_open})
         segment.periods_at[number] = self.config["periods"]
         if self.abort:
             segment.aborts.append(number)
@@ -219,6 +236,8 @@ class ResamplerBench:
                 segment.events[name].append((number, event))
                 if name == "start" and self.tag_follow:
                     self.tag = (self.tag + 1) % 8
+        if self.has_run_open and int(self.dut.resampler_control_run_started.value):
+            self.run_started.append(self.cycle)
         raw = int(self.dut.resampler_livecorr_start.value)
         if raw >> (fields.width(fields.SCRAMBLED_START) - 1):
             segment.live_starts.append((number, fields.unpack(fields.SCRAMBLED_START, raw)))
