@@ -328,7 +328,10 @@ shared-reference mode.
 only at the run-start beat of an open run, as the numberer does. A counted run whose last capture
 the accumulator drops must raise capture enable again with the run still open and end with its
 count. A STOP right after a shared-reference start, and a STOP in ACQUIRE, end runs whose beat
-comes 120 cycles late, and the next run must not begin before that beat is reported. In the resampler's
+comes 120 cycles late, and the next run must not begin before that beat is reported. A run-level
+commit in PULL_IN and in RUN restarts the run through a single PENDING cycle, with an acquisition
+stand-in that drops its lock a cycle after its enable, as the acquisition does, and
+``IRQ_STATUS.LOCK_LOST`` must stay clear until a lock really falls in PULL_IN. In the resampler's
 testbench ``resampler_run_arming`` closes runs before and after their run-start beats and opens the
 next one with enable high 30 cycles ahead of its beat. Its first capture must start on chip 0 with
 nothing aborted, and in a run that stays open a capture must start at the first bin 0 after enable
@@ -1205,6 +1208,7 @@ Corner cases and invariants
      - make test
    * - lock lost halfway through an average
      - ``control_sequencer`` (``lock_lost_in_run``, ``lock_lost_meets_boundary``),
+       ``control_runs`` (``run_commit_keeps_lock_lost_clear``),
        ``acquisition_phases`` (``test_loss_count``, ``test_period_decisions``),
        ``control_missed_periods``
      - ``top_lock_lost``, ``top_missed_periods``

@@ -138,8 +138,9 @@ module tbs_control_sequencer
   assign restart_wanted = regs_sequencer_run_change && (continuous_q || !remaining_zero);
 
   // Lock
-  // A lock that falls while the acquisition enable is still high is a loss. When we drop the enable
-  // ourselves the lock follows it down, and that is not one.
+  // A lock that falls while the acquisition enable stays high is a loss. When we drop the enable
+  // the lock follows it down a cycle late, and a run that restarts through PENDING has raised the
+  // enable again by then, so only a lock held with the enable high in the cycle before counts.
   assign lock_loss = lock_prev_q && !acquisition_control_lock && control_acquisition_enable;
   assign loops_locked = tracking_control_carrier_lock && tracking_control_code_lock;
 
@@ -359,7 +360,7 @@ module tbs_control_sequencer
       remaining_down_q <= remaining_take && !run_load;
       remaining_up_q <= remaining_give && !run_load;
       tracking_run_q <= tracking_run_next;
-      lock_prev_q <= acquisition_control_lock;
+      lock_prev_q <= acquisition_control_lock && control_acquisition_enable;
       lock_lost_q <= lock_lost_next;
       run_open_q <= run_open_next;
       start_owed_q <= run_begin || (start_owed_q && !resampler_control_run_started);

@@ -409,26 +409,56 @@ module tbs_control_checker
       sequencer_state != SEQ_RUN)
   else $error("tbs_control: RUN entered without carrier and code lock");
 
+  // Lock loss
+  // The acquisition clears its lock a cycle after its enable falls. A run that restarts through
+  // PENDING raises the enable again in that cycle, so only a lock that falls with the enable
+  // high in both cycles is a loss.
+  logic lock_prev_q;
+  logic acquisition_enable_prev_q;
+  logic lock_loss;
+  logic lock_loss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_prev_q <= 1'b0;
+      acquisition_enable_prev_q <= 1'b0;
+      lock_loss_q <= 1'b0;
+    end else begin
+      lock_prev_q <= acquisition_control_lock;
+      acquisition_enable_prev_q <= control_acquisition_enable;
+      lock_loss_q <= lock_loss;
+    end
+  end
+
+  assign lock_loss = lock_prev_q && acquisition_enable_prev_q && !acquisition_control_lock &&
+      control_acquisition_enable;
+
   pull_in_loss_pending_a :
-  assert property (@(posedge clk) disable iff (!armed) sequencer_state == SEQ_PULL_IN && $fell(
-      acquisition_control_lock
-  ) && control_acquisition_enable |=> sequencer_state == SEQ_PENDING || sequencer_state == SEQ_IDLE)
+  assert property (@(posedge clk) disable iff (!armed)
+      sequencer_state == SEQ_PULL_IN && lock_loss |=>
+      sequencer_state == SEQ_PENDING || sequencer_state == SEQ_IDLE)
   else $error("tbs_control: lock lost in PULL_IN without a return to PENDING");
 
   end_request_on_loss_a :
-  assert property (@(posedge clk) disable iff (!armed) $fell(
-      acquisition_control_lock
-  ) && control_acquisition_enable && (sequencer_state == SEQ_RUN || sequencer_state == SEQ_STOPPING
-                                      || (sequencer_state == SEQ_RESTART && contexts_running)) |=>
+  assert property (@(posedge clk) disable iff (!armed)
+      lock_loss && (sequencer_state == SEQ_RUN || sequencer_state == SEQ_STOPPING ||
+                    (sequencer_state == SEQ_RESTART && contexts_running)) |=>
       control_resampler_end_request || sequencer_state == SEQ_IDLE)
   else $error("tbs_control: lock lost with captures enabled and no end request");
 
   lock_lost_irq_a :
-  assert property (@(posedge clk) disable iff (!armed) $fell(
-      acquisition_control_lock
-  ) && control_acquisition_enable |=> irq_status[IRQ_LOCK_LOST])
+  assert property (@(posedge clk) disable iff (!armed) lock_loss |=> irq_status[IRQ_LOCK_LOST])
   else $error("tbs_control: lock lost without IRQ_STATUS.LOCK_LOST");
 
+  lock_lost_irq_only_on_loss_a :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      irq_status[IRQ_LOCK_LOST]
+  ) |-> lock_loss_q)
+  else $error("tbs_control: IRQ_STATUS.LOCK_LOST set with no lock lost");
+
+  lock_loss_in_tracking_a :
+  assert property (@(posedge clk) disable iff (!armed) lock_loss |-> tracking_states)
+  else $error("tbs_control: lock lost outside PULL_IN, RUN, STOPPING and RESTART");
 
   end_request_tracking_a :
   assert property (@(posedge clk) disable iff (!armed)

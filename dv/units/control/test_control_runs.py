@@ -1,10 +1,25 @@
-"""Run boundaries of tbs_control seen by the numberer: the open run and the wait for a run-start beat."""
+"""Run boundaries of tbs_control seen by the numberer: the open run, the wait for a run-start beat, and
+the lock-lost interrupt across a run-level restart."""
 
 import cocotb
 
 import control_spec as spec
-from test_control_sequencer import (accepted_tags, moment_at, moments, run_starts, start_bench, wait_idle,
-                                    wait_released, wait_run_start)
+from test_control_sequencer import (accepted_tags, moment_at, moments, run_starts, set_locks, start_bench,
+                                    wait_idle, wait_released, wait_run_start, wait_state)
+
+
+def acquisition_lock_follows_late(bench):
+    """Like the acquisition, clear the code lock in the cycle after its enable is low, and like the
+    loops, clear their locks at a run start and while the tracking enable is low."""
+    enable_low = {"before": False}
+
+    def hook(cycle, out, inputs):
+        if enable_low["before"]:
+            bench.acquisition_lock = 0
+        enable_low["before"] = not out.acq_enable
+        if out.run_start or not out.track_enable:
+            bench.carrier_lock = bench.code_lock = 0
+    bench.hooks.append(hook)
 
 
 def record_run_open(bench):
@@ -12,6 +27,71 @@ def record_run_open(bench):
     levels = {}
     bench.hooks.append(lambda cycle, out, inputs: levels.__setitem__(cycle, out.run_open))
     return levels
+
+
+async def lock_lost_flag(bench):
+    return bool((await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"])
+
+
+def single_pending_cycle(bench, restart):
+    """Whether the sequencer went RESTART, PENDING, ACQUIRE in consecutive cycles into this run start."""
+    return [moment_at(bench, cycle).state for cycle in (restart - 2, restart - 1, restart)] == [
+        spec.RESTART, spec.PENDING, spec.ACQUIRE]
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def run_commit_keeps_lock_lost_clear(dut):
+    """A run-level commit in PULL_IN or in RUN restarts the run through RESTART, PENDING and ACQUIRE in
+    consecutive cycles. The acquisition enable is low for one cycle only, and the acquisition's lock
+    falls a cycle later, with the enable high again. That is no loss, so IRQ_STATUS.LOCK_LOST stays
+    clear. A lock that really falls in PULL_IN still sets it."""
+    bench = await start_bench(dut, seed=71)
+    bench.accumulator.correlate = 10
+    acquisition_lock_follows_late(bench)
+    await bench.write("BIN_OFFSET", 20)
+    await bench.configure(n=31, k=1, periods=2, mode=1, stride=0x10000)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await wait_run_start(bench, 1)
+
+    # Commit in PULL_IN
+    await bench.cycles(20)
+    set_locks(bench, acquisition=1)
+    await wait_state(bench, spec.PULL_IN, 10)
+    await bench.cycles(10)
+    await bench.write("BIN_OFFSET", 9)
+    await bench.ctrl(spec.COMMIT)
+    restart = await wait_run_start(bench, 2)
+    assert single_pending_cycle(bench, restart), "the restart did not pass PENDING in one cycle"
+    await bench.cycles(30)
+    assert await bench.state() == spec.ACQUIRE
+    assert not await lock_lost_flag(bench), "LOCK_LOST set by a commit in PULL_IN"
+
+    # Commit in RUN, once a capture is open
+    set_locks(bench, acquisition=1)
+    await wait_state(bench, spec.PULL_IN, 10)
+    await bench.cycles(5)
+    set_locks(bench, carrier=1, code=1)
+    await wait_state(bench, spec.RUN, 10)
+    await bench.until(lambda: bench.resampler.capture is not None, 200, "a capture in RUN")
+    await bench.write("BIN_OFFSET", 11)
+    await bench.ctrl(spec.COMMIT)
+    restart = await wait_run_start(bench, 3, limit=1000)
+    assert single_pending_cycle(bench, restart), "the restart did not pass PENDING in one cycle"
+    await bench.cycles(30)
+    assert await bench.state() == spec.ACQUIRE
+    assert not await lock_lost_flag(bench), "LOCK_LOST set by a commit in RUN"
+    assert len(accepted_tags(bench)) >= 1
+
+    # A real loss in PULL_IN
+    set_locks(bench, acquisition=1)
+    await wait_state(bench, spec.PULL_IN, 10)
+    await bench.cycles(5)
+    set_locks(bench, acquisition=0)
+    await wait_run_start(bench, 4)
+    assert await lock_lost_flag(bench), "no LOCK_LOST for a lock lost in PULL_IN"
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench)
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
