@@ -335,7 +335,8 @@ stand-in that drops its lock a cycle after its enable, as the acquisition does, 
 testbench ``resampler_run_arming`` closes runs before and after their run-start beats and opens the
 next one with enable high 30 cycles ahead of its beat. Its first capture must start on chip 0 with
 nothing aborted, and in a run that stays open a capture must start at the first bin 0 after enable
-rises again. At the top level ``top_run_arming_early_end`` stops or aborts a
+rises again. ``resampler_ends_wrap`` runs N = 15 and P = 1 for 67,536 captures, past the wrap of
+the checker's 16-bit end counts. At the top level ``top_run_arming_early_end`` stops or aborts a
 continuous run within 16 cycles of its start, and stops a tracking run in ACQUIRE, and each of four
 single runs after it must give its record. ``top_run_arming_counted_drop`` runs a counted run of
 three at N = 31, K = 4 and P = 2, which loses captures for want of a clean buffer, and must end

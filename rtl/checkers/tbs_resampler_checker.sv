@@ -135,6 +135,7 @@ module tbs_resampler_checker
   // Capture ends admitted and delivered
   logic [15:0] ends_in_q;
   logic [15:0] ends_out_q;
+  logic [15:0] ends_held;
   logic [1:0] lane_ends;
   logic [1:0] out_ends;
 
@@ -368,8 +369,14 @@ module tbs_resampler_checker
   else $error("tbs_resampler: spare end entry carries data or no end mark");
 
   // Every capture end that entered reaches the accumulator once, slipped or not
+  // The counts wrap, so we compare the ends held, which never exceed the entries, modulo 2^16.
+  // A delivered end that never entered leaves fewer held than delivered, or wraps them past the
+  // bound.
+  assign ends_held = ends_in_q - ends_out_q;
+
   ends_not_invented_a :
-  assert property (@(posedge clk) disable iff (!armed) ends_out_q + 16'(out_ends) <= ends_in_q)
+  assert property (@(posedge clk) disable iff (!armed)
+      16'(out_ends) <= ends_held && ends_held <= 16'(ENTRIES + 2 * CHIP_LANES))
   else $error("tbs_resampler: capture end delivered that never entered");
 
   ends_delivered_a :

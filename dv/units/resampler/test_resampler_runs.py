@@ -1,9 +1,11 @@
-"""Run arming of the chip numberer."""
+"""Run arming of the chip numberer, and capture ends past the 16-bit wrap of the checker's counts."""
 
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
+import resampler_fields as fields
 from resampler_bench import STEP_TWO, BeatSource, ResamplerBench
 from test_resampler import drain, report
 
@@ -134,3 +136,34 @@ async def test_enable_returns_in_open_run(dut):
         f"fourth capture reported {fourth.start_cycle - returned} cycles after enable rose"
     assert not segment.events["aborted"]
 
+
+# Capture ends beyond the wrap of a 16-bit count
+ENDS_PAST_WRAP = 65_536 + 2_000
+
+
+@cocotb.test()
+async def test_capture_ends_wrap(dut):
+    """N = 15 and P = 1 in a continuous shared-reference run end a capture every 7.5 cycles. The
+    checker counts the capture ends that enter and leave the elastic buffer in 16 bits, and must
+    go on checking that every end delivered has entered once those counts wrap. The beat is held
+    constant after the run start, so the simulator runs on its own between the end reports."""
+    bench = ResamplerBench(dut, watchdog_cycles=1000)
+    await bench.start()
+    bench.tag_follow = False
+    bench.set_config(mode=0, code_length=15, periods=1, timing_step=STEP_TWO, timing_phase=0)
+    source = BeatSource(random.Random(9))
+    bench.enable = 1
+    await beats(bench, source, 1, run_start=True)
+    await beats(bench, source, 40)
+    assert bench.segments[-1].events["start"], "no capture started"
+
+    # Count end reports from value changes of the end port only
+    ends = 0
+    top_bit = fields.width(fields.END) - 1
+    handle = dut.resampler_control_end
+    while ends < ENDS_PAST_WRAP:
+        await handle.value_change
+        if int(handle.value) >> top_bit:
+            ends += 1
+    await FallingEdge(dut.clk)
+    assert ends >= ENDS_PAST_WRAP
