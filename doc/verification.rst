@@ -335,12 +335,17 @@ stand-in that drops its lock a cycle after its enable, as the acquisition does, 
 testbench ``resampler_run_arming`` closes runs before and after their run-start beats and opens the
 next one with enable high 30 cycles ahead of its beat. Its first capture must start on chip 0 with
 nothing aborted, and in a run that stays open a capture must start at the first bin 0 after enable
-rises again. ``resampler_ends_wrap`` runs N = 15 and P = 1 for 67,536 captures, past the wrap of
-the checker's 16-bit end counts. At the top level ``top_run_arming_early_end`` stops or aborts a
-continuous run within 16 cycles of its start, and stops a tracking run in ACQUIRE, and each of four
-single runs after it must give its record. ``top_run_arming_counted_drop`` runs a counted run of
-three at N = 31, K = 4 and P = 2, which loses captures for want of a clean buffer, and must end
-with three records and ``RUN_DONE``.
+rises again. With a pattern committed, the captures after enable rises again must take the kinds
+and keystream positions that the pattern reference plans from the run start. ``resampler_ends_wrap`` runs N = 15 and P = 1 for 67,536 captures, past the wrap of
+the checker's 16-bit end counts.
+
+At the top level ``top_run_arming_early_end`` stops or aborts a continuous run within 16 cycles of
+its start, and stops a tracking run in ACQUIRE. Each of the four single runs after it is started
+while samples flow, as from a real converter, so the old run's chips reach the numberer with
+capture enable high before the new run-start beat does. The run starts on a beat the block
+chooses, which its first record gives, and the record must match the model.
+``top_run_arming_counted_drop`` runs a counted run of three at N = 31, K = 4 and P = 2, which loses
+captures for want of a clean buffer, and must end with three records and ``RUN_DONE``.
 
 The segmented counter of the control unit has a testbench of its own (``control_counter_single``,
 ``control_counter_double`` and ``control_counter_cycles``, one for each shape in use). It counts

@@ -6,8 +6,12 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import resampler_fields as fields
+from pattern_reference import PatternReference, pattern
 from resampler_bench import STEP_TWO, BeatSource, ResamplerBench
 from test_resampler import drain, report
+from test_resampler_pattern import CODE_LENGTH, check_pattern, finish
+from test_resampler_pattern import Run as PatternRun
+from test_resampler_pattern import start_bench as start_pattern_bench
 
 
 async def beats(bench, source, count, run_start=False):
@@ -136,6 +140,40 @@ async def test_enable_returns_in_open_run(dut):
         f"fourth capture reported {fourth.start_cycle - returned} cycles after enable rose"
     assert not segment.events["aborted"]
 
+
+
+@cocotb.test()
+async def test_pattern_enable_returns(dut):
+    """With a pattern committed (A = 1, P_S = 2), capture enable falls for a few periods inside an
+    open run and rises again, as in a counted run that gets dropped captures back. The numberer stays
+    armed, so the slots go on from the run start, and the captures after enable rose, scrambled ones
+    among them, take the kinds and keystream positions of the plan."""
+    scramble = pattern(1, 2, 10, CODE_LENGTH, 2, anchor=3)
+    bench, source = await start_pattern_bench(dut, 11, 20000, scramble)
+    bench.follow_runs = False
+    bench.run_open = 1
+    run = PatternRun(bench, source)
+    await run.beats(scramble["pattern_periods"] * CODE_LENGTH)
+    await run.to_mid_period()
+    bench.enable = 0
+    await run.beats(3 * CODE_LENGTH)
+    await run.to_mid_period()
+    returned = bench.cycle
+    bench.enable = 1
+    await run.beats(2 * scramble["pattern_periods"] * CODE_LENGTH)
+    await finish(bench, run)
+    plan = PatternReference(bench.reference(), bench.segments[-1].cycles)
+    check_pattern(bench, plan)
+    later = [capture for capture in plan.captures
+             if bench.reference().beats[capture_beat(bench, capture)].cycle > returned]
+    assert any(capture.kind == "scrambled" for capture in later), \
+        f"no scrambled capture planned after enable rose: {[c.kind for c in later]}"
+    assert len(bench.segments[-1].events["start"]) >= len([c for c in plan.captures if c.context])
+
+
+def capture_beat(bench, capture):
+    """Beat of a planned capture's first chip."""
+    return bench.reference().runs[capture.run].chips[capture.first].beat
 
 # Capture ends beyond the wrap of a 16-bit count
 ENDS_PAST_WRAP = 65_536 + 2_000
