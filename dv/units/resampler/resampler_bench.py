@@ -236,8 +236,11 @@ class ResamplerBench:
                 segment.events[name].append((number, event))
                 if name == "start" and self.tag_follow:
                     self.tag = (self.tag + 1) % 8
-        if self.has_run_open and int(self.dut.resampler_control_run_started.value):
-            self.run_started.append(self.cycle)
+        if self.has_run_open:
+            started = self.dut.resampler_control_run_started.value
+            assert started.is_resolvable, f"run-start report is {started}"
+            if int(started):
+                self.run_started.append(self.cycle)
         raw = int(self.dut.resampler_livecorr_start.value)
         if raw >> (fields.width(fields.SCRAMBLED_START) - 1):
             segment.live_starts.append((number, fields.unpack(fields.SCRAMBLED_START, raw)))
