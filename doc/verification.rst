@@ -342,6 +342,29 @@ cycles after its end, after the accumulator has dropped the periodic capture beh
 count must move on to the capture after that. Each record, as the readout stand-in copies it, and
 ``CAPTURES_DROPPED`` must match the ledger.
 
+``control_runs`` checks the run boundaries that the numberer sees. Its numberer stand-in arms a run
+only at the run-start beat of an open run, as the numberer does. A counted run whose last capture
+the accumulator drops must raise capture enable again with the run still open and end with its
+count. A STOP right after a shared-reference start, and a STOP in ACQUIRE, end runs whose beat
+comes 120 cycles late, and the next run must not begin before that beat is reported. A run-level
+commit in PULL_IN and in RUN restarts the run through a single PENDING cycle, with an acquisition
+stand-in that drops its lock a cycle after its enable, as the acquisition does, and
+``IRQ_STATUS.LOCK_LOST`` must stay clear until a lock really falls in PULL_IN. In the resampler's
+testbench ``resampler_run_arming`` closes runs before and after their run-start beats and opens the
+next one with enable high 30 cycles ahead of its beat. Its first capture must start on chip 0 with
+nothing aborted, and in a run that stays open a capture must start at the first bin 0 after enable
+rises again. With a pattern committed, the captures after enable rises again must take the kinds
+and keystream positions that the pattern reference plans from the run start. ``resampler_ends_wrap`` runs N = 15 and P = 1 for 67,536 captures, past the wrap of
+the checker's 16-bit end counts.
+
+At the top level ``top_run_arming_early_end`` stops or aborts a continuous run within 16 cycles of
+its start, and stops a tracking run in ACQUIRE. Each of the four single runs after it is started
+while samples flow, as from a real converter, so the old run's chips reach the numberer with
+capture enable high before the new run-start beat does. The run starts on a beat the block
+chooses, which its first record gives, and the record must match the model.
+``top_run_arming_counted_drop`` runs a counted run of three at N = 31, K = 4 and P = 2, which loses
+captures for want of a clean buffer, and must end with three records and ``RUN_DONE``.
+
 The segmented counter of the control unit has a testbench of its own (``control_counter_single``,
 ``control_counter_double`` and ``control_counter_cycles``, one for each shape in use). It counts
 past 2^16 by events from reset, then loads the count just below every segment boundary and below
@@ -1106,8 +1129,8 @@ parentheses.
        ``top_tracking_commit_checks``, ``top_ctrl_bit_priorities``
      - make test
    * - capture sequencer: single, counted and continuous runs, stop and abort
-     - ``control_sequencer``
-     - ``top_counted_and_stop``, ``top_abort_*``, ``top_run_control_*``
+     - ``control_sequencer``, ``control_runs``, ``resampler_run_arming``
+     - ``top_counted_and_stop``, ``top_abort_*``, ``top_run_arming_*``, ``top_run_control_*``
      - make test
    * - trigger input
      - ``control_sequencer`` (``trigger``)
@@ -1275,6 +1298,7 @@ Corner cases and invariants
      - make test
    * - lock lost halfway through an average
      - ``control_sequencer`` (``lock_lost_in_run``, ``lock_lost_meets_boundary``),
+       ``control_runs`` (``run_commit_keeps_lock_lost_clear``),
        ``acquisition_phases`` (``test_loss_count``, ``test_period_decisions``),
        ``control_missed_periods``
      - ``top_lock_lost``, ``top_missed_periods``
