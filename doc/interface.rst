@@ -1313,7 +1313,12 @@ period boundary after it, and the drop is counted in ``CAPTURES_DROPPED`` and in
 ``IRQ_STATUS.DROP``. It is also counted in the next record, which is that of the next capture to
 start after the dropped one, or of a later one if that capture gives no record either. This holds
 however late the drop is known, for example when the accumulator finds no clean buffer only after
-the next capture has started at the numberer.
+the next capture has started at the numberer. In a counted run the capture that takes the place of
+a dropped one can start only once the drop is known, because until then the count is spent. When
+the drop of the run's last counted capture is known after the period boundary that ends it, the
+capture that replaces it starts at the first bin 0 after the drop is known, which can be one or more
+periods later. With a pattern committed that start takes the kind and length that the pattern gives
+it, so it can be a scrambled capture at a slot.
 
 A counted run with ``CAPTURE_COUNT`` = 0 starts nothing and raises ``RUN_DONE`` at once.
 ``RUN_DONE`` is raised whenever the sequencer returns to IDLE, including after a STOP or an
