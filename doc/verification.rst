@@ -630,8 +630,16 @@ the ``STATUS`` read that shows RUN, and compares the record with the model byte 
        with exactly three exact records that count the drops before them.
    * - ``top_run_control_counted_drops_pattern``
      - The same with a committed pattern, N = 15, P = 1, P_S = 1 and D0 = 0. With A = 4
-       periodic captures are dropped and with A = 1 scrambled ones. Runs of 3 and 24 captures
-       must end by the end of planned capture ``3 * CAPTURE_COUNT - 1``, plus 1,500 cycles.
+       periodic captures are dropped and with A = 1 scrambled ones. A capture that starts while
+       the count is not spent must start where the plan from the run start puts it. One that
+       waits for a drop to be known may start at any bin 0 from the end of the capture before it
+       to 11 periods after the end of the dropped capture, and a bin 0 inside a slot's span after
+       its first period gives the span's end instead. The 11 periods hold 75 cycles,
+       which are the elastic buffer's 4 steps and 39 entries and the 32 cycles that PENDING
+       keeps for a drop. The record's timestamp names the start, and the record must match the
+       model for a capture planned from there. Runs of 3 and 24 captures must end by the end of
+       planned capture ``3 * CAPTURE_COUNT - 1``, plus 1,500 cycles, plus 17 periods for every
+       capture after the count.
    * - ``top_run_control_slip_drops``
      - Shared reference, ``TIMING_STEP`` 1.5 and constant converter data, so the elastic buffer
        slips, and N = 19, K = 1, raw, P = 2 in a continuous run, so captures are dropped. Each

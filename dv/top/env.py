@@ -481,6 +481,21 @@ class Scoreboard(uvm_subscriber):
             self.logger.info(f"run from sequence {run.sequence_start} restarted at cycle {start}")
             self._index(run)
 
+    def _resolve_start(self, header):
+        """A run whose later captures may start late (resolve) checks the record's start and
+        names the capture expected there."""
+        for run in self.runs:
+            resolve = getattr(run, "resolve", None)
+            if resolve is None or run.captures is None:
+                continue
+            if not run.sequence_start <= header.sequence < run.sequence_start + run.count:
+                continue
+            capture = resolve(header, self)
+            if capture is not None:
+                capture.kinds = run.kinds
+                capture.back_to_back = run.back_to_back
+                self.expected[header.sequence] = capture
+
     def new_epoch(self):
         """After a reset: sequence numbers, time and the ring start again."""
         self.runs = []
@@ -593,6 +608,7 @@ class Scoreboard(uvm_subscriber):
         self.order.append(sequence)
         if sequence not in self.expected and self.time_zero is not None:
             self._resolve_restart(header)
+        self._resolve_start(header)
         capture = self.expected.get(sequence)
         if capture is None:
             self.fail(f"record {sequence} in slot {record.slot} was not expected ({header})"

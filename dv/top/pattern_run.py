@@ -3,7 +3,8 @@
 from dataclasses import dataclass, field
 
 import numpy as np
-from tbs_model import KIND_SCRAMBLED, Channel, Path, ScrambleSet, keystream_chips, registers_of, schedule
+from tbs_model import KIND_SCRAMBLED, Channel, Path, ScrambleSet, keystream_chips, next_capture, registers_of, schedule
+from tbs_model.frontend import capture_timestamp
 from tbs_model.record import record_bytes, scrambled_record_bytes
 
 import programs
@@ -16,6 +17,13 @@ from expected import RunModel
 from stimulus import Stream
 
 MARGIN_BEATS = 64
+# Latest a drop is known after the end of its capture, in cycles at the chip numbering: its last
+# chip leaves the elastic buffer within 4 steps and 39 entries and is on the accumulator port,
+# where a missing clean buffer or a full result bank is found, and the answer reaches the
+# sequencer within the 32 cycles that PENDING keeps between a capture start or end and a start.
+# The sample chain ahead of the numbering delays the end and the replacement's bin 0 alike.
+DROP_KNOWN_CYCLES = 4 + 39 + 32
+HISTORY_LIMIT = 4096
 MSEQ_DEGREE = {15: 4, 31: 5, 63: 6, 127: 7, 255: 8, 511: 9, 1023: 10}
 
 
@@ -118,6 +126,114 @@ class PatternRun(Run):
                     if capture.planned.kind == KIND_SCRAMBLED:
                         capture.alternatives = lambda capture=capture: self.alternatives(self, capture)
         return self.captures
+
+
+@dataclass
+class CountedPatternRun(PatternRun):
+    """A counted run with a pattern, in which a late-known drop can move the later starts.
+
+    While the count is not spent every capture starts where the previous one ends. A capture that
+    needs a drop to be known before it may start (capture i needs drop i - CAPTURE_COUNT + 1) starts
+    at the first bin 0 after the drop is known, taken as any bin 0 from the end of the previous
+    capture up to late_periods(N) after the end of the dropped capture, moved by the pattern's start
+    rule. Each record's timestamp names its start, which must be one of those, and the capture
+    expected there is planned afresh from it. Dropped captures show no start, so every start that
+    the rule allows them is carried along as a history.
+    """
+
+    capture_count: int = 0
+    length: int = 0
+    periods: int = 0
+    scramble: ScrambleSet = None
+
+    def __post_init__(self):
+        self.histories = [()]
+        self.resolved = -1
+
+    @staticmethod
+    def late_periods(length):
+        return 2 * DROP_KNOWN_CYCLES // length + 1
+
+    def planned(self, period):
+        return next_capture(period, self.length, self.periods, self.scramble)
+
+    def end(self, period):
+        return period + self.planned(period).periods
+
+    def options(self, index, starts, dropped):
+        """Run periods at which capture `index` may start after the starts of captures 0..index-1."""
+        if index == 0:
+            return [self.planned(0).start_period]
+        earliest = self.end(starts[-1])
+        latest = earliest
+        needed = index - self.capture_count + 1
+        if needed >= 1:
+            drops = [position for position in dropped if position < index]
+            if len(drops) < needed:
+                return []
+            latest = max(latest, self.end(starts[drops[needed - 1]]) + self.late_periods(self.length))
+        return sorted({self.planned(period).start_period for period in range(earliest, latest + 1)})
+
+    def start_of(self, header, time_zero):
+        """Run period whose bin 0 has the record's timestamp, or None."""
+        model = self.model
+        cycle = time_zero + header.timestamp // 128
+        guess = round(2 * (cycle - self.start_cycle) / self.length)
+        for period in range(max(0, guess - 2), guess + 3):
+            chip = period * self.length
+            if chip < model.chip_count and capture_timestamp(model.chips, chip, model.time_origin) == header.timestamp:
+                return period
+        return None
+
+    def resolve(self, header, board):
+        index = header.sequence - self.sequence_start
+        if index <= self.resolved:
+            return None
+        dropped = [position for position in range(index)
+                   if self.sequence_start + position not in board.received]
+        histories = self.histories
+        for position in range(self.resolved + 1, index):
+            histories = [starts + (period,) for starts in histories
+                         for period in self.options(position, starts, dropped)]
+            if len(histories) > HISTORY_LIMIT:
+                raise TestFailure(f"more than {HISTORY_LIMIT} start histories before record {header.sequence}")
+        start = self.start_of(header, board.time_zero)
+        allowed = sorted({period for starts in histories for period in self.options(index, starts, dropped)})
+        kept = [starts + (start,) for starts in histories if start in self.options(index, starts, dropped)]
+        self.resolved = index
+        if start is None:
+            board.fail(f"record {header.sequence}: timestamp {header.timestamp} is on no bin 0 of the run")
+            self.histories = [starts + (allowed[0],) for starts in histories] if allowed else histories
+            return None
+        if not kept:
+            board.fail(f"record {header.sequence} starts at run period {start}, the specification allows "
+                       f"periods {allowed} (capture {index} of a counted run of {self.capture_count}, "
+                       f"captures {dropped} dropped)")
+            kept = [starts + (start,) for starts in histories]
+        self.histories = list(dict.fromkeys(kept))
+        planned = self.planned(start)
+        if planned.start_period != start:
+            return None
+        captures = self.model.pattern_captures([planned], self.configs, header.sequence)
+        if not captures:
+            board.fail(f"record {header.sequence}: the stream ends before its capture at period {start}")
+            return None
+        capture = captures[0]
+        capture.index = index
+        return capture
+
+    def drop_kinds(self, board):
+        """Kinds of the run's dropped captures, "unknown" where the histories disagree."""
+        kinds = {"periodic": 0, "scrambled": 0, "unknown": 0}
+        for position in range(self.resolved):
+            if self.sequence_start + position in board.received:
+                continue
+            seen = {self.planned(starts[position]).kind for starts in self.histories}
+            if len(seen) != 1:
+                kinds["unknown"] += 1
+            else:
+                kinds["scrambled" if seen.pop() == KIND_SCRAMBLED else "periodic"] += 1
+        return kinds
 
 
 async def start_pattern_run(env, factory, plan, kind=reg.RUN_COUNTED, count=None, configs=None, lead=(2, 6),

@@ -2,7 +2,7 @@
 
 import numpy as np
 import pyuvm
-from tbs_model import KIND_SCRAMBLED, AcqSettings, ScrambleSet, acquire, allowed_dwells, ingress_chips
+from tbs_model import AcqSettings, ScrambleSet, acquire, allowed_dwells, ingress_chips
 from tbs_model.scrambled import HOLD_CYCLES
 from tbs_model.channel import pack_words
 
@@ -11,7 +11,7 @@ import programs
 import records
 import registers as reg
 from env import Run, TestFailure, watchdog
-from pattern_run import PatternRun, PatternSpec, period_cycle, random_key
+from pattern_run import CountedPatternRun, PatternSpec, period_cycle, random_key
 from stimulus import Stream
 from test_top_capture import CaptureSpec, CaptureTest
 from track_env import LOOP_SETTINGS, TrackingTest, record_taps, single_path_words, tracking_registers
@@ -386,7 +386,7 @@ class CountedRunDrops(CountedWithDrops):
         self.finish()
 
 
-@pyuvm.test(**watchdog(120_000))
+@pyuvm.test(**watchdog(160_000))
 class CountedRunDropsPattern(CountedWithDrops):
     """Shared reference with a committed pattern: N = 15, P = 1 (the gap-free limit is 2), P_S = 1,
     D0 = 0, so G = 5 and a scrambled span of 6 periods is below the result bank's
@@ -395,10 +395,13 @@ class CountedRunDropsPattern(CountedWithDrops):
     Counted runs of CAPTURE_COUNT 3 and 24 must each end with RUN_DONE and exactly that many
     records, each matching the model and counting the drops before it.
 
-    The bound: the plan fixes every capture's span from the run start whether it is kept or not.
-    At full W rate fewer than one capture in two is dropped, and we allow two in three, so the run is
-    over by the end of planned capture 3 * CAPTURE_COUNT - 1, plus 1,500 cycles for the pipeline
-    and the last record."""
+    Every capture that starts while the count is not spent follows the plan from the run start.
+    One that has to wait for a drop to be known may start later, within the bound that
+    CountedPatternRun derives, and its record is checked against the pattern and the model at the
+    start that its timestamp names. The run bound: at full W rate fewer than one capture in two is
+    dropped, and we allow two in three, so the run is over by the end of planned capture
+    3 * CAPTURE_COUNT - 1, plus 1,500 cycles for the pipeline and the last record, plus for every
+    capture after the count the latest a late drop can move it (the late bound and a slot span)."""
 
     # (A, counts of the runs) for each committed pattern
     rounds = ((4, (3, 3, 24)), (1, (3, 24)))
@@ -408,7 +411,8 @@ class CountedRunDropsPattern(CountedWithDrops):
         regs = env.regs
         env.scoreboard.gap_policy = "drop"
         rng = np.random.default_rng(79)
-        dropped = {"periodic": 0, "scrambled": 0}
+        dropped = {"periodic": 0, "scrambled": 0, "unknown": 0}
+        self.late_starts = 0
         for periodic, counts in self.rounds:
             scramble = ScrambleSet(enable=True, periodic=periodic, burst=1, window_start=0, anchor=2,
                                    key=random_key(rng), counter=int(rng.integers(0, 1 << 62)))
@@ -426,25 +430,42 @@ class CountedRunDropsPattern(CountedWithDrops):
                 entries = 3 * count + 8
                 pattern = scramble.pattern(spec.length, spec.periods)
                 plan = spec.plan(scramble.anchor + (entries // 2 + 2) * pattern)[:entries]
-                total = plan[-1].start_period + plan[-1].periods + 2
+                late = 2 * count * (CountedPatternRun.late_periods(spec.length) + scramble.span(spec.length))
+                last = plan[3 * count - 1]
+                end = last.start_period + last.periods + late
+                total = end + 1500 * 2 // spec.length + 8
 
                 def start(spec=spec, plan=plan, total=total, count=count):
                     return self.start_pattern(spec, plan, total, count)
 
-                def bound(run, spec=spec, plan=plan, count=count):
-                    last = plan[3 * count - 1]
-                    return period_cycle(run, spec.length, last.start_period + last.periods) + 1500
-                missing = await self.counted_run(f"A = {periodic}, run {index} of {count}", count, start, bound)
-                for position in missing:
-                    dropped["scrambled" if plan[position].kind == KIND_SCRAMBLED else "periodic"] += 1
-        self.logger.info(f"captures dropped over the runs: {dropped}")
+                def bound(run, spec=spec, end=end):
+                    return period_cycle(run, spec.length, end) + 1500
+                label = f"A = {periodic}, run {index} of {count}"
+                await self.counted_run(label, count, start, bound)
+                run = env.scoreboard.runs[-1]
+                kinds = run.drop_kinds(env.scoreboard)
+                self.logger.info(f"{label}: dropped captures by kind {kinds}, {self.late_count(run)} started off "
+                                 f"the plan from the run start")
+                for kind, number in kinds.items():
+                    dropped[kind] += number
+        self.logger.info(f"captures dropped over the runs: {dropped}, {self.late_starts} started off that plan")
         if not dropped["periodic"] or not dropped["scrambled"]:
             self.note(f"drops {dropped}: a periodic and a scrambled drop are needed to reach the case")
         await self.check_totals()
         self.finish()
 
+    def late_count(self, run):
+        """Received captures that started elsewhere than the plan from the run start puts them."""
+        board = self.env.scoreboard
+        starts = run.histories[0]
+        late = sum(1 for position in range(run.resolved + 1)
+                   if run.sequence_start + position in board.received
+                   and starts[position] != run.plan[position].start_period)
+        self.late_starts += late
+        return late
+
     async def start_pattern(self, spec, plan, total, count):
-        """START a counted run of `count` captures, with the whole plan expected."""
+        """START a counted run of `count` captures, with the plan from the run start expected."""
         env = self.env
         regs = env.regs
         await regs.write("RUN_CONTROL", reg.RUN_COUNTED)
@@ -456,8 +477,9 @@ class CountedRunDropsPattern(CountedWithDrops):
         stream = spec.stream_factory(plan, total)(origin)
         env.converter.play(stream)
         config = env.committed_config()
-        run = PatternRun(stream, origin, config.run, config, env.sequence, len(plan), env.slot_kinds(config),
-                         plan=plan)
+        run = CountedPatternRun(stream, origin, config.run, config, env.sequence, len(plan), env.slot_kinds(config),
+                                plan=plan, capture_count=count, length=spec.length, periods=spec.periods,
+                                scramble=spec.scramble)
         env.scoreboard.add_run(run)
         return run
 
