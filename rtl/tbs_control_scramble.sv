@@ -193,8 +193,12 @@ module tbs_control_scramble
     end
   end
 
+  // A scrambler commit in the hold's last cycle is a second commit of that hold, so it restarts
+  // the hold and the set it replaces never comes into force. Letting both happen would put that
+  // set in force under the epoch that the new commit takes as well.
   assign scramble_regs_hold = hold_q != '0;
-  assign scramble_regs_hold_end = hold_q == HOLD_W'(1);
+  assign scramble_regs_hold_end = hold_q == HOLD_W'(1) &&
+      !(regs_scramble_commit_accept && scramble_regs_changes);
 
   // Guard periods
   // Every accepted commit divides D0 + 64 + N - 1 by N, one quotient bit a cycle from bit 6.
@@ -281,11 +285,51 @@ module tbs_control_scramble
     end
   end
 
+  // Settling after a hold
+  // For SCRAMBLE_SETTLE_CYCLES after a hold ends, the keystream and the numberer's keystream
+  // tracker go on seeing the set that has just come into force, and a new commit's load waits.
+  // A slot decided in the hold's last cycle moves the numberer's position up to six cycles after
+  // the end, and the keystream must see that move before a load, because it keeps the position
+  // shown at the load for a slot that starts in the new hold. The hold itself runs from the
+  // commit as always, and the preparation loses at most these cycles of it.
+  localparam int unsigned SETTLE_W = $clog2(SCRAMBLE_SETTLE_CYCLES + 1);
+
+  logic [SETTLE_W-1:0] settle_q;
+  logic settling;
+  logic force_switch;
+  logic load_pending_q;
+  logic [KEY_W-1:0] key_force_q;
+
+  assign force_switch = regs_scramble_take_committed && committed_cfg.epoch != force_q.epoch;
+  assign settling = settle_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+      load_pending_q <= 1'b0;
+      key_force_q <= '0;
+    end else begin
+      if (force_switch) begin
+        settle_q <= SETTLE_W'(SCRAMBLE_SETTLE_CYCLES);
+      end else if (settling) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      if (!settling) begin
+        load_pending_q <= 1'b0;
+      end else if (load_q) begin
+        load_pending_q <= 1'b1;
+      end
+      if (regs_scramble_take_committed || regs_scramble_take_shadow) begin
+        key_force_q <= key_committed_q;
+      end
+    end
+  end
+
   // Outside a hold the committed set is the one in force, or the one the restarting run will load
   assign scramble_regs_shadow  = shadow_q;
   assign scramble_regs_force   = force_q;
-  assign control_scramble_next = committed_cfg;
-  assign control_keystream_key = key_committed_q;
-  assign control_scramble_load = load_q;
+  assign control_scramble_next = settling ? force_q : committed_cfg;
+  assign control_keystream_key = settling ? key_force_q : key_committed_q;
+  assign control_scramble_load = !settling && (load_q || load_pending_q);
 
 endmodule

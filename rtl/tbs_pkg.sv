@@ -51,6 +51,8 @@ package tbs_pkg;
   localparam int unsigned PATTERN_PERIOD_W = 26;
   localparam int unsigned BURST_CHIPS_W = 27;
   localparam int unsigned SCRAMBLE_HOLD_CYCLES = 128;
+  // A scrambler commit reaches the keystream no sooner than this many cycles after a hold's end
+  localparam int unsigned SCRAMBLE_SETTLE_CYCLES = 8;
 
   // Time, capture contexts and the bus
   localparam int unsigned TIME_W = 64;

@@ -592,18 +592,37 @@ module tbs_control_checker
 
   hold_starts_a :
   assert property (@(posedge clk) disable iff (!armed)
-      commit_accept && scramble_changes |=> scramble_hold && control_scramble_load)
-  else $error("tbs_control: scrambler commit without a hold and a load pulse");
+      commit_accept && scramble_changes |=> scramble_hold)
+  else $error("tbs_control: scrambler commit without a hold");
+
+  // The load follows the commit in the next cycle, or once the settling after a hold has passed
+  load_follows_commit_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      commit_accept && scramble_changes |-> ##[1:SCRAMBLE_SETTLE_CYCLES+1] control_scramble_load)
+  else $error("tbs_control: scrambler commit without a load pulse");
 
   hold_length_a :
   assert property (@(posedge clk) disable iff (!armed)
       commit_accept && scramble_changes |=> scramble_hold [* SCRAMBLE_HOLD_CYCLES])
   else $error("tbs_control: scrambler hold shorter than %0d cycles", SCRAMBLE_HOLD_CYCLES);
 
+  localparam int unsigned COMMIT_AGE_W = $clog2(SCRAMBLE_SETTLE_CYCLES + 3);
+
+  logic [COMMIT_AGE_W-1:0] scramble_commit_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scramble_commit_age_q <= '1;
+    end else if (commit_accept && scramble_changes) begin
+      scramble_commit_age_q <= COMMIT_AGE_W'(1);
+    end else if (scramble_commit_age_q != '1) begin
+      scramble_commit_age_q <= scramble_commit_age_q + 1'b1;
+    end
+  end
+
   load_at_commit_a :
-  assert property (@(posedge clk) disable iff (!armed) control_scramble_load |-> $past(
-      commit_accept
-  ))
+  assert property (@(posedge clk) disable iff (!armed) control_scramble_load |->
+      scramble_commit_age_q <= COMMIT_AGE_W'(SCRAMBLE_SETTLE_CYCLES + 1))
   else $error("tbs_control: scrambler load pulse with no commit");
 
   hold_stable_a :
