@@ -402,6 +402,7 @@ module tbs_top
       .control_scramble_next   (control_scramble_next),
       .control_keystream_key   (control_keystream_key),
       .control_scramble_load   (control_scramble_load),
+      .control_keystream_epoch (control_capture_cfg.scramble.epoch),
       .resampler_keystream_next(resampler_keystream_next),
       .resampler_livecorr_start(resampler_livecorr_start),
       .livecorr_keystream_start(livecorr_keystream_start),

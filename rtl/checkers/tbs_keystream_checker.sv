@@ -1,32 +1,37 @@
-// Assertions for tbs_keystream: the take handshake, stream hand-over, known outputs and the engine
+// Assertions for tbs_keystream: the take handshake, stream hand-over, served set, known outputs and the engine
 module tbs_keystream_checker
   import tbs_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                livecorr_keystream_start,
-    input logic [KS_POS_W-1:0] livecorr_keystream_position,
-    input logic                livecorr_keystream_epoch,
-    input logic [         2:0] livecorr_keystream_take,
-    input logic                control_scramble_load,
-    input logic                next_epoch,
-    input logic                announce_valid,
-    input logic [         2:0] keystream_livecorr_count,
-    input logic [         3:0] keystream_livecorr_chips,
-    input logic                keystream_control_ready,
-    input logic                keystream_control_late,
-    input logic                claim,
-    input logic                claim_live,
-    input logic                pulse_prepared,
-    input logic                prepare_bank,
-    input logic [KS_POS_W-1:0] prepared_position,
-    input logic                prepared_epoch,
-    input logic                current_live,
-    input logic                current_epoch,
-    input logic                engine_result,
-    input logic                engine_idle,
-    input logic                engine_abort,
-    input logic                issue_valid
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  livecorr_keystream_start,
+    input logic [  KS_POS_W-1:0]                 livecorr_keystream_position,
+    input logic                                  livecorr_keystream_epoch,
+    input logic [           2:0]                 livecorr_keystream_take,
+    input logic                                  control_scramble_load,
+    input logic                                  next_epoch,
+    input logic                                  force_epoch,
+    input logic [KS_BLOCK_W-1:0]                 next_key,
+    input logic [KS_BLOCK_W-1:0]                 next_counter,
+    input logic                                  announce_valid,
+    input logic [           2:0]                 keystream_livecorr_count,
+    input logic [           3:0]                 keystream_livecorr_chips,
+    input logic                                  keystream_control_ready,
+    input logic                                  keystream_control_late,
+    input logic                                  pulse_taken,
+    input logic [           1:0]                 taken_bank,
+    input logic                                  pulse_late,
+    input logic [           1:0]                 current_bank,
+    input logic [           2:0]                 bank_restart,
+    input logic [           2:0]                 bank_clear,
+    input logic [           2:0]                 bank_protect,
+    input logic [           2:0][KS_BLOCK_W-1:0] bank_restart_block,
+    input logic [           2:0][KS_BLOCK_W-1:0] bank_restart_key,
+    input logic [           2:0][  KS_POS_W-1:0] bank_restart_position,
+    input logic                                  engine_result,
+    input logic                                  engine_idle,
+    input logic                                  engine_abort,
+    input logic                                  issue_valid
 );
 
   // Checks begin at the first reset
@@ -51,9 +56,15 @@ module tbs_keystream_checker
 
   known_inputs_a :
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(
-      {livecorr_keystream_start, livecorr_keystream_take, control_scramble_load, announce_valid}
+      {
+        livecorr_keystream_start,
+        livecorr_keystream_take,
+        control_scramble_load,
+        force_epoch,
+        announce_valid
+      }
   ))
-  else $error("tbs_keystream: unknown start, take, load or slot start");
+  else $error("tbs_keystream: unknown start, take, load, epoch in force or slot start");
 
   known_start_a :
   assert property (@(posedge clk) disable iff (!armed) livecorr_keystream_start |-> !$isunknown(
@@ -91,20 +102,95 @@ module tbs_keystream_checker
   ))
   else $error("tbs_keystream: late status without a start");
 
-  // A claimed stream stays in the prepared bank until its start
-  claim_kept_a :
-  assert property (@(posedge clk) disable iff (!armed)
-      claim && claim_live && !pulse_prepared |=> claim && $stable(
-      {prepare_bank, prepared_position, prepared_epoch}
-  ))
-  else $error("tbs_keystream: a claimed stream was dropped before its start");
+  // A claimed or kept stream is never restarted or emptied before its start
+  localparam int unsigned BANKS = 3;
 
-  // A load names the pending set, whose epoch is never that of the running stream. A second
-  // commit in one hold keeps the pending epoch, so the epoch need not change at every load.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_protected
+    protected_kept_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        bank_protect[bank] |-> !bank_restart[bank] && !bank_clear[bank])
+    else $error("tbs_keystream: claimed or kept stream of bank %0d dropped before its start", bank);
+  end
+
+  // Control gives a commit that starts a hold the epoch that is not in force
   load_epoch_apart_a :
   assert property (@(posedge clk) disable iff (!armed)
-      control_scramble_load && current_live |-> next_epoch != current_epoch)
-  else $error("tbs_keystream: a load names the epoch of the running stream");
+      control_scramble_load |-> next_epoch != force_epoch)
+  else $error("tbs_keystream: a load names the epoch of the set in force");
+
+  // Served set
+  // A slot takes the set in force at its decision, and that set is the last one of its epoch
+  // that came into force. Every stream is recorded with the key and counter it restarted under,
+  // and a start that is not late must be served by a stream of exactly that set.
+  typedef struct packed {
+    logic [KS_BLOCK_W-1:0] key;
+    logic [KS_BLOCK_W-1:0] counter;
+  } set_t;
+
+  set_t [1:0] force_set_q;
+  set_t [1:0] force_set_now;
+  set_t [BANKS-1:0] bank_set_q;
+  set_t [BANKS-1:0] bank_restart_set;
+  set_t current_set_q;
+  set_t served_set;
+
+  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_force_set
+    assign force_set_now[epoch] = (force_epoch == 1'(epoch) && next_epoch == 1'(epoch)) ?
+        '{key: next_key, counter: next_counter}
+        : force_set_q[epoch];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        force_set_q[epoch] <= '0;
+      end else begin
+        force_set_q[epoch] <= force_set_now[epoch];
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_set
+    assign bank_restart_set[bank] = '{
+            key: bank_restart_key[bank],
+            counter:
+            bank_restart_block[bank]
+            -
+            KS_BLOCK_W
+            '(
+            bank_restart_position[bank][KS_POS_W-1:KS_BIT_W]
+            )
+        };
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_set_q[bank] <= '0;
+      end else if (bank_restart[bank]) begin
+        bank_set_q[bank] <= bank_restart_set[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_set_q <= '0;
+    end else if (pulse_taken) begin
+      current_set_q <= bank_set_q[taken_bank];
+    end else if (pulse_late) begin
+      current_set_q <= bank_restart_set[current_bank];
+    end
+  end
+
+  assign served_set = pulse_taken ? bank_set_q[taken_bank] : current_set_q;
+
+  served_set_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      livecorr_keystream_start && !pulse_late |->
+      served_set == force_set_now[livecorr_keystream_epoch])
+  else
+    $error(
+        "tbs_keystream: start at position %0d epoch %0d served by a stream of another set",
+        livecorr_keystream_position,
+        livecorr_keystream_epoch
+    );
 
   // Take handshake
   count_range_a :

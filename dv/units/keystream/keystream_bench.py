@@ -38,12 +38,34 @@ def signal_value(handle):
     return int(value)
 
 
-class Prepared:
-    """The stream that the prepared buffer holds: its name and when its preparation began."""
+CLAIM_CYCLES = 64
+BANKS = 3
 
-    def __init__(self, position, epoch, cycle):
-        self.position = position
-        self.epoch = epoch
+
+class Bank:
+    """One stream buffer as the model sees it: the name it restarted at, the set it restarted
+    under, whether a slot has claimed it or a load keeps it, and when its preparation began."""
+
+    def __init__(self):
+        self.valid = False
+        self.in_force = False
+        self.epoch = 0
+        self.position = 0
+        self.key = 0
+        self.counter = 0
+        self.claimed = False
+        self.timer = 0
+        self.kept = False
+        self.cycle = 0
+        self.bound_cycle = 0
+        self.ready_seen = False
+
+    def restart(self, name, in_force, key, counter, cycle):
+        self.valid = True
+        self.in_force = in_force
+        self.position, self.epoch = name
+        self.key = key
+        self.counter = counter
         self.cycle = cycle
         self.bound_cycle = cycle
         self.ready_seen = False
@@ -65,12 +87,17 @@ class KeystreamBench:
         self.sets = {0: (0, 0), 1: (0, 0)}
         self.next_valid = 0
         self.next_position = 0
+        # Epoch in force. Unless a test drives it, it follows the committed epoch in the first
+        # cycle without a load, as if the hold were that short.
+        self.force_epoch = 0
+        self.auto_force = True
         # Model
         self.last_valid = 0
         self.last_position = 0
         self.last_epoch = 0
-        self.prepared = None
-        self.claim = False
+        self.last_force = 0
+        self.banks = [Bank() for _ in range(BANKS)]
+        self.current_bank = 0
         self.current = None
         self.current_chip = 0
         self.current_epoch = 0
@@ -99,6 +126,7 @@ class KeystreamBench:
         self.dut.control_scramble_next.value = 0
         self.dut.control_keystream_key.value = 0
         self.dut.control_scramble_load.value = 0
+        self.drive_force()
         self.dut.resampler_keystream_next.value = 0
         self.dut.resampler_livecorr_start.value = 0
         self.dut.livecorr_keystream_start.value = 0
@@ -128,16 +156,20 @@ class KeystreamBench:
         self.dut.rst_n.value = 1
         self.last_valid = 0
         self.last_position = 0
-        self.prepared = None
-        self.claim = False
+        self.banks = [Bank() for _ in range(BANKS)]
+        self.current_bank = 0
         self.current = None
         self.current_live = False
         self.late_expected = None
+        # The unit's registered epochs restart at 0, which is where control restarts them too
+        self.epoch_registered = 0
+        self.force_registered = 0
 
     # Inputs that persist
     def set_scrambler(self, key, counter):
-        """A new scrambler set: the epoch toggles, as control does at every scrambler commit."""
-        self.epoch ^= 1
+        """A new scrambler set. It takes the epoch that is not in force, as control gives it, so a
+        second set before the first comes into force takes the same epoch and replaces it."""
+        self.epoch = 1 - self.force_epoch
         self.key = key
         self.counter = counter
         self.dut.control_keystream_key.value = key
@@ -145,6 +177,16 @@ class KeystreamBench:
             structs.SCRAMBLE_CFG_FIELDS,
             {"epoch": self.epoch, "enable": 1, "counter": counter,
              "burst_chips": self.rng.getrandbits(27), "anchor": self.rng.getrandbits(48)})
+
+    def set_force(self, epoch):
+        """The epoch in force, for tests that model the hold themselves."""
+        self.auto_force = False
+        self.force_epoch = epoch
+
+    def drive_force(self):
+        # A unit without the port has no notion of the set in force, and its tests still run
+        if hasattr(self.dut, "control_keystream_epoch"):
+            self.dut.control_keystream_epoch.value = self.force_epoch
 
     def set_position(self, position, valid=1):
         self.next_valid = valid
@@ -156,13 +198,20 @@ class KeystreamBench:
         """Name of the next slot's stream as last driven, or None."""
         return (self.next_position, self.epoch) if self.next_valid else None
 
+    def preparing(self):
+        return [bank for index, bank in enumerate(self.banks) if index != self.current_bank]
+
     def default_start(self):
-        """The stream a start names when the test does not say: the prepared one, else the
-        numberer's next position."""
-        if self.prepared is not None:
-            return self.prepared.name()
-        if self.next_valid:
-            return (self.next_position, self.epoch)
+        """The stream a start names when the test does not say: the next slot's if a buffer
+        holds it, else the latest prepared one, else the numberer's next position."""
+        target = self.target()
+        named = [bank for bank in self.preparing() if bank.valid and bank.in_force]
+        if target is not None and any(bank.name() == target for bank in named):
+            return target
+        if named:
+            return max(named, key=lambda bank: bank.cycle).name()
+        if target is not None:
+            return target
         return (0, self.epoch)
 
     def current_position(self):
@@ -210,26 +259,43 @@ class KeystreamBench:
         # Ready: the next slot's blocks, prepared no sooner than two blocks and within the
         # bound, or the current stream running on into the next slot
         last_target = (self.last_position, self.last_epoch) if self.last_valid else None
-        prepared_target = (self.prepared is not None and last_target is not None
-                           and self.prepared.name() == last_target)
-        continuing = last_target is not None and current_name == last_target
+        target_in_force = self.last_epoch == self.last_force
+        holding = [bank for bank in self.preparing()
+                   if last_target is not None and bank.valid and bank.name() == last_target
+                   and bank.in_force == target_in_force]
+        continuing = (last_target is not None and target_in_force
+                      and current_name == last_target)
         if ready:
-            assert prepared_target or continuing, (
+            assert holding or continuing, (
                 f"cycle {self.cycle_index}: ready for no prepared or running stream")
-            if prepared_target and not continuing:
-                # Ready for the prepared stream alone
-                latency = self.cycle_index - self.prepared.cycle
+            if holding and not continuing:
+                # Ready for a prepared stream alone
+                bank = min(holding, key=lambda bank: bank.cycle)
+                latency = self.cycle_index - bank.cycle
                 assert latency >= READY_FLOOR, (
                     f"cycle {self.cycle_index}: ready {latency} cycles after the position")
-                if not self.prepared.ready_seen:
+                if not bank.ready_seen:
                     self.ready_latencies.append(latency)
-                self.prepared.ready_seen = True
-        elif prepared_target:
-            latency = self.cycle_index - self.prepared.bound_cycle
-            assert latency <= READY_BOUND, (
+                for bank in holding:
+                    bank.ready_seen = True
+        elif holding:
+            # A claimed or kept stream that may still lack its blocks goes to the engine first
+            # and adds its two blocks to the bound
+            latency = self.cycle_index - min(bank.bound_cycle for bank in holding)
+            ahead = sum(1 for bank in self.preparing()
+                        if (bank.claimed or bank.kept) and bank not in holding
+                        and self.cycle_index - bank.cycle < READY_BOUND + latency)
+            # So does a current stream that started before its blocks were buffered
+            if (self.current is not None and not self.current_guaranteed
+                    and self.cycle_index - self.current_start_cycle < READY_BOUND + latency):
+                ahead += 1
+            bound = READY_BOUND + 2 * BLOCK_CYCLES * ahead
+            assert latency <= bound, (
                 f"cycle {self.cycle_index}: not ready {latency} cycles after the position")
 
         # Drive this cycle's inputs
+        if self.auto_force and not load:
+            self.force_epoch = self.epoch
         if start and pulse is None:
             pulse = self.default_start()
         self.dut.livecorr_keystream_take.value = take
@@ -238,6 +304,7 @@ class KeystreamBench:
             self.dut.livecorr_keystream_position.value = pulse[0] % POSITION_MOD
             self.dut.livecorr_keystream_epoch.value = pulse[1]
         self.dut.control_scramble_load.value = int(load)
+        self.drive_force()
         if announce is not None:
             self.dut.resampler_livecorr_start.value = structs.pack(
                 structs.SCRAMBLED_START_FIELDS,
@@ -246,85 +313,149 @@ class KeystreamBench:
                  "code_length": self.rng.getrandbits(11), "burst_chips": self.rng.getrandbits(27)})
         else:
             self.dut.resampler_livecorr_start.value = 0
-        self.model(pulse, announce, load)
+        self.model(pulse, announce, load, take)
         if DEBUG:
-            prepared = self.prepared.name() + (self.prepared.cycle,) if self.prepared else None
+            banks = [(bank.name(), int(bank.valid), int(bank.in_force), int(bank.claimed),
+                      int(bank.kept)) for bank in self.banks]
             cocotb.log.info(
                 f"{self.cycle_index}: ready {ready} count {count} take {take} load {int(load)} "
-                f"announce {announce} pulse {pulse} target {self.target()} prepared {prepared} "
-                f"claim {self.claim}")
+                f"announce {announce} pulse {pulse} target {self.target()} force "
+                f"{self.force_epoch} current {self.current_bank} banks {banks}")
 
         self.cycle_index += 1
         await FallingEdge(self.dut.clk)
         return take
 
-    def model(self, pulse, announce, load):
-        """The hand-over rules for the inputs of this cycle."""
+    def model(self, pulse, announce, load, take):
+        """The hand-over rules for the inputs of this cycle, as the next clock edge applies them."""
         target = self.target()
-        self.sets[self.epoch] = (self.key, self.counter)
+        next_epoch = self.epoch
+        force_epoch = self.force_epoch
+        force_switch = force_epoch != self.force_registered
+        ports_set = (self.key, self.counter)
+        registered_sets = dict(self.sets)
 
-        # A load names a new set, and streams of the same epoch belong to an older one
-        if load:
-            if self.prepared is not None and self.prepared.epoch == self.epoch:
-                self.prepared = None
-                self.claim = False
-            if self.current is not None and self.current_epoch == self.epoch:
-                self.current_live = False
+        # Names after the load and the end of the hold
+        valid_now = []
+        in_force_now = []
+        for bank in self.banks:
+            switched = force_switch and bank.epoch == force_epoch
+            superseded = (load and bank.epoch == next_epoch and not bank.in_force
+                          and not switched)
+            retired = switched and bank.in_force
+            valid_now.append(bank.valid and not superseded and not retired)
+            in_force_now.append(bank.in_force or switched)
+        stream_retired = force_switch and self.current_epoch == force_epoch
 
+        def holds(index, name, in_force=True):
+            bank = self.banks[index]
+            return (valid_now[index] and in_force_now[index] == in_force
+                    and bank.name() == name)
+
+        # The start
         case = None
+        taken = None
+        current = self.current_bank
         if pulse is not None:
             pulse = (pulse[0] % POSITION_MOD, pulse[1])
-            if self.prepared is not None and self.prepared.name() == pulse:
+            named = [index for index in range(BANKS)
+                     if index != current and holds(index, pulse)]
+            if named:
+                taken = named[0]
                 case = "prepared"
-            elif (self.current is not None and self.current_live
+            elif (self.current is not None and self.current_live and not stream_retired
                   and (self.current_position(), self.current_epoch) == pulse):
                 case = "continued"
             else:
                 case = "late"
             self.cases[case] += 1
+        current_next = taken if taken is not None else current
+        preparing = [index for index in range(BANKS) if index not in (current, current_next)]
 
-        claim_held = self.claim and case != "prepared" and self.prepared is not None
-        claim_old = (announce is not None and case != "prepared" and self.prepared is not None
-                     and self.prepared.name() == (announce[0] % POSITION_MOD, announce[1]))
+        # Claims and the kept stream
+        announced = None if announce is None else (announce[0] % POSITION_MOD, announce[1])
+        outgoing_live = load and target is not None and next_epoch != self.epoch_registered
+        outgoing = (self.next_position, self.epoch_registered)
+        claimed_next = [False] * BANKS
+        kept_next = [False] * BANKS
+        announce_named = [False] * BANKS
+        for index in preparing:
+            bank = self.banks[index]
+            announce_named[index] = announced is not None and holds(index, announced)
+            keep_named = outgoing_live and holds(index, outgoing)
+            claimed_next[index] = valid_now[index] and (
+                announce_named[index] or (bank.claimed and bank.timer != 0))
+            kept_next[index] = valid_now[index] and announced is None and (
+                keep_named or (bank.kept and not (load and bank.epoch == next_epoch)))
+        protect = [claimed_next[index] or kept_next[index] for index in range(BANKS)]
+
+        # Preparation of the committed set's next slot
+        target_in_force = next_epoch == force_epoch
+        target_held = any(holds(index, target, target_in_force) for index in preparing
+                          if target is not None)
+        free = [index for index in range(BANKS)
+                if index != current_next and not protect[index]
+                and not (index in preparing and target is not None
+                         and holds(index, target, target_in_force))]
+        prepare_bank = free[0] if (target is not None and not target_held and free) else None
+
+        # A late start restarts the current bank under its epoch's set
+        late_set = None
+        if case == "late":
+            late_set = ports_set if pulse[1] == next_epoch else registered_sets[pulse[1]]
+
+        # Bank updates
+        if taken is not None:
+            served = self.banks[taken]
+            guaranteed = served.ready_seen or self.cycle_index - served.bound_cycle >= READY_BOUND
+            if not guaranteed:
+                self.unready_starts.append(self.cycle_index)
+            self.current = Stream(served.key, served.counter, pulse[0])
+            self.current_guaranteed = guaranteed
+        for index, bank in enumerate(self.banks):
+            restarted = False
+            if case == "late" and index == current:
+                bank.restart(pulse, True, *late_set, self.cycle_index)
+                restarted = True
+            elif index == prepare_bank:
+                bank.restart(target, target_in_force, *ports_set, self.cycle_index)
+                restarted = True
+            if not restarted:
+                handed_back = taken is not None and index == current
+                killed = index in preparing and bank.valid and not valid_now[index]
+                bank.valid = valid_now[index] and not handed_back and not killed
+                bank.in_force = in_force_now[index]
+            bank.claimed = claimed_next[index]
+            bank.kept = kept_next[index]
+            if announce_named[index]:
+                bank.timer = CLAIM_CYCLES
+            elif bank.timer:
+                bank.timer -= 1
+        self.current_bank = current_next
 
         if case in ("prepared", "late"):
-            key, counter = self.sets[pulse[1]]
-            # A prepared stream is surely buffered once ready was seen for it alone, or once the
-            # preparation bound has passed
-            guaranteed = case == "prepared" and (
-                self.prepared.ready_seen
-                or self.cycle_index - self.prepared.bound_cycle >= READY_BOUND)
-            if case == "prepared" and not guaranteed:
-                self.unready_starts.append(self.cycle_index)
-            self.current = Stream(key, counter, pulse[0])
+            if case == "late":
+                self.current = Stream(*late_set, pulse[0])
+                self.current_guaranteed = False
+                self.late_expected = self.cycle_index
+                # The restarted stream takes the engine first, so the preparation bound, which
+                # holds only without late starts, counts again from here
+                for bank in self.preparing():
+                    bank.bound_cycle = self.cycle_index
             self.current_chip = 0
             self.current_epoch = pulse[1]
             self.current_live = True
-            self.current_guaranteed = guaranteed
             self.current_start_cycle = self.cycle_index
-        if case == "prepared":
-            self.prepared = None
-        if case == "late":
-            self.late_expected = self.cycle_index
-            # The restarted stream takes the engine first, so the preparation bound, which holds
-            # only without late starts, counts again from here
-            if self.prepared is not None:
-                self.prepared.bound_cycle = self.cycle_index
+        elif stream_retired:
+            self.current_live = False
 
-        # Preparation of the next slot, unless a claim keeps the prepared stream. A late start
-        # uses the restart of this cycle, so a new preparation follows a cycle later. With no
-        # position the prepared stream is kept.
-        if not (claim_held or claim_old):
-            if target is not None and case != "late" and (
-                    self.prepared is None or self.prepared.name() != target):
-                self.prepared = Prepared(target[0], target[1], self.cycle_index)
-        claim_new = (announce is not None and case == "prepared" and target is not None
-                     and target == (announce[0] % POSITION_MOD, announce[1]))
-        self.claim = claim_held or claim_old or claim_new
-
+        self.sets[next_epoch] = ports_set
+        self.epoch_registered = next_epoch
+        self.force_registered = force_epoch
         self.last_valid = self.next_valid
         self.last_position = self.next_position
         self.last_epoch = self.epoch
+        self.last_force = force_epoch
 
     async def run(self, cycles, want=None):
         """Cycles with takes from want(), by default random 0..4 with stalls."""

@@ -345,6 +345,8 @@ async def numbered_run(bench, slot_count, spacing, burst, delay, commits=(0,), a
     set_epoch = []
     announce_at = {cycle: k for k, cycle in enumerate(starts)}
     commit_at = {cycle: s for s, cycle in enumerate(commits)}
+    # The set of a commit comes into force when its hold ends
+    force_at = {}
     queue = []
     remaining = 0
     pulses = 0
@@ -364,10 +366,13 @@ async def numbered_run(bench, slot_count, spacing, burst, delay, commits=(0,), a
         load = False
         announce = None
         pulse = None
+        if cycle in force_at:
+            bench.set_force(force_at[cycle])
         if cycle in commit_at:
             latest = commit_at[cycle]
             bench.set_scrambler(rng.getrandbits(128), rng.getrandbits(128))
             set_epoch.append(bench.epoch)
+            force_at[cycle + HOLD_CYCLES] = bench.epoch
             load = True
             load_cycle = cycle
             if latest:
@@ -412,8 +417,8 @@ async def numbered_run(bench, slot_count, spacing, burst, delay, commits=(0,), a
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_numbered_back_to_back(dut):
     """A = 0, N = 15, P_S = 1: slots 45 cycles apart, each live start 5 to 60 cycles after its
-    slot, so a slot is often announced before the start of the one before. Every run begins with
-    the first slot after a load."""
+    slot, so a slot is often announced before the start of the one before and is prepared in the
+    third buffer. Every run begins with the first slot after a load."""
     bench = KeystreamBench(dut, 11)
     await bench.start()
     delays = [lambda k: 5, lambda k: 60, lambda k: 5 if k % 2 else 60,
@@ -425,7 +430,7 @@ async def test_numbered_back_to_back(dut):
         for name in totals:
             totals[name] += cases[name]
     dut._log.info("starts: %s", totals)
-    assert totals["prepared"] and totals["continued"], totals
+    assert totals["prepared"], totals
     assert bench.chips_checked == 8 * 30 * 15
 
 
@@ -463,8 +468,8 @@ async def test_numbered_commit_in_hold(dut):
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_numbered_commit_spaced_slots(dut):
     """Slots far apart, as with periodic captures between them: a commit up to 95 cycles before
-    a slot, so the slot starts in the hold and finds the old set's stream running on in the
-    current buffer."""
+    a slot, so the slot starts in the hold and takes the old set's stream, which the load kept in
+    its buffer."""
     bench = KeystreamBench(dut, 14)
     await bench.start()
     for run in range(8):
@@ -475,10 +480,7 @@ async def test_numbered_commit_spaced_slots(dut):
                                          lambda k: bench.rng.randint(5, 60),
                                          commits=[0, commit], anchored=run % 2 == 1,
                                          first_slot=first_slot)
-        # A commit in the slot's own cycle finds the old stream still prepared, and the slot
-        # claims it; any later one has moved the preparation to the new set
-        same_cycle = commit == first_slot + 2 * spacing
-        assert held == 1 and (cases["continued"] >= 1 or same_cycle), (held, cases)
+        assert held == 1 and cases["prepared"] + cases["continued"] == 6, (held, cases)
 
 
 # Late starts, provoked on purpose. These run with the checker's late assertion off, and the
