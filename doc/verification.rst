@@ -830,12 +830,14 @@ in counter mode through the ``cryptography`` package, checked against FIPS-197 A
 against a second AES written from the standard in the model's own tests, and its schedule,
 live correlation, records and commit checks are written from the specification. The unit
 testbenches of the keystream and the live correlator check their units against that AES and
-against their own references of the sums. At the top level the stimulus sends the periodic code
+against their own references of the sums. The keystream's ``keystream_commits`` entry drives
+the unit as control and the numberer do around two and three commits before consecutive slots,
+and checks every start against the set in force at its slot's decision. At the top level the stimulus sends the periodic code
 with keystream bursts at the pattern's slots, and every scrambled record is compared byte for
-byte with the model, its kind, match flag and keystream position included. Two suites hold the
-entries, ``top_scrambled.yaml`` in shared-reference mode and ``top_scrambled_tracking.yaml`` and
-``top_scrambled_stats.yaml`` for tracking, slips, aborts, the gap-free condition and the
-statistical targets.
+byte with the model, its kind, match flag and keystream position included. The entries are in
+``top_scrambled.yaml`` and ``top_scrambler_commits.yaml`` in shared-reference mode and in
+``top_scrambled_tracking.yaml`` and ``top_scrambled_stats.yaml`` for tracking, slips, aborts,
+the gap-free condition and the statistical targets.
 
 .. list-table::
    :header-rows: 1
@@ -862,6 +864,18 @@ statistical targets.
    * - ``top_scrambled_commit_sweep_a0``, ``top_scrambled_commit_sweep_a1``
      - Commits of key, counter and pattern fields at every offset from 0 to 40 cycles before a
        scrambled start, A = 0 and 1, each record bit-exact under the set it took.
+   * - ``top_scrambler_commits_fault``
+     - N = 31, P = 8, A = 1, P_S = 2, per-tap float: a counter commit 60 cycles before slot 2,
+       which starts in its hold and takes set A, and another 66 cycles before slot 3, which
+       starts in that hold and takes set B. Every record bit-exact, slots 2 and 3 under A and B.
+   * - ``top_scrambler_commits_sweep``
+     - The same pattern with two counter commits before consecutive slots, each 60 to 330
+       cycles ahead in steps of 30 (90 pairs), every tenth pair with a third. Every record
+       bit-exact under a set that the commit and chain timing allows.
+   * - ``top_scrambler_commits_hold_end``
+     - A = 0, N = 15, P_S = 1: a commit 100 to 160 cycles before a slot and a second one 1 to 9
+       cycles after its hold ends, while slots decided in the hold's last cycles still start.
+       Every record bit-exact.
    * - ``top_scrambled_stride``, ``top_scrambled_stub``, ``top_scrambled_registers``
      - The stride refusal of a scrambled record and no write outside a guarded slot, a bus
        error on a scrambled payload, and the scrambler registers (keys read 0).
@@ -1078,13 +1092,14 @@ parentheses.
      - make test
    * - a per-period scrambled code from an AES counter-mode generator for secure ranging (later
        work): the keystream, the pattern and anchor, the live correlation and the scrambled record
-     - ``keystream``, ``keystream_late``, ``livecorr_*``, ``resampler_pattern``,
+     - ``keystream``, ``keystream_late``, ``keystream_commits``, ``livecorr_*``,
+       ``resampler_pattern``,
        ``resampler_pattern_timing``, ``resampler_slots``, ``control_scramble``,
        ``postcorr_scrambled``, ``compressor`` (``scrambled_formats``,
        ``scrambled_match_threshold``, ``scrambled_windows``), ``firstpath_scrambled``,
        ``readout`` (``scrambled_records_all_formats``, ``scrambled_stubs_and_discards``),
        ``tracking_pattern``, ``acquisition_pattern``, the model's ``test_scrambled.py``
-     - ``top_scrambled_*``
+     - ``top_scrambled_*``, ``top_scrambler_commits_*``
      - make test, make test-long
    * - tests from a random initial state, with assertions on
      - every entry of ``make test`` under Verilator
