@@ -671,14 +671,22 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``control_scramble_next``
      - ``scramble_cfg_t``
      - the pattern and counter that the next scrambled capture will use: the pending set during
-       the 128-cycle hold after a commit that changed them, else the set in force. Its epoch
-       toggles at every such commit and names the set
+       the 128-cycle hold after a commit that changed them, else the set in force. Its epoch is
+       the one not in force at every such commit and names the set. For
+       ``SCRAMBLE_SETTLE_CYCLES`` after a hold ends it stays the set in force, and a commit in
+       that time shows when it has passed
    * - ``control_keystream_key``
      - 128 bits
      - the key of that same set. Reaches only the keystream unit
    * - ``control_scramble_load``
      - pulse
-     - a commit changed the scrambler fields; the hold starts
+     - a commit changed the scrambler fields, in the cycle after the commit or, within
+       ``SCRAMBLE_SETTLE_CYCLES`` of a hold's end, once that time has passed.
+       ``control_scramble_next`` shows the new set from the same cycle
+   * - ``control_keystream_epoch``
+     - 1 bit
+     - epoch of the capture set in force (``control_capture_cfg.scramble.epoch``); it differs
+       from ``control_scramble_next.epoch`` during a hold
    * - ``resampler_keystream_next``
      - ``keystream_next_t``
      - position of the next slot's capture under ``control_scramble_next``; valid within 40
@@ -701,11 +709,11 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``keystream_control_ready``
      - level
      - the first two blocks for ``resampler_keystream_next`` under ``control_scramble_next``
-       are buffered, in the prepared buffer or as the current stream's continuation
+       are buffered, in a preparing buffer or as the current stream's continuation
    * - ``keystream_control_late``
      - pulse
      - a start found its stream neither prepared nor running on, and the keystream restarted it
-       (one cycle after the start). Control counts it
+       (one cycle after the start). Only the keystream's checker reads it
    * - ``resampler_livecorr_start``
      - ``scrambled_start_t``
      - a scrambled capture started at the numberer, ahead of its first chip, with the position
@@ -877,59 +885,91 @@ overflows.
 Keystream generator
 -------------------
 
-``tbs_keystream`` holds two stream buffers (``tbs_keystream_bank``) and one AES-128 engine
-(``tbs_keystream_aes``). At any time one buffer serves the current stream and the other prepares
-the next slot. Each buffer keeps two 128-bit blocks, the counter block it will ask for next and
-its own copy of the key, so a commit that changes the key never reaches a stream that is already
-running.
+``tbs_keystream`` holds three stream buffers (``tbs_keystream_bank``) and one AES-128 engine
+(``tbs_keystream_aes``). At any time one buffer serves the current stream and the other two
+prepare streams that a start may still name. Each buffer keeps two 128-bit blocks, the counter
+block it will ask for next and its own copy of the key, so a commit that changes the key never
+reaches a stream that is already running.
 
-We name every stream by the position of its next chip and the epoch of its scrambler set. The
-prepared buffer carries the name it restarted at. The current stream keeps its name at the
-output register, where the position steps with every take. A start names the stream of its
-capture (``livecorr_keystream_position`` and ``livecorr_keystream_epoch``), and the unit finds
-it in one of three ways:
+We name every stream by the position of its next chip, the epoch of its scrambler set and
+whether that set has been in force. A preparing buffer carries the name it restarted at. The
+current stream keeps its name at the output register, where the position steps with every take.
+A start names the stream of its capture (``livecorr_keystream_position`` and
+``livecorr_keystream_epoch``), always under a set that was in force at its decision, and the
+unit finds it in one of three ways:
 
-#. The prepared buffer has that name. It becomes current, and the other buffer starts preparing
-   ``resampler_keystream_next`` in the same cycle.
+#. A preparing buffer has that name. It becomes current, and the buffer that was current is
+   handed back, to prepare or to be emptied.
 #. The current stream's next chip has that name. The stream simply runs on, output register
-   included. This is the usual case for back-to-back slots, because every slot takes exactly
-   ``burst_chips`` chips and the next slot starts where the last one stopped. It also serves a
-   slot that starts in the hold under the old set while the prepared buffer already holds the
-   new one.
+   included, because every slot takes exactly ``burst_chips`` chips and the next slot of the
+   same set starts where the last one stopped.
 #. Neither. The current buffer restarts at the named position under the key and counter of the
    named epoch, the code line waits about two blocks, and ``keystream_control_late`` pulses in
    the next cycle. The checker treats it as an error, because control and the numberer must
    never let it happen.
 
-The unit keeps the key and counter of both epochs. The set of ``control_scramble_next.epoch`` is
-always on the ports, and the other one stays in a register from the last cycle it was there, so
-during a hold the old set is still at hand for a late restart. A load names a new set, and any
-stream of the same epoch then belongs to a set two commits back, so its name is cleared and it
-can be neither taken nor run on.
+Which set a slot takes
+~~~~~~~~~~~~~~~~~~~~~~
 
-A slot start at the numberer (``resampler_livecorr_start``) comes before the live correlator's
-start. ``resampler_keystream_next`` still shows the starting slot in that cycle and the next,
-so ready sampled at the slot start describes the starting slot, and it moves to the following
-slot in the cycle after that. When the prepared buffer holds the announced name, the slot
-claims it, and the buffer keeps that stream until the slot's start even though the position has
-moved on. The preparation of the new position begins at the start. A slot whose stream is the
-current stream's continuation needs no claim. With A = 0, N = 15 and P_S = 1, slots come 45
-cycles apart and a start can come up to 60 cycles after its slot, so a slot is often announced
-before the previous slot's start. That slot then finds the prepared buffer claimed and is served by the current
-stream's continuation instead.
+A slot takes the set in force at its decision. During a hold that is the set from before the
+commit, and it is not always the set of the slot before. Take set A in force and commit B 60
+cycles before slot 2: slot 2 starts in B's hold and runs on in A's stream, while a buffer
+prepares slot 3 under B. B's hold ends, and commit C lands 66 cycles before slot 3, which starts
+in C's hold and takes B. No running stream gives B's slot 3, so the stream that was prepared for
+it must outlive C's load. Four sets can matter at once: the one that the current stream belongs
+to, the one in force, the committed one, and for a few cycles after a hold the set before the
+one in force, whose last slots may still start.
 
-Preparation is driven by comparison rather than by events. Whenever the prepared buffer is not
-claimed and its name differs from ``resampler_keystream_next`` under
-``control_scramble_next.epoch``, it restarts with ``counter + floor(pos / 128)``, the key of
-that cycle and bit offset ``pos mod 128``. A position that goes invalid leaves it as it is,
-because every start checks the name anyway, and a stream of an older set is already cleared by
-the load. The one exception is a start that takes the prepared buffer while no position is
-shown. The buffer handed back then still carries the name of a stream that it has partly given
-out, so it is emptied. A late
-restart uses the restart inputs of its cycle, so the preparation then follows one cycle later.
-``keystream_control_ready`` is high while the prepared buffer holds both blocks under the name
-of the next slot, or while the current stream's next chip is the next slot's and its buffer
-holds both blocks.
+``control_keystream_epoch`` is the epoch in force, and ``control_scramble_next.epoch`` the
+committed one. They differ exactly during a hold, because control gives a commit the epoch that
+is not in force, and a scrambler commit in a hold's last cycle restarts that hold rather than
+letting the set it replaces come into force beside it. The unit keeps the key and counter of both
+epochs: the set of ``control_scramble_next.epoch`` is always on the ports, and the other one
+stays in a register from the last cycle it was there. Tags follow three rules:
+
+* A restart for ``resampler_keystream_next`` marks the stream in force when the two epochs
+  agree. During a hold it is not, and no start can take it.
+* A load supersedes the streams of its epoch that were never in force, the previous commit's of
+  the same hold. Streams of its epoch that were in force belong to the set before the one in
+  force. They stay nameable, because a slot decided just before the previous hold ended may still
+  start on one, but they never match the new set's position.
+* When a hold ends, the new set's streams come into force, and the streams of the set two
+  commits back lose their names, the current stream's included. Its buffer still gives out
+  chips to the slot that is using them.
+
+Preparation, claims and the kept stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Preparation is driven by comparison rather than by events. Whenever no preparing buffer holds
+``resampler_keystream_next`` under ``control_scramble_next.epoch``, a free buffer restarts with
+``counter + floor(pos / 128)``, the key of that cycle and bit offset ``pos mod 128``. A position
+that goes invalid leaves the buffers as they are, because every start checks the name anyway. A
+late restart has its own restart inputs, so a preparation can restart in the same cycle.
+
+Two kinds of stream are protected from that restart. A slot start at the numberer
+(``resampler_livecorr_start``) comes before the live correlator's start, and
+``resampler_keystream_next`` moves to the following slot two cycles after it. A preparing
+buffer that holds the announced name is therefore claimed, and keeps its stream until the
+start takes it or for 64 cycles, more than any start comes after its slot. With A = 0, N = 15
+and P_S = 1, slots come 45 cycles apart and a start can come up to 60 cycles after its slot, so
+a slot is often announced before the previous slot's start. Its stream is then prepared in the
+third buffer.
+
+A load, in turn, keeps the buffer that holds the position shown in the load's cycle under the
+epoch shown in the cycle before, which is the next slot of the set in force. A slot that starts
+in the hold takes exactly that stream. The next slot start settles it: a slot that names the
+kept stream claims it, and any other slot releases it. A second commit in the same hold leaves
+it kept, and a load that reuses its epoch releases it. Control delays a load that would come
+within ``SCRAMBLE_SETTLE_CYCLES`` (8) of a hold's end until that time has passed, because a slot
+decided in the hold's last cycle moves the position up to six cycles after the end. Earlier,
+the load would keep the stream of a slot that has already been decided under the older set.
+
+``keystream_control_ready`` is high while a preparing buffer holds both blocks under the name of
+the next slot, or while the current stream's next chip is the next slot's, its set is in force,
+and its buffer holds both blocks.
+
+Engine and bounds
+~~~~~~~~~~~~~~~~~
 
 The engine does the initial AddRoundKey on the way into its state register and one round a
 cycle after that, so a block takes 11 cycles, and the next block can be taken in the cycle its
@@ -939,29 +979,34 @@ that buffer restarts or is emptied, we drop the block and free the engine in the
 This is needed for correctness and not only for speed, because a stale block would otherwise
 land in a slot that now waits for a block of the new stream.
 
-The current buffer has the engine first. Its deadline is 32 cycles (a block at four chips a
-cycle), and in the worst case it waits 11 cycles for a preparation block already in flight. The
-preparing buffer takes every other free cycle. Refills of a running stream are at least 32
-cycles apart, so at most two of them fall between a new position and its second block, and the
-two blocks are buffered after at most four blocks of engine time (44 cycles) plus the cycles of
-restart and write. A stale block in flight costs nothing, because it is dropped. This is within
-the 56 cycles that a hold of 96 cycles would leave after the numberer's 40. The bound holds only
+The current buffer has the engine first, then a claimed or kept buffer, whose start comes
+sooner, then the preparation. The current stream's deadline is 32 cycles (a block at four chips
+a cycle), and in the worst case it waits 11 cycles for a block already in flight. Refills of a
+running stream are at least 32 cycles apart, so at most two of them fall between a new position
+and its second block, and the two blocks are buffered after at most four blocks of engine time
+(44 cycles) plus the cycles of restart and write, 56 in all. A claimed or kept stream that still
+lacks its blocks adds two more, and so does a current stream that started before its blocks
+were buffered. A stale block in flight costs nothing, because it is dropped. The bound holds only
 without late starts, because a late restart takes the engine first.
 
-Note that a claim defers the preparation. A commit that comes just after a slot start finds the
-prepared buffer claimed, and the new set's blocks are prepared only after that slot's start,
-which can come 60 cycles later. Ready can therefore come up to 60 + 56 = 116 cycles after the
-load. The hold is therefore 128 cycles, which covers the claim's 60 cycles and the 56 of the
-preparation with 12 to spare. The slots that start in the hold take the old set and need no
-preparation.
+A load comes at most 8 cycles after its commit. The new set's blocks wait only when both
+preparing buffers are protected, a claim of a slot announced before the load beside the kept
+stream, and then until that slot's start, at most 60 cycles later. Ready therefore comes at most
+8 + 60 + 56 = 124 cycles after the commit, within the hold of 128. The slots that start in the
+hold take the old set, from the kept stream or running on.
 
 The output register holds up to four chips. Each cycle it keeps the chips that were not taken and
 fills up from the current buffer's read pointer, which cuts a four-chip window from two
-neighbouring 4-bit groups of the buffer. When a start takes the prepared buffer or restarts the
+neighbouring 4-bit groups of the buffer. When a start takes a preparing buffer or restarts the
 current one, the register is emptied and filled from the new stream, so a stream that was ready
 at its start offers four chips from the next cycle on and, at four chips a cycle, never fewer. A
 stream that runs on keeps its chips. A start before the blocks are buffered offers its first
 chips once they arrive. Chip lines above the count are zero.
+
+The checker asserts that no start is late, that a claimed or kept buffer is never restarted or
+emptied, that a load never names the epoch in force, and that every start that is not late is
+served by a stream restarted under exactly the key and counter of the last set of its epoch that
+came into force.
 
 .. list-table:: Keystream generator, measured
    :header-rows: 1
@@ -973,17 +1018,13 @@ chips once they arrive. Chip lines above the count are zero.
        about 450 positions each
      - 43 cycles (bound 56)
    * - load to ``keystream_control_ready`` in numberer order, slots claimed across the load,
-       worst of 6 seeds of 78 loads each
-     - 113 cycles (bound 116)
+       worst of 6 seeds of 18 loads each
+     - 68 cycles (bound 116)
    * - late starts in numberer order (A = 0 at N = 15 and P_S = 1, longer slots, commits in the
-       hold)
+       hold, two and three commits before consecutive slots)
      - 0
    * - cycles with fewer than four chips after a ready start, at four chips a cycle
      - 0
-   * - synthesis alone at the slow corner, unplaced
-     - 17,949 cells, 2,042 registers, 1,865 um^2
-   * - worst setup slack at the 90% synthesis aim, unplaced
-     - 61 ps from the take through the start's name compare to the restart counter block
 
 Drain of the result bank
 ------------------------

@@ -12,17 +12,27 @@ DECISION_LEAD = 4
 POSITION_SHOW = 2
 # After a load the position is invalid until this many cycles later
 LOAD_BLANK = 3
+# Control holds back the load of a commit that comes this soon after a hold's end
+SETTLE_CYCLES = 8
 
 
 class SetPlan:
-    """Commits at given cycles and the set that each cycle has in force, as control holds them."""
+    """Commits at given cycles and the set that each cycle has in force, as control holds them.
 
-    def __init__(self, loads):
-        self.loads = sorted(loads)
+    A commit's hold starts at its cycle, and its load comes then or, within SETTLE_CYCLES of a
+    hold's end, once they have passed. Commits whose loads fall together load the last one."""
+
+    def __init__(self, commits):
+        self.commits = sorted(commits)
         self.in_force_from = []
-        for index, load in enumerate(self.loads):
-            later = [other for other in self.loads[index + 1:] if other <= load + HOLD_CYCLES]
-            self.in_force_from.append(None if later else load + HOLD_CYCLES)
+        for index, commit in enumerate(self.commits):
+            later = [other for other in self.commits[index + 1:] if other <= commit + HOLD_CYCLES]
+            self.in_force_from.append(None if later else commit + HOLD_CYCLES)
+        switches = [cycle for cycle in self.in_force_from if cycle is not None]
+        self.loads = []
+        for commit in self.commits:
+            settling = [switch for switch in switches if switch <= commit < switch + SETTLE_CYCLES]
+            self.loads.append(settling[0] + SETTLE_CYCLES if settling else commit)
 
     def in_force(self, cycle):
         """Index of the set in force at cycle, or None before the first one."""
@@ -36,9 +46,14 @@ class SetPlan:
         """Index of the last set loaded at or before cycle."""
         chosen = None
         for index, load in enumerate(self.loads):
-            if load <= cycle:
+            if load <= cycle and self.loaded_at(load) == index:
                 chosen = index
         return chosen
+
+    def loaded_at(self, cycle):
+        """Index of the set that loads in cycle, the last of those that fall together, or None."""
+        loaded = [index for index, load in enumerate(self.loads) if load == cycle]
+        return loaded[-1] if loaded else None
 
 
 async def commit_run(bench, spacing, burst, loads, anchored, delay, want, slot_count,
@@ -74,9 +89,9 @@ async def commit_run(bench, spacing, burst, loads, anchored, delay, want, slot_c
     cycle = 0
     while started < slot_count or remaining:
         # Control: the set in force and a load
-        load = cycle in plan.loads
+        index = plan.loaded_at(cycle)
+        load = index is not None
         if load:
-            index = plan.loads.index(cycle)
             bench.set_scrambler(keys[index], counters[index])
             epochs[index] = bench.epoch
         in_force = plan.in_force(cycle)
@@ -91,7 +106,10 @@ async def commit_run(bench, spacing, burst, loads, anchored, delay, want, slot_c
         elif last_load < cycle < last_load + LOAD_BLANK:
             bench.set_position(0, valid=0)
         else:
-            shown = committed if cycle != last_load or committed == 0 else committed - 1
+            # In a load's own cycle the position is still the one of the set loaded before it
+            shown = committed
+            if cycle == last_load and committed:
+                shown = plan.committed(cycle - 1)
             slot = next_slot(cycle)
             bench.set_position(position(slot, shown), valid=int(slot < slot_count))
 
