@@ -35,8 +35,11 @@ Like ``control_run_cfg`` it is loaded when a run starts and holds for the whole 
 run-level commit takes effect only when RESTART starts the run again.
 
 ``control_acquisition_enable`` is high while a tracking run is in ACQUIRE, PULL_IN, RUN,
-STOPPING or RESTART, and ``control_tracking_enable`` while it is in PULL_IN, RUN, STOPPING or
-RESTART, so a capture that completes during RESTART is still tracked. Control raises the
+STOPPING or RESTART. ``control_tracking_enable`` is high in PULL_IN and RUN, and in STOPPING or
+RESTART when the run came there from PULL_IN or RUN, so a capture that completes during RESTART
+is still tracked. A RESTART from ACQUIRE keeps the loops off. A commit a few cycles into ACQUIRE
+would otherwise start them on chips of the previous run, still aligned to its lock and ahead of
+the run-start beat, and the fingers would begin a period there. Control raises the
 acquisition enable no later than the ``control_ingress_run_start`` pulse that begins ACQUIRE, so
 the run-start beat always finds acquisition enabled. Acquisition reads ``ingress_derotator_beat``
 and starts a search on a run-start beat that it sees while enabled. When its enable falls it

@@ -90,6 +90,7 @@ module tbs_control_sequencer
   logic run_open_q;
   logic run_open_next;
   logic start_owed_q;
+  logic loops_on_q;
 
   logic abort;
   logic start_request;
@@ -272,10 +273,14 @@ module tbs_control_sequencer
   // The run's mode is taken at run begin, one cycle before the mode in force follows, so the
   // acquisition enable rises together with the run-start pulse. A loss with a capture open holds
   // the end request until the sequencer leaves for PENDING or IDLE.
+  // The loops run through STOPPING and RESTART only if they were already running. A commit early
+  // in ACQUIRE would otherwise start them while chips of the previous run, aligned to its lock,
+  // are still ahead of the run-start beat, and the fingers would begin a period on them.
   assign tracking_run_next = run_begin ? (regs_sequencer_mode == MODE_TRACKING) : tracking_run_q;
-  assign acquisition_state = state_next == SEQ_ACQUIRE || tracking_state;
+  assign acquisition_state = state_next == SEQ_ACQUIRE || state_next == SEQ_STOPPING ||
+      state_next == SEQ_RESTART || tracking_state;
   assign tracking_state = state_next == SEQ_PULL_IN || state_next == SEQ_RUN ||
-      state_next == SEQ_STOPPING || state_next == SEQ_RESTART;
+      ((state_next == SEQ_STOPPING || state_next == SEQ_RESTART) && loops_on_q);
 
   always_comb begin
     lock_lost_next = lock_lost_q;
@@ -345,6 +350,7 @@ module tbs_control_sequencer
       lock_lost_q <= 1'b0;
       run_open_q <= 1'b0;
       start_owed_q <= 1'b0;
+      loops_on_q <= 1'b0;
       remaining_base_q <= '0;
       remaining_down_q <= 1'b0;
       remaining_up_q <= 1'b0;
@@ -364,6 +370,7 @@ module tbs_control_sequencer
       lock_lost_q <= lock_lost_next;
       run_open_q <= run_open_next;
       start_owed_q <= run_begin || (start_owed_q && !resampler_control_run_started);
+      loops_on_q <= tracking_state;
 
       if (regs_sequencer_disarm || trigger_start) begin
         armed_q <= 1'b0;

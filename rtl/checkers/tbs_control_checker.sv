@@ -369,14 +369,28 @@ module tbs_control_checker
   else $error("tbs_control: timestamp did not advance by one cycle");
 
   // Tracking runs
+  // The loops run from PULL_IN on, and through STOPPING and RESTART only when the run got there
+  // from PULL_IN or RUN
   logic acquisition_states;
   logic tracking_states;
+  logic pulled_in;
+  logic pulled_in_q;
   logic tracking_run;
 
   assign acquisition_states = sequencer_state == SEQ_ACQUIRE || tracking_states;
+  assign pulled_in = sequencer_state == SEQ_PULL_IN || sequencer_state == SEQ_RUN ||
+      (pulled_in_q && (sequencer_state == SEQ_STOPPING || sequencer_state == SEQ_RESTART));
   assign tracking_states = sequencer_state == SEQ_PULL_IN || sequencer_state == SEQ_RUN ||
       sequencer_state == SEQ_STOPPING || sequencer_state == SEQ_RESTART;
   assign tracking_run = run_mode == MODE_TRACKING;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulled_in_q <= 1'b0;
+    end else begin
+      pulled_in_q <= pulled_in;
+    end
+  end
 
   acquisition_enable_states_a :
   assert property (@(posedge clk) disable iff (!armed)
@@ -385,8 +399,8 @@ module tbs_control_checker
 
   tracking_enable_states_a :
   assert property (@(posedge clk) disable iff (!armed)
-      control_tracking_enable == (tracking_run && tracking_states))
-  else $error("tbs_control: tracking enable differs from a tracking run in PULL_IN..RESTART");
+      control_tracking_enable == (tracking_run && pulled_in))
+  else $error("tbs_control: tracking enable differs from a tracking run pulled in");
 
   tracking_run_start_a :
   assert property (@(posedge clk) disable iff (!armed)

@@ -1262,7 +1262,8 @@ async def tracking_ends_before_run(dut):
     assert not bench.resampler.decisions
     assert not (await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"], "a STOP or ABORT counted as a loss"
 
-    # Run-level change: RESTART with both enables high, then PENDING with both low and a new ACQUIRE
+    # Run-level change: RESTART with acquisition on, and the loops too after PULL_IN, then PENDING with
+    # both low and a new ACQUIRE
     detect = 0x0400
     for state in (spec.ACQUIRE, spec.PULL_IN):
         count = len(run_starts(bench))
@@ -1289,10 +1290,12 @@ async def tracking_ends_before_run(dut):
         first_restart = next(m.cycle for m in bench.history if m.cycle > run_starts(bench)[count].cycle
                              and m.state == spec.RESTART)
         for moment in moments(bench, first_restart, restart - 1):
-            # The loops stay enabled in RESTART, so a capture completing there is still tracked
+            # The loops stay enabled in a RESTART from PULL_IN, so a capture completing there would
+            # still be tracked, and stay off in one from ACQUIRE, which never pulled in
             in_restart = moment.state == spec.RESTART
             assert moment.state in (spec.RESTART, spec.PENDING), moment
-            assert moment.acq_enable == in_restart and moment.track_enable == in_restart, moment
+            assert moment.acq_enable == in_restart, moment
+            assert moment.track_enable == (in_restart and state == spec.PULL_IN), moment
         moment = moment_at(bench, restart)
         assert moment.state == spec.ACQUIRE and moment.acq_enable and not moment.track_enable
         set_locks(bench, acquisition=0)
@@ -1300,6 +1303,67 @@ async def tracking_ends_before_run(dut):
         assert bench.trace[-1][1].loop_cfg == dict(old, detect_factor=detect), bench.trace[-1][1].loop_cfg
         await bench.ctrl(spec.ABORT)
         await wait_idle(bench)
+    assert not bench.resampler.decisions
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def commit_early_in_acquire(dut):
+    """A run-level commit 0 to 40 cycles into ACQUIRE, with a second commit or a STOP inside the
+    RESTART that follows for some offsets, restarts the run through PENDING into a new ACQUIRE. The run
+    never pulled in, so the loops stay off through RESTART and STOPPING while acquisition stays on."""
+    bench = await tracking_bench(dut, seed=69, use_master=False)
+    detect = 0x0400
+
+    async def abort_and_start():
+        """ABORT the run in ACQUIRE and START again at once, so the new run waits out the quiet window
+        in PENDING and begins a fixed number of cycles after the ABORT."""
+        if bench.history[-1].state != spec.ACQUIRE:
+            count = len(run_starts(bench))
+            await bench.ctrl(spec.START)
+            await wait_run_start(bench, count + 1)
+            await bench.cycles(40)
+        count = len(run_starts(bench))
+        abort = bench.cycle + 4
+        await bench.write_at("CTRL", spec.ABORT, abort)
+        await bench.write_at("CTRL", spec.START, abort + 4)
+        return abort, count
+
+    abort, count = await abort_and_start()
+    delay = await wait_run_start(bench, count + 1) - abort
+    await bench.cycles(40)
+
+    long_restarts = followed = 0
+    for offset in range(41):
+        detect += 0x0011
+        await bench.write("ACQ_DETECT", detect)
+        abort, count = await abort_and_start()
+        begin = abort + delay
+        commit = begin + offset
+        await bench.write_at("CTRL", spec.COMMIT, commit)
+        await bench.cycles(3)
+        assert run_starts(bench)[count].cycle == begin, f"offset {offset}: stimulus problem, run start moved"
+        follow = offset % 3
+        if not (moment_at(bench, commit + 2).state == spec.RESTART and bench.cycle + 3 < begin + 28):
+            follow = 0
+        if follow:
+            await bench.write_at("CTRL", spec.COMMIT if follow == 1 else spec.STOP, bench.cycle + 3)
+        followed += bool(follow)
+        if follow == 2:
+            await wait_idle(bench)
+            end = bench.cycle
+        else:
+            end = await wait_run_start(bench, count + 2)
+            assert moment_at(bench, end).state == spec.ACQUIRE
+            assert bench.trace[-1][1].loop_cfg["detect_factor"] == detect
+        left = [m for m in moments(bench, commit + 1, end - 1) if m.state in (spec.RESTART, spec.STOPPING)]
+        assert left, f"offset {offset}: no RESTART after the commit"
+        long_restarts += len(left) > 4
+        for moment in left:
+            assert moment.acq_enable and not moment.track_enable, f"offset {offset}: {moment}"
+        await bench.cycles(40)
+    assert long_restarts > 20, f"stimulus problem: only {long_restarts} restarts lasted more than 4 cycles"
+    assert followed >= 10, f"stimulus problem: only {followed} second commits or STOPs inside RESTART"
+    assert not (await bench.read("IRQ_STATUS")) & spec.IRQ["LOCK_LOST"]
     assert not bench.resampler.decisions
 
 
