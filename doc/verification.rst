@@ -650,6 +650,14 @@ the ``STATUS`` read that shows RUN, and compares the record with the model byte 
    * - ``top_run_control_commit_early_in_acquire``
      - As above, with the commit in ACQUIRE made about 4 cycles after a restart from RUN has
        reached ACQUIRE, while the old run's last capture may still be in the back end.
+   * - ``top_run_control_commit_sweep``
+     - As above. A commit in PULL_IN restarts the run, and a second commit follows 2 to 46
+       cycles after the new ACQUIRE begins, while chips of the locked run are still on their way
+       to the numberer. Every third one gets a third commit inside the RESTART that follows. Then
+       a commit in RUN and a second one 2 to 46 cycles into the RESTART. Every restart must lock
+       again with ``IRQ_STATUS.LOCK_LOST`` clear and no checker firing, and every record's peak
+       lies at the offset in force. The control bench's ``commit_early_in_acquire`` covers
+       offsets 0 to 40 to the cycle.
 
 Half-chip tap spacing and the ring stride
 -----------------------------------------

@@ -619,11 +619,12 @@ class TrackingCommitKeepsLock(TrackingTest):
 
     length = 127
     periods = 4
+    slot = programs.mseq(7, seed=11)
 
     async def begin(self, beats):
         """Program the run, play the channel and START a continuous run."""
         env = self.env
-        slot = programs.mseq(7, seed=11)
+        slot = self.slot
         code = np.asarray(slot.chips(self.length))
         await self.setup_ring(self.length, 1, slots=128)
         values = tracking_registers(self.length, [slot], self.periods, extra={reg.offset("BIN_OFFSET"): 20})
@@ -764,3 +765,67 @@ class TrackingCommitEarlyInAcquire(TrackingCommitKeepsLock):
         await self.wait_for(reg.STATE_RUN, "lock after the commit in ACQUIRE")
         await self.wait_records(len(env.collector.order) + 1, 20_000, poll=64)
         await self.end()
+
+
+@pyuvm.test(**watchdog(400_000))
+class TrackingCommitSweep(TrackingCommitKeepsLock):
+    """The same channel. A commit in PULL_IN restarts the run, and a second commit follows 0 to 40
+    cycles after STATUS first shows the new ACQUIRE, while chips of the locked run are still on their
+    way to the numberer; every third one is followed at once by a third commit inside the RESTART.
+    Then a commit in RUN, and a second one 0 to 40 cycles after STATUS first shows RESTART. Every
+    restart must go through PENDING and ACQUIRE and lock again with LOCK_LOST clear, no checker may
+    fire, and the records put the path at the offset in force. An m-sequence of N = 63 puts a chip
+    of code phase 0 among most windows of old chips that follow an early commit."""
+
+    length = 63
+    slot = programs.mseq(6, seed=5)
+
+    async def scenario(self):
+        env = self.env
+        self.watch = ControlWatch(env)
+        await self.begin(260_000)
+        self.offsets = {}
+        offsets = iter(5 + (7 * index) % 30 for index in range(1, 1000))
+
+        # Commits early in ACQUIRE
+        for delay in range(41):
+            await self.wait_for(reg.STATE_PULL_IN, f"lock before ACQUIRE delay {delay}")
+            await self.commit_in(reg.STATE_PULL_IN, next(offsets))
+            await self.commit_after(reg.STATE_ACQUIRE, delay, next(offsets), second=delay % 3 == 0)
+
+        # Second commits inside a RESTART from RUN
+        for delay in range(41):
+            await self.wait_for(reg.STATE_RUN, f"lock before RESTART delay {delay}", after=(reg.STATE_ACQUIRE,))
+            await self.wait_records(len(env.collector.order) + 1, 20_000, poll=64)
+            await self.commit_in(reg.STATE_RUN, next(offsets))
+            await self.commit_after(reg.STATE_RESTART, delay, next(offsets))
+        await self.wait_for(reg.STATE_RUN, "lock after the sweep", after=(reg.STATE_ACQUIRE,))
+        await self.wait_records(len(env.collector.order) + 2, 20_000, poll=64)
+        self.logger.info(f"commit offsets after the state was entered, as (earliest, latest): {self.offsets}")
+        await self.end()
+
+    async def commit_after(self, state, delay, offset, second=False):
+        """Commit BIN_OFFSET `delay` cycles after STATUS first shows `state`. The commit's offset from
+        the state's entry lies between the read before and the read that showed it."""
+        env = self.env
+        regs = env.regs
+        await regs.write("BIN_OFFSET", offset)
+        before = env.ticker.cycle
+        deadline = before + 4000
+        while True:
+            status = await regs.status()
+            if reg.status_state(status) == state:
+                break
+            if env.ticker.cycle > deadline:
+                raise TestFailure(f"not in {STATE_NAMES[state]} within 4,000 cycles")
+            before = env.ticker.cycle
+        seen = env.ticker.cycle
+        await env.ticker.wait(delay)
+        await regs.commit()
+        taken = self.watch.last_control(reg.COMMIT)
+        self.commits.append((taken, offset))
+        self.offsets[(STATE_NAMES[state], delay)] = (taken - seen, taken - before)
+        if second:
+            await regs.write("BIN_OFFSET", offset + 1)
+            await regs.commit()
+            self.commits.append((self.watch.last_control(reg.COMMIT), offset + 1))
