@@ -1130,9 +1130,9 @@ with a payload correlated under the old set. ``STATUS.COMMIT_PENDING`` stays set
 with the new epoch arrives.
 
 A second tracker follows ``control_scramble_next`` for the keystream. A load clears
-``resampler_keystream_next.valid`` in its own cycle. The tracker restarts at a run start and in
-the cycle after its registered copy of the pattern fields changes, so a set that arrives a cycle
-after its load pulse is still taken. A load that changes only the key, the counter or the
+``resampler_keystream_next.valid`` in its own cycle. The tracker restarts in the cycle after its
+registered copy of the pattern fields changes, so a set that arrives a cycle after its load pulse
+is still taken. A load that changes only the key, the counter or the
 statistics keeps the anchor and therefore the slot count, so the tracker simply runs on and the
 position is valid again three cycles after the load. Restarting it instead would mean catching up
 one slot a cycle from the anchor, which after 60 patterns already takes longer than the 40 cycles
@@ -1146,8 +1146,7 @@ of any run, because the run period starts at 0 and the anchor is never behind it
 as valid from the second idle cycle on and the keystream prepares it before START. The run-start
 beat does not restart the tracker, and the position stays valid across it. With the anchor at
 run period 0 the tracker steps past that slot a cycle after the beat, which still leaves the
-slot's own position on the port for its live start. Only a run start while a run is still
-armed restarts the tracker and drops the position as a load does. For the same reason
+slot's own position on the port for its live start. For the same reason
 ``resampler_control_next_kind`` gives, between runs, the kind of the first capture under
 ``control_scramble_next``, which is the set that the run loads, so control holds a start whose
 first capture is scrambled in PENDING until the keystream has position 0 ready.

@@ -224,12 +224,11 @@ module tbs_resampler_pattern
   // While no run is armed we hold the tracker at the anchor with position 0, which is the first
   // slot of any run that starts now, and show it as valid so that the keystream can prepare it
   // before the start. The run-start beat then needs no restart of its own, and the position
-  // stays valid across it. Only a run start over an armed run restarts and drops the position.
+  // stays valid across it. A run-start beat never finds a run armed, because control opens a run
+  // only after the last run's beat was reported.
   assign next_idle = !numberer_pattern_armed;
-  assign next_drop = control_scramble_load || next_change_q ||
-      (numberer_pattern_run_start && numberer_pattern_armed);
-  assign next_restart = next_idle || next_change_q ||
-      (numberer_pattern_run_start && numberer_pattern_armed);
+  assign next_drop = control_scramble_load || next_change_q;
+  assign next_restart = next_idle || next_change_q;
 
   tbs_resampler_slots u_next_slots (
       .clk                (clk),
@@ -246,9 +245,9 @@ module tbs_resampler_pattern
       .slots_behind       (next_behind)
   );
 
-  // A load or a run start over an armed run clears the position's valid until the slots have
-  // caught up. Stepping past a slot later on moves the position while it stays valid, and so
-  // does the step past a slot at run period 0 or 1 just after the run start.
+  // A load clears the position's valid until the slots have caught up. Stepping past a slot later
+  // on moves the position while it stays valid, and so does the step past a slot at run period 0
+  // or 1 just after the run start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_settled_q <= 1'b0;
@@ -265,9 +264,8 @@ module tbs_resampler_pattern
 
   // The position leaves two cycles late, so it still shows a starting slot's own position in
   // the cycle of resampler_livecorr_start and the one after, when the live correlator takes it.
-  // A load or a run start over an armed run clears the whole delay line, so no old position
-  // shows after it. The first idle cycle after a run still holds that run's slot, so it is not
-  // shown.
+  // A load clears the whole delay line, so no old position shows after it. The first idle cycle
+  // after a run still holds that run's slot, so it is not shown.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < KEYSTREAM_DELAY; stage++) begin

@@ -27,6 +27,8 @@ bind tbs_resampler tbs_resampler_checker #(
     .numberer_bin               (u_numberer.bin_q),
     .numberer_last_bin          (u_numberer.last_bin_q),
     .numberer_distance          (u_numberer.distance_q),
+    .numberer_run_start         (u_numberer.run_start_beat),
+    .numberer_run_armed         (u_numberer.run_armed_q),
     .lanes                      (u_elastic.numberer_elastic_chip),
     .judged_lanes               (u_elastic.judged_lane),
     .unit_start                 (u_elastic.unit_start),

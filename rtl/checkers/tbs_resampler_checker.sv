@@ -31,6 +31,8 @@ module tbs_resampler_checker
     input logic           [ BIN_IDX_W-1:0] numberer_bin,
     input logic           [ BIN_IDX_W-1:0] numberer_last_bin,
     input logic           [ BIN_IDX_W-1:0] numberer_distance,
+    input logic                            numberer_run_start,
+    input logic                            numberer_run_armed,
     input numbered_chip_t [CHIP_LANES-1:0] lanes,
     input numbered_chip_t [CHIP_LANES-1:0] judged_lanes,
     input logic           [CHIP_LANES-1:0] unit_start,
@@ -383,6 +385,13 @@ module tbs_resampler_checker
   assert property (@(posedge clk) disable iff (!armed)
       ends_in_q != ends_out_q |-> ##[0:ENTRIES+5] out_ends != '0)
   else $error("tbs_resampler: a capture end never reached the accumulator");
+
+  // Run arming
+  // Control opens a run only after the last run's beat was reported, so a run-start beat never
+  // meets an armed run and the numberer and the pattern need no case for it
+  run_start_unarmed_a :
+  assert property (@(posedge clk) disable iff (!armed) numberer_run_start |-> !numberer_run_armed)
+  else $error("tbs_resampler: a run-start beat arrived while a run was armed");
 
   // Slip log
   slip_on_unit_a :

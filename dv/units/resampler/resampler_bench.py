@@ -58,8 +58,10 @@ class ResamplerBench:
         self.watch_pattern = False
         self.enable = 0
         # Control holds the run open from a run start until enable falls or an abort, unless a
-        # test drives run_open itself with follow_runs cleared
+        # test drives run_open itself with follow_runs cleared. Control closes a run before it
+        # begins the next, so a run start in an open run closes it for that cycle.
         self.run_open = 0
+        self.reopen = False
         self.enable_before = 0
         self.follow_runs = True
         self.has_run_open = hasattr(dut, "control_resampler_run_open")
@@ -166,10 +168,14 @@ class ResamplerBench:
         self.dut.control_scramble_load.value = self.scramble_load
         self.scramble_load = 0
         if self.follow_runs:
+            if self.reopen:
+                self.run_open = 1
+                self.reopen = False
             if self.abort or (self.enable_before and not self.enable):
                 self.run_open = 0
             if beat is not None and beat["run_start"]:
-                self.run_open = 1
+                self.reopen = bool(self.run_open)
+                self.run_open = int(not self.run_open)
         self.enable_before = self.enable
         controls = (self.enable, self.tag, self.tag_valid, self.end_request, self.abort,
                     self.update is not None, self.run_open)
