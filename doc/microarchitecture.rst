@@ -35,8 +35,11 @@ Like ``control_run_cfg`` it is loaded when a run starts and holds for the whole 
 run-level commit takes effect only when RESTART starts the run again.
 
 ``control_acquisition_enable`` is high while a tracking run is in ACQUIRE, PULL_IN, RUN,
-STOPPING or RESTART, and ``control_tracking_enable`` while it is in PULL_IN, RUN, STOPPING or
-RESTART, so a capture that completes during RESTART is still tracked. Control raises the
+STOPPING or RESTART. ``control_tracking_enable`` is high in PULL_IN and RUN, and in STOPPING or
+RESTART when the run came there from PULL_IN or RUN, so a capture that completes during RESTART
+is still tracked. A RESTART from ACQUIRE keeps the loops off. A commit a few cycles into ACQUIRE
+would otherwise start them on chips of the previous run, still aligned to its lock and ahead of
+the run-start beat, and the fingers would begin a period there. Control raises the
 acquisition enable no later than the ``control_ingress_run_start`` pulse that begins ACQUIRE, so
 the run-start beat always finds acquisition enabled. Acquisition reads ``ingress_derotator_beat``
 and starts a search on a run-start beat that it sees while enabled. When its enable falls it
@@ -1168,9 +1171,9 @@ with a payload correlated under the old set. ``STATUS.COMMIT_PENDING`` stays set
 with the new epoch arrives.
 
 A second tracker follows ``control_scramble_next`` for the keystream. A load clears
-``resampler_keystream_next.valid`` in its own cycle. The tracker restarts at a run start and in
-the cycle after its registered copy of the pattern fields changes, so a set that arrives a cycle
-after its load pulse is still taken. A load that changes only the key, the counter or the
+``resampler_keystream_next.valid`` in its own cycle. The tracker restarts in the cycle after its
+registered copy of the pattern fields changes, so a set that arrives a cycle after its load pulse
+is still taken. A load that changes only the key, the counter or the
 statistics keeps the anchor and therefore the slot count, so the tracker simply runs on and the
 position is valid again three cycles after the load. Restarting it instead would mean catching up
 one slot a cycle from the anchor, which after 60 patterns already takes longer than the 40 cycles
@@ -1184,8 +1187,7 @@ of any run, because the run period starts at 0 and the anchor is never behind it
 as valid from the second idle cycle on and the keystream prepares it before START. The run-start
 beat does not restart the tracker, and the position stays valid across it. With the anchor at
 run period 0 the tracker steps past that slot a cycle after the beat, which still leaves the
-slot's own position on the port for its live start. Only a run start while a run is still
-armed restarts the tracker and drops the position as a load does. For the same reason
+slot's own position on the port for its live start. For the same reason
 ``resampler_control_next_kind`` gives, between runs, the kind of the first capture under
 ``control_scramble_next``, which is the set that the run loads, so control holds a start whose
 first capture is scrambled in PENDING until the keystream has position 0 ready.
