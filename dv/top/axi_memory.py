@@ -26,6 +26,8 @@ class Burst:
     aw_cycle: int
     data: list = field(default_factory=list)
     last_w_cycle: int = -1
+    # Edge of the burst's last W beat, also when W ran ahead of AW
+    w_done_cycle: int = -1
     eligible_cycle: int = -1
     b_cycle: int = -1
     resp: int = OKAY
@@ -88,6 +90,9 @@ class AxiWriteMemory:
         self.aw_ready = ReadyPattern(rng)
         self.w_ready = ReadyPattern(rng)
         self.b_ready_latency = (0, 0)
+        # Count the B latency from the last W beat even when AW came later. Off, a burst whose W
+        # ran ahead counts it from its AW handshake.
+        self.b_from_last_w = False
         self.reorder = False
         self.respond = lambda burst: OKAY
         self.hold = lambda burst: False
@@ -102,6 +107,7 @@ class AxiWriteMemory:
         self.issued = 0
         self.awaiting_w = []
         self.early_w = []
+        self.early_w_cycles = []
         self.current_w = []
         self.pending_b = []
         self.presenting = None
@@ -169,7 +175,7 @@ class AxiWriteMemory:
             self.outstanding[burst.id] = burst
             self.awaiting_w.append(burst)
             while self.early_w and self.awaiting_w:
-                self._attach(self.awaiting_w[0], self.early_w.pop(0), cycle)
+                self._attach(self.awaiting_w[0], self.early_w.pop(0), cycle, self.early_w_cycles.pop(0))
 
         if self.w_ready_q and int(dut.m_axi_wvalid.value):
             strobe = int(dut.m_axi_wstrb.value)
@@ -183,6 +189,7 @@ class AxiWriteMemory:
                     self._attach(self.awaiting_w[0], beats, cycle)
                 else:
                     self.early_w.append(beats)
+                    self.early_w_cycles.append(cycle)
                     if len(self.early_w) > MAX_OUTSTANDING:
                         self._fail(f"cycle {cycle}: W runs far ahead of AW")
 
@@ -190,15 +197,16 @@ class AxiWriteMemory:
             self._complete(self.presenting, cycle)
             self.presenting = None
 
-    def _attach(self, burst, beats, cycle):
+    def _attach(self, burst, beats, cycle, w_done_cycle=None):
         if len(beats) != burst.beats or any(last != (index == burst.beats - 1) for index, (_, last) in enumerate(beats)):
             lasts = [last for _, last in beats]
             self._fail(f"cycle {cycle}: burst {burst.number} of {burst.beats} beats got {len(beats)} W beats, wlast {lasts}")
         self.awaiting_w.remove(burst)
         burst.data = [data for data, _ in beats]
         burst.last_w_cycle = cycle
+        burst.w_done_cycle = cycle if w_done_cycle is None else w_done_cycle
         low, high = self.b_ready_latency
-        burst.eligible_cycle = cycle + self.rng.randint(low, high)
+        burst.eligible_cycle = (burst.w_done_cycle if self.b_from_last_w else cycle) + self.rng.randint(low, high)
         burst.resp = self.respond(burst)
         self.pending_b.append(burst)
 
