@@ -898,6 +898,65 @@ statistical targets.
        missed period and flag 8 clear, because the guard period keeps the burst's last chips out
        of the next periodic capture. A loss in PULL_IN before RUN is allowed and logged.
 
+
+The bus rule at its edge and checker cases
+------------------------------------------
+
+The suite ``top_bus_rule.yaml`` runs the gap-free condition exactly as the specification states it,
+with no margin. The test works out P_min, f and ceil(256 f) from the record size and fails unless
+the model agrees. W is then low for 256 - ceil(256 f) cycles and high for ceil(256 f), over and
+over, AW is always ready, every B response is offered a fixed 64, 32 or 4 cycles after its burst's
+last W beat (counted from that beat also when W ran ahead of AW), and software reads every record
+within a few cycles of its publication into a ring of 100 slots. Each run checks at the ports that
+every window of 256 cycles held exactly the quota and every B came at exactly its latency, and
+fails otherwise. No capture may be dropped, sequence numbers must be consecutive, the counters must
+agree, and every record must match the model.
+
+The same suite holds scrambler commits aimed at consecutive slots and legal captures that have
+fired a checker. A scrambled record must match the model under the set in force when its capture
+started. Because the tests see only the ports, a capture whose first beat reaches the port 89 to
+129 cycles after a commit's B response may take either set, and its record must then match one of
+them, while the sets a run takes never go back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``top_bus_rule_four_codes_15_b64``, ``_b32``, ``_b4``
+     - N = 15, K = 4 (three code-memory codes and an m-sequence), raw, chip spacing, P = 8, so
+       f = 0.7 and W is ready 180 cycles in 256, for 400 captures with B at 64, 32 and 4 cycles.
+   * - ``top_bus_rule_block_float_16_b64``, ``_b32``, ``_b4``
+     - N = 16, K = 1, block float, P = 2 on full-range random samples, f = 7/16, W low 144 and
+       high 112 cycles, 400 captures.
+   * - ``top_bus_rule_sweep_short``
+     - Eight shapes of N = 15 to 34, K = 1 to 4, every format and both spacings at P_min, 100
+       captures each, B at 64 cycles.
+   * - ``top_bus_rule_sweep_part0`` to ``part7``
+     - Long. Every shape of N = 15 to 34, 47 and 63, K = 1 to 4, three formats and both spacings
+       whose f is at most 1 (515 shapes), every other one on random samples, 100 captures each.
+   * - ``top_scrambler_two_commits``
+     - N = 31, K = 1, P = 8, per-tap float, A = 1, P_S = 2, D0 = 0 (T = 13), anchor 3, a
+       continuous run. A new ``SCR_COUNTER3`` is committed 60 cycles before slot 2 reaches the
+       port and another 66 cycles before slot 3. Slot 2 must be exact under the first set and
+       slot 3 under the second.
+   * - ``top_scrambler_hold_sweep_short``, ``top_scrambler_hold_sweep_seed1`` to ``seed6``
+     - The same run with commit pairs 60 to 330 cycles before two consecutive slots, on a grid of
+       30 cycles at one seed and, long, of 15 cycles at six seeds. It prints how many scrambled
+       records had one set allowed and which records differ from the model.
+   * - ``top_block_float_17_k3``, ``top_block_float_codes``, ``top_block_float_half_chip``,
+       ``top_block_float_random_shapes``, ``top_block_float_scrambled_86``,
+       ``top_block_float_continuous_113``
+     - Block-float captures with W and AW always ready and B after 1 to 8 cycles: single
+       captures at N = 17, K = 3, P = 4, K = 2 to 4 at N = 17 to 49, half-chip spacing, 40
+       random shapes, a scrambled capture at N = 86 (A = 2, P = 5, P_S = 1) and a continuous run
+       at N = 113, P = 1, where drops are allowed and counted. No checker may fire and every
+       record must match the model.
+   * - ``top_past_65536_captures``
+     - Long. N = 15, K = 1, raw, P = 1 in one continuous run past 65,536 captures since reset
+       (about 494,000 cycles). No checker may fire, every record must match the model and count
+       the captures missing before it as dropped or discarded, and the counters must add up.
 Requirements
 ------------
 
@@ -1003,7 +1062,8 @@ parentheses.
      - make test
    * - gap-free capture at P >= 2 K ceil(N/128) under AXI backpressure
      - ``postcorr_throughput``, ``postcorr_throughput_1023``, ``postcorr_joint_*``
-     - ``top_limit_*``, ``top_tracking_limit_memory*`` (tracking mode, K = 4 memory codes)
+     - ``top_limit_*``, ``top_tracking_limit_memory*`` (tracking mode, K = 4 memory codes),
+       ``top_bus_rule_*`` (the bus rule at its edge)
      - make test
    * - codes of 15 to 255 chips and 8 to 256 periods, and one 1023-chip case
      - ``postcorr_joint_1023``, ``accumulator_long_codes``
