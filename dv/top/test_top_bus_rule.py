@@ -216,6 +216,8 @@ class BusRuleTest(SpacingTest):
             problems += await self.rule_run(spec, captures, stride)
         if env.scoreboard.errors:
             problems.append(env.scoreboard.errors[0])
+        for problem in problems:
+            self.logger.info(f"problem: {problem}")
         if problems:
             raise TestFailure(f"{len(problems)} problems: " + "; ".join(problems[:6]))
 

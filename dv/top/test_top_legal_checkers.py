@@ -196,13 +196,17 @@ class LazyRun(Run):
         return self.captures
 
 
-@pyuvm.test(**watchdog(900_000))
+@pyuvm.test(**watchdog(1_400_000))
 class PastCaptureCount16Bits(SpacingTest):
-    """N = 15, K = 1, raw, P = 1 in one continuous run past 65,536 captures since reset. Drops and
-    discards are allowed, each record must match the model and count the captures missing before it."""
+    """N = 15, K = 1, raw, P = 1 in one continuous run until more than 65,536 captures since reset
+    have been started and more than 65,536 records published or discarded, so that more than 65,536
+    captures have passed the whole chain. Drops and discards are allowed, each record must match the
+    model and count the captures missing before it."""
 
     ring_slots = 1024
     captures = 65_536 + 400
+    # Stimulus for the captures that may start before the published and discarded records get there
+    stream_captures = 150_000
 
     async def scenario(self):
         env = self.env
@@ -215,7 +219,7 @@ class PastCaptureCount16Bits(SpacingTest):
         await self.setup_ring_stride(spec.record_size())
         env.ring.poll_cycles = 256
         await env.program(spec.registers())
-        total = self.captures + 200
+        total = self.stream_captures
         config = env.committed_config()
         env.converter.play(None)
         await env.regs.write("RUN_CONTROL", reg.RUN_CONTINUOUS)
@@ -230,18 +234,21 @@ class PastCaptureCount16Bits(SpacingTest):
         env.sequence += total
 
         span = spec.periods * spec.length / 2
-        deadline = origin + int(total * span)
+        deadline = origin + int((total - 400) * span)
+        await env.ticker.until(origin + int(self.captures * span))
         while True:
-            await env.ticker.wait(20_000)
             started = await env.regs.read("CAPTURES_STARTED")
-            self.logger.info(f"cycle {env.ticker.cycle}: {started} captures started, {len(board.received)} records "
-                             f"read")
+            passed = await env.regs.read("RECORDS_PUBLISHED") + await env.regs.read("RECORDS_DISCARDED")
             if board.errors:
                 raise TestFailure(board.errors[0])
-            if started >= self.captures:
+            if started >= self.captures and passed >= self.captures:
                 break
             if env.ticker.cycle > deadline:
-                raise TestFailure(f"only {started} captures started by cycle {env.ticker.cycle}")
+                raise TestFailure(f"only {started} captures started and {passed} records published or discarded "
+                                  f"by cycle {env.ticker.cycle}")
+            self.logger.info(f"cycle {env.ticker.cycle}: {started} captures started, {passed} records published "
+                             f"or discarded, {len(board.received)} read")
+            await env.ticker.wait(20_000 if passed < self.captures - 4000 else 1_000)
         await self.stop_and_settle(span)
 
         # Every record counts the captures missing before it
@@ -267,8 +274,8 @@ class PastCaptureCount16Bits(SpacingTest):
         if started != dropped + published + discarded or published != len(order):
             problems.append(f"{started} captures started, {dropped} dropped, {published} published, {discarded} "
                             f"discarded, {len(order)} read")
-        if order[-1] < 65_536:
-            problems.append(f"the last record read is {order[-1]}, short of 65,536")
+        if len(order) + discarded < self.captures:
+            problems.append(f"{len(order)} records read and {discarded} discarded, short of {self.captures}")
         if board.errors:
             problems.append(board.errors[0])
         if problems:
