@@ -954,9 +954,11 @@ them, while the sets a run takes never go back.
        at N = 113, P = 1, where drops are allowed and counted. No checker may fire and every
        record must match the model.
    * - ``top_past_65536_captures``
-     - Long. N = 15, K = 1, raw, P = 1 in one continuous run past 65,536 captures since reset
-       (about 494,000 cycles). No checker may fire, every record must match the model and count
-       the captures missing before it as dropped or discarded, and the counters must add up.
+     - Long. N = 15, K = 1, raw, P = 1 in one continuous run until more than 65,536 captures
+       have been started and more than 65,536 records published or discarded, so that more than
+       65,536 captures have passed the whole chain (about 105,000 captures and 790,000 cycles,
+       30 minutes). No checker may fire, every record must match the model and count the
+       captures missing before it as dropped or discarded, and the counters must add up.
 Requirements
 ------------
 
