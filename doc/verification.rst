@@ -943,8 +943,9 @@ them, while the sets a run takes never go back.
        slot 3 under the second.
    * - ``top_scrambler_hold_sweep_short``, ``top_scrambler_hold_sweep_seed1`` to ``seed6``
      - The same run with commit pairs 60 to 330 cycles before two consecutive slots, on a grid of
-       30 cycles at one seed and, long, of 15 cycles at six seeds. It prints how many scrambled
-       records had one set allowed and which records differ from the model.
+       30 cycles at one seed and, long, of 15 cycles at six seeds, whose grids start at other
+       cycles. It prints how many scrambled records had one set allowed and which records differ
+       from the model.
    * - ``top_block_float_17_k3``, ``top_block_float_codes``, ``top_block_float_half_chip``,
        ``top_block_float_random_shapes``, ``top_block_float_scrambled_86``,
        ``top_block_float_continuous_113``

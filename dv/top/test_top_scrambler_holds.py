@@ -220,28 +220,29 @@ class TwoCommitsBeforeSlots(HoldTest):
 
 
 class HoldSweep(HoldTest):
-    """Pairs of commits x and y cycles before consecutive slots, x and y from 60 to 330 cycles.
-    Pairs whose second commit would not come at least 30 cycles after the first, or would come
-    within 3 cycles of the end of the first one's hold, are left out."""
+    """Pairs of commits x and y cycles before consecutive slots, x and y from 60 to 330 cycles, on a
+    grid whose phase moves with the seed, so that seeds meet the slots at other cycles. Pairs whose
+    second commit would not come at least 30 cycles after the first, or would come within 3 cycles
+    of the end of the first one's hold, are left out."""
 
     step = 30
     seeds = (1,)
-    subset = None
 
-    def pairs(self):
+    def pairs(self, seed):
         pattern_cycles = ScrambleSet(enable=True, periodic=PERIODIC, burst=BURST).pattern(LENGTH, PERIODS) * LENGTH / 2
-        offsets = range(60, 331, self.step)
+        phase = (7 * (seed - 1)) % self.step
+        offsets = range(60 + phase, 331, self.step)
         out = []
         for first in offsets:
             for second in offsets:
                 gap = pattern_cycles + first - second
                 if gap >= 30 and abs(gap - HOLD_CYCLES) > 3:
                     out.append((first, second))
-        return out if self.subset is None else [pair for index, pair in enumerate(out) if index % self.subset == 0]
+        return out
 
     async def scenario(self):
-        pairs = self.pairs()
         for seed in self.seeds:
+            pairs = self.pairs(seed)
             self.logger.info(f"seed {seed}: {len(pairs)} commit pairs {pairs}")
             run = await self.hold_run(pairs, seed=seed)
             self.judge(run)
