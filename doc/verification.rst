@@ -339,8 +339,10 @@ before, with and after the starts of the next two captures. The drops fall singl
 and on every other latency the readout stalls until the numberer drops captures for want of a
 context. A second test lets the live correlator's drop of a scrambled capture arrive 4 to 40
 cycles after its end, after the accumulator has dropped the periodic capture behind it, so the
-count must move on to the capture after that. Each record, as the readout stand-in copies it, and
-``CAPTURES_DROPPED`` must match the ledger.
+count must move on to the capture after that. A third test moves the accumulator's report a
+cycle at a time from four cycles before to four cycles after the next capture's start, so that
+in one run the drop and that start reach control in the same cycle. Each record, as the readout
+stand-in copies it, and ``CAPTURES_DROPPED`` must match the ledger.
 
 ``control_runs`` checks the run boundaries that the numberer sees. Its numberer stand-in arms a run
 only at the run-start beat of an open run, as the numberer does. A counted run whose last capture

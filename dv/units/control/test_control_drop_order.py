@@ -186,3 +186,38 @@ async def live_drop_after_accumulator_drop(dut):
         bench.hooks.remove(hook)
         bench.resampler.plan = lambda index: (spec.PERIODIC, 0)
         await bench.reset()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def accumulator_drop_meets_next_start(dut):
+    """The accumulator reports the drop of the newest capture from four cycles before to four
+    cycles after the start of the next one, a cycle further in each run, so that in one run the
+    drop and that start reach control in the same cycle. The next capture's record counts the drop
+    whichever comes first."""
+    bench = ControlBench(dut, seed=406, period=8)
+    await bench.start()
+    bench.accumulator.correlate = 8
+    drops = {2, 5, 6, 10, 13}
+    drop_at_accumulator(bench, drops)
+    capture_cycles = 2 * bench.resampler.period
+    offsets = set()
+    for latency in range(capture_cycles - 4, capture_cycles + 5):
+        where = f"accumulator {latency} cycles behind the numberer"
+        await bench.wait_ready()
+        bench.accumulator.latency = latency
+        ledger = DropLedger(bench)
+        dropped_before = await bench.read("CAPTURES_DROPPED")
+        await bench.configure(n=15, k=1, periods=2)
+        await run_captures(bench, 18)
+        starts = bench.resampler.starts
+        for cycle, tag in bench.accumulator.dropped:
+            index = instance_of(starts, tag, cycle)
+            if index + 1 < len(starts):
+                offsets.add(cycle - starts[index + 1][0])
+        counted = ledger.check(where)
+        total = await bench.read("CAPTURES_DROPPED") - dropped_before
+        assert total == counted, f"{where}: CAPTURES_DROPPED rose by {total}, the records and the rest {counted}"
+        bench.hooks.remove(ledger.hook)
+        await bench.reset()
+    assert set(range(-3, 4)) <= offsets, (
+        f"stimulus problem: drops came only at {sorted(offsets)} cycles from the next start")
