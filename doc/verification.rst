@@ -1691,6 +1691,21 @@ which never commits a pattern, and survived. Their rows were moved to ``tracking
 they survive there too, because no test sees a verdict forced valid or a flush that needs both a
 run start and a falling enable. All three are listed in the README's known issues.
 
+The repairs after release 1.2 got rows M082 to M093 on their new lines: the numberer's run
+arming and the open run and run-start report in the sequencer, the drop hands in the contexts,
+the lock loss after a restart and the loops through RESTART, the scrambler hold's last cycle and
+its settling, and the acquisition status. Their lines were picked by hand where a slip would
+matter. M082 carries M029's fault, an arming that the run-start beat never sets, to the line
+that replaced M029's, and runs against M029's test. Each of the others got the fault that the
+drawing script gives its line and names the repair's own test, except M084 on the open run's
+close, which runs against the sequencer's entry with its commits and lock losses. M089 takes a drop that reaches
+control in the cycle of the next start as one without a follower. It first survived
+``control_drop_order``, whose accumulator latencies stepped by three cycles and never put the
+drop in that cycle, and the entry's third test, which sweeps the drop across the start, now
+kills it. All twelve are killed. The rows of the control unit, resampler, acquisition and
+compressor were then run again on this RTL, two at a time, and every row that runs was killed
+(14, 9, 7 and 7 rows, in 1.6, 1.2, 0.4 and 1.0 minutes). M032 stays waived.
+
 Cover points
 ------------
 
