@@ -246,6 +246,7 @@ async def test_prepared_kept_without_position(dut):
     for trial in range(24):
         position = bench.rng.getrandbits(64)
         bench.set_position(position)
+        shown = bench.cycle_index
         if trial % 3 == 0:
             # The position goes away while its blocks are still on their way
             await bench.run(bench.rng.randint(1, 8))
@@ -254,7 +255,11 @@ async def test_prepared_kept_without_position(dut):
             await bench.cycle(bench.random_want())
             await bench.wait_ready()
         bench.set_position(0, valid=0)
-        await bench.run(bench.rng.randint(1, 120))
+        spell = bench.rng.randint(1, 120)
+        if trial % 2 == 0:
+            # Ready must then come in the next cycle, so the spell lasts until the blocks are due
+            spell = max(spell, shown + READY_BOUND - bench.cycle_index)
+        await bench.run(spell)
         if trial % 2 == 0:
             bench.set_position(position)
             await bench.cycle(bench.random_want())
