@@ -105,6 +105,8 @@ class KeystreamBench:
         self.current_guaranteed = False
         self.current_start_cycle = None
         self.late_expected = None
+        self.last_case = None
+        self.unit_current = None
         # Results
         self.chips_checked = 0
         self.ready_latencies = []
@@ -161,6 +163,8 @@ class KeystreamBench:
         self.current = None
         self.current_live = False
         self.late_expected = None
+        self.last_case = None
+        self.unit_current = None
         # The unit's registered epochs restart at 0, which is where control restarts them too
         self.epoch_registered = 0
         self.force_registered = 0
@@ -233,6 +237,17 @@ class KeystreamBench:
             f"cycle {self.cycle_index}: late status {late}, expected {int(expected_late)}")
         if late:
             self.late_cycles.append(self.cycle_index - 1)
+
+        # The unit swaps its current buffer exactly at a start that the model serves from a
+        # prepared one, so the model's cases are the unit's own
+        if hasattr(self.dut, "current_q"):
+            current_bank = signal_value(self.dut.current_q)
+            if self.unit_current is not None:
+                swapped = current_bank != self.unit_current
+                assert swapped == (self.last_case == "prepared"), (
+                    f"cycle {self.cycle_index}: the start of the cycle before was {self.last_case} "
+                    f"in the model, and the unit {'swapped' if swapped else 'kept'} its current buffer")
+            self.unit_current = current_bank
 
         # Position of the current stream before this cycle's take, for ready below
         current_name = ((self.current_position(), self.current_epoch)
@@ -369,6 +384,7 @@ class KeystreamBench:
             else:
                 case = "late"
             self.cases[case] += 1
+        self.last_case = case
         current_next = taken if taken is not None else current
         preparing = [index for index in range(BANKS) if index not in (current, current_next)]
 
