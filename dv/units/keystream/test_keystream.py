@@ -363,6 +363,9 @@ async def numbered_run(bench, slot_count, spacing, burst, delay, commits=(0,), a
     load_to_ready = []
     run_start = bench.cycle_index
     first_set_pulses = set()
+    bench.slot_cases = {}
+    hide_at = None
+    show_at = None
     while pulses < slot_count or remaining:
         # Cycles from a load to ready under the new set; ready is read a cycle after its inputs
         if load_cycle is not None and bench.last_ready and cycle > load_cycle + 1:
@@ -380,16 +383,22 @@ async def numbered_run(bench, slot_count, spacing, burst, delay, commits=(0,), a
             force_at[cycle + HOLD_CYCLES] = bench.epoch
             load = True
             load_cycle = cycle
-            if latest:
-                bench.set_position(position(next_slot, latest))
-        if cycle == POSITION_DELAY:
-            bench.set_position(position(0, latest))
+            # The load's own cycle still shows the position of the set before, and the new set's
+            # follows once the numberer's tracker has settled
+            hide_at = cycle + 1
+            show_at = cycle + POSITION_DELAY
+        if cycle == hide_at:
+            bench.set_position(0, valid=0)
+        if cycle == show_at:
+            bench.set_position(position(next_slot, latest))
+            show_at = None
         if cycle in announce_at:
             k = announce_at[cycle]
             announce = (slots[k], set_epoch[slot_set[k]])
             queue.append((k, cycle + delay(k)))
             next_slot = k + 1
-            bench.set_position(position(next_slot, latest))
+            if show_at is None:
+                bench.set_position(position(next_slot, latest))
         take_want = 0
         if remaining:
             take_want = min(remaining, want() if want else bench.random_want())
@@ -400,6 +409,8 @@ async def numbered_run(bench, slot_count, spacing, burst, delay, commits=(0,), a
             if k and slot_set[k] != slot_set[k - 1]:
                 first_set_pulses.add(cycle)
         taken = await bench.cycle(take_want, load=load, announce=announce, pulse=pulse)
+        if pulse:
+            bench.slot_cases[k] = bench.last_case
         remaining = burst if pulse else remaining - taken
         cycle += 1
     await bench.run(20, want=lambda: 0)
@@ -435,6 +446,7 @@ async def test_numbered_back_to_back(dut):
         for name in totals:
             totals[name] += cases[name]
     dut._log.info("starts: %s", totals)
+    # The third buffer holds every slot's stream by its start, so none needs to run on
     assert totals["prepared"], totals
     assert bench.chips_checked == 8 * 30 * 15
 
@@ -485,7 +497,10 @@ async def test_numbered_commit_spaced_slots(dut):
                                          lambda k: bench.rng.randint(5, 60),
                                          commits=[0, commit], anchored=run % 2 == 1,
                                          first_slot=first_slot)
-        assert held == 1 and cases["prepared"] + cases["continued"] == 6, (held, cases)
+        # Slot 2 starts in the hold and must take the kept buffer, not run on
+        assert held == 1 and bench.slot_cases[2] == "prepared", (
+            f"run {run}, commit {first_slot + 2 * spacing - commit} cycles before slot 2: "
+            f"{held} slots in the hold, starts {bench.slot_cases}")
 
 
 # Late starts, provoked on purpose. These run with the checker's late assertion off, and the
