@@ -650,6 +650,24 @@ the ``STATUS`` read that shows RUN, and compares the record with the model byte 
        three delays. ``ACQ_STATUS``, ``ACQ_PHASE`` and ``STATUS`` are read in turn from START,
        4 to 6 cycles apart. Code lock is one event, so from the first read that shows it every
        read must show it too: state 3, the model's phase and ``CODE_LOCK``.
+   * - ``top_probe_arming_sweep``
+     - Shared reference, N = 31, K = 2, P = 4, raw, the converter running throughout. A
+       continuous, a single and a counted run (``CAPTURE_COUNT`` 3) are each stopped and each
+       aborted 0 to 58 cycles after START was answered (13 delays), and each is followed by a
+       run of another kind: single after continuous, counted after single, continuous stopped
+       after two captures after counted. The ended run must raise ``RUN_DONE`` and give a record
+       for every capture it started but the one an ABORT discards. The next run must start
+       exactly its own captures, drop none, raise ``RUN_DONE``, and give records that match the
+       model. ``top_probe_arming_sweep_full`` (long) takes every delay from 0 to 60.
+   * - ``top_probe_slip_drop_shapes``
+     - Shared reference, constant data, ``TIMING_STEP`` 1.625, 1.75, 1.875 and 1.5 with N, K
+       and P of (19, 1, 2), (15, 2, 1), (23, 1, 1) and (17, 2, 2), raw, continuous runs of
+       about 250 captures. Every record's dropped count and flag 3 must match the sequence
+       numbers missing before it, and ``CAPTURES_DROPPED`` their sum plus the captures after
+       the last record. Each shape must both slip and drop.
+   * - ``top_probe_lock_counts``
+     - As ``top_run_control_lock_registers``, for N = 31, 41 and 127 with LOCK_COUNT 1 to 4,
+       each at two delays.
    * - ``top_run_control_tracking_commit``
      - Tracking mode, N = 127, one clean path, ``BIN_OFFSET`` 20, continuous. A commit of a new
        offset in ACQUIRE, in PULL_IN and in RUN each restarts the run, which must lock again

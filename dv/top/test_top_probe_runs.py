@@ -241,14 +241,14 @@ class SlipDropShapes(TrackingTest):
 
 
 STEP_1_50 = 3 << 31
-STEP_1_375 = 11 << 29
+STEP_1_625 = 13 << 29
 STEP_1_75 = 7 << 30
 STEP_1_875 = 15 << 29
 
 
 @pyuvm.test(**watchdog(200_000))
 class SlipDropShapesShort(SlipDropShapes):
-    shapes = ((STEP_1_375, 19, 1, 2), (STEP_1_75, 15, 2, 1), (STEP_1_875, 23, 1, 1), (STEP_1_50, 17, 2, 2))
+    shapes = ((STEP_1_625, 19, 1, 2), (STEP_1_75, 15, 2, 1), (STEP_1_875, 23, 1, 1), (STEP_1_50, 17, 2, 2))
 
 
 # Lock registers over lock counts and code lengths
