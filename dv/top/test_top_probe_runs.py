@@ -199,10 +199,11 @@ class SlipDropShapes(TrackingTest):
                 raise TestFailure(f"{label}: commit refused")
             before = await read_counters(regs)
             slips_before = await regs.read("SLIP_TOTAL")
-            self.play(pack_words(np.full(4 * 6000, 31 - 19j)))
+            # A capture takes P N S samples, four a beat, and the stream outlasts the STOP
+            span = periods * length * step / 2 ** 34
+            self.play(pack_words(np.full(4 * (int(self.captures * span) + 6000), 31 - 19j)))
             await self.start(reg.RUN_CONTINUOUS)
             await regs.wait_state(reg.STATE_RUN, limit=2000)
-            span = periods * length * step / 2 ** 33
             await env.ticker.wait(int(self.captures * span) + 50)
             await regs.control(reg.STOP)
             await regs.wait_state(reg.STATE_IDLE, limit=4000)
