@@ -600,14 +600,12 @@ always follows every B response of its own payload, and header entries retire st
 order after their own B responses. A record in the done queue still holds either a wait entry
 or a header buffer, so the queue (144 entries) never fills.
 
-The record's size follows its own format and tap spacing, which the intake reads from the
-context on the first beat. It registers the code's tap count T (N, or 2N in half-chip spacing)
-with K and the format, and forms the payload beat count in three more steps: 9 x ceil(T/16),
-ceil(T/4) or 4 x ceil(T/16) beats a code, times K. The tracker cuts no payload burst of the
-record until that count has arrived, four cycles after the first beat, and the payload FIFO
-covers the wait. The largest record, raw in half-chip spacing at N = 1024 and K = 4, has 4,608
-payload beats and 73,824 bytes, so the count and the burst scheduler's beats-left register
-have 13 bits. Slot addresses add the 24-bit stride to the low 24 address bits, which holds every
+The record's size follows its own format and tap spacing. For each of the eight contexts the
+intake keeps the payload beat count (9 x ceil(T/16), ceil(T/4) or 4 x ceil(T/16) beats a code,
+times K, where T is N, or 2N in half-chip spacing), formed in two registered steps from the
+context, so the count goes to the tracker with the slot request on the first beat. The largest
+record, raw in half-chip spacing at N = 1024 and K = 4, has 4,608 payload beats and 73,824
+bytes, so the count and the burst scheduler's beats-left register have 13 bits. Slot addresses add the 24-bit stride to the low 24 address bits, which holds every
 stride the specification allows. The spacing goes into the wait entry on the last beat like the
 format and lands in bit 57 of header beat 0. A stub keeps it, because the stub rewrite changes
 only the flags and the code words.
@@ -631,6 +629,10 @@ run the half-chip shapes of the specification's gap-free table (N = 15 to 1023, 
 but N = 1023 with K = 4) at their limit and W share. They check that no beat is held while the
 FIFO has room, that W never idles with a beat queued, and that every record is taken within its
 capture's time. At N = 1023 and K = 1 the stream is held for about three quarters of the run.
+The rule entries (``readout_rule_*``) run case A, case B and N = 15 to 34 with K = 1 to 4 in
+every format and both spacings at P_min, with W refused in one stretch and B at 64 or 4 cycles.
+They count the ready W cycles that carry nothing while a payload beat has been in the readout
+for four cycles or more, which must be none.
 
 We count held wait entries, and when 120 or more are held, the builder is idle and the oldest
 held capture is closed and still misses results, that capture is given up. Its unanswered codes
@@ -640,14 +642,76 @@ the RAM wrapper (12 register-file macros in all), and the done queue and the clo
 queue take three more.
 
 Each burst is planned once and handed out twice. When the tracker plans a burst it pushes the
-burst's descriptor to the writer's W side and its address into a four-entry AW queue in the same
+burst's descriptor to the writer's W side and its address into a six-entry AW queue in the same
 cycle, without waiting for an ID. Only the AW queue's head waits for the next ID to be free and
 for fewer than 16 bursts to be outstanding. W can therefore play planned bursts while an older
-burst still holds the next ID, and the fetch pipeline is already full when a run of short header
-bursts comes in. This matters because at the specified W share (f = 0.8 at N = 15) the margin is
-0.2 beats per 256 cycles, so every cycle in which W idles with beats waiting leaves a beat in
-the payload FIFO for good. W leads AW by at most six bursts (the AW queue, the skid and the
-output register).
+burst still holds the next ID. The AW queue and the writer's two AW registers hold at most six
+bursts together, which is how far W leads AW, and with awready high the queue alone holds all
+six.
+
+At the specified W share the bus has almost no slack. Raw output at N = 15, K = 4 (case A in
+the table below) has 180 ready cycles in every 256 for 179.2 beats, and block float at N = 16,
+K = 1 (case B) has exactly 112 for 112. So W must carry a beat in every ready cycle in which one
+may legally go, and the following rules see to that:
+
+* A payload burst is planned as soon as its first beat is in the FIFO, at its full length, and
+  W plays the rest as they arrive. The tracker's count of unclaimed beats goes negative by up to
+  a burst less one beat for that.
+* A record that arrives while the burst scheduler is idle takes its first burst from values
+  formed ahead for the next slot, one set for each header size (three to six beats), so its
+  first beat reaches W four cycles after it reaches the readout, like any other beat.
+* Payload goes before headers. A header is planned only when the writer holds at most one
+  planned burst and no payload burst is ready, because a header can wait in its buffer, while
+  payload left in the FIFO when W is refused holds the tap stream. Headers go first again once
+  one has waited 256 cycles or eight header buffers hold unsent headers, so a stream that keeps
+  more payload ready than the bus carries cannot starve publication.
+
+The budget at the limit, for W refused in one stretch of ``(1 - f) x 256`` cycles and B at
+64 cycles, is in the table below, with raw payload offered a beat a cycle and chip-spacing
+floats a beat every other cycle. The FIFO must hold the payload that arrives while W is refused
+on top of what is still queued when the refusal starts. Payload takes less of the bus than f,
+so with payload first the payload of a refusal and of the ready stretch after it always leaves
+within that stretch, and only the few beats in the pipeline are still queued when the next
+refusal starts. What remains behind is headers, which wait in their buffers.
+
+.. list-table:: Readout budget at the gap-free limit
+   :header-rows: 1
+
+   * - shape
+     - beats a capture
+     - W ready of 256
+     - payload in one refusal
+     - bursts in 66 cycles at 1 beat a cycle
+   * - raw, N = 15, K = 4, chip (case A)
+     - 36 + 6 in 60 cycles
+     - 180
+     - 52
+     - 7
+   * - block float, N = 16, K = 1, chip (case B)
+     - 4 + 3 in 16 cycles
+     - 112
+     - 36
+     - 19
+   * - raw, N = 15, K = 1, chip
+     - 9 + 3 in 15 cycles
+     - 205
+     - 33
+     - 11
+   * - per-tap float, N = 15, K = 1, chip
+     - 4 + 3 in 15 cycles
+     - 120
+     - 37
+     - 19
+   * - raw, N = 15, K = 4, half chip
+     - 72 + 6 in 97.5 cycles
+     - 205
+     - 51
+     - 6
+
+An ID is free again two cycles after its B response, so a burst holds its ID for at least 66
+cycles after its last W beat. W can carry the 16 bursts that hold IDs and the six it leads AW
+by before the first ID comes back, 22 bursts, which covers the 19 bursts of 3 and 4 beats that
+case B needs in 66 cycles at one beat a cycle.
 
 The AXI inputs each meet a register first. AW has an output and a skid register, and the AW
 queue sees only whether the skid register is empty. The W queue is four flops with a registered

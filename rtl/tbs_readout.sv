@@ -74,9 +74,6 @@ module tbs_readout
   logic intake_fits;
   logic tracker_room;
   logic tracker_accept;
-  logic [RECORD_W-1:0] tracker_record;
-  logic size_valid;
-  logic [RECORD_W-1:0] size_record;
   logic [RECORD_BEATS_W-1:0] payload_beats;
   logic header_room;
   logic [RECORD_W-1:0] header_entry;
@@ -116,9 +113,6 @@ module tbs_readout
       .intake_tracker_fits         (intake_fits),
       .tracker_intake_room         (tracker_room),
       .tracker_intake_accept       (tracker_accept),
-      .tracker_intake_record       (tracker_record),
-      .intake_tracker_size_valid   (size_valid),
-      .intake_tracker_size_record  (size_record),
       .intake_tracker_payload_beats(payload_beats),
       .tracker_intake_header_room  (header_room),
       .tracker_intake_header_entry (header_entry),
@@ -181,9 +175,11 @@ module tbs_readout
   // Tracker
   logic cmd_valid;
   logic cmd_ready;
+  logic [1:0] aw_held;
   aw_cmd_t cmd;
   logic burst_valid;
   logic burst_ready;
+  logic lull;
   burst_data_t burst;
   logic b_valid;
   logic [AXI_ID_W-1:0] b_id;
@@ -205,9 +201,6 @@ module tbs_readout
       .intake_tracker_fits         (intake_fits),
       .tracker_intake_room         (tracker_room),
       .tracker_intake_accept       (tracker_accept),
-      .tracker_intake_record       (tracker_record),
-      .intake_tracker_size_valid   (size_valid),
-      .intake_tracker_size_record  (size_record),
       .intake_tracker_payload_beats(payload_beats),
       .tracker_intake_header_room  (header_room),
       .tracker_intake_header_entry (header_entry),
@@ -223,6 +216,8 @@ module tbs_readout
       .tracker_writer_cmd          (cmd),
       .tracker_writer_burst_valid  (burst_valid),
       .writer_tracker_burst_ready  (burst_ready),
+      .writer_tracker_lull         (lull),
+      .writer_tracker_aw_held      (aw_held),
       .tracker_writer_burst        (burst),
       .writer_tracker_b_valid      (b_valid),
       .writer_tracker_b_id         (b_id),
@@ -248,6 +243,8 @@ module tbs_readout
       .tracker_writer_cmd        (cmd),
       .tracker_writer_burst_valid(burst_valid),
       .writer_tracker_burst_ready(burst_ready),
+      .writer_tracker_lull       (lull),
+      .writer_tracker_aw_held    (aw_held),
       .tracker_writer_burst      (burst),
       .writer_tracker_b_valid    (b_valid),
       .writer_tracker_b_id       (b_id),

@@ -32,9 +32,6 @@ module tbs_readout_intake
     output logic                                         intake_tracker_fits,
     input  logic                                         tracker_intake_room,
     input  logic                                         tracker_intake_accept,
-    input  logic            [              RECORD_W-1:0] tracker_intake_record,
-    output logic                                         intake_tracker_size_valid,
-    output logic            [              RECORD_W-1:0] intake_tracker_size_record,
     output logic            [        RECORD_BEATS_W-1:0] intake_tracker_payload_beats,
     // Header buffers and records that were never published
     input  logic                                         tracker_intake_header_room,
@@ -138,12 +135,12 @@ module tbs_readout_intake
   logic entry_release;
 
   // Record size by context
-  // Every context keeps its whole record size in beats, formed in two steps from its
-  // configuration, and a flag that the record fits the stride in force, so the slot decision
-  // only selects a flag by tag. A context is loaded at its capture start, long before its first
-  // beat; the checker asserts that three cycles pass. The flags take a new stride in the
-  // RING_INIT cycle itself, because a first beat can follow in the next one. After reset no
-  // first beat is taken until the flags have settled.
+  // Every context keeps its payload and whole record sizes in beats, formed in two steps from
+  // its configuration, and a flag that the record fits the stride in force, so the slot decision
+  // only selects a flag by tag and the payload size goes with the slot request. A context is
+  // loaded at its capture start, long before its first beat; the checker asserts that three
+  // cycles pass. The flags take a new stride in the RING_INIT cycle itself, because a first beat
+  // can follow in the next one. After reset no first beat is taken until the flags have settled.
   localparam int unsigned SETTLE_CYCLES = 3;
 
   logic [1:0] settle_q;
@@ -151,6 +148,7 @@ module tbs_readout_intake
   logic [STRIDE_BEATS_W-1:0] stride_beats_q;
   logic [STRIDE_BEATS_W-1:0] stride_beats_next;
   logic [CONTEXTS-1:0][RECORD_BEATS_W-1:0] context_per_code_q;
+  logic [CONTEXTS-1:0][RECORD_BEATS_W-1:0] context_payload_q;
   logic [CONTEXTS-1:0][RECORD_BEATS_W-1:0] context_beats_q;
   logic [CONTEXTS-1:0] context_fits_q;
 
@@ -188,6 +186,7 @@ module tbs_readout_intake
     logic [RECORD_BEATS_W-1:0] quads;
     logic [RECORD_BEATS_W-1:0] per_code;
     logic [RECORD_BEATS_W-1:0] per_code_q;
+    logic [RECORD_BEATS_W-1:0] payload;
     logic [RECORD_BEATS_W-1:0] record;
 
     assign cfg = control_ctx_cfg[context_index];
@@ -202,23 +201,38 @@ module tbs_readout_intake
     // K payloads and the 2 + K header beats, or one payload and four header beats
     always_comb begin
       unique case (cfg.code_count)
-        CODE_COUNT_W'(2): record = (per_code_q << 1) + RECORD_BEATS_W'(4);
-        CODE_COUNT_W'(3): record = (per_code_q << 1) + per_code_q + RECORD_BEATS_W'(5);
-        CODE_COUNT_W'(4): record = (per_code_q << 2) + RECORD_BEATS_W'(6);
-        default: record = per_code_q + RECORD_BEATS_W'(3);
+        CODE_COUNT_W'(2): begin
+          payload = per_code_q << 1;
+          record  = (per_code_q << 1) + RECORD_BEATS_W'(4);
+        end
+        CODE_COUNT_W'(3): begin
+          payload = (per_code_q << 1) + per_code_q;
+          record  = (per_code_q << 1) + per_code_q + RECORD_BEATS_W'(5);
+        end
+        CODE_COUNT_W'(4): begin
+          payload = per_code_q << 2;
+          record  = (per_code_q << 2) + RECORD_BEATS_W'(6);
+        end
+        default: begin
+          payload = per_code_q;
+          record  = per_code_q + RECORD_BEATS_W'(3);
+        end
       endcase
       if (scrambled) begin
-        record = per_code_q + RECORD_BEATS_W'(SCRAMBLED_HEADER_FIXED_BEATS + 1);
+        payload = per_code_q;
+        record  = per_code_q + RECORD_BEATS_W'(SCRAMBLED_HEADER_FIXED_BEATS + 1);
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         context_per_code_q[context_index] <= '0;
+        context_payload_q[context_index] <= '0;
         context_beats_q[context_index] <= '0;
         context_fits_q[context_index] <= 1'b0;
       end else begin
         context_per_code_q[context_index] <= per_code;
+        context_payload_q[context_index] <= payload;
         context_beats_q[context_index] <= record;
         context_fits_q[context_index] <=
             (STRIDE_BEATS_W'(context_beats_q[context_index]) <= stride_beats_next);
@@ -262,6 +276,8 @@ module tbs_readout_intake
   assign intake_tracker_codes = beat_scrambled ? CODE_COUNT_W'(SCRAMBLED_HEADER_FIXED_BEATS
       - HEADER_FIXED_BEATS + 1) : beat_cfg.code_count;
   assign intake_tracker_fits = context_fits_q[beat.tag];
+  // The payload size goes with the slot request, so the first burst can be cut at once
+  assign intake_tracker_payload_beats = context_payload_q[beat.tag];
 
   assign payload_push_valid = beat_fire && accepted_now;
   assign payload_push_data = beat.data;
@@ -304,93 +320,6 @@ module tbs_readout_intake
       held_q <= intake_tracker_start ? held_q + 1'b1 : held_q - 1'b1;
     end
   end
-
-  // Record size
-  // The context fields are registered first, with the code's tap count (2N in half-chip
-  // spacing), and the beat count follows in three short steps. The tracker waits for it before
-  // it cuts the record's first payload burst.
-  logic [3:1] size_valid_q;
-  logic [3:1][RECORD_W-1:0] size_record_q;
-  logic [3:1][CODE_COUNT_W-1:0] size_codes_q;
-  logic [2:1] size_raw_q;
-  logic [2:1] size_tap_float_q;
-  logic [TAP_COUNT_W-1:0] size_taps_q;
-  logic [RECORD_BEATS_W-1:0] size_groups_q;
-  logic [RECORD_BEATS_W-1:0] size_quads_q;
-  logic [RECORD_BEATS_W-1:0] size_per_code_q;
-  logic [RECORD_BEATS_W-1:0] size_total_q;
-  logic [RECORD_BEATS_W-1:0] size_per_code;
-  logic [RECORD_BEATS_W-1:0] size_total;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      size_valid_q <= '0;
-    end else begin
-      size_valid_q <= {size_valid_q[2:1], intake_tracker_start && tracker_intake_accept};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (intake_tracker_start) begin
-      size_record_q[1] <= tracker_intake_record;
-      size_codes_q[1] <= beat_codes;
-      size_raw_q[1] <= (beat_cfg.format == FORMAT_RAW);
-      size_tap_float_q[1] <= (beat_cfg.format == FORMAT_TAP_FLOAT);
-      size_taps_q <= record_taps(beat_scrambled, beat_cfg.tap_spacing, beat_cfg.code_length);
-    end
-    if (size_valid_q[1]) begin
-      size_record_q[2] <= size_record_q[1];
-      size_codes_q[2] <= size_codes_q[1];
-      size_raw_q[2] <= size_raw_q[1];
-      size_tap_float_q[2] <= size_tap_float_q[1];
-      size_groups_q <= RECORD_BEATS_W'(size_taps_q[TAP_COUNT_W-1:4])
-          + RECORD_BEATS_W'(size_taps_q[3:0] != '0);
-      size_quads_q <= RECORD_BEATS_W'(size_taps_q[TAP_COUNT_W-1:2])
-          + RECORD_BEATS_W'(size_taps_q[1:0] != '0);
-    end
-    if (size_valid_q[2]) begin
-      size_record_q[3] <= size_record_q[2];
-      size_codes_q[3]  <= size_codes_q[2];
-      size_per_code_q  <= size_per_code;
-    end
-    if (size_valid_q[3]) begin
-      size_total_q <= size_total;
-    end
-  end
-
-  // Raw takes 9 beats per 16 taps, per-tap floats a beat per 4 taps, block floats 4 beats per 16
-  assign size_per_code = size_raw_q[2] ? (size_groups_q << 3) + size_groups_q
-      : size_tap_float_q[2] ? size_quads_q : size_groups_q << 2;
-
-  always_comb begin
-    unique case (size_codes_q[3])
-      CODE_COUNT_W'(2): size_total = size_per_code_q << 1;
-      CODE_COUNT_W'(3): size_total = (size_per_code_q << 1) + size_per_code_q;
-      CODE_COUNT_W'(4): size_total = size_per_code_q << 2;
-      default: size_total = size_per_code_q;
-    endcase
-  end
-
-  logic size_out_valid_q;
-  logic [RECORD_W-1:0] size_out_record_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      size_out_valid_q <= 1'b0;
-    end else begin
-      size_out_valid_q <= size_valid_q[3];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (size_valid_q[3]) begin
-      size_out_record_q <= size_record_q[3];
-    end
-  end
-
-  assign intake_tracker_size_valid = size_out_valid_q;
-  assign intake_tracker_size_record = size_out_record_q;
-  assign intake_tracker_payload_beats = size_total_q;
 
   // Code statistics, by wait entry and code
   // Bits 127:64 of a code's header beat, written on the code's last beat.

@@ -26,9 +26,6 @@ module tbs_readout_tracker
     input  logic                             intake_tracker_fits,
     output logic                             tracker_intake_room,
     output logic                             tracker_intake_accept,
-    output logic        [      RECORD_W-1:0] tracker_intake_record,
-    input  logic                             intake_tracker_size_valid,
-    input  logic        [      RECORD_W-1:0] intake_tracker_size_record,
     input  logic        [RECORD_BEATS_W-1:0] intake_tracker_payload_beats,
     output logic                             tracker_intake_header_room,
     output logic        [      RECORD_W-1:0] tracker_intake_header_entry,
@@ -45,6 +42,8 @@ module tbs_readout_tracker
     output aw_cmd_t                          tracker_writer_cmd,
     output logic                             tracker_writer_burst_valid,
     input  logic                             writer_tracker_burst_ready,
+    input  logic                             writer_tracker_lull,
+    input  logic        [               1:0] writer_tracker_aw_held,
     output burst_data_t                      tracker_writer_burst,
     input  logic                             writer_tracker_b_valid,
     input  logic        [      AXI_ID_W-1:0] writer_tracker_b_id,
@@ -87,7 +86,6 @@ module tbs_readout_tracker
 
   // Payload entries
   logic [RECORDS-1:0] entry_valid_q;
-  logic [RECORDS-1:0] sized_q;
   logic [RECORDS-1:0] payload_issued_q;
   logic [RECORDS-1:0] payload_error_q;
   logic [RECORDS-1:0][AXI_ADDR_W-1:0] slot_addr_q;
@@ -127,7 +125,6 @@ module tbs_readout_tracker
   assign ring_full = (count_q == '0) || (next_slot_q == control_readout_ring.consumer);
   assign tracker_intake_accept = !halted_q && !ring_full && intake_tracker_fits;
   assign tracker_intake_room = !entry_valid_q[alloc_ptr_q];
-  assign tracker_intake_record = RECORD_W'(alloc_ptr_q);
   assign allocate = intake_tracker_start && tracker_intake_accept;
   assign intake_discard = intake_tracker_start && !tracker_intake_accept;
 
@@ -186,17 +183,22 @@ module tbs_readout_tracker
   // Unclaimed payload beats
   // Beats reach the FIFO in record order, so the oldest unissued record owns the oldest
   // unclaimed beats.
-  logic [UNCLAIMED_W-1:0] unclaimed_q;
+  logic [UNCLAIMED_W:0] unclaimed_q;
+  logic unclaimed_any_q;
 
   // Payload scheduler
   // A record's payload address is formed when it is loaded and its first burst length a cycle
-  // later. After each burst the next length comes from registered counts alone.
+  // later. After each burst the next length comes from registered counts alone. A record that
+  // arrives while the scheduler is idle skips both steps: its first burst is taken from values
+  // formed ahead for the next slot, one for each header size, so W can carry its first beat as
+  // soon as a later burst's.
   // Bursts never cross a 4 KB page, so a burst adds only to the low 12 address bits, and the
   // page takes aw_page_next_q when a burst ends exactly on a boundary. aw_page_next_q is formed
   // from the registered page every cycle, so it lags a page change by one cycle. That is safe
   // because two crossings are at least 16 bursts apart, a load is always followed by its sizing
-  // cycle, and a payload pushed past a boundary by the header offset starts at most 96 bytes
-  // into the page. That carry of the header offset is applied in the sizing cycle.
+  // cycle, an idle start loads aw_page_next_q with its own page plus one, and a payload pushed
+  // past a boundary by the header offset starts at most 96 bytes into the page. That carry of
+  // the header offset is applied in the sizing cycle, or by the idle start itself.
   logic aw_loaded_q;
   logic aw_sized_q;
   logic [AXI_ADDR_W-1:0] aw_addr_q;
@@ -211,6 +213,7 @@ module tbs_readout_tracker
   logic [PAGE_ROOM_W-1:0] aw_room_q;
   logic [BURST_LEN_W-1:0] aw_len_q;
   logic aw_load;
+  logic aw_start;
   logic payload_ready;
   logic payload_issue;
   logic payload_last;
@@ -218,9 +221,8 @@ module tbs_readout_tracker
   logic [PAGE_ROOM_W-1:0] aw_room_next;
   logic [PAGE_ROOM_W-1:0] aw_room_first;
 
-  assign aw_load = !aw_loaded_q && entry_valid_q[aw_ptr_q] && sized_q[aw_ptr_q]
-      && !payload_issued_q[aw_ptr_q];
-  assign payload_ready = aw_sized_q && (RECORD_BEATS_W'(unclaimed_q) >= RECORD_BEATS_W'(aw_len_q));
+  assign aw_load = !aw_loaded_q && entry_valid_q[aw_ptr_q] && !payload_issued_q[aw_ptr_q];
+  assign payload_ready = aw_sized_q && unclaimed_any_q;
   assign payload_last = (aw_left_q == RECORD_BEATS_W'(aw_len_q));
   assign aw_room_first = PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
       - PAGE_ROOM_W'(aw_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2]);
@@ -234,6 +236,59 @@ module tbs_readout_tracker
   assign aw_room_next = (aw_room_q == PAGE_ROOM_W'(aw_len_q)) ? PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
       : aw_room_q - PAGE_ROOM_W'(aw_len_q);
 
+  // First burst of the next slot, by header size
+  // Formed a cycle after the allocation address moves, so a start waits for ahead_valid_q.
+  localparam int unsigned HEADER_SIZES = 4;
+  localparam int unsigned PAGE_BEATS = 1 << PAGE_BEATS_LOG2;
+
+  logic ahead_valid_q;
+  logic [HEADER_SIZES-1:0] ahead_carry_q;
+  logic [HEADER_SIZES-1:0][PAGE_BEATS_LOG2-1:0] ahead_beat_q;
+  logic [HEADER_SIZES-1:0][PAGE_ROOM_W-1:0] ahead_room_q;
+  logic [PAGE_W-1:0] alloc_page_next_q;
+  logic [PAGE_BEATS_LOG2-1:0] alloc_beat;
+  logic [1:0] start_size;
+  logic start_carry;
+  logic [PAGE_ROOM_W-1:0] start_room;
+
+  assign alloc_beat = alloc_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_valid_q <= 1'b0;
+      alloc_page_next_q <= '0;
+    end else begin
+      ahead_valid_q <= !(allocate || control_readout_ring_init);
+      alloc_page_next_q <= page_plus_one(alloc_addr_q[AXI_ADDR_W-1:PAGE_LOW_W]);
+    end
+  end
+
+  for (genvar size = 0; size < int'(HEADER_SIZES); size++) begin : g_ahead
+    localparam int unsigned HEADER = HEADER_FIXED_BEATS + 1 + size;
+    logic carry;
+
+    assign carry = (alloc_beat >= PAGE_BEATS_LOG2'(PAGE_BEATS - HEADER));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ahead_carry_q[size] <= 1'b0;
+        ahead_beat_q[size]  <= '0;
+        ahead_room_q[size]  <= '0;
+      end else begin
+        ahead_carry_q[size] <= carry;
+        ahead_beat_q[size] <= alloc_beat + PAGE_BEATS_LOG2'(HEADER);
+        ahead_room_q[size] <= (carry ? PAGE_ROOM_W'(2 * PAGE_BEATS - HEADER)
+            : PAGE_ROOM_W'(PAGE_BEATS - HEADER)) - PAGE_ROOM_W'(alloc_beat);
+      end
+    end
+  end
+
+  // An idle start: the scheduler holds no record and the new one is next in line
+  assign aw_start = allocate && ahead_valid_q && !aw_loaded_q && (aw_ptr_q == alloc_ptr_q);
+  assign start_size = 2'(intake_tracker_codes - 1'b1);
+  assign start_carry = ahead_carry_q[start_size];
+  assign start_room = ahead_room_q[start_size];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_loaded_q <= 1'b0;
@@ -243,6 +298,18 @@ module tbs_readout_tracker
       aw_left_q <= '0;
       aw_room_q <= '0;
       aw_len_q <= '0;
+    end else if (aw_start) begin
+      aw_loaded_q <= 1'b1;
+      aw_sized_q <= 1'b1;
+      aw_addr_q <= {
+        start_carry ? alloc_page_next_q : alloc_addr_q[AXI_ADDR_W-1:PAGE_LOW_W],
+        ahead_beat_q[start_size],
+        alloc_addr_q[BEAT_BYTES_LOG2-1:0]
+      };
+      aw_load_carry_q <= 1'b0;
+      aw_left_q <= intake_tracker_payload_beats;
+      aw_room_q <= start_room;
+      aw_len_q <= burst_length(start_room, intake_tracker_payload_beats, BURST_LEN_W'(MAX_BURST));
     end else if (aw_load) begin
       aw_loaded_q <= 1'b1;
       aw_addr_q <= {aw_slot_addr[AXI_ADDR_W-1:PAGE_LOW_W], aw_load_low[PAGE_LOW_W-1:0]};
@@ -284,17 +351,26 @@ module tbs_readout_tracker
       aw_page_next_q <= '0;
       aw_slot_next_q <= '0;
     end else begin
-      aw_page_next_q <= page_plus_one(aw_page);
+      aw_page_next_q <= aw_start ? alloc_page_next_q : page_plus_one(aw_page);
       aw_slot_next_q <= page_plus_one(aw_slot_addr[AXI_ADDR_W-1:PAGE_LOW_W]);
     end
   end
 
+  // A burst is planned once its first beat is in, and W plays the rest as they arrive, so the
+  // count goes below zero by up to a burst less one beat. unclaimed_any_q is kept beside it so
+  // that the plan waits for no compare.
+  logic [UNCLAIMED_W:0] unclaimed_next;
+
+  assign unclaimed_next = unclaimed_q + (UNCLAIMED_W + 1)'(payload_pushed)
+      - (payload_issue ? (UNCLAIMED_W + 1)'(aw_len_q) : '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unclaimed_q <= '0;
+      unclaimed_any_q <= 1'b0;
     end else if (payload_pushed || payload_issue) begin
-      unclaimed_q <= unclaimed_q + UNCLAIMED_W'(payload_pushed)
-          - (payload_issue ? UNCLAIMED_W'(aw_len_q) : '0);
+      unclaimed_q <= unclaimed_next;
+      unclaimed_any_q <= !unclaimed_next[UNCLAIMED_W] && (unclaimed_next != '0);
     end
   end
 
@@ -486,8 +562,11 @@ module tbs_readout_tracker
   // Burst plan
   // A burst is issued to the W side and to the AW queue in one cycle, without waiting for its
   // ID. The AW queue's head then waits for the ID, so W can keep playing planned bursts while
-  // an older burst holds the next ID.
-  localparam int unsigned AW_QUEUE = 4;
+  // an older burst holds the next ID. The queue and the writer's two AW registers together hold
+  // at most W_LEAD bursts, which is how far W may lead AW. The queue alone can hold all of them,
+  // so with awready high W still runs W_LEAD bursts ahead while every ID waits for its B.
+  localparam int unsigned W_LEAD = 6;
+  localparam int unsigned AW_QUEUE = W_LEAD;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
@@ -498,23 +577,80 @@ module tbs_readout_tracker
 
   aw_entry_t plan_entry;
   aw_entry_t aw_head;
+  // The lead limit keeps the queue from filling; the checker watches push_ready
+  /* verilator lint_off UNUSEDSIGNAL */
   logic aw_queue_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic lead_room;
   logic aw_queue_valid;
   logic plan_valid;
   logic plan_fire;
   logic cmd_fire;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(AW_QUEUE+1)-1:0] aw_queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign plan_valid = (hdr_sized_q || payload_ready) && aw_queue_push_ready;
+  // Payload goes first, and a header is planned only when W is about to run out of planned
+  // bursts. A header can wait in its buffer, but payload beats left in the FIFO when W is
+  // refused hold the tap stream. Headers go first again once one has waited HEADER_PATIENCE
+  // cycles or half the header buffers hold unsent headers, so a stream that keeps more payload
+  // ready than the bus carries cannot starve publication.
+  localparam int unsigned HEADER_PATIENCE = 256;
+  localparam int unsigned PATIENCE_W = $clog2(HEADER_PATIENCE + 1);
+  // Half the buffers, or all of them in the proof's store of two
+  localparam int unsigned HEADER_CROWD = (RECORDS >= 8) ? RECORDS / 2 : RECORDS;
+  localparam int unsigned UNSENT_W = $clog2(RECORDS + 1);
+
+  logic [PATIENCE_W-1:0] hdr_wait_q;
+  logic hdr_overdue_q;
+  logic [UNSENT_W-1:0] hdr_unsent_q;
+  logic [UNSENT_W-1:0] hdr_unsent_next;
+  logic hdr_crowded_q;
+  logic hdr_urgent;
+  logic header_gone;
+  logic header_pick;
+  logic header_select;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_wait_q    <= '0;
+      hdr_overdue_q <= 1'b0;
+    end else if (!hdr_sized_q || header_issue) begin
+      hdr_wait_q    <= '0;
+      hdr_overdue_q <= 1'b0;
+    end else if (!hdr_overdue_q) begin
+      hdr_wait_q    <= hdr_wait_q + 1'b1;
+      hdr_overdue_q <= (hdr_wait_q == PATIENCE_W'(HEADER_PATIENCE - 1));
+    end
+  end
+
+  // Built headers not yet handed to the bus
+  assign header_gone = (header_issue && header_last) || hdr_skip;
+  assign hdr_unsent_next = hdr_unsent_q + UNSENT_W'(intake_tracker_header_done)
+      - UNSENT_W'(header_gone);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_unsent_q  <= '0;
+      hdr_crowded_q <= 1'b0;
+    end else begin
+      hdr_unsent_q  <= hdr_unsent_next;
+      hdr_crowded_q <= (hdr_unsent_next >= UNSENT_W'(HEADER_CROWD));
+    end
+  end
+
+  assign hdr_urgent = hdr_overdue_q || hdr_crowded_q;
+
+  assign header_pick = hdr_sized_q && (hdr_urgent || (writer_tracker_lull && !payload_ready));
+  assign header_select = hdr_sized_plan_q
+      && (hdr_urgent || (writer_tracker_lull && !payload_ready));
+  assign lead_room = (32'(aw_queue_count) + 32'(writer_tracker_aw_held)) < W_LEAD;
+  assign plan_valid = (header_pick || payload_ready) && lead_room;
   assign plan_fire = plan_valid && writer_tracker_burst_ready;
-  assign header_issue = plan_fire && hdr_sized_q;
-  assign payload_issue = plan_fire && !hdr_sized_q;
+  assign header_issue = plan_fire && header_pick;
+  assign payload_issue = plan_fire && !header_pick;
   assign tracker_writer_burst_valid = plan_valid;
 
   always_comb begin
-    if (hdr_sized_plan_q) begin
+    if (header_select) begin
       plan_entry.addr = hdr_addr_q;
       plan_entry.len = hdr_len_q;
       plan_entry.header = 1'b1;
@@ -685,14 +821,11 @@ module tbs_readout_tracker
   // Payload entries
   for (genvar entry = 0; entry < int'(RECORDS); entry++) begin : g_entry
     logic here_alloc;
-    logic here_sized;
     logic here_payload_issue;
     logic here_b;
     logic here_done;
 
     assign here_alloc = allocate && (alloc_ptr_q == POINTER_W'(entry));
-    assign here_sized = intake_tracker_size_valid
-        && (intake_tracker_size_record == RECORD_W'(entry));
     assign here_payload_issue = payload_issue && (aw_ptr_q == POINTER_W'(entry));
     assign here_b = writer_tracker_b_valid && !b_header && (b_record == POINTER_W'(entry));
     assign here_done = done_ready && (done_ptr_q == POINTER_W'(entry));
@@ -700,22 +833,17 @@ module tbs_readout_tracker
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_valid_q[entry] <= 1'b0;
-        sized_q[entry] <= 1'b0;
         payload_issued_q[entry] <= 1'b0;
         payload_error_q[entry] <= 1'b0;
         payload_outstanding_q[entry] <= '0;
       end else if (here_alloc) begin
         entry_valid_q[entry] <= 1'b1;
-        sized_q[entry] <= 1'b0;
         payload_issued_q[entry] <= 1'b0;
         payload_error_q[entry] <= 1'b0;
         payload_outstanding_q[entry] <= '0;
       end else begin
         if (here_done) begin
           entry_valid_q[entry] <= 1'b0;
-        end
-        if (here_sized) begin
-          sized_q[entry] <= 1'b1;
         end
         if (here_payload_issue && payload_last) begin
           payload_issued_q[entry] <= 1'b1;
@@ -734,8 +862,6 @@ module tbs_readout_tracker
       if (here_alloc) begin
         slot_addr_q[entry] <= alloc_addr_q;
         codes_q[entry] <= intake_tracker_codes;
-      end
-      if (here_sized) begin
         payload_beats_q[entry] <= intake_tracker_payload_beats;
       end
     end

@@ -15,9 +15,11 @@ module tbs_readout_writer
     // Tracker
     input  logic                                     tracker_writer_cmd_valid,
     output logic                                     writer_tracker_cmd_ready,
+    output logic        [                       1:0] writer_tracker_aw_held,
     input  aw_cmd_t                                  tracker_writer_cmd,
     input  logic                                     tracker_writer_burst_valid,
     output logic                                     writer_tracker_burst_ready,
+    output logic                                     writer_tracker_lull,
     input  burst_data_t                              tracker_writer_burst,
     output logic                                     writer_tracker_b_valid,
     output logic        [              AXI_ID_W-1:0] writer_tracker_b_id,
@@ -82,6 +84,7 @@ module tbs_readout_writer
 
   assign aw_free = !aw_valid_q || m_axi_awready;
   assign writer_tracker_cmd_ready = !aw_skid_valid_q;
+  assign writer_tracker_aw_held = 2'(aw_valid_q) + 2'(aw_skid_valid_q);
   assign cmd_fire = tracker_writer_cmd_valid && writer_tracker_cmd_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,9 +124,7 @@ module tbs_readout_writer
   logic burst_pop;
   logic [BURST_DATA_W-1:0] burst_pop_data;
   burst_data_t burst;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(OUTSTANDING+1)-1:0] burst_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   tbs_fifo #(
       .WIDTH(BURST_DATA_W),
@@ -141,6 +142,9 @@ module tbs_readout_writer
   );
 
   assign burst = burst_data_t'(burst_pop_data);
+
+  // At most one planned burst left, so the tracker may plan a header
+  assign writer_tracker_lull = (burst_count < 2);
 
   // Beat fetch
   // A fetch is started only while the output queue has room for it and for the beat already in

@@ -389,7 +389,7 @@ module tbs_readout_publication_formal
   localparam bit CHECK_INVARIANTS = SLOT_RULES && INVARIANTS;
   localparam int unsigned ENTRIES = 2;
   localparam int unsigned DONE_DEPTH = 6;
-  localparam int unsigned AW_QUEUE = 4;
+  localparam int unsigned AW_QUEUE = 6;
   // A payload starts after the three header beats of its slot
   localparam logic [AXI_ADDR_W-1:0] PAYLOAD_OFFSET = AXI_ADDR_W'(48);
   localparam logic [2:0] HEADER_BEATS = 3'd3;
@@ -714,7 +714,9 @@ module tbs_readout_publication_formal
       assert (!u_readout.u_writer.aw_valid_q && !u_readout.u_writer.aw_skid_valid_q);
       assert (!u_readout.u_writer.b_valid_q && !u_readout.u_writer.active_q);
       assert (!u_readout.u_intake.writer_busy_q && !u_readout.u_intake.header_done_q);
-      assert (u_readout.u_intake.size_valid_q == '0 && !u_readout.u_intake.size_out_valid_q);
+      assert (!u_readout.u_tracker.ahead_valid_q && !u_readout.u_tracker.unclaimed_any_q);
+      assert (u_readout.u_tracker.unclaimed_q == '0 && u_readout.u_tracker.hdr_unsent_q == '0);
+      assert (!u_readout.u_tracker.hdr_crowded_q && u_readout.u_intake.settle_q == '0);
       assert (id_open_q == '0 && !b_valid_q && slot_open_q == '0 && header_ok_q == '0);
       assert (!offer_q && !u_readout.u_tracker.readout_control_published);
     end
@@ -747,8 +749,7 @@ module tbs_readout_publication_formal
         if (entry_valid[entry]) begin
           assert (u_readout.u_tracker.slot_addr_q[entry] == slot_base(entry_slot[entry]));
           assert (u_readout.u_tracker.codes_q[entry] == CODE_COUNT_W'(1));
-          assert (!u_readout.u_tracker.sized_q[entry]
-                  || u_readout.u_tracker.payload_beats_q[entry] == tbs_readout_pkg::RECORD_BEATS_W'(1));
+          assert (u_readout.u_tracker.payload_beats_q[entry] == tbs_readout_pkg::RECORD_BEATS_W'(1));
         end
         assert (u_readout.u_tracker.payload_outstanding_q[entry] == 3'(payload_due[entry]));
         assert (u_readout.u_tracker.header_outstanding_q[entry] == 3'(header_due[entry]));
@@ -761,7 +762,6 @@ module tbs_readout_publication_formal
       end
       if (u_readout.u_tracker.aw_loaded_q) begin
         assert (entry_valid[aw_ptr] && !entry_issued[aw_ptr]);
-        assert (u_readout.u_tracker.sized_q[aw_ptr]);
         assert (u_readout.u_tracker.aw_left_q == tbs_readout_pkg::RECORD_BEATS_W'(1));
         assert (!u_readout.u_tracker.aw_load_carry_q);
         assert (u_readout.u_tracker.aw_addr_q
@@ -769,6 +769,28 @@ module tbs_readout_publication_formal
       end
       assert (!u_readout.u_tracker.aw_sized_q || (u_readout.u_tracker.aw_loaded_q
                                                  && u_readout.u_tracker.aw_len_q == 5'd1));
+
+      // Sizes by context, and the first burst formed ahead for the next slot
+      for (int tag = 0; tag < int'(CONTEXTS); tag++) begin
+        if (u_readout.u_intake.settle_q >= 2'd1) begin
+          assert (u_readout.u_intake.context_per_code_q[tag] == tbs_readout_pkg::RECORD_BEATS_W'(1));
+        end
+        if (u_readout.u_intake.settle_q >= 2'd2) begin
+          assert (u_readout.u_intake.context_payload_q[tag] == tbs_readout_pkg::RECORD_BEATS_W'(1));
+        end
+      end
+      if (u_readout.u_tracker.ahead_valid_q) begin
+        assert (u_readout.u_tracker.alloc_page_next_q
+                == u_readout.u_tracker.alloc_addr_q[AXI_ADDR_W-1:12] + 1'b1);
+        assert (!u_readout.u_tracker.ahead_carry_q[0]);
+        assert (u_readout.u_tracker.ahead_beat_q[0] == u_readout.u_tracker.alloc_addr_q[11:4] + 8'd3);
+        assert (u_readout.u_tracker.ahead_room_q[0]
+                == 9'd253 - 9'(u_readout.u_tracker.alloc_addr_q[11:4]));
+      end
+
+      // Unsent headers, which choose between header and payload
+      assert (u_readout.u_tracker.hdr_unsent_q == 2'(header_count - issued_count));
+      assert (u_readout.u_tracker.hdr_crowded_q == (u_readout.u_tracker.hdr_unsent_q == 2'd2));
 
       // Done queue
       for (int position = 0; position < int'(DONE_DEPTH); position++) begin

@@ -49,10 +49,11 @@ module tbs_readout_checker
     input logic                                             queue_valid,
     input logic            [             4:0]               burst_count,
     input logic            [             2:0]               aw_queue_count,
+    input logic                                             aw_queue_push_ready,
     input logic                                             aw_valid,
     input logic                                             aw_skid_valid,
     input logic                                             plan_fire,
-    input logic            [             6:0]               unclaimed,
+    input logic            [             7:0]               unclaimed,
     input logic            [             6:0]               payload_count,
     input logic                                             pending_push,
     input logic                                             pending_push_ready,
@@ -99,6 +100,7 @@ module tbs_readout_checker
   localparam int unsigned SLOTS_MAX = 1 << 16;
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned W_LEAD_MAX = 6;
+  localparam int unsigned MAX_BURST_BEATS = 16;
   localparam longint unsigned ADDR_MASK = (longint'(1) << AXI_ADDR_W) - 1;
 
   logic aw_fire;
@@ -172,13 +174,24 @@ module tbs_readout_checker
   else $error("tbs_readout: partial strobes or unknown W data");
 
   // Internal bookkeeping
+  aw_queue_room_a :
+  assert property (@(posedge clk) disable iff (!armed) plan_fire |-> aw_queue_push_ready)
+  else $error("tbs_readout: AW queue refused a planned burst");
+
   w_queue_room_a :
   assert property (@(posedge clk) disable iff (!armed) fetch_valid |-> queue_push_ready)
   else $error("tbs_readout: W queue refused a fetched beat");
 
+  // The count is signed: a burst planned on its first beat claims beats still to come
+  logic unclaimed_in_range;
+
+  assign unclaimed_in_range = unclaimed[7] ? (unclaimed > 8'(256 - MAX_BURST_BEATS))
+      : (unclaimed <= 8'(payload_count));
+
   unclaimed_in_fifo_a :
-  assert property (@(posedge clk) disable iff (!armed) unclaimed <= payload_count)
-  else $error("tbs_readout: %0d beats unclaimed, %0d in the FIFO", unclaimed, payload_count);
+  assert property (@(posedge clk) disable iff (!armed) unclaimed_in_range)
+  else
+    $error("tbs_readout: %0d beats unclaimed, %0d in the FIFO", $signed(unclaimed), payload_count);
 
   // W and AW sides of every planned burst
   // A planned burst enters the writer's burst FIFO and the tracker's AW queue in one cycle. Its

@@ -10,6 +10,8 @@ module tbs_readout_page_checker
     input logic              clk,
     input logic              rst_n,
     input logic              aw_load,
+    input logic              aw_start,
+    input logic              aw_start_carry,
     input logic              aw_sizing,
     input logic              aw_load_carry,
     input logic              payload_issue,
@@ -19,6 +21,8 @@ module tbs_readout_page_checker
     input logic [PAGE_W-1:0] payload_page_next,
     input logic [PAGE_W-1:0] slot_page,
     input logic [PAGE_W-1:0] slot_page_next,
+    input logic [PAGE_W-1:0] alloc_page,
+    input logic [PAGE_W-1:0] alloc_page_next,
     input logic              hdr_load,
     input logic              header_issue,
     input logic              header_last,
@@ -57,8 +61,8 @@ module tbs_readout_page_checker
       payload_bursts_q  <= '0;
       header_crossed_q  <= 1'b0;
     end else begin
-      if (aw_load) begin
-        payload_crossed_q <= 1'b0;
+      if (aw_load || aw_start) begin
+        payload_crossed_q <= aw_start && aw_start_carry;
         payload_bursts_q  <= '0;
       end else if (aw_sizing && aw_load_carry) begin
         payload_crossed_q <= 1'b1;
@@ -97,6 +101,14 @@ module tbs_readout_page_checker
       slot_page_next == slot_page + 1'b1)
   else
     $error("readout: header offset carries into page %0h from page %0h", slot_page_next, slot_page);
+
+  start_next_page_a :
+  assert property (@(posedge clk) disable iff (!armed) aw_start |->
+      alloc_page_next == alloc_page + 1'b1)
+  else
+    $error(
+        "readout: a record starts after page %0h with next page %0h", alloc_page, alloc_page_next
+    );
 
   // A header crosses a page once at most
   header_one_crossing_a :

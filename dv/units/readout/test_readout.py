@@ -945,6 +945,7 @@ async def slow_responses_wrap_ids(dut):
     await bench.start()
     bench.ring_init(0x08_0000_0000, 0x100, 40)
     bench.slave.b_delay = (0, 8)
+    bench.slave.w_ready_prob = 0.7
     bench.slave.slow_prob = 0.08
     bench.slave.slow_delay = (300, 600)
     bench.slave.reorder = True
@@ -953,9 +954,11 @@ async def slow_responses_wrap_ids(dut):
     for number in range(60):
         bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=1, length=15))
     peak = 0
-    while bench.queue or bench.current is not None:
+    start = bench.cycle
+    while bench.queue or bench.current is not None or bench.slave.outstanding:
         await bench.step()
         peak = max(peak, len(bench.slave.outstanding))
+        assert bench.cycle - start < 20000, "watchdog: bursts still outstanding"
     await bench.run_until_idle(20000)
     bench.final_checks()
     dut._log.info(f"{len(bench.published)} published, up to {peak} bursts outstanding")
