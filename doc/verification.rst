@@ -441,6 +441,14 @@ own, described in the next section.
        K = 4, one at the worst word alignment and one wrapping past chip 1023 (at N = 15 every
        code starts in the last four chips of a word), one ternary code starting on the last chip
        of a word at N = 15, K = 1, and one ternary code filling the memory at N = 1024.
+   * - ``top_gap_free_rule_raw_15_k4``, ``top_gap_free_rule_block_float_16_k1``,
+       ``top_gap_free_rule_block_float_16_k1_slow_b``
+     - The edges of the rule, with W ready in exactly ceil(256 f) cycles of every 256 in one
+       stretch, AW always ready and every B handshake a fixed time after its burst's last W
+       beat: raw N = 15, K = 4 (three code-memory codes and an m-sequence), P = 8, W low 76 and
+       high 180, B after 64 cycles, 400 captures, and block float N = 16, K = 1, P = 2, W low
+       144 and high 112, B after 4 cycles and after 64, 375 captures. No capture may be dropped
+       and every record must match the model.
    * - ``top_firstpath_spaced``, ``top_firstpath_spaced_four_codes``
      - Single captures, each started once the previous record is in the ring, at N = 15, 31,
        63, 127 and 255 with P = 2, 3 and 8, K = 1 and K = 4 (m-sequences and Gold codes), on
@@ -752,6 +760,17 @@ to the entry named in front of it, and the model's tests run with the other mode
        beat queued, and take every record within its capture's time.
    * - ``readout`` (``half_chip_raw_at_limit``)
      - The same for raw at its half-chip limit, nine shapes.
+   * - ``readout_rule_raw_15_k4``, ``readout_rule_block_float_16_k1``
+     - The two top-level rule cases at the readout's ports, with raw payload offered a beat a
+       cycle and chip-spacing floats a beat every other cycle from each capture's start, W
+       refused in one stretch and B at 64 and 32, or 4 and 64, cycles after the last W beat. W
+       must never be ready and idle while a payload beat has been in the readout for four
+       cycles or more, the stream is never held with room in the FIFO, and every capture is
+       taken within its time.
+   * - ``readout_rule_sweep_chip``, ``readout_rule_sweep_half_chip``
+     - The same checks for two shapes at each N from 15 to 34, with K = 1 to 4 and raw, per-tap
+       and block float taking turns (raw is left out where no bus carries it), at their own
+       P_min and W share in each spacing, B at 64 and 4 cycles in turn.
    * - ``readout`` (``one_beat_a_cycle``)
      - Captures of both spacings and every format back to back at N = 15 with W always ready.
        Every payload beat is taken in the cycle it is offered, across capture boundaries too.
