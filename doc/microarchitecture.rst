@@ -35,8 +35,11 @@ Like ``control_run_cfg`` it is loaded when a run starts and holds for the whole 
 run-level commit takes effect only when RESTART starts the run again.
 
 ``control_acquisition_enable`` is high while a tracking run is in ACQUIRE, PULL_IN, RUN,
-STOPPING or RESTART, and ``control_tracking_enable`` while it is in PULL_IN, RUN, STOPPING or
-RESTART, so a capture that completes during RESTART is still tracked. Control raises the
+STOPPING or RESTART. ``control_tracking_enable`` is high in PULL_IN and RUN, and in STOPPING or
+RESTART when the run came there from PULL_IN or RUN, so a capture that completes during RESTART
+is still tracked. A RESTART from ACQUIRE keeps the loops off. A commit a few cycles into ACQUIRE
+would otherwise start them on chips of the previous run, still aligned to its lock and ahead of
+the run-start beat, and the fingers would begin a period there. Control raises the
 acquisition enable no later than the ``control_ingress_run_start`` pulse that begins ACQUIRE, so
 the run-start beat always finds acquisition enabled. Acquisition reads ``ingress_derotator_beat``
 and starts a search on a run-start beat that it sees while enabled. When its enable falls it
@@ -104,10 +107,18 @@ run-start pulse arrives, and waits for the engine's ``valid`` before it pairs ch
 Chip numberer and control
 -------------------------
 
-``control_resampler_capture_enable`` is high while the sequencer wants captures. A run is armed
-by its run-start beat and disarmed when enable falls, and captures start only in an armed run,
-so chips of an old run still in the chain when control starts a new one never open a capture. A
-capture can start only on a chip with bin 0, and only while enable is high. On the ``run_start``
+``control_resampler_capture_enable`` is high while the sequencer wants captures.
+``control_resampler_run_open`` is high from a run's begin until the run can take no more captures,
+which is at STOP, ABORT, a run-level commit, a lost lock or the run's end. The numberer arms the
+run when its run-start beat arrives while the run is open, and disarms it as soon as the run
+closes. Captures start only in an armed run, so chips of an old run still in the chain never open
+a capture. A counted run whose enable falls at its count and rises again for a capture the
+accumulator dropped stays armed and takes that capture. The numberer reports each run-start beat
+on ``resampler_control_run_started`` a cycle after it, and the sequencer holds the next run in
+PENDING until the last run's beat has been reported. A beat therefore never arrives in a later
+run, and a run that closed before its beat arrived leaves nothing armed. The wait is seen only
+when ``adc_valid`` has been low since the last run began. A capture can start only on a chip with
+bin 0, and only while enable is high. On the ``run_start``
 beat with enable high, capture 0 starts on chip 0. At every later period boundary the running
 capture either continues, ends (P periods done, or ``control_resampler_end_request`` high) or
 gives way to the next one, which starts on the same boundary when enable is still high.
@@ -192,6 +203,24 @@ within 32 cycles of its end report, a context is released no sooner than 34 cycl
 no decision names a context in its release cycle or the cycle before, which is the copy cycle.
 The 10 cycles between 22 and 32 allow for the fingers' FIFO waiting on the replica.
 
+Control counts every dropped capture in the record of the next capture to start after it. The
+numberer's drops and aborts are seen in capture order, and they go into a count of drops since the
+last start, which the next start copies into its context. The accumulator sees a capture only once
+its first chip has passed the elastic buffer, which can hold 32 chips (16 cycles), and the live
+correlator reports its drop after the capture's end, so at N = 19, P = 2 with a slipping buffer the
+next capture has often started when the drop arrives. Control therefore keeps, for each context,
+the tag of the capture that started after it. A drop, with the count that the dropped capture
+carried, is added to that follower's context a cycle later, or goes into the count since the last
+start when no capture has started since. A start in the cycle of the drop counts as the follower.
+When the follower has itself been dropped by then (a scrambled capture's late result-bank drop
+after the accumulator dropped the periodic capture behind it), the count moves on to the
+follower's own follower a cycle later, and when it has been aborted it goes to the next start.
+The accumulator and the live correlator each have their own hand register, and two hands into one
+context add together. The checker asserts that a hand never has to move on in the cycle of a new
+drop from its own source. Every hand lands long before the readout copies the follower's header,
+because the follower's chips pass the accumulator only after those of the dropped capture, and the
+checker asserts that no hand reaches a context in its copy cycle or later.
+
 A context is freed when the readout releases it, when an abort report names it, or, for a capture
 the accumulator dropped, 40 cycles after the numberer ended it. The wait keeps the tag from being
 offered to a new capture while a decision of the dropped one may still be on its way. An abort is
@@ -218,9 +247,6 @@ counter's checker compares the count with the sum of its steps in every cycle an
 segment steps from a stale flop.
 
 A context's clip count adds in its low 16 bits in the same way and saturates at 2^32 - 1. The
-count of drops since the last record takes the accumulator's drop mark a cycle late, as it
-already took the numberer's, so its 18-bit sum starts from flops alone. A capture start never
-comes within a cycle of either mark, so the next record still carries every drop. The
 trigger timestamp takes the two synchronizer cycles off the low 16 bits of the cycle count and
 borrows from a copy of the upper bits kept from before the last carry.
 
@@ -568,7 +594,13 @@ therefore runs at one beat a cycle and holds the tap stream back through
 ``compressor_postcorr_ready`` (for 5 cycles in 9 in half-chip spacing). Every group fills
 exactly 9 beats, so a beat never carries taps of two codes. Block floats are assembled in a
 16-tap register and leave as four beats from an emit register while the next block assembles,
-so both float formats take a transfer every cycle in either spacing.
+so both float formats take a transfer every cycle in either spacing, with two exceptions. A
+block's last transfer is taken only as the previous block's last beat leaves, so a block of
+fewer than four transfers (the last block of a code such as N = 17) stops the back for up to
+three cycles. And where half-chip transfers follow chip-spacing block floats, the five entries
+of lanes 2 and 3 can fill while their oldest transfer still waits behind up to four chip
+transfers in the main line. In both cases the delay line fills and ``compressor_postcorr_ready``
+falls for a few cycles.
 
 The statistics watch the on-time taps at the input handshake and never stall it, so a code's
 noise mean, peak and first-path noise result are the same in both spacings and come at the
@@ -735,14 +767,22 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``control_scramble_next``
      - ``scramble_cfg_t``
      - the pattern and counter that the next scrambled capture will use: the pending set during
-       the 128-cycle hold after a commit that changed them, else the set in force. Its epoch
-       toggles at every such commit and names the set
+       the 128-cycle hold after a commit that changed them, else the set in force. Its epoch is
+       the one not in force at every such commit and names the set. For
+       ``SCRAMBLE_SETTLE_CYCLES`` after a hold ends it stays the set in force, and a commit in
+       that time shows when it has passed
    * - ``control_keystream_key``
      - 128 bits
      - the key of that same set. Reaches only the keystream unit
    * - ``control_scramble_load``
      - pulse
-     - a commit changed the scrambler fields; the hold starts
+     - a commit changed the scrambler fields, in the cycle after the commit or, within
+       ``SCRAMBLE_SETTLE_CYCLES`` of a hold's end, once that time has passed.
+       ``control_scramble_next`` shows the new set from the same cycle
+   * - ``control_keystream_epoch``
+     - 1 bit
+     - epoch of the capture set in force (``control_capture_cfg.scramble.epoch``); it differs
+       from ``control_scramble_next.epoch`` during a hold
    * - ``resampler_keystream_next``
      - ``keystream_next_t``
      - position of the next slot's capture under ``control_scramble_next``; valid within 40
@@ -765,11 +805,11 @@ numberer, which alone decides the kind, the length and the keystream position of
    * - ``keystream_control_ready``
      - level
      - the first two blocks for ``resampler_keystream_next`` under ``control_scramble_next``
-       are buffered, in the prepared buffer or as the current stream's continuation
+       are buffered, in a preparing buffer or as the current stream's continuation
    * - ``keystream_control_late``
      - pulse
      - a start found its stream neither prepared nor running on, and the keystream restarted it
-       (one cycle after the start). Control counts it
+       (one cycle after the start). Only the keystream's checker reads it
    * - ``resampler_livecorr_start``
      - ``scrambled_start_t``
      - a scrambled capture started at the numberer, ahead of its first chip, with the position
@@ -941,59 +981,91 @@ overflows.
 Keystream generator
 -------------------
 
-``tbs_keystream`` holds two stream buffers (``tbs_keystream_bank``) and one AES-128 engine
-(``tbs_keystream_aes``). At any time one buffer serves the current stream and the other prepares
-the next slot. Each buffer keeps two 128-bit blocks, the counter block it will ask for next and
-its own copy of the key, so a commit that changes the key never reaches a stream that is already
-running.
+``tbs_keystream`` holds three stream buffers (``tbs_keystream_bank``) and one AES-128 engine
+(``tbs_keystream_aes``). At any time one buffer serves the current stream and the other two
+prepare streams that a start may still name. Each buffer keeps two 128-bit blocks, the counter
+block it will ask for next and its own copy of the key, so a commit that changes the key never
+reaches a stream that is already running.
 
-We name every stream by the position of its next chip and the epoch of its scrambler set. The
-prepared buffer carries the name it restarted at. The current stream keeps its name at the
-output register, where the position steps with every take. A start names the stream of its
-capture (``livecorr_keystream_position`` and ``livecorr_keystream_epoch``), and the unit finds
-it in one of three ways:
+We name every stream by the position of its next chip, the epoch of its scrambler set and
+whether that set has been in force. A preparing buffer carries the name it restarted at. The
+current stream keeps its name at the output register, where the position steps with every take.
+A start names the stream of its capture (``livecorr_keystream_position`` and
+``livecorr_keystream_epoch``), always under a set that was in force at its decision, and the
+unit finds it in one of three ways:
 
-#. The prepared buffer has that name. It becomes current, and the other buffer starts preparing
-   ``resampler_keystream_next`` in the same cycle.
+#. A preparing buffer has that name. It becomes current, and the buffer that was current is
+   handed back, to prepare or to be emptied.
 #. The current stream's next chip has that name. The stream simply runs on, output register
-   included. This is the usual case for back-to-back slots, because every slot takes exactly
-   ``burst_chips`` chips and the next slot starts where the last one stopped. It also serves a
-   slot that starts in the hold under the old set while the prepared buffer already holds the
-   new one.
+   included, because every slot takes exactly ``burst_chips`` chips and the next slot of the
+   same set starts where the last one stopped.
 #. Neither. The current buffer restarts at the named position under the key and counter of the
    named epoch, the code line waits about two blocks, and ``keystream_control_late`` pulses in
    the next cycle. The checker treats it as an error, because control and the numberer must
    never let it happen.
 
-The unit keeps the key and counter of both epochs. The set of ``control_scramble_next.epoch`` is
-always on the ports, and the other one stays in a register from the last cycle it was there, so
-during a hold the old set is still at hand for a late restart. A load names a new set, and any
-stream of the same epoch then belongs to a set two commits back, so its name is cleared and it
-can be neither taken nor run on.
+Which set a slot takes
+~~~~~~~~~~~~~~~~~~~~~~
 
-A slot start at the numberer (``resampler_livecorr_start``) comes before the live correlator's
-start. ``resampler_keystream_next`` still shows the starting slot in that cycle and the next,
-so ready sampled at the slot start describes the starting slot, and it moves to the following
-slot in the cycle after that. When the prepared buffer holds the announced name, the slot
-claims it, and the buffer keeps that stream until the slot's start even though the position has
-moved on. The preparation of the new position begins at the start. A slot whose stream is the
-current stream's continuation needs no claim. With A = 0, N = 15 and P_S = 1, slots come 45
-cycles apart and a start can come up to 60 cycles after its slot, so a slot is often announced
-before the previous slot's start. That slot then finds the prepared buffer claimed and is served by the current
-stream's continuation instead.
+A slot takes the set in force at its decision. During a hold that is the set from before the
+commit, and it is not always the set of the slot before. Take set A in force and commit B 60
+cycles before slot 2: slot 2 starts in B's hold and runs on in A's stream, while a buffer
+prepares slot 3 under B. B's hold ends, and commit C lands 66 cycles before slot 3, which starts
+in C's hold and takes B. No running stream gives B's slot 3, so the stream that was prepared for
+it must outlive C's load. Four sets can matter at once: the one that the current stream belongs
+to, the one in force, the committed one, and for a few cycles after a hold the set before the
+one in force, whose last slots may still start.
 
-Preparation is driven by comparison rather than by events. Whenever the prepared buffer is not
-claimed and its name differs from ``resampler_keystream_next`` under
-``control_scramble_next.epoch``, it restarts with ``counter + floor(pos / 128)``, the key of
-that cycle and bit offset ``pos mod 128``. A position that goes invalid leaves it as it is,
-because every start checks the name anyway, and a stream of an older set is already cleared by
-the load. The one exception is a start that takes the prepared buffer while no position is
-shown. The buffer handed back then still carries the name of a stream that it has partly given
-out, so it is emptied. A late
-restart uses the restart inputs of its cycle, so the preparation then follows one cycle later.
-``keystream_control_ready`` is high while the prepared buffer holds both blocks under the name
-of the next slot, or while the current stream's next chip is the next slot's and its buffer
-holds both blocks.
+``control_keystream_epoch`` is the epoch in force, and ``control_scramble_next.epoch`` the
+committed one. They differ exactly during a hold, because control gives a commit the epoch that
+is not in force, and a scrambler commit in a hold's last cycle restarts that hold rather than
+letting the set it replaces come into force beside it. The unit keeps the key and counter of both
+epochs: the set of ``control_scramble_next.epoch`` is always on the ports, and the other one
+stays in a register from the last cycle it was there. Tags follow three rules:
+
+* A restart for ``resampler_keystream_next`` marks the stream in force when the two epochs
+  agree. During a hold it is not, and no start can take it.
+* A load supersedes the streams of its epoch that were never in force, the previous commit's of
+  the same hold. Streams of its epoch that were in force belong to the set before the one in
+  force. They stay nameable, because a slot decided just before the previous hold ended may still
+  start on one, but they never match the new set's position.
+* When a hold ends, the new set's streams come into force, and the streams of the set two
+  commits back lose their names, the current stream's included. Its buffer still gives out
+  chips to the slot that is using them.
+
+Preparation, claims and the kept stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Preparation is driven by comparison rather than by events. Whenever no preparing buffer holds
+``resampler_keystream_next`` under ``control_scramble_next.epoch``, a free buffer restarts with
+``counter + floor(pos / 128)``, the key of that cycle and bit offset ``pos mod 128``. A position
+that goes invalid leaves the buffers as they are, because every start checks the name anyway. A
+late restart has its own restart inputs, so a preparation can restart in the same cycle.
+
+Two kinds of stream are protected from that restart. A slot start at the numberer
+(``resampler_livecorr_start``) comes before the live correlator's start, and
+``resampler_keystream_next`` moves to the following slot two cycles after it. A preparing
+buffer that holds the announced name is therefore claimed, and keeps its stream until the
+start takes it or for 64 cycles, more than any start comes after its slot. With A = 0, N = 15
+and P_S = 1, slots come 45 cycles apart and a start can come up to 60 cycles after its slot, so
+a slot is often announced before the previous slot's start. Its stream is then prepared in the
+third buffer.
+
+A load, in turn, keeps the buffer that holds the position shown in the load's cycle under the
+epoch shown in the cycle before, which is the next slot of the set in force. A slot that starts
+in the hold takes exactly that stream. The next slot start settles it: a slot that names the
+kept stream claims it, and any other slot releases it. A second commit in the same hold leaves
+it kept, and a load that reuses its epoch releases it. Control delays a load that would come
+within ``SCRAMBLE_SETTLE_CYCLES`` (8) of a hold's end until that time has passed, because a slot
+decided in the hold's last cycle moves the position up to six cycles after the end. Earlier,
+the load would keep the stream of a slot that has already been decided under the older set.
+
+``keystream_control_ready`` is high while a preparing buffer holds both blocks under the name of
+the next slot, or while the current stream's next chip is the next slot's, its set is in force,
+and its buffer holds both blocks.
+
+Engine and bounds
+~~~~~~~~~~~~~~~~~
 
 The engine does the initial AddRoundKey on the way into its state register and one round a
 cycle after that, so a block takes 11 cycles, and the next block can be taken in the cycle its
@@ -1003,29 +1075,34 @@ that buffer restarts or is emptied, we drop the block and free the engine in the
 This is needed for correctness and not only for speed, because a stale block would otherwise
 land in a slot that now waits for a block of the new stream.
 
-The current buffer has the engine first. Its deadline is 32 cycles (a block at four chips a
-cycle), and in the worst case it waits 11 cycles for a preparation block already in flight. The
-preparing buffer takes every other free cycle. Refills of a running stream are at least 32
-cycles apart, so at most two of them fall between a new position and its second block, and the
-two blocks are buffered after at most four blocks of engine time (44 cycles) plus the cycles of
-restart and write. A stale block in flight costs nothing, because it is dropped. This is within
-the 56 cycles that a hold of 96 cycles would leave after the numberer's 40. The bound holds only
+The current buffer has the engine first, then a claimed or kept buffer, whose start comes
+sooner, then the preparation. The current stream's deadline is 32 cycles (a block at four chips
+a cycle), and in the worst case it waits 11 cycles for a block already in flight. Refills of a
+running stream are at least 32 cycles apart, so at most two of them fall between a new position
+and its second block, and the two blocks are buffered after at most four blocks of engine time
+(44 cycles) plus the cycles of restart and write, 56 in all. A claimed or kept stream that still
+lacks its blocks adds two more, and so does a current stream that started before its blocks
+were buffered. A stale block in flight costs nothing, because it is dropped. The bound holds only
 without late starts, because a late restart takes the engine first.
 
-Note that a claim defers the preparation. A commit that comes just after a slot start finds the
-prepared buffer claimed, and the new set's blocks are prepared only after that slot's start,
-which can come 60 cycles later. Ready can therefore come up to 60 + 56 = 116 cycles after the
-load. The hold is therefore 128 cycles, which covers the claim's 60 cycles and the 56 of the
-preparation with 12 to spare. The slots that start in the hold take the old set and need no
-preparation.
+A load comes at most 8 cycles after its commit. The new set's blocks wait only when both
+preparing buffers are protected, a claim of a slot announced before the load beside the kept
+stream, and then until that slot's start, at most 60 cycles later. Ready therefore comes at most
+8 + 60 + 56 = 124 cycles after the commit, within the hold of 128. The slots that start in the
+hold take the old set, from the kept stream or running on.
 
 The output register holds up to four chips. Each cycle it keeps the chips that were not taken and
 fills up from the current buffer's read pointer, which cuts a four-chip window from two
-neighbouring 4-bit groups of the buffer. When a start takes the prepared buffer or restarts the
+neighbouring 4-bit groups of the buffer. When a start takes a preparing buffer or restarts the
 current one, the register is emptied and filled from the new stream, so a stream that was ready
 at its start offers four chips from the next cycle on and, at four chips a cycle, never fewer. A
 stream that runs on keeps its chips. A start before the blocks are buffered offers its first
 chips once they arrive. Chip lines above the count are zero.
+
+The checker asserts that no start is late, that a claimed or kept buffer is never restarted or
+emptied, that a load never names the epoch in force, and that every start that is not late is
+served by a stream restarted under exactly the key and counter of the last set of its epoch that
+came into force.
 
 .. list-table:: Keystream generator, measured
    :header-rows: 1
@@ -1037,17 +1114,13 @@ chips once they arrive. Chip lines above the count are zero.
        about 450 positions each
      - 43 cycles (bound 56)
    * - load to ``keystream_control_ready`` in numberer order, slots claimed across the load,
-       worst of 6 seeds of 78 loads each
-     - 113 cycles (bound 116)
+       worst of 6 seeds of 18 loads each
+     - 68 cycles (bound 116)
    * - late starts in numberer order (A = 0 at N = 15 and P_S = 1, longer slots, commits in the
-       hold)
+       hold, two and three commits before consecutive slots)
      - 0
    * - cycles with fewer than four chips after a ready start, at four chips a cycle
      - 0
-   * - synthesis alone at the slow corner, unplaced
-     - 17,949 cells, 2,042 registers, 1,865 um^2
-   * - worst setup slack at the 90% synthesis aim, unplaced
-     - 61 ps from the take through the start's name compare to the restart counter block
 
 Drain of the result bank
 ------------------------
@@ -1162,9 +1235,9 @@ with a payload correlated under the old set. ``STATUS.COMMIT_PENDING`` stays set
 with the new epoch arrives.
 
 A second tracker follows ``control_scramble_next`` for the keystream. A load clears
-``resampler_keystream_next.valid`` in its own cycle. The tracker restarts at a run start and in
-the cycle after its registered copy of the pattern fields changes, so a set that arrives a cycle
-after its load pulse is still taken. A load that changes only the key, the counter or the
+``resampler_keystream_next.valid`` in its own cycle. The tracker restarts in the cycle after its
+registered copy of the pattern fields changes, so a set that arrives a cycle after its load pulse
+is still taken. A load that changes only the key, the counter or the
 statistics keeps the anchor and therefore the slot count, so the tracker simply runs on and the
 position is valid again three cycles after the load. Restarting it instead would mean catching up
 one slot a cycle from the anchor, which after 60 patterns already takes longer than the 40 cycles
@@ -1178,8 +1251,7 @@ of any run, because the run period starts at 0 and the anchor is never behind it
 as valid from the second idle cycle on and the keystream prepares it before START. The run-start
 beat does not restart the tracker, and the position stays valid across it. With the anchor at
 run period 0 the tracker steps past that slot a cycle after the beat, which still leaves the
-slot's own position on the port for its live start. Only a run start while a run is still
-armed restarts the tracker and drops the position as a load does. For the same reason
+slot's own position on the port for its live start. For the same reason
 ``resampler_control_next_kind`` gives, between runs, the kind of the first capture under
 ``control_scramble_next``, which is the set that the run loads, so control holds a start whose
 first capture is scrambled in PENDING until the keystream has position 0 ready.

@@ -72,9 +72,10 @@ once ``STATUS`` shows RUN the testbench opens the stream, so the run starts on a
 testbench chose (the specification puts bin 0 on sample 0 of the next valid beat). The
 cycle at which the timestamp counter reads 0 is bracketed to a few cycles by one ``TIME_LO``
 read after reset, and the first record's timestamp, which must fall in that bracket, fixes
-it. From then on every timestamp is checked exactly. The only start we take from a record is
-that of a run the block restarts on its own after a run-level change. That start must be on
-sample 0 of a beat and after the last capture of the old run.
+it. From then on every timestamp is checked exactly. We take a run's start from its first
+record only where the block chooses the beat: a run it restarts on its own after a run-level
+change, which must start after the last capture of the old run, and the run-control runs on a
+converter that plays throughout (see Run control). That start must be on sample 0 of a beat.
 
 Time of arrival
 ~~~~~~~~~~~~~~~
@@ -306,6 +307,12 @@ checker asserts the take handshake, that the replica buffer never runs dry, that
 arrives before the next dwell reads its first chip, the one-cycle alignment at the rise of lock,
 lock only while enabled, and no overflow of the prompt queue.
 
+``acquisition_status_lock`` reads the status every cycle through lock and loss, with lock declared
+at the search dwell (``LOCK_COUNT`` 1) and after verification (2 and 3), at N = 41 and 127. ACQ_STATUS
+must show the locked state exactly while code lock is high, and ACQ_PHASE must hold the model's
+phase whenever lock is high and change only as lock rises or a run starts. The checker asserts the
+same.
+
 Each prompt carries the capture of its period's last chip. ``test_period_decisions`` sends prompts
 outside any capture, then into captures 2, 5 and 6, with a run of misses that straddles captures 2
 and 5 and a later run that reaches the loss count. Every decision must leave for control with its
@@ -323,6 +330,40 @@ ones derived from the miss pattern and the rule that a period belongs to the cap
 last chip. The cases are a run of misses across a capture boundary, long runs over two-period
 captures, saturation at 32,767 (from a preset count), dropped and aborted captures, and
 shared-reference mode.
+
+``control_drop_order`` checks which record counts each dropped capture. A ledger in the test lists
+every capture in the order the numberer decided it and gives each record the number of captures
+dropped since the last capture that gave a record, whoever dropped them. The accumulator stand-in
+reports its drops 2 to 44 cycles after the start, against 16-cycle captures, so they arrive
+before, with and after the starts of the next two captures. The drops fall singly and two in a row,
+and on every other latency the readout stalls until the numberer drops captures for want of a
+context. A second test lets the live correlator's drop of a scrambled capture arrive 4 to 40
+cycles after its end, after the accumulator has dropped the periodic capture behind it, so the
+count must move on to the capture after that. Each record, as the readout stand-in copies it, and
+``CAPTURES_DROPPED`` must match the ledger.
+
+``control_runs`` checks the run boundaries that the numberer sees. Its numberer stand-in arms a run
+only at the run-start beat of an open run, as the numberer does. A counted run whose last capture
+the accumulator drops must raise capture enable again with the run still open and end with its
+count. A STOP right after a shared-reference start, and a STOP in ACQUIRE, end runs whose beat
+comes 120 cycles late, and the next run must not begin before that beat is reported. A run-level
+commit in PULL_IN and in RUN restarts the run through a single PENDING cycle, with an acquisition
+stand-in that drops its lock a cycle after its enable, as the acquisition does, and
+``IRQ_STATUS.LOCK_LOST`` must stay clear until a lock really falls in PULL_IN. In the resampler's
+testbench ``resampler_run_arming`` closes runs before and after their run-start beats and opens the
+next one with enable high 30 cycles ahead of its beat. Its first capture must start on chip 0 with
+nothing aborted, and in a run that stays open a capture must start at the first bin 0 after enable
+rises again. With a pattern committed, the captures after enable rises again must take the kinds
+and keystream positions that the pattern reference plans from the run start. ``resampler_ends_wrap`` runs N = 15 and P = 1 for 67,536 captures, past the wrap of
+the checker's 16-bit end counts.
+
+At the top level ``top_run_arming_early_end`` stops or aborts a continuous run within 16 cycles of
+its start, and stops a tracking run in ACQUIRE. Each of the four single runs after it is started
+while samples flow, as from a real converter, so the old run's chips reach the numberer with
+capture enable high before the new run-start beat does. The run starts on a beat the block
+chooses, which its first record gives, and the record must match the model.
+``top_run_arming_counted_drop`` runs a counted run of three at N = 31, K = 4 and P = 2, which loses
+captures for want of a clean buffer, and must end with three records and ``RUN_DONE``.
 
 The segmented counter of the control unit has a testbench of its own (``control_counter_single``,
 ``control_counter_double`` and ``control_counter_cycles``, one for each shape in use). It counts
@@ -473,6 +514,11 @@ own, described in the next section.
      - W held low for 1,500 cycles: whole captures are dropped, each counted in the next
        header, in ``CAPTURES_DROPPED`` and in ``IRQ_STATUS.DROP``. No record is torn. Eight
        captures after W is back the run is gap-free again, so no later capture may be dropped.
+   * - ``top_drop_order_slipping``
+     - Shared reference, N = 19, K = 1, raw, P = 2, ``TIMING_STEP`` 1.5 and constant data, a
+       continuous run of over 100 captures. The elastic buffer slips and captures are dropped
+       after the next one has started at the numberer. The sequence numbers between two published
+       records must be exactly the dropped and discarded captures that the later header counts.
    * - ``top_ring_full``
      - Software stops reading: the ring holds ``RING_COUNT`` - 1 records, later ones are
        discarded whole and counted, ``IRQ_STATUS.DISCARD`` is set, the ring wraps.
@@ -556,6 +602,78 @@ own, described in the next section.
        ``STATUS.ARMED`` and sets ``IRQ_STATUS.TRIGGER``. ``TRIGGER_TIME`` must be the time of
        the cycle in which the pin rose, on the time base the first record fixes. A second edge
        while not armed starts nothing and is only timestamped.
+
+Run control
+~~~~~~~~~~~
+
+The run-control entries are in ``top_run_control.yaml``. In their shared-reference runs the
+converter plays throughout, as it does in a system, so the block chooses each run's start beat.
+A first single capture started on a known beat fixes the time base. After it the scoreboard
+places every run from its first record's timestamp, which must fall between the START write and
+the ``STATUS`` read that shows RUN, and compares the record with the model byte for byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``top_run_control_early_stop``
+     - Shared reference, N = 31, K = 2, P = 4, raw. A continuous run is stopped 4, 7, 14 and 44
+       cycles after its START is taken, and single runs follow 3,000 cycles apart. The stopped
+       run starts no capture, or capture 0, which must then be published. Each single run must add
+       exactly one to ``CAPTURES_STARTED`` and ``RECORDS_PUBLISHED``, none to the drop and
+       discard counts, and give its own exact record. At the end every capture started is
+       published, dropped or discarded.
+   * - ``top_run_control_early_abort``
+     - The same with ABORT. A capture 0 that the ABORT ends gives no record and no count.
+   * - ``top_run_control_tracking_stop``
+     - A tracking run on a silent converter, which never locks, is stopped and then aborted 600
+       cycles into ACQUIRE. Neither run changes a counter, both raise ``RUN_DONE``, and the
+       shared-reference single runs after them must behave as above.
+   * - ``top_run_control_counted_drops``
+     - Three counted runs of ``CAPTURE_COUNT`` 3 at N = 31, K = 4, P = 2, below the gap-free
+       limit of 8, so captures are dropped. Each run must reach IDLE with ``RUN_DONE`` within
+       ``3 (2 S + C) + 400`` cycles of its start beat (S the capture span, C its correlation),
+       with exactly three exact records that count the drops before them.
+   * - ``top_run_control_counted_drops_pattern``
+     - The same with a committed pattern, N = 15, P = 1, P_S = 1 and D0 = 0. With A = 4
+       periodic captures are dropped and with A = 1 scrambled ones. A capture that starts while
+       the count is not spent must start where the plan from the run start puts it. One that
+       waits for a drop to be known may start at any bin 0 from the end of the capture before it
+       to 11 periods after the end of the dropped capture, and a bin 0 inside a slot's span after
+       its first period gives the span's end instead. The 11 periods hold 75 cycles,
+       which are the elastic buffer's 4 steps and 39 entries and the 32 cycles that PENDING
+       keeps for a drop. The record's timestamp names the start, and the record must match the
+       model for a capture planned from there. Runs of 3 and 24 captures must end by the end of
+       planned capture ``3 * CAPTURE_COUNT - 1``, plus 1,500 cycles, plus 17 periods for every
+       capture after the count.
+   * - ``top_run_control_slip_drops``
+     - Shared reference, ``TIMING_STEP`` 1.5 and constant converter data, so the elastic buffer
+       slips, and N = 19, K = 1, raw, P = 2 in a continuous run, so captures are dropped. Each
+       record's dropped count and flag 3 must match the sequence numbers missing before it, and
+       ``CAPTURES_DROPPED`` must equal their sum plus the captures started after the last record.
+   * - ``top_run_control_lock_registers``
+     - Tracking mode, N = 41, SEGMENTS 4, LOCK_COUNT 1, LOSS_COUNT 3, a strong clean path at
+       three delays. ``ACQ_STATUS``, ``ACQ_PHASE`` and ``STATUS`` are read in turn from START,
+       4 to 6 cycles apart. Code lock is one event, so from the first read that shows it every
+       read must show it too: state 3, the model's phase and ``CODE_LOCK``.
+   * - ``top_run_control_tracking_commit``
+     - Tracking mode, N = 127, one clean path, ``BIN_OFFSET`` 20, continuous. A commit of a new
+       offset in ACQUIRE, in PULL_IN and in RUN each restarts the run, which must lock again
+       with ``IRQ_STATUS.LOCK_LOST`` clear throughout. No record carries the lock-lost flag, and
+       every record's peak lies within one tap of the offset in force at its start.
+   * - ``top_run_control_commit_early_in_acquire``
+     - As above, with the commit in ACQUIRE made about 4 cycles after a restart from RUN has
+       reached ACQUIRE, while the old run's last capture may still be in the back end.
+   * - ``top_run_control_commit_sweep``
+     - As above. A commit in PULL_IN restarts the run, and a second commit follows 2 to 46
+       cycles after the new ACQUIRE begins, while chips of the locked run are still on their way
+       to the numberer. Every third one gets a third commit inside the RESTART that follows. Then
+       a commit in RUN and a second one 2 to 46 cycles into the RESTART. Every restart must lock
+       again with ``IRQ_STATUS.LOCK_LOST`` clear and no checker firing, and every record's peak
+       lies at the offset in force. The control bench's ``commit_early_in_acquire`` covers
+       offsets 0 to 40 to the cycle.
 
 Half-chip tap spacing and the ring stride
 -----------------------------------------
@@ -731,9 +849,14 @@ to the entry named in front of it, and the model's tests run with the other mode
      - The same on-time taps give the same noise means and peaks in both spacings, with
        mid-chip taps near full scale so that any leak into the statistics shows.
    * - ``compressor`` (``throughput``)
-     - With a ready readout, the float formats never hold the tap stream in either spacing,
-       and raw sends a beat every cycle and holds the taps back in half-chip spacing. It prints
-       the beats and cycles of each capture.
+     - With a ready readout at N = 15 and 255, the float formats never hold the tap stream in
+       either spacing, and raw sends a beat every cycle and holds the taps back in half-chip
+       spacing. It prints the beats and cycles of each capture.
+   * - ``compressor_short_blocks`` (``block_float_short_last_blocks``)
+     - Block-float captures of K = 1 to 4 in both spacings whose codes end in a block of one to
+       three transfers, back to back with a ready readout and then under stalls, and followed by
+       per-tap float, raw and other-spacing captures. The short blocks must hold the input,
+       every record is compared with the model, and the checker must accept every hold.
    * - ``readout`` (``half_chip_records_all_formats``)
      - Half-chip records of every format with K = 1 to 4 at N = 15 to 127, at lengths whose 2N
        taps fill the last raw group, per-tap beat or block and at lengths that leave it partial.
@@ -849,12 +972,14 @@ in counter mode through the ``cryptography`` package, checked against FIPS-197 A
 against a second AES written from the standard in the model's own tests, and its schedule,
 live correlation, records and commit checks are written from the specification. The unit
 testbenches of the keystream and the live correlator check their units against that AES and
-against their own references of the sums. At the top level the stimulus sends the periodic code
+against their own references of the sums. The keystream's ``keystream_commits`` entry drives
+the unit as control and the numberer do around two and three commits before consecutive slots,
+and checks every start against the set in force at its slot's decision. At the top level the stimulus sends the periodic code
 with keystream bursts at the pattern's slots, and every scrambled record is compared byte for
-byte with the model, its kind, match flag and keystream position included. Two suites hold the
-entries, ``top_scrambled.yaml`` in shared-reference mode and ``top_scrambled_tracking.yaml`` and
-``top_scrambled_stats.yaml`` for tracking, slips, aborts, the gap-free condition and the
-statistical targets.
+byte with the model, its kind, match flag and keystream position included. The entries are in
+``top_scrambled.yaml`` and ``top_scrambler_commits.yaml`` in shared-reference mode and in
+``top_scrambled_tracking.yaml`` and ``top_scrambled_stats.yaml`` for tracking, slips, aborts,
+the gap-free condition and the statistical targets.
 
 .. list-table::
    :header-rows: 1
@@ -881,6 +1006,18 @@ statistical targets.
    * - ``top_scrambled_commit_sweep_a0``, ``top_scrambled_commit_sweep_a1``
      - Commits of key, counter and pattern fields at every offset from 0 to 40 cycles before a
        scrambled start, A = 0 and 1, each record bit-exact under the set it took.
+   * - ``top_scrambler_commits_fault``
+     - N = 31, P = 8, A = 1, P_S = 2, per-tap float: a counter commit 60 cycles before slot 2,
+       which starts in its hold and takes set A, and another 66 cycles before slot 3, which
+       starts in that hold and takes set B. Every record bit-exact, slots 2 and 3 under A and B.
+   * - ``top_scrambler_commits_sweep``
+     - The same pattern with two counter commits before consecutive slots, each 60 to 330
+       cycles ahead in steps of 30 (90 pairs), every tenth pair with a third. Every record
+       bit-exact under a set that the commit and chain timing allows.
+   * - ``top_scrambler_commits_hold_end``
+     - A = 0, N = 15, P_S = 1: a commit 100 to 160 cycles before a slot and a second one 1 to 9
+       cycles after its hold ends, while slots decided in the hold's last cycles still start.
+       Every record bit-exact.
    * - ``top_scrambled_stride``, ``top_scrambled_stub``, ``top_scrambled_registers``
      - The stride refusal of a scrambled record and no write outside a guarded slot, a bus
        error on a scrambled payload, and the scrambler registers (keys read 0).
@@ -917,6 +1054,68 @@ statistical targets.
        missed period and flag 8 clear, because the guard period keeps the burst's last chips out
        of the next periodic capture. A loss in PULL_IN before RUN is allowed and logged.
 
+
+The bus rule at its edge and checker cases
+------------------------------------------
+
+The suite ``top_bus_rule.yaml`` runs the gap-free condition exactly as the specification states it,
+with no margin. The test works out P_min, f and ceil(256 f) from the record size and fails unless
+the model agrees. W is then low for 256 - ceil(256 f) cycles and high for ceil(256 f), over and
+over, AW is always ready, every B response is offered a fixed 64, 32 or 4 cycles after its burst's
+last W beat (counted from that beat also when W ran ahead of AW), and software reads every record
+within a few cycles of its publication into a ring of 100 slots. Each run checks at the ports that
+every window of 256 cycles held exactly the quota and every B came at exactly its latency, and
+fails otherwise. No capture may be dropped, sequence numbers must be consecutive, the counters must
+agree, and every record must match the model.
+
+The same suite holds scrambler commits aimed at consecutive slots and legal captures that have
+fired a checker. A scrambled record must match the model under the set in force when its capture
+started. Because the tests see only the ports, a capture whose first beat reaches the port 89 to
+129 cycles after a commit's B response may take either set, and its record must then match one of
+them, while the sets a run takes never go back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``top_bus_rule_four_codes_15_b64``, ``_b32``, ``_b4``
+     - N = 15, K = 4 (three code-memory codes and an m-sequence), raw, chip spacing, P = 8, so
+       f = 0.7 and W is ready 180 cycles in 256, for 400 captures with B at 64, 32 and 4 cycles.
+   * - ``top_bus_rule_block_float_16_b64``, ``_b32``, ``_b4``
+     - N = 16, K = 1, block float, P = 2 on full-range random samples, f = 7/16, W low 144 and
+       high 112 cycles, 400 captures.
+   * - ``top_bus_rule_sweep_short``
+     - Eight shapes of N = 15 to 34, K = 1 to 4, every format and both spacings at P_min, 100
+       captures each, B at 64 cycles.
+   * - ``top_bus_rule_sweep_part0`` to ``part7``
+     - Long. Every shape of N = 15 to 34, 47 and 63, K = 1 to 4, three formats and both spacings
+       whose f is at most 1 (515 shapes), every other one on random samples, 100 captures each.
+   * - ``top_scrambler_two_commits``
+     - N = 31, K = 1, P = 8, per-tap float, A = 1, P_S = 2, D0 = 0 (T = 13), anchor 3, a
+       continuous run. A new ``SCR_COUNTER3`` is committed 60 cycles before slot 2 reaches the
+       port and another 66 cycles before slot 3. Slot 2 must be exact under the first set and
+       slot 3 under the second.
+   * - ``top_scrambler_hold_sweep_short``, ``top_scrambler_hold_sweep_seed1`` to ``seed6``
+     - The same run with commit pairs 60 to 330 cycles before two consecutive slots, on a grid of
+       30 cycles at one seed and, long, of 15 cycles at six seeds, whose grids start at other
+       cycles. It prints how many scrambled records had one set allowed and which records differ
+       from the model.
+   * - ``top_block_float_17_k3``, ``top_block_float_codes``, ``top_block_float_half_chip``,
+       ``top_block_float_random_shapes``, ``top_block_float_scrambled_86``,
+       ``top_block_float_continuous_113``
+     - Block-float captures with W and AW always ready and B after 1 to 8 cycles: single
+       captures at N = 17, K = 3, P = 4, K = 2 to 4 at N = 17 to 49, half-chip spacing, 40
+       random shapes, a scrambled capture at N = 86 (A = 2, P = 5, P_S = 1) and a continuous run
+       at N = 113, P = 1, where drops are allowed and counted. No checker may fire and every
+       record must match the model.
+   * - ``top_past_65536_captures``
+     - Long. N = 15, K = 1, raw, P = 1 in one continuous run until more than 65,536 captures
+       have been started and more than 65,536 records published or discarded, so that more than
+       65,536 captures have passed the whole chain (about 105,000 captures and 790,000 cycles,
+       30 minutes). No checker may fire, every record must match the model and count the
+       captures missing before it as dropped or discarded, and the counters must add up.
 Requirements
 ------------
 
@@ -1022,7 +1221,8 @@ parentheses.
      - make test
    * - gap-free capture at P >= 2 K ceil(N/128) under AXI backpressure
      - ``postcorr_throughput``, ``postcorr_throughput_1023``, ``postcorr_joint_*``
-     - ``top_limit_*``, ``top_tracking_limit_memory*`` (tracking mode, K = 4 memory codes)
+     - ``top_limit_*``, ``top_tracking_limit_memory*`` (tracking mode, K = 4 memory codes),
+       ``top_bus_rule_*`` (the bus rule at its edge)
      - make test
    * - codes of 15 to 255 chips and 8 to 256 periods, and one 1023-chip case
      - ``postcorr_joint_1023``, ``accumulator_long_codes``
@@ -1041,8 +1241,8 @@ parentheses.
        ``top_tracking_commit_checks``, ``top_ctrl_bit_priorities``
      - make test
    * - capture sequencer: single, counted and continuous runs, stop and abort
-     - ``control_sequencer``
-     - ``top_counted_and_stop``, ``top_abort_*``
+     - ``control_sequencer``, ``control_runs``, ``resampler_run_arming``
+     - ``top_counted_and_stop``, ``top_abort_*``, ``top_run_arming_*``, ``top_run_control_*``
      - make test
    * - trigger input
      - ``control_sequencer`` (``trigger``)
@@ -1097,13 +1297,14 @@ parentheses.
      - make test
    * - a per-period scrambled code from an AES counter-mode generator for secure ranging (later
        work): the keystream, the pattern and anchor, the live correlation and the scrambled record
-     - ``keystream``, ``keystream_late``, ``livecorr_*``, ``resampler_pattern``,
+     - ``keystream``, ``keystream_late``, ``keystream_commits``, ``livecorr_*``,
+       ``resampler_pattern``,
        ``resampler_pattern_timing``, ``resampler_slots``, ``control_scramble``,
        ``postcorr_scrambled``, ``compressor`` (``scrambled_formats``,
        ``scrambled_match_threshold``, ``scrambled_windows``), ``firstpath_scrambled``,
        ``readout`` (``scrambled_records_all_formats``, ``scrambled_stubs_and_discards``),
        ``tracking_pattern``, ``acquisition_pattern``, the model's ``test_scrambled.py``
-     - ``top_scrambled_*``
+     - ``top_scrambled_*``, ``top_scrambler_commits_*``
      - make test, make test-long
    * - tests from a random initial state, with assertions on
      - every entry of ``make test`` under Verilator
@@ -1210,6 +1411,7 @@ Corner cases and invariants
      - make test
    * - lock lost halfway through an average
      - ``control_sequencer`` (``lock_lost_in_run``, ``lock_lost_meets_boundary``),
+       ``control_runs`` (``run_commit_keeps_lock_lost_clear``),
        ``acquisition_phases`` (``test_loss_count``, ``test_period_decisions``),
        ``control_missed_periods``
      - ``top_lock_lost``, ``top_missed_periods``

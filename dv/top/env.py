@@ -481,6 +481,21 @@ class Scoreboard(uvm_subscriber):
             self.logger.info(f"run from sequence {run.sequence_start} restarted at cycle {start}")
             self._index(run)
 
+    def _resolve_start(self, header):
+        """A run whose later captures may start late (resolve) checks the record's start and
+        names the capture expected there."""
+        for run in self.runs:
+            resolve = getattr(run, "resolve", None)
+            if resolve is None or run.captures is None:
+                continue
+            if not run.sequence_start <= header.sequence < run.sequence_start + run.count:
+                continue
+            capture = resolve(header, self)
+            if capture is not None:
+                capture.kinds = run.kinds
+                capture.back_to_back = run.back_to_back
+                self.expected[header.sequence] = capture
+
     def new_epoch(self):
         """After a reset: sequence numbers, time and the ring start again."""
         self.runs = []
@@ -593,6 +608,7 @@ class Scoreboard(uvm_subscriber):
         self.order.append(sequence)
         if sequence not in self.expected and self.time_zero is not None:
             self._resolve_restart(header)
+        self._resolve_start(header)
         capture = self.expected.get(sequence)
         if capture is None:
             self.fail(f"record {sequence} in slot {record.slot} was not expected ({header})"
@@ -706,7 +722,9 @@ class Scoreboard(uvm_subscriber):
             _, got_codes = records.parse(record.data)
             _, want_codes = records.parse(expected)
             for code, (a, b) in enumerate(zip(got_codes, want_codes)):
-                bad = [tap for tap in range(len(b.mantissa_i))
+                if len(a.mantissa_i) != len(b.mantissa_i):
+                    lines.append(f"  code {code}: {len(a.mantissa_i)} taps expected {len(b.mantissa_i)}")
+                bad = [tap for tap in range(min(len(a.mantissa_i), len(b.mantissa_i)))
                        if (a.mantissa_i[tap], a.mantissa_q[tap], a.exponent[tap])
                        != (b.mantissa_i[tap], b.mantissa_q[tap], b.exponent[tap])]
                 if bad:

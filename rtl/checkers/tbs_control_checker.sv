@@ -31,6 +31,8 @@ module tbs_control_checker
     input seq_state_e                                            sequencer_state,
     input logic                                                  control_ingress_run_start,
     input logic                                                  control_resampler_capture_enable,
+    input logic                                                  control_resampler_run_open,
+    input logic                                                  resampler_control_run_started,
     input logic                                                  control_resampler_abort,
     input logic                                                  control_resampler_tag_valid,
     input logic            [       TAG_W-1:0]                    control_resampler_tag,
@@ -64,7 +66,11 @@ module tbs_control_checker
     input logic                                                  readout_control_release_valid,
     input logic            [       TAG_W-1:0]                    readout_control_release_tag,
     // Drop counts
-    input logic                                                  accumulator_drop_hit,
+    input logic            [             1:0]                    hand_source_hit,
+    input logic            [             1:0]                    hand_forward_wanted,
+    input logic            [             1:0]                    hand_valid,
+    input logic            [       TAG_W-1:0]                    hand_accumulator_tag,
+    input logic            [       TAG_W-1:0]                    hand_live_tag,
     // Code-memory refusal
     input logic                                                  run_active,
     input logic                                                  sequencer_armed,
@@ -209,6 +215,51 @@ module tbs_control_checker
       control_resampler_capture_enable)
   else $error("tbs_control: shared-reference run start without capture enable");
 
+  // Open run and its run-start beat
+  // The numberer arms on the run-start beat while the run is open, so the run must be open
+  // whenever capture enable is, and a run may begin only once the last one's beat has arrived.
+  logic beat_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_owed_q <= 1'b0;
+    end else begin
+      beat_owed_q <= control_ingress_run_start || (beat_owed_q && !resampler_control_run_started);
+    end
+  end
+
+  enable_in_open_run_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      control_resampler_capture_enable |-> control_resampler_run_open)
+  else $error("tbs_control: capture enable while the run is not open");
+
+  run_open_states_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      control_resampler_run_open |-> sequencer_state == SEQ_ACQUIRE ||
+      sequencer_state == SEQ_PULL_IN || sequencer_state == SEQ_RUN)
+  else $error("tbs_control: run open outside ACQUIRE, PULL_IN and RUN");
+
+  run_opens_at_start_a :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      control_resampler_run_open
+  ) |-> control_ingress_run_start)
+  else $error("tbs_control: run opened with no run start");
+
+  run_start_opens_a :
+  assert property (@(posedge clk) disable iff (!armed) control_ingress_run_start && !$past(
+      run_commit
+  ) |-> control_resampler_run_open)
+  else $error("tbs_control: run start with the run not open");
+
+  run_start_beat_owed_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      resampler_control_run_started |-> beat_owed_q)
+  else $error("tbs_control: run-start beat reported with none on its way");
+
+  run_start_after_beat_a :
+  assert property (@(posedge clk) disable iff (!armed) control_ingress_run_start |-> !beat_owed_q)
+  else $error("tbs_control: run start while the last run-start beat is still on its way");
+
   enable_off_at_run_commit_a :
   assert property (@(posedge clk) disable iff (!armed)
       run_commit |=> !control_resampler_capture_enable)
@@ -297,12 +348,11 @@ module tbs_control_checker
       (resampler_control_aborted_valid && resampler_control_aborted_tag == running_tag))
   else $error("tbs_control: capture started while capture %0d is running", running_tag);
 
-  // The accumulator's drop is added to the drops since the last record a cycle late, so no
-  // start may come in the cycle of its mark
-  no_start_at_drop_a :
-  assert property (@(posedge clk) disable iff (!armed)
-      accumulator_drop_hit |-> !resampler_control_start_valid)
-  else $error("tbs_control: capture started in the cycle of an accumulator drop");
+  // A hand that moves on to the next follower never meets a new drop of its own source, which
+  // would send it to the drops since the last start and so to a later record
+  hand_forward_alone_a :
+  assert property (@(posedge clk) disable iff (!armed) !(|(hand_forward_wanted & hand_source_hit)))
+  else $error("tbs_control: a dropped capture's count moved on in the cycle of another drop");
 
   // Commit
   commit_pending_set_a :
@@ -319,14 +369,28 @@ module tbs_control_checker
   else $error("tbs_control: timestamp did not advance by one cycle");
 
   // Tracking runs
+  // The loops run from PULL_IN on, and through STOPPING and RESTART only when the run got there
+  // from PULL_IN or RUN
   logic acquisition_states;
   logic tracking_states;
+  logic pulled_in;
+  logic pulled_in_q;
   logic tracking_run;
 
   assign acquisition_states = sequencer_state == SEQ_ACQUIRE || tracking_states;
+  assign pulled_in = sequencer_state == SEQ_PULL_IN || sequencer_state == SEQ_RUN ||
+      (pulled_in_q && (sequencer_state == SEQ_STOPPING || sequencer_state == SEQ_RESTART));
   assign tracking_states = sequencer_state == SEQ_PULL_IN || sequencer_state == SEQ_RUN ||
       sequencer_state == SEQ_STOPPING || sequencer_state == SEQ_RESTART;
   assign tracking_run = run_mode == MODE_TRACKING;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulled_in_q <= 1'b0;
+    end else begin
+      pulled_in_q <= pulled_in;
+    end
+  end
 
   acquisition_enable_states_a :
   assert property (@(posedge clk) disable iff (!armed)
@@ -335,8 +399,8 @@ module tbs_control_checker
 
   tracking_enable_states_a :
   assert property (@(posedge clk) disable iff (!armed)
-      control_tracking_enable == (tracking_run && tracking_states))
-  else $error("tbs_control: tracking enable differs from a tracking run in PULL_IN..RESTART");
+      control_tracking_enable == (tracking_run && pulled_in))
+  else $error("tbs_control: tracking enable differs from a tracking run pulled in");
 
   tracking_run_start_a :
   assert property (@(posedge clk) disable iff (!armed)
@@ -362,25 +426,56 @@ module tbs_control_checker
       sequencer_state != SEQ_RUN)
   else $error("tbs_control: RUN entered without carrier and code lock");
 
+  // Lock loss
+  // The acquisition clears its lock a cycle after its enable falls. A run that restarts through
+  // PENDING raises the enable again in that cycle, so only a lock that falls with the enable
+  // high in both cycles is a loss.
+  logic lock_prev_q;
+  logic acquisition_enable_prev_q;
+  logic lock_loss;
+  logic lock_loss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_prev_q <= 1'b0;
+      acquisition_enable_prev_q <= 1'b0;
+      lock_loss_q <= 1'b0;
+    end else begin
+      lock_prev_q <= acquisition_control_lock;
+      acquisition_enable_prev_q <= control_acquisition_enable;
+      lock_loss_q <= lock_loss;
+    end
+  end
+
+  assign lock_loss = lock_prev_q && acquisition_enable_prev_q && !acquisition_control_lock &&
+      control_acquisition_enable;
+
   pull_in_loss_pending_a :
-  assert property (@(posedge clk) disable iff (!armed) sequencer_state == SEQ_PULL_IN && $fell(
-      acquisition_control_lock
-  ) && control_acquisition_enable |=> sequencer_state == SEQ_PENDING || sequencer_state == SEQ_IDLE)
+  assert property (@(posedge clk) disable iff (!armed)
+      sequencer_state == SEQ_PULL_IN && lock_loss |=>
+      sequencer_state == SEQ_PENDING || sequencer_state == SEQ_IDLE)
   else $error("tbs_control: lock lost in PULL_IN without a return to PENDING");
 
   end_request_on_loss_a :
-  assert property (@(posedge clk) disable iff (!armed) $fell(
-      acquisition_control_lock
-  ) && control_acquisition_enable && (sequencer_state == SEQ_RUN || sequencer_state == SEQ_STOPPING
-                                      || (sequencer_state == SEQ_RESTART && contexts_running)) |=>
+  assert property (@(posedge clk) disable iff (!armed)
+      lock_loss && (sequencer_state == SEQ_RUN || sequencer_state == SEQ_STOPPING ||
+                    (sequencer_state == SEQ_RESTART && contexts_running)) |=>
       control_resampler_end_request || sequencer_state == SEQ_IDLE)
   else $error("tbs_control: lock lost with captures enabled and no end request");
 
   lock_lost_irq_a :
-  assert property (@(posedge clk) disable iff (!armed) $fell(
-      acquisition_control_lock
-  ) && control_acquisition_enable |=> irq_status[IRQ_LOCK_LOST])
+  assert property (@(posedge clk) disable iff (!armed) lock_loss |=> irq_status[IRQ_LOCK_LOST])
   else $error("tbs_control: lock lost without IRQ_STATUS.LOCK_LOST");
+
+  lock_lost_irq_only_on_loss_a :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      irq_status[IRQ_LOCK_LOST]
+  ) |-> lock_loss_q)
+  else $error("tbs_control: IRQ_STATUS.LOCK_LOST set with no lock lost");
+
+  lock_loss_in_tracking_a :
+  assert property (@(posedge clk) disable iff (!armed) lock_loss |-> tracking_states)
+  else $error("tbs_control: lock lost outside PULL_IN, RUN, STOPPING and RESTART");
 
   end_request_tracking_a :
   assert property (@(posedge clk) disable iff (!armed)
@@ -485,6 +580,46 @@ module tbs_control_checker
         "tbs_control: period decision for context %0d in or after its copy",
         readout_control_release_tag
     );
+
+  // A dropped capture's count reaches its follower's context before the readout copies the header,
+  // which is the cycle before the release, and never after it
+  logic [1:0][TAG_W-1:0] hand_tag;
+  logic [1:0] hand_copy_valid_q;
+  logic [1:0][TAG_W-1:0] hand_copy_tag_q;
+  logic [CONTEXTS-1:0] released_q;
+
+  assign hand_tag = {hand_live_tag, hand_accumulator_tag};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_copy_valid_q <= '0;
+      hand_copy_tag_q   <= '0;
+      released_q        <= '0;
+    end else begin
+      hand_copy_valid_q <= hand_valid;
+      hand_copy_tag_q   <= hand_tag;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (resampler_control_start_valid && resampler_control_start_tag == TAG_W'(c)) begin
+          released_q[c] <= 1'b0;
+        end else if (readout_control_release_valid && readout_control_release_tag == TAG_W'(c)) begin
+          released_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_hand
+    hand_before_copy_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        !(hand_valid[h] && released_q[hand_tag[h]]) &&
+        !(readout_control_release_valid &&
+          ((hand_valid[h] && hand_tag[h] == readout_control_release_tag) ||
+           (hand_copy_valid_q[h] && hand_copy_tag_q[h] == readout_control_release_tag))))
+    else
+      $error(
+          "tbs_control: dropped captures handed to context %0d in or after its copy", hand_tag[h]
+      );
+  end
 
   // Ring stride against live records
   logic [CONTEXTS-1:0] ctx_scrambled;
@@ -592,18 +727,37 @@ module tbs_control_checker
 
   hold_starts_a :
   assert property (@(posedge clk) disable iff (!armed)
-      commit_accept && scramble_changes |=> scramble_hold && control_scramble_load)
-  else $error("tbs_control: scrambler commit without a hold and a load pulse");
+      commit_accept && scramble_changes |=> scramble_hold)
+  else $error("tbs_control: scrambler commit without a hold");
+
+  // The load follows the commit in the next cycle, or once the settling after a hold has passed
+  load_follows_commit_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      commit_accept && scramble_changes |-> ##[1:SCRAMBLE_SETTLE_CYCLES+1] control_scramble_load)
+  else $error("tbs_control: scrambler commit without a load pulse");
 
   hold_length_a :
   assert property (@(posedge clk) disable iff (!armed)
       commit_accept && scramble_changes |=> scramble_hold [* SCRAMBLE_HOLD_CYCLES])
   else $error("tbs_control: scrambler hold shorter than %0d cycles", SCRAMBLE_HOLD_CYCLES);
 
+  localparam int unsigned COMMIT_AGE_W = $clog2(SCRAMBLE_SETTLE_CYCLES + 3);
+
+  logic [COMMIT_AGE_W-1:0] scramble_commit_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scramble_commit_age_q <= '1;
+    end else if (commit_accept && scramble_changes) begin
+      scramble_commit_age_q <= COMMIT_AGE_W'(1);
+    end else if (scramble_commit_age_q != '1) begin
+      scramble_commit_age_q <= scramble_commit_age_q + 1'b1;
+    end
+  end
+
   load_at_commit_a :
-  assert property (@(posedge clk) disable iff (!armed) control_scramble_load |-> $past(
-      commit_accept
-  ))
+  assert property (@(posedge clk) disable iff (!armed) control_scramble_load |->
+      scramble_commit_age_q <= COMMIT_AGE_W'(SCRAMBLE_SETTLE_CYCLES + 1))
   else $error("tbs_control: scrambler load pulse with no commit");
 
   hold_stable_a :

@@ -31,6 +31,8 @@ module tbs_resampler_checker
     input logic           [ BIN_IDX_W-1:0] numberer_bin,
     input logic           [ BIN_IDX_W-1:0] numberer_last_bin,
     input logic           [ BIN_IDX_W-1:0] numberer_distance,
+    input logic                            numberer_run_start,
+    input logic                            numberer_run_armed,
     input numbered_chip_t [CHIP_LANES-1:0] lanes,
     input numbered_chip_t [CHIP_LANES-1:0] judged_lanes,
     input logic           [CHIP_LANES-1:0] unit_start,
@@ -135,6 +137,7 @@ module tbs_resampler_checker
   // Capture ends admitted and delivered
   logic [15:0] ends_in_q;
   logic [15:0] ends_out_q;
+  logic [15:0] ends_held;
   logic [1:0] lane_ends;
   logic [1:0] out_ends;
 
@@ -368,14 +371,27 @@ module tbs_resampler_checker
   else $error("tbs_resampler: spare end entry carries data or no end mark");
 
   // Every capture end that entered reaches the accumulator once, slipped or not
+  // The counts wrap, so we compare the ends held, which never exceed the entries, modulo 2^16.
+  // A delivered end that never entered leaves fewer held than delivered, or wraps them past the
+  // bound.
+  assign ends_held = ends_in_q - ends_out_q;
+
   ends_not_invented_a :
-  assert property (@(posedge clk) disable iff (!armed) ends_out_q + 16'(out_ends) <= ends_in_q)
+  assert property (@(posedge clk) disable iff (!armed)
+      16'(out_ends) <= ends_held && ends_held <= 16'(ENTRIES + 2 * CHIP_LANES))
   else $error("tbs_resampler: capture end delivered that never entered");
 
   ends_delivered_a :
   assert property (@(posedge clk) disable iff (!armed)
       ends_in_q != ends_out_q |-> ##[0:ENTRIES+5] out_ends != '0)
   else $error("tbs_resampler: a capture end never reached the accumulator");
+
+  // Run arming
+  // Control opens a run only after the last run's beat was reported, so a run-start beat never
+  // meets an armed run and the numberer and the pattern need no case for it
+  run_start_unarmed_a :
+  assert property (@(posedge clk) disable iff (!armed) numberer_run_start |-> !numberer_run_armed)
+  else $error("tbs_resampler: a run-start beat arrived while a run was armed");
 
   // Slip log
   slip_on_unit_a :

@@ -39,6 +39,7 @@ class Outputs:
     SIGNALS = {
         "run_start": ("control_ingress_run_start", None),
         "enable": ("control_resampler_capture_enable", None),
+        "run_open": ("control_resampler_run_open", None),
         "end_request": ("control_resampler_end_request", None),
         "abort": ("control_resampler_abort", None),
         "tag": ("control_resampler_tag", None),
@@ -107,6 +108,7 @@ class Inputs:
         self.end = None  # (tag, periods_done)
         self.dropped = False
         self.aborted = None  # tag
+        self.run_started = 0
         self.slip = None  # (tag, period, bin)
         self.gap = None  # tag
         self.clip = None  # (tag, count)
@@ -137,7 +139,9 @@ class Resampler:
     request seen at a boundary ends the open capture there, with the periods it has done. A start
     carries the epoch of the set in force at its decision, and takes P as control does: from the set
     in force at the report when the epochs agree, else from the decision. A forced start without an
-    epoch gets the one in force in its own cycle."""
+    epoch gets the one in force in its own cycle. The run-start beat comes at the first boundary and
+    is reported a cycle later. It arms the run if control holds the run open then, and the run stays
+    armed while it is open; captures start only in an armed run."""
 
     def __init__(self, bench, period=8, latency=4, report_delay=2, abort_delay=2):
         self.bench = bench
@@ -155,6 +159,8 @@ class Resampler:
 
     def reset(self):
         self.next_boundary = None
+        self.beat_at = None
+        self.armed = False
         self.capture = None
         self.dropping = 0
         self.pending = collections.defaultdict(dict)
@@ -189,7 +195,15 @@ class Resampler:
         if out.run_start:
             assert self.capture is None, f"run start in cycle {cycle} while capture {self.capture} runs"
             self.next_boundary = cycle + self.latency
+            self.beat_at = cycle + self.latency
             self.dropping = 0
+        run_open = out.run_open if self.bench.has_run_open else 1
+        if self.beat_at == cycle:
+            self.armed = bool(run_open)
+            self.beat_at = None
+            self._schedule(cycle + 1, "run_started", 1)
+        elif not run_open:
+            self.armed = False
         boundary = self.auto and self.next_boundary == cycle
         if boundary:
             self.next_boundary += self.period
@@ -202,7 +216,8 @@ class Resampler:
                     self.capture = None
             elif self.dropping:
                 self.dropping -= 1
-            if self.capture is None and self.dropping == 0 and out.enable and not out.abort:
+            if self.capture is None and self.dropping == 0 and out.enable and not out.abort and (
+                    self.armed or not self.bench.has_run_open):
                 if out.tag_valid:
                     assert out.tag not in self.owned, (
                         f"cycle {cycle}: tag {out.tag} offered while the numberer still owns that capture")
@@ -494,7 +509,7 @@ class ContextModel:
         self.late_drop = None
         self.late_live = None
         self.late_block = None
-        self.late_add = None  # (tag, count) that a live drop adds to the next record's context
+        self.late_adds = []  # (tag, count) that a drop adds to the context of the next record
         self.late_count = 0
         self.last_start = None
         self.follow = {}  # tag -> tag of the capture that started after it
@@ -539,7 +554,7 @@ class ContextModel:
         self.changed = any(item is not None for item in (
             start, end, inputs.slip, inputs.gap, clip, drop_tag, live_tag, inputs.release, aborted, decision,
             block)) or inputs.dropped or bool(self.late_hand) or bool(self.cooling) or \
-            self.late_add is not None or bool(self.late_count)
+            bool(self.late_adds) or bool(self.late_count)
 
         free = {tag for tag, last in self.cooling.items() if last == cycle}
         for tag in free:
@@ -547,45 +562,44 @@ class ContextModel:
         handed_on, self.late_hand = self.late_hand, 0
         handed_on += self.late_count
         self.late_count = 0
-        add, self.late_add = self.late_add, None
-        deafen = None
-        drop_hit = drop_tag is not None and drop_tag in self.allocated and drop_tag not in self.deaf
-        if drop_hit:
-            handed_on += 1
-            self.late_hand += self.allocated[drop_tag]["dropped_before"]
-            deafen = drop_tag
-            if self.allocated[drop_tag]["ended"] or (end is not None and end[0] == drop_tag):
-                self.cooling[drop_tag] = cycle + self.COOL_CYCLES
-        # The live correlator's drop of a scrambled capture counts in the next record, which is that
-        # of the capture that started after it when there is one, a cycle later
-        live_hit = live_tag is not None and live_tag in self.allocated and live_tag not in self.deaf
-        deafen_live = None
+        adds, self.late_adds = self.late_adds, []
         starting = start is not None and not (aborted is not None and start[0] == aborted)
-        if add is not None:
-            tag, amount = add
-            lost = tag not in self.allocated or tag in self.deaf or (drop_hit and drop_tag == tag) or \
-                (live_hit and live_tag == tag) or aborted == tag
-            if lost:
-                self.late_hand += amount
-            else:
-                status = self.allocated[tag]
-                status["dropped_before"] = self._sat(status["dropped_before"] + amount, 16)
-        if live_hit:
-            follower = self.follow.get(live_tag)
+        abort_hit = aborted is not None and (aborted in self.allocated or (start is not None and start[0] == aborted))
+
+        def follower_of(tag):
+            """The capture that started after `tag`, counting one that starts in this cycle."""
+            if tag in self.follow:
+                return self.follow[tag]
+            return start[0] if starting and self.last_start == tag else None
+
+        drop_hit = drop_tag is not None and drop_tag in self.allocated and drop_tag not in self.deaf
+        live_hit = live_tag is not None and live_tag in self.allocated and live_tag not in self.deaf
+        dropping = {tag for tag, hit in ((drop_tag, drop_hit), (live_tag, live_hit)) if hit}
+        # Every drop counts in the record of the capture that started after the dropped one, a cycle
+        # later, or in the next start's when none has started yet
+        for tag in (drop_tag if drop_hit else None, live_tag if live_hit else None):
+            if tag is None:
+                continue
+            follower = follower_of(tag)
             if follower is not None:
-                ok = follower in self.allocated and follower not in self.deaf and \
-                    not (drop_hit and drop_tag == follower) and aborted != follower
-            else:
-                follower = start[0] if starting else None
-                ok = starting and self.last_start == live_tag
-            if ok:
-                self.late_add = (follower, 1 + self.allocated[live_tag]["dropped_before"])
+                self.late_adds.append((follower, 1 + self.allocated[tag]["dropped_before"]))
             else:
                 self.late_count += 1
-                self.late_hand += self.allocated[live_tag]["dropped_before"]
-            deafen_live = live_tag
-            if self.allocated[live_tag]["ended"] or (end is not None and end[0] == live_tag):
-                self.cooling[live_tag] = cycle + self.COOL_CYCLES
+                self.late_hand += self.allocated[tag]["dropped_before"]
+            if self.allocated[tag]["ended"] or (end is not None and end[0] == tag):
+                self.cooling[tag] = cycle + self.COOL_CYCLES
+        deafen = drop_tag if drop_hit else None
+        deafen_live = live_tag if live_hit else None
+        # A count that reaches a capture dropped meanwhile moves on to that capture's follower
+        for tag, amount in adds:
+            held = tag in self.allocated and not (abort_hit and aborted == tag)
+            if held and tag not in self.deaf and tag not in dropping:
+                status = self.allocated[tag]
+                status["dropped_before"] = self._sat(status["dropped_before"] + amount, 16)
+            elif held and follower_of(tag) is not None:
+                self.late_adds.append((follower_of(tag), amount))
+            else:
+                self.late_hand += amount
         if end is not None and end[0] in self.deaf and end[0] not in self.cooling:
             self.cooling[end[0]] = cycle + self.COOL_CYCLES
         abort_of_start = aborted is not None and start is not None and start[0] == aborted
@@ -790,6 +804,8 @@ class ControlBench:
         self._held_tags = {}
         self.cycle_event = Event()
         self.axil = None
+        # The run-open and run-start-beat ports are absent from designs before the run arming
+        self.has_run_open = hasattr(dut, "control_resampler_run_open")
 
     # Setup
     async def start(self, clear_cycles=64, reset_cycles=4):
@@ -879,6 +895,8 @@ class ControlBench:
         self._set("resampler_control_dropped", spec.CAPTURE_MARK.pack(valid=int(inputs.dropped)))
         self._set("resampler_control_aborted", spec.CAPTURE_MARK.pack(
             valid=int(inputs.aborted is not None), tag=inputs.aborted or 0))
+        if self.has_run_open:
+            self._set("resampler_control_run_started", inputs.run_started)
         slip = inputs.slip
         self._set("resampler_control_slip", spec.CAPTURE_SLIP.pack(
             valid=int(slip is not None), tag=slip[0] if slip else 0, period=slip[1] if slip else 0,
