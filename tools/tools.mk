@@ -60,7 +60,7 @@ define layout_run
 endef
 
 # equiv_run DESIGN: the routed netlist of layout_run against the RTL
-# The compressor, post-correlator and first-path estimator are proven part by part: each
+# The compressor, post-correlator, first-path estimator and readout are proven part by part: each
 # part of EQUIV_PARTS_<unit> against its RTL, the unit's top with those parts as boxes, and the
 # routed netlist against the synthesized one with registers paired. EQUIV_BUDGET is the wall
 # limit of each checker run and EQUIV_RUN_BUDGET that of the whole unit, both in seconds.
@@ -72,8 +72,11 @@ EQUIV_PARTS_tbs_postcorr := tbs_postcorr_sequencer tbs_postcorr_codeload tbs_pos
 EQUIV_PARTS_tbs_firstpath := tbs_firstpath_intake tbs_firstpath_snapshot tbs_firstpath_context \
   tbs_firstpath_array tbs_firstpath_array_lane tbs_firstpath_scan
 
+# The readout's top holds the payload FIFO and the register-file wrappers beside its parts.
+EQUIV_PARTS_tbs_readout := tbs_readout_intake tbs_readout_tracker tbs_readout_writer
+
 # Units whose registers all stay apart in synthesis, one to one with the RTL's
-EQUIV_SEPARATE_REGISTERS := tbs_compressor tbs_postcorr
+EQUIV_SEPARATE_REGISTERS := tbs_compressor tbs_postcorr tbs_readout
 EQUIV_BUDGET ?= 1800
 EQUIV_RUN_BUDGET ?= 5400
 EQUIV_THREADS ?= 3
