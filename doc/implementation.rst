@@ -98,11 +98,12 @@ equivalence checker, with the register-file macros compared at their pins. The r
 two clocks of ``rst_n``, and only a proof counts, so an undecided run fails like a
 counterexample. ``make equiv-<unit>`` repeats the proof of a unit that is already laid out.
 
-Nine units are proven whole in one run. The compressor, the post-correlator and the first-path
-estimator give no answer within an hour that way, and in the post-correlator 990 registers of
-the netlist find no partner in the RTL. Flat synthesis joins equal registers (824 in the
+Ten units are proven whole in one run. The compressor, the post-correlator, the first-path
+estimator and the readout give no answer within an hour that way (the readout's flat netlist
+stopped undecided after 3,121 s with 1,267 registers unmatched), and in the post-correlator 990
+registers of the netlist find no partner in the RTL. Flat synthesis joins equal registers (824 in the
 post-correlator), drops constant ones and optimizes across the submodules, so the checker has
-to find the state mapping of a large unit by itself. We therefore prove these three units part
+to find the state mapping of a large unit by itself. We therefore prove these four units part
 by part. Their layout is synthesized with the unit's main submodules kept as hierarchy, with the
 ports of the RTL and no logic moved across them. ``make synth-<unit>`` stays flat, because the
 synthesis table gives its figures. The proof then takes three kinds of run, each with a wall
@@ -122,16 +123,16 @@ Together these prove the routed netlist equal to the RTL. The runs can fail. Wit
 of the compressor's statistics changed to an OR in a copy of its synthesized netlist, the
 statistics run and the run against the routed netlist both end not equivalent (exit 1), and the
 other parts still pass. Every part takes the unit's own ``rst_n``, so a reset of the unit is a
-reset of each part. In the compressor and the post-correlator synthesis also keeps equal and
-constant registers apart, so every register of the netlist has exactly one partner in the RTL
+reset of each part. In the compressor, the post-correlator and the readout synthesis also keeps
+equal and constant registers apart, so every register of the netlist has exactly one partner in the RTL
 under the RTL's name. In a flat synthesis of the estimator this raises the area from 59,115 um2
 to 71,104 um2, so there synthesis may still join or drop registers, and the checker proves those
 from reset.
 
 Where the RTL leaves a value open, the netlist may give any value there. That is a read past
 the last entry of a flop RAM whose depth is not a power of two (the compressor's nine-entry pair
-queue, the post-correlator's ten-entry holding queue and the estimator's 160-entry order
-queue), which the pointers never reach from reset. The summary of each run
+queue, the post-correlator's ten-entry holding queue, the estimator's 160-entry order queue and
+six-entry queues in the readout's intake and tracker), which the pointers never reach from reset. The summary of each run
 (``build/equiv/<unit>/summary.txt``) marks such parts as ``x open``.
 
 The references of the estimator's scan, snapshot and context once held open values too, none of
@@ -146,12 +147,13 @@ read of the line has a constant index. The references of the estimator's parts n
 open value, so their netlists must agree with them on every value.
 
 Keeping the parts costs area, because synthesis can no longer prune or share logic across
-their borders or join registers. The compressor grows from 6,322 um2 flat to 6,604 um2 and the
-post-correlator from 36,200 um2 to 36,648 um2, and both layouts still meet the clock with room
-to spare. The estimator grows from 59,908 um2 flat to 74,388 um2 (680,226 cells). The synthesis
-estimate then meets the clock by 34 ps and the unplaced netlist misses it by 359 ps, on the
-products of the array's lanes, but the layout meets it at both corners. Leaving the four
-snapshots in the top's proof saves only 894 um2, so they stay apart. The multiplier array's 35
+their borders or join registers. The compressor grows from 6,707 um2 flat to 6,999 um2, the
+post-correlator from 37,210 um2 to 37,750 um2, the estimator from 59,998 um2 to 74,476 um2 and
+the readout from 9,984 um2 to 10,038 um2 (``make synth-<unit>`` against the synthesis of
+``make pnr-<unit>``). Before placement the kept netlists miss the clock by 173 ps, 65 ps, 368 ps
+and 153 ps, and every layout meets it at both corners.
+Leaving the four snapshots in the top's proof saved less than 900 um2 when we tried it, so they
+stay apart. The multiplier array's 35
 lanes are a module of their own (``tbs_firstpath_array_lane``), so the array is proven with its
 lanes as boxes and the lane once, alone.
 
@@ -166,26 +168,32 @@ lanes as boxes and the lane once, alone.
    * - ``tbs_compressor``
      - front, statistics, rounding (eight instances, one module), packer
      - routed
-     - every run exit 0, 30 s in all (statistics 15 s). Layout of 51,448 cells, setup
-       slack 482 ps at WC, hold slack 16.3 ps at BC, no router DRC
+     - every run exit 0, 17 s in all (statistics 11 s). Layout of 54,811 cells, setup
+       slack 429.8 ps at WC, hold slack 14.9 ps at BC, no router DRC
    * - ``tbs_postcorr``
      - sequencer, code loader, lane array (128 lanes), DC lane, holding buffer
      - routed
-     - every run exit 0, 174 s in all (lane array 95 s, routed netlist 43 s). Layout of
-       263,442 cells, setup slack 381 ps at WC, hold slack 12.9 ps at BC, no router DRC
+     - every run exit 0, 37 s in all (lane array 22 s). Layout of 287,854 cells, setup
+       slack 291.0 ps at WC, hold slack 10.7 ps at BC, no router DRC
    * - ``tbs_firstpath``
      - intake, snapshot (four instances, one module), context (two variants), multiplier
        array with its lanes as boxes, array lane (35 instances, one module), scan
      - routed, but for the array
-     - top 12 s, intake 252 s, snapshot 27 s, contexts 26 s and 24 s, array lane 9 s, scan
-       408 s and routed netlist 151 s, each exit 0 (2,737 s in all). The array without its
-       lanes gives no answer (1,803 s). Layout of 796,181 cells, setup slack 236.8 ps at WC,
-       hold slack 12.7 ps at BC, no router DRC
+     - top 4 s, intake 486 s, snapshot 9 s, contexts 7 s and 8 s, array lane 2 s, scan 72 s
+       and routed netlist 17 s, each exit 0 (2,403 s in all). The array without its lanes
+       gives no answer (1,789 s). Layout of 799,961 cells, setup slack 184.1 ps at WC, hold
+       slack 11.9 ps at BC, no router DRC
+   * - ``tbs_readout``
+     - intake, tracker, writer (the payload FIFO and the register-file wrappers stay in the
+       top)
+     - routed
+     - every run exit 0, 67 s in all (intake 26 s). Layout of 52,360 cells, setup slack
+       747.4 ps at WC, hold slack 4.9 ps at BC, no router DRC
 
 Macros
 ------
 
-The accumulator holds 32 and the readout 19 ``fakeregfile_128x64`` register files (one read
+The accumulator holds 32 and the readout 21 ``fakeregfile_128x64`` register files (one read
 and one write port, 8.36 um by 33.6 um). Each has 210 signal pins on M4, 24 nm squares at a
 pitch of 0.144 um along one long edge. Its own M4 supply stripes are 96 nm wide, 0.384 um
 apart, and start 24 nm inside the pin column. The flow's macro placer puts the macros with a
