@@ -130,11 +130,11 @@ registers hold still, and a trial that does not lock gets exactly the beats of i
 dwells. ``ACQ_STATUS``, ``ACQ_PHASE``, ``ACQ_NOISE``, ``ACQ_DWELLS`` and ``ACQ_EVENTS`` must
 then equal the model's values trial by trial, and the state must be PULL_IN after a lock and
 ACQUIRE otherwise. ``top_acquisition_cold`` runs 10 noise-only and 10 signal trials.
-``top_acquisition_full`` runs 200 of each and also requires no false lock and at least 98%
-correct locks in time, judged on the block's own registers. Both print their misses and false
-locks. The settings are the register reset values (M = 4, ``ACQ_DETECT`` = 4.0, lock count 3,
-noise shift 4). The acquisition study (``dv/study/acquisition_study.py``) found that they give
-no false lock in 2,000 noise-only trials and 99.9% correct locks in time in 2,000 trials at
+``top_acquisition_full`` (long) runs 200 of each and also requires no false lock and at least
+98% correct locks in time, judged on the block's own registers. Both print their misses and
+false locks. The settings are the register reset values (M = 4, ``ACQ_DETECT`` = 4.0, lock count
+3, noise shift 4). The acquisition study (``dv/study/acquisition_study.py``) found that they
+give no false lock in 2,000 noise-only trials and 99.9% correct locks in time in 2,000 trials at
 -5 dB, with a clip rate of 1e-8 of rail values. At -7 dB the rate falls to 86%.
 
 Tracking tests
@@ -421,11 +421,12 @@ lock, and that every prompt gets its verdict at the decision's latency.
 Tests
 -----
 
-The top-level tests are in ``dv/tests/suites/top.yaml``, one entry per test so that the
-runner spreads them over the cores. They run in shared-reference mode. The tracking-mode
-and cold-acquisition entries are in ``top_tracking.yaml`` and ``top_acquisition.yaml`` and are
-described above. The entries of half-chip tap spacing and the ring stride have suites of their
-own, described in the next section.
+The top-level tests are in ``dv/tests/suites/top.yaml``, one entry per test so that the runner
+spreads them over the cores, except the gap-free rule cases in ``top_gap_free_rule.yaml`` and
+the drop-order run in ``top_drop_order.yaml``. They run in shared-reference mode. The
+tracking-mode and cold-acquisition entries are in ``top_tracking.yaml`` and
+``top_acquisition.yaml`` and are described above. The entries of half-chip tap spacing and the
+ring stride have suites of their own, described in the next section.
 
 .. list-table::
    :header-rows: 1
@@ -496,15 +497,14 @@ own, described in the next section.
      - Single captures, each started once the previous record is in the ring, at N = 15, 31,
        63, 127 and 255 with P = 2, 3 and 8, K = 1 and K = 4 (m-sequences and Gold codes), on
        channels of a weak first path and a path 4 dB stronger 1 to 6 chips later. Every code must
-       carry the model's TOA. Both are known issues (see the README).
+       carry the model's TOA.
    * - ``top_period_change_31``, ``top_period_change_15``
      - A continuous run under the limit's W, AW and B backpressure goes from long captures
        (N = 31, P = 16 and N = 15, P = 32, about 500 chips) to the limit P = 2 and back, each by
        a committed change of P. The first short capture follows the commit in the last long one.
        The first long capture after the second commit is found from ``CAPTURES_STARTED``, which
        stands still for a long capture, and the model's captures are rebuilt from there. No capture
-       may be dropped or discarded and every record must match the model. The N = 15 entry is a
-       known issue.
+       may be dropped or discarded and every record must match the model.
    * - ``top_back_end_change``
      - FORMAT, PERIODS and FLOOR_REMOVAL, then CODE_COUNT, committed in the middle of a
        capture. The next capture takes the new set with no gap, and ``COMMIT_PENDING`` is set
@@ -608,11 +608,12 @@ own, described in the next section.
 Run control
 ~~~~~~~~~~~
 
-The run-control entries are in ``top_run_control.yaml``. In their shared-reference runs the
-converter plays throughout, as it does in a system, so the block chooses each run's start beat.
-A first single capture started on a known beat fixes the time base. After it the scoreboard
-places every run from its first record's timestamp, which must fall between the START write and
-the ``STATUS`` read that shows RUN, and compares the record with the model byte for byte.
+The run-control entries are in ``top_run_control.yaml`` and the probes (``top_probe_*``) in
+``top_probe.yaml``. In their shared-reference runs the converter plays throughout, as it does in
+a system, so the block chooses each run's start beat. A first single capture started on a known
+beat fixes the time base. After it the scoreboard places every run from its first record's
+timestamp, which must fall between the START write and the ``STATUS`` read that shows RUN, and
+compares the record with the model byte for byte.
 
 .. list-table::
    :header-rows: 1
@@ -668,13 +669,16 @@ the ``STATUS`` read that shows RUN, and compares the record with the model byte 
        after two captures after counted. The ended run must raise ``RUN_DONE`` and give a record
        for every capture it started but the one an ABORT discards. The next run must start
        exactly its own captures, drop none, raise ``RUN_DONE``, and give records that match the
-       model. ``top_probe_arming_sweep_full`` (long) takes every delay from 0 to 60.
+       model. ``top_probe_arming_sweep_full`` (long) takes every delay from 0 to 60. The entry
+       fails as a known issue, with captures dropped after an early ABORT.
    * - ``top_probe_slip_drop_shapes``
      - Shared reference, constant data, ``TIMING_STEP`` 1.625, 1.75, 1.875 and 1.5 with N, K
        and P of (19, 1, 2), (15, 2, 1), (23, 1, 1) and (17, 2, 2), raw, continuous runs of
        about 250 captures. Every record's dropped count and flag 3 must match the sequence
        numbers missing before it, and ``CAPTURES_DROPPED`` their sum plus the captures after
-       the last record. Each shape must both slip and drop.
+       the last record. Each shape must both slip and drop. The entry fails as a known issue,
+       because the control checker's seven-cycle capture spacing fires at N = 15, P = 1 and
+       step 1.75.
    * - ``top_probe_lock_counts``
      - As ``top_run_control_lock_registers``, for N = 31, 41 and 127 with LOCK_COUNT 1 to 4,
        each at two delays.
@@ -1136,6 +1140,7 @@ them, while the sets a run takes never go back.
        65,536 captures have passed the whole chain (about 105,000 captures and 790,000 cycles,
        30 minutes). No checker may fire, every record must match the model and count the
        captures missing before it as dropped or discarded, and the counters must add up.
+
 Requirements
 ------------
 
@@ -1362,8 +1367,8 @@ parentheses.
    * - routed netlists equal to the RTL
      -
      -
-     - make pnr (equivalence of each unit). Not proven for the compressor, the
-       post-correlator and the first-path estimator (README, Known issues)
+     - make pnr (equivalence of each unit). Not proven for the first-path estimator's
+       multiplier array (README, Known issues)
    * - netlist passes one top-level test and leaves reset from X with every control output
        known
      -
@@ -1605,16 +1610,18 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-The table has 61 rows. Sixty were drawn, and M061 was written for the scan's candidate
-distance, which it moves by one tap for a climb of three taps, so that ``test_lobe_climb_three``
-has a fault to catch. Nine rows left the table (eight lines are gone and one mutant does not
-build), and of the 52 that remain, 27 are control lines by the drawing script's rule. Rows M049
-to M060 were drawn after half-chip spacing and the registered admission, ten from the
-compressor, readout, control and post-correlator and two from the resampler, and all twelve are
-marked killed. M046's line went with the compressor's half-chip rework, and M049 now stands on
-the raw pad line that replaced it. M018's and M026's lines went with the estimator's reference
-fixes. M026's text is left only on the context's reset line, a different fault, so it was
-dropped rather than followed there.
+The table has 93 rows. Eighty were drawn, M001 to M060 before release 1.2 and M062 to M081 on
+its RTL. M061 was written for the scan's candidate distance, which it moves by one tap for a
+climb of three taps, so that ``test_lobe_climb_three`` has a fault to catch, and M082 to M093
+were picked on the repaired lines (see below). Ten rows left the table (nine lines are gone and
+one mutant does not build), and of the 83 that remain, 45 are control lines by the drawing
+script's rule. Rows M049 to M060 were drawn after half-chip spacing and the registered
+admission, ten from the compressor, readout, control and post-correlator and two from the
+resampler, and all twelve are marked killed. M046's line went with the compressor's half-chip
+rework, and M049 now stands on the raw pad line that replaced it. M018's and M026's lines went
+with the estimator's reference fixes. M026's text is left only on the context's reset line, a
+different fault, so it was dropped rather than followed there. M029's line went with the
+repaired run arming, and M082 carries its fault.
 
 .. list-table::
    :header-rows: 1
@@ -1636,9 +1643,9 @@ dropped rather than followed there.
      - 2
      -
    * - resampler
-     - 8
+     - 9
      - 4
-     - 8
+     - 9
      -
    * - code generator
      - 1
@@ -1651,36 +1658,46 @@ dropped rather than followed there.
      - 2
      -
    * - post-correlator
-     - 6
-     - 4
-     - 6
+     - 8
+     - 5
+     - 8
      -
    * - compressor
-     - 5
-     - 2
-     - 5
-     -
-   * - readout
-     - 4
-     - 2
-     - 4
-     -
-   * - control
-     - 6
-     - 4
-     - 6
-     -
-   * - first-path estimator
-     - 8
+     - 7
      - 3
      - 7
-     - M008 waived
-   * - acquisition
-     - 4
-     - 2
+     -
+   * - readout
+     - 6
      - 3
+     - 6
+     -
+   * - control
+     - 14
+     - 10
+     - 14
+     -
+   * - first-path estimator
+     - 10
+     - 4
+     - 8
+     - M008 waived, M077 known issue
+   * - acquisition
+     - 8
+     - 5
+     - 7
      - M032 waived
    * - tracking
+     - 6
+     - 3
+     - 4
+     - M078 and M079 known issues
+   * - keystream
+     - 4
+     - 2
+     - 4
+     -
+   * - live correlator
      - 4
      - 2
      - 4
@@ -1880,22 +1897,23 @@ the tracking bench's bit-exact prompt powers need its +1 and -1 arms.
 Run time and results
 --------------------
 
-cocotb on the simulator runs ``tbs_top`` at a few hundred cycles a second while the
-correlator is busy and a few thousand while it is idle. In the first CI run on the 1.1 RTL
-``make test`` took 1,497 s on 8 cores, on a machine that was also running layouts and synthesis.
-The longest entries are ``postcorr_throughput_1023`` (about three minutes),
-``top_tracking_limit_memory`` (two to three minutes), the half-chip limit entries at N = 1023
-and ``top_limit_1023``, the tracking tests and ``top_acquisition_cold`` (about a minute each).
-Long entries run only in ``make test-long``, 38 of them in this release: the five of release
-1.0, ``top_spacing_1023`` and 32 of ``top_spacing_limit.yaml``. On a loaded machine the five of
-release 1.0 took 16 minutes (``top_full_scale_65536``, 497,000 cycles), 17 minutes
-(``top_tracking_limit_memory_1023``), 24 minutes (``top_acquisition_full``), 30 minutes
-(``top_tracking_slips``) and 36 minutes (``top_tracking_limit_memory_minus``) in release 1.0.
-On the 1.1 RTL, run one after the other beside eight other jobs on 8 cores, the three tracking
-entries took 22 minutes (``top_tracking_slips``), 42 minutes
-(``top_tracking_limit_memory_minus``, 332 records, none dropped, 14 slips where the model has
-14) and 26 minutes (``top_tracking_limit_memory_1023``). Every long entry has passed on the 1.1
-RTL.
+cocotb on the simulator runs ``tbs_top`` at a few hundred cycles a second while the correlator
+is busy and a few thousand while it is idle. In the first CI run on the 1.1 RTL ``make test``
+took 1,497 s on 8 cores, on a machine that was also running layouts and synthesis. The longest
+entries are ``postcorr_throughput_1023`` (about three minutes), ``top_tracking_limit_memory``
+(two to three minutes), the half-chip limit entries at N = 1023 and ``top_limit_1023``, the
+tracking tests and ``top_acquisition_cold`` (about a minute each). Long entries run only in
+``make test-long``, 59 of them: the five of release 1.0, ``top_spacing_1023`` and 32 of
+``top_spacing_limit.yaml`` from release 1.1, the five ``_full`` entries of scrambled captures
+from release 1.2, and 15 of ``top_bus_rule.yaml`` and ``top_probe_arming_sweep_full`` from the
+repairs. On a loaded machine the five of release 1.0 took 16 minutes (``top_full_scale_65536``,
+497,000 cycles), 17 minutes (``top_tracking_limit_memory_1023``), 24 minutes
+(``top_acquisition_full``), 30 minutes (``top_tracking_slips``) and 36 minutes
+(``top_tracking_limit_memory_minus``) in release 1.0. On the 1.1 RTL, run one after the other
+beside eight other jobs on 8 cores, the three tracking entries took 22 minutes
+(``top_tracking_slips``), 42 minutes (``top_tracking_limit_memory_minus``, 332 records, none
+dropped, 14 slips where the model has 14) and 26 minutes (``top_tracking_limit_memory_1023``).
+Every long entry of release 1.1 has passed on the 1.1 RTL.
 
 That first CI run on a clean clone took 3,678 s. ``make test`` passed 382 test cases, failed
 none and skipped 39 (the 38 long entries, and a trace replay that only runs at the elastic
