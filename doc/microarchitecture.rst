@@ -654,17 +654,17 @@ The intake takes one beat a cycle whenever the payload FIFO has room, across cap
 as well. A first beat waits only for a payload entry, a wait entry, the end of a RING_INIT
 cycle, or the three cycles after reset in which the size flags settle. In half-chip spacing the
 compressor sends a float payload at one beat a cycle for the whole of a code's correlation, and
-raw payloads come as fast, so while W is refused the FIFO
-fills and the readout holds the stream. The hold reaches the holding bank and slows the
-correlator, and it must end within the correlator's margin at the gap-free limit. The unit tests
-run the half-chip shapes of the specification's gap-free table (N = 15 to 1023, K = 1 and 4, all
-but N = 1023 with K = 4) at their limit and W share. They check that no beat is held while the
-FIFO has room, that W never idles with a beat queued, and that every record is taken within its
-capture's time. At N = 1023 and K = 1 the stream is held for about three quarters of the run.
-The rule entries (``readout_rule_*``) run case A, case B and N = 15 to 34 with K = 1 to 4 in
-every format and both spacings at P_min, with W refused in one stretch and B at 64 or 4 cycles.
-They count the ready W cycles that carry nothing while a payload beat has been in the readout
-for four cycles or more, which must be none.
+raw payloads come as fast, so while W is refused the FIFO fills and the readout holds the
+stream. The hold reaches the holding bank and slows the correlator, and it must end within the
+correlator's margin at the gap-free limit. The unit tests run the half-chip shapes of the
+specification's gap-free table (N = 15 to 1023, K = 1 and 4, all but N = 1023 with K = 4) at
+their limit and W share. They check that no beat is held while the FIFO has room, that W never
+idles with a beat queued, and that every record is taken within its capture's time. At N = 1023
+and K = 1 the stream is held for about three quarters of the run. The rule entries
+(``readout_rule_*``) run cases A and B of the budget table below and N = 15 to 34 with K = 1 to
+4 in every format and both spacings at P_min, with W refused in one stretch and B at 4, 32 or 64
+cycles. They count the ready W cycles that carry nothing while a payload beat has been in the
+readout for four cycles or more, which must be none.
 
 We count held wait entries, and when 120 or more are held, the builder is idle and the oldest
 held capture is closed and still misses results, that capture is given up. Its unanswered codes
