@@ -470,7 +470,7 @@ first-path results) was read in the same way after its RTL was written. Findings
      - Four snapshots double the estimator's tap storage, and the plan did not cost it.
      - minor
      - A snapshot holds about 7.4 kbit, so four hold about 30 kbit. The extra two cost about
-       97,000 cells and 38 ps of unplaced slack, given in the README.
+       97,000 cells, as the README gives.
      - ``make synth-tbs_firstpath``
    * - 47
      - The search-back window wraps modulo 2N, so at N = 31 a window of 31 chips starts on the

@@ -251,8 +251,8 @@ the router's own checker found no violation.
 
 On the RTL as it stands, with synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator``
 and ``make pnr-tbs_readout`` route both units with no router fault, pass the layout check and
-prove both routed netlists equal to their RTL. The accumulator keeps 664 ps of setup slack at WC
-and 17.0 ps of hold slack at BC, and the readout 775 ps and 11.3 ps. The full DRC check has not
+prove both routed netlists equal to their RTL. The accumulator keeps 748 ps of setup slack at WC
+and 13.3 ps of hold slack at BC, and the readout 747 ps and 4.9 ps. The full DRC check has not
 been run on these layouts.
 
 Gate-level tests

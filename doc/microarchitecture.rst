@@ -1192,7 +1192,7 @@ start or any change of the pattern fields in force puts it at the anchor with po
 Whenever the slot lies behind the next run period it adds T to the slot and ``P_S * N`` to the
 position, one step a cycle, and keeps the slot it left as the previous one. The same step moves
 past a slot as the run reaches it and catches up after an anchor that lies behind. A catch-up
-over k slots takes k cycles, so an anchor up to about 30 patterns behind settles well inside the
+over k slots takes k cycles, so an anchor up to about 35 patterns behind settles inside the
 40 cycles that the keystream allows. A slot at the current period counts as passed, so its
 capture does not start but its span is kept. Until the tracker has settled no slot and no span
 is known, and a capture that starts then is periodic.
