@@ -1605,84 +1605,81 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-The table has 61 rows. Sixty were drawn, and M061 was written for the scan's candidate
-distance, which it moves by one tap for a climb of three taps, so that ``test_lobe_climb_three``
-has a fault to catch. Nine rows left the table (eight lines are gone and one mutant does not
-build), and of the 52 that remain, 27 are control lines by the drawing script's rule. Rows M049
-to M060 were drawn after half-chip spacing and the registered admission, ten from the
-compressor, readout, control and post-correlator and two from the resampler, and all twelve are
-marked killed. M046's line went with the compressor's half-chip rework, and M049 now stands on
-the raw pad line that replaced it. M018's and M026's lines went with the estimator's reference
-fixes. M026's text is left only on the context's reset line, a different fault, so it was
-dropped rather than followed there.
+The table has 105 rows. Eighty were drawn by the script, M061 was written for the scan's
+candidate distance, which it moves by one tap for a climb of three taps, so that
+``test_lobe_climb_three`` has a fault to catch, and the 24 rows from M082 on were picked by hand
+on the lines of the repairs after release 1.2. Ten rows left the table, nine because their line
+is gone and one because its mutant does not build. Of the 95 that remain, 90 are killed by their
+named test, M008 and M032 are waived with the reasons in the table, and M077, M078 and M079
+survive and are listed as known issues. Rows M049 to M060 were drawn after half-chip spacing
+and the registered admission, ten from the compressor, readout, control and post-correlator and
+two from the resampler. M046's line went with the compressor's half-chip rework, and M049 now
+stands on the raw pad line that replaced it. M018's and M026's lines went with the estimator's
+reference fixes. M026's text is left only on the context's reset line, a different fault, so it
+was dropped rather than followed there.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 12 10 52
+   :widths: 24 10 10 56
 
    * - unit
      - rows
-     - control
      - killed
      - not killed
    * - ingress
      - 2
-     - 1
      - 2
      -
    * - derotator
      - 2
-     - 1
      - 2
      -
    * - resampler
-     - 8
-     - 4
-     - 8
+     - 9
+     - 9
      -
    * - code generator
-     - 1
      - 1
      - 1
      -
    * - accumulator
      - 2
-     - 1
      - 2
      -
    * - post-correlator
-     - 6
-     - 4
-     - 6
+     - 8
+     - 8
      -
    * - compressor
-     - 5
-     - 2
-     - 5
+     - 7
+     - 7
      -
    * - readout
-     - 4
-     - 2
-     - 4
+     - 12
+     - 12
      -
    * - control
-     - 6
-     - 4
-     - 6
+     - 14
+     - 14
      -
    * - first-path estimator
+     - 10
      - 8
-     - 3
-     - 7
-     - M008 waived
+     - M008 waived, M077 survives
    * - acquisition
-     - 4
-     - 2
-     - 3
+     - 8
+     - 7
      - M032 waived
    * - tracking
+     - 6
      - 4
-     - 2
+     - M078 and M079 survive
+   * - keystream
+     - 10
+     - 10
+     -
+   * - live correlator
+     - 4
      - 4
      -
 
@@ -1742,6 +1739,29 @@ drop in that cycle, and the entry's third test, which sweeps the drop across the
 kills it. All twelve are killed. The rows of the control unit, resampler, acquisition and
 compressor were then run again on this RTL, two at a time, and every row that runs was killed
 (14, 9, 7 and 7 rows, in 1.6, 1.2, 0.4 and 1.0 minutes). M032 stays waived.
+
+The readout's W scheduling and the keystream's third buffer got rows M094 to M105, six each, on
+lines that those repairs added. In the readout they take the idle start's pointer compare (M094)
+and header size (M095), the page carry of the first burst formed ahead for the next slot (M096),
+the header patience (M097), the W lead limit (M098) and the payload size of a three-code record
+(M099). In the keystream they take the epoch compares of the superseded, retired and kept streams
+(M100, M101 and M104), the load that keeps the outgoing set's stream (M102), the claim timer (M103)
+and the in-force match of the prepared target (M105). Seven rows carry the fault that the script
+gives their line. On M100, M103 and M104 the script would have made an ``||`` of a whole continued
+condition, so they take the line's comparison instead. M098 takes the lead limit's ``<`` to ``<=``
+rather than the script's ``+`` to ``-``, because the repair set that limit to exactly six bursts,
+and M096 moves the carry's ``>=`` to ``>``, which no operator gives. All twelve are killed. M096 is
+caught in ``ring_wraps_address_space``, where slot 3 starts 64 bytes below the top of the address
+space and a record of two codes ends its header exactly there, both by the testbench (a burst
+outside every slot) and by the checker. M098 lets W lead AW by seven bursts, which
+``w_ahead_of_aw`` and the checker both see. M097 makes every header urgent a cycle after it is
+sized, so headers go ahead of payload again. It survived ``readout_rule_raw_15_k4``, where that
+order never left W idle with a beat waiting. Its row now names ``readout_rule_block_float_16_k1``,
+whose case with B responses 64 cycles after the last beat sees W idle in four ready cycles with a
+payload beat waiting, and the rerun there killed it. The twelve ran two at a time, the keystream's
+six in 4.2 minutes and the readout's six in 5.9, and M097 again in 0.5 minutes.
+``run_mutants.py --follow`` on this RTL finds the line of every row, and it moved M006, M054 and
+M074 by ten lines to where the W scheduling repair left them.
 
 Cover points
 ------------
