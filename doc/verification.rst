@@ -137,6 +137,42 @@ noise shift 4). The acquisition study (``dv/study/acquisition_study.py``) found 
 no false lock in 2,000 noise-only trials and 99.9% correct locks in time in 2,000 trials at
 -5 dB, with a clip rate of 1e-8 of rail values. At -7 dB the rate falls to 86%.
 
+Acquisition on codes with sidelobes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The entries of ``top_acquisition_codes.yaml`` run the same kind of search on codes other than
+the 255-chip m-sequence. The main code is a degree-6 m-sequence (seed 5) cut to N = 41, whose
+periodic sidelobes reach 11 against a peak of 41. The full m-sequences of N = 63 (the same
+LFSR) and N = 255 serve for contrast. A trial is either a random channel, drawn as in the cold
+trials at -5, 0, 5, 10 and 20 dB SNR per chip or with no noise, or a directed single path at a
+given delay with no noise and no offsets. The amplitude is at most 40 LSB, and above 3 dB the
+noise is lowered to reach the SNR, so the converter does not clip. Each trial is compared with
+the model register by register, as in the cold tests, and a lock at a wrong phase is allowed as
+long as the model makes the same one. Every outcome is printed and sorted into a correct lock
+(within one sample of the true phase), a lock one sample further off, a lock more than a chip off
+(a sidelobe), and no lock, for the block and for the model, by code, settings and SNR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - entry
+     - trials
+   * - ``top_acquisition_codes``
+     - Reset settings. At N = 41 the delays 26.5 and 28.5 chips, which the model locks 9 chips
+       early, two more directed delays and two random trials at each SNR. At N = 63 three
+       directed delays, two of which the model locks on a sidelobe. At N = 255 one directed
+       delay and one random trial at each SNR. The model must lock on a sidelobe in at least one
+       trial at N = 41, or the entry fails as not reaching its case.
+   * - ``top_acquisition_codes_41_full`` (long)
+     - N = 41, every half-chip delay of the period and 30 random trials at each SNR with the reset
+       settings, then every half-chip delay and 10 random trials at each SNR with
+       ``LOCK_COUNT`` 1.
+   * - ``top_acquisition_codes_clean_full`` (long)
+     - N = 63, every half-chip delay and 10 random trials at each SNR. N = 255, every fifth
+       half-chip delay and 15 random trials at each SNR with the reset settings, then every tenth
+       half-chip delay and 5 random trials at each SNR with ``LOCK_COUNT`` 1.
+
 Tracking tests
 ~~~~~~~~~~~~~~
 
