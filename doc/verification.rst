@@ -143,14 +143,25 @@ Acquisition on codes with sidelobes
 The entries of ``top_acquisition_codes.yaml`` run the same kind of search on codes other than
 the 255-chip m-sequence. The main code is a degree-6 m-sequence (seed 5) cut to N = 41, whose
 periodic sidelobes reach 11 against a peak of 41. The full m-sequences of N = 63 (the same
-LFSR) and N = 255 serve for contrast. A trial is either a random channel, drawn as in the cold
-trials at -5, 0, 5, 10 and 20 dB SNR per chip or with no noise, or a directed single path at a
-given delay with no noise and no offsets. The amplitude is at most 40 LSB, and above 3 dB the
-noise is lowered to reach the SNR, so the converter does not clip. Each trial is compared with
-the model register by register, as in the cold tests, and a lock at a wrong phase is allowed as
-long as the model makes the same one. Every outcome is printed and sorted into a correct lock
-(within one sample of the true phase), a lock one sample further off, a lock more than a chip off
-(a sidelobe), and no lock, for the block and for the model, by code, settings and SNR.
+LFSR) and N = 255 serve for contrast. Note that a dwell correlates 31-chip segments, so even a
+full m-sequence shows the sidelobes of its partial correlations there (up to 7 of 31 at N = 63).
+A trial is either a random channel, drawn as in the cold trials at -5, 0, 5, 10 and 20 dB SNR per
+chip or with no noise, or a directed single path at a given delay with no noise and no offsets.
+The amplitude is at most 40 LSB, and above 3 dB the noise is lowered to reach the SNR, so the
+converter does not clip. Each trial is compared with the model register by register, as in the
+cold tests, and a lock at a wrong phase passes only when the model makes the same one. Every
+outcome is printed and sorted into a correct lock (within one sample of the true phase), a lock
+one sample further off, a lock more than a chip off (a sidelobe) and no lock, for the block and
+for the model, by code, settings and SNR.
+
+The restart entry plays one strong path at N = 41 (delay 5 chips) with ``adc_valid`` high
+throughout, commits a run-level change as soon as the run reaches PULL_IN and commits again 0 to
+40 cycles into the new ACQUIRE, as ``top_run_control_commit_sweep`` does. The run-start beat of
+a restart cannot be seen at the ports, so the registers of each search after lock must equal the
+model's search from some beat within 48 beats before and 16 after the ``STATUS`` read that shows
+the new ACQUIRE. The words repeat every 41 beats, so the beat is found modulo 41, which fixes
+the model's input. Only the state and the detections are compared of ``ACQ_STATUS`` and
+``ACQ_EVENTS``, because periods that miss in lock add to them once the search has ended.
 
 .. list-table::
    :header-rows: 1
@@ -164,6 +175,8 @@ long as the model makes the same one. Every outcome is printed and sorted into a
        directed delays, two of which the model locks on a sidelobe. At N = 255 one directed
        delay and one random trial at each SNR. The model must lock on a sidelobe in at least one
        trial at N = 41, or the entry fails as not reaching its case.
+   * - ``top_acquisition_codes_restarts``
+     - 41 restarts with the reset settings and 41 with ``LOCK_COUNT`` 1.
    * - ``top_acquisition_codes_41_full`` (long)
      - N = 41, every half-chip delay of the period and 30 random trials at each SNR with the reset
        settings, then every half-chip delay and 10 random trials at each SNR with

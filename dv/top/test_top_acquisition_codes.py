@@ -5,14 +5,17 @@ from dataclasses import dataclass
 import numpy as np
 import pyuvm
 from tbs_model import AcqSettings, Channel, Path, acquire, allowed_dwells, ingress_chips
-from tbs_model.acquisition import dwell_first_slot
 
 import acquisition_trials as trials
 import programs
 import records
+import registers as reg
 import top_coverage
 from env import TestFailure, stride_for, watchdog
 from test_top_acquisition import AcquisitionTest, Expected, compare, tracking_registers
+from test_top_run_control import ControlWatch
+from track_env import TrackingTest, single_path_words
+from track_env import tracking_registers as track_registers
 
 TRIAL_SEED = 7411
 AMPLITUDE = 40.0
@@ -213,14 +216,6 @@ def long_groups_clean():
     )
 
 
-def trial_cycles(spec, settings):
-    """Rough cycles of one trial on the block: the dwells played plus the start and the end."""
-    code = np.asarray(CODES[spec.length].chips(spec.length))
-    _, _, result, _ = model_outcome(spec, code, settings)
-    dwells = result.lock_dwell + 1 if result.locked else allowed_dwells(spec.length, settings)
-    return dwell_first_slot(dwells, settings) // 2 + 250
-
-
 @pyuvm.test(**watchdog(200_000))
 class SidelobeAcquisitionSubset(CodeAcquisition):
     groups = short_groups()
@@ -236,3 +231,120 @@ class SidelobeAcquisition41(CodeAcquisition):
 @pyuvm.test(**watchdog(2_000_000))
 class SidelobeAcquisitionClean(CodeAcquisition):
     groups = long_groups_clean()
+
+
+def search_registers(values):
+    """The search's registers, from the model's result or from the registers read. Periods that miss
+    in lock may add to ACQ_STATUS and ACQ_EVENTS once the search has ended, so only the state and
+    the detections are kept of those."""
+    if not isinstance(values, dict):
+        values = Expected(values).registers()
+    return (values["ACQ_STATUS"] & 3, values["ACQ_PHASE"], values["ACQ_NOISE"], values["ACQ_DWELLS"],
+            values["ACQ_EVENTS"] & 0xFFFF)
+
+
+class RestartAcquisition(TrackingTest):
+    """A continuous tracking run at N = 41 on a clean strong path, restarted by a run-level commit in
+    PULL_IN and again 0 to 40 cycles into the new ACQUIRE, with adc_valid high throughout. Each
+    search after a restart must be the model's search on the words from some run-start beat near
+    the one the registers show: the same phase, dwell count, noise estimate and detections. The
+    words repeat every 41 beats, so the beat is known only modulo 41, which is all the model needs."""
+
+    length = 41
+    settings = RESET_SETTINGS
+    delays = range(41)
+    # Beats before and after the STATUS read that first shows the new ACQUIRE in which the
+    # run-start beat is looked for
+    search_before = 48
+    search_after = 16
+    search_dwells = 64
+
+    def model_searches(self, words, low, high, settings, code):
+        """Run-start beats in low..high and the model's search from each, with lock."""
+        beats = trials.trial_beats(self.length, settings) * self.search_dwells // allowed_dwells(self.length, settings)
+        out = []
+        for beat in range(max(low, 0), high + 1):
+            result = acquire(ingress_chips(words[beat:beat + beats]), code, settings)
+            if result.locked:
+                out.append((beat, result))
+        return out
+
+    async def acquisition_registers(self):
+        regs = self.env.regs
+        return {name: await regs.read(name) for name in ("ACQ_STATUS", "ACQ_PHASE", "ACQ_NOISE", "ACQ_DWELLS",
+                                                         "ACQ_EVENTS")}
+
+    async def scenario(self):
+        env = self.env
+        regs = env.regs
+        settings = self.settings
+        slot = CODES[self.length]
+        code = np.asarray(slot.chips(self.length))
+        watch = ControlWatch(env)
+        await self.setup_ring(self.length, 1, slots=128)
+        await env.program(track_registers(self.length, [slot], 4, loops=trials.loop_settings(self.length),
+                                          acquisition=settings, extra={reg.offset("BIN_OFFSET"): 20}))
+        words = single_path_words(code, AMPLITUDE * np.exp(1j * DIRECTED_PHASE), 120_000, delay=5.0)
+        origin = self.play(words)
+        await regs.write("RUN_CONTROL", reg.RUN_CONTINUOUS)
+        await regs.control(reg.START)
+
+        problems = []
+        sidelobes = 0
+        offset = 21
+        for delay in self.delays:
+            await regs.wait_state((reg.STATE_PULL_IN, reg.STATE_RUN), limit=20_000, poll=1)
+
+            # Restart from PULL_IN, then commit again early in the new ACQUIRE
+            await regs.write("BIN_OFFSET", offset)
+            await regs.commit()
+            await regs.wait_state(reg.STATE_ACQUIRE, limit=2000, poll=1)
+            await regs.write("BIN_OFFSET", offset + 1)
+            await env.ticker.wait(delay)
+            await regs.commit()
+            committed = watch.last_control(reg.COMMIT)
+            offset = 21 + (offset + 1) % 17
+            shown = None
+            while shown is None:
+                status = await regs.status()
+                if reg.status_state(status) == reg.STATE_ACQUIRE and env.ticker.cycle > committed + 2:
+                    shown = env.ticker.cycle
+            await regs.wait_state((reg.STATE_PULL_IN, reg.STATE_RUN), limit=20_000, poll=1)
+            seen = await self.acquisition_registers()
+
+            # The run-start beat from the registers and the model
+            estimate = shown - origin
+            candidates = self.model_searches(words, estimate - self.search_before, estimate + self.search_after,
+                                             settings, code)
+            matches = [(beat, result) for beat, result in candidates
+                       if search_registers(result) == search_registers(seen)]
+            text = (f"commit {delay} cycles into ACQUIRE: ACQ_PHASE {seen['ACQ_PHASE']}, ACQ_DWELLS "
+                    f"{seen['ACQ_DWELLS']}, ACQ_NOISE {seen['ACQ_NOISE']}, ACQ_EVENTS {seen['ACQ_EVENTS']:#x}")
+            if not matches:
+                problems.append(f"{text}: no run-start beat from {estimate - self.search_before} to "
+                                f"{estimate + self.search_after} gives this search on the model")
+                self.logger.error(problems[-1])
+                continue
+            beat, result = matches[0]
+            truth = (2 * (5.0 - 2 * beat)) % (2 * self.length)
+            error = (result.phase - truth + self.length) % (2 * self.length) - self.length
+            kind = "lock" if abs(error) <= 1 else ("beside" if abs(error) <= 2 else "sidelobe")
+            sidelobes += kind == "sidelobe"
+            self.logger.info(f"{text}: the model's search from run-start beats {beat % self.length} modulo "
+                             f"{self.length}, true phase {truth:.0f}, {kind} ({error / 2:+.1f} chips)")
+        await regs.control(reg.ABORT)
+        await regs.wait_state(reg.STATE_IDLE, limit=4000)
+        self.logger.info(f"ACQ_COUNTS {settings.registers()['ACQ_COUNTS']:#x}: {len(self.delays)} restarts, "
+                         f"{sidelobes} sidelobe locks, {len(problems)} not matched")
+        if problems:
+            raise TestFailure(f"{len(problems)} searches differ from the model, first: {problems[0]}")
+
+
+@pyuvm.test(**watchdog(300_000))
+class RestartAcquisitionSweep(RestartAcquisition):
+    pass
+
+
+@pyuvm.test(**watchdog(300_000))
+class RestartAcquisitionSweepLockOne(RestartAcquisition):
+    settings = SINGLE_DWELL_LOCK
