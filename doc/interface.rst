@@ -239,6 +239,14 @@ dwell that misses clears the run count and returns to the search, whose next dwe
 phases after those of the dwell that detected. The phases therefore advance by 32 half chips a
 search dwell and wrap modulo 2N, so ``ceil(2N/32)`` search dwells sweep the whole period.
 
+Note that each lane is compared with the mean energy of its own dwell, and a dwell sees 31-chip
+segments rather than whole periods. A strong signal can therefore pass detection and every
+verification dwell at a phase where the code partly matches a shifted copy of itself, and lock
+is then declared at that phase, also on a full m-sequence. With the reset values and no noise
+this happens at 2 of the 82 half-chip delays of a degree-6 m-sequence cut to 41 chips, at 20 of
+the 126 of the 63-chip m-sequence and at none of 102 delays of the 255-chip one. A higher
+``ACQ_DETECT`` makes such locks rarer, at a cost in sensitivity at low SNR.
+
 Lock takes effect a few tens of cycles after the deciding dwell, once the phase has been reduced
 and the bit threshold is ready. ACQ_STATUS shows the locked state, ACQ_PHASE the phase p and
 ``STATUS.CODE_LOCK`` the lock from the same cycle on, so a read of any of them that sees the lock
@@ -1250,7 +1258,10 @@ Capture sequencer
      - The current capture completes, then IDLE.
    * - RESTART
      - A committed run-level change: the current capture completes, the back end finishes
-       every capture of the old run, then the run restarts as if from a start.
+       every capture of the old run, then the run restarts as if from a start. RESTART also
+       waits until the old run's first beat has reached the resampler, which takes about 30
+       cycles with ``adc_valid`` high, so a commit just after ACQUIRE begins shows RESTART
+       until then.
 
 ``CTRL.START`` (or a trigger edge while armed) begins a run of the kind in ``RUN_CONTROL``:
 single (one capture), counted (``CAPTURE_COUNT`` captures) or continuous. In
