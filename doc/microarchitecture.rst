@@ -135,7 +135,9 @@ capture's chips for P periods.
 The resampler decides a start in cycle d from the enable and the offered tag of that
 cycle and reports it in cycle d + 2 at the latest. Control keeps the offered tag and the
 enable stable for those cycles, or accepts a report of a tag it offered up to two cycles
-earlier. Two starts are at least seven cycles apart.
+earlier. Two starts or drops are at least five cycles apart. A capture starts only on a bin-0
+chip, and two bin-0 chips of a run lie at least 15 chips apart, which at the smallest supported
+step of 1.5 samples is 22.5 samples and so more than five beats of four.
 
 ``resampler_control_end`` is raised when the capture's last chip has been numbered, with
 the number of complete periods. ``control_resampler_abort`` ends the capture the resampler
@@ -173,7 +175,7 @@ eight stored sizes in the cycle of the write would put a three-level tree of 14-
 front of the write decode, so a tree with a register after its first level keeps the maximum over
 the allocated contexts, two cycles behind the table. The size of a start is held apart for the
 two cycles after it, and a start in the cycle of the write is compared with the size in force,
-so every context that is live in that cycle counts. Two starts are at least seven cycles apart,
+so every context that is live in that cycle counts. Two starts are at least five cycles apart,
 so one held size is enough. A context that has just been freed counts for two more cycles, when
 its record is in flight anyway. The control checker works out every context's record size from
 its configuration and asserts that it matches the stored size at the load, that no context is
@@ -954,7 +956,7 @@ abandons X itself, and Y's keystream start comes in the cycle after that chip re
 is the latest time given above. When Y's first chip sits in chip slot 1 beside X's last chip,
 which only a run start can bring about, that last chip takes no keystream chip, because Y's
 stream may already be on the port in that cycle. X's first chip never shares a cycle with Y's,
-because two starts at the numberer are at least seven cycles apart, and the checker asserts that
+because two starts at the numberer are at least five cycles apart, and the checker asserts that
 no cycle holds two capture starts.
 
 A start can also lose its first chip altogether. When the elastic buffer slips the first unit of

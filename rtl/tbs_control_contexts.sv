@@ -489,7 +489,7 @@ module tbs_control_contexts
     end
   end
 
-  // One adder serves every start, because two starts are at least seven cycles apart
+  // One adder serves every start, because two starts are at least five cycles apart
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ks_pending_q <= 1'b0;
@@ -649,7 +649,7 @@ module tbs_control_contexts
   // A context counts from its start until it is freed. The maximum is a tree over the stored
   // sizes with a register after its first level, so it takes in a start three cycles late. The
   // size of a start is therefore held apart for the two cycles after it, which is enough because
-  // two starts are at least seven cycles apart.
+  // two starts are at least five cycles apart.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       live_beats[c] = allocated_q[c] ? record_beats_q[c] : '0;
@@ -702,7 +702,7 @@ module tbs_control_contexts
 
   // Counters
   // The 32-bit counters take their events a cycle late, which keeps the event ports out of the
-  // adders. Two captures start at least seven cycles apart, so a start still reads a sequence
+  // adders. Two captures start at least five cycles apart, so a start still reads a sequence
   // number that includes every capture before it.
   tbs_control_counter #(
       .WIDTH(32)

@@ -303,12 +303,15 @@ module tbs_control_checker
   ) && !control_resampler_tag_valid |-> &allocated)
   else $error("tbs_control: no tag offered with a context free");
 
-  // Captures are taken at least seven cycles apart, which the counters rely on
+  // Captures start only on bin-0 chips, which lie at least 15 chips or 22.5 samples apart at the
+  // smallest supported step of 1.5 samples, so two reports are at least five beats apart
+  localparam int unsigned CAPTURE_SPACING = 5;
+
   captures_apart_a :
   assert property (@(posedge clk) disable iff (!armed)
       resampler_control_start_valid || resampler_control_dropped_valid |=>
-      !(resampler_control_start_valid || resampler_control_dropped_valid) [* 6])
-  else $error("tbs_control: two captures reported less than seven cycles apart");
+      !(resampler_control_start_valid || resampler_control_dropped_valid) [* (CAPTURE_SPACING - 1)])
+  else $error("tbs_control: two captures reported less than %0d cycles apart", CAPTURE_SPACING);
 
   // A start is reported up to two cycles after the numberer took the offered tag and enable
   start_takes_offer_a :
