@@ -132,9 +132,10 @@ def epoch_of(out):
 
 class Resampler:
     """Chip numberer stand-in. Its period boundaries fall every `period` cycles from `latency` cycles
-    after a run start. At a boundary it decides from the enable and the offered tag of that cycle,
-    and it reports a start, an end or a drop, and the slip, gap and clip events it draws, exactly
-    `report_delay` cycles later, as the real numberer does. An abort request closes the open capture
+    after a run start, or `spacings` cycles apart in turn when that list is set. At a boundary it
+    decides from the enable and the offered tag of that cycle, and it reports a start, an end or a
+    drop, and the slip, gap and clip events it draws, exactly `report_delay` cycles later, as the
+    real numberer does. An abort request closes the open capture
     and is answered with that capture's tag `abort_delay` cycles later, never before its start. An end
     request seen at a boundary ends the open capture there, with the periods it has done. A start
     carries the epoch of the set in force at its decision, and takes P as control does: from the set
@@ -149,6 +150,7 @@ class Resampler:
         self.latency = latency
         self.report_delay = report_delay
         self.abort_delay = abort_delay
+        self.spacings = None
         self.auto = True
         self.event_rate = 0.0
         self.forced = {}
@@ -159,6 +161,8 @@ class Resampler:
 
     def reset(self):
         self.next_boundary = None
+        self.boundary_at = None
+        self.boundaries = 0
         self.beat_at = None
         self.armed = False
         self.capture = None
@@ -206,7 +210,10 @@ class Resampler:
             self.armed = False
         boundary = self.auto and self.next_boundary == cycle
         if boundary:
-            self.next_boundary += self.period
+            self.boundary_at = cycle
+            spacing = self.spacings[self.boundaries % len(self.spacings)] if self.spacings else self.period
+            self.boundaries += 1
+            self.next_boundary += spacing
             if self.capture is not None:
                 self.capture["done"] += 1
                 if self.capture["done"] == self.capture["periods"] or out.end_request:
@@ -286,8 +293,7 @@ class Periods:
 
     def step(self, cycle, owner_before, inputs):
         resampler = self.bench.resampler
-        boundary = resampler.auto and resampler.next_boundary is not None and \
-            resampler.next_boundary - resampler.period == cycle
+        boundary = resampler.auto and resampler.boundary_at == cycle
         if boundary:
             self.last_boundary = cycle
         chip_end = False
