@@ -252,6 +252,12 @@ class SlipDropShapesShort(SlipDropShapes):
     shapes = ((STEP_1_625, 19, 1, 2), (STEP_1_75, 15, 2, 1), (STEP_1_875, 23, 1, 1), (STEP_1_50, 17, 2, 2))
 
 
+# The smallest step and the shortest capture, so captures start or drop 5 or 6 cycles apart
+@pyuvm.test(**watchdog(200_000))
+class SlipDropShapesShortest(SlipDropShapes):
+    shapes = ((STEP_1_50, 15, 1, 1),)
+
+
 # Lock registers over lock counts and code lengths
 class LockCountSweep(LockRegistersAgree):
     """Tracking mode, SEGMENTS 4, LOSS_COUNT 3, a strong clean path, for each (N, LOCK_COUNT) of the list.
