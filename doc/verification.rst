@@ -408,6 +408,15 @@ rises again. With a pattern committed, the captures after enable rises again mus
 and keystream positions that the pattern reference plans from the run start. ``resampler_ends_wrap`` runs N = 15 and P = 1 for 67,536 captures, past the wrap of
 the checker's 16-bit end counts.
 
+``control_spacing`` runs captures as close together as the numberer can make them, N = 15 and
+P = 1 at ``TIMING_STEP`` 1.5, so the stand-in's period boundaries follow the beats of bin-0
+chips 22.5 samples apart and starts and drops reach control 5 or 6 cycles apart. In a continuous
+run the readout stalls until the numberer drops captures, the accumulator drops others 2 to 20
+cycles after their starts, and slips, gaps and clips arrive in between. A counted run of 12
+captures has the accumulator drop the one that spends the count. The model checks every context
+and offer each cycle, the ledger of ``control_drop_order`` checks each record's count, and
+``CAPTURES_STARTED``, ``CAPTURES_DROPPED``, ``SLIP_TOTAL`` and ``SLIP_LAST`` must match.
+
 At the top level ``top_run_arming_early_end`` stops or aborts a continuous run within 16 cycles of
 its start, and stops a tracking run in ACQUIRE. Each of the four single runs after it is started
 while samples flow, as from a real converter, so the old run's chips reach the numberer with
@@ -726,8 +735,11 @@ compares the record with the model byte for byte.
        about 250 captures. Every record's dropped count and flag 3 must match the sequence
        numbers missing before it, and ``CAPTURES_DROPPED`` their sum plus the captures after
        the last record. Each shape must both slip and drop. The entry fails as a known issue,
-       because the control checker's seven-cycle capture spacing fires at N = 15, P = 1 and
-       step 1.75.
+       on the test's own accounting across runs, and its shape at step 1.75 never slips (see
+       the known issues in the README).
+   * - ``top_probe_slip_drop_shortest``
+     - As above, with one shape at the shortest capture spacing, ``TIMING_STEP`` 1.5 and N, K
+       and P of (15, 1, 1), so that captures start or drop 5 or 6 cycles apart.
    * - ``top_probe_lock_counts``
      - As ``top_run_control_lock_registers``, for N = 31, 41 and 127 with LOCK_COUNT 1 to 4,
        each at two delays.
