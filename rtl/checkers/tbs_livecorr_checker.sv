@@ -113,7 +113,7 @@ module tbs_livecorr_checker
       resampler_livecorr_valid[1] && !resampler_livecorr_valid[0] |=> start_s0[1])
   else $error("tbs_livecorr: chip 1 without chip 0 that does not start a capture");
 
-  // Two starts at the numberer are at least seven cycles apart, so even a capture cut off early
+  // Two starts at the numberer are at least five cycles apart, so even a capture cut off early
   // keeps its first chip out of the cycle of the next capture's first chip
   one_start_a :
   assert property (@(posedge clk) disable iff (!armed) !(start_s0[0] && start_s0[1]))

@@ -598,7 +598,7 @@ def abandonment_slots(schedule):
 
 def cut_point(rng, capture, inside_burst):
     """Chips kept by a capture cut off inside its burst, or inside its guard periods. Two capture
-    starts are at least seven cycles apart at the numberer, so a cut capture keeps at least a few
+    starts are at least five cycles apart at the numberer, so a cut capture keeps at least a few
     chips and its first chip never shares a cycle with the next capture's first chip."""
     if inside_burst:
         return rng.randint(4, max(4, capture.burst_chips + capture.window_start - 4))
