@@ -427,6 +427,15 @@ and cold-acquisition entries are in ``top_tracking.yaml`` and ``top_acquisition.
 described above. The entries of half-chip tap spacing and the ring stride have suites of their
 own, described in the next section.
 
+The continuous runs at the gap-free limit (``top_limit_*``, ``top_gap_free_rule_*``,
+``top_spacing_limit_*`` and ``top_bus_rule_*``) are stopped as soon as ``CAPTURES_STARTED`` shows
+that their captures have started, and their records are read after the STOP. A record is
+published up to about 1,500 cycles after its capture ends, which at these shapes can be 20 or
+more captures later. The converter stream holds at least six captures beyond those waited for, so
+it carries the capture that is open at the STOP to its end. A stream that ended sooner would leave
+the block in STOPPING, because a cycle with ``adc_valid`` low advances no capture, and the test
+then says so when it fails.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -1086,7 +1095,9 @@ last W beat (counted from that beat also when W ran ahead of AW), and software r
 within a few cycles of its publication into a ring of 100 slots. Each run checks at the ports that
 every window of 256 cycles held exactly the quota and every B came at exactly its latency, and
 fails otherwise. No capture may be dropped, sequence numbers must be consecutive, the counters must
-agree, and every record must match the model.
+agree, and every record must match the model. The sweep's ``only`` plusarg picks shapes of a part
+by their index in it (``only=13``), so that one shape can be rerun with the part's seed and ring
+stride.
 
 The same suite holds scrambler commits aimed at consecutive slots and legal captures that have
 fired a checker. A scrambled record must match the model under the set in force when its capture

@@ -163,10 +163,9 @@ class BusRuleTest(SpacingTest):
                                   captures=captures + extra)
         monitor.start()
         span = spec.periods * spec.length / 2
-        await env.wait_sequence(run.sequence_start + captures - 1,
-                                int((captures + 3) * span) + 20 * spec.length * codes + 6000)
-        monitor.stop()
+        await self.wait_starts(run, captures, span)
         await self.stop_and_settle(span)
+        monitor.stop()
 
         problems = []
         board = env.scoreboard
@@ -204,13 +203,15 @@ class BusRuleTest(SpacingTest):
                             f"{self.b_latency}")
         return problems
 
-    async def shapes_run(self, shapes, captures, seed=1):
+    async def shapes_run(self, shapes, captures, seed=1, picked=None):
         env = self.env
         env.scoreboard.toa_refusal = "limit"
         env.scoreboard.gap_policy = "drop"
         env.scoreboard.max_errors = 20
         specs = [self.spec_for(shape, seed) for shape in shapes]
         stride = max(spec.record_size() for spec in specs)
+        if picked is not None:
+            specs = [specs[index] for index in picked]
         problems = []
         for spec in specs:
             problems += await self.rule_run(spec, captures, stride)
@@ -313,7 +314,9 @@ def sweep_shapes(lengths=SWEEP_LENGTHS, codes=(1, 2, 3, 4), formats=SWEEP_FORMAT
 
 class RuleSweep(BusRuleTest):
     """Shapes of the sweep, one continuous run each. The plusargs choose a part of it: shard and
-    shards split the shapes, captures sets the captures of each run, latency the B latency."""
+    shards split the shapes, captures sets the captures of each run, latency the B latency. only
+    picks shapes of the part by their index in it (0,3,5), so a failing shape can be run again
+    with the part's seed and ring stride."""
 
     subset = None
 
@@ -325,7 +328,9 @@ class RuleSweep(BusRuleTest):
         self.b_latency = int(cocotb.plusargs.get("latency", self.b_latency))
         captures = int(cocotb.plusargs.get("captures", 200))
         self.logger.info(f"{len(shapes)} shapes: {', '.join(str(shape) for shape in shapes)}")
-        await self.shapes_run(shapes, captures, seed=3 + shard)
+        only = cocotb.plusargs.get("only")
+        picked = None if only is None else [int(index) for index in str(only).split(",")]
+        await self.shapes_run(shapes, captures, seed=3 + shard, picked=picked)
 
 
 @pyuvm.test(**watchdog(20_000_000))

@@ -86,6 +86,41 @@ class CaptureTest(TopTest):
         await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
         return run
 
+    async def wait_starts(self, run, captures, span, limit=6000):
+        """Wait until a continuous run has started `captures` captures.
+
+        A run is stopped once this returns rather than once its records are read. A record is
+        published up to about 1,500 cycles after its capture ends, and the stream must still carry
+        the capture that is open at the STOP to its end, or the run stays in STOPPING.
+        """
+        env = self.env
+        await env.ticker.until(run.start_cycle + int((captures - 1) * span))
+        deadline = env.ticker.cycle + int(2 * span) + limit
+        while await env.regs.read("CAPTURES_STARTED") - run.sequence_start < captures:
+            if env.scoreboard.errors:
+                raise TestFailure(env.scoreboard.errors[0])
+            if env.ticker.cycle > deadline:
+                started = await env.regs.read("CAPTURES_STARTED") - run.sequence_start
+                raise TestFailure(f"only {started} of {captures} captures started by cycle {env.ticker.cycle}")
+            await env.ticker.wait(8)
+
+    async def stop_run(self, span, poll=4):
+        """STOP, then wait for IDLE."""
+        env = self.env
+        await env.regs.control(reg.STOP)
+        stopped = env.ticker.cycle
+        stream = env.converter.stream
+        try:
+            await env.regs.wait_state(reg.STATE_IDLE, limit=int(4 * span) + 20_000, poll=poll)
+        except TestFailure as failure:
+            # STOPPING waits for the open capture, which no cycle with adc_valid low advances
+            if stream is not None and stream.end < env.ticker.cycle:
+                raise TestFailure(f"{failure}; the testbench's converter stream ended at cycle {stream.end}, "
+                                  f"{stream.end - stopped} cycles after the STOP at {stopped}, so the capture "
+                                  f"open at the STOP may never have ended") from failure
+            raise
+        return stopped
+
     async def run_specs(self, specs):
         await self.setup_ring_for(specs)
         runs = []

@@ -62,14 +62,12 @@ class RuleTest(LimitTest):
         await self.setup_ring_for([spec])
         env.ring.poll_cycles = 8
         await env.program(spec.registers())
-        # The stream runs on past the records we wait for, so that STOP finds captures to end
+        # The stream runs on past the captures we wait for, so that the one open at STOP can end
         extra = max(6, 3000 // (spec.periods * spec.length))
         run = await env.start_run(spec.stream_factory(captures + extra), kind=reg.RUN_CONTINUOUS,
                                   captures=captures + extra)
-        await env.wait_records(range(run.sequence_start, run.sequence_start + captures),
-                               (captures + 3) * span + 20_000)
-        await env.regs.control(reg.STOP)
-        await env.regs.wait_state(reg.STATE_IDLE, limit=4 * span + 20_000)
+        await self.wait_starts(run, captures, span)
+        await self.stop_run(span)
         await env.settle(400)
 
         received = sorted(env.scoreboard.received)

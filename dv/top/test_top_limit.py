@@ -96,11 +96,9 @@ class LimitTest(CaptureTest):
         run = await env.start_run(spec.stream_factory(captures + extra), kind=reg.RUN_CONTINUOUS,
                                   captures=captures + extra)
         span = spec.periods * spec.length // 2
-        await env.wait_records(range(run.sequence_start, run.sequence_start + captures),
-                               (captures + 3) * span + 20 * spec.length * codes + 4000)
-        await env.regs.control(reg.STOP)
-        self.logger.info(f"STOP at cycle {env.ticker.cycle}")
-        await env.regs.wait_state(reg.STATE_IDLE, limit=4 * span + 20_000)
+        await self.wait_starts(run, captures, span)
+        stopped = await self.stop_run(span)
+        self.logger.info(f"STOP at cycle {stopped}")
         await env.settle(400)
 
         received = sorted(env.scoreboard.received)

@@ -221,8 +221,7 @@ class SpacingTest(CaptureTest):
     async def stop_and_settle(self, span):
         """STOP, then drop the model's captures that were never started from the expected set."""
         env = self.env
-        await env.regs.control(reg.STOP)
-        await env.regs.wait_state(reg.STATE_IDLE, limit=int(4 * span) + 20_000)
+        await self.stop_run(span)
         started = await env.regs.read("CAPTURES_STARTED")
         for sequence in [sequence for sequence in env.scoreboard.expected if sequence >= started]:
             del env.scoreboard.expected[sequence]
@@ -339,10 +338,10 @@ class HalfChipLimitTest(SpacingTest):
                                   captures=captures + extra)
         monitor.start()
         span = spec.periods * spec.length / 2
-        await env.wait_records(range(run.sequence_start, run.sequence_start + captures),
-                               int((captures + 3) * span) + 20 * spec.length * codes + 6000)
-        monitor.stop()
+        await self.wait_starts(run, captures, span)
         await self.stop_and_settle(span)
+        await env.wait_records(range(run.sequence_start, run.sequence_start + captures), 1_000)
+        monitor.stop()
 
         problems, counters = await self.gap_problems(run)
         received = len(env.scoreboard.received)
@@ -464,10 +463,10 @@ class SpacingChange(SpacingTest):
                          f"first in chip spacing again")
 
         last = switches["chip"] + self.chip_after
-        await env.wait_records(range(run.sequence_start, run.sequence_start + last), int((self.chip_after + 6) * span)
-                               + 20_000)
-        monitor.stop()
+        await self.wait_starts(run, last, span)
         await self.stop_and_settle(span)
+        await env.wait_records(range(run.sequence_start, run.sequence_start + last), 1_000)
+        monitor.stop()
 
         problems, counters = await self.gap_problems(run)
         for sequence, record in sorted(board.received.items()):
@@ -559,9 +558,9 @@ class SpacingCommitRefused(SpacingTest):
         if shadow != HALF:
             problems.append(f"TAP_SPACING reads {shadow} after a write of 1")
 
-        await env.wait_records(range(run.sequence_start, run.sequence_start + captures),
-                               int((captures + 4) * span) + 20_000)
+        await self.wait_starts(run, captures, span)
         await self.stop_and_settle(span)
+        await env.wait_records(range(run.sequence_start, run.sequence_start + captures), 1_000)
         gap, counters = await self.gap_problems(run)
         problems += gap
         sizes = {record.header.size() for record in board.received.values()}
