@@ -313,8 +313,13 @@ to every bin the request reads, after reading it, so the correlator's last pass 
 buffer clean. ``postcorr_accumulator_release_*`` is raised once, at least one cycle after the
 last clear request of the job, and the buffer returns to ACCUMULATE. It already counts as clean
 in the release cycle, so a capture whose first chip reaches the accumulator in that cycle gets
-it. A clear-only job is served by the post-correlator with clearing reads of every pair
-0..511 and of the wrap register, and produces no taps.
+it. A clear-only job is served by the post-correlator with one clearing read of each pair 0 to
+(N-1)/2 of the aborted capture's N, which covers every bin the capture can have written and,
+for odd N, the wrap register. It produces no taps. N comes from the capture's context, which
+the abort has already freed but which no capture can load again before a new run begins, at
+least 32 cycles later, long after the job was looked up. A clear-only job therefore holds the
+post-correlator for ceil(N/2) cycles, no longer than one pass of one code, and the aborted
+buffer is clean long before a run of the same N, started at once, needs it.
 
 Both per-bin orders follow from two rules that the post-correlator keeps:
 
@@ -332,7 +337,7 @@ the formal proof of the accumulator.
 The table follows one capture from the cycle h in which its last chip sits in the
 accumulator's input register, with the post-correlator idle and the job's first code window
 already filled (see below). R is the number of read requests of the job, K x ceil(N/2) x
-ceil(N/128) for a correlation job.
+ceil(N/128) for a correlation job and ceil(N/2) for a clear-only job.
 
 .. list-table::
    :header-rows: 1

@@ -22,7 +22,6 @@ package tbs_postcorr_pkg;
   localparam int unsigned PASS_COUNT_W = PASS_W + 1;
   localparam int unsigned LANE_COUNT_W = 8;
   localparam int unsigned TRANSFER_W = 7;
-  localparam int unsigned CLEAR_PAIRS = 512;
 
   // Code window loading
   localparam int unsigned FILL_W = CODE_LEN_W;

@@ -9,7 +9,7 @@
 // job takes it over or it is thrown away on a run change or, for a code memory slot, on a code
 // memory write. A request waits only for the shadow window at a code start, for feed chips and,
 // on the last cycle of a pass, for room behind the holding bank, and the last pass of a capture
-// clears what it reads (a clear-only job clears pairs 0..511).
+// clears what it reads (a clear-only job clears the pairs of its N in a single pass).
 module tbs_postcorr_sequencer
   import tbs_pkg::*;
   import tbs_postcorr_pkg::*;
@@ -53,7 +53,6 @@ module tbs_postcorr_sequencer
   localparam int unsigned POP_COPIES = 4;
   localparam int unsigned POP_SPAN = (JOB_BITS + POP_COPIES - 1) / POP_COPIES;
   localparam int unsigned LOAD_SLOT_W = 2;
-  localparam logic [PAIR_IDX_W-1:0] CLEAR_LAST = PAIR_IDX_W'(CLEAR_PAIRS - 1);
 
   typedef job_t [JOB_SLOTS-1:0] job_queue_t;
 
@@ -437,10 +436,14 @@ module tbs_postcorr_sequencer
   end
 
   // Position of the head job
+  // A clear-only job makes one pass over pairs 0 to (N-1)/2 of its capture, which hold every bin
+  // the capture can have written, the wrap register included. Its context was freed at the
+  // abort, but the job is looked up within a few cycles of it, and no capture can load the
+  // context again before a new run begins, at least 32 cycles after the abort.
   assign head = job_q[0];
   assign head_valid = job_valid_q[0];
   assign first = (step_q == '0);
-  assign last = head.clear_only ? (step_q == CLEAR_LAST) : (step_q == head.pair_last);
+  assign last = (step_q == head.pair_last);
   assign code_start = first && (pass_q == '0) && !head.clear_only;
   assign single = head.code_length[0] && (pair_q == head.pair_last);
   assign last_pass = (pass_q == head.pass_last);
@@ -570,7 +573,7 @@ module tbs_postcorr_sequencer
       read_valid_q <= issue;
       if (issue) begin
         read_buffer_q <= head.buffer;
-        read_pair_q <= head.clear_only ? step_q : pair_q;
+        read_pair_q <= pair_q;
         read_clear_q <= head.clear_only || (last_pass && last_code);
         read_job_last_q <= job_last;
       end

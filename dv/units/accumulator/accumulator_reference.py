@@ -13,7 +13,6 @@ import random
 
 CHIP_W = 10
 BIN_W = 26
-PAIRS = 512
 BUFFERS = 2
 CONTEXTS = 8
 READY_CYCLE = 512
@@ -356,7 +355,7 @@ def pair_count(n):
 def read_plan(job, passes, reverse_clear):
     """(pair, clear) requests of a stand-in correlator for one job."""
     if job.clear_only:
-        pairs = list(range(PAIRS))
+        pairs = list(range(pair_count(job.record.code_length)))
         if reverse_clear:
             pairs.reverse()
         return [(pair, True) for pair in pairs]

@@ -15,7 +15,6 @@ import postcorr_model as model
 CLOCK_PERIOD_NS = 2.778
 ACC_READ_LATENCY = 3
 LANES = 128
-CLEAR_PAIRS = model.CLEAR_PAIRS
 CONTEXTS = 8
 BIN_MAX = (1 << (model.BIN_W - 1)) - 1
 BIN_MIN = -(1 << (model.BIN_W - 1))
@@ -571,7 +570,7 @@ class Bench:
     def _read(self, job, pair, clear):
         if job.clear_only:
             assert clear, "clear-only job made a read without clear"
-            assert 0 <= pair < CLEAR_PAIRS
+            assert 0 <= pair < job.pairs, f"clear-only read of pair {pair} outside a code of {job.length} chips"
             return self.rng.getrandbits(4 * model.BIN_W), self.rng.getrandbits(4 * model.BIN_W)
         assert pair < job.pairs, f"pair {pair} outside a code of {job.length} chips"
         first = 2 * pair
@@ -593,7 +592,8 @@ class Bench:
         reads = job.reads
         if job.clear_only:
             pairs = sorted(pair for _, pair, _ in reads)
-            assert pairs == list(range(CLEAR_PAIRS)), "clear-only job did not read 0..511 once each"
+            assert pairs == list(range(job.pairs)), \
+                f"clear-only job at N = {job.length} did not read pairs 0..{job.pairs - 1} once each"
             assert all(clear for _, _, clear in reads)
         else:
             assert len(reads) == job.codes * job.passes * job.pairs, (

@@ -6,7 +6,6 @@ import numpy as np
 TAP_W = 36
 BIN_W = 26
 CODE_MEMORY_CHIPS = 1024
-CLEAR_PAIRS = 512
 
 # Chip encodings on the code streams
 CHIP_ZERO = 0b00

@@ -53,7 +53,7 @@ def budget(jobs):
     backpressure."""
     total = 0
     for job in jobs:
-        reads = model.CLEAR_PAIRS if job.clear_only else job.codes * job.passes * (job.pairs + 64)
+        reads = job.pairs if job.clear_only else job.codes * job.passes * (job.pairs + 64)
         total += 4 * reads + 2000
     return total
 
@@ -463,19 +463,28 @@ async def flush_while_held(dut):
 
 @cocotb.test()
 async def clear_only(dut):
-    """A clear-only job reads and clears pairs 0..511, releases its buffer and gives no taps,
-    alone and between correlation jobs."""
+    """A clear-only job reads and clears pairs 0 to (N-1)/2 of its own N once each, releases its
+    buffer and gives no taps, alone and between correlation jobs, also when its N is not the N of
+    the jobs around it, as after an abort followed by a run of another N. Alone it takes no more
+    than a correlation job's start-up and one cycle per pair, so an aborted short capture gives its
+    buffer back long before the next capture ends."""
     bench = await new_bench(dut, ready=0.6)
     length = 31
     slots = [gold(length, 0, 1), mseq(length)]
     bench.set_slots(slots, length)
-    alone = make_job(bench, length, slots, clear_only=True)
-    await run_jobs(bench, [alone])
-    assert alone.release_cycle is not None
+    for cleared in (15, 31, 128, 255, 1023):
+        alone = make_job(bench, cleared, slots, clear_only=True)
+        await run_jobs(bench, [alone])
+        span = alone.release_cycle - alone.take_cycle
+        assert span == FILLED_START + alone.pairs, \
+            f"clear-only job at N = {cleared} released {span} cycles after its take, expected " \
+            f"{FILLED_START} + {alone.pairs}"
     mixed = [make_job(bench, length, slots, buffer=0),
              make_job(bench, length, slots, buffer=1, clear_only=True),
              make_job(bench, length, slots, buffer=0),
-             make_job(bench, length, slots, buffer=1, clear_only=True)]
+             make_job(bench, 255, slots, buffer=1, clear_only=True),
+             make_job(bench, length, slots, buffer=0),
+             make_job(bench, 15, slots, buffer=1, clear_only=True)]
     taps_before = bench.taps_seen
     await run_jobs(bench, mixed)
     assert bench.taps_seen - taps_before == sum(len(job.expected) for job in mixed)
