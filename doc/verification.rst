@@ -629,6 +629,15 @@ the ``STATUS`` read that shows RUN, and compares the record with the model byte 
        published, dropped or discarded.
    * - ``top_run_control_early_abort``
      - The same with ABORT. A capture 0 that the ABORT ends gives no record and no count.
+   * - ``top_run_control_abort_then_run_*``
+     - Shared reference, raw, three gap-free shapes: N = 31, K = 2, P = 4, then N = 15, K = 1,
+       P = 8, then N = 127, K = 1, P = 2. A single run is aborted as soon as
+       ``CAPTURES_STARTED`` shows its capture, which must have reached the accumulator (one
+       clear-only job is offered). A counted run of four starts as soon as the sequencer is in
+       IDLE, and after a second such abort a continuous run is stopped once four captures have
+       started. Neither run may drop a capture, and every record must match the model. The
+       aborted buffer's clear-only pass covers only the pairs of its N, so it is clean again
+       before the next run's capture 0 ends.
    * - ``top_run_control_tracking_stop``
      - A tracking run on a silent converter, which never locks, is stopped and then aborted 600
        cycles into ACQUIRE. Neither run changes a counter, both raise ``RUN_DONE``, and the

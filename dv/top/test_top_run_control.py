@@ -291,6 +291,127 @@ class TrackingStopInAcquireThenSingles(RunControlTest):
         self.finish()
 
 
+# ABORT of a capture that holds a buffer, then a run at once
+class AbortThenRun(RunControlTest):
+    """Shared reference, raw, a gap-free shape. A single run is ABORTed once its capture has reached
+    the accumulator, so the capture's buffer gets a clear-only pass, and a counted run of four, then
+    a continuous run of four or more, starts as soon as the sequencer is back in IDLE. Each run must
+    start exactly its captures, drop none and give their records, which the model judges."""
+
+    spec = None
+    followers = ((reg.RUN_COUNTED, 4), (reg.RUN_CONTINUOUS, 4))
+
+    def build_phase(self):
+        super().build_phase()
+        self.maybe_aborted = set()
+        self.clear_only_jobs = 0
+
+    def gap_rule(self, missing):
+        """A gap made only of the aborted captures counts nothing."""
+        last = self.env.scoreboard.last_sequence
+        return "skip" if set(range(last - missing, last)) <= self.maybe_aborted else "none"
+
+    def watch_jobs(self, cycle, reset):
+        dut = self.env.dut
+        if (not reset and int(dut.accumulator_postcorr_job_valid.value)
+                and int(dut.postcorr_accumulator_job_ready.value)
+                and int(dut.accumulator_postcorr_job_clear_only.value)):
+            self.clear_only_jobs += 1
+
+    async def scenario(self):
+        env = self.env
+        env.scoreboard.gap_policy = self.gap_rule
+        await self.calibrate(self.spec)
+        env.ticker.handlers.append(self.watch_jobs)
+        self.play_throughout(self.spec, 4000 * len(self.followers) + 4000)
+        aborted = 0
+        for kind, wanted in self.followers:
+            aborted += await self.abort_single()
+            await self.follow(kind, wanted)
+        await env.settle()
+        await self.check_totals(aborted)
+        self.finish()
+
+    async def abort_single(self):
+        env = self.env
+        regs = env.regs
+        before = await read_counters(regs)
+        jobs = self.clear_only_jobs
+        await regs.write("RUN_CONTROL", reg.RUN_SINGLE)
+        await regs.control(reg.START)
+        deadline = env.ticker.cycle + 400
+        while await regs.read("CAPTURES_STARTED") == before["CAPTURES_STARTED"]:
+            if env.ticker.cycle > deadline:
+                raise TestFailure("the single run started no capture")
+        await regs.control(reg.ABORT)
+        await regs.wait_state(reg.STATE_IDLE, limit=2000, poll=1)
+        started = await regs.read("CAPTURES_STARTED") - before["CAPTURES_STARTED"]
+        if started != 1 or self.clear_only_jobs != jobs + 1:
+            raise TestFailure(f"{started} captures started and {self.clear_only_jobs - jobs} clear-only "
+                              "jobs offered, so the ABORT did not meet a capture holding a buffer")
+        self.maybe_aborted.add(env.sequence)
+        env.sequence += 1
+        return 1
+
+    async def follow(self, kind, wanted):
+        env = self.env
+        regs = env.regs
+        label = f"{'counted' if kind == reg.RUN_COUNTED else 'continuous'} run after the ABORT"
+        await regs.write("IRQ_STATUS", 0x7FF)
+        before = await read_counters(regs)
+        first = env.sequence
+        await regs.write("RUN_CONTROL", kind)
+        if kind == reg.RUN_COUNTED:
+            await regs.write("CAPTURE_COUNT", wanted)
+        earliest = env.ticker.cycle
+        await regs.control(reg.START)
+        run = self.expect_run(earliest, env.ticker.cycle + 200, wanted + 2, back_to_back=True)
+        if kind == reg.RUN_CONTINUOUS:
+            deadline = env.ticker.cycle + 4000
+            while await regs.read("CAPTURES_STARTED") - before["CAPTURES_STARTED"] < wanted:
+                if env.ticker.cycle > deadline:
+                    break
+            await regs.control(reg.STOP)
+        await regs.wait_state(reg.STATE_IDLE, limit=4000, poll=8)
+        irq = await regs.read("IRQ_STATUS")
+        change = counter_change(before, await read_counters(regs))
+        started = change["CAPTURES_STARTED"]
+        for sequence in range(first + started, first + wanted + 2):
+            env.scoreboard.expected.pop(sequence, None)
+        run.count = started
+        env.sequence = first + started
+        if change["CAPTURES_DROPPED"] or started < wanted or (kind == reg.RUN_COUNTED and started != wanted):
+            self.note(f"{label}: counters changed by {change}, expected {wanted} captures started "
+                      f"{'or more ' if kind == reg.RUN_CONTINUOUS else ''}and none dropped")
+        if not irq & reg.IRQ_RUN_DONE:
+            self.note(f"{label}: IRQ_STATUS {irq:#x} without RUN_DONE")
+        sequences = set(range(first, first + started))
+        deadline = env.ticker.cycle + SINGLE_RECORD_CYCLES
+        while not sequences <= set(env.scoreboard.received) and env.ticker.cycle < deadline:
+            await env.ticker.wait(32)
+        missing = sorted(sequences - set(env.scoreboard.received))
+        if missing:
+            self.note(f"{label}: records {missing} not published within {SINGLE_RECORD_CYCLES} cycles")
+        self.logger.info(f"{label}: counters changed by {change}")
+
+
+@pyuvm.test(**watchdog(40_000))
+class AbortThenRun31(AbortThenRun):
+    spec = early_stop_spec()
+
+
+# Capture 0 lasts 60 cycles, which leaves the ABORT time to land in it
+@pyuvm.test(**watchdog(40_000))
+class AbortThenRun15(AbortThenRun):
+    spec = CaptureSpec(15, [programs.mseq(4, seed=5)], periods=8, paths=[[(3.0, 45 - 15j)]], seed=73)
+
+
+@pyuvm.test(**watchdog(40_000))
+class AbortThenRun127(AbortThenRun):
+    spec = CaptureSpec(127, [programs.mseq(7, seed=9)], periods=2, paths=[[(9.0, -30 + 35j), (40.5, 12 + 8j)]],
+                       seed=79)
+
+
 # Counted runs with drops
 class CountedWithDrops(RunControlTest):
     """Counted runs below the gap-free limit: dropped captures do not count, so each run ends with
