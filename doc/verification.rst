@@ -745,16 +745,15 @@ compares the record with the model byte for byte.
        after two captures after counted. The ended run must raise ``RUN_DONE`` and give a record
        for every capture it started but the one an ABORT discards. The next run must start
        exactly its own captures, drop none, raise ``RUN_DONE``, and give records that match the
-       model. ``top_probe_arming_sweep_full`` (long) takes every delay from 0 to 60. The entry
-       fails as a known issue, with captures dropped after an early ABORT.
+       model. ``top_probe_arming_sweep_full`` (long) takes every delay from 0 to 60.
    * - ``top_probe_slip_drop_shapes``
      - Shared reference, constant data, ``TIMING_STEP`` 1.625, 1.75, 1.875 and 1.5 with N, K
-       and P of (19, 1, 2), (15, 2, 1), (23, 1, 1) and (17, 2, 2), raw, continuous runs of
-       about 250 captures. Every record's dropped count and flag 3 must match the sequence
-       numbers missing before it, and ``CAPTURES_DROPPED`` their sum plus the captures after
-       the last record. Each shape must both slip and drop. The entry fails as a known issue,
-       on the test's own accounting across runs, and its shape at step 1.75 never slips (see
-       the known issues in the README).
+       and P of (19, 1, 2), (15, 2, 2), (23, 1, 1) and (17, 2, 2), raw, continuous runs of
+       about 250 captures, one after the other. Every record's dropped count and flag 3 must
+       match the sequence numbers missing before it, across runs too, since a drop after a run's
+       last record is counted in the next run's first. ``CAPTURES_DROPPED`` of each run must
+       equal what its records count, less what came from the run before, plus the captures after
+       its last record. Each shape must both slip and drop.
    * - ``top_probe_slip_drop_shortest``
      - As above, with one shape at the shortest capture spacing, ``TIMING_STEP`` 1.5 and N, K
        and P of (15, 1, 1), so that captures start or drop 5 or 6 cycles apart.

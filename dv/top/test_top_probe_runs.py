@@ -187,6 +187,7 @@ class SlipDropShapes(TrackingTest):
         await self.setup_ring(length_max, codes_max)
         problems = []
         previous = -1
+        carried = 0
         for step, length, codes, periods in self.shapes:
             label = f"step {step / 2 ** 32:.4f}, N = {length}, K = {codes}, P = {periods}"
             degree = length.bit_length()
@@ -224,17 +225,20 @@ class SlipDropShapes(TrackingTest):
                 counted += header.dropped
                 previous = header.sequence
             last = before["CAPTURES_STARTED"] + change["CAPTURES_STARTED"] - 1
+            # Drops after a run's last record are counted in the next run's first record
             trailing = last - previous
-            self.logger.info(f"{label}: {len(headers)} records, {counted} drops in them, {trailing} after the "
+            self.logger.info(f"{label}: {len(headers)} records, {counted} drops in them ({carried} from the run "
+                             f"before), {trailing} after the "
                              f"last, {slips} slips, counters {change}")
-            if change["CAPTURES_DROPPED"] != counted + trailing:
+            if change["CAPTURES_DROPPED"] != counted - carried + trailing:
                 problems.append(f"{label}: CAPTURES_DROPPED +{change['CAPTURES_DROPPED']}, the records count "
-                                f"{counted} and {trailing} captures follow the last one")
+                                f"{counted} with {carried} from the run before, and {trailing} captures follow the "
+                                f"last one")
             if change["RECORDS_PUBLISHED"] != len(headers) or change["RECORDS_DISCARDED"]:
                 problems.append(f"{label}: counters {change} for {len(headers)} records read")
             if not counted or not slips:
                 problems.append(f"{label}: {counted} drops and {slips} slips, so the shape did not reach the case")
-            previous = last
+            carried = trailing
         if problems:
             for problem in problems[:8]:
                 self.logger.error(problem)
@@ -249,7 +253,7 @@ STEP_1_875 = 15 << 29
 
 @pyuvm.test(**watchdog(200_000))
 class SlipDropShapesShort(SlipDropShapes):
-    shapes = ((STEP_1_625, 19, 1, 2), (STEP_1_75, 15, 2, 1), (STEP_1_875, 23, 1, 1), (STEP_1_50, 17, 2, 2))
+    shapes = ((STEP_1_625, 19, 1, 2), (STEP_1_75, 15, 2, 2), (STEP_1_875, 23, 1, 1), (STEP_1_50, 17, 2, 2))
 
 
 # The smallest step and the shortest capture, so captures start or drop 5 or 6 cycles apart
@@ -294,3 +298,4 @@ class LockCountSweep(LockRegistersAgree):
 @pyuvm.test(**watchdog(300_000))
 class LockCountSweepShort(LockCountSweep):
     cases = tuple((length, count) for length in (31, 41, 127) for count in (1, 2, 3, 4))
+
