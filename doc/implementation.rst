@@ -148,9 +148,9 @@ open value, so their netlists must agree with them on every value.
 
 Keeping the parts costs area, because synthesis can no longer prune or share logic across
 their borders or join registers. The compressor grows from 6,707 um2 flat to 6,999 um2, the
-post-correlator from 37,210 um2 to 37,750 um2, the estimator from 59,998 um2 to 74,476 um2 and
+post-correlator from 37,215 um2 to 37,747 um2, the estimator from 59,998 um2 to 74,476 um2 and
 the readout from 9,984 um2 to 10,038 um2 (``make synth-<unit>`` against the synthesis of
-``make pnr-<unit>``). Before placement the kept netlists miss the clock by 173 ps, 65 ps, 368 ps
+``make pnr-<unit>``). Before placement the kept netlists miss the clock by 173 ps, 325 ps, 368 ps
 and 153 ps, and every layout meets it at both corners.
 Leaving the four snapshots in the top's proof saved less than 900 um2 when we tried it, so they
 stay apart. The multiplier array's 35
@@ -173,8 +173,8 @@ lanes as boxes and the lane once, alone.
    * - ``tbs_postcorr``
      - sequencer, code loader, lane array (128 lanes), DC lane, holding buffer
      - routed
-     - every run exit 0, 37 s in all (lane array 22 s). Layout of 287,854 cells, setup
-       slack 291.0 ps at WC, hold slack 10.7 ps at BC, no router DRC
+     - every run exit 0, 200 s in all (lane array 115 s, routed netlist 40 s). Layout of
+       290,391 cells, setup slack 250.9 ps at WC, hold slack 9.9 ps at BC, no router DRC
    * - ``tbs_firstpath``
      - intake, snapshot (four instances, one module), context (two variants), multiplier
        array with its lanes as boxes, array lane (35 instances, one module), scan
