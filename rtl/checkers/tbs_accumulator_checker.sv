@@ -12,6 +12,7 @@ module tbs_accumulator_checker
     input logic rst_n,
 
     // Ports
+    input capture_cfg_t [CONTEXTS-1:0] control_ctx_cfg,
     input logic             resampler_accumulator_valid_0,
     input logic             resampler_accumulator_valid_1,
     input logic             chip_1_capture_start,
@@ -43,6 +44,11 @@ module tbs_accumulator_checker
     input logic [BUFFERS-1:0] buffer_job_pending,
     input logic [BUFFERS-1:0] buffer_clean,
     input logic               job_head,
+    input logic [BUFFERS-1:0][TAG_W-1:0] job_tag,
+    input logic [BUFFERS-1:0] job_clear_only,
+    input logic [BUFFERS-1:0][WORD_W-1:0] wrap_pair,
+    input logic               abort_handover_valid,
+    input logic               abort_handover_buffer,
     input logic               accepted,
     input logic               accepted_buffer,
     input logic [BUFFERS-1:0] released,
@@ -318,6 +324,51 @@ module tbs_accumulator_checker
   assert property (@(posedge clk) disable iff (!armed)
       (|buffer_job_pending) |-> buffer_job_pending[job_head])
   else $error("tbs_accumulator: job queue head on a buffer with no job");
+
+  // Clear-only jobs
+  // The post-correlator looks a clear-only job's N up in the context of its tag in the cycle after
+  // the take, although the abort has already freed that context. We check that the context still
+  // holds the aborted capture's N, as the buffer's last pair gives it, from the hand-over until
+  // that lookup.
+  logic [BUFFERS-1:0] clear_lookup_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_lookup_q <= '0;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        clear_lookup_q[b] <= accepting[b] && accumulator_postcorr_job_clear_only;
+      end
+    end
+  end
+
+  abort_job_offered_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      abort_handover_valid
+      |=> buffer_job_pending[$past(abort_handover_buffer)]
+          && job_clear_only[$past(abort_handover_buffer)]
+          && ((job_head == $past(abort_handover_buffer))
+              || buffer_job_pending[!$past(abort_handover_buffer)]))
+  else $error("tbs_accumulator: aborted capture's clear-only job not on offer in the next cycle");
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_clear_only
+
+    logic [CODE_LEN_W-1:0] context_length;
+
+    assign context_length = control_ctx_cfg[job_tag[b]].code_length;
+
+    clear_only_length_kept_a :
+    assert property (@(posedge clk) disable iff (!armed)
+        (buffer_job_pending[b] && job_clear_only[b]) || clear_lookup_q[b]
+        |-> WORD_W'((context_length - CODE_LEN_W'(1)) >> 1) == wrap_pair[b])
+    else
+      $error(
+          "tbs_accumulator: context %0d of buffer %0d's clear-only job changed N before the lookup",
+          job_tag[b],
+          b
+      );
+
+  end
 
   // Every bank's own read request, registered from s0, is the request of s1
   for (genvar b = 0; b < BUFFERS; b++) begin : g_copy_buffer

@@ -291,6 +291,16 @@ module tbs_control_checker
         control_accumulator_abort_tag
     );
 
+  // An abort frees its context at once, and the post-correlator still looks the context up for
+  // the buffer's clear-only job a few cycles later. The quiet window after the abort keeps every
+  // start, and so every context load, at least this far away.
+  localparam int unsigned ABORT_START_SPACING = 32;
+
+  start_after_abort_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      resampler_control_aborted_valid |=> !resampler_control_start_valid [* ABORT_START_SPACING])
+  else $error("tbs_control: capture started less than %0d cycles after an abort", ABORT_START_SPACING);
+
   // Contexts
   offer_is_free_a :
   assert property (@(posedge clk) disable iff (!armed)

@@ -23,6 +23,8 @@ bind tbs_postcorr tbs_postcorr_checker u_postcorr_checker (
     .postcorr_compressor_valid          (postcorr_compressor_valid),
     .compressor_postcorr_ready          (compressor_postcorr_ready),
     .postcorr_compressor_taps           (postcorr_compressor_taps),
+    .sequencer_job_valid                (drain_sequencer_job_valid),
+    .sequencer_job_ready                (sequencer_drain_job_ready),
     .queue_push_valid                   (u_holding.push_valid_q),
     .queue_push_ready                   (u_holding.queue_push_ready),
     .hold_capture                       (lanes_holding_capture),

@@ -30,6 +30,8 @@ module tbs_postcorr_checker
     input tap_pair_t                  postcorr_compressor_taps,
 
     // Internals
+    input logic                                               sequencer_job_valid,
+    input logic                                               sequencer_job_ready,
     input logic                                               queue_push_valid,
     input logic                                               queue_push_ready,
     input logic                                               hold_capture,
@@ -104,6 +106,17 @@ module tbs_postcorr_checker
           accumulator_postcorr_job_tag, accumulator_postcorr_job_clear_only}
   ))
   else $error("tbs_postcorr: job offer withdrawn or changed before it was taken");
+
+  // The accumulator has two buffers and offers a buffer's job only once the buffer is back, so
+  // the sequencer never holds more than one other job and takes every job the drain passes on at
+  // once, from the second cycle after reset. A clear-only job is therefore looked up three
+  // cycles after its abort reached the accumulator, long before a new run can load the freed
+  // context again. A scrambled result ahead in the job order holds the job in the drain for
+  // longer, which this does not bound.
+  job_taken_at_once_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      sequencer_job_valid && $past(rst_n) |-> sequencer_job_ready)
+  else $error("tbs_postcorr: job passed to the sequencer and not taken in the same cycle");
 
   // Nothing moves in reset
   // Checked from the first reset the checker has seen. A reset that is already low when the
