@@ -15,6 +15,7 @@ from tbs_structs import (CAPTURE_CFG_FIELDS, CAPTURE_STATUS_FIELDS, CONTEXTS, PA
 CLOCK_NS = 2.778
 SETTLE_NS = 0.2
 MAX_BURST_BEATS = 16
+MAX_OUTSTANDING = 16
 PAYLOAD_FIFO_BEATS = 64
 # Control loads a context at its capture start, and the readout's size flags need three cycles
 # to follow it, so the stand-in loads each context at least that long before its first beat
@@ -84,6 +85,9 @@ class Bench:
         self.held_cycles = []
         self.header_tails = 0
         self.page_cuts = 0
+        self.peak_outstanding = 0
+        self.b_overtaking = 0       # B responses that came back before an older burst's
+        self.b_reused_ids = 0       # B responses to a burst whose ID had been used before
 
     # Set-up
     async def start(self):
@@ -387,6 +391,12 @@ class Bench:
         self._sample_events()
         self._sample_stream()
         sent = self.slave.sample(dut, self.cycle)
+        self.peak_outstanding = max(self.peak_outstanding, len(self.slave.outstanding))
+        if sent is not None:
+            if any(b.number < sent.number for b in self.slave.outstanding.values()):
+                self.b_overtaking += 1
+            if sent.number >= MAX_OUTSTANDING:
+                self.b_reused_ids += 1
         if sent is not None and sent.capture is not None:
             in_flight = len({b.slot for b in self.slave.outstanding.values() if b.slot is not None})
             self.max_in_flight_slots = max(self.max_in_flight_slots, in_flight)
@@ -940,8 +950,12 @@ async def w_ahead_of_aw(dut):
 @cocotb.test()
 async def slow_responses_wrap_ids(dut):
     """Some B responses take hundreds of cycles while later ones return at once, so sixteen
-    bursts are outstanding and the ID counter comes round to an ID still in use."""
-    bench = Bench(dut, 1010)
+    bursts are outstanding and the ID counter comes round to an ID still in use. Records wait
+    for the slow responses before they are published, so with some stimulus seeds the ring fills
+    and the model discards whole records; the published and discarded records and the event
+    counts follow the model. The stimulus seed is the plusarg stimulus_seed (1010 by default)."""
+    seed = int(cocotb.plusargs.get("stimulus_seed", 1010))
+    bench = Bench(dut, seed)
     await bench.start()
     bench.ring_init(0x08_0000_0000, 0x100, 40)
     bench.slave.b_delay = (0, 8)
@@ -953,16 +967,35 @@ async def slow_responses_wrap_ids(dut):
     bench.result_delay = (0, 0)
     for number in range(60):
         bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=1, length=15))
-    peak = 0
+    # The random slow responses alone left the limit unreached with some seeds, so the first
+    # payload burst of each of the first sixteen records is held as well
+    for number in range(MAX_OUTSTANDING):
+        bench.hold[(number, "payload", 0)] = 600
     start = bench.cycle
     while bench.queue or bench.current is not None or bench.slave.outstanding:
         await bench.step()
-        peak = max(peak, len(bench.slave.outstanding))
         assert bench.cycle - start < 20000, "watchdog: bursts still outstanding"
     await bench.run_until_idle(20000)
     bench.final_checks()
-    dut._log.info(f"{len(bench.published)} published, up to {peak} bursts outstanding")
-    assert len(bench.published) == 60 and peak == 16
+
+    # Records and counts as the model decided them at each record's first beat
+    kept = [c.sequence for c in bench.captures if c.fate == "allocated"]
+    discarded = [c.sequence for c in bench.captures if c.fate == "discarded"]
+    assert len(kept) + len(discarded) == 60, "a capture never reached the ring decision"
+    assert [c.sequence for c in bench.published] == kept, \
+        f"published {[c.sequence for c in bench.published]}, model {kept}"
+    assert bench.events == {"published": len(kept), "discarded": len(discarded),
+                            "bus_error": 0, "fatal": 0}, \
+        f"events {bench.events}, model {len(kept)} published and {len(discarded)} discarded"
+    dut._log.info(f"seed {seed}: {len(kept)} published, {len(discarded)} discarded, up to "
+                  f"{bench.peak_outstanding} bursts outstanding, {bench.b_overtaking} B responses "
+                  f"ahead of an older burst, {bench.b_reused_ids} to a reused ID")
+
+    # What the test is for, as the slave saw it
+    assert bench.peak_outstanding == MAX_OUTSTANDING, \
+        f"at most {bench.peak_outstanding} bursts outstanding, the limit of {MAX_OUTSTANDING} never reached"
+    assert bench.b_overtaking > 0, "every B response came back in issue order"
+    assert bench.b_reused_ids > 0, "the ID counter never came round"
 
 
 @cocotb.test()
