@@ -318,8 +318,12 @@ in the release cycle, so a capture whose first chip reaches the accumulator in t
 it. A clear-only job is served by the post-correlator with one clearing read of each pair 0 to
 (N-1)/2 of the aborted capture's N, which covers every bin the capture can have written and,
 for odd N, the wrap register. It produces no taps. N comes from the capture's context, which
-the abort has already freed but which no capture can load again before a new run begins, at
-least 32 cycles later, long after the job was looked up. A clear-only job therefore holds the
+the abort has already freed. The job is normally looked up a few cycles after the abort, and
+no capture can load the context before a new run begins, at least 32 cycles later. Behind a
+scrambled result's drain the job can wait far longer, and a new run may then take the context
+first, but a new N needs a run change, which waits until no buffer is correlating, so that
+capture has the same N. The checkers assert the timing and that the lookup gets the aborted
+capture's N. A clear-only job therefore holds the
 post-correlator for ceil(N/2) cycles, no longer than one pass of one code, and the aborted
 buffer is clean long before a run of the same N, started at once, needs it.
 

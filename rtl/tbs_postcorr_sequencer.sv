@@ -438,8 +438,9 @@ module tbs_postcorr_sequencer
   // Position of the head job
   // A clear-only job makes one pass over pairs 0 to (N-1)/2 of its capture, which hold every bin
   // the capture can have written, the wrap register included. Its context was freed at the
-  // abort, but the job is looked up within a few cycles of it, and no capture can load the
-  // context again before a new run begins, at least 32 cycles after the abort.
+  // abort. Usually it is looked up a few cycles later, long before a new run can start. Behind a
+  // scrambled drain it can wait longer, but a new N needs a run change, which waits until no
+  // buffer is correlating, so a capture that takes the context first has the same N.
   assign head = job_q[0];
   assign head_valid = job_valid_q[0];
   assign first = (step_q == '0);
