@@ -745,7 +745,8 @@ compares the record with the model byte for byte.
        after two captures after counted. The ended run must raise ``RUN_DONE`` and give a record
        for every capture it started but the one an ABORT discards. The next run must start
        exactly its own captures, drop none, raise ``RUN_DONE``, and give records that match the
-       model. ``top_probe_arming_sweep_full`` (long) takes every delay from 0 to 60.
+       model. ``top_probe_arming_sweep_full_0`` to ``_3`` (long) take every delay from 0 to 60,
+       16 delays an entry.
    * - ``top_probe_slip_drop_shapes``
      - Shared reference, constant data, ``TIMING_STEP`` 1.625, 1.75, 1.875 and 1.5 with N, K
        and P of (19, 1, 2), (15, 2, 2), (23, 1, 1) and (17, 2, 2), raw, continuous runs of

@@ -162,9 +162,15 @@ class ArmingSweepShort(ArmingSweep):
     delays = SHORT_DELAYS
 
 
-@pyuvm.test(**watchdog(1_200_000))
+# Every delay from 0 to 60, a quarter of them an entry, because one run of all 366 rounds takes
+# more memory in the simulator than the machine has
+@pyuvm.test(**watchdog(500_000))
 class ArmingSweepFull(ArmingSweep):
-    delays = tuple(range(61))
+
+    @property
+    def delays(self):
+        quarter = int(cocotb.plusargs.get("quarter", 0))
+        return tuple(range(61))[quarter * 16:(quarter + 1) * 16]
 
 
 # Drop accounting while the elastic buffer slips
