@@ -1028,6 +1028,20 @@ def late_starts(bench, numbers):
             if starts[i] - starts[i - 1] != bench.captures[numbers[i - 1]].pace]
 
 
+async def paced_captures(bench, captures, pace, **shape):
+    """Offer `captures` captures of one shape, each `pace` cycles after the one before, and run until
+    the readout is idle. Returns the captures that started late."""
+    for number in range(captures):
+        capture = Capture(bench.rng, number, number % CONTEXTS, **shape)
+        capture.pace = pace
+        bench.add(capture)
+    bench.not_before = 3
+    await stream_at_pace(bench, limit=captures * pace + 4000)
+    await bench.run_until_idle(40000)
+    bench.final_checks()
+    return late_starts(bench, list(range(captures)))
+
+
 @cocotb.test()
 async def answers_late_beyond_sixteen(dut):
     """Raw N = 15, K = 1 at the gap-free limit (a capture every 15 cycles) with every first-path
@@ -1419,16 +1433,7 @@ async def run_at_limit(dut, seed, base, fmt, length, codes, spacing, captures):
     stride = 16 * record_beats(fmt, length, codes, spacing)
     bench = await limit_rate_bench(dut, seed, base, share=share, stride=stride)
     pace = periods * length // 2
-    for number in range(captures):
-        capture = Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, codes=codes,
-                          length=length, spacing=spacing)
-        capture.pace = pace
-        bench.add(capture)
-    bench.not_before = 3
-    await stream_at_pace(bench, limit=captures * pace + 4000)
-    await bench.run_until_idle(40000)
-    bench.final_checks()
-    late = late_starts(bench, list(range(captures)))
+    late = await paced_captures(bench, captures, pace, fmt=fmt, codes=codes, length=length, spacing=spacing)
     dut._log.info(f"format {fmt}, N = {length}, K = {codes}, spacing {spacing}: P_min {periods}, "
                   f"f = {share:.2f}, {captures} captures of {pace} cycles, stream held "
                   f"{bench.held} cycles ({bench.held_with_room} with room), {len(late)} late, W "

@@ -5,8 +5,8 @@ from collections import deque
 
 import cocotb
 
-from record_model import BLOCK_FLOAT, CHIP, HALF_CHIP, RAW, TAP_FLOAT, Capture, gap_free_limit, record_beats
-from test_readout import CONTEXTS, Bench, late_starts, stream_at_pace
+from record_model import BLOCK_FLOAT, CHIP, HALF_CHIP, RAW, TAP_FLOAT, gap_free_limit, record_beats
+from test_readout import Bench, paced_captures
 
 WINDOW = 256
 # Cycles from the edge that takes a payload beat into the readout to the first edge at which W
@@ -44,6 +44,10 @@ class RuleBench(Bench):
             return sample(dut, cycle)
 
         self.slave.sample = sample_and_count
+
+    def add(self, capture):
+        capture.data_flat = [word for code in capture.data for word in code]
+        super().add(capture)
 
     def _drive_stream(self):
         if not self.presenting and self.current is not None and self.cycle < self.next_offer:
@@ -86,17 +90,7 @@ async def run_rule(dut, seed, base, fmt, length, codes, spacing, captures, b_cyc
     bench.consume_delay = (0, 0)
     bench.beat_interval = beat_interval(fmt, spacing)
     pace = periods * length // 2
-    for number in range(captures):
-        capture = Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, codes=codes, length=length,
-                          spacing=spacing)
-        capture.data_flat = [word for code in capture.data for word in code]
-        capture.pace = pace
-        bench.add(capture)
-    bench.not_before = 3
-    await stream_at_pace(bench, limit=captures * pace + 4000)
-    await bench.run_until_idle(40000)
-    bench.final_checks()
-    late = late_starts(bench, list(range(captures)))
+    late = await paced_captures(bench, captures, pace, fmt=fmt, codes=codes, length=length, spacing=spacing)
     line = (f"{FORMAT_NAMES[fmt]}, {'half chip' if spacing else 'chip'}, N = {length}, K = {codes}: "
             f"P_min {periods}, {beats} beats in {pace} cycles, W {high} of {low + high}, B {b_cycles}; "
             f"{captures} captures, W lost {bench.lost} cycles, stream held {bench.held} "
@@ -114,6 +108,12 @@ async def run_rule(dut, seed, base, fmt, length, codes, spacing, captures, b_cyc
     if late:
         problems.append(f"captures {late[:8]} started late, so the readout held a capture past its time")
     return line, problems
+
+
+async def expect_rule(dut, *args, **kwargs):
+    line, problems = await run_rule(dut, *args, **kwargs)
+    dut._log.info(line)
+    assert not problems, "; ".join(problems)
 
 
 def rule_shapes(spacing):
@@ -153,33 +153,25 @@ async def sweep(dut, spacing, seed_base):
 @cocotb.test()
 async def rule_raw_15_four_codes(dut):
     """Raw N = 15, K = 4 at P = 8: W low 76 and high 180 cycles, B 64 cycles after the last beat."""
-    line, problems = await run_rule(dut, 3101, 0x21_0000_0000, RAW, 15, 4, CHIP, 400, b_cycles=64)
-    dut._log.info(line)
-    assert not problems, "; ".join(problems)
+    await expect_rule(dut, 3101, 0x21_0000_0000, RAW, 15, 4, CHIP, 400, b_cycles=64)
 
 
 @cocotb.test()
 async def rule_raw_15_four_codes_b32(dut):
     """The same with B 32 cycles after the last beat."""
-    line, problems = await run_rule(dut, 3102, 0x22_0000_0000, RAW, 15, 4, CHIP, 400, b_cycles=32)
-    dut._log.info(line)
-    assert not problems, "; ".join(problems)
+    await expect_rule(dut, 3102, 0x22_0000_0000, RAW, 15, 4, CHIP, 400, b_cycles=32)
 
 
 @cocotb.test()
 async def rule_block_float_16_one_code(dut):
     """Block float N = 16, K = 1 at P = 2: W low 144 and high 112 cycles, B 4 cycles after."""
-    line, problems = await run_rule(dut, 3103, 0x23_0000_0000, BLOCK_FLOAT, 16, 1, CHIP, 375, b_cycles=4)
-    dut._log.info(line)
-    assert not problems, "; ".join(problems)
+    await expect_rule(dut, 3103, 0x23_0000_0000, BLOCK_FLOAT, 16, 1, CHIP, 375, b_cycles=4)
 
 
 @cocotb.test()
 async def rule_block_float_16_one_code_b64(dut):
     """The same with B 64 cycles after the last beat, where the short bursts need the most IDs."""
-    line, problems = await run_rule(dut, 3104, 0x24_0000_0000, BLOCK_FLOAT, 16, 1, CHIP, 375, b_cycles=64)
-    dut._log.info(line)
-    assert not problems, "; ".join(problems)
+    await expect_rule(dut, 3104, 0x24_0000_0000, BLOCK_FLOAT, 16, 1, CHIP, 375, b_cycles=64)
 
 
 @cocotb.test()
