@@ -186,6 +186,20 @@ async def cycle_write(bench, name, data, expect=spec.OKAY):
     return operation
 
 
+async def commit_baseline(bench, scramble_control=None):
+    """Commit the baseline codes, SCR_CONTROL if given and the widest ring stride, with RING_INIT.
+    Returns the baseline configuration."""
+    config = baseline_config()
+    for name in ("CODE_LENGTH", "CODE_COUNT", "PERIODS", "SLOT0_KIND", "SLOT0_LFSR_A", "SLOT1_KIND",
+                 "SLOT1_LFSR_A", "SLOT1_LFSR_B"):
+        await cycle_write(bench, name, config[name])
+    if scramble_control is not None:
+        await cycle_write(bench, "SCR_CONTROL", scramble_control)
+    await cycle_write(bench, "RING_STRIDE", 0x00FFFFF0)
+    await cycle_write(bench, "CTRL", spec.COMMIT | spec.RING_INIT)
+    return config
+
+
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def hold_meets_capture_start(dut):
     """A capture start 0 to 100 cycles after a commit that changes the scrambler and P: a start up to 96
@@ -202,13 +216,7 @@ async def hold_meets_capture_start(dut):
         (cycle, out.scramble_load, out.key, out.scramble_next["counter"], scramble_of(out)["counter"],
          out.capture_cfg["periods"])))
 
-    config = baseline_config()
-    for name in ("CODE_LENGTH", "CODE_COUNT", "PERIODS", "SLOT0_KIND", "SLOT0_LFSR_A", "SLOT1_KIND",
-                 "SLOT1_LFSR_A", "SLOT1_LFSR_B"):
-        await cycle_write(bench, name, config[name])
-    await cycle_write(bench, "SCR_CONTROL", 1 | 2 << 8)
-    await cycle_write(bench, "RING_STRIDE", 0x00FFFFF0)
-    await cycle_write(bench, "CTRL", spec.COMMIT | spec.RING_INIT)
+    config = await commit_baseline(bench, scramble_control=1 | 2 << 8)
     await bench.cycles(spec.SCRAMBLE_HOLD_CYCLES + 5)
     await cycle_write(bench, "RUN_CONTROL", spec.CONTINUOUS)
     await cycle_write(bench, "CTRL", spec.START)
@@ -299,13 +307,7 @@ async def hold_end_meets_decided_epoch(dut):
     in_force = {}
     bench.hooks.append(lambda cycle, out, inputs: in_force.__setitem__(cycle, out.capture_cfg))
 
-    config = baseline_config()
-    for name in ("CODE_LENGTH", "CODE_COUNT", "PERIODS", "SLOT0_KIND", "SLOT0_LFSR_A", "SLOT1_KIND",
-                 "SLOT1_LFSR_A", "SLOT1_LFSR_B"):
-        await cycle_write(bench, name, config[name])
-    await cycle_write(bench, "SCR_CONTROL", 1 | 2 << 8)
-    await cycle_write(bench, "RING_STRIDE", 0x00FFFFF0)
-    await cycle_write(bench, "CTRL", spec.COMMIT | spec.RING_INIT)
+    config = await commit_baseline(bench, scramble_control=1 | 2 << 8)
     await bench.cycles(spec.SCRAMBLE_HOLD_CYCLES + 5)
     await cycle_write(bench, "RUN_CONTROL", spec.CONTINUOUS)
     await cycle_write(bench, "CTRL", spec.START)
@@ -376,12 +378,7 @@ async def commit_during_hold(dut):
     bench = ControlBench(dut, seed=204, use_master=False)
     await bench.start()
     await bench.wait_ready()
-    config = baseline_config()
-    for name in ("CODE_LENGTH", "CODE_COUNT", "PERIODS", "SLOT0_KIND", "SLOT0_LFSR_A", "SLOT1_KIND",
-                 "SLOT1_LFSR_A", "SLOT1_LFSR_B"):
-        await cycle_write(bench, name, config[name])
-    await cycle_write(bench, "RING_STRIDE", 0x00FFFFF0)
-    await cycle_write(bench, "CTRL", spec.COMMIT | spec.RING_INIT)
+    config = await commit_baseline(bench)
     await bench.cycles(10)
 
     await cycle_write(bench, "SCR_MATCH", 0x2345)

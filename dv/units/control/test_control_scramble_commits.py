@@ -7,8 +7,7 @@ import cocotb
 
 import control_spec as spec
 from control_bench import ControlBench
-from test_control_registers import baseline_config
-from test_control_scramble import cycle_write, scramble_of
+from test_control_scramble import commit_baseline, cycle_write, scramble_of
 
 # A scrambler commit reaches the keystream no sooner than this many cycles after a hold's end
 SCRAMBLE_SETTLE_CYCLES = 8
@@ -18,12 +17,7 @@ async def commit_bench(dut, seed):
     bench = ControlBench(dut, seed=seed, use_master=False)
     await bench.start()
     await bench.wait_ready()
-    config = baseline_config()
-    for name in ("CODE_LENGTH", "CODE_COUNT", "PERIODS", "SLOT0_KIND", "SLOT0_LFSR_A", "SLOT1_KIND",
-                 "SLOT1_LFSR_A", "SLOT1_LFSR_B"):
-        await cycle_write(bench, name, config[name])
-    await cycle_write(bench, "RING_STRIDE", 0x00FFFFF0)
-    await cycle_write(bench, "CTRL", spec.COMMIT | spec.RING_INIT)
+    await commit_baseline(bench)
     await bench.cycles(spec.SCRAMBLE_HOLD_CYCLES + 10)
     trace = {}
     bench.hooks.append(lambda cycle, out, inputs: trace.__setitem__(cycle, (
