@@ -5,19 +5,11 @@ import cocotb
 
 import control_spec as spec
 from control_bench import ControlBench
+from test_control_sequencer import wait_idle, wait_released
 
-
-async def wait_idle(bench, limit=4000):
-    for _ in range(limit // 20):
-        if await bench.state() == spec.IDLE:
-            return
-        await bench.cycles(20)
-    raise AssertionError(f"sequencer not IDLE within {limit} cycles")
-
-
-async def wait_released(bench, limit=3000):
-    await bench.until(lambda: not bench.model.allocated, limit, "every context released")
-    await bench.cycles(4)
+# Cycle limits of the waits for IDLE and for every context's release
+IDLE_LIMIT = 4000
+RELEASE_LIMIT = 3000
 
 
 def instance_of(starts, tag, cycle):
@@ -108,8 +100,27 @@ async def run_captures(bench, count, stall=None):
         await bench.cycles(1)
     bench.readout.stalled = False
     await bench.ctrl(spec.STOP)
-    await wait_idle(bench)
-    await wait_released(bench)
+    await wait_idle(bench, IDLE_LIMIT)
+    await wait_released(bench, RELEASE_LIMIT)
+
+
+async def accumulator_latency_run(bench, latency, captures, inspect, stall=None):
+    """One run of N = 15, K = 1, P = 2 with the accumulator `latency` cycles behind the numberer.
+    inspect(where, latency, starts) looks at the stimulus before every record's drop count and
+    CAPTURES_DROPPED are checked, and the bench is reset for the next run."""
+    where = f"accumulator {latency} cycles behind the numberer"
+    await bench.wait_ready()
+    bench.accumulator.latency = latency
+    ledger = DropLedger(bench)
+    dropped_before = await bench.read("CAPTURES_DROPPED")
+    await bench.configure(n=15, k=1, periods=2)
+    await run_captures(bench, captures, stall=stall)
+    inspect(where, latency, bench.resampler.starts)
+    counted = ledger.check(where)
+    total = await bench.read("CAPTURES_DROPPED") - dropped_before
+    assert total == counted, f"{where}: CAPTURES_DROPPED rose by {total}, the records and the rest {counted}"
+    bench.hooks.remove(ledger.hook)
+    await bench.reset()
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
@@ -123,26 +134,17 @@ async def accumulator_drop_after_next_start(dut):
     bench.accumulator.correlate = 8
     drops = {2, 5, 6, 9, 13, 20, 21}
     drop_at_accumulator(bench, drops)
-    for latency in range(2, 45, 3):
-        where = f"accumulator {latency} cycles behind the numberer"
-        await bench.wait_ready()
-        bench.accumulator.latency = latency
-        ledger = DropLedger(bench)
-        dropped_before = await bench.read("CAPTURES_DROPPED")
-        await bench.configure(n=15, k=1, periods=2)
-        await run_captures(bench, 26, stall=(8, 18) if latency % 2 else None)
-        starts = bench.resampler.starts
+
+    def stimulus_reached(where, latency, starts):
         chosen = {index for index in drops if index < len(starts)}
         assert len(chosen) >= 5 and {instance_of(starts, tag, cycle) for cycle, tag in bench.accumulator.dropped} \
             == chosen, f"{where}: stimulus problem, accumulator drops {bench.accumulator.dropped}"
         if latency % 2:
             assert None in [tag for _, tag in bench.resampler.decisions], (
                 f"{where}: stimulus problem, the numberer dropped nothing while the readout stalled")
-        counted = ledger.check(where)
-        total = await bench.read("CAPTURES_DROPPED") - dropped_before
-        assert total == counted, f"{where}: CAPTURES_DROPPED rose by {total}, the records and the rest {counted}"
-        bench.hooks.remove(ledger.hook)
-        await bench.reset()
+
+    for latency in range(2, 45, 3):
+        await accumulator_latency_run(bench, latency, 26, stimulus_reached, stall=(8, 18) if latency % 2 else None)
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
@@ -173,8 +175,8 @@ async def live_drop_after_accumulator_drop(dut):
         await bench.ctrl(spec.START)
         await bench.until(lambda: len(bench.resampler.starts) >= 9, 3000, "nine captures")
         await bench.ctrl(spec.STOP)
-        await wait_idle(bench)
-        await wait_released(bench)
+        await wait_idle(bench, IDLE_LIMIT)
+        await wait_released(bench, RELEASE_LIMIT)
         starts = bench.resampler.starts
         assert [instance_of(starts, tag, cycle) for cycle, tag in bench.accumulator.dropped] == [scrambled + 1], (
             f"{where}: stimulus problem, accumulator drops {bench.accumulator.dropped}")
@@ -201,23 +203,14 @@ async def accumulator_drop_meets_next_start(dut):
     drop_at_accumulator(bench, drops)
     capture_cycles = 2 * bench.resampler.period
     offsets = set()
-    for latency in range(capture_cycles - 4, capture_cycles + 5):
-        where = f"accumulator {latency} cycles behind the numberer"
-        await bench.wait_ready()
-        bench.accumulator.latency = latency
-        ledger = DropLedger(bench)
-        dropped_before = await bench.read("CAPTURES_DROPPED")
-        await bench.configure(n=15, k=1, periods=2)
-        await run_captures(bench, 18)
-        starts = bench.resampler.starts
+
+    def note_offsets(where, latency, starts):
         for cycle, tag in bench.accumulator.dropped:
             index = instance_of(starts, tag, cycle)
             if index + 1 < len(starts):
                 offsets.add(cycle - starts[index + 1][0])
-        counted = ledger.check(where)
-        total = await bench.read("CAPTURES_DROPPED") - dropped_before
-        assert total == counted, f"{where}: CAPTURES_DROPPED rose by {total}, the records and the rest {counted}"
-        bench.hooks.remove(ledger.hook)
-        await bench.reset()
+
+    for latency in range(capture_cycles - 4, capture_cycles + 5):
+        await accumulator_latency_run(bench, latency, 18, note_offsets)
     assert set(range(-3, 4)) <= offsets, (
         f"stimulus problem: drops came only at {sorted(offsets)} cycles from the next start")
