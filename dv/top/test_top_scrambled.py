@@ -463,7 +463,29 @@ class ScrambledStub(PatternTest):
             raise TestFailure(f"IRQ_STATUS {irq:#x} has no BUS_ERROR after stubs")
 
 
-class CommitSweep(PatternTest):
+class CommittedSetsTest(PatternTest):
+    """Scrambled captures that may take any of the sets committed during the run. self.sets[0] is the
+    set in force at START, and allowed(start) lists the sets a capture that starts at the port in
+    cycle `start` may take."""
+
+    def alternatives(self, run, capture):
+        """The captures of the sets a scrambled capture may take, asked when its record arrives, by which
+        time every commit that can reach it has had its B response."""
+        return [self.version_capture(run, capture, version) for version in self.allowed(capture.start_cycle)]
+
+    def version_capture(self, run, capture, version):
+        if version == 0:
+            return capture
+        scramble = self.sets[version]
+        out = run.model.scrambled(capture.config, scramble, capture.first_chip, capture.header.sequence,
+                                  capture.planned.position)
+        out.planned = copy.copy(capture.planned)
+        out.planned.scramble = scramble
+        out.version = version
+        return out
+
+
+class CommitSweep(CommittedSetsTest):
     """Commits of key, counter and pattern fields swept over offsets before a scrambled start.
 
     Every record must match the model under exactly one set. A start less than 88 cycles after the
@@ -573,11 +595,6 @@ class CommitSweep(PatternTest):
         self.logger.info(f"commits: {[(number, kind, answered) for number, ((_, kind), answered) in enumerate(zip(commits, self.versions))]}")
         self.finish()
 
-    def alternatives(self, run, capture):
-        """The captures of the sets a scrambled capture may take, asked when its record arrives, by which
-        time every commit that can reach it has had its B response."""
-        return [self.version_capture(run, capture, version) for version in self.allowed(capture.start_cycle)]
-
     def summarize(self, run, sets):
         """Sort the mismatching scrambled records by what they hold, against the commits around them."""
         def nearby(capture):
@@ -624,17 +641,6 @@ class CommitSweep(PatternTest):
             elif start >= answered + HOLD_CYCLES - CHAIN_CYCLES - COMMIT_TO_B_CYCLES:
                 maybe.append(version)
         return [certain] + [version for version in maybe if version > certain]
-
-    def version_capture(self, run, capture, version):
-        scramble = self.sets[version]
-        if version == 0:
-            return capture
-        out = run.model.scrambled(capture.config, scramble, capture.first_chip, capture.header.sequence,
-                                  capture.planned.position)
-        out.planned = copy.copy(capture.planned)
-        out.planned.scramble = scramble
-        out.version = version
-        return out
 
     def version_problems(self, run):
         """Every scrambled record names the set it took through its model match; the sets never go back."""

@@ -11,10 +11,10 @@ import records
 import registers as reg
 from env import TestFailure, watchdog
 from pattern_run import PatternSpec, period_cycle, random_key, start_pattern_run
-from test_top_scrambled import CHAIN_CYCLES, COMMIT_TO_B_CYCLES, HOLD_CYCLES, PatternTest, shifted_paths
+from test_top_scrambled import CHAIN_CYCLES, COMMIT_TO_B_CYCLES, HOLD_CYCLES, CommittedSetsTest, shifted_paths
 
 
-class CommitsBeforeSlots(PatternTest):
+class CommitsBeforeSlots(CommittedSetsTest):
     """Scrambler commits aimed at given scrambled slots, each landing a given number of cycles before
     the slot's first chip reaches the converter port.
 
@@ -58,20 +58,6 @@ class CommitsBeforeSlots(PatternTest):
             for chain in range(CHAIN_CYCLES + 1):
                 versions.add(self.in_force(start + chain, accepts))
         return sorted(versions)
-
-    def alternatives(self, run, capture):
-        return [self.version_capture(run, capture, version) for version in self.allowed(capture.start_cycle)]
-
-    def version_capture(self, run, capture, version):
-        scramble = self.sets[version]
-        if version == 0:
-            return capture
-        out = run.model.scrambled(capture.config, scramble, capture.first_chip, capture.header.sequence,
-                                  capture.planned.position)
-        out.planned = copy.copy(capture.planned)
-        out.planned.scramble = scramble
-        out.version = version
-        return out
 
     async def commits_run(self, aims, seed, sets_per_aim=None):
         """One counted run with a commit for every (slot, cycles before it) of `aims`, in order.

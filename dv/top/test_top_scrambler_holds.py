@@ -10,7 +10,7 @@ import records
 import registers as reg
 from env import TestFailure, watchdog
 from pattern_run import PatternSpec, period_cycle, random_key, start_pattern_run
-from test_top_scrambled import HOLD_CYCLES, PatternTest, shifted_paths
+from test_top_scrambled import HOLD_CYCLES, CommittedSetsTest, shifted_paths
 
 # A capture's start decision lies this many cycles after its first beat at the port, or up to one
 # before it, and a commit acts up to 8 cycles before its B response (the chain and COMMIT bounds
@@ -47,7 +47,7 @@ def in_force(commits, decision):
     return current
 
 
-class HoldTest(PatternTest):
+class HoldTest(CommittedSetsTest):
     """A continuous run with a pattern of N = 31, P = 8, per-tap float, A = 1, P_S = 2, D0 = 0
     (G = 3, T = 13), anchor 3, and commits of a new SCR_COUNTER3 aimed at cycles before slots."""
 
@@ -64,20 +64,6 @@ class HoldTest(PatternTest):
         commits = [(cycle, index) for index, cycle in enumerate(self.answered if answered is None else answered,
                                                                   start=1)]
         return sorted({in_force(commits, start + shift) for shift in DECISION_AFTER_PORT})
-
-    def version_capture(self, run, capture, version):
-        if version == 0:
-            return capture
-        scramble = self.sets[version]
-        out = run.model.scrambled(capture.config, scramble, capture.first_chip, capture.header.sequence,
-                                  capture.planned.position)
-        out.planned = copy.copy(capture.planned)
-        out.planned.scramble = scramble
-        out.version = version
-        return out
-
-    def alternatives(self, run, capture):
-        return [self.version_capture(run, capture, version) for version in self.allowed(capture.start_cycle)]
 
     async def commit_at(self, run, period, before, values):
         """Write `values`, then COMMIT so that its B response comes `before` cycles ahead of the first
