@@ -96,6 +96,18 @@ class PatternTest(TopTest):
         self.finish()
         return runs
 
+    async def run_out(self, run, limit, poll=256):
+        """Wait for every record of `run` whatever the scoreboard finds, so that each one is judged,
+        then for IDLE, and check that they all arrived."""
+        env = self.env
+        deadline = env.ticker.cycle + limit
+        wanted = set(range(run.sequence_start, run.sequence_start + run.count))
+        while not wanted.issubset(env.scoreboard.received) and env.ticker.cycle < deadline:
+            await env.ticker.wait(poll)
+        await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
+        await env.settle()
+        env.scoreboard.check_received(sorted(wanted))
+
     def diagnose(self, run, sets=None, limit=6, versions=None):
         """For scrambled records that differ from the model, look for the set and keystream position
         whose payload they hold (whole slots away, or a few chips off), and name the header fields
@@ -581,15 +593,7 @@ class CommitSweep(CommittedSetsTest):
             reached.append(start - answered)
         self.logger.info(f"commit B responses came {sorted(set(reached))} cycles before their scrambled start")
 
-        # Run to the end whatever the scoreboard finds, so that every mismatch is diagnosed
-        limit = total * self.length // 2 + 10_000
-        deadline = env.ticker.cycle + limit
-        wanted = set(range(run.sequence_start, run.sequence_start + run.count))
-        while not wanted.issubset(board.received) and env.ticker.cycle < deadline:
-            await env.ticker.wait(256)
-        await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
-        await env.settle()
-        board.check_received(sorted(wanted))
+        await self.run_out(run, total * self.length // 2 + 10_000)
         self.problems += self.version_problems(run)
         self.summarize(run, sets)
         self.logger.info(f"commits: {[(number, kind, answered) for number, ((_, kind), answered) in enumerate(zip(commits, self.versions))]}")

@@ -429,14 +429,7 @@ class AbortInScrambledCapture(PatternTest):
 
         # Run to the end whatever the scoreboard finds, so that every record of the new run is judged
         board.max_errors = 1 << 20
-        limit = total * spec.length // 2 + 8000
-        deadline = env.ticker.cycle + limit
-        wanted = set(range(second.sequence_start, second.sequence_start + second.count))
-        while not wanted.issubset(board.received) and env.ticker.cycle < deadline:
-            await env.ticker.wait(128)
-        await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
-        await env.settle()
-        board.check_received(sorted(wanted))
+        await self.run_out(second, total * spec.length // 2 + 8000, poll=128)
         wrong = sorted({int(error.split()[1]) for error in board.errors if error.startswith("record ")})
         self.logger.info(f"records that differ from the model: {wrong}, scrambled ones of the new run at "
                          f"{[second.sequence_start + i for i, p in enumerate(again) if p.kind == KIND_SCRAMBLED]}")

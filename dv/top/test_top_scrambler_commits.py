@@ -115,14 +115,7 @@ class CommitsBeforeSlots(CommittedSetsTest):
         self.logger.info(f"commits answered {[start - answered for start, answered in zip(starts, self.versions)]} "
                          f"cycles before their slots")
 
-        limit = total * self.length // 2 + 10_000
-        deadline = env.ticker.cycle + limit
-        wanted = set(range(run.sequence_start, run.sequence_start + run.count))
-        while not wanted.issubset(board.received) and env.ticker.cycle < deadline:
-            await env.ticker.wait(256)
-        await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
-        await env.settle()
-        board.check_received(sorted(wanted))
+        await self.run_out(run, total * self.length // 2 + 10_000)
         return run, slots
 
     def versions_taken(self, run):
