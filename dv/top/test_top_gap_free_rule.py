@@ -7,7 +7,6 @@ import pyuvm
 
 import programs
 import records
-import registers as reg
 import stimulus
 from env import TestFailure, watchdog
 from test_top_capture import CaptureSpec
@@ -59,32 +58,8 @@ class RuleTest(LimitTest):
         self.logger.info(f"N={spec.length} K={codes} P={spec.periods}: {beats} beats in {span} cycles, W low {low} "
                          f"and high {high} cycles, B {b_cycles} cycles after the last W beat")
 
-        await self.setup_ring_for([spec])
-        env.ring.poll_cycles = 8
-        await env.program(spec.registers())
-        # The stream runs on past the captures we wait for, so that the one open at STOP can end
-        extra = max(6, 3000 // (spec.periods * spec.length))
-        run = await env.start_run(spec.stream_factory(captures + extra), kind=reg.RUN_CONTINUOUS,
-                                  captures=captures + extra)
-        await self.wait_starts(run, captures, span)
-        await self.stop_run(span)
-        await env.settle(400)
-
-        received = sorted(env.scoreboard.received)
-        dropped = await env.regs.read("CAPTURES_DROPPED")
-        discarded = await env.regs.read("RECORDS_DISCARDED")
-        started = await env.regs.read("CAPTURES_STARTED")
-        published = await env.regs.read("RECORDS_PUBLISHED")
-        problems = []
-        if dropped or discarded:
-            problems.append(f"{dropped} captures dropped and {discarded} records discarded")
-        if received != list(range(run.sequence_start, run.sequence_start + len(received))):
-            problems.append(f"sequence numbers {received[:12]}... are not consecutive")
-        if len(received) < captures or published != len(received) or started != len(received):
-            problems.append(f"{started} started, {published} published, {len(received)} read")
-        if await env.regs.read("IRQ_STATUS") & reg.IRQ_DROP:
-            problems.append("IRQ_STATUS.DROP set")
-        problems += env.scoreboard.errors[:1]
+        run = await self.continuous_at_limit(spec, captures, poll_cycles=8)
+        problems, received = await self.gap_free_problems(run, captures)
         if problems:
             raise TestFailure("; ".join(problems))
         self.logger.info(f"{len(received)} consecutive records, none dropped; memory {memory.backpressure}")
@@ -109,21 +84,20 @@ class RuleBlockFloatSixteen(RuleTest):
     """N = 16, K = 1, block float, P = 2: 7 beats in 16 cycles, W low 144 and high 112, B after 4
     cycles."""
 
+    seed = 42
+    b_cycles = 4
+
     async def scenario(self):
-        rng = np.random.default_rng(42)
+        rng = np.random.default_rng(self.seed)
         slots, values = memory_codes(rng, 16, (100,), (True,))
         spec = CaptureSpec(16, slots, periods=2, fmt=records.BLOCK_FLOAT, memory=values,
                            paths=[stimulus.random_paths(rng, 2, 8, 30)], noise_rms=4.0)
-        await self.rule_run(spec, 375, low=144, b_cycles=4)
+        await self.rule_run(spec, 375, low=144, b_cycles=self.b_cycles)
 
 
 @pyuvm.test(**watchdog(200_000))
-class RuleBlockFloatSixteenSlowB(RuleTest):
+class RuleBlockFloatSixteenSlowB(RuleBlockFloatSixteen):
     """The same as RuleBlockFloatSixteen with every B response 64 cycles after the last W beat."""
 
-    async def scenario(self):
-        rng = np.random.default_rng(43)
-        slots, values = memory_codes(rng, 16, (100,), (True,))
-        spec = CaptureSpec(16, slots, periods=2, fmt=records.BLOCK_FLOAT, memory=values,
-                           paths=[stimulus.random_paths(rng, 2, 8, 30)], noise_rms=4.0)
-        await self.rule_run(spec, 375, low=144, b_cycles=64)
+    seed = 43
+    b_cycles = 64

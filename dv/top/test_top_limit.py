@@ -69,6 +69,54 @@ class LimitTest(CaptureTest):
 
     ring_slots = 128
 
+    async def continuous_at_limit(self, spec, captures, poll_cycles):
+        """Program `spec`, run it continuously until `captures` captures have started, STOP and
+        settle. Returns the run."""
+        env = self.env
+        await self.setup_ring_for([spec])
+        env.ring.poll_cycles = poll_cycles
+        await env.program(spec.registers())
+        # The stream runs on past the captures we wait for, so that the one open at STOP can end,
+        # and the captures it lets finish are checked too
+        extra = max(6, 3000 // (spec.periods * spec.length))
+        run = await env.start_run(spec.stream_factory(captures + extra), kind=reg.RUN_CONTINUOUS,
+                                  captures=captures + extra)
+        span = spec.periods * spec.length // 2
+        await self.wait_starts(run, captures, span)
+        stopped = await self.stop_run(span)
+        self.logger.info(f"STOP at cycle {stopped}")
+        await env.settle(400)
+        return run
+
+    async def gap_free_problems(self, run, captures):
+        """What breaks a gap-free run: records not consecutive from the run's first or fewer than
+        `captures`, any capture dropped or record discarded, counters that disagree with the
+        records read, IRQ_STATUS.DROP, or a scoreboard error. Returns the problems and the
+        sequence numbers read."""
+        env = self.env
+        received = sorted(env.scoreboard.received)
+        problems = []
+        if received != list(range(run.sequence_start, run.sequence_start + len(received))):
+            problems.append(f"sequence numbers {received[:12]}... are not consecutive from {run.sequence_start}")
+        if len(received) < captures:
+            problems.append(f"only {len(received)} records of the {captures} waited for")
+        dropped = await env.regs.read("CAPTURES_DROPPED")
+        discarded = await env.regs.read("RECORDS_DISCARDED")
+        published = await env.regs.read("RECORDS_PUBLISHED")
+        started = await env.regs.read("CAPTURES_STARTED")
+        if dropped or discarded:
+            problems.append(f"{dropped} captures dropped and {discarded} records discarded at the limit")
+        if published != len(received) or started != len(received):
+            memory = env.memory.model
+            problems.append(f"{started} captures started and {published} published, {len(received)} read; "
+                            f"memory has {len(memory.outstanding)} bursts outstanding, {len(memory.awaiting_w)} "
+                            f"waiting for W, {len(memory.current_w)} W beats of an open burst, "
+                            f"{memory.issued} bursts in all")
+        if await env.regs.read("IRQ_STATUS") & reg.IRQ_DROP:
+            problems.append("IRQ_STATUS.DROP set in a gap-free run")
+        problems += env.scoreboard.errors[:1]
+        return problems, received
+
     async def limit_run(self, spec, captures, b_latency=B_LATENCY):
         env = self.env
         codes = len(spec.slots)
@@ -87,43 +135,10 @@ class LimitTest(CaptureTest):
         self.logger.info(f"N={spec.length} K={codes} P={spec.periods}: W ready {memory.w_ready.quota} of every "
                          f"{memory.w_ready.block} cycles against a need of {fraction:.3f}, B latency {b_latency}")
 
-        await self.setup_ring_for([spec])
-        env.ring.poll_cycles = 24
-        await env.program(spec.registers())
-        # The model prepares a few more captures than we wait for, so that the ones STOP lets finish
-        # are checked too
-        extra = max(6, 3000 // (spec.periods * spec.length))
-        run = await env.start_run(spec.stream_factory(captures + extra), kind=reg.RUN_CONTINUOUS,
-                                  captures=captures + extra)
-        span = spec.periods * spec.length // 2
-        await self.wait_starts(run, captures, span)
-        stopped = await self.stop_run(span)
-        self.logger.info(f"STOP at cycle {stopped}")
-        await env.settle(400)
-
-        received = sorted(env.scoreboard.received)
-        expected = list(range(run.sequence_start, run.sequence_start + len(received)))
-        if received != expected:
-            raise TestFailure(f"sequence numbers {received[:12]}... are not consecutive from {run.sequence_start}")
-        if len(received) < captures:
-            raise TestFailure(f"only {len(received)} records of the {captures} waited for")
-        dropped = await env.regs.read("CAPTURES_DROPPED")
-        discarded = await env.regs.read("RECORDS_DISCARDED")
-        published = await env.regs.read("RECORDS_PUBLISHED")
-        started = await env.regs.read("CAPTURES_STARTED")
-        if dropped or discarded:
-            raise TestFailure(f"{dropped} captures dropped and {discarded} records discarded at the limit")
-        if published != len(received) or started != len(received):
-            memory = env.memory.model
-            raise TestFailure(f"{started} captures started and {published} published, {len(received)} read; "
-                              f"memory has {len(memory.outstanding)} bursts outstanding, {len(memory.awaiting_w)} "
-                              f"waiting for W, {len(memory.current_w)} W beats of an open burst, "
-                              f"{memory.issued} bursts in all")
-        irq = await env.regs.read("IRQ_STATUS")
-        if irq & reg.IRQ_DROP:
-            raise TestFailure("IRQ_STATUS.DROP set in a gap-free run")
-        if env.scoreboard.errors:
-            raise TestFailure(env.scoreboard.errors[0])
+        run = await self.continuous_at_limit(spec, captures, poll_cycles=24)
+        problems, received = await self.gap_free_problems(run, captures)
+        if problems:
+            raise TestFailure("; ".join(problems))
         self.logger.info(f"{len(received)} consecutive records at the limit, none dropped")
         for line in env.scoreboard.toa_summary():
             self.logger.info(f"first-path answers at the limit: {line}")
