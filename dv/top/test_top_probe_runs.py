@@ -8,11 +8,10 @@ from tbs_model.channel import pack_words
 
 import acquisition_trials as trials
 import programs
-import records
 import registers as reg
 from env import TestFailure, watchdog
 from test_top_run_control import (SINGLE_RECORD_CYCLES, LockRegistersAgree, RunControlTest, counter_change,
-                                  early_stop_spec, read_counters)
+                                  drop_count_problems, early_stop_spec, read_counters)
 from track_env import TrackingTest, single_path_words, tracking_registers
 
 RUN_NAMES = {reg.RUN_SINGLE: "single", reg.RUN_COUNTED: "counted", reg.RUN_CONTINUOUS: "continuous"}
@@ -214,30 +213,13 @@ class SlipDropShapes(TrackingTest):
 
             headers = [env.collector.received[sequence].header for sequence in env.collector.order
                        if sequence >= before["CAPTURES_STARTED"]]
-            counted = 0
-            for header in headers:
-                missing = header.sequence - previous - 1
-                flagged = bool(header.flags & records.FLAG_DROPPED)
-                if header.dropped != missing or flagged != (missing > 0) or header.discarded:
-                    problems.append(f"{label}: record {header.sequence} follows record {previous} and counts "
-                                    f"{header.dropped} dropped, {header.discarded} discarded "
-                                    f"({header.flag_names()}), expected {missing} dropped")
-                counted += header.dropped
-                previous = header.sequence
             last = before["CAPTURES_STARTED"] + change["CAPTURES_STARTED"] - 1
-            # Drops after a run's last record are counted in the next run's first record
-            trailing = last - previous
+            found, counted, trailing = drop_count_problems(headers, previous, carried, last, change, slips)
+            problems += [f"{label}: {problem}" for problem in found]
             self.logger.info(f"{label}: {len(headers)} records, {counted} drops in them ({carried} from the run "
-                             f"before), {trailing} after the "
-                             f"last, {slips} slips, counters {change}")
-            if change["CAPTURES_DROPPED"] != counted - carried + trailing:
-                problems.append(f"{label}: CAPTURES_DROPPED +{change['CAPTURES_DROPPED']}, the records count "
-                                f"{counted} with {carried} from the run before, and {trailing} captures follow the "
-                                f"last one")
-            if change["RECORDS_PUBLISHED"] != len(headers) or change["RECORDS_DISCARDED"]:
-                problems.append(f"{label}: counters {change} for {len(headers)} records read")
-            if not counted or not slips:
-                problems.append(f"{label}: {counted} drops and {slips} slips, so the shape did not reach the case")
+                             f"before), {trailing} after the last, {slips} slips, counters {change}")
+            # Drops after a run's last record are counted in the next run's first record
+            previous = last - trailing
             carried = trailing
         if problems:
             for problem in problems[:8]:

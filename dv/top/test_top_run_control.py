@@ -64,6 +64,36 @@ def counter_change(before, after):
     return {name: after[name] - before[name] for name in COUNTERS}
 
 
+def drop_count_problems(headers, previous, carried, last, change, slips):
+    """Drop accounting of a continuous run that slips: each record counts as dropped, and flags,
+    exactly the captures between it and the record before (`previous`, the last record of any
+    earlier run, for the first) and discards nothing, CAPTURES_DROPPED grows by what the records
+    count, less the `carried` drops of earlier runs that the first record counts, plus the
+    captures after the last record up to `last`, and every record read was published. A run
+    with no drop or no slip misses its case. Returns the problems, the drops the records count
+    and the captures after the last record."""
+    problems = []
+    counted = 0
+    for header in headers:
+        missing = header.sequence - previous - 1
+        flagged = bool(header.flags & records.FLAG_DROPPED)
+        if header.dropped != missing or flagged != (missing > 0) or header.discarded:
+            problems.append(f"record {header.sequence} follows record {previous} and counts {header.dropped} "
+                            f"dropped, {header.discarded} discarded ({header.flag_names()}), expected {missing} "
+                            f"dropped")
+        counted += header.dropped
+        previous = header.sequence
+    trailing = last - previous
+    if change["CAPTURES_DROPPED"] != counted - carried + trailing:
+        problems.append(f"CAPTURES_DROPPED +{change['CAPTURES_DROPPED']}, the records count {counted} with "
+                        f"{carried} from the run before, and {trailing} captures follow the last one")
+    if change["RECORDS_PUBLISHED"] != len(headers) or change["RECORDS_DISCARDED"]:
+        problems.append(f"counters {change} for {len(headers)} records read")
+    if not counted or not slips:
+        problems.append(f"{counted} drops and {slips} slips, so the run did not reach its case")
+    return problems, counted, trailing
+
+
 class RunControlTest(CaptureTest):
     """Shared-reference runs on a converter stream that plays throughout, so the block picks each
     run's start beat and the scoreboard places it from the first record's timestamp."""
@@ -638,30 +668,14 @@ class SlipDropsCountedInNextRecord(TrackingTest):
         slip_total = await regs.read("SLIP_TOTAL")
 
         headers = [env.collector.received[sequence].header for sequence in env.collector.order]
-        problems = []
-        previous = -1
-        for header in headers:
-            missing = header.sequence - previous - 1
-            flagged = bool(header.flags & records.FLAG_DROPPED)
-            if header.dropped != missing or flagged != (missing > 0):
-                problems.append(f"record {header.sequence} follows record {previous} and counts {header.dropped} "
-                                f"dropped ({header.flag_names()}), expected {missing}")
-            if header.discarded or header.periods != 2 or header.length != length:
-                problems.append(f"record {header.sequence}: {header.discarded} discarded, {header.periods} periods, "
-                                f"N = {header.length}")
-            previous = header.sequence
-        counted = sum(header.dropped for header in headers)
-        trailing = counts["CAPTURES_STARTED"] - 1 - previous
         slips = sum(header.slips for header in headers)
+        # The only run since reset, so its first record has no earlier drops to count
+        problems, counted, trailing = drop_count_problems(headers, -1, 0, counts["CAPTURES_STARTED"] - 1, counts,
+                                                          slips)
+        problems += [f"record {header.sequence}: {header.periods} periods, N = {header.length}" for header in headers
+                     if header.periods != 2 or header.length != length]
         self.logger.info(f"{len(headers)} records, {counted} drops counted in them, {trailing} captures after the "
                          f"last record, {slips} slips in the records, totals {counts}, SLIP_TOTAL {slip_total}")
-        if counts["CAPTURES_DROPPED"] != counted + trailing:
-            problems.append(f"CAPTURES_DROPPED {counts['CAPTURES_DROPPED']}, the records count {counted} and "
-                            f"{trailing} captures follow the last one")
-        if counts["RECORDS_PUBLISHED"] != len(headers) or counts["RECORDS_DISCARDED"]:
-            problems.append(f"totals {counts} for {len(headers)} records read")
-        if not counted or not slips:
-            problems.append(f"{counted} drops and {slips} slips, so the test did not reach its case")
         if problems:
             for problem in problems[:8]:
                 self.logger.error(problem)
