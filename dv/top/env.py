@@ -39,6 +39,28 @@ class TestFailure(AssertionError):
     pass
 
 
+# Capture and record counters
+COUNTERS = ("CAPTURES_STARTED", "CAPTURES_DROPPED", "RECORDS_PUBLISHED", "RECORDS_DISCARDED")
+
+
+async def read_counters(regs):
+    return {name: await regs.read(name) for name in COUNTERS}
+
+
+def counter_change(before, after):
+    return {name: after[name] - before[name] for name in COUNTERS}
+
+
+def counter_balance(counts, read):
+    """Every capture started was dropped, published or discarded, and every record published was
+    read. Returns what breaks this, or None."""
+    started, dropped, published, discarded = (counts[name] for name in COUNTERS)
+    if started != dropped + published + discarded or published != read:
+        return (f"{started} captures started, {dropped} dropped, {published} published, {discarded} discarded, "
+                f"{read} read")
+    return None
+
+
 # Clock edge scheduler
 class Ticker:
     """Counts rising edges and calls each cycle handler, then wakes cycle waiters, in a fixed order.

@@ -9,7 +9,7 @@ import programs
 import records
 import registers as reg
 import stimulus
-from env import Run, TestFailure, watchdog
+from env import Run, TestFailure, counter_balance, read_counters, watchdog
 from expected import RunModel
 from pattern_run import PatternSpec, random_key
 from test_top_firstpath import four_slots
@@ -143,15 +143,11 @@ class BlockFloatContinuous113(SpacingTest):
         if await env.regs.read("CAPTURES_STARTED") - run.sequence_start >= captures + 20:
             raise TestFailure("the run is too far ahead of the testbench to STOP within its stream")
         await self.stop_and_settle(span)
-        started = await env.regs.read("CAPTURES_STARTED")
-        dropped = await env.regs.read("CAPTURES_DROPPED")
-        published = await env.regs.read("RECORDS_PUBLISHED")
-        discarded = await env.regs.read("RECORDS_DISCARDED")
-        self.logger.info(f"{started} captures started, {dropped} dropped, {published} published, {discarded} "
-                         f"discarded, {len(board.received)} records checked")
-        if started != dropped + published + discarded or published != len(board.received):
-            raise TestFailure(f"{started} captures started, {dropped} dropped, {published} published, {discarded} "
-                              f"discarded, {len(board.received)} read")
+        counts = await read_counters(env.regs)
+        self.logger.info(f"counters {counts}, {len(board.received)} records checked")
+        problem = counter_balance(counts, len(board.received))
+        if problem:
+            raise TestFailure(problem)
         if board.errors:
             raise TestFailure(board.errors[0])
 
@@ -261,19 +257,16 @@ class PastCaptureCount16Bits(SpacingTest):
             if header.dropped + header.discarded != missing:
                 wrong.append((sequence, missing, header.dropped, header.discarded))
             previous = sequence
-        started = await env.regs.read("CAPTURES_STARTED")
-        dropped = await env.regs.read("CAPTURES_DROPPED")
-        published = await env.regs.read("RECORDS_PUBLISHED")
-        discarded = await env.regs.read("RECORDS_DISCARDED")
-        self.logger.info(f"{started} captures started, {dropped} dropped, {published} published, {discarded} "
-                         f"discarded; {len(order)} records checked against the model, the last {order[-1]}")
+        counts = await read_counters(env.regs)
+        discarded = counts["RECORDS_DISCARDED"]
+        self.logger.info(f"counters {counts}; {len(order)} records checked against the model, the last {order[-1]}")
         problems = []
         if wrong:
             problems.append(f"{len(wrong)} records count the wrong number of missing captures, first "
                             f"(sequence, missing, dropped, discarded) {wrong[:4]}")
-        if started != dropped + published + discarded or published != len(order):
-            problems.append(f"{started} captures started, {dropped} dropped, {published} published, {discarded} "
-                            f"discarded, {len(order)} read")
+        balance = counter_balance(counts, len(order))
+        if balance:
+            problems.append(balance)
         if len(order) + discarded < self.captures:
             problems.append(f"{len(order)} records read and {discarded} discarded, short of {self.captures}")
         if board.errors:

@@ -9,9 +9,9 @@ from tbs_model.channel import pack_words
 import acquisition_trials as trials
 import programs
 import registers as reg
-from env import TestFailure, watchdog
-from test_top_run_control import (SINGLE_RECORD_CYCLES, LockRegistersAgree, RunControlTest, counter_change,
-                                  drop_count_problems, early_stop_spec, read_counters)
+from env import TestFailure, counter_change, read_counters, watchdog
+from test_top_run_control import (SINGLE_RECORD_CYCLES, LockRegistersAgree, RunControlTest, drop_count_problems,
+                                  early_stop_spec)
 from track_env import TrackingTest, single_path_words, tracking_registers
 
 RUN_NAMES = {reg.RUN_SINGLE: "single", reg.RUN_COUNTED: "counted", reg.RUN_CONTINUOUS: "continuous"}

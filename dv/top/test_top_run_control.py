@@ -10,13 +10,12 @@ import acquisition_trials as trials
 import programs
 import records
 import registers as reg
-from env import Run, TestFailure, watchdog
+from env import Run, TestFailure, counter_change, read_counters, watchdog
 from pattern_run import CountedPatternRun, PatternSpec, period_cycle, random_key
 from stimulus import Stream
 from test_top_capture import CaptureSpec, CaptureTest
 from track_env import LOOP_SETTINGS, TrackingTest, record_taps, single_path_words, tracking_registers
 
-COUNTERS = ("CAPTURES_STARTED", "CAPTURES_DROPPED", "RECORDS_PUBLISHED", "RECORDS_DISCARDED")
 SINGLE_SPACING = 3000
 # A single capture at N = 31, P = 4 is published well inside this (capture, correlation, the
 # estimator's 1,200-cycle answer and the header)
@@ -54,14 +53,6 @@ class ControlWatch:
             if address == reg.offset("CTRL") and value & bits:
                 return cycle
         return None
-
-
-async def read_counters(regs):
-    return {name: await regs.read(name) for name in COUNTERS}
-
-
-def counter_change(before, after):
-    return {name: after[name] - before[name] for name in COUNTERS}
 
 
 def drop_count_problems(headers, previous, carried, last, change, slips):
