@@ -20,6 +20,15 @@ async def beats(bench, source, count, run_start=False):
         await bench.step(source.beat(bench.cycle, run_start and index == 0))
 
 
+async def open_ahead_of_beat(bench, source):
+    """Open a run with capture enable high 30 cycles before its run-start beat, as a shared-reference
+    run is, then drive 120 beats from that beat on."""
+    bench.run_open = 1
+    bench.enable = 1
+    await beats(bench, source, 30)
+    await beats(bench, source, 120, run_start=True)
+
+
 def first_capture_of_run(scoreboard, run):
     return next((capture for capture in scoreboard.captures if capture.run == run), None)
 
@@ -45,12 +54,8 @@ async def test_stale_run_start_beat(dut):
     bench.enable = 0
     await beats(bench, source, 80)
 
-    # Run 1 opens with enable high 30 cycles before its run-start beat, as the next shared-reference
-    # run does
-    bench.run_open = 1
-    bench.enable = 1
-    await beats(bench, source, 30)
-    await beats(bench, source, 120, run_start=True)
+    # Run 1 opens as the next shared-reference run does
+    await open_ahead_of_beat(bench, source)
 
     # STOP ends run 1. Run 2 is a tracking run stopped in ACQUIRE: its beat arrives with the run
     # open, capture enable never rises, and the run closes.
@@ -63,11 +68,8 @@ async def test_stale_run_start_beat(dut):
     bench.run_open = 0
     await beats(bench, source, 60)
 
-    # Run 3 again raises enable 30 cycles before its beat
-    bench.run_open = 1
-    bench.enable = 1
-    await beats(bench, source, 30)
-    await beats(bench, source, 120, run_start=True)
+    # Run 3 again raises enable ahead of its beat
+    await open_ahead_of_beat(bench, source)
     await drain(bench, source, 120)
 
     segment = bench.segments[-1]
