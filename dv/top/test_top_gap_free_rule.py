@@ -10,25 +10,20 @@ import records
 import stimulus
 from env import TestFailure, watchdog
 from test_top_capture import CaptureSpec
-from test_top_limit import LimitTest, memory_codes
+from test_top_limit import LimitTest, WindowPattern, memory_codes
 
 
-class LowHighPattern:
+class LowHighPattern(WindowPattern):
     """wready low for `low` cycles and high for `high`, over and over, from a random phase."""
 
     def __init__(self, rng, low, high):
         self.low = low
         self.high = high
-        self.phase = rng.randrange(low + high)
+        self.block = low + high
+        self.quota = high
+        # A window whose ready stretch begins `low` cycles after the drawn phase
+        self.phase = (rng.randrange(low + high) - low) % self.block
         self.stalled_until = -1
-
-    def stall(self, until_cycle):
-        self.stalled_until = until_cycle
-
-    def next(self, cycle):
-        if cycle <= self.stalled_until:
-            return 0
-        return int((cycle + self.phase) % (self.low + self.high) >= self.low)
 
 
 class RuleTest(LimitTest):
