@@ -71,7 +71,8 @@ class LimitTest(CaptureTest):
 
     async def continuous_at_limit(self, spec, captures, poll_cycles):
         """Program `spec`, run it continuously until `captures` captures have started, STOP and
-        settle. Returns the run."""
+        settle, and fail on anything that breaks a gap-free run. Returns the sequence numbers
+        read."""
         env = self.env
         await self.setup_ring_for([spec])
         env.ring.poll_cycles = poll_cycles
@@ -86,7 +87,11 @@ class LimitTest(CaptureTest):
         stopped = await self.stop_run(span)
         self.logger.info(f"STOP at cycle {stopped}")
         await env.settle(400)
-        return run
+
+        problems, received = await self.gap_free_problems(run, captures)
+        if problems:
+            raise TestFailure("; ".join(problems))
+        return received
 
     async def gap_free_problems(self, run, captures):
         """What breaks a gap-free run: records not consecutive from the run's first or fewer than
@@ -135,10 +140,7 @@ class LimitTest(CaptureTest):
         self.logger.info(f"N={spec.length} K={codes} P={spec.periods}: W ready {memory.w_ready.quota} of every "
                          f"{memory.w_ready.block} cycles against a need of {fraction:.3f}, B latency {b_latency}")
 
-        run = await self.continuous_at_limit(spec, captures, poll_cycles=24)
-        problems, received = await self.gap_free_problems(run, captures)
-        if problems:
-            raise TestFailure("; ".join(problems))
+        received = await self.continuous_at_limit(spec, captures, poll_cycles=24)
         self.logger.info(f"{len(received)} consecutive records at the limit, none dropped")
         for line in env.scoreboard.toa_summary():
             self.logger.info(f"first-path answers at the limit: {line}")
