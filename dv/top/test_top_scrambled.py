@@ -96,6 +96,18 @@ class PatternTest(TopTest):
         self.finish()
         return runs
 
+    async def run_out(self, run, limit, poll=256):
+        """Wait for every record of `run` whatever the scoreboard finds, so that each one is judged,
+        then for IDLE, and check that they all arrived."""
+        env = self.env
+        deadline = env.ticker.cycle + limit
+        wanted = set(range(run.sequence_start, run.sequence_start + run.count))
+        while not wanted.issubset(env.scoreboard.received) and env.ticker.cycle < deadline:
+            await env.ticker.wait(poll)
+        await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
+        await env.settle()
+        env.scoreboard.check_received(sorted(wanted))
+
     def diagnose(self, run, sets=None, limit=6, versions=None):
         """For scrambled records that differ from the model, look for the set and keystream position
         whose payload they hold (whole slots away, or a few chips off), and name the header fields
@@ -463,7 +475,29 @@ class ScrambledStub(PatternTest):
             raise TestFailure(f"IRQ_STATUS {irq:#x} has no BUS_ERROR after stubs")
 
 
-class CommitSweep(PatternTest):
+class CommittedSetsTest(PatternTest):
+    """Scrambled captures that may take any of the sets committed during the run. self.sets[0] is the
+    set in force at START, and allowed(start) lists the sets a capture that starts at the port in
+    cycle `start` may take."""
+
+    def alternatives(self, run, capture):
+        """The captures of the sets a scrambled capture may take, asked when its record arrives, by which
+        time every commit that can reach it has had its B response."""
+        return [self.version_capture(run, capture, version) for version in self.allowed(capture.start_cycle)]
+
+    def version_capture(self, run, capture, version):
+        if version == 0:
+            return capture
+        scramble = self.sets[version]
+        out = run.model.scrambled(capture.config, scramble, capture.first_chip, capture.header.sequence,
+                                  capture.planned.position)
+        out.planned = copy.copy(capture.planned)
+        out.planned.scramble = scramble
+        out.version = version
+        return out
+
+
+class CommitSweep(CommittedSetsTest):
     """Commits of key, counter and pattern fields swept over offsets before a scrambled start.
 
     Every record must match the model under exactly one set. A start less than 88 cycles after the
@@ -559,24 +593,11 @@ class CommitSweep(PatternTest):
             reached.append(start - answered)
         self.logger.info(f"commit B responses came {sorted(set(reached))} cycles before their scrambled start")
 
-        # Run to the end whatever the scoreboard finds, so that every mismatch is diagnosed
-        limit = total * self.length // 2 + 10_000
-        deadline = env.ticker.cycle + limit
-        wanted = set(range(run.sequence_start, run.sequence_start + run.count))
-        while not wanted.issubset(board.received) and env.ticker.cycle < deadline:
-            await env.ticker.wait(256)
-        await env.regs.wait_state(reg.STATE_IDLE, limit=limit)
-        await env.settle()
-        board.check_received(sorted(wanted))
+        await self.run_out(run, total * self.length // 2 + 10_000)
         self.problems += self.version_problems(run)
         self.summarize(run, sets)
         self.logger.info(f"commits: {[(number, kind, answered) for number, ((_, kind), answered) in enumerate(zip(commits, self.versions))]}")
         self.finish()
-
-    def alternatives(self, run, capture):
-        """The captures of the sets a scrambled capture may take, asked when its record arrives, by which
-        time every commit that can reach it has had its B response."""
-        return [self.version_capture(run, capture, version) for version in self.allowed(capture.start_cycle)]
 
     def summarize(self, run, sets):
         """Sort the mismatching scrambled records by what they hold, against the commits around them."""
@@ -624,17 +645,6 @@ class CommitSweep(PatternTest):
             elif start >= answered + HOLD_CYCLES - CHAIN_CYCLES - COMMIT_TO_B_CYCLES:
                 maybe.append(version)
         return [certain] + [version for version in maybe if version > certain]
-
-    def version_capture(self, run, capture, version):
-        scramble = self.sets[version]
-        if version == 0:
-            return capture
-        out = run.model.scrambled(capture.config, scramble, capture.first_chip, capture.header.sequence,
-                                  capture.planned.position)
-        out.planned = copy.copy(capture.planned)
-        out.planned.scramble = scramble
-        out.version = version
-        return out
 
     def version_problems(self, run):
         """Every scrambled record names the set it took through its model match; the sets never go back."""
