@@ -173,7 +173,7 @@ lanes as boxes and the lane once, alone.
    * - ``tbs_postcorr``
      - sequencer, code loader, lane array (128 lanes), DC lane, holding buffer
      - routed
-     - every run exit 0, 200 s in all (lane array 115 s, routed netlist 40 s). Layout of
+     - every run exit 0, 124 s in all (lane array 86 s, routed netlist 14 s). Layout of
        290,391 cells, setup slack 250.9 ps at WC, hold slack 9.9 ps at BC, no router DRC
    * - ``tbs_firstpath``
      - intake, snapshot (four instances, one module), context (two variants), multiplier
