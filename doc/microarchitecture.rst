@@ -705,9 +705,14 @@ may legally go, and the following rules see to that:
   first beat reaches W four cycles after it reaches the readout, like any other beat.
 * Payload goes before headers. A header is planned only when the writer holds at most one
   planned burst and no payload burst is ready, because a header can wait in its buffer, while
-  payload left in the FIFO when W is refused holds the tap stream. Headers go first again once
-  one has waited 256 cycles or eight header buffers hold unsent headers, so a stream that keeps
-  more payload ready than the bus carries cannot starve publication.
+  payload left in the FIFO when W is refused holds the tap stream. A header goes first again
+  once it has waited 256 cycles, or when eight header buffers hold unsent headers and the
+  writer holds at most one planned burst. A stream that keeps more payload ready than AW or the
+  burst IDs take therefore cannot starve publication. The second rule waits for the writer
+  because late first-path answers can leave a backlog of headers while W is the bottleneck.
+  With W at exactly its share the bus works such a backlog off only slowly, and sending it ahead
+  of planned payload would move it into the FIFO, which then fills in the next refusal and holds
+  the correlator.
 
 The budget at the limit, for W refused in one stretch of ``(1 - f) x 256`` cycles and B at
 64 cycles, is in the table below, with raw payload offered a beat a cycle and chip-spacing

@@ -591,8 +591,12 @@ module tbs_readout_tracker
   // Payload goes first, and a header is planned only when W is about to run out of planned
   // bursts. A header can wait in its buffer, but payload beats left in the FIFO when W is
   // refused hold the tap stream. Headers go first again once one has waited HEADER_PATIENCE
-  // cycles or half the header buffers hold unsent headers, so a stream that keeps more payload
-  // ready than the bus carries cannot starve publication.
+  // cycles, or once half the header buffers hold unsent headers and W is about to run out of
+  // planned bursts, so a stream that keeps more payload ready than AW or the IDs take cannot
+  // starve publication.
+  // The crowded rule waits for that lull because late first-path answers can leave a header
+  // backlog while W is the bottleneck, and sending it ahead of planned payload would move it into
+  // the FIFO, which then fills in the next refusal and holds the correlator.
   localparam int unsigned HEADER_PATIENCE = 256;
   localparam int unsigned PATIENCE_W = $clog2(HEADER_PATIENCE + 1);
   // Half the buffers, or all of them in the proof's store of two
@@ -637,7 +641,7 @@ module tbs_readout_tracker
     end
   end
 
-  assign hdr_urgent = hdr_overdue_q || hdr_crowded_q;
+  assign hdr_urgent = hdr_overdue_q || (hdr_crowded_q && writer_tracker_lull);
 
   assign header_pick = hdr_sized_q && (hdr_urgent || (writer_tracker_lull && !payload_ready));
   assign header_select = hdr_sized_plan_q
