@@ -1171,7 +1171,7 @@ every window of 256 cycles held exactly the quota and every B came at exactly it
 fails otherwise. No capture may be dropped, sequence numbers must be consecutive, the counters must
 agree, and every record must match the model. The sweep's ``only`` plusarg picks shapes of a part
 by their index in it (``only=13``), so that one shape can be rerun with the part's seed and ring
-stride.
+stride. The plusarg ``phase`` sets where the W window starts.
 
 The same suite holds scrambler commits aimed at consecutive slots and legal captures that have
 fired a checker. A scrambled record must match the model under the set in force when its capture
@@ -1194,6 +1194,11 @@ them, while the sets a run takes never go back.
    * - ``top_bus_rule_sweep_short``
      - Eight shapes of N = 15 to 34, K = 1 to 4, every format and both spacings at P_min, 100
        captures each, B at 64 cycles.
+   * - ``top_bus_rule_late_answers``
+     - Block float in half-chip spacing at N = 15, K = 3 and N = 19, K = 2 on random samples, the
+       second part's shapes 2 and 12 on its seed and stride, 100 captures each with the W window
+       at phase 118. First-path answers come about 1,000 cycles late and in clumps, so a backlog
+       of headers builds up while W is the bottleneck, and no capture may be dropped for it.
    * - ``top_bus_rule_sweep_part0`` to ``part7``
      - Long. Every shape of N = 15 to 34, 47 and 63, K = 1 to 4, three formats and both spacings
        whose f is at most 1 (515 shapes), every other one on random samples, 100 captures each.

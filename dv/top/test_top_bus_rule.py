@@ -111,6 +111,7 @@ class BusRuleTest(SpacingTest):
     ring_slots = 100
     b_latency = 64
     captures = 400
+    window_phase = None
 
     def spec_for(self, shape, seed):
         rng = np.random.default_rng([seed, shape.length, shape.codes, shape.fmt, shape.spacing])
@@ -130,6 +131,11 @@ class BusRuleTest(SpacingTest):
         memory = self.env.memory.model
         window = WindowPattern(self.env.rng, float(share))
         window.quota = quota
+        if self.window_phase is not None:
+            window.phase = self.window_phase
+        if "phase" in cocotb.plusargs:
+            window.phase = int(cocotb.plusargs["phase"]) % W_WINDOW
+        self.logger.info(f"W window phase {window.phase}")
         memory.w_ready = window
         memory.aw_ready = ReadyPattern(self.env.rng)
         memory.b_from_last_w = True
@@ -331,6 +337,26 @@ class RuleSweep(BusRuleTest):
         only = cocotb.plusargs.get("only")
         picked = None if only is None else [int(index) for index in str(only).split(",")]
         await self.shapes_run(shapes, captures, seed=3 + shard, picked=picked)
+
+
+# Late first-path answers at the exact W share
+@pyuvm.test(**watchdog(600_000))
+class RuleLateAnswers(BusRuleTest):
+    """Block float in half-chip spacing at N = 15, K = 3 and N = 19, K = 2 on random samples, as in
+    the second part of the sweep and on its seed and stride. Answers that come about 1,000 cycles
+    late leave a backlog of headers that the bus carries for the rest of the run, and it must stay
+    out of the payload FIFO."""
+
+    window_phase = 118
+
+    async def scenario(self):
+        captures = int(cocotb.plusargs.get("captures", 100))
+        part = sweep_shapes()[1::8]
+        shapes = [Shape(15, 3, records.BLOCK_FLOAT, HALF, random=True),
+                  Shape(19, 2, records.BLOCK_FLOAT, HALF, random=True)]
+        if any(shape not in part for shape in shapes):
+            raise TestFailure("the shapes are no longer in the second part of the sweep")
+        await self.shapes_run(part, captures, seed=4, picked=[part.index(shape) for shape in shapes])
 
 
 @pyuvm.test(**watchdog(20_000_000))
