@@ -1696,11 +1696,11 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-The table has 105 rows. Eighty were drawn by the script, M061 was written for the scan's
+The table has 107 rows. Eighty were drawn by the script, M061 was written for the scan's
 candidate distance, which it moves by one tap for a climb of three taps, so that
-``test_lobe_climb_three`` has a fault to catch, and the 24 rows from M082 on were picked by hand
+``test_lobe_climb_three`` has a fault to catch, and the 26 rows from M082 on were picked by hand
 on the lines of the repairs after release 1.2. Ten rows left the table, nine because their line
-is gone and one because its mutant does not build. Of the 95 that remain, 90 are killed by their
+is gone and one because its mutant does not build. Of the 97 that remain, 92 are killed by their
 named test, M008 and M032 are waived with the reasons in the table, and M077, M078 and M079
 survive and are listed as known issues. Rows M049 to M060 were drawn after half-chip spacing
 and the registered admission, ten from the compressor, readout, control and post-correlator and
@@ -1746,8 +1746,8 @@ was dropped rather than followed there.
      - 7
      -
    * - readout
-     - 12
-     - 12
+     - 14
+     - 14
      -
    * - control
      - 14
@@ -1853,6 +1853,13 @@ payload beat waiting, and the rerun there killed it. The twelve ran two at a tim
 six in 4.2 minutes and the readout's six in 5.9, and M097 again in 0.5 minutes.
 ``run_mutants.py --follow`` on this RTL finds the line of every row, and it moved M006, M054 and
 M074 by ten lines to where the W scheduling repair left them.
+
+The header rule that keeps a backlog of late headers behind payload while W is the bottleneck
+got M106 and M107. M106 drops the rule's lull term, so crowded headers go first again, and
+``top_bus_rule_late_answers`` sees a capture dropped. M107 never lets crowded headers go first,
+and ``w_ahead_of_aw`` publishes 33 of its 60 records. Both are killed. The top-level testbench
+fails a check by raising its own subclass of ``AssertionError``, which the runner counts as an
+assertion.
 
 Cover points
 ------------

@@ -253,7 +253,8 @@ def parse_results(path):
 
 
 def failure_kind(error_type):
-    if error_type in ("AssertionError",) or error_type.endswith("AssertionError"):
+    # The top-level testbench raises its own AssertionError subclass on a failed check
+    if error_type in ("AssertionError", "TestFailure") or error_type.endswith("AssertionError"):
         return "assertion"
     if error_type in COCOTB_WATCHDOG:
         return "watchdog"
