@@ -44,9 +44,3 @@ export POST_FINAL_REPORT_TCL = $(TBS_SYN_DIR)signoff.tcl
 ifeq ($(DESIGN_NAME),tbs_control)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-
-# The readout's layout missed hold at BC by 8.4 ps after the default repair, which works at WC,
-# so the repair aims 20 ps above zero there
-ifeq ($(DESIGN_NAME),tbs_readout)
-export HOLD_SLACK_MARGIN = 20
-endif
