@@ -149,9 +149,9 @@ open value, so their netlists must agree with them on every value.
 Keeping the parts costs area, because synthesis can no longer prune or share logic across
 their borders or join registers. The compressor grows from 6,707 um2 flat to 6,999 um2, the
 post-correlator from 37,215 um2 to 37,747 um2, the estimator from 59,998 um2 to 74,476 um2 and
-the readout from 9,984 um2 to 10,038 um2 (``make synth-<unit>`` against the synthesis of
+the readout from 9,983 um2 to 10,037 um2 (``make synth-<unit>`` against the synthesis of
 ``make pnr-<unit>``). Before placement the kept netlists miss the clock by 173 ps, 325 ps, 368 ps
-and 153 ps, and every layout meets it at both corners.
+and 134 ps, and every layout meets it at both corners.
 Leaving the four snapshots in the top's proof saved less than 900 um2 when we tried it, so they
 stay apart. The multiplier array's 35
 lanes are a module of their own (``tbs_firstpath_array_lane``), so the array is proven with its
@@ -187,8 +187,8 @@ lanes as boxes and the lane once, alone.
      - intake, tracker, writer (the payload FIFO and the register-file wrappers stay in the
        top)
      - routed
-     - every run exit 0, 67 s in all (intake 26 s). Layout of 52,360 cells, setup slack
-       747.4 ps at WC, hold slack 4.9 ps at BC, no router DRC
+     - every run exit 0, 22 s in all (intake 9 s). Layout of 55,410 cells, setup slack
+       72.4 ps at WC, hold slack -8.4 ps at BC (a listed miss), no router DRC
 
 Macros
 ------
@@ -243,17 +243,18 @@ every unit, and units without macros are unchanged.
      - no router fault, every net routed, setup slack 954 ps at WC, hold slack 4.7 ps at BC
        (19 macros)
 
-The first two readout rows come from a readout with four register files. With the 19 of the
-readout as it stands, the first row's settings leave 1,857 router faults after eight
+The first two readout rows come from a readout with four register files. With the 19 that the
+readout had later, the first row's settings leave 1,857 router faults after eight
 iterations, every one within 0.6 um of a pin edge, and that run was stopped there. The last
 row's layouts were made from an earlier version of the RTL, and a full DRC check of each with
 the router's own checker found no violation.
 
 On the RTL as it stands, with synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator``
-and ``make pnr-tbs_readout`` route both units with no router fault, pass the layout check and
-prove both routed netlists equal to their RTL. The accumulator keeps 748 ps of setup slack at WC
-and 13.3 ps of hold slack at BC, and the readout 747 ps and 4.9 ps. The full DRC check has not
-been run on these layouts.
+and ``make pnr-tbs_readout`` route both units with no router fault and prove both routed
+netlists equal to their RTL. The accumulator passes the layout check with 748 ps of setup slack
+at WC and 13.3 ps of hold slack at BC. The readout keeps 72 ps of setup slack at WC but misses
+hold at BC by 8.4 ps, so its layout check fails, which the README lists. The full DRC check has
+not been run on these layouts.
 
 Gate-level tests
 ----------------
