@@ -1975,18 +1975,15 @@ target, so the file cannot go stale. The report writes ``build/coverage/report.t
 and per unit), ``unhit.txt`` (every unhit point with its source line), ``cover_points.txt``
 (every bin and its hits) and ``units.rst`` (the per-unit table of the README).
 
-The last run of ``make coverage JOBS=3`` took 44 minutes for the 118 entries of ``make test``,
-with every model built from scratch, on a machine that other jobs kept at a load of 25 to 35
-on 8 cores. It used about 60 minutes of processor time, so on 8 free cores it should take
-well under the half hour, but that was not measured. Most of the time goes into building.
-``tbs_top`` took 239 s and the control and compressor benches about 230 s each, while a
-top-level test then runs in seconds to a few minutes. The block reached 99.6% of lines (6,266
-of 6,291) and 99.4% of branches (2,188 of 2,201), and no unit fell below 95.8% of lines and
-96.7% of branches (the per-unit table is in the README's measured results). 117 of the 124
-cover bins were hit. The seven listed in the exclusion file are P = 65,536 and the slips,
-which only the long entries reach, a slip with chips slower than two a cycle, which cannot
-happen, and a drop of exactly two captures before a record. Two entries failed, so the run
-failed, although the figures met their targets (see the README's known issues).
+In the CI run on the repaired RTL ``make coverage`` took 2,946 s for the 274 entries of ``make
+test`` on 8 jobs, with every model built from scratch and long entries running at low priority
+on the same machine. Most of the time goes into building, while a top-level test then runs in
+seconds to a few minutes. The block reached 99.7% of lines (8,594 of 8,623) and 99.5% of branches
+(3,021 of 3,036), and no unit fell below 96.9% of lines and 97.1% of branches (the per-unit table
+is in the README's measured results). 154 of the 159 cover bins were hit. The five listed in the
+exclusion file are P = 65,536 and the slips, which only the long entries reach, and a slip with
+chips slower than two a cycle, which cannot happen. Every entry passed but the known issue
+``firstpath_limit_every_code``, and the target was met.
 
 The unhit points that remain are reachable, and no exclusion covers them. They include the
 saturation of the statistics and slip counters, which takes more traffic than a test carries,
@@ -2004,10 +2001,10 @@ took 1,497 s on 8 cores, on a machine that was also running layouts and synthesi
 entries are ``postcorr_throughput_1023`` (about three minutes), ``top_tracking_limit_memory``
 (two to three minutes), the half-chip limit entries at N = 1023 and ``top_limit_1023``, the
 tracking tests and ``top_acquisition_cold`` (about a minute each). Long entries run only in
-``make test-long``, 59 of them: the five of release 1.0, ``top_spacing_1023`` and 32 of
+``make test-long``, 64 of them: the five of release 1.0, ``top_spacing_1023`` and 32 of
 ``top_spacing_limit.yaml`` from release 1.1, the five ``_full`` entries of scrambled captures
-from release 1.2, and 15 of ``top_bus_rule.yaml`` and ``top_probe_arming_sweep_full`` from the
-repairs. On a loaded machine the five of release 1.0 took 16 minutes (``top_full_scale_65536``,
+from release 1.2, and from the repairs 15 of ``top_bus_rule.yaml``, the four quarters of the
+full arming sweep and the two long acquisition-code entries. On a loaded machine the five of release 1.0 took 16 minutes (``top_full_scale_65536``,
 497,000 cycles), 17 minutes (``top_tracking_limit_memory_1023``), 24 minutes
 (``top_acquisition_full``), 30 minutes (``top_tracking_slips``) and 36 minutes
 (``top_tracking_limit_memory_minus``) in release 1.0. On the 1.1 RTL, run one after the other
@@ -2046,13 +2043,25 @@ proof. The long entries of scrambled captures ran on the final RTL:
 known issue (94.0% against 95%), and ``top_scrambled_tracking_1023_full`` was not run. The
 38 long entries of release 1.1 were not run again on the 1.2 RTL.
 
+On the repaired RTL the CI run on a clean clone (``bash .ci/run``) took 6,925 s and passed, beside
+long entries run at low priority on the same 8 cores. ``make test`` passed 558 test cases with
+``firstpath_limit_every_code`` as its known issue (3,301 s), after 259 passing tests of the model
+and the testbench's pieces. Coverage took 2,946 s and met its target, ``make mutants`` killed
+92 rows with M077, M078 and M079 as known survivors (598 s), and every proof passed. The long entries ran in several runs while the last repairs
+landed, as the README's results table says entry by entry. The eight parts of the bus-rule
+sweep ran on the final RTL, each in about 45 to 65 minutes at four at a time. The full arming
+sweep did not fit the machine's memory as one entry (the simulator was killed at 20 GB after
+16 of its 61 delays), so it runs in four quarters, each of which passed. ``top_scrambled_tracking_1023_full``
+ran for the first time and fails as a known issue, with three of its 102 scrambled records
+between -44.7 and -45.0 dB against the -45 dB limit.
+
 Every entry of ``make test`` also ran under Verilator from a random initial state with the
-checkers bound, in that ``make coverage`` run, each at its own seed. The driver starts each
+checkers bound, in the ``make coverage`` run of CI, each at its own seed. The driver starts each
 model with ``+verilator+rand+reset+2`` and ``+verilator+seed+S``, so every register and input
 starts from a value drawn from the seed. A flop with an asynchronous reset starts at its reset
 value instead when the seed gives ``rst_n`` a low starting value, because the model takes that
-as a falling edge at time zero. All 382 test cases passed, with ``firstpath_limit_every_code``
-as the one known issue. The runs at seeds 11, 12 and 13 of release 1.0
+as a falling edge at time zero. In the run on the repaired RTL all 274 entries passed, with
+``firstpath_limit_every_code`` as the one known issue. The runs at seeds 11, 12 and 13 of release 1.0
 (``python3 dv/run_tests.py --sim verilator --seed S -j 2``) were not repeated.
 
 At seed 12 the first run made the RAM checker of one code-memory bank fire in
