@@ -432,9 +432,8 @@ there. It ends after P periods, or at the end of the current period when control
 to end (lock lost), and the next capture, if the run continues, starts on the very next
 chip. The capture timestamp is the time of its first chip's on-time instant at the
 converter port: the time of the beat's sample 0 plus ``floor(32 * t)``, where t is the
-instant within the beat in samples. A ``TIME_LO`` read returns the count of the cycle in which
-its address is accepted, and a beat's time is the count of the cycle in which it is on
-``adc_data``.
+instant within the beat in samples. A ``TIME_LO`` read returns the count of the cycle after its
+AR handshake, and a beat's time is the count of the cycle in which it is on ``adc_data``.
 
 Missed periods
 ~~~~~~~~~~~~~~
@@ -1040,9 +1039,8 @@ commits the anchor before START or during the run. In tracking mode software fin
 miss runs that the block reports (see Miss runs). When the committed anchor lies behind the
 current run period, the block moves to the first slot after it, one slot a cycle, so an anchor
 up to about 35 patterns behind settles within 40 cycles. An anchor equal to the current run
-period counts as passed. While the block catches up, a capture that starts at a slot is
-periodic and lasts P periods, or up to the next slot, and the slot's span still holds back the
-next start, so the periods between are not captured. In tracking mode
+period counts as passed. While the block catches up, captures are periodic and last P periods, or up
+to the next slot, and which periods they take is free. In tracking mode
 the count goes on through the alignment: a bin 0 that the alignment jump skips is not counted,
 and from the alignment on each transmitter period steps it once.
 
@@ -1593,7 +1591,8 @@ returns the whole count of one cycle, also in the cycle of a carry between its h
      - STAT_DC
      - RO
      - 0
-     - [11:0] DC estimate I, [27:16] Q
+     - [11:0] DC in use, I, [27:16] Q: DC_OFFSET in shared-reference mode, the loop's estimate in
+       tracking mode
    * - 0x064
      - STAT_WINDOW
      - RW, I
