@@ -452,7 +452,9 @@ module tbs_readout_tracker
   assign done_valid = done_hold_q;
 
   // Header buffers, taken by the intake in order
-  assign tracker_intake_header_room = !header_valid_q[build_ptr_q];
+  logic [POINTER_W-1:0] build_ptr_next;
+
+  assign build_ptr_next = intake_tracker_header_done ? build_ptr_q + 1'b1 : build_ptr_q;
   assign tracker_intake_header_entry = RECORD_W'(build_ptr_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -817,6 +819,30 @@ module tbs_readout_tracker
       tracker_intake_lost_record <= RECORD_W'(pub_ptr_q);
     end
   end
+
+  // Header room, a cycle ahead
+  // The intake's header pop and its wide enables wait on this flag, so we register it from the
+  // next state of the build pointer and of its entry rather than look the entry up after the
+  // edge. The retire term goes last because it arrives late, behind the intake's discard.
+  logic header_room_q;
+  logic build_entry_built;
+  logic build_entry_held;
+  logic build_entry_retires;
+
+  assign build_entry_built = intake_tracker_header_done
+      && (intake_tracker_header_record == RECORD_W'(build_ptr_next));
+  assign build_entry_held = header_valid_q[build_ptr_next];
+  assign build_entry_retires = retire && (pub_ptr_q == build_ptr_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_room_q <= 1'b1;
+    end else begin
+      header_room_q <= !build_entry_built && !(build_entry_held && !build_entry_retires);
+    end
+  end
+
+  assign tracker_intake_header_room = header_room_q;
 
   assign readout_control_producer = producer_q;
   assign tracker_intake_halted = halted_q;

@@ -704,6 +704,7 @@ module tbs_readout_publication_formal
       assert (u_readout.u_tracker.producer_q == '0 && oldest_q == '0 && consumer_q == '0);
       assert (entry_valid == '0 && header_valid == '0 && u_readout.u_tracker.id_busy_q == '0);
       assert (pub_ptr == 1'b0 && hdr_ptr == 1'b0 && build_ptr == 1'b0);
+      assert (u_readout.u_tracker.header_room_q);
       assert (done_ptr == 1'b0 && aw_ptr == 1'b0 && alloc_ptr == 1'b0);
       assert (u_readout.u_tracker.outstanding_q == '0 && !u_readout.u_tracker.id_free_q);
       assert (u_readout.u_tracker.payload_outstanding_q == '0);
@@ -809,6 +810,7 @@ module tbs_readout_publication_formal
       // Header entries
       assert (!header_valid[!pub_ptr] || header_valid[pub_ptr]);
       assert (build_ptr == pub_ptr + 1'(header_count));
+      assert (u_readout.u_tracker.header_room_q == !header_valid[build_ptr]);
       assert (!header_popped[!pub_ptr] || header_popped[pub_ptr]);
       assert (hdr_ptr == pub_ptr + 1'(issued_count));
       assert (!(u_readout.u_tracker.hdr_active_q && issued_count == 4'd2));

@@ -69,6 +69,7 @@ bind tbs_readout tbs_readout_checker u_readout_checker (
     .done_push_ready          (u_tracker.done_push_ready),
     .header_built             (u_intake.intake_tracker_header_done),
     .header_room              (u_tracker.tracker_intake_header_room),
+    .header_buffer_held       (u_tracker.header_valid_q[u_tracker.build_ptr_q]),
     .control_ctx_cfg          (control_ctx_cfg),
     .control_ctx_status       (control_ctx_status),
     .slot_codes               (u_intake.intake_tracker_codes),

@@ -73,6 +73,7 @@ module tbs_readout_checker
     input logic                                             done_push_ready,
     input logic                                             header_built,
     input logic                                             header_room,
+    input logic                                             header_buffer_held,
     input capture_cfg_t    [    CONTEXTS-1:0]               control_ctx_cfg,
     input capture_status_t [    CONTEXTS-1:0]               control_ctx_status,
     input logic            [CODE_COUNT_W-1:0]               slot_codes,
@@ -680,6 +681,10 @@ module tbs_readout_checker
   header_buffer_free_a :
   assert property (@(posedge clk) disable iff (!armed) header_built |-> header_room)
   else $error("tbs_readout: header built into a buffer that was not free");
+
+  header_room_ahead_a :
+  assert property (@(posedge clk) disable iff (!armed) header_room == !header_buffer_held)
+  else $error("tbs_readout: header room flag disagrees with the intake's next header buffer");
 
   release_on_last_beat_a :
   assert property (@(posedge clk) disable iff (!armed) readout_control_release.valid == $past(
