@@ -1696,11 +1696,11 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-The table has 107 rows. Eighty were drawn by the script, M061 was written for the scan's
+The table has 109 rows. Eighty were drawn by the script, M061 was written for the scan's
 candidate distance, which it moves by one tap for a climb of three taps, so that
-``test_lobe_climb_three`` has a fault to catch, and the 26 rows from M082 on were picked by hand
+``test_lobe_climb_three`` has a fault to catch, and the 28 rows from M082 on were picked by hand
 on the lines of the repairs after release 1.2. Ten rows left the table, nine because their line
-is gone and one because its mutant does not build. Of the 97 that remain, 92 are killed by their
+is gone and one because its mutant does not build. Of the 99 that remain, 94 are killed by their
 named test, M008 and M032 are waived with the reasons in the table, and M077, M078 and M079
 survive and are listed as known issues. Rows M049 to M060 were drawn after half-chip spacing
 and the registered admission, ten from the compressor, readout, control and post-correlator and
@@ -1746,8 +1746,8 @@ was dropped rather than followed there.
      - 7
      -
    * - readout
-     - 14
-     - 14
+     - 16
+     - 16
      -
    * - control
      - 14
@@ -1860,6 +1860,15 @@ got M106 and M107. M106 drops the rule's lull term, so crowded headers go first 
 and ``w_ahead_of_aw`` publishes 33 of its 60 records. Both are killed. The top-level testbench
 fails a check by raising its own subclass of ``AssertionError``, which the runner counts as an
 assertion.
+
+The readout's header room flag, which the tracker registers a cycle ahead of the intake's
+header pop, got M108 and M109, each with the fault that the script gives its line. M108 steps
+the look-ahead pointer backwards, so the flag reads the wrong header buffer after each finished
+header. M109 lets any retire, or a pointer match alone, free the next buffer. The checker's
+``header_room_ahead_a``, which holds the flag to the header buffer it stands for, kills both in
+the ``readout`` entry. The readout's 16 rows ran three at a time in 3.0 minutes, and
+``run_mutants.py --follow`` moved M006, M054, M074, M097, M098, M106 and M107 to where the new
+register left them.
 
 Cover points
 ------------
