@@ -149,9 +149,9 @@ open value, so their netlists must agree with them on every value.
 Keeping the parts costs area, because synthesis can no longer prune or share logic across
 their borders or join registers. The compressor grows from 6,707 um2 flat to 6,999 um2, the
 post-correlator from 37,215 um2 to 37,747 um2, the estimator from 59,998 um2 to 74,476 um2 and
-the readout from 9,983 um2 to 10,037 um2 (``make synth-<unit>`` against the synthesis of
+the readout from 9,987 um2 to 10,023 um2 (``make synth-<unit>`` against the synthesis of
 ``make pnr-<unit>``). Before placement the kept netlists miss the clock by 173 ps, 325 ps, 368 ps
-and 134 ps, and every layout meets it at both corners.
+and 77 ps, and every layout meets it at both corners.
 Leaving the four snapshots in the top's proof saved less than 900 um2 when we tried it, so they
 stay apart. The multiplier array's 35
 lanes are a module of their own (``tbs_firstpath_array_lane``), so the array is proven with its
