@@ -39,13 +39,22 @@ module tbs_control_scramble
   localparam int unsigned DIVIDEND_W = CODE_LEN_W + 1;
   localparam int unsigned DIVIDE_STEPS = GUARD_W;
   localparam int unsigned STEP_W = $clog2(DIVIDE_STEPS + 1);
+  localparam int unsigned TRIAL_W = CODE_LEN_W + DIVIDE_STEPS - 1;
   localparam int unsigned WINDOW_TAPS = LIVE_LANES;
   localparam int unsigned KEY_WORDS = KEY_W / 32;
+  localparam int unsigned COUNT_SPLIT = PATTERN_COUNT_W / 2;
+  localparam int unsigned LENGTH_SPLIT = CODE_LEN_W / 2;
+  localparam int unsigned BASE_PART_W = PERIOD_W + PATTERN_COUNT_W - COUNT_SPLIT;
+  localparam int unsigned BURST_PART_W = PERIOD_W + CODE_LEN_W - LENGTH_SPLIT;
 
   // Derived fields of the reset set: D0 = 0, N = 255, A = 0, P_S = 1
   localparam logic [GUARD_W-1:0] RESET_GUARD = GUARD_W'(1);
   localparam logic [PATTERN_BASE_W-1:0] RESET_BASE = PATTERN_BASE_W'(1);
   localparam logic [BURST_CHIPS_W-1:0] RESET_BURST_CHIPS = BURST_CHIPS_W'(255);
+  localparam logic [BURST_PART_W-1:0] RESET_BURST_LOW =
+      BURST_PART_W'(RESET_BURST_CHIPS[LENGTH_SPLIT-1:0]);
+  localparam logic [BURST_PART_W-1:0] RESET_BURST_HIGH =
+      BURST_PART_W'(RESET_BURST_CHIPS >> LENGTH_SPLIT);
 
   scramble_regs_t shadow_q;
   scramble_regs_t shadow_next;
@@ -61,6 +70,10 @@ module tbs_control_scramble
   scramble_cfg_t committed_cfg;
   scramble_cfg_t shadow_commit_cfg;
 
+  logic [BASE_PART_W-1:0] base_low_q;
+  logic [BASE_PART_W-1:0] base_high_q;
+  logic [BURST_PART_W-1:0] burst_low_q;
+  logic [BURST_PART_W-1:0] burst_high_q;
   logic [PATTERN_BASE_W-1:0] shadow_base_q;
   logic [BURST_CHIPS_W-1:0] shadow_burst_q;
   logic shadow_differs_q;
@@ -69,10 +82,10 @@ module tbs_control_scramble
   logic load_q;
 
   logic [DIVIDEND_W-1:0] remainder_q;
-  logic [CODE_LEN_W-1:0] divisor_q;
+  logic [TRIAL_W-1:0] trial_q;
   logic [GUARD_W-2:0] quotient_q;
   logic [STEP_W-1:0] step_q;
-  logic [DIVIDEND_W+GUARD_W-1:0] trial;
+  logic [TRIAL_W:0] difference;
   logic trial_fits;
   logic [DIVIDEND_W-1:0] dividend;
 
@@ -140,11 +153,16 @@ module tbs_control_scramble
         shadow_q.periodic_count == '0);
 
   // Products of the shadow set and whether a commit of it would start a hold
-  // Two flop stages, which the three-cycle spacing of register writes allows before a COMMIT.
+  // A product takes three flop stages with the shadow register, half products and then their
+  // sum. That is just what the three-cycle spacing of register writes allows before a COMMIT.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= SCRAMBLE_REGS_RESET;
       key_shadow_q <= '0;
+      base_low_q <= '0;
+      base_high_q <= '0;
+      burst_low_q <= RESET_BURST_LOW;
+      burst_high_q <= RESET_BURST_HIGH;
       shadow_base_q <= RESET_BASE;
       shadow_burst_q <= RESET_BURST_CHIPS;
       shadow_differs_q <= 1'b0;
@@ -152,10 +170,21 @@ module tbs_control_scramble
     end else begin
       shadow_q <= shadow_next;
       key_shadow_q <= key_shadow_next;
-      shadow_base_q <= PATTERN_BASE_W'(shadow_q.periodic_count) *
-          PATTERN_BASE_W'(regs_scramble_shadow_periods) + PATTERN_BASE_W'(shadow_q.burst_periods);
-      shadow_burst_q <= BURST_CHIPS_W'(shadow_q.burst_periods) *
-          BURST_CHIPS_W'(regs_scramble_shadow_code_length);
+
+      base_low_q <= BASE_PART_W'(shadow_q.periodic_count[COUNT_SPLIT-1:0]) *
+          BASE_PART_W'(regs_scramble_shadow_periods);
+      base_high_q <= BASE_PART_W'(shadow_q.periodic_count[PATTERN_COUNT_W-1:COUNT_SPLIT]) *
+          BASE_PART_W'(regs_scramble_shadow_periods);
+      burst_low_q <= BURST_PART_W'(shadow_q.burst_periods) *
+          BURST_PART_W'(regs_scramble_shadow_code_length[LENGTH_SPLIT-1:0]);
+      burst_high_q <= BURST_PART_W'(shadow_q.burst_periods) *
+          BURST_PART_W'(regs_scramble_shadow_code_length[CODE_LEN_W-1:LENGTH_SPLIT]);
+
+      shadow_base_q <= (PATTERN_BASE_W'(base_high_q) << COUNT_SPLIT) +
+          PATTERN_BASE_W'(base_low_q) + PATTERN_BASE_W'(shadow_q.burst_periods);
+      shadow_burst_q <= (BURST_CHIPS_W'(burst_high_q) << LENGTH_SPLIT) +
+          BURST_CHIPS_W'(burst_low_q);
+
       shadow_differs_q <= shadow_q != committed_q || key_shadow_q != key_committed_q;
       length_differs_q <= shadow_q.enable &&
           regs_scramble_shadow_code_length != regs_scramble_committed_code_length;
@@ -205,26 +234,27 @@ module tbs_control_scramble
   // G never exceeds 73, so seven steps cover it, and they end long before the hold.
   assign dividend = DIVIDEND_W'(shadow_q.window_start) + DIVIDEND_W'(WINDOW_TAPS) +
       DIVIDEND_W'(regs_scramble_shadow_code_length) - DIVIDEND_W'(1);
-  assign trial = (DIVIDEND_W + GUARD_W)'(divisor_q) << (step_q - 1'b1);
-  assign trial_fits = (DIVIDEND_W + GUARD_W)'(remainder_q) >= trial;
+  assign difference = (TRIAL_W + 1)'(remainder_q) - (TRIAL_W + 1)'(trial_q);
+  assign trial_fits = !difference[TRIAL_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remainder_q <= '0;
-      divisor_q <= '0;
+      trial_q <= '0;
       quotient_q <= '0;
       step_q <= '0;
       guard_committed_q <= RESET_GUARD;
     end else begin
       if (regs_scramble_commit_accept) begin
         remainder_q <= dividend;
-        divisor_q <= regs_scramble_shadow_code_length;
+        trial_q <= TRIAL_W'(regs_scramble_shadow_code_length) << (DIVIDE_STEPS - 1);
         quotient_q <= '0;
         step_q <= STEP_W'(DIVIDE_STEPS);
       end else if (step_q != '0) begin
         if (trial_fits) begin
-          remainder_q <= remainder_q - DIVIDEND_W'(trial);
+          remainder_q <= difference[DIVIDEND_W-1:0];
         end
+        trial_q <= trial_q >> 1;
         quotient_q <= {quotient_q[GUARD_W-3:0], trial_fits};
         step_q <= step_q - 1'b1;
         if (step_q == STEP_W'(1)) begin
