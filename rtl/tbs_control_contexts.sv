@@ -143,6 +143,7 @@ module tbs_control_contexts
   logic [HANDS-1:0] hand_forward;
   logic [TAG_W-1:0] hand_forward_tag[HANDS];
   logic [HANDS-1:0] hand_back;
+  logic [17:0] hand_both_amount;
   logic [17:0] hand_back_q;
   logic hand_shared;
   logic [18:0] hand_sum[HANDS];
@@ -302,12 +303,23 @@ module tbs_control_contexts
     assign hand_value[h] = (hand_sum[h] > 19'(COUNT16_MAX)) ? COUNT16_MAX : hand_sum[h][15:0];
   end
 
+  // Hands that come back
+  // The sum of both amounts comes from flops alone, so the abort port only picks the result.
+  assign hand_both_amount = 18'(hand_amount_q[HAND_ACCUMULATOR]) + 18'(hand_amount_q[HAND_LIVE]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hand_back_q <= '0;
     end else begin
-      hand_back_q <= (hand_back[HAND_ACCUMULATOR] ? 18'(hand_amount_q[HAND_ACCUMULATOR]) : '0) +
-          (hand_back[HAND_LIVE] ? 18'(hand_amount_q[HAND_LIVE]) : '0);
+      if (hand_back == '1) begin
+        hand_back_q <= hand_both_amount;
+      end else if (hand_back[HAND_ACCUMULATOR]) begin
+        hand_back_q <= 18'(hand_amount_q[HAND_ACCUMULATOR]);
+      end else if (hand_back[HAND_LIVE]) begin
+        hand_back_q <= 18'(hand_amount_q[HAND_LIVE]);
+      end else begin
+        hand_back_q <= '0;
+      end
     end
   end
 
