@@ -200,6 +200,72 @@ async def commit_baseline(bench, scramble_control=None):
     return config
 
 
+async def write_then_commit(bench, name, data):
+    """Write one register, then COMMIT in the third cycle after it, the shortest spacing of the bus
+    front end. Returns the cycle that serves the COMMIT and its response."""
+    write = bench.cycle_axil.submit("write", spec.addr(name), data)
+    served = bench.cycle + 2
+    await write["event"].wait()
+    assert write["handshake"] + 1 == served and write["resp"] == spec.OKAY, f"write {name} not served as planned"
+    commit = bench.cycle_axil.submit("write", spec.addr("CTRL"), spec.COMMIT)
+    commit_served = bench.cycle + 2
+    await commit["event"].wait()
+    assert commit["handshake"] + 1 == commit_served, "COMMIT not served in the planned cycle"
+    assert commit_served == served + 3, f"COMMIT served {commit_served - served} cycles after the write"
+    return commit_served, commit["resp"]
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def derived_fields_at_shortest_spacing(dut):
+    """A COMMIT three cycles after a write of N, P, A, P_S or D0, the closest the bus allows. A commit
+    that changes the scrambler set has G, T and P_S * N of the new set in control_scramble_next during
+    its hold and in force after it. A commit that changes only P puts the new T in force at once."""
+    bench = ControlBench(dut, seed=207, use_master=False)
+    await bench.start()
+    await bench.wait_ready()
+    rng = random.Random(207)
+    committed = {register.name: register.reset for register in rw_registers()}
+    committed.update(await commit_baseline(bench, scramble_control=1 | 2 << 8))
+    committed["SCR_CONTROL"] = 1 | 2 << 8
+    committed["RING_STRIDE"] = 0x00FFFFF0
+    await bench.cycles(spec.SCRAMBLE_HOLD_CYCLES + 12)
+    choices = {
+        "PERIODS": lambda: rng.randrange(1, 65537),
+        "CODE_LENGTH": lambda: rng.randrange(15, 1025),
+        "SCR_CONTROL": lambda: 1 | rng.randrange(256) << 8,
+        "SCR_BURST": lambda: rng.randrange(1, 65537),
+        "SCR_WINDOW": lambda: window_word(rng.randrange(1024)),
+    }
+    changed = {name: 0 for name in choices}
+    for _ in range(40):
+        name = rng.choice(sorted(choices))
+        config = dict(committed)
+        config[name] = choices[name]()
+        if config[name] == committed[name]:
+            continue
+        hold = spec.scramble_fields(config) != spec.scramble_fields(committed) or \
+            config["CODE_LENGTH"] != committed["CODE_LENGTH"]
+        resp, accept, _, _, _ = spec.ctrl_outcome(spec.COMMIT, config, 0x00FFFFF0, 0)
+        assert accept, f"{name} = {config[name]}: the reference refuses the commit"
+        _, commit_resp = await write_then_commit(bench, name, config[name])
+        assert commit_resp == resp
+        committed = config
+        changed[name] += 1
+        expected = expected_scramble(committed)
+        where = f"{name} = {config[name]} with a COMMIT three cycles later"
+        if hold:
+            await bench.cycles(12)
+            out = bench.trace[-1][1]
+            assert out.scramble_next == {**out.scramble_next, **expected}, (
+                f"{where}: scramble_next {out.scramble_next} during the hold, expected {expected}")
+            await bench.cycles(spec.SCRAMBLE_HOLD_CYCLES + 4)
+        else:
+            await bench.cycles(2)
+        in_force = scramble_of(bench.trace[-1][1])
+        assert in_force == {**in_force, **expected}, f"{where}: scrambler set in force {in_force}, expected {expected}"
+    assert all(count >= 3 for count in changed.values()), f"too few changes of some registers: {changed}"
+
+
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def hold_meets_capture_start(dut):
     """A capture start 0 to 100 cycles after a commit that changes the scrambler and P: a start up to 96
