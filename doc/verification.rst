@@ -1696,11 +1696,11 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-The table has 107 rows. Eighty were drawn by the script, M061 was written for the scan's
+The table has 109 rows. Eighty were drawn by the script, M061 was written for the scan's
 candidate distance, which it moves by one tap for a climb of three taps, so that
-``test_lobe_climb_three`` has a fault to catch, and the 26 rows from M082 on were picked by hand
+``test_lobe_climb_three`` has a fault to catch, and the 28 rows from M082 on were picked by hand
 on the lines of the repairs after release 1.2. Ten rows left the table, nine because their line
-is gone and one because its mutant does not build. Of the 97 that remain, 92 are killed by their
+is gone and one because its mutant does not build. Of the 99 that remain, 94 are killed by their
 named test, M008 and M032 are waived with the reasons in the table, and M077, M078 and M079
 survive and are listed as known issues. Rows M049 to M060 were drawn after half-chip spacing
 and the registered admission, ten from the compressor, readout, control and post-correlator and
@@ -1860,6 +1860,13 @@ got M106 and M107. M106 drops the rule's lull term, so crowded headers go first 
 and ``w_ahead_of_aw`` publishes 33 of its 60 records. Both are killed. The top-level testbench
 fails a check by raising its own subclass of ``AssertionError``, which the runner counts as an
 assertion.
+
+The control unit's guard division and the pick of the drop counts that come back were rewritten
+for timing, and they got M108 and M109, each with the fault that the script gives its line. M108
+turns the guard step's subtract into an add, and ``control_scramble`` sees the wrong guard
+periods in ``scramble_next``. M109 inverts the pick of the summed counts, and
+``control_drop_order`` sees a wrong drop count in a context. Both are killed. The control unit's
+16 rows then ran again on this RTL, two at a time, in 3.8 minutes, and every one was killed.
 
 Cover points
 ------------
