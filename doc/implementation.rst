@@ -65,8 +65,18 @@ Corners
 
 Setup is signed off at the slow corner (WC, SS, 0.63 V, 100 C) and hold at the fast corner
 (BC, FF, 0.77 V, 25 C). Both checks are also run at the other corner, and a negative slack of
-either kind at either corner fails the layout. The flow repairs hold itself, with its own
-margin, after placement and after the clock tree. Hold is never fixed in the RTL.
+either kind at either corner fails the layout. The flow repairs hold itself, after the clock
+tree and again on the global routes, against both corners at once. Hold is never fixed in the
+RTL.
+
+Behind the clock tree the flow's repair stops once its new buffers reach a fifth of the cells.
+That is too few for a unit with wide input buses. An input bit that reaches a register through
+little logic arrives 40 ps after the clock edge at the port, while the tree reaches the register
+130 ps to 270 ps later at BC (210 ps to 445 ps at WC), so each such bit needs a chain of hold
+buffers. In the readout the capped repair leaves misses of up to 379 ps at WC, more than the
+repair on the global routes can close within its own cap. Wherever misses remain behind the
+clock tree, ``syn/hold_repair.tcl`` therefore runs the repair again without the cap, at the
+flow's margin. A unit whose first repair closes hold is not touched by it.
 
 Every unit shares one floorplan setting, a core at 35% utilization, with its pins on every
 second track of the die edge. The control unit is the exception for pins. It hands each of the

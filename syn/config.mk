@@ -36,6 +36,9 @@ export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
+# Hold repair behind the clock tree without the flow's cap on new buffers (syn/hold_repair.tcl)
+export POST_CTS_TCL = $(TBS_SYN_DIR)hold_repair.tcl
+
 # Sign-off figures per corner for the layout check
 export POST_FINAL_REPORT_TCL = $(TBS_SYN_DIR)signoff.tcl
 
