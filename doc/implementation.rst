@@ -197,8 +197,8 @@ lanes as boxes and the lane once, alone.
      - intake, tracker, writer (the payload FIFO and the register-file wrappers stay in the
        top)
      - routed
-     - every run exit 0, 22 s in all (intake 9 s). Layout of 55,410 cells, setup slack
-       72.4 ps at WC, hold slack -8.4 ps at BC (a listed miss), no router DRC
+     - every run exit 0, 46 s in all (intake 15 s). Layout of 55,330 cells, setup slack
+       394.0 ps at WC, hold slack 3.8 ps at BC, no router DRC
 
 Macros
 ------
@@ -262,9 +262,8 @@ the router's own checker found no violation.
 On the RTL as it stands, with synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator``
 and ``make pnr-tbs_readout`` route both units with no router fault and prove both routed
 netlists equal to their RTL. The accumulator passes the layout check with 748 ps of setup slack
-at WC and 13.3 ps of hold slack at BC. The readout keeps 72 ps of setup slack at WC but misses
-hold at BC by 8.4 ps, so its layout check fails, which the README lists. The full DRC check has
-not been run on these layouts.
+at WC and 13.3 ps of hold slack at BC, the readout with 394 ps of setup slack at WC and 3.8 ps
+of hold slack at BC. The full DRC check has not been run on these layouts.
 
 Gate-level tests
 ----------------
