@@ -65,8 +65,18 @@ Corners
 
 Setup is signed off at the slow corner (WC, SS, 0.63 V, 100 C) and hold at the fast corner
 (BC, FF, 0.77 V, 25 C). Both checks are also run at the other corner, and a negative slack of
-either kind at either corner fails the layout. The flow repairs hold itself, with its own
-margin, after placement and after the clock tree. Hold is never fixed in the RTL.
+either kind at either corner fails the layout. The flow repairs hold itself, after the clock
+tree and again on the global routes, against both corners at once. Hold is never fixed in the
+RTL.
+
+Behind the clock tree the flow's repair stops once its new buffers reach a fifth of the cells.
+That is too few for a unit with wide input buses. An input bit that reaches a register through
+little logic arrives 40 ps after the clock edge at the port, while the tree reaches the register
+130 ps to 270 ps later at BC (210 ps to 445 ps at WC), so each such bit needs a chain of hold
+buffers. In the readout the capped repair leaves misses of up to 379 ps at WC, more than the
+repair on the global routes can close within its own cap. Wherever misses remain behind the
+clock tree, ``syn/hold_repair.tcl`` therefore runs the repair again without the cap, at the
+flow's margin. A unit whose first repair closes hold is not touched by it.
 
 Every unit shares one floorplan setting, a core at 35% utilization, with its pins on every
 second track of the die edge. The control unit is the exception for pins. It hands each of the
@@ -187,8 +197,8 @@ lanes as boxes and the lane once, alone.
      - intake, tracker, writer (the payload FIFO and the register-file wrappers stay in the
        top)
      - routed
-     - every run exit 0, 22 s in all (intake 9 s). Layout of 55,410 cells, setup slack
-       72.4 ps at WC, hold slack -8.4 ps at BC (a listed miss), no router DRC
+     - every run exit 0, 46 s in all (intake 15 s). Layout of 55,330 cells, setup slack
+       394.0 ps at WC, hold slack 3.8 ps at BC, no router DRC
 
 Macros
 ------
@@ -252,9 +262,8 @@ the router's own checker found no violation.
 On the RTL as it stands, with synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator``
 and ``make pnr-tbs_readout`` route both units with no router fault and prove both routed
 netlists equal to their RTL. The accumulator passes the layout check with 748 ps of setup slack
-at WC and 13.3 ps of hold slack at BC. The readout keeps 72 ps of setup slack at WC but misses
-hold at BC by 8.4 ps, so its layout check fails, which the README lists. The full DRC check has
-not been run on these layouts.
+at WC and 13.3 ps of hold slack at BC, the readout with 394 ps of setup slack at WC and 3.8 ps
+of hold slack at BC. The full DRC check has not been run on these layouts.
 
 Gate-level tests
 ----------------
