@@ -27,7 +27,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet
 SLANG_LINT := slang -Werror --quiet
 
 .PHONY: check-tools help pnr-% layout-% equiv-% lint lint-common lint-rtl lint-sim test test-long elab elab-common elab-top mutants formal \
-  coverage synth synth-% pnr gate study
+  coverage synth synth-% pnr gate study compare-ports
 
 help:
 	@echo "make lint      Verilator -Wall and slang on the synthesizable and simulation builds"
@@ -43,6 +43,7 @@ help:
 	@echo "make layout-U  layout and checks of unit U alone; make equiv-U its equivalence"
 	@echo "make gate      gate-level tests of the synthesized block (run make synth first)"
 	@echo "make study     first-path, Farrow, acquisition, tracking and lock studies"
+	@echo "make compare-ports OLD=REF [NEW=REF]  port traces of two RTL trees, cycle by cycle"
 	@echo "CI runs: make lint test elab coverage formal mutants"
 
 check-tools:
@@ -83,6 +84,14 @@ test:
 # The entries marked long in the suites, which CI leaves out for time
 test-long:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --long
+
+# Port traces of the entries in dv/tests/port_compare.yaml, run on rtl/ of the git commits OLD
+# and NEW (this tree's rtl/ when NEW is not given) and compared cycle by cycle. Not part of CI.
+OLD ?= main
+COMPARE_JOBS ?= 3
+compare-ports:
+	$(PYTHON) dv/compare_ports.py --old $(OLD) $(if $(NEW),--new $(NEW)) -j $(COMPARE_JOBS) \
+	  --build-dir $(BUILD_DIR)/compare_ports
 
 # Synthesis lint
 elab: elab-common elab-top

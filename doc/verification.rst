@@ -1227,6 +1227,25 @@ them, while the sets a run takes never go back.
        30 minutes). No checker may fire, every record must match the model and count the
        captures missing before it as dropped or discarded, and the counters must add up.
 
+Port comparison of two RTL trees
+--------------------------------
+
+When we restructure a path that must not change the block's behaviour, the model-based tests
+are not enough, because they check what lands in memory and not the cycle on which each beat,
+burst or interrupt appears. ``python3 dv/compare_ports.py --old main --new BRANCH`` (or ``make
+compare-ports OLD=main NEW=BRANCH``) runs the entries of ``dv/tests/port_compare.yaml`` on
+``rtl/`` of both commits with the same testbench and seeds, and compares the port traces cycle
+by cycle. With ``--port-trace`` the runner binds ``dv/top/tbs_port_trace.sv`` into ``tbs_top``,
+which writes every output of every cycle in which one changes, every completed handshake and
+every change of ``rst_n`` to ``ports.trace`` in the entry's build folder. Cycle 0 ends at the
+first rising edge after reset is released. Without the option the monitor is not compiled in.
+An AXI payload is compared only while its valid is high (``--raw`` compares every bit). The
+script prints, per entry, either "identical" with the cycle and change counts, or the first
+cycle, port and old and new values that differ, and a failed test or a missing, empty or
+unfinished trace counts as a failure. The list holds the non-long entries of the readout's
+bus rule and gap-free limit, the scrambler's holds and commits, run control, a plain capture
+and the register tests, and takes about 30 minutes at ``-j 3``.
+
 Requirements
 ------------
 

@@ -20,6 +20,10 @@ A suite file holds a list of entries with these keys:
   long        optional one-line reason why the entry runs only with --long (or by name); without
               --long it is reported as skipped with that reason
 Paths are relative to the repository root.
+
+With --port-trace, entries of tbs_top also bind the monitor in dv/top/port_trace.f, which writes
+the block's outputs and handshakes to ports.trace in the entry's build folder (see
+dv/compare_ports.py).
 """
 
 import argparse
@@ -52,6 +56,9 @@ DEFAULT_BUILD_DIRS = {"default": "tests", "verilator": "verilator"}
 REQUIRED_KEYS = {"name", "toplevel", "filelists", "sources", "module", "pythonpath", "timeout_s"}
 OPTIONAL_KEYS = {"known_issue", "testcase", "plusargs", "parameters", "seed", "long"}
 DEFAULT_SEED = 1
+PORT_TRACE_TOP = "tbs_top"
+PORT_TRACE_LIST = Path("dv") / "top" / "port_trace.f"
+PORT_TRACE_FILE = "ports.trace"
 
 # Failure kinds. Only the first three are a failure that the testbench or a checker caught.
 CAUGHT_KINDS = ("assertion", "checker", "watchdog")
@@ -80,6 +87,7 @@ class Job:
     timeout_s: float
     known_issue: str
     coverage: bool
+    port_trace: bool
 
 
 @dataclasses.dataclass
@@ -146,22 +154,30 @@ def repo_path(text, rtl_dir):
 def make_job(suite, entry, args, build_root, testcase_override):
     rtl_dir = Path(args.rtl_dir).resolve() if args.rtl_dir else None
     testcase = testcase_override or args.testcase or entry.get("testcase", "")
+    workdir = build_root / entry["name"]
+    filelists = [repo_path(item, rtl_dir) for item in entry["filelists"] or []]
+    plusargs = [str(item) for item in entry.get("plusargs") or []]
+    # The trace's list comes last because its monitor imports the block's package
+    if args.port_trace:
+        filelists.append(ROOT / PORT_TRACE_LIST)
+        plusargs.append(f"tbs_port_trace={workdir.resolve() / PORT_TRACE_FILE}")
     return Job(
         name=entry["name"],
         suite=suite,
-        workdir=build_root / entry["name"],
+        workdir=workdir,
         toplevel=entry["toplevel"],
         module=entry["module"],
-        filelists=[repo_path(item, rtl_dir) for item in entry["filelists"] or []],
+        filelists=filelists,
         sources=[repo_path(item, rtl_dir) for item in entry["sources"] or []],
         pythonpath=[ROOT / item for item in entry["pythonpath"] or []],
         parameters={str(key): value for key, value in (entry.get("parameters") or {}).items()},
-        plusargs=[str(item) for item in entry.get("plusargs") or []],
+        plusargs=plusargs,
         testcase=testcase,
         seed=args.seed if args.seed is not None else int(entry.get("seed", DEFAULT_SEED)),
         timeout_s=float(entry["timeout_s"]),
         known_issue=str(entry.get("known_issue") or ""),
         coverage=args.coverage,
+        port_trace=args.port_trace,
     )
 
 
@@ -277,6 +293,8 @@ def run_job(job, driver):
     problem = driver.available()
     if problem:
         return [failed("(build)", "build", problem)]
+    if job.port_trace and job.toplevel != PORT_TRACE_TOP:
+        return [failed("(build)", "build", f"the port trace binds into {PORT_TRACE_TOP}, not {job.toplevel}")]
     for path in job.filelists + job.sources:
         if not path.is_file():
             return [failed("(build)", "build", f"{path.relative_to(ROOT) if path.is_relative_to(ROOT) else path} is missing")]
@@ -355,6 +373,8 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the entries and stop")
     parser.add_argument("--long", action="store_true", help="also run the entries marked long")
     parser.add_argument("--seed", type=int, help="seed of every entry, in place of its own")
+    parser.add_argument("--port-trace", action="store_true",
+                        help=f"write the outputs and handshakes of {PORT_TRACE_TOP} to {PORT_TRACE_FILE}")
     args = parser.parse_args()
     if args.coverage and args.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
