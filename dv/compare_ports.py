@@ -189,8 +189,6 @@ def tree_from_ref(ref, folder):
 
 
 def resolve_tree(label, ref, directory, build_root):
-    if ref and directory:
-        raise SystemExit(f"compare_ports: give --{label} or --{label}-rtl, not both")
     if ref:
         rtl, commit = tree_from_ref(ref, build_root / f"{label}_tree")
         return rtl, f"{ref} ({commit[:12]})"
@@ -229,9 +227,10 @@ def load_entries(path, names):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--old", help="git commit or branch whose rtl/ is the old tree")
-    parser.add_argument("--new", help="git commit or branch whose rtl/ is the new tree")
     parser.add_argument("--old-rtl", help="folder of the old rtl/ tree")
-    parser.add_argument("--new-rtl", help="folder of the new rtl/ tree")
+    parser.add_argument("--new", action="append", default=[],
+                        help="git commit or branch whose rtl/ is a new tree (repeatable)")
+    parser.add_argument("--new-rtl", action="append", default=[], help="folder of a new rtl/ tree (repeatable)")
     parser.add_argument("--entries", default=str(DEFAULT_ENTRIES), help="yaml list of entry names")
     parser.add_argument("--test", action="append", default=[], help="compare this entry only (repeatable)")
     parser.add_argument("-j", "--jobs", type=int, default=3)
@@ -239,19 +238,25 @@ def main():
     parser.add_argument("--raw", action="store_true", help="also compare payloads while not valid")
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "compare_ports"))
     args = parser.parse_args()
+    if args.old and args.old_rtl:
+        parser.error("give --old or --old-rtl, not both")
 
+    # Each new tree is compared with the old one, whose entries run once
     build_root = Path(args.build_dir).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
-    trees = {
-        "old": resolve_tree("old", args.old, args.old_rtl, build_root),
-        "new": resolve_tree("new", args.new, args.new_rtl, build_root),
-    }
+    trees = {"old": resolve_tree("old", args.old, args.old_rtl, build_root)}
+    new_trees = [(ref, None) for ref in args.new] + [(None, folder) for folder in args.new_rtl]
+    if not new_trees:
+        new_trees = [(None, None)]
+    for number, (ref, folder) in enumerate(new_trees, start=1):
+        label = "new" if len(new_trees) == 1 else f"new{number}"
+        trees[label] = resolve_tree(label, ref, folder, build_root)
     entries = load_entries(args.entries, args.test)
     for label, (_, name) in trees.items():
         print(f"{label}: {name}")
 
-    # Both trees' runs share one pool, longest time-out first. A fixed hash seed keeps any
-    # set iteration in the testbench the same in both runs.
+    # Every tree's runs share one pool, longest time-out first. A fixed hash seed keeps any
+    # set iteration in the testbench the same in every run.
     os.environ["PYTHONHASHSEED"] = "0"
     driver = run_tests.load_driver("default")
     jobs = []
@@ -276,40 +281,53 @@ def main():
             outcomes[(label, job.name)] = result
             failed = [outcome for outcome in result if outcome.status != "passed"]
             state = "failed" if failed else "passed"
-            print(f"  ran {label:<4}{job.name:<46}{state} in {max(o.seconds for o in result):.0f} s", flush=True)
+            seconds = max((outcome.seconds for outcome in result), default=0.0)
+            print(f"  ran {label:<5}{job.name:<46}{state} in {seconds:.0f} s", flush=True)
 
-    verdicts = []
-    for name, _, entry in entries:
-        seed = args.seed if args.seed is not None else int(entry.get("seed", run_tests.DEFAULT_SEED))
-        problems, traces = [], {}
-        for label in trees:
+    # Runs and traces, checked once per tree
+    checked = {}
+    for label in trees:
+        for name, _, _ in entries:
             result = outcomes[(label, name)]
-            bad = [o for o in result if o.status != "passed"]
+            problems = []
+            bad = [outcome for outcome in result if outcome.status != "passed"]
             if bad or not result:
                 first = bad[0] if bad else None
                 problems.append(f"the {label} run failed"
                                 + (f" ({first.testcase} [{first.kind}] {first.message})" if first else ""))
+            trace = None
             try:
                 trace = read_trace(build_root / label / name / run_tests.PORT_TRACE_FILE)
                 qualify(trace, args.raw)
-                traces[label] = trace
             except TraceError as error:
                 problems.append(f"the {label} trace is unusable: {error}")
-        text = ""
-        same = False
-        if len(traces) == 2:
-            same, text = compare(traces["old"], traces["new"], args.raw)
-        if problems:
-            verdict = "FAILED"
-            text = "; ".join(problems) + (f"; traces: {text}" if text else "")
-        else:
-            verdict = "IDENTICAL" if same else "DIFFERENT"
-        verdicts.append(verdict)
-        print(f"{verdict:<10}{name} (seed {seed}): {text}", flush=True)
+                trace = None
+            checked[(label, name)] = (problems, trace)
+
+    verdicts = []
+    for label in trees:
+        if label == "old":
+            continue
+        print(f"{label} against old:")
+        for name, _, entry in entries:
+            seed = args.seed if args.seed is not None else int(entry.get("seed", run_tests.DEFAULT_SEED))
+            old_problems, old_trace = checked[("old", name)]
+            new_problems, new_trace = checked[(label, name)]
+            problems = old_problems + new_problems
+            same, text = False, ""
+            if old_trace is not None and new_trace is not None:
+                same, text = compare(old_trace, new_trace, args.raw)
+            if problems:
+                verdict = "FAILED"
+                text = "; ".join(problems) + (f"; traces: {text}" if text else "")
+            else:
+                verdict = "IDENTICAL" if same else "DIFFERENT"
+            verdicts.append(verdict)
+            print(f"{verdict:<10}{name} (seed {seed}): {text}", flush=True)
 
     identical = verdicts.count("IDENTICAL")
     print(f"{identical} identical, {verdicts.count('DIFFERENT')} different, {verdicts.count('FAILED')} failed "
-          f"of {len(verdicts)} entries in {time.monotonic() - start:.0f} s")
+          f"of {len(verdicts)} comparisons in {time.monotonic() - start:.0f} s")
     return 0 if identical == len(verdicts) else 1
 
 
