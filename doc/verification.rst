@@ -1235,16 +1235,23 @@ are not enough, because they check what lands in memory and not the cycle on whi
 burst or interrupt appears. ``python3 dv/compare_ports.py --old main --new BRANCH`` (or ``make
 compare-ports OLD=main NEW=BRANCH``) runs the entries of ``dv/tests/port_compare.yaml`` on
 ``rtl/`` of both commits with the same testbench and seeds, and compares the port traces cycle
-by cycle. With ``--port-trace`` the runner binds ``dv/top/tbs_port_trace.sv`` into ``tbs_top``,
-which writes every output of every cycle in which one changes, every completed handshake and
-every change of ``rst_n`` to ``ports.trace`` in the entry's build folder. Cycle 0 ends at the
-first rising edge after reset is released. Without the option the monitor is not compiled in.
-An AXI payload is compared only while its valid is high (``--raw`` compares every bit). The
-script prints, per entry, either "identical" with the cycle and change counts, or the first
-cycle, port and old and new values that differ, and a failed test or a missing, empty or
-unfinished trace counts as a failure. The list holds the non-long entries of the readout's
-bus rule and gap-free limit, the scrambler's holds and commits, run control, a plain capture
-and the register tests, and takes about 30 minutes at ``-j 3``.
+by cycle. With ``--port-trace`` the runner binds ``dv/top/tbs_port_trace.sv`` into ``tbs_top``
+(on either simulator), and it writes every output of every cycle in which one changes, every
+completed handshake and every change of ``rst_n`` to ``ports.trace`` in the entry's build
+folder. Cycle 0 ends at the first rising edge after reset is released. Without the option the
+monitor is not compiled in. An AXI payload is compared only while its valid is high (``--raw``
+compares every bit). For each entry the script prints either "identical" with the cycle and
+change counts, or the first cycle, port and old and new values that differ. A failed test or a
+missing, empty or unfinished trace counts as a failure. The list holds 61 non-long entries of
+the readout's bus rule and gap-free limit, the scrambler's holds and commits, run control, plain
+captures and registers, and one comparison of them took 20 minutes at ``-j 3``. Several
+``--new`` trees can be given, and the old tree's entries then run once for all of them.
+
+The comparison of a tree with itself gave identical traces on all 61 entries. We checked that
+it fails on two faults planted in a copy of the RTL, run on eight entries of the list. With
+``irq`` one cycle late, the seven entries that raise an interrupt differed at their first one,
+and only two of those tests failed. With every W beat one cycle late through a register slice,
+the six entries that write records differed at their first beat, and every test passed.
 
 Requirements
 ------------

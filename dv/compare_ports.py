@@ -144,6 +144,10 @@ def describe_event(event):
     return "nothing more" if event is None else f"cycle {event[0]} {event[1]}"
 
 
+def shown_value(value):
+    return "(not valid)" if value == DONT_CARE else value
+
+
 def compare(old, new, raw):
     """Verdict and text for two parsed traces."""
     if old.names != new.names:
@@ -151,10 +155,11 @@ def compare(old, new, raw):
     difference = first_output_difference(old, new)
     if difference is not None:
         cycle, ports = difference
-        port, old_value, new_value = ports[0]
+        shown = [(name, shown_value(a), shown_value(b)) for name, a, b in ports]
+        port, old_value, new_value = shown[0]
         text = f"cycle {cycle}: {port} old {old_value} new {new_value}"
-        if len(ports) > 1:
-            text += " (also " + ", ".join(f"{name} {a}->{b}" for name, a, b in ports[1:]) + ")"
+        if len(shown) > 1:
+            text += " (also " + ", ".join(f"{name} {a} -> {b}" for name, a, b in shown[1:]) + ")"
         return False, text
     event = first_event_difference(old, new)
     if event is not None:
