@@ -207,6 +207,20 @@ module tbs_readout_answers
     end
   end
 
+  // Answered head, a cycle ahead
+  // The intake's header pop reads this flag, so it is registered from the count's next value
+  // rather than decoded from the count after the edge. The checker asserts that they agree.
+  logic answered_any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_any_q <= 1'b0;
+    end else begin
+      answered_any_q <= awaiting_pop || (answered_q > HELD_W'(1))
+          || (answered_q == HELD_W'(1) && !head_taken);
+    end
+  end
+
   assign skip_next = skip_q - SKIP_W'(skip) + (give_up ? SKIP_W'(given_up_codes) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,7 +283,7 @@ module tbs_readout_answers
       .read_data   (answers_intake_toa)
   );
 
-  assign answers_intake_head_answered = (answered_q != '0);
+  assign answers_intake_head_answered = answered_any_q;
   // The bits of the capture the builder takes next, with a write still on its way forwarded
   always_comb begin
     answers_intake_computed = computed_q[intake_answers_computed_entry];

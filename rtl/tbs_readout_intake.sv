@@ -357,6 +357,8 @@ module tbs_readout_intake
   logic pending_valid;
   logic pending_pop;
   logic writer_busy_q;
+  logic writer_busy_next;
+  logic writer_idle_q;
   pending_t writer_q;
   logic crowded;
 
@@ -501,7 +503,14 @@ module tbs_readout_intake
   end
 
   // Header fields, by wait entry
+  // The store's read enable reaches a macro pin in every column, so it takes a copy of the
+  // header pop of its own, formed from the same flops, and the pop's other readers stay off it.
   header_fields_t writer_fields;
+  (* dont_touch *)
+  logic fields_read;
+
+  assign fields_read = pending_valid && writer_idle_q && head_answered
+      && (!pending_head.capture.accepted || tracker_intake_header_room);
 
   tbs_ram_1r1w #(
       .WIDTH($bits(header_fields_t)),
@@ -511,7 +520,7 @@ module tbs_readout_intake
       .write_enable(close_valid_q && close_q.accepted),
       .write_addr  (close_q.entry),
       .write_data  (close_fields_q),
-      .read_enable (pending_pop),
+      .read_enable (fields_read),
       .read_addr   (pending_head.capture.entry),
       .read_data   (writer_fields)
   );
@@ -561,25 +570,46 @@ module tbs_readout_intake
       + HEADER_BEAT_W'(writer_q.capture.scrambled);
   assign writer_last_step = writer_code_step + HEADER_BEAT_W'(writer_q.capture.codes) - 1'b1;
 
-  assign pending_pop = pending_valid && !writer_busy_q && !header_done_q && head_answered
+  // The pop reads only flops, so that its wide fan-out starts early in the cycle. The writer's
+  // idle flag stands in for its busy and done registers, whose own wide enables would put a
+  // buffer tree in front of the pop, and the answered and header room flags are registered a
+  // cycle ahead in their own units. The checker asserts that the idle flag matches.
+  assign pending_pop = pending_valid && writer_idle_q && head_answered
       && (!pending_head.capture.accepted || tracker_intake_header_room);
   assign writer_last = writer_busy_q && (writer_step_q == writer_last_step);
+  assign writer_busy_next = pending_pop ? pending_head.capture.accepted
+      : writer_busy_q && !writer_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writer_busy_q <= 1'b0;
+      writer_idle_q <= 1'b1;
+    end else begin
+      writer_busy_q <= writer_busy_next;
+      writer_idle_q <= !writer_busy_next && !writer_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       writer_step_q <= '0;
     end else if (pending_pop) begin
-      writer_busy_q <= pending_head.capture.accepted;
       writer_step_q <= '0;
     end else if (writer_busy_q) begin
-      writer_busy_q <= !writer_last;
       writer_step_q <= writer_step_q + 1'b1;
     end
   end
 
+  // Writer capture
+  // These registers take the head on every idle cycle with a valid head, the pop's cycle
+  // included, so their wide enable comes from two flops rather than from the pop. Nothing reads
+  // them until the writer starts, and they hold while it runs.
+  logic writer_take;
+
+  assign writer_take = pending_valid && writer_idle_q;
+
   always_ff @(posedge clk) begin
-    if (pending_pop) begin
+    if (writer_take) begin
       writer_q <= pending_head;
       writer_computed_q <= pending_computed;
       writer_header_q <= tracker_intake_header_entry;

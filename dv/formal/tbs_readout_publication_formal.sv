@@ -715,6 +715,7 @@ module tbs_readout_publication_formal
       assert (!u_readout.u_writer.aw_valid_q && !u_readout.u_writer.aw_skid_valid_q);
       assert (!u_readout.u_writer.b_valid_q && !u_readout.u_writer.active_q);
       assert (!u_readout.u_intake.writer_busy_q && !u_readout.u_intake.header_done_q);
+      assert (u_readout.u_intake.writer_idle_q);
       assert (!u_readout.u_tracker.ahead_valid_q && !u_readout.u_tracker.unclaimed_any_q);
       assert (u_readout.u_tracker.unclaimed_q == '0 && u_readout.u_tracker.hdr_unsent_q == '0);
       assert (!u_readout.u_tracker.hdr_crowded_q && u_readout.u_intake.settle_q == '0);
@@ -855,6 +856,8 @@ module tbs_readout_publication_formal
 
       // Header writer of the intake
       assert (!(u_readout.u_intake.writer_busy_q && u_readout.u_intake.header_done_q));
+      assert (u_readout.u_intake.writer_idle_q
+              == (!u_readout.u_intake.writer_busy_q && !u_readout.u_intake.header_done_q));
       if (u_readout.u_intake.writer_busy_q) begin
         assert (1'(u_readout.u_intake.writer_header_q) == build_ptr);
         assert (u_readout.u_intake.writer_header_q[tbs_readout_pkg::RECORD_W-1:1] == '0);

@@ -74,6 +74,10 @@ module tbs_readout_checker
     input logic                                             header_built,
     input logic                                             header_room,
     input logic                                             header_buffer_held,
+    input logic                                             header_writer_busy,
+    input logic                                             header_writer_idle,
+    input logic                                             head_answered,
+    input logic            [             7:0]               answered_count,
     input capture_cfg_t    [    CONTEXTS-1:0]               control_ctx_cfg,
     input capture_status_t [    CONTEXTS-1:0]               control_ctx_status,
     input logic            [CODE_COUNT_W-1:0]               slot_codes,
@@ -685,6 +689,15 @@ module tbs_readout_checker
   header_room_ahead_a :
   assert property (@(posedge clk) disable iff (!armed) header_room == !header_buffer_held)
   else $error("tbs_readout: header room flag disagrees with the intake's next header buffer");
+
+  header_writer_idle_ahead_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      header_writer_idle == (!header_writer_busy && !header_built))
+  else $error("tbs_readout: header writer idle flag disagrees with its busy and done registers");
+
+  head_answered_ahead_a :
+  assert property (@(posedge clk) disable iff (!armed) head_answered == (answered_count != '0))
+  else $error("tbs_readout: answered flag disagrees with %0d answered records", answered_count);
 
   release_on_last_beat_a :
   assert property (@(posedge clk) disable iff (!armed) readout_control_release.valid == $past(
