@@ -1696,11 +1696,11 @@ on its own copy, after checking that each named test passes on the unchanged RTL
 killed only by a testbench assertion, a checker or the cycle watchdog, never by a build error or
 a wall-clock time-out.
 
-The table has 111 rows. Eighty were drawn by the script, M061 was written for the scan's
+The table has 114 rows. Eighty were drawn by the script, M061 was written for the scan's
 candidate distance, which it moves by one tap for a climb of three taps, so that
-``test_lobe_climb_three`` has a fault to catch, and the 30 rows from M082 on were picked by hand
+``test_lobe_climb_three`` has a fault to catch, and the 33 rows from M082 on were picked by hand
 on the lines of the repairs after release 1.2. Ten rows left the table, nine because their line
-is gone and one because its mutant does not build. Of the 101 that remain, 96 are killed by their
+is gone and one because its mutant does not build. Of the 104 that remain, 99 are killed by their
 named test, M008 and M032 are waived with the reasons in the table, and M077, M078 and M079
 survive and are listed as known issues. Rows M049 to M060 were drawn after half-chip spacing
 and the registered admission, ten from the compressor, readout, control and post-correlator and
@@ -1746,8 +1746,8 @@ was dropped rather than followed there.
      - 7
      -
    * - readout
-     - 16
-     - 16
+     - 19
+     - 19
      -
    * - control
      - 16
@@ -1866,6 +1866,15 @@ header pop, has M108 and M109. M108 steps the look-ahead pointer backwards, so t
 wrong header buffer after each finished header. M109 lets any retire, or a pointer match alone,
 free the next buffer. The checker's ``header_room_ahead_a``, which holds the flag to the header
 buffer it stands for, kills both in the ``readout`` entry.
+
+The header pop reads two more registered flags and the writer's capture registers load on every
+idle cycle, which got M112 to M114. M112 keeps the writer's idle flag high while a header is
+being built, and M113 sets the answered flag while no record is answered. The checker's
+``header_writer_idle_ahead_a`` and ``head_answered_ahead_a``, which hold each flag to the
+registers it stands for, kill both in the ``readout`` entry. M114 lets the capture registers
+load the next head while a header is being built, and ``random_backpressure`` finds a wrong
+header beat in the second record. The readout's 19 rows ran two at a time in 4.6 minutes, and
+all were killed.
 
 The control unit's guard division and its pick of the drop counts that come back have M110 and
 M111. M110 turns the guard step's subtract into an add, and ``control_scramble`` sees the wrong
