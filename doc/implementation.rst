@@ -159,9 +159,9 @@ open value, so their netlists must agree with them on every value.
 Keeping the parts costs area, because synthesis can no longer prune or share logic across
 their borders or join registers. The compressor grows from 6,707 um2 flat to 6,999 um2, the
 post-correlator from 37,215 um2 to 37,747 um2, the estimator from 59,998 um2 to 74,476 um2 and
-the readout from 9,987 um2 to 10,023 um2 (``make synth-<unit>`` against the synthesis of
+the readout from 9,961 um2 to 10,048 um2 (``make synth-<unit>`` against the synthesis of
 ``make pnr-<unit>``). Before placement the kept netlists miss the clock by 173 ps, 325 ps, 368 ps
-and 77 ps, and every layout meets it at both corners.
+and 145 ps, and every layout meets it at both corners.
 Leaving the four snapshots in the top's proof saved less than 900 um2 when we tried it, so they
 stay apart. The multiplier array's 35
 lanes are a module of their own (``tbs_firstpath_array_lane``), so the array is proven with its
@@ -197,8 +197,8 @@ lanes as boxes and the lane once, alone.
      - intake, tracker, writer (the payload FIFO and the register-file wrappers stay in the
        top)
      - routed
-     - every run exit 0, 46 s in all (intake 15 s). Layout of 55,330 cells, setup slack
-       394.0 ps at WC, hold slack 3.8 ps at BC, no router DRC
+     - every run exit 0, 15 s in all (intake 5 s). Layout of 53,418 cells, setup slack
+       726.9 ps at WC, hold slack 11.6 ps at BC, no router DRC
 
 Macros
 ------
@@ -262,7 +262,7 @@ the router's own checker found no violation.
 On the RTL as it stands, with synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator``
 and ``make pnr-tbs_readout`` route both units with no router fault and prove both routed
 netlists equal to their RTL. The accumulator passes the layout check with 748 ps of setup slack
-at WC and 13.3 ps of hold slack at BC, the readout with 394 ps of setup slack at WC and 3.8 ps
+at WC and 13.3 ps of hold slack at BC, the readout with 727 ps of setup slack at WC and 11.6 ps
 of hold slack at BC. The full DRC check has not been run on these layouts.
 
 Gate-level tests
