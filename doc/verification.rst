@@ -2021,11 +2021,11 @@ target, so the file cannot go stale. The report writes ``build/coverage/report.t
 and per unit), ``unhit.txt`` (every unhit point with its source line), ``cover_points.txt``
 (every bin and its hits) and ``units.rst`` (the per-unit table of the README).
 
-In the CI run on the repaired RTL ``make coverage`` took 2,946 s for the 274 entries of ``make
+In the CI run on the final RTL ``make coverage`` took 1,295 s for the 274 entries of ``make
 test`` on 8 jobs, with every model built from scratch and long entries running at low priority
 on the same machine. Most of the time goes into building, while a top-level test then runs in
-seconds to a few minutes. The block reached 99.7% of lines (8,594 of 8,623) and 99.5% of branches
-(3,021 of 3,036), and no unit fell below 96.9% of lines and 97.1% of branches (the per-unit table
+seconds to a few minutes. The block reached 99.6% of lines (8,627 of 8,660) and 99.5% of branches
+(3,031 of 3,046), and no unit fell below 96.9% of lines and 97.1% of branches (the per-unit table
 is in the README's measured results). 154 of the 159 cover bins were hit. The five listed in the
 exclusion file are P = 65,536 and the slips, which only the long entries reach, and a slip with
 chips slower than two a cycle, which cannot happen. Every entry passed but the known issue
@@ -2034,7 +2034,8 @@ chips slower than two a cycle, which cannot happen. Every entry passed but the k
 The unhit points that remain are reachable, and no exclusion covers them. They include the
 saturation of the statistics and slip counters, which takes more traffic than a test carries,
 the clamps of the ingress and the derotator, a ring of one slot, a full slip log, a zero
-prompt in the DLL, and arms taken only when two requests meet in one cycle. Verilator also
+prompt in the DLL, arms taken only when two requests meet in one cycle, and the control unit's
+return of a carried drop count from the accumulator, alone or with the live correlator's. Verilator also
 counts no pass through the case items of the tracking fingers' ``signed_term()``, although
 the tracking bench's bit-exact prompt powers need its +1 and -1 arms.
 
@@ -2094,19 +2095,28 @@ long entries run at low priority on the same 8 cores. ``make test`` passed 558 t
 ``firstpath_limit_every_code`` as its known issue (3,301 s), after 259 passing tests of the model
 and the testbench's pieces. Coverage took 2,946 s and met its target, ``make mutants`` killed
 92 rows with M077, M078 and M079 as known survivors (598 s), and every proof passed. The long entries ran in several runs while the last repairs
-landed, as the README's results table says entry by entry. The eight parts of the bus-rule
-sweep ran on the final RTL, each in about 45 to 65 minutes at four at a time. The full arming
+landed. The eight parts of the bus-rule
+sweep ran on the last repaired RTL, each in about 45 to 65 minutes at four at a time. The full arming
 sweep did not fit the machine's memory as one entry (the simulator was killed at 20 GB after
 16 of its 61 delays), so it runs in four quarters, each of which passed. ``top_scrambled_tracking_1023_full``
 ran for the first time and fails as a known issue, with three of its 102 scrambled records
 between -44.7 and -45.0 dB against the -45 dB limit.
+
+On the final RTL, which changes the readout and the control unit for timing only, the CI run on
+a clean clone took 2,989 s and passed, beside long entries at low priority. ``make test`` passed
+559 test cases with ``firstpath_limit_every_code`` as its known issue (1,257 s), coverage took
+1,295 s and met its target, ``make mutants`` killed 99 rows with M077, M078 and M079 as known
+survivors (286 s), and every proof passed in 10.1 minutes. ``make compare-ports`` found every
+output identical in every cycle on its 61 entries, against the RTL before the timing changes.
+The long entries that ran on it are listed in the README's results table.
 
 Every entry of ``make test`` also ran under Verilator from a random initial state with the
 checkers bound, in the ``make coverage`` run of CI, each at its own seed. The driver starts each
 model with ``+verilator+rand+reset+2`` and ``+verilator+seed+S``, so every register and input
 starts from a value drawn from the seed. A flop with an asynchronous reset starts at its reset
 value instead when the seed gives ``rst_n`` a low starting value, because the model takes that
-as a falling edge at time zero. In the run on the repaired RTL all 274 entries passed, with
+as a falling edge at time zero. In the runs on the repaired and the final RTL all 274 entries
+passed, with
 ``firstpath_limit_every_code`` as the one known issue. The runs at seeds 11, 12 and 13 of release 1.0
 (``python3 dv/run_tests.py --sim verilator --seed S -j 2``) were not repeated.
 
