@@ -17,6 +17,12 @@ def instance_of(starts, tag, cycle):
     return max(index for index, (start, start_tag) in enumerate(starts) if start_tag == tag and start < cycle)
 
 
+def aborted_indices(bench):
+    """Capture-order indices of the captures the numberer reported aborted."""
+    starts = bench.resampler.starts
+    return {instance_of(starts, tag, cycle + 1) for cycle, tag in bench.resampler.aborted}
+
+
 class DropLedger:
     """Records every capture in decision order, the drops of each kind and the count of dropped
     captures that each record carries when the readout copies it."""
@@ -36,7 +42,8 @@ class DropLedger:
     def expected(self):
         """Count each record must carry, worked out from the order of the captures alone: the
         captures dropped by the numberer, the accumulator or the live correlator since the last
-        capture that gave a record."""
+        capture that gave a record. An aborted capture gives no record and is no drop, so the count
+        passes it on to the next capture."""
         resampler = self.bench.resampler
         starts = resampler.starts
         order = []  # None for a capture the numberer dropped, else its index in starts
@@ -50,9 +57,12 @@ class DropLedger:
         assert started == len(starts), "stimulus problem: a decided start was not reported"
         dropped = {instance_of(starts, tag, cycle) for cycle, tag in self.bench.accumulator.dropped}
         dropped |= {instance_of(starts, tag, cycle) for cycle, tag in self.live_dropped}
+        aborted = aborted_indices(self.bench) - dropped
         records = {}
         since = 0
         for index in order:
+            if index in aborted:
+                continue
             if index is None or index in dropped:
                 since += 1
             else:
@@ -214,3 +224,102 @@ async def accumulator_drop_meets_next_start(dut):
         await accumulator_latency_run(bench, latency, 18, note_offsets)
     assert set(range(-3, 4)) <= offsets, (
         f"stimulus problem: drops came only at {sorted(offsets)} cycles from the next start")
+
+
+async def drops_behind_abort(bench, latency, acc_drops, aborted, live=None):
+    """A continuous run with the accumulator `latency` cycles behind the numberer, dropping the
+    captures `acc_drops`, and ABORT written once capture `aborted` has started, then a run of three
+    captures. With `live`, the live correlator drops that scrambled capture a cycle before the
+    accumulator reports the drop of the capture after it. Both records' counts and
+    CAPTURES_DROPPED are checked against the ledger. Returns the count the next run's first record
+    must carry and the cycle of the last drop's hand at the aborted capture's context, counted from
+    the abort report."""
+    where = f"accumulator {latency} cycles behind the numberer"
+    accumulator = bench.accumulator
+    resampler = bench.resampler
+    await bench.wait_ready()
+    accumulator.latency = latency
+    ledger = DropLedger(bench)
+    if live is not None:
+        await bench.write("SCR_CONTROL", 1 | 2 << 8)
+        await bench.configure(n=31, k=1, periods=2, stride=0x10000)
+        await bench.cycles(spec.SCRAMBLE_HOLD_CYCLES + 4)
+        resampler.plan = lambda index: (spec.SCRAMBLED, 128 * index) if index % 3 == 2 else (spec.PERIODIC, 0)
+    else:
+        await bench.configure(n=15, k=1, periods=2)
+    dropped_before = await bench.read("CAPTURES_DROPPED")
+
+    def hook(cycle, out, inputs):
+        if live is None or inputs.start is None:
+            return
+        if len(resampler.starts) == live + 1:
+            accumulator.live_drops.add(inputs.start[0])
+        elif len(resampler.starts) == live + 2:
+            resampler.forced[cycle + latency - 1] = {"live_dropped": resampler.starts[live][1]}
+    bench.hooks.append(hook)
+    await bench.write("RUN_CONTROL", spec.CONTINUOUS)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(resampler.starts) > aborted, 2000, f"{where}: start of capture {aborted}")
+    await bench.ctrl(spec.ABORT)
+    await wait_idle(bench, IDLE_LIMIT)
+    await wait_released(bench, RELEASE_LIMIT)
+    first = len(resampler.starts)
+    await bench.ctrl(spec.START)
+    await bench.until(lambda: len(resampler.starts) >= first + 3, 2000, f"{where}: three captures")
+    await bench.ctrl(spec.STOP)
+    await wait_idle(bench, IDLE_LIMIT)
+    await wait_released(bench, RELEASE_LIMIT)
+
+    starts = resampler.starts
+    seen = [instance_of(starts, tag, cycle) for cycle, tag in accumulator.dropped]
+    assert seen == sorted(acc_drops), f"{where}: stimulus problem, accumulator drops {seen}"
+    seen = [instance_of(starts, tag, cycle) for cycle, tag in ledger.live_dropped]
+    assert seen == ([] if live is None else [live]), f"{where}: stimulus problem, live drops {seen}"
+    assert aborted_indices(bench) == {aborted} and len(resampler.aborted) == 1, (
+        f"{where}: stimulus problem, aborts {resampler.aborted}")
+    records, _, _ = ledger.expected()
+    counted = ledger.check(where)
+    total = await bench.read("CAPTURES_DROPPED") - dropped_before
+    assert total == counted, f"{where}: CAPTURES_DROPPED rose by {total}, the records and the rest {counted}"
+    arrival = accumulator.dropped[-1][0] + 2 - resampler.aborted[0][0]
+    bench.hooks.remove(ledger.hook)
+    bench.hooks.remove(hook)
+    resampler.plan = lambda index: (spec.PERIODIC, 0)
+    await bench.reset()
+    return records[first], arrival
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def accumulator_drop_behind_abort(dut):
+    """The accumulator drops two captures in a row, and ABORT ends the capture after them. The
+    second drop, carrying the first, reaches the aborted capture's context before, in and after
+    the cycle of the abort report. That capture gives no record, so the next run's first record
+    counts both drops."""
+    bench = ControlBench(dut, seed=407, period=8)
+    await bench.start()
+    bench.accumulator.correlate = 8
+    drop_at_accumulator(bench, {1, 2})
+    arrivals = set()
+    for latency in range(16, 26):
+        count, arrival = await drops_behind_abort(bench, latency, {1, 2}, 3)
+        assert count == 2, f"latency {latency}: expectation {count}"
+        arrivals.add(arrival)
+    assert {-1, 0, 1} <= arrivals, f"stimulus problem: drops reached the aborted capture at {sorted(arrivals)}"
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def two_drops_behind_abort(dut):
+    """The live correlator drops a scrambled capture that carries an earlier accumulator drop, and a
+    cycle later the accumulator drops the periodic capture behind it, so both counts reach the
+    capture after that together. ABORT ends that capture before, in and after the cycle they arrive,
+    and the next run's first record counts all three drops."""
+    bench = ControlBench(dut, seed=408, period=8)
+    await bench.start()
+    bench.accumulator.correlate = 8
+    drop_at_accumulator(bench, {1, 3})
+    arrivals = set()
+    for latency in range(16, 26):
+        count, arrival = await drops_behind_abort(bench, latency, {1, 3}, 4, live=2)
+        assert count == 3, f"latency {latency}: expectation {count}"
+        arrivals.add(arrival)
+    assert {-1, 0, 1} <= arrivals, f"stimulus problem: drops reached the aborted capture at {sorted(arrivals)}"
