@@ -390,8 +390,12 @@ context. A second test lets the live correlator's drop of a scrambled capture ar
 cycles after its end, after the accumulator has dropped the periodic capture behind it, so the
 count must move on to the capture after that. A third test moves the accumulator's report a
 cycle at a time from four cycles before to four cycles after the next capture's start, so that
-in one run the drop and that start reach control in the same cycle. Each record, as the readout
-stand-in copies it, and ``CAPTURES_DROPPED`` must match the ledger.
+in one run the drop and that start reach control in the same cycle. Two more tests end the
+capture after the drops with ABORT, reported from six cycles before to three cycles after the last
+drop's count reaches its context, with the accumulator's drop alone and then a cycle behind the live
+correlator's drop of the scrambled capture before it, so that the next run's first record must
+count them. Each record, as the readout stand-in copies it, and ``CAPTURES_DROPPED`` must match
+the ledger.
 
 ``control_runs`` checks the run boundaries that the numberer sees. Its numberer stand-in arms a run
 only at the run-start beat of an open run, as the numberer does. A counted run whose last capture
