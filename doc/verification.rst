@@ -2038,8 +2038,10 @@ chips slower than two a cycle, which cannot happen. Every entry passed but the k
 The unhit points that remain are reachable, and no exclusion covers them. They include the
 saturation of the statistics and slip counters, which takes more traffic than a test carries,
 the clamps of the ingress and the derotator, a ring of one slot, a full slip log, a zero
-prompt in the DLL, arms taken only when two requests meet in one cycle, and the control unit's
-return of a carried drop count from the accumulator, alone or with the live correlator's. Verilator also
+prompt in the DLL, and arms taken only when two requests meet in one cycle. Two lines of the
+control unit's return of a carried drop count (the accumulator's alone, and both at once) were
+unhit in that run. The two ``control_drop_order`` tests that end a capture with ABORT were
+added after it, and under Verilator that entry reaches both lines. Verilator also
 counts no pass through the case items of the tracking fingers' ``signed_term()``, although
 the tracking bench's bit-exact prompt powers need its +1 and -1 arms.
 
