@@ -268,6 +268,9 @@ def parse_results(path):
     return cases
 
 
+EXCUSABLE_KINDS = ("assertion", "watchdog", "checker", "error")
+
+
 def failure_kind(error_type):
     # The top-level testbench raises its own AssertionError subclass on a failed check
     if error_type in ("AssertionError", "TestFailure") or error_type.endswith("AssertionError"):
@@ -283,8 +286,11 @@ def run_job(job, driver):
     start = time.monotonic()
     outcomes = []
 
+    # A known issue excuses only the failure of a test that ran, never a build, a time-out or a
+    # missing result, which would otherwise pass for the reason the entry gives
     def failed(testcase, kind, message):
-        return Outcome(job.name, job.suite, testcase, "failed", kind, message, job.known_issue,
+        excused = job.known_issue if kind in EXCUSABLE_KINDS else ""
+        return Outcome(job.name, job.suite, testcase, "failed", kind, message, excused,
                        time.monotonic() - start)
 
     if job.workdir.exists():
