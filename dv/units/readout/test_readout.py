@@ -1062,14 +1062,15 @@ def late_starts(bench, numbers):
 
 
 async def paced_captures(bench, captures, pace, **shape):
-    """Offer `captures` captures of one shape, each `pace` cycles after the one before, and run until
-    the readout is idle. Returns the captures that started late."""
+    """Offer `captures` captures of one shape, each `pace` cycles after the one before (or
+    `pace(number)` cycles after capture `number`), and run until the readout is idle. Returns
+    the captures that started late."""
     for number in range(captures):
         capture = Capture(bench.rng, number, number % CONTEXTS, **shape)
-        capture.pace = pace
+        capture.pace = pace(number) if callable(pace) else pace
         bench.add(capture)
     bench.not_before = 3
-    await stream_at_pace(bench, limit=captures * pace + 4000)
+    await stream_at_pace(bench, limit=sum(c.pace for c in bench.captures) + 4000)
     await bench.run_until_idle(40000)
     bench.final_checks()
     return late_starts(bench, list(range(captures)))
