@@ -214,15 +214,19 @@ module tbs_readout_tracker
   logic [BURST_LEN_W-1:0] aw_len_q;
   logic aw_load;
   logic aw_start;
-  logic payload_ready;
   logic payload_issue;
+  logic payload_full;
+  logic payload_short;
   logic payload_last;
+  logic [BURST_LEN_W-1:0] short_len;
+  logic [PAGE_LOW_W-1:0] aw_short_low;
+  logic [RECORD_BEATS_W-1:0] aw_short_left;
+  logic [PAGE_ROOM_W-1:0] aw_short_room;
   logic [RECORD_BEATS_W-1:0] aw_left_next;
   logic [PAGE_ROOM_W-1:0] aw_room_next;
   logic [PAGE_ROOM_W-1:0] aw_room_first;
 
   assign aw_load = !aw_loaded_q && entry_valid_q[aw_ptr_q] && !payload_issued_q[aw_ptr_q];
-  assign payload_ready = aw_sized_q && unclaimed_any_q;
   assign payload_last = (aw_left_q == RECORD_BEATS_W'(aw_len_q));
   assign aw_room_first = PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
       - PAGE_ROOM_W'(aw_addr_q[BEAT_BYTES_LOG2+:PAGE_BEATS_LOG2]);
@@ -233,6 +237,9 @@ module tbs_readout_tracker
   assign aw_step_low = {1'b0, aw_addr_q[PAGE_LOW_W-1:0]}
       + ((PAGE_LOW_W + 1)'(aw_len_q) << BEAT_BYTES_LOG2);
   assign aw_page = aw_addr_q[AXI_ADDR_W-1:PAGE_LOW_W];
+  assign aw_short_low = aw_addr_q[PAGE_LOW_W-1:0] + (PAGE_LOW_W'(short_len) << BEAT_BYTES_LOG2);
+  assign aw_short_left = aw_left_q - RECORD_BEATS_W'(short_len);
+  assign aw_short_room = aw_room_q - PAGE_ROOM_W'(short_len);
   assign aw_room_next = (aw_room_q == PAGE_ROOM_W'(aw_len_q)) ? PAGE_ROOM_W'(1 << PAGE_BEATS_LOG2)
       : aw_room_q - PAGE_ROOM_W'(aw_len_q);
 
@@ -322,7 +329,7 @@ module tbs_readout_tracker
       end
       aw_room_q <= aw_room_first;
       aw_len_q  <= burst_length(aw_room_first, aw_left_q, BURST_LEN_W'(MAX_BURST));
-    end else if (payload_issue) begin
+    end else if (payload_full) begin
       aw_loaded_q <= !payload_last;
       aw_sized_q <= !payload_last;
       aw_addr_q[PAGE_LOW_W-1:0] <= aw_step_low[PAGE_LOW_W-1:0];
@@ -332,6 +339,13 @@ module tbs_readout_tracker
       aw_left_q <= aw_left_next;
       aw_room_q <= aw_room_next;
       aw_len_q  <= burst_length(aw_room_next, aw_left_next, BURST_LEN_W'(MAX_BURST));
+    end else if (payload_short) begin
+      // A short burst is shorter than the full one, so it ends inside the page and before the
+      // record's end. Its steps are formed from registers alone.
+      aw_addr_q[PAGE_LOW_W-1:0] <= aw_short_low;
+      aw_left_q <= aw_short_left;
+      aw_room_q <= aw_short_room;
+      aw_len_q <= burst_length(aw_short_room, aw_short_left, BURST_LEN_W'(MAX_BURST));
     end
   end
 
@@ -341,7 +355,7 @@ module tbs_readout_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_ptr_q <= '0;
-    end else if (payload_issue && payload_last) begin
+    end else if (payload_full && payload_last) begin
       aw_ptr_q <= aw_ptr_q + 1'b1;
     end
   end
@@ -356,21 +370,61 @@ module tbs_readout_tracker
     end
   end
 
-  // A burst is planned once its first beat is in, and W plays the rest as they arrive, so the
-  // count goes below zero by up to a burst less one beat. unclaimed_any_q is kept beside it so
-  // that the plan waits for no compare.
+  // A full burst normally waits until all its beats are in, and a short burst takes exactly the
+  // beats that are in. Only the early burst of a busy ID table claims beats still to come, so
+  // the count goes below zero by up to a burst less one beat. The flags beside it are formed
+  // from the next state, so that the plan waits for no compare.
   logic [UNCLAIMED_W:0] unclaimed_next;
+  logic [UNCLAIMED_W:0] unclaimed_kept;
+  logic [UNCLAIMED_W:0] unclaimed_spent;
+  logic [UNCLAIMED_W:0] unclaimed_pushed;
+  logic payload_complete_q;
+  logic payload_complete_next;
 
-  assign unclaimed_next = unclaimed_q + (UNCLAIMED_W + 1)'(payload_pushed)
-      - (payload_issue ? (UNCLAIMED_W + 1)'(aw_len_q) : '0);
+  // The count covers a burst of the least of three lengths when it reaches any of them
+  function automatic logic covers(input logic [UNCLAIMED_W:0] count,
+                                  input logic [PAGE_ROOM_W-1:0] room,
+                                  input logic [RECORD_BEATS_W-1:0] left);
+    logic [RECORD_BEATS_W-1:0] beats;
+    beats = RECORD_BEATS_W'(count[UNCLAIMED_W-1:0]);
+    covers = !count[UNCLAIMED_W] && (beats >= RECORD_BEATS_W'(room) || beats >= left
+        || beats >= RECORD_BEATS_W'(MAX_BURST));
+  endfunction
+
+  assign short_len = BURST_LEN_W'(unclaimed_q);
+  assign unclaimed_pushed = (UNCLAIMED_W + 1)'(payload_pushed);
+  assign unclaimed_kept = unclaimed_q + unclaimed_pushed;
+  assign unclaimed_spent = unclaimed_kept - (UNCLAIMED_W + 1)'(aw_len_q);
+  assign unclaimed_next = payload_short ? unclaimed_pushed
+      : payload_full ? unclaimed_spent : unclaimed_kept;
+
+  // In the order of the burst scheduler's own steps
+  always_comb begin
+    if (aw_start) begin
+      payload_complete_next = covers(unclaimed_kept, start_room, intake_tracker_payload_beats);
+    end else if (aw_load) begin
+      payload_complete_next = 1'b0;
+    end else if (aw_loaded_q && !aw_sized_q) begin
+      payload_complete_next = covers(unclaimed_kept, aw_room_first, aw_left_q);
+    end else if (payload_full) begin
+      payload_complete_next = !payload_last && covers(unclaimed_spent, aw_room_next, aw_left_next);
+    end else if (payload_short) begin
+      payload_complete_next = covers(unclaimed_pushed, aw_short_room, aw_short_left);
+    end else begin
+      payload_complete_next = aw_sized_q && !unclaimed_kept[UNCLAIMED_W]
+          && (unclaimed_kept[UNCLAIMED_W-1:0] >= UNCLAIMED_W'(aw_len_q));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unclaimed_q <= '0;
       unclaimed_any_q <= 1'b0;
-    end else if (payload_pushed || payload_issue) begin
+      payload_complete_q <= 1'b0;
+    end else begin
       unclaimed_q <= unclaimed_next;
       unclaimed_any_q <= !unclaimed_next[UNCLAIMED_W] && (unclaimed_next != '0);
+      payload_complete_q <= payload_complete_next;
     end
   end
 
@@ -590,30 +644,45 @@ module tbs_readout_tracker
   logic cmd_fire;
   logic [$clog2(AW_QUEUE+1)-1:0] aw_queue_count;
 
-  // Payload goes first, and a header is planned only when W is about to run out of planned
-  // bursts. A header can wait in its buffer, but payload beats left in the FIFO when W is
-  // refused hold the tap stream. Headers go first again once one has waited HEADER_PATIENCE
-  // cycles, or once half the header buffers hold unsent headers and W is about to run out of
-  // planned bursts, so a stream that keeps more payload ready than AW or the IDs take cannot
-  // starve publication.
-  // The crowded rule waits for that lull because late first-path answers can leave a header
-  // backlog while W is the bottleneck, and sending it ahead of planned payload would move it into
-  // the FIFO, which then fills in the next refusal and holds the correlator.
+  // Every ready W cycle left empty at the rule's share is lost for good, and AXI4 W cannot
+  // interleave, so W is never committed to beats still to come while something else could go.
+  // A payload burst goes once all its beats are in. When the writer is down to its last planned
+  // burst (the lull), a sized header goes if no full burst is ready, and with no header a short
+  // burst takes exactly the beats that are in. Short bursts are planned only while fewer than
+  // SHORT_FLIGHT bursts are planned and unanswered, so they cannot take the IDs and the lead
+  // that full bursts need. Past that the full burst goes on its first beat, the one case in
+  // which W waits for payload.
+  // A header that has waited HEADER_PATIENCE cycles goes first. While half the header buffers
+  // hold unsent headers, full payload bursts wait for the lull too, and headers and payload
+  // bursts then take turns. A burst can start only about 70 cycles after the burst 22 places
+  // earlier ended, when its ID and a place in the lead come back, so a block of payload followed
+  // by a run of 3-beat headers would leave W short of IDs (block float at N = 16, K = 1 with B
+  // at 64 cycles). Taking turns sends at most one header ahead of a full payload burst, which
+  // the FIFO's margin covers.
   localparam int unsigned HEADER_PATIENCE = 256;
   localparam int unsigned PATIENCE_W = $clog2(HEADER_PATIENCE + 1);
   // Half the buffers, or all of them in the proof's store of two
   localparam int unsigned HEADER_CROWD = (RECORDS >= 8) ? RECORDS / 2 : RECORDS;
   localparam int unsigned UNSENT_W = $clog2(RECORDS + 1);
+  localparam int unsigned SHORT_FLIGHT = OUTSTANDING;
+  localparam int unsigned FLIGHT_W = $clog2(OUTSTANDING + AW_QUEUE + 1);
 
   logic [PATIENCE_W-1:0] hdr_wait_q;
   logic hdr_overdue_q;
   logic [UNSENT_W-1:0] hdr_unsent_q;
   logic [UNSENT_W-1:0] hdr_unsent_next;
   logic hdr_crowded_q;
-  logic hdr_urgent;
   logic header_gone;
+  logic header_turn;
   logic header_pick;
   logic header_select;
+  logic full_pick;
+  logic partial_pick;
+  logic short_pick;
+  logic after_payload_q;
+  logic [FLIGHT_W-1:0] flight_q;
+  logic [FLIGHT_W-1:0] flight_next;
+  logic short_room_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -643,16 +712,45 @@ module tbs_readout_tracker
     end
   end
 
-  assign hdr_urgent = hdr_overdue_q || (hdr_crowded_q && writer_tracker_lull);
+  // Bursts planned and not yet answered, the AW queue's and the outstanding ones
+  assign flight_next = flight_q + FLIGHT_W'(plan_fire) - FLIGHT_W'(writer_tracker_b_valid);
 
-  assign header_pick = hdr_sized_q && (hdr_urgent || (writer_tracker_lull && !payload_ready));
-  assign header_select = hdr_sized_plan_q
-      && (hdr_urgent || (writer_tracker_lull && !payload_ready));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+      short_room_q <= 1'b1;
+    end else begin
+      flight_q <= flight_next;
+      short_room_q <= (flight_next < FLIGHT_W'(SHORT_FLIGHT));
+    end
+  end
+
+  // Kind of the last planned burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_payload_q <= 1'b0;
+    end else if (plan_fire) begin
+      after_payload_q <= !header_issue;
+    end
+  end
+
+  // Burst choice
+  assign header_turn = hdr_crowded_q && after_payload_q;
+  assign header_pick = hdr_sized_q && (hdr_overdue_q || (writer_tracker_lull
+      && (!payload_complete_q || header_turn)));
+  assign header_select = hdr_sized_plan_q && (hdr_overdue_q || (writer_tracker_lull
+      && (!payload_complete_q || header_turn)));
+  assign full_pick = payload_complete_q && (writer_tracker_lull || !hdr_crowded_q);
+  assign partial_pick = writer_tracker_lull && !hdr_sized_q && aw_sized_q && unclaimed_any_q
+      && !payload_complete_q;
+  assign short_pick = partial_pick && short_room_q;
   assign lead_room = (32'(aw_queue_count) + 32'(writer_tracker_aw_held)) < W_LEAD;
-  assign plan_valid = (header_pick || payload_ready) && lead_room;
+  assign plan_valid = (header_pick || full_pick || partial_pick) && lead_room;
   assign plan_fire = plan_valid && writer_tracker_burst_ready;
   assign header_issue = plan_fire && header_pick;
   assign payload_issue = plan_fire && !header_pick;
+  assign payload_short = plan_fire && short_pick;
+  assign payload_full = payload_issue && !short_pick;
   assign tracker_writer_burst_valid = plan_valid;
 
   always_comb begin
@@ -665,7 +763,7 @@ module tbs_readout_tracker
       tracker_writer_burst.stub = hdr_stub_q;
     end else begin
       plan_entry.addr = aw_addr_q;
-      plan_entry.len = aw_len_q;
+      plan_entry.len = short_pick ? short_len : aw_len_q;
       plan_entry.header = 1'b0;
       plan_entry.record = aw_ptr_q;
       tracker_writer_burst.offset = '0;
@@ -852,11 +950,13 @@ module tbs_readout_tracker
   for (genvar entry = 0; entry < int'(RECORDS); entry++) begin : g_entry
     logic here_alloc;
     logic here_payload_issue;
+    logic here_payload_last;
     logic here_b;
     logic here_done;
 
     assign here_alloc = allocate && (alloc_ptr_q == POINTER_W'(entry));
     assign here_payload_issue = payload_issue && (aw_ptr_q == POINTER_W'(entry));
+    assign here_payload_last = here_payload_issue && !short_pick && payload_last;
     assign here_b = writer_tracker_b_valid && !b_header && (b_record == POINTER_W'(entry));
     assign here_done = done_ready && (done_ptr_q == POINTER_W'(entry));
 
@@ -875,7 +975,7 @@ module tbs_readout_tracker
         if (here_done) begin
           entry_valid_q[entry] <= 1'b0;
         end
-        if (here_payload_issue && payload_last) begin
+        if (here_payload_last) begin
           payload_issued_q[entry] <= 1'b1;
         end
         if (here_b && writer_tracker_b_error) begin

@@ -607,8 +607,12 @@ module tbs_readout_publication_formal
   logic [AXI_ID_W-1:0] skid_cmd_id;
   logic writer_b_record;
   logic next_id_busy;
+  // The tracker's signed count of unclaimed payload beats, for a FIFO of four beats
+  localparam int unsigned UNCLAIMED_BITS = $clog2(4 + 1) + 1;
+  logic unclaimed_negative;
 
   assign settled = rst_n && !ring_init;
+  assign unclaimed_negative = u_readout.u_tracker.unclaimed_q[UNCLAIMED_BITS-1];
   assign header_valid = u_readout.u_tracker.header_valid_q;
   assign header_popped = header_valid & u_readout.u_tracker.header_issued_q;
   assign entry_valid = u_readout.u_tracker.entry_valid_q;
@@ -718,6 +722,8 @@ module tbs_readout_publication_formal
       assert (u_readout.u_intake.writer_idle_q);
       assert (!u_readout.u_tracker.ahead_valid_q && !u_readout.u_tracker.unclaimed_any_q);
       assert (u_readout.u_tracker.unclaimed_q == '0 && u_readout.u_tracker.hdr_unsent_q == '0);
+      assert (!u_readout.u_tracker.payload_complete_q && u_readout.u_tracker.flight_q == '0);
+      assert (u_readout.u_tracker.short_room_q);
       assert (!u_readout.u_tracker.hdr_crowded_q && u_readout.u_intake.settle_q == '0);
       assert (id_open_q == '0 && !b_valid_q && slot_open_q == '0 && header_ok_q == '0);
       assert (!offer_q && !u_readout.u_tracker.readout_control_published);
@@ -771,6 +777,17 @@ module tbs_readout_publication_formal
       end
       assert (!u_readout.u_tracker.aw_sized_q || (u_readout.u_tracker.aw_loaded_q
                                                  && u_readout.u_tracker.aw_len_q == 5'd1));
+
+      // Plan flags against their expressions, so a one-beat burst is never cut short
+      assert (u_readout.u_tracker.unclaimed_any_q
+              == (!unclaimed_negative && u_readout.u_tracker.unclaimed_q != '0));
+      assert (u_readout.u_tracker.payload_complete_q == (u_readout.u_tracker.aw_sized_q
+          && !unclaimed_negative
+          && u_readout.u_tracker.unclaimed_q >= UNCLAIMED_BITS'(u_readout.u_tracker.aw_len_q)));
+      assert (5'(u_readout.u_tracker.flight_q) == 5'(u_readout.u_tracker.u_aw_queue.count_q)
+              + 5'(u_readout.u_tracker.outstanding_q));
+      assert (u_readout.u_tracker.short_room_q
+              == (5'(u_readout.u_tracker.flight_q) < 5'(OUTSTANDING)));
 
       // Sizes by context, and the first burst formed ahead for the next slot
       for (int tag = 0; tag < int'(CONTEXTS); tag++) begin

@@ -98,8 +98,8 @@ bind tbs_readout_tracker tbs_readout_page_checker #(
     .aw_sizing        (aw_loaded_q && !aw_sized_q),
     .aw_load_carry    (aw_load_carry_q),
     .payload_issue    (payload_issue),
-    .payload_last     (payload_last),
-    .payload_cross    (aw_step_low[PAGE_LOW_W]),
+    .payload_last     (payload_full && payload_last),
+    .payload_cross    (payload_full && aw_step_low[PAGE_LOW_W]),
     .payload_page     (aw_page),
     .payload_page_next(aw_page_next_q),
     .slot_page        (aw_slot_addr[AXI_ADDR_W-1:PAGE_LOW_W]),
@@ -112,4 +112,23 @@ bind tbs_readout_tracker tbs_readout_page_checker #(
     .header_cross     (hdr_step_low[PAGE_LOW_W]),
     .header_page      (hdr_addr_q[AXI_ADDR_W-1:PAGE_LOW_W]),
     .header_page_next (hdr_page_next_q)
+);
+
+bind tbs_readout_tracker tbs_readout_plan_checker #(
+    .SHORT_FLIGHT(SHORT_FLIGHT)
+) u_plan_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .aw_sized        (aw_sized_q),
+    .unclaimed       (8'(unclaimed_q)),
+    .aw_len          (aw_len_q),
+    .aw_left         (aw_left_q),
+    .aw_room         (aw_room_q),
+    .payload_complete(payload_complete_q),
+    .payload_short   (payload_short),
+    .short_len       (short_len),
+    .flight          (5'(flight_q)),
+    .aw_queue_count  (3'(aw_queue_count)),
+    .outstanding     (5'(outstanding_q)),
+    .short_room      (short_room_q)
 );

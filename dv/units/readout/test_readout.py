@@ -608,7 +608,7 @@ async def header_error_halts_ring(dut):
 
 @cocotb.test()
 async def halted_discards_counted(dut):
-    """DECERR on record 0's header with about ten records in flight, and record 1's header
+    """DECERR on record 0's header with ten or more records in flight, and record 1's header
     failing too, then short captures while the ring is halted. Only record 0 is fatal, every
     other record is discarded and counted, and after RING_INIT the next header's discarded count
     equals the number of discard events."""
@@ -626,10 +626,12 @@ async def halted_discards_counted(dut):
     for number in range(10):
         bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=1, length=15,
                           dropped=bench.rng.randint(0, 3)))
-    # Short captures keep coming while the ring is halted
+    # Short captures come back to back from 300 cycles after record 9, about when the ring halts,
+    # so some are discarded while the halted records retire
     for number in range(10, 40):
         bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=1, length=15,
                           dropped=bench.rng.randint(0, 3)))
+    bench.captures[9].pace = 300
     both = 0
     in_flight = 0
     start = bench.cycle
@@ -967,10 +969,12 @@ async def slow_responses_wrap_ids(dut):
     bench.result_delay = (0, 0)
     for number in range(60):
         bench.add(Capture(bench.rng, number, number % CONTEXTS, fmt=TAP_FLOAT, codes=1, length=15))
-    # The random slow responses alone left the limit unreached with some seeds, so the first
-    # payload burst of each of the first sixteen records is held as well
+    # The random slow responses alone left the limit unreached with some seeds, so every payload
+    # burst of the first sixteen records is held as well. A record's payload can go as up to four
+    # bursts when W catches up with it.
     for number in range(MAX_OUTSTANDING):
-        bench.hold[(number, "payload", 0)] = 600
+        for part in range(4):
+            bench.hold[(number, "payload", part)] = 600
     start = bench.cycle
     while bench.queue or bench.current is not None or bench.slave.outstanding:
         await bench.step()
