@@ -672,10 +672,16 @@ specification's gap-free table (N = 15 to 1023, K = 1 and 4, all but N = 1023 wi
 their limit and W share. They check that no beat is held while the FIFO has room, that W never
 idles with a beat queued, and that every record is taken within its capture's time. At N = 1023
 and K = 1 the stream is held for about three quarters of the run. The rule entries
-(``readout_rule_*``) run cases A and B of the budget table below and N = 15 to 34 with K = 1 to
-4 in every format and both spacings at P_min, with W refused in one stretch and B at 4, 32 or 64
+(``readout_rule_*``) run every row of the budget table below and N = 15 to 34 with K = 1 to 4
+in every format and both spacings at P_min, with W refused in one stretch and B at 4, 32 or 64
 cycles. They count the ready W cycles that carry nothing while a payload beat has been in the
-readout for four cycles or more, which must be none.
+readout for four cycles or more, or while a header could go (six cycles after its build and
+nine after the last B response of its own and every earlier record's payload). Those must be
+none, except inside a payload burst planned on its first beat and up to two cycles after a
+header piece of one or two beats, because the header scheduler takes three cycles from one
+header burst to the next. The long entries run 1,000 to 6,000 captures into a ring of the
+specification's size and check that the delay from a capture's end to its publication does
+not grow.
 
 We count held wait entries, and when 120 or more are held, the builder is idle and the oldest
 held capture is closed and still misses results, that capture is given up. Its unanswered codes
@@ -694,33 +700,50 @@ six.
 
 At the specified W share the bus has almost no slack. Raw output at N = 15, K = 4 (case A in
 the table below) has 180 ready cycles in every 256 for 179.2 beats, and block float at N = 16,
-K = 1 (case B) has exactly 112 for 112. So W must carry a beat in every ready cycle in which one
-may legally go, and the following rules see to that:
+K = 1 (case B) has exactly 112 for 112. Every ready cycle in which W carries nothing while a
+beat could legally go is lost for good, and the backlog of unsent headers, the wait for
+publication and the ring slots held then grow until a capture is dropped. AXI4 W data cannot
+interleave, so W must never wait inside a burst for payload still to come while a header could
+go. The tracker plans bursts by the following rules:
 
-* A payload burst is planned as soon as its first beat is in the FIFO, at its full length, and
-  W plays the rest as they arrive. The tracker's count of unclaimed beats goes negative by up to
-  a burst less one beat for that.
+* A payload burst is planned at its full length (16 beats, the room to the 4 KB boundary or the
+  beats left, whichever is least) once all its beats are in the FIFO. The tracker counts the
+  unclaimed beats and keeps a flag, formed from the count's next state, that they cover the
+  next full burst, so the plan reads a register and waits for no compare.
 * A record that arrives while the burst scheduler is idle takes its first burst from values
   formed ahead for the next slot, one set for each header size (three to six beats), so its
   first beat reaches W four cycles after it reaches the readout, like any other beat.
-* Payload goes before headers. A header is planned only when the writer holds at most one
-  planned burst and no payload burst is ready, because a header can wait in its buffer, while
-  payload left in the FIFO when W is refused holds the tap stream. A header goes first again
-  once it has waited 256 cycles, or when eight header buffers hold unsent headers and the
-  writer holds at most one planned burst. A stream that keeps more payload ready than AW or the
-  burst IDs take therefore cannot starve publication. The second rule waits for the writer
-  because late first-path answers can leave a backlog of headers while W is the bottleneck.
-  With W at exactly its share the bus works such a backlog off only slowly, and sending it ahead
-  of planned payload would move it into the FIFO, which then fills in the next refusal and holds
-  the correlator.
+* When the writer holds at most one planned burst (the lull) and no full payload burst is
+  ready, a header goes once every payload burst of its record has its B response.
+* At the lull with neither a full burst nor a header ready, a short burst takes exactly the
+  beats in the FIFO. It ends before the full burst would, so inside the page and the record,
+  and the next length is formed from registers in the same cycle. Short bursts are planned only
+  while fewer than 16 bursts are planned and not yet answered. Past that, the full burst is
+  planned on its first beat and W plays the rest as they arrive, which is the one case in
+  which W waits for payload. The count of unclaimed beats then goes negative by up to a burst
+  less one beat.
+* A header that has waited 256 cycles goes first. While eight or more header buffers hold
+  unsent headers, full payload bursts also wait for the lull, and there headers and payload
+  bursts take turns.
 
-The budget at the limit, for W refused in one stretch of ``(1 - f) x 256`` cycles and B at
-64 cycles, is in the table below, with raw payload offered a beat a cycle and chip-spacing
-floats a beat every other cycle. The FIFO must hold the payload that arrives while W is refused
-on top of what is still queued when the refusal starts. Payload takes less of the bus than f,
-so with payload first the payload of a refusal and of the ready stretch after it always leaves
-within that stretch, and only the few beats in the pipeline are still queued when the next
-refusal starts. What remains behind is headers, which wait in their buffers.
+The limit on short bursts and the turns are both there for the burst IDs. An ID is free again
+two cycles after its B response, and W leads AW by at most six bursts, so a burst can start on
+W only about 71 cycles after the burst 22 places before it ended: 64 cycles to the B response,
+then the B register, the ID table, the AW queue's head, the AW register, the lead and the three
+cycles from plan to W. Any 22 bursts in a row must therefore carry about 71 beats, 3.3 on
+average. Short bursts of one or two beats would break that, hence the limit. Case B's bursts
+are 4 payload beats and 3 header beats. If a refusal ends with nine full payload bursts
+planned, the headers follow them in a run, and in the second half of the ready stretch W plays
+three beats for every ID that comes back, one every four cycles. Taking turns keeps the average
+at 3.5 throughout, and sends at most one header ahead of a full payload burst.
+
+The budget at the limit, for W refused in one stretch of ``(1 - f) x 256`` cycles and B at 64
+cycles, is in the table below. Payload comes at the compressor's pace: raw a beat a cycle, per-tap
+float in chip spacing a beat every other cycle, block float in chip spacing four beats back to back
+for every 16 taps, and every float a beat a cycle in half-chip spacing. The FIFO must hold the
+payload that arrives while W is refused on top of what is still queued when the refusal starts,
+which is at most a part burst that waits behind a header. The IDs need an average burst of at
+least 3.3 beats, and the last column gives it for full bursts and headers.
 
 .. list-table:: Readout budget at the gap-free limit
    :header-rows: 1
@@ -729,37 +752,44 @@ refusal starts. What remains behind is headers, which wait in their buffers.
      - beats a capture
      - W ready of 256
      - payload in one refusal
-     - bursts in 66 cycles at 1 beat a cycle
+     - bursts a capture
+     - beats a burst
    * - raw, N = 15, K = 4, chip (case A)
      - 36 + 6 in 60 cycles
      - 180
      - 52
-     - 7
+     - 3 + 1
+     - 10.5
    * - block float, N = 16, K = 1, chip (case B)
      - 4 + 3 in 16 cycles
      - 112
      - 36
-     - 19
+     - 1 + 1
+     - 3.5
    * - raw, N = 15, K = 1, chip
      - 9 + 3 in 15 cycles
      - 205
      - 33
-     - 11
+     - 1 + 1
+     - 6
    * - per-tap float, N = 15, K = 1, chip
      - 4 + 3 in 15 cycles
      - 120
      - 37
-     - 19
+     - 1 + 1
+     - 3.5
+   * - per-tap float, N = 15, K = 4, chip
+     - 16 + 6 in 60 cycles
+     - 94
+     - 48
+     - 1 + 1
+     - 11
    * - raw, N = 15, K = 4, half chip
      - 72 + 6 in 97.5 cycles
      - 205
      - 51
-     - 6
-
-An ID is free again two cycles after its B response, so a burst holds its ID for at least 66
-cycles after its last W beat. W can carry the 16 bursts that hold IDs and the six it leads AW
-by before the first ID comes back, 22 bursts, which covers the 19 bursts of 3 and 4 beats that
-case B needs in 66 cycles at one beat a cycle.
+     - 5 + 1
+     - 13
 
 The AXI inputs each meet a register first. AW has an output and a skid register, and the AW
 queue sees only whether the skid register is empty. The W queue is four flops with a registered
