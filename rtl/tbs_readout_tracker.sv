@@ -529,6 +529,8 @@ module tbs_readout_tracker
   logic hdr_sized_q;
   // A copy of hdr_sized_q steers the wide burst plan, so the issue logic keeps a light flag
   (* keep *) logic hdr_sized_plan_q;
+  // The rest of a header that a page boundary cut goes right behind its first part
+  logic hdr_continue_q;
   logic [AXI_ADDR_W-1:0] hdr_addr_q;
   logic [PAGE_W-1:0] hdr_page_next_q;
   logic [PAGE_LOW_W:0] hdr_step_low;
@@ -565,6 +567,7 @@ module tbs_readout_tracker
       hdr_active_q <= 1'b0;
       hdr_sized_q <= 1'b0;
       hdr_sized_plan_q <= 1'b0;
+      hdr_continue_q <= 1'b0;
       hdr_addr_q <= '0;
       hdr_left_q <= '0;
       hdr_offset_q <= '0;
@@ -591,6 +594,7 @@ module tbs_readout_tracker
       hdr_active_q <= !header_last;
       hdr_sized_q <= !header_last;
       hdr_sized_plan_q <= !header_last;
+      hdr_continue_q <= !header_last;
       hdr_addr_q[PAGE_LOW_W-1:0] <= hdr_step_low[PAGE_LOW_W-1:0];
       if (hdr_step_low[PAGE_LOW_W]) begin
         hdr_addr_q[AXI_ADDR_W-1:PAGE_LOW_W] <= hdr_page_next_q;
@@ -652,13 +656,14 @@ module tbs_readout_tracker
   // SHORT_FLIGHT bursts are planned and unanswered, so they cannot take the IDs and the lead
   // that full bursts need. Past that the full burst goes on its first beat, the one case in
   // which W waits for payload.
-  // A header that has waited HEADER_PATIENCE cycles goes first. While half the header buffers
-  // hold unsent headers, full payload bursts wait for the lull too, and headers and payload
-  // bursts then take turns. A burst can start only about 70 cycles after the burst 22 places
-  // earlier ended, when its ID and a place in the lead come back, so a block of payload followed
-  // by a run of 3-beat headers would leave W short of IDs (block float at N = 16, K = 1 with B
-  // at 64 cycles). Taking turns sends at most one header ahead of a full payload burst, which
-  // the FIFO's margin covers.
+  // The rest of a header cut at a page boundary goes right behind its first part, and so does a
+  // header that has waited HEADER_PATIENCE cycles. While half the header buffers hold unsent
+  // headers, full payload bursts wait for the lull too, and headers and payload bursts then
+  // take turns. A burst can start only about 70 cycles after the burst 22 places earlier ended,
+  // when its ID and a place in the lead come back, so a block of payload followed by a run of
+  // 3-beat headers would leave W short of IDs (block float at N = 16, K = 1 with B at 64
+  // cycles). Taking turns sends at most one header ahead of a full payload burst, which the
+  // FIFO's margin covers.
   localparam int unsigned HEADER_PATIENCE = 256;
   localparam int unsigned PATIENCE_W = $clog2(HEADER_PATIENCE + 1);
   // Half the buffers, or all of them in the proof's store of two
@@ -736,10 +741,10 @@ module tbs_readout_tracker
 
   // Burst choice
   assign header_turn = hdr_crowded_q && after_payload_q;
-  assign header_pick = hdr_sized_q && (hdr_overdue_q || (writer_tracker_lull
+  assign header_pick = hdr_sized_q && (hdr_continue_q || hdr_overdue_q || (writer_tracker_lull
       && (!payload_complete_q || header_turn)));
-  assign header_select = hdr_sized_plan_q && (hdr_overdue_q || (writer_tracker_lull
-      && (!payload_complete_q || header_turn)));
+  assign header_select = hdr_sized_plan_q && (hdr_continue_q || hdr_overdue_q
+      || (writer_tracker_lull && (!payload_complete_q || header_turn)));
   assign full_pick = payload_complete_q && (writer_tracker_lull || !hdr_crowded_q);
   assign partial_pick = writer_tracker_lull && !hdr_sized_q && aw_sized_q && unclaimed_any_q
       && !payload_complete_q;

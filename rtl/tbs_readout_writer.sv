@@ -143,8 +143,38 @@ module tbs_readout_writer
 
   assign burst = burst_data_t'(burst_pop_data);
 
-  // At most one planned burst left, so the tracker may plan a header
-  assign writer_tracker_lull = (burst_count < 2);
+  // At most one planned burst left, so the tracker may plan a header. The second part of a
+  // header that a page boundary cut counts with its first, or the cut would hold the next
+  // header back behind a payload burst. The flag is registered from the next counts because
+  // the tracker's plan waits on it.
+  localparam int unsigned BURST_COUNT_W = $clog2(OUTSTANDING + 1);
+
+  logic [BURST_COUNT_W-1:0] burst_count_next;
+  logic [BURST_COUNT_W-1:0] tail_count_q;
+  logic [BURST_COUNT_W-1:0] tail_count_next;
+  logic burst_push;
+  logic tail_push;
+  logic tail_pop;
+  logic lull_q;
+
+  assign burst_push = tracker_writer_burst_valid && writer_tracker_burst_ready;
+  assign tail_push = burst_push && tracker_writer_burst.header
+      && (tracker_writer_burst.offset != '0);
+  assign tail_pop = burst_pop && burst.header && (burst.offset != '0);
+  assign burst_count_next = burst_count + BURST_COUNT_W'(burst_push) - BURST_COUNT_W'(burst_pop);
+  assign tail_count_next = tail_count_q + BURST_COUNT_W'(tail_push) - BURST_COUNT_W'(tail_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_count_q <= '0;
+      lull_q <= 1'b1;
+    end else begin
+      tail_count_q <= tail_count_next;
+      lull_q <= (burst_count_next - tail_count_next) < BURST_COUNT_W'(2);
+    end
+  end
+
+  assign writer_tracker_lull = lull_q;
 
   // Beat fetch
   // A fetch is started only while the output queue has room for it and for the beat already in

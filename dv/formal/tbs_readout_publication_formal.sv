@@ -723,7 +723,8 @@ module tbs_readout_publication_formal
       assert (!u_readout.u_tracker.ahead_valid_q && !u_readout.u_tracker.unclaimed_any_q);
       assert (u_readout.u_tracker.unclaimed_q == '0 && u_readout.u_tracker.hdr_unsent_q == '0);
       assert (!u_readout.u_tracker.payload_complete_q && u_readout.u_tracker.flight_q == '0);
-      assert (u_readout.u_tracker.short_room_q);
+      assert (u_readout.u_tracker.short_room_q && u_readout.u_writer.lull_q);
+      assert (u_readout.u_writer.tail_count_q == '0 && !u_readout.u_tracker.hdr_continue_q);
       assert (!u_readout.u_tracker.hdr_crowded_q && u_readout.u_intake.settle_q == '0);
       assert (id_open_q == '0 && !b_valid_q && slot_open_q == '0 && header_ok_q == '0);
       assert (!offer_q && !u_readout.u_tracker.readout_control_published);
@@ -788,6 +789,9 @@ module tbs_readout_publication_formal
               + 5'(u_readout.u_tracker.outstanding_q));
       assert (u_readout.u_tracker.short_room_q
               == (5'(u_readout.u_tracker.flight_q) < 5'(OUTSTANDING)));
+      // No header is cut at a page boundary in the harness's ring
+      assert (u_readout.u_writer.tail_count_q == '0 && !u_readout.u_tracker.hdr_continue_q);
+      assert (u_readout.u_writer.lull_q == (u_readout.u_writer.u_burst_fifo.count_q < 3'd2));
 
       // Sizes by context, and the first burst formed ahead for the next slot
       for (int tag = 0; tag < int'(CONTEXTS); tag++) begin

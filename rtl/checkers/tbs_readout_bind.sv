@@ -44,6 +44,8 @@ bind tbs_readout tbs_readout_checker u_readout_checker (
     .queue_read               (u_writer.queue_read_q),
     .queue_valid              (u_writer.queue_valid_q),
     .burst_count              (5'(u_writer.burst_count)),
+    .burst_tails              (5'(u_writer.tail_count_q)),
+    .writer_lull              (u_writer.writer_tracker_lull),
     .aw_queue_count           (u_tracker.aw_queue_count),
     .aw_queue_push_ready      (u_tracker.aw_queue_push_ready),
     .aw_valid                 (u_writer.aw_valid_q),

@@ -48,6 +48,8 @@ module tbs_readout_checker
     input logic            [             1:0]               queue_read,
     input logic                                             queue_valid,
     input logic            [             4:0]               burst_count,
+    input logic            [             4:0]               burst_tails,
+    input logic                                             writer_lull,
     input logic            [             2:0]               aw_queue_count,
     input logic                                             aw_queue_push_ready,
     input logic                                             aw_valid,
@@ -681,6 +683,11 @@ module tbs_readout_checker
   done_room_a :
   assert property (@(posedge clk) disable iff (!armed) done_push |-> done_push_ready)
   else $error("tbs_readout: done queue refused a record");
+
+  writer_lull_ahead_a :
+  assert property (@(posedge clk) disable iff (!armed)
+      writer_lull == ((burst_count - burst_tails) < 5'd2))
+  else $error("tbs_readout: lull flag disagrees with the planned bursts");
 
   header_buffer_free_a :
   assert property (@(posedge clk) disable iff (!armed) header_built |-> header_room)
