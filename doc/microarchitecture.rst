@@ -714,7 +714,10 @@ go. The tracker plans bursts by the following rules:
   formed ahead for the next slot, one set for each header size (three to six beats), so its
   first beat reaches W four cycles after it reaches the readout, like any other beat.
 * When the writer holds at most one planned burst (the lull) and no full payload burst is
-  ready, a header goes once every payload burst of its record has its B response.
+  ready, a header goes once every payload burst of its record has its B response. Where a 4 KB
+  boundary cuts a header in two, the second part goes right behind the first whatever the
+  lull, and the writer counts the two parts as one planned burst. The lull is a register,
+  formed from the next counts.
 * At the lull with neither a full burst nor a header ready, a short burst takes exactly the
   beats in the FIFO. It ends before the full burst would, so inside the page and the record,
   and the next length is formed from registers in the same cycle. Short bursts are planned only
