@@ -789,9 +789,15 @@ module tbs_readout_publication_formal
               + 5'(u_readout.u_tracker.outstanding_q));
       assert (u_readout.u_tracker.short_room_q
               == (5'(u_readout.u_tracker.flight_q) < 5'(OUTSTANDING)));
-      // No header is cut at a page boundary in the harness's ring
+      // No header is cut at a page boundary in the harness's ring, so no planned burst is the
+      // second part of one
       assert (u_readout.u_writer.tail_count_q == '0 && !u_readout.u_tracker.hdr_continue_q);
       assert (u_readout.u_writer.lull_q == (u_readout.u_writer.u_burst_fifo.count_q < 3'd2));
+      for (int position = 0; position < int'(OUTSTANDING); position++) begin
+        if (3'(position) < u_readout.u_writer.u_burst_fifo.count_q) begin
+          assert (burst_element[position][tbs_readout_pkg::HEADER_BEAT_W:1] == '0);
+        end
+      end
 
       // Sizes by context, and the first burst formed ahead for the next slot
       for (int tag = 0; tag < int'(CONTEXTS); tag++) begin
