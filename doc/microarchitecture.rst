@@ -726,7 +726,8 @@ go. The tracker plans bursts by the following rules:
   which W waits for payload. The count of unclaimed beats then goes negative by up to a burst
   less one beat.
 * A header that has waited 256 cycles goes first. While eight or more header buffers hold
-  unsent headers, full payload bursts also wait for the lull, and there headers and payload
+  unsent headers, a header goes first at the lull. If the full payload burst is then shorter
+  than eight beats, full payload bursts also wait for the lull, and there headers and payload
   bursts take turns.
 
 The limit on short bursts and the turns are both there for the burst IDs. An ID is free again
@@ -738,7 +739,12 @@ average. Short bursts of one or two beats would break that, hence the limit. Cas
 are 4 payload beats and 3 header beats. If a refusal ends with nine full payload bursts
 planned, the headers follow them in a run, and in the second half of the ready stretch W plays
 three beats for every ID that comes back, one every four cycles. Taking turns keeps the average
-at 3.5 throughout, and sends at most one header ahead of a full payload burst.
+at 3.5 throughout, and sends at most one header ahead of a full payload burst. Bursts of eight
+beats or more never bind the IDs, so they are still planned as soon as they are full. Late
+first-path answers can leave a backlog of headers, and holding long payload bursts back for it
+would leave payload in the FIFO when a refusal starts, which then holds the correlator (block
+float in half-chip spacing at N = 15, K = 3 with answers about 1,000 cycles late drops a
+capture that way).
 
 The budget at the limit, for W refused in one stretch of ``(1 - f) x 256`` cycles and B at 64
 cycles, is in the table below. Payload comes at the compressor's pace: raw a beat a cycle, per-tap

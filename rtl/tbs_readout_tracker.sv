@@ -658,12 +658,13 @@ module tbs_readout_tracker
   // which W waits for payload.
   // The rest of a header cut at a page boundary goes right behind its first part, and so does a
   // header that has waited HEADER_PATIENCE cycles. While half the header buffers hold unsent
-  // headers, full payload bursts wait for the lull too, and headers and payload bursts then
-  // take turns. A burst can start only about 70 cycles after the burst 22 places earlier ended,
-  // when its ID and a place in the lead come back, so a block of payload followed by a run of
-  // 3-beat headers would leave W short of IDs (block float at N = 16, K = 1 with B at 64
-  // cycles). Taking turns sends at most one header ahead of a full payload burst, which the
-  // FIFO's margin covers.
+  // headers, a sized header goes first at the lull. If the full payload burst is then shorter
+  // than eight beats, full bursts also wait for the lull, and headers and payload bursts take
+  // turns. A burst can start only about 70 cycles after the burst 22 places earlier ended, when
+  // its ID and a place in the lead come back, so a block of short payload bursts followed by a
+  // run of 3-beat headers would leave W short of IDs (block float at N = 16, K = 1 with B at 64
+  // cycles). Longer bursts never bind the IDs and are still planned ahead, so that a backlog of
+  // late headers does not keep payload in the FIFO when a refusal starts.
   localparam int unsigned HEADER_PATIENCE = 256;
   localparam int unsigned PATIENCE_W = $clog2(HEADER_PATIENCE + 1);
   // Half the buffers, or all of them in the proof's store of two
@@ -678,6 +679,8 @@ module tbs_readout_tracker
   logic [UNSENT_W-1:0] hdr_unsent_next;
   logic hdr_crowded_q;
   logic header_gone;
+  logic short_full;
+  logic crowd_turns;
   logic header_turn;
   logic header_pick;
   logic header_select;
@@ -740,12 +743,14 @@ module tbs_readout_tracker
   end
 
   // Burst choice
-  assign header_turn = hdr_crowded_q && after_payload_q;
+  assign short_full = !aw_len_q[4] && !aw_len_q[3];
+  assign crowd_turns = hdr_crowded_q && short_full;
+  assign header_turn = hdr_crowded_q && (after_payload_q || !short_full);
   assign header_pick = hdr_sized_q && (hdr_continue_q || hdr_overdue_q || (writer_tracker_lull
       && (!payload_complete_q || header_turn)));
   assign header_select = hdr_sized_plan_q && (hdr_continue_q || hdr_overdue_q
       || (writer_tracker_lull && (!payload_complete_q || header_turn)));
-  assign full_pick = payload_complete_q && (writer_tracker_lull || !hdr_crowded_q);
+  assign full_pick = payload_complete_q && (writer_tracker_lull || !crowd_turns);
   assign partial_pick = writer_tracker_lull && !hdr_sized_q && aw_sized_q && unclaimed_any_q
       && !payload_complete_q;
   assign short_pick = partial_pick && short_room_q;
