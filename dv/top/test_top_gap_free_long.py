@@ -75,15 +75,50 @@ class PublicationLog:
         return earliest, self.answered[first]
 
 
+class WriteLog:
+    """The W channel of every cycle at the ports: refused, a beat, or ready with no beat."""
+
+    REFUSED, BEAT, IDLE = 0, 1, 2
+
+    def __init__(self, env):
+        self.env = env
+        self.first = None
+        self.states = bytearray()
+        env.ticker.handlers.insert(0, self.tick)
+
+    def stop(self):
+        if self.tick in self.env.ticker.handlers:
+            self.env.ticker.handlers.remove(self.tick)
+
+    def tick(self, cycle, reset):
+        if reset:
+            return
+        if self.first is None:
+            self.first = cycle
+        if not self.env.memory.model.w_ready_q:
+            self.states.append(self.REFUSED)
+        else:
+            self.states.append(self.BEAT if int(self.env.dut.m_axi_wvalid.value) else self.IDLE)
+
+    def count(self, state, after, last):
+        """Cycles in state `state` from cycle after + 1 to cycle last."""
+        low = max(0, after + 1 - self.first)
+        return self.states[low:max(low, last + 1 - self.first)].count(state)
+
+
 class DelayTracker:
     """Checks each record as it is read: sequence number, drop and discard counts, the back-to-back
     timestamp, and the time from its capture's end to its publication."""
 
-    def __init__(self, env, run, span, log):
+    def __init__(self, env, run, span, log, writes):
         self.env = env
         self.run = run
         self.span = span
         self.log = log
+        self.writes = writes
+        self.bursts_seen = 0
+        self.unclaimed = []
+        self.breakdown = {}
         self.done = 0
         self.previous = None
         self.first_timestamp = None
@@ -133,6 +168,7 @@ class DelayTracker:
             end = board.time_zero + header.timestamp // 128 + self.span
             earliest, latest = (cycle - end for cycle in bracket)
             self.delays.append((sequence, earliest, latest))
+            self.breakdown[sequence] = self.split(board.received[sequence], header, end, bracket[1])
             if earliest > PUBLICATION_LIMIT:
                 self.late.append((sequence, earliest, latest))
                 if len(self.late) == 1:
@@ -142,6 +178,41 @@ class DelayTracker:
                 self.log_trend(len(self.delays) - STEP_RECORDS, STEP_RECORDS)
             if len(self.delays) % TREND_RECORDS == 0:
                 self.log_trend(len(self.delays) - TREND_RECORDS, TREND_RECORDS)
+
+    def split(self, record, header, end, published):
+        """Where a record's delay went, from its bursts at the ports: cycles from its capture's end to
+        its last payload beat and to its last header beat, the ready W cycles with no beat and the
+        beats of any record between those two, and the cycles from the header's B to publication."""
+        memory = self.env.memory.model
+        self.unclaimed += memory.done[self.bursts_seen:]
+        self.bursts_seen = len(memory.done)
+        start = self.env.ring.slot_address(record.slot)
+        header_end = start + records.BEAT * (header.fixed_beats + header.codes)
+        mine = [burst for burst in self.unclaimed
+                if start <= burst.address < start + self.env.ring.stride and burst.b_cycle <= published]
+        claimed = {burst.number for burst in mine}
+        self.unclaimed = [burst for burst in self.unclaimed if burst.number not in claimed]
+        heads = [burst for burst in mine if burst.address < header_end]
+        payload = [burst for burst in mine if burst.address >= header_end]
+        if not heads or not payload:
+            return None
+        payload_done = max(burst.w_done_cycle for burst in payload)
+        header_done = max(burst.w_done_cycle for burst in heads)
+        header_b = max(burst.b_cycle for burst in heads)
+        return {"payload": payload_done - end, "header": header_done - end,
+                "idle": self.writes.count(WriteLog.IDLE, payload_done, header_done),
+                "beats": self.writes.count(WriteLog.BEAT, payload_done, header_done),
+                "publication": published - header_b}
+
+    def describe(self, sequence):
+        parts = self.breakdown.get(sequence)
+        if parts is None:
+            return f"record {sequence}: no bursts found"
+        codes = self.env.scoreboard.received[sequence].header.code_words
+        answered = sum(1 for word in codes if word.toa)
+        return (f"record {sequence} ({answered} of {len(codes)} codes with a TOA): last payload beat {parts['payload']} and last header beat {parts['header']} "
+                f"cycles after the capture's end, between them {parts['idle']} ready W cycles with no beat and "
+                f"{parts['beats']} beats, published by {parts['publication']} cycles after the header's B")
 
     def log_trend(self, first, count):
         """Log the longest delay among `count` records, from the first-th record read on."""
@@ -163,6 +234,15 @@ class DelayTracker:
         if self.late:
             sequence, earliest, latest = max(self.late, key=lambda item: item[1])
             first = self.late[0]
+            for chosen in sorted({first[0], sequence}):
+                self.env.logger.info(self.describe(chosen))
+            parts = [self.breakdown[item[0]] for item in self.late if self.breakdown.get(item[0])]
+            if parts:
+                self.env.logger.info(
+                    f"over the {len(parts)} late records: last payload beat up to "
+                    f"{max(part['payload'] for part in parts)} cycles after the capture's end, ready W cycles "
+                    f"with no beat between the last payload beat and the last header beat "
+                    f"{min(part['idle'] for part in parts)} to {max(part['idle'] for part in parts)}")
             self.problems.insert(0, f"{len(self.late)} of {self.done} records published more than {PUBLICATION_LIMIT} "
                                 f"cycles after their capture's end, the first record {first[0]} ({first[1]} to "
                                 f"{first[2]} cycles), the longest record {sequence} ({earliest} to {latest} cycles)")
@@ -184,7 +264,8 @@ class LongRuleTest(LimitTest):
     around it, and a record fails only when even the earliest cycle it can have been published
     is past the bound. The longest delay of every 100 and every 500 records is logged.
 
-    The run is stopped at the first drop or discard unless the plusarg keep_going is set.
+    The run is stopped at the first drop or discard unless the plusarg keep_going is set, and the
+    plusarg samples_seed replaces the seed of the converter samples.
     """
 
     length = 15
@@ -203,7 +284,8 @@ class LongRuleTest(LimitTest):
         degree = self.length.bit_length()
         slots = [programs.mseq(degree, seed=seed) for seed in MSEQ_SEEDS[:self.codes]]
         periods, _, _ = rule_figures(self.fmt, self.length, self.codes, records.CHIP)
-        return CaptureSpec(self.length, slots, periods=periods, fmt=self.fmt, random_samples=True, seed=self.seed)
+        seed = int(cocotb.plusargs.get("samples_seed", self.seed))
+        return CaptureSpec(self.length, slots, periods=periods, fmt=self.fmt, random_samples=True, seed=seed)
 
     def ring_layout(self, spec):
         """Base, stride and slot count, checked against the register rules."""
@@ -265,10 +347,11 @@ class LongRuleTest(LimitTest):
         await env.program(spec.registers())
         extra = max(6, 3000 // (spec.periods * spec.length))
         monitor = RuleMonitor(env)
+        writes = WriteLog(env)
         run = await env.start_run(spec.stream_factory(captures + extra), kind=reg.RUN_CONTINUOUS,
                                   captures=captures + extra)
         monitor.start()
-        tracker = DelayTracker(env, run, span, log)
+        tracker = DelayTracker(env, run, span, log, writes)
         try:
             stopped_early = await self.watch(run, captures, span, tracker, keep_going)
             await self.stop_run(span)
@@ -280,6 +363,7 @@ class LongRuleTest(LimitTest):
         finally:
             monitor.stop()
         tracker.update()
+        writes.stop()
         tracker.summary()
 
         problems = []
@@ -406,19 +490,17 @@ class PageEnd15FourCodesLong(PageEnd15FourCodes):
     seed = 7
 
 
-# The page-end run on the ring that the specification sizes
+# The page-end run on the ring that the specification sizes, on the same converter samples
 @pyuvm.test(**watchdog(150_000))
 class SpecRingPageEnd(PageEnd15FourCodes):
-    """The page-end run on a ring of as many slots as captures finish in 1,500 cycles, 25 at
+    """PageEnd15FourCodes on a ring of as many slots as captures finish in 1,500 cycles, 25 at
     60-cycle captures, 300 captures."""
 
     spec_ring = True
-    seed = 8
 
 
 @pyuvm.test(**watchdog(300_000))
-class SpecRingPageEndLong(SpecRingPageEnd):
-    """The same for 2,000 captures."""
+class SpecRingPageEndLong(PageEnd15FourCodesLong):
+    """PageEnd15FourCodesLong on the ring that the specification sizes, 2,000 captures."""
 
-    captures = 2_000
-    seed = 9
+    spec_ring = True
