@@ -21,11 +21,8 @@ RING_STRIDE = 352
 RING_COUNT = 1024
 B_CYCLES = 64
 
-# Records and the ring: a ring should hold "as many slots as captures finish in 1,500 cycles at
-# the shortest captures of the run". The specification gives no bound of its own on the time
-# from a capture's end to its publication, so the same 1,500 cycles serve as that bound.
-RING_WINDOW_CYCLES = 1500
-PUBLICATION_LIMIT = RING_WINDOW_CYCLES
+# Cycles from a capture's end to its record's publication, by the number of codes K
+PUBLICATION_CYCLES = {1: 1600, 2: 2200, 3: 2700, 4: 2700}
 
 TREND_RECORDS = 500
 STEP_RECORDS = 100
@@ -33,6 +30,19 @@ MSEQ_SEEDS = (3, 5, 9, 14)
 
 # How long the block may take to drain its backlog after the STOP
 SETTLE_LIMIT = 100_000
+
+
+def publication_window(codes):
+    """Cycles within which a record of `codes` codes must be published after its capture's end:
+    1,600 for K = 1, 2,200 for K = 2 and 2,700 for K = 3 or 4. A ring holds as many slots as
+    captures finish in that time at the shortest captures of the run (Records and the ring).
+
+    We take the specification's figures as they stand. They cover the first-path answer of the
+    capture's last code, which has at most min(K + 1, 4) codes ahead of it on the multiplier
+    array and so comes within 64 + 555 min(K + 1, 4) cycles of the last tap, plus 400 cycles for
+    the header, one W refusal, the B response and publication.
+    """
+    return PUBLICATION_CYCLES[codes]
 
 
 class PublicationLog:
@@ -110,10 +120,11 @@ class DelayTracker:
     """Checks each record as it is read: sequence number, drop and discard counts, the back-to-back
     timestamp, and the time from its capture's end to its publication."""
 
-    def __init__(self, env, run, span, log, writes):
+    def __init__(self, env, run, span, limit, log, writes):
         self.env = env
         self.run = run
         self.span = span
+        self.limit = limit
         self.log = log
         self.writes = writes
         self.bursts_seen = 0
@@ -169,10 +180,10 @@ class DelayTracker:
             earliest, latest = (cycle - end for cycle in bracket)
             self.delays.append((sequence, earliest, latest))
             self.breakdown[sequence] = self.split(board.received[sequence], header, end, bracket[1])
-            if earliest > PUBLICATION_LIMIT:
+            if earliest > self.limit:
                 self.late.append((sequence, earliest, latest))
                 if len(self.late) == 1:
-                    self.env.logger.info(f"record {sequence}: first publication later than {PUBLICATION_LIMIT} "
+                    self.env.logger.info(f"record {sequence}: first publication later than {self.limit} "
                                          f"cycles after its capture's end ({earliest} to {latest})")
             if len(self.delays) % STEP_RECORDS == 0:
                 self.log_trend(len(self.delays) - STEP_RECORDS, STEP_RECORDS)
@@ -243,7 +254,7 @@ class DelayTracker:
                     f"{max(part['payload'] for part in parts)} cycles after the capture's end, ready W cycles "
                     f"with no beat between the last payload beat and the last header beat "
                     f"{min(part['idle'] for part in parts)} to {max(part['idle'] for part in parts)}")
-            self.problems.insert(0, f"{len(self.late)} of {self.done} records published more than {PUBLICATION_LIMIT} "
+            self.problems.insert(0, f"{len(self.late)} of {self.done} records published more than {self.limit} "
                                 f"cycles after their capture's end, the first record {first[0]} ({first[1]} to "
                                 f"{first[2]} cycles), the longest record {sequence} ({earliest} to {latest} cycles)")
 
@@ -257,12 +268,11 @@ class LongRuleTest(LimitTest):
     No capture may be dropped and no record discarded (CAPTURES_DROPPED, RECORDS_DISCARDED,
     IRQ_STATUS.DROP and DISCARD, and every header's counts and flags), sequence numbers must follow
     one another, every record must match the model, and every record must be published within
-    1,500 cycles of its capture's end. The specification gives no figure of its own for that
-    delay, so the bound is the 1,500 cycles of the ring-size rule under Records and the ring. A
-    capture's end is taken from its header's timestamp plus P N / 2 cycles, and timestamps must
-    follow one another by exactly that span. Publication is bracketed by the RING_PRODUCER reads
-    around it, and a record fails only when even the earliest cycle it can have been published
-    is past the bound. The longest delay of every 100 and every 500 records is logged.
+    the time that publication_window gives for its K. A capture's end is taken from its header's
+    timestamp plus P N / 2 cycles, and timestamps must follow one another by exactly that span.
+    Publication is bracketed by the RING_PRODUCER reads around it, and a record fails only when
+    even the earliest cycle it can have been published is past the bound. The longest delay of
+    every 100 and every 500 records is logged.
 
     The run is stopped at the first drop or discard unless the plusarg keep_going is set, and the
     plusarg samples_seed replaces the seed of the converter samples.
@@ -271,7 +281,7 @@ class LongRuleTest(LimitTest):
     length = 15
     codes = 4
     fmt = records.TAP_FLOAT
-    captures = 700
+    captures = 1_000
     seed = 1
     ring_base = RING_BASE
     ring_stride = RING_STRIDE
@@ -295,8 +305,9 @@ class LongRuleTest(LimitTest):
             base = self.ring_base + PAGE_BYTES - self.page_end_bytes
             stride = PAGE_BYTES
         if self.spec_ring:
-            count = math.ceil(RING_WINDOW_CYCLES / span)
-            self.logger.info(f"{count} slots: captures of {span:g} cycles that finish in {RING_WINDOW_CYCLES} cycles")
+            window = publication_window(len(spec.slots))
+            count = math.ceil(window / span)
+            self.logger.info(f"{count} slots: captures of {span:g} cycles that finish in {window} cycles")
         size = records.record_size(spec.fmt, spec.length, len(spec.slots))
         if stride < size or stride % records.BEAT or stride >> 24 or base % records.BEAT or base >> 40:
             raise TestFailure(f"ring base {base:#x} stride {stride} does not hold {size}-byte records")
@@ -325,6 +336,7 @@ class LongRuleTest(LimitTest):
         codes = len(spec.slots)
         periods, share, quota = rule_figures(spec.fmt, spec.length, codes, records.CHIP)
         span = spec.periods * spec.length // 2
+        limit = publication_window(codes)
         captures = int(cocotb.plusargs.get("captures", self.captures))
         keep_going = bool(int(cocotb.plusargs.get("keep_going", 0)))
         board.toa_refusal = "limit"
@@ -338,7 +350,7 @@ class LongRuleTest(LimitTest):
                          f"{records.record_size(spec.fmt, spec.length, codes) // records.BEAT} beats in {span} cycles, "
                          f"f = {share} = {float(share):.4f}, W high {quota} and low {W_WINDOW - quota} cycles "
                          f"(phase {window.phase}), B {B_CYCLES} cycles after the last W beat, ring {count} slots of "
-                         f"{stride} bytes from {base:#x}, {captures} captures")
+                         f"{stride} bytes from {base:#x}, {captures} captures, each published within {limit} cycles of its end")
 
         await env.ring.configure(base, stride, count)
         env.ring.poll_cycles = 8
@@ -351,7 +363,7 @@ class LongRuleTest(LimitTest):
         run = await env.start_run(spec.stream_factory(captures + extra), kind=reg.RUN_CONTINUOUS,
                                   captures=captures + extra)
         monitor.start()
-        tracker = DelayTracker(env, run, span, log, writes)
+        tracker = DelayTracker(env, run, span, limit, log, writes)
         try:
             stopped_early = await self.watch(run, captures, span, tracker, keep_going)
             await self.stop_run(span)
@@ -425,7 +437,7 @@ class LongRuleTest(LimitTest):
 # N = 15, K = 4, per-tap float: 22 beats in 60 cycles, W high 94 of 256
 @pyuvm.test(**watchdog(200_000))
 class TapFloat15FourCodes(LongRuleTest):
-    """N = 15, K = 4 m-sequences, per-tap float, chip spacing, P = 8, 700 captures."""
+    """N = 15, K = 4 m-sequences, per-tap float, chip spacing, P = 8, 1,000 captures."""
 
 
 @pyuvm.test(**watchdog(1_000_000))
@@ -493,7 +505,7 @@ class PageEnd15FourCodesLong(PageEnd15FourCodes):
 # The page-end run on the ring that the specification sizes, on the same converter samples
 @pyuvm.test(**watchdog(150_000))
 class SpecRingPageEnd(PageEnd15FourCodes):
-    """PageEnd15FourCodes on a ring of as many slots as captures finish in 1,500 cycles, 25 at
+    """PageEnd15FourCodes on a ring of as many slots as captures finish in 2,700 cycles, 45 at
     60-cycle captures, 300 captures."""
 
     spec_ring = True
