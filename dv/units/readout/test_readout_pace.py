@@ -1,0 +1,347 @@
+"""Readout at the gap-free limit over thousands of captures, fed at the pace of the block."""
+
+import json
+import math
+from pathlib import Path
+
+import cocotb
+
+from axi_write_slave import OKAY, PAGE
+from record_model import BLOCK_FLOAT, CHIP, TAP_FLOAT, Capture, gap_free_limit, record_beats
+from test_readout import CONTEXTS, late_starts, stream_at_pace
+from test_readout_rule import BEAT_TO_W, FORMAT_NAMES, WINDOW, RuleBench
+
+# First-path answers as tbs_top gives them at these shapes, per code after its code's last beat
+ESTIMATOR_DELAYS = Path(__file__).with_name("estimator_delays.json")
+
+# Cycles from a header's build to the first edge at which W can carry it (the header load and
+# sizing, the burst plan, the fetch register and the W queue), and from its record's last payload
+# B response (the B register, the entry's count and the done queue and its hold register besides)
+HEADER_AFTER_BUILD = 6
+HEADER_AFTER_ANSWER = 9
+
+# Records per block of the publication-delay trend, and how far the last block's worst delay may
+# exceed the second block's before we call the delay unbounded
+TREND_BLOCK = 500
+TREND_MARGIN = 64
+
+RING_BASE = 0x20_0000_0000
+REPORT_STRIDE = 352
+
+
+def beat_cycles(fmt, length, codes, spacing=CHIP):
+    """Cycle of every payload beat of a capture after its first, as the compressor offers them in
+    chip spacing. The correlator gives two taps a cycle and starts each code on a fresh cycle. A
+    per-tap float beat goes once its four taps are in, a block float block of four beats once its
+    16 taps are in, and a raw record is held back by its nine beats per 16 taps, so it comes a
+    beat a cycle. No two beats share a cycle."""
+    if spacing != CHIP:
+        raise ValueError("the compressor's pace is modelled in chip spacing only")
+    code_cycles = (length + 1) // 2
+    ready = []
+    for code in range(codes):
+        start = code * code_cycles
+        if fmt == TAP_FLOAT:
+            for beat in range((length + 3) // 4):
+                ready.append(start + min(4 * beat + 3, length - 1) // 2)
+        elif fmt == BLOCK_FLOAT:
+            for block in range((length + 15) // 16):
+                ready += [start + min(16 * block + 15, length - 1) // 2] * 4
+        else:
+            ready += [0] * (9 * ((length + 15) // 16))
+    cycles = []
+    for time in ready:
+        cycles.append(time if not cycles else max(cycles[-1] + 1, time))
+    return [cycle - cycles[0] for cycle in cycles]
+
+
+def estimator_trace(fmt, length, codes):
+    """Delays (after the code's last beat, as the bench counts them) and computed flags of every
+    code of a few hundred consecutive captures, replayed in turn."""
+    traces = json.loads(ESTIMATOR_DELAYS.read_text())["shapes"]
+    key = f"{FORMAT_NAMES[fmt]} N={length} K={codes}"
+    if key not in traces:
+        raise KeyError(f"no estimator trace for {key}")
+    return traces[key]
+
+
+class PaceBench(RuleBench):
+    """The rule bench with each payload beat offered when the compressor would give it, first-path
+    answers replayed from tbs_top, and counts of what W leaves unused and how long records wait
+    for publication.
+
+    A ready W cycle is lost when it carries nothing while a payload beat has been in the readout
+    for BEAT_TO_W cycles, or while a header is legal. A header is legal HEADER_AFTER_BUILD cycles
+    after it is built (the tracker's intake_tracker_header_done, in allocation order) and
+    HEADER_AFTER_ANSWER cycles after the last payload B response of its record (seen at the B
+    port). W beats are told apart by their data: a payload beat matches the oldest payload beat not yet on W, and any
+    other beat belongs to the oldest record whose header is not all on W."""
+
+    def __init__(self, dut, seed, fmt, length, codes, trace):
+        super().__init__(dut, seed)
+        self.gaps = [b - a for a, b in zip(beat_cycles(fmt, length, codes)[:-1],
+                                           beat_cycles(fmt, length, codes)[1:])]
+        self.trace = trace
+        self.headers = []           # allocated records whose header is not all on W, in order
+        self.built = 0              # headers built so far, in allocation order
+        self.allocated = []
+        self.delays = {}            # sequence -> cycles from its last payload beat to publication
+        self.lost_payload = 0
+        self.lost_header = 0
+        self.lost_lead_bound = 0    # lost cycles in which the tracker had no lead room
+        self.lost_at = []
+        self.header_latency = []    # cycles from legal to the first header beat on W
+        self.w_ready_cycles = 0
+        self.stream_end = None      # first cycle after the last capture's span
+        counted = self.slave.sample
+
+        def sample_and_classify(dut, cycle):
+            self._count_built(dut, cycle)
+            self._count_w(dut, cycle)
+            sent = counted(dut, cycle)
+            if sent is not None and sent.capture is not None and not sent.header:
+                capture = sent.capture
+                capture.payload_answered = getattr(capture, "payload_answered", 0) + sent.length
+                if capture.payload_answered == capture.payload_beats:
+                    capture.answered_at = cycle
+            return sent
+
+        self.slave.sample = sample_and_classify
+
+    # Stimulus
+    def _sample_stream(self):
+        capture, index = self.current, getattr(self, "beat_index", 0)
+        super()._sample_stream()
+        if capture is None or (self.current is capture and self.beat_index == index):
+            return
+        if index == 0 and capture.fate == "allocated":
+            capture.header_sent = 0
+            self.allocated.append(capture)
+            self.headers.append(capture)
+        if index < len(self.gaps):
+            self.next_offer = self.cycle + self.gaps[index]
+
+    def _schedule_results(self, capture):
+        """Each code's answer comes the traced number of cycles after the code's last beat, with
+        the traced computed flag, and the estimator keeps capture and code order."""
+        entry = self.trace["captures"][capture.sequence % len(self.trace["captures"])]
+        capture.results = [(computed, toa) for (_, computed), (_, toa) in zip(entry, capture.results)]
+        # The trace counts edges from the beat to the answer, the bench one less
+        for code, (delay, _) in enumerate(entry):
+            self.results.append({"capture": capture, "code": code, "delay": max(delay - 1, 0),
+                                 "due": None})
+
+    def _respond(self, burst):
+        # Records are never failed here, so the common hook's scan of every earlier response,
+        # which grows with the run, is not needed
+        return OKAY
+
+    def _check_publication(self, producer):
+        count = len(self.published)
+        super()._check_publication(producer)
+        if len(self.published) > count:
+            capture = self.published[-1]
+            self.delays[capture.sequence] = self.cycle - capture.last_beat_at
+
+    # W accounting
+    def _count_built(self, dut, cycle):
+        if not int(dut.u_tracker.intake_tracker_header_done.value):
+            return
+        if self.built >= len(self.allocated):
+            self.errors.append(f"header built in cycle {cycle} with no allocated record left")
+            return
+        self.allocated[self.built].built_at = cycle
+        self.built += 1
+
+    def _header_legal_at(self, capture):
+        built = getattr(capture, "built_at", None)
+        answered = getattr(capture, "answered_at", None)
+        if built is None or answered is None:
+            return None
+        return max(built + HEADER_AFTER_BUILD, answered + HEADER_AFTER_ANSWER)
+
+    def _count_w(self, dut, cycle):
+        if not self.slave.w_ready:
+            return
+        streaming = self.stream_end is None or cycle < self.stream_end
+        self.w_ready_cycles += int(streaming)
+        if int(dut.m_axi_wvalid.value):
+            data = int(dut.m_axi_wdata.value)
+            if self.waiting_beats and self.waiting_beats[0][0] == data:
+                return
+            if not self.headers:
+                self.errors.append(f"W beat {data:#x} in cycle {cycle} belongs to no record")
+                return
+            capture = self.headers[0]
+            if capture.header_sent == 0:
+                legal = self._header_legal_at(capture)
+                if legal is None:
+                    self.errors.append(f"header of record {capture.sequence} on W before it was "
+                                       f"built and its payload answered")
+                else:
+                    self.header_latency.append(cycle - legal)
+            capture.header_sent += 1
+            if capture.header_sent == capture.header_beats:
+                self.headers.pop(0)
+            return
+        payload = bool(self.waiting_beats) and cycle - self.waiting_beats[0][1] >= BEAT_TO_W
+        header = False
+        for capture in self.headers[:16]:
+            legal = self._header_legal_at(capture)
+            if legal is not None and legal <= cycle:
+                header = True
+                break
+        if (payload or header) and streaming:
+            self.lost_payload += int(payload)
+            self.lost_header += int(header and not payload)
+            self.lost_lead_bound += int(not int(dut.u_tracker.lead_room.value))
+            if len(self.lost_at) < 12:
+                self.lost_at.append(cycle)
+
+    # Figures
+    def trend(self):
+        """Worst publication delay of each block of TREND_BLOCK records, by sequence number."""
+        blocks = {}
+        for sequence, delay in self.delays.items():
+            block = sequence // TREND_BLOCK
+            blocks[block] = max(blocks.get(block, 0), delay)
+        return [blocks[block] for block in sorted(blocks)]
+
+
+def spec_ring(pace):
+    """Slots as the specification sizes the ring (captures that finish in 1,500 cycles), less the
+    one that software keeps free."""
+    return 1500 // pace - 1
+
+
+async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE, slots=1024,
+                   page_end=False, b_cycles=64, phase=None):
+    """A continuous run of `captures` captures of one shape at P_min, chip spacing, each starting
+    P_min N / 2 cycles after the one before. W is ready in ceil(256 f) consecutive cycles of every
+    256 and refused in the rest, every B response comes `b_cycles` after its burst's last W beat,
+    and software frees each slot as soon as it is published. With `page_end` every slot starts
+    two beats before the end of a 4 KB page. The window's phase is drawn unless `phase` is given. Returns the bench, a summary and the problems
+    found."""
+    periods, share = gap_free_limit(fmt, length, codes, CHIP)
+    pace = periods * length // 2
+    high = math.ceil(WINDOW * share - 1e-9)
+    beats = record_beats(fmt, length, codes, CHIP)
+    trace = estimator_trace(fmt, length, codes)
+    bench = PaceBench(dut, seed, fmt, length, codes, trace)
+    await bench.start()
+    base = RING_BASE
+    if page_end:
+        stride = PAGE
+        base = RING_BASE + PAGE - 32
+    bench.ring_init(base, stride, slots)
+    phase = bench.rng.randrange(WINDOW) if phase is None else phase
+    bench.slave.w_ready_pattern = lambda cycle: (cycle + phase) % WINDOW >= WINDOW - high
+    # The slave counts from the cycle of the last W beat and answers on the next edge
+    bench.slave.b_delay = (b_cycles - 1, b_cycles - 1)
+    bench.consume_delay = (0, 0)
+    for number in range(captures):
+        capture = Capture(bench.rng, number, number % CONTEXTS, fmt=fmt, codes=codes, length=length)
+        capture.pace = pace
+        bench.add(capture)
+    bench.not_before = 3
+    bench.stream_end = 3 + captures * pace
+    await stream_at_pace(bench, limit=captures * pace + 4000)
+    await bench.run_until_idle(40000)
+    bench.final_checks()
+    late = late_starts(bench, list(range(captures)))
+
+    discarded = [c.sequence for c in bench.captures if c.fate == "discarded"]
+    trend = bench.trend()
+    needed = captures * beats
+    slack = bench.w_ready_cycles - needed
+    lost = bench.lost_payload + bench.lost_header
+    summary = (f"{FORMAT_NAMES[fmt]} N = {length}, K = {codes}, P = {periods}: {beats} beats every "
+               f"{pace} cycles, W {high} of {WINDOW} at phase {phase}, B {b_cycles}, ring of {slots} slots of "
+               f"{stride} bytes{' two beats before a page end' if page_end else ''}; {captures} "
+               f"captures in {bench.cycle} cycles. W lost {lost} ready cycles ({bench.lost_payload} "
+               f"with payload waiting, {bench.lost_header} with only a header waiting, "
+               f"{bench.lost_lead_bound} at the lead bound), first at {bench.lost_at[:6]}, slack "
+               f"{slack} ready cycles over {needed} beats while captures stream. Header from legal to W: "
+               f"{min(bench.header_latency, default=None)} to {max(bench.header_latency, default=None)} "
+               f"cycles. Stream held {bench.held} ({bench.held_with_room} with room), {len(late)} late, "
+               f"{len(discarded)} discarded. Worst delay from last payload beat to publication per "
+               f"{TREND_BLOCK} records: {trend}")
+    problems = []
+    if min(bench.header_latency, default=0) < 0:
+        problems.append(f"a header reached W {-min(bench.header_latency)} cycles sooner than the "
+                        f"bench allows, so its lost cycles are overcounted")
+    if discarded:
+        problems.append(f"{len(discarded)} records discarded, first {discarded[:6]}")
+    if len(bench.published) != captures - len(discarded):
+        problems.append(f"{len(bench.published)} of {captures} published")
+    if bench.held_with_room:
+        problems.append(f"stream held {bench.held_with_room} cycles with room in the FIFO, first at "
+                        f"{bench.held_cycles[:6]}")
+    if late:
+        problems.append(f"captures {late[:8]} started late, so the readout held a capture past its time")
+    if len(trend) >= 3 and trend[-1] > trend[1] + TREND_MARGIN:
+        problems.append(f"publication delay grows: worst {trend[1]} cycles in records "
+                        f"{TREND_BLOCK} to {2 * TREND_BLOCK - 1}, {trend[-1]} in the last block")
+    return bench, summary, problems
+
+
+async def expect_pace(dut, *args, **kwargs):
+    _, summary, problems = await run_pace(dut, *args, **kwargs)
+    dut._log.info(summary)
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def pace_tap_float_15_k4(dut):
+    """Per-tap float N = 15, K = 4, P = 8: 22 beats every 60 cycles, W 94 of 256, 4,000 captures."""
+    await expect_pace(dut, 4101, TAP_FLOAT, 15, 4, 4000)
+
+
+@cocotb.test()
+async def pace_tap_float_15_k3(dut):
+    """Per-tap float N = 15, K = 3, P = 6: 17 beats every 45 cycles, W 97 of 256, 3,000 captures."""
+    await expect_pace(dut, 4102, TAP_FLOAT, 15, 3, 3000)
+
+
+@cocotb.test()
+async def pace_tap_float_25_k2(dut):
+    """Per-tap float N = 25, K = 2, P = 4: 18 beats every 50 cycles, W 93 of 256, 6,000 captures."""
+    await expect_pace(dut, 4103, TAP_FLOAT, 25, 2, 6000)
+
+
+@cocotb.test()
+async def pace_block_float_32_k2(dut):
+    """Block float N = 32, K = 2, P = 4: 20 beats every 64 cycles, W 80 of 256, 4,000 captures.
+    A capture lasts a quarter of the W window, so the window's phase decides which beats meet the
+    refusal. Phases 20 to 44 (of every 64) lose W cycles; 36 is taken."""
+    await expect_pace(dut, 4104, BLOCK_FLOAT, 32, 2, 4000, phase=36)
+
+
+@cocotb.test()
+async def pace_block_float_32_k2_phase_32(dut):
+    """The same at phase 32, where the most W cycles are lost, 1,000 captures."""
+    await expect_pace(dut, 4109, BLOCK_FLOAT, 32, 2, 1000, phase=32)
+
+
+@cocotb.test()
+async def pace_page_end(dut):
+    """The first shape with every slot starting two beats before a 4 KB page end, 1,500 captures."""
+    await expect_pace(dut, 4105, TAP_FLOAT, 15, 4, 1500, page_end=True)
+
+
+@cocotb.test()
+async def pace_page_end_ring_35(dut):
+    """The same in a ring of 35 slots, 1,000 captures: no record may be discarded."""
+    await expect_pace(dut, 4106, TAP_FLOAT, 15, 4, 1000, page_end=True, slots=35)
+
+
+@cocotb.test()
+async def pace_page_end_spec_ring(dut):
+    """The same in the ring the specification gives for captures of 60 cycles, 1,000 captures."""
+    await expect_pace(dut, 4107, TAP_FLOAT, 15, 4, 1000, page_end=True, slots=spec_ring(60))
+
+
+@cocotb.test()
+async def pace_short_check(dut):
+    """The first shape for 300 captures, quick enough for every run."""
+    await expect_pace(dut, 4108, TAP_FLOAT, 15, 4, 300)
