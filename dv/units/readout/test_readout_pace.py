@@ -209,18 +209,18 @@ class PaceBench(RuleBench):
 
 
 def spec_ring(pace):
-    """Slots as the specification sizes the ring (captures that finish in 1,500 cycles), less the
-    one that software keeps free."""
-    return 1500 // pace - 1
+    """Slots as the specification sizes the ring: as many as captures finish in 1,500 cycles. The
+    ring then holds one record fewer, because software keeps a slot free."""
+    return 1500 // pace
 
 
 async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE, slots=1024,
-                   page_end=False, b_cycles=64, phase=None):
+                   page_end=0, b_cycles=64, phase=None):
     """A continuous run of `captures` captures of one shape at P_min, chip spacing, each starting
     P_min N / 2 cycles after the one before. W is ready in ceil(256 f) consecutive cycles of every
     256 and refused in the rest, every B response comes `b_cycles` after its burst's last W beat,
     and software frees each slot as soon as it is published. With `page_end` every slot starts
-    two beats before the end of a 4 KB page. The window's phase is drawn unless `phase` is given. Returns the bench, a summary and the problems
+    that many beats before the end of a 4 KB page. The window's phase is drawn unless `phase` is given. Returns the bench, a summary and the problems
     found."""
     periods, share = gap_free_limit(fmt, length, codes, CHIP)
     pace = periods * length // 2
@@ -232,7 +232,7 @@ async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE
     base = RING_BASE
     if page_end:
         stride = PAGE
-        base = RING_BASE + PAGE - 32
+        base = RING_BASE + PAGE - 16 * page_end
     bench.ring_init(base, stride, slots)
     phase = bench.rng.randrange(WINDOW) if phase is None else phase
     bench.slave.w_ready_pattern = lambda cycle: (cycle + phase) % WINDOW >= WINDOW - high
@@ -257,7 +257,7 @@ async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE
     lost = bench.lost_payload + bench.lost_header
     summary = (f"{FORMAT_NAMES[fmt]} N = {length}, K = {codes}, P = {periods}: {beats} beats every "
                f"{pace} cycles, W {high} of {WINDOW} at phase {phase}, B {b_cycles}, ring of {slots} slots of "
-               f"{stride} bytes{' two beats before a page end' if page_end else ''}; {captures} "
+               f"{stride} bytes{f' {page_end} beats before a page end' if page_end else ''}; {captures} "
                f"captures in {bench.cycle} cycles. W lost {lost} ready cycles ({bench.lost_payload} "
                f"with payload waiting, {bench.lost_header} with only a header waiting, "
                f"{bench.lost_lead_bound} at the lead bound), first at {bench.lost_at[:6]}, slack "
@@ -326,19 +326,19 @@ async def pace_block_float_32_k2_phase_32(dut):
 @cocotb.test()
 async def pace_page_end(dut):
     """The first shape with every slot starting two beats before a 4 KB page end, 1,500 captures."""
-    await expect_pace(dut, 4105, TAP_FLOAT, 15, 4, 1500, page_end=True)
+    await expect_pace(dut, 4105, TAP_FLOAT, 15, 4, 1500, page_end=2)
 
 
 @cocotb.test()
 async def pace_page_end_ring_35(dut):
     """The same in a ring of 35 slots, 1,000 captures: no record may be discarded."""
-    await expect_pace(dut, 4106, TAP_FLOAT, 15, 4, 1000, page_end=True, slots=35)
+    await expect_pace(dut, 4106, TAP_FLOAT, 15, 4, 1000, page_end=2, slots=35)
 
 
 @cocotb.test()
 async def pace_page_end_spec_ring(dut):
     """The same in the ring the specification gives for captures of 60 cycles, 1,000 captures."""
-    await expect_pace(dut, 4107, TAP_FLOAT, 15, 4, 1000, page_end=True, slots=spec_ring(60))
+    await expect_pace(dut, 4107, TAP_FLOAT, 15, 4, 1000, page_end=2, slots=spec_ring(60))
 
 
 @cocotb.test()
