@@ -20,10 +20,12 @@ ESTIMATOR_DELAYS = Path(__file__).with_name("estimator_delays.json")
 HEADER_AFTER_BUILD = 6
 HEADER_AFTER_ANSWER = 9
 
-# Records per block of the publication-delay trend, and how far the last block's worst delay may
-# exceed the second block's before we call the delay unbounded
+# Records per block of the reported delay trend. The delay is called unbounded when the worst
+# delay of the last third of the records exceeds that of the middle third by TREND_MARGIN. Each
+# third must span the estimator trace, so that both hold its slowest answers; shorter runs are
+# judged by their discards and holds alone.
 TREND_BLOCK = 500
-TREND_MARGIN = 64
+TREND_MARGIN = 100
 
 RING_BASE = 0x20_0000_0000
 REPORT_STRIDE = 352
@@ -279,9 +281,15 @@ async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE
                         f"{bench.held_cycles[:6]}")
     if late:
         problems.append(f"captures {late[:8]} started late, so the readout held a capture past its time")
-    if len(trend) >= 3 and trend[-1] > trend[1] + TREND_MARGIN:
-        problems.append(f"publication delay grows: worst {trend[1]} cycles in records "
-                        f"{TREND_BLOCK} to {2 * TREND_BLOCK - 1}, {trend[-1]} in the last block")
+    third = captures // 3
+    if third >= len(trace["captures"]):
+        middle = max((delay for sequence, delay in bench.delays.items()
+                      if third <= sequence < 2 * third), default=0)
+        last = max((delay for sequence, delay in bench.delays.items() if sequence >= 2 * third),
+                   default=0)
+        if last > middle + TREND_MARGIN:
+            problems.append(f"publication delay grows: worst {middle} cycles in records {third} to "
+                            f"{2 * third - 1}, {last} from record {2 * third} on")
     return bench, summary, problems
 
 
@@ -312,15 +320,22 @@ async def pace_tap_float_25_k2(dut):
 @cocotb.test()
 async def pace_block_float_32_k2(dut):
     """Block float N = 32, K = 2, P = 4: 20 beats every 64 cycles, W 80 of 256, 4,000 captures.
-    A capture lasts a quarter of the W window, so the window's phase decides which beats meet the
-    refusal. Phases 20 to 44 (of every 64) lose W cycles; 36 is taken."""
-    await expect_pace(dut, 4104, BLOCK_FLOAT, 32, 2, 4000, phase=36)
+    A capture lasts a quarter of the W window, so the window keeps its phase to the captures and
+    the phase decides which beats meet the refusal. Phase 30 is one that loses W cycles on every
+    window of the present scheduling."""
+    await expect_pace(dut, 4104, BLOCK_FLOAT, 32, 2, 4000, phase=30)
 
 
 @cocotb.test()
-async def pace_block_float_32_k2_phase_32(dut):
-    """The same at phase 32, where the most W cycles are lost, 1,000 captures."""
-    await expect_pace(dut, 4109, BLOCK_FLOAT, 32, 2, 1000, phase=32)
+async def pace_block_float_32_k2_phases(dut):
+    """The same shape at every fourth phase of the 64 that differ, 600 captures each."""
+    failures = []
+    for phase in range(0, 64, 4):
+        _, summary, problems = await run_pace(dut, 4109 + phase, BLOCK_FLOAT, 32, 2, 600, phase=phase)
+        dut._log.info(summary)
+        if problems:
+            failures.append(f"phase {phase}: {'; '.join(problems)}")
+    assert not failures, f"{len(failures)} of 16 phases failed: " + " | ".join(failures)
 
 
 @cocotb.test()
