@@ -210,10 +210,13 @@ class PaceBench(RuleBench):
         return [blocks[block] for block in sorted(blocks)]
 
 
-def spec_ring(pace):
-    """Slots as the specification sizes the ring: as many as captures finish in 1,500 cycles. The
-    ring then holds one record fewer, because software keeps a slot free."""
-    return 1500 // pace
+def spec_ring(pace, codes):
+    """Slots as the specification sizes the ring: as many as captures finish in 1,600 cycles for
+    K = 1, 2,200 for K = 2 and 2,700 for K = 3 or 4, at the shortest captures. The span grows
+    with K because the last code's first-path answer can wait behind min(K + 1, 4) codes on the
+    estimator. The ring then holds one record fewer, because software keeps a slot free."""
+    span = {1: 1600, 2: 2200}.get(codes, 2700)
+    return span // pace
 
 
 async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE, slots=1024,
@@ -353,7 +356,7 @@ async def pace_page_end_ring_35(dut):
 @cocotb.test()
 async def pace_page_end_spec_ring(dut):
     """The same in the ring the specification gives for captures of 60 cycles, 1,000 captures."""
-    await expect_pace(dut, 4107, TAP_FLOAT, 15, 4, 1000, page_end=2, slots=spec_ring(60))
+    await expect_pace(dut, 4107, TAP_FLOAT, 15, 4, 1000, page_end=2, slots=spec_ring(60, 4))
 
 
 @cocotb.test()
