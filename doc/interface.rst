@@ -795,12 +795,16 @@ header and in ``RECORDS_DISCARDED``, and ``IRQ_STATUS.DISCARD`` is set. A record
 the stride in force is discarded in the same way. The commit and RING_INIT checks keep every
 committed record within the stride, so this happens only to a run on the reset configuration,
 which no commit has checked, after a RING_INIT to a stride below its 2,352 bytes. A consumer
-write that frees a slot is seen by the next record's decision. A slot is held from that beat until the
-record is published, which includes the wait for its first-path answers (up to about 1,200
-cycles), so a ring of a few slots can discard records even when software keeps up with the
+write that frees a slot is seen by the next record's decision. A slot is held from that beat until
+software frees it after the record is published, which includes the wait for its first-path
+answers, so a ring of a few slots can discard records even when software keeps up with the
 captures. For example, at N = 31, P = 8 a ring of 4 slots keeps about half the records. A ring
-should hold at least as many slots as captures finish in 1,500 cycles at the shortest captures
-of the run, which at N = 15, P = 2 is 100 slots. A ring sized for long captures discards
+should hold at least as many slots as captures finish in 1,800 cycles at the shortest captures
+of the run, which at N = 15, P = 2 is 120 slots. The 1,800 cycles allow for the later codes of
+a capture, whose answers have no bound of their own (see First path) and come up to about 1,550
+cycles after the capture's end at N = 15, K = 4, P = 8, and then for the header's turn on W at
+the gap-free limit and its B response. A record there can be published about 1,790 cycles after
+its capture's end, so the ring needs 30 slots. A ring sized for long captures discards
 records after a change of P to shorter ones. For example, a ring of 16 slots that suits P = 200
 at N = 15 keeps only about 16 of every 89 records once P = 2, because each record holds its
 slot for about 1,230 cycles while it waits for its answers.
