@@ -875,6 +875,8 @@ Capture has no gaps, so no period is dropped, whenever all of the following hold
   cycles, where ``f = B / (P_min * N / 2)``.
 * Every B response returns within 64 cycles of its burst's last W beat.
 * Software keeps at least one slot free.
+* Where records are 10 beats or fewer, no record crosses a 4 KB boundary. Those are the records
+  of one code in chip spacing, in per-tap float at N up to 28 and in block float at N up to 16.
 
 A capture at the limit lasts ``P_min * N / 2`` cycles and leaves one record, so f is the share
 of cycles the W channel must take on average. For example, raw output at N = 127, K = 1 in chip
@@ -978,6 +980,17 @@ come faster than the average, up to one a cycle for a float record in half-chip 
 refusal then fills the FIFO and holds the tap stream, and the correlator catches up later
 within the same window, because it needs only the share of the capture that the correlator
 bound leaves it.
+
+The last condition is there for the burst IDs. Where a 4 KB boundary cuts a record, each part
+goes as a burst of its own. With at most 16 bursts outstanding, W at most six bursts ahead of
+AW and B as late as 64 cycles after a burst's last beat, a burst can start on W only about 71
+cycles after the burst 22 places before it ended. At the limit W must carry a beat in nearly
+every ready cycle, so any 22 bursts in a row must carry about 71 beats, 3.3 on average. A
+record of one code in block float at N = 16 has a header of 3 beats and a payload of 4. With
+every header cut, it goes as bursts of 2, 1 and 4 beats, 2.3 on average, so W carries only
+about 51 beats in 71 cycles and falls further behind with every capture. A record of 11 beats
+or more keeps the average above 3.3 even when it is cut. For example, a ring base and a stride
+that are both multiples of 256 bytes keep every record of up to 256 bytes within its page.
 
 The first-path answers set no further condition. A record waits for them in a wait entry
 that holds no bus resource, and 83 of the 120 entries cover the latest answers at N = 15,
