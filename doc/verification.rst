@@ -484,20 +484,21 @@ Tests
 -----
 
 The top-level tests are in ``dv/tests/suites/top.yaml``, one entry per test so that the runner
-spreads them over the cores, except the gap-free rule cases in ``top_gap_free_rule.yaml`` and
-the drop-order run in ``top_drop_order.yaml``. They run in shared-reference mode. The
+spreads them over the cores, except the gap-free rule cases in ``top_gap_free_rule.yaml``, the
+long gap-free runs in ``top_gap_free_long.yaml`` (see Long runs at the gap-free limit) and the
+drop-order run in ``top_drop_order.yaml``. They run in shared-reference mode. The
 tracking-mode and cold-acquisition entries are in ``top_tracking.yaml`` and
 ``top_acquisition.yaml`` and are described above. The entries of half-chip tap spacing and the
 ring stride have suites of their own, described in the next section.
 
 The continuous runs at the gap-free limit (``top_limit_*``, ``top_gap_free_rule_*``,
-``top_spacing_limit_*`` and ``top_bus_rule_*``) are stopped as soon as ``CAPTURES_STARTED`` shows
-that their captures have started, and their records are read after the STOP. A record is
-published up to about 1,800 cycles after its capture ends, which at these shapes can be 20 or
-more captures later. The converter stream holds at least six captures beyond those waited for, so
-it carries the capture that is open at the STOP to its end. A stream that ended sooner would leave
-the block in STOPPING, because a cycle with ``adc_valid`` low advances no capture, and the test
-then says so when it fails.
+``top_gap_free_long_*``, ``top_spacing_limit_*`` and ``top_bus_rule_*``) are stopped as soon as
+``CAPTURES_STARTED`` shows that their captures have started, and their records are read after the
+STOP. A record is published up to about 1,800 cycles after its capture ends, which at these shapes
+can be 20 or more captures later. The converter stream holds at least six captures beyond those
+waited for, so it carries the capture that is open at the STOP to its end. A stream that ended
+sooner would leave the block in STOPPING, because a cycle with ``adc_valid`` low advances no
+capture, and the test then says so when it fails.
 
 .. list-table::
    :header-rows: 1
@@ -991,16 +992,17 @@ to the entry named in front of it, and the model's tests run with the other mode
    * - ``readout`` (``half_chip_raw_at_limit``)
      - The same for raw at its half-chip limit, nine shapes.
    * - ``readout_rule_raw_15_k4``, ``readout_rule_block_float_16_k1``
-     - The two top-level rule cases at the readout's ports, with raw payload offered a beat a
-       cycle and chip-spacing floats a beat every other cycle from each capture's start, W
-       refused in one stretch and B at 64 and 32, or 4 and 64, cycles after the last W beat. W
-       must never be ready and idle while a payload beat has been in the readout for four
-       cycles or more, the stream is never held with room in the FIFO, and every capture is
-       taken within its time.
+     - The two top-level rule cases at the readout's ports, with the payload offered at the
+       compressor's pace from each capture's start, W refused in one stretch and B at 64 and
+       32, or 4 and 64, cycles after the last W beat. W must never be ready and idle while a
+       payload beat has been in the readout for four cycles or more or a header could go
+       (see Long runs at the gap-free limit), the stream is never held with room in the FIFO,
+       and every capture is taken within its time.
    * - ``readout_rule_sweep_chip``, ``readout_rule_sweep_half_chip``
      - The same checks for two shapes at each N from 15 to 34, with K = 1 to 4 and raw, per-tap
        and block float taking turns (raw is left out where no bus carries it), at their own
-       P_min and W share in each spacing, B at 64 and 4 cycles in turn.
+       P_min and W share in each spacing, B at 64 and 4 cycles in turn, and up to four idle
+       cycles between codes in half the shapes.
    * - ``readout`` (``one_beat_a_cycle``)
      - Captures of both spacings and every format back to back at N = 15 with W always ready.
        Every payload beat is taken in the cycle it is offered, across capture boundaries too.
@@ -1231,6 +1233,140 @@ them, while the sets a run takes never go back.
        30 minutes). No checker may fire, every record must match the model and count the
        captures missing before it as dropped or discarded, and the counters must add up.
 
+Long runs at the gap-free limit
+-------------------------------
+
+At the rule's W share the bus has almost nothing to spare. Per-tap float at N = 15, K = 4,
+P = 8 needs 22 beats every 60 cycles, 93.9 in every 256, and W is ready in 94. A ready W cycle
+that carries nothing while a beat could legally go is lost for good, and every later record then
+waits a little longer for publication while it holds its ring slot and its readout entries,
+until one of them runs out and a capture is dropped. A loss of a few cycles in a thousand shows
+only over thousands of captures, so the entries below run that long, at the top level and at the
+readout's ports. W, AW and B keep the rule exactly as in the previous section: W is ready in
+ceil(256 f) consecutive cycles of every 256, AW is always ready, and every B response comes 64
+cycles after its burst's last W beat.
+
+The suite ``top_gap_free_long.yaml`` runs ``tbs_top`` from reset in shared-reference mode, with
+m-sequence slots and random converter samples, continuously at P_min in chip spacing, with the W
+window at a random phase. Software polls ``RING_PRODUCER`` every 8 cycles and hands every
+published slot back at once. Each run checks every record against the model, sequence numbers
+that follow one another, timestamps exactly one capture apart, no dropped or discarded count
+and no flag 3 or 4 in any header, ``CAPTURES_DROPPED``, ``RECORDS_DISCARDED`` and
+``IRQ_STATUS.DROP`` and ``DISCARD`` clear, and ``CAPTURES_STARTED`` and ``RECORDS_PUBLISHED``
+equal to the records read. At the ports it checks that every window of 256 cycles held exactly
+the quota and every B response came exactly 64 cycles after its last W beat. It also checks that
+every record is published within the cycles of the ring-size rule under Records and the ring
+after its capture ends, because the specification gives that delay no bound of its own.
+
+We take a capture's end from its header, as its timestamp in cycles plus P N / 2. A record was
+published between the issue of the last ``RING_PRODUCER`` read that did not show it and the
+answer of the first read that did, and it fails only when even the earlier of those cycles is
+past the bound. The test logs the longest delay of every 100 and every 500 records and the
+delay's slope over the run. For the first late record and the worst one it splits the delay at
+the ports: the cycles from the capture's end to the record's last payload beat and to its last
+header beat, the ready W cycles with no beat and the beats of any record between those two, and
+the cycles from the header's B response to publication. A run stops at the first drop or
+discard unless the plusarg ``keep_going`` is set, and the plusargs ``captures`` and
+``samples_seed`` change its length and its converter samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``top_gap_free_long_tap_float_15_k4``
+     - Per-tap float at N = 15, K = 4, P = 8 (22 beats in 60 cycles, W ready 94 of 256) for
+       700 captures, into a ring of 1,024 slots of 352 bytes at 0x20_0000_0000.
+   * - ``top_gap_free_long_page_end_15_k4``
+     - The same for 300 captures with a 4 KB stride and every slot starting 32 bytes before a
+       page end, so the page boundary cuts every header into 2 and 4 beats.
+   * - ``top_gap_free_long_spec_ring_page_end``
+     - The page-end run on the same samples, into a ring of as many slots as captures of 60
+       cycles finish in the cycles of the ring-size rule. No record may be discarded.
+   * - ``top_gap_free_long_tap_float_15_k4_10000``,
+       ``top_gap_free_long_tap_float_15_k3_10000``,
+       ``top_gap_free_long_tap_float_25_k2_10000``,
+       ``top_gap_free_long_block_float_32_k2_10000``
+     - Long. 10,000 captures each of per-tap float at N = 15, K = 4 on other samples, at N = 15,
+       K = 3, P = 6 (17 beats in 45 cycles, W 97) and at N = 25, K = 2, P = 4 (18 beats in 50
+       cycles, W 93), and of block float at N = 32, K = 2, P = 4 (20 beats in 64 cycles, W 80,
+       with no ready cycle to spare), 450,000 to 640,000 cycles each.
+   * - ``top_gap_free_long_page_end_15_k4_2000``,
+       ``top_gap_free_long_spec_ring_page_end_2000``
+     - Long. The two page-end runs for 2,000 captures (120,000 cycles).
+
+The readout's rule bench (``dv/units/readout/test_readout_rule.py``) drives the readout alone
+under the same rule. It offers each capture's payload at the compressor's pace: raw a beat a
+cycle, per-tap float in chip spacing a beat every other cycle, block float in chip spacing four
+beats back to back once a block's 16 taps are in, and every float a beat a cycle in half-chip
+spacing, with up to four idle cycles drawn between codes in some entries. It counts the ready W
+cycles that carry nothing while a payload beat has been in the readout for four cycles or more,
+or while a header could go, which is six cycles after its build and nine after the last B
+response of its own and every earlier record's payload (the pipelines from there to W). Those
+must be none. Two kinds of idle cycle are counted apart and allowed: W waiting inside a payload
+burst planned on its first beat, which the readout does only once 16 bursts are planned and not
+yet answered, and up to two cycles after a header piece of one or two beats, because the header
+scheduler takes three cycles from one header burst to the next. The long entries run into a
+ring of the specification's size and fail when the delay from a capture's last payload beat to
+its publication grows by more than 0.05 cycles a record over the second half of the run, as a
+least-squares slope. At case B's share, W idle in half a ready cycle of every 256 makes it grow
+by about 0.17.
+
+The pace bench (``dv/units/readout/test_readout_pace.py``) runs the shapes of the top-level long
+runs at the readout's ports. It offers each payload beat in the cycle in which the compressor
+gives it, from a model of the compressor's pace that matches a cycle log of ``tbs_top`` at five
+shapes, and it replays the first-path answers per code from a trace of 400 captures of
+``tbs_top`` at the same shape and rule (``estimator_delays.json``), in order and with the traced
+computed flag, up to about 1,050 cycles after a code's last beat. W is ready in ceil(256 f)
+consecutive cycles of every 256 at a drawn or given phase, B comes 64 cycles after the last W
+beat, AW is always ready, and software frees each slot in the cycle after its publication. The
+bench counts lost W cycles as the rule bench does and fails if a header ever reaches W sooner
+than it allows, because the count would then be too high. It reports the lost cycles, the
+spare ready cycles while captures stream, the stream's holds and the worst delay from a
+capture's last payload beat to publication in every 500 records. It fails on a record discarded
+or not published, a hold of the stream with room in the FIFO, a capture started late, or a
+delay that grows, which is the worst delay of the last third of the records more than 100
+cycles above that of the middle third. That is judged only where a third spans the trace, so
+that both thirds hold its slowest answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - entry
+     - what it checks
+   * - ``readout_rule_tap_float_15_k4``
+     - Per-tap float at N = 15, K = 4, P = 8, W ready 94 and refused 162 cycles, B at 64
+       cycles, 400 captures with up to four idle cycles between codes.
+   * - ``readout_rule_budget_shapes``
+     - The other rows of the readout's budget table: raw and per-tap float at N = 15, K = 1 in
+       chip spacing and raw at N = 15, K = 4 in half-chip spacing, 400 captures each with B at
+       64 cycles.
+   * - ``readout_rule_long_tap_float_15_k4``, ``readout_rule_long_page_end``,
+       ``readout_rule_long_block_float_16_k1``
+     - Long. 4,000 captures of that per-tap float shape, 1,000 of it with a 4 KB stride and
+       every slot two beats before a page end, and 6,000 of block float at N = 16, K = 1, P = 2
+       (case B, W ready 112 of 256 for exactly 112 beats) with no pauses, each into a ring of
+       the specification's size.
+   * - ``readout_pace_short``
+     - Per-tap float at N = 15, K = 4, P = 8 for 300 captures into a ring of 1,024 slots of
+       352 bytes.
+   * - ``readout_pace_page_end``, ``readout_pace_page_end_ring_35``,
+       ``readout_pace_page_end_spec_ring``
+     - The same shape with a 4 KB stride and every slot two beats before a page end, for 1,500
+       captures into 1,024 slots, and for 1,000 captures into 35 slots and into the ring of the
+       specification's size.
+   * - ``readout_pace_tap_float_15_k4``, ``readout_pace_tap_float_15_k3``,
+       ``readout_pace_tap_float_25_k2``
+     - Long. 4,000, 3,000 and 6,000 captures of the three per-tap float shapes of the top-level
+       long runs.
+   * - ``readout_pace_block_float_32_k2``, ``readout_pace_block_float_32_k2_phases``
+     - Long. Block float at N = 32, K = 2, P = 4 for 4,000 captures with the W window at phase
+       30, and for 600 captures at each of the phases 0 to 60 in steps of 4. A capture lasts a
+       quarter of the window, so the window keeps its phase to the captures, and the phase
+       decides which beats meet a refusal.
+
 Port comparison of two RTL trees
 --------------------------------
 
@@ -1361,10 +1497,13 @@ parentheses.
      - raw records bit for bit in every capture test
      - make test
    * - gap-free capture at P >= 2 K ceil(N/128) under AXI backpressure
-     - ``postcorr_throughput``, ``postcorr_throughput_1023``, ``postcorr_joint_*``
+     - ``postcorr_throughput``, ``postcorr_throughput_1023``, ``postcorr_joint_*``,
+       ``readout_rule_*`` and ``readout_pace_*`` (the readout at the rule's exact share, up to
+       6,000 captures a run)
      - ``top_limit_*``, ``top_tracking_limit_memory*`` (tracking mode, K = 4 memory codes),
-       ``top_bus_rule_*`` (the bus rule at its edge)
-     - make test
+       ``top_bus_rule_*`` (the bus rule at its edge), ``top_gap_free_long_*`` (up to 10,000
+       captures at the rule's exact share)
+     - make test, make test-long
    * - codes of 15 to 255 chips and 8 to 256 periods, and one 1023-chip case
      - ``postcorr_joint_1023``, ``accumulator_long_codes``
      - ``top_code_1023``, ``top_limit_1023``, the other capture tests
@@ -2054,10 +2193,11 @@ took 1,497 s on 8 cores, on a machine that was also running layouts and synthesi
 entries are ``postcorr_throughput_1023`` (about three minutes), ``top_tracking_limit_memory``
 (two to three minutes), the half-chip limit entries at N = 1023 and ``top_limit_1023``, the
 tracking tests and ``top_acquisition_cold`` (about a minute each). Long entries run only in
-``make test-long``, 64 of them: the five of release 1.0, ``top_spacing_1023`` and 32 of
+``make test-long``, 78 of them: the five of release 1.0, ``top_spacing_1023`` and 32 of
 ``top_spacing_limit.yaml`` from release 1.1, the five ``_full`` entries of scrambled captures
 from release 1.2, and from the repairs 15 of ``top_bus_rule.yaml``, the four quarters of the
-full arming sweep and the two long acquisition-code entries. On a loaded machine the five of release 1.0 took 16 minutes (``top_full_scale_65536``,
+full arming sweep, the two long acquisition-code entries, six of ``top_gap_free_long.yaml``,
+five ``readout_pace_*`` and three ``readout_rule_long_*``. On a loaded machine the five of release 1.0 took 16 minutes (``top_full_scale_65536``,
 497,000 cycles), 17 minutes (``top_tracking_limit_memory_1023``), 24 minutes
 (``top_acquisition_full``), 30 minutes (``top_tracking_slips``) and 36 minutes
 (``top_tracking_limit_memory_minus``) in release 1.0. On the 1.1 RTL, run one after the other
