@@ -87,7 +87,9 @@ fixed in the plan before the RTL was written.
      - ``readout`` (``sustained_rate``, ``sustained_rate_window``, ``header_bursts_at_rate``),
        ``top_limit_15``, ``top_limit_15_four_codes``, ``top_limit_127`` and
        ``top_limit_15_long``, ``top_limit_15_long_seed2`` and ``top_limit_15_long_seed3`` (600
-       captures at each of three seeds, with the burstiest W pattern the guarantee allows)
+       captures at each of three seeds, with the burstiest W pattern the guarantee allows),
+       ``top_gap_free_long_*`` and ``readout_pace_*`` (up to 10,000 captures at exactly that
+       W share with B 64 cycles after the last W beat, the long ones under ``make test-long``)
    * - 8
      - N = 31, K = 2. Filling a full 128-chip shadow window takes 52 cycles against a
        16-cycle pass, so every code switch was late.
