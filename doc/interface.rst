@@ -657,17 +657,21 @@ needs, so some codes are refused there. A refused code is never given a wrong TO
 come one trigger at a time, the estimator is idle when each arrives, so every code of every
 capture is answered whatever K, P and N are.
 
-A computed code of a one-code capture is answered at most 1,200 cycles after its last tap, which
-happens when it arrives while another code of an earlier capture is a two-path code still in the
-estimator. The older code has the array and the search back first, so the bound is the 64-cycle
-noise wait plus two lone latencies (64 + 2 x 555 = 1,174 cycles). A later code of a capture can
-also wait for the earlier codes of its own capture. No bound is given for that case, but a
-capture of K codes at the gap-free limit lasts K times as long, so fewer records wait behind it.
-Because answers leave in code order, the answers of later codes wait as well. The readout keeps
-the headers of records that wait for answers apart from their payload (see Records and the
-ring), so a late answer delays only the publication of records and never holds the correlator.
-The readout also gives a code up when too many records wait (see Waiting for first-path
-answers), and it then carries flag 6 and TOA word 0 like a refused code.
+A computed code of a one-code capture is answered at most 1,200 cycles after its last tap,
+which happens when it arrives while another code of an earlier capture is a two-path code still
+in the estimator. The older code has the array and the search back first, so the bound is the
+64-cycle noise wait plus two lone latencies (64 + 2 x 555 = 1,174 cycles). A later code of a
+capture can also wait for the earlier codes of its own capture. A code is given room only while
+at most one snapshot is held by codes of earlier captures, and there are four snapshots, so at
+most min(K + 1, 4) codes, the capture's last code included, take the array before that code's
+answer leaves. The last answer of a capture of K codes therefore comes at most
+64 + 555 x min(K + 1, 4) cycles after the capture's last tap, which is 1,729 cycles for K = 2
+and 2,284 for K = 3 and 4. A capture of K codes at the gap-free limit lasts K times as long, so
+fewer records wait behind it. Because answers leave in code order, the answers of later codes
+wait as well. The readout keeps the headers of records that wait for answers apart from their
+payload (see Records and the ring), so a late answer delays only the publication of records and
+never holds the correlator. The readout also gives a code up when too many records wait (see
+Waiting for first-path answers), and it then carries flag 6 and TOA word 0 like a refused code.
 
 A code with no path over the threshold before its strongest one gets the strongest path's
 TOA. A header-only stub carries flag 6, since it holds no TOA.
@@ -795,19 +799,19 @@ header and in ``RECORDS_DISCARDED``, and ``IRQ_STATUS.DISCARD`` is set. A record
 the stride in force is discarded in the same way. The commit and RING_INIT checks keep every
 committed record within the stride, so this happens only to a run on the reset configuration,
 which no commit has checked, after a RING_INIT to a stride below its 2,352 bytes. A consumer
-write that frees a slot is seen by the next record's decision. A slot is held from that beat until
-software frees it after the record is published, which includes the wait for its first-path
-answers, so a ring of a few slots can discard records even when software keeps up with the
-captures. For example, at N = 31, P = 8 a ring of 4 slots keeps about half the records. A ring
-should hold at least as many slots as captures finish in 1,800 cycles at the shortest captures
-of the run, which at N = 15, P = 2 is 120 slots. The 1,800 cycles allow for the later codes of
-a capture, whose answers have no bound of their own (see First path) and come up to about 1,550
-cycles after the capture's end at N = 15, K = 4, P = 8, and then for the header's turn on W at
-the gap-free limit and its B response. A record there can be published about 1,790 cycles after
-its capture's end, so the ring needs 30 slots. A ring sized for long captures discards
-records after a change of P to shorter ones. For example, a ring of 16 slots that suits P = 200
-at N = 15 keeps only about 16 of every 89 records once P = 2, because each record holds its
-slot for about 1,230 cycles while it waits for its answers.
+write that frees a slot is seen by the next record's decision. A slot is held from that beat
+until software frees it after the record is published, which includes the wait for its
+first-path answers, so a ring of a few slots can discard records even when software keeps up
+with the captures. For example, at N = 31, P = 8 a ring of 4 slots keeps about half the
+records. A ring should hold at least as many slots as captures finish, at the shortest captures
+of the run, in 1,600 cycles for K = 1, 2,200 for K = 2 and 2,700 for K = 3 or 4. These cover
+the last first-path answer of a capture (1,174, 1,729 and 2,284 cycles after its last tap, see
+First path) and 400 cycles for the header's build, one refusal of W, the B response and
+publication. At N = 15, P = 2 that is 107 slots, and at N = 15, K = 4, P = 8 it is 45. A ring
+sized for long captures discards records after a change of P to shorter ones. For example, a
+ring of 16 slots that suits P = 200 at N = 15 keeps only about 16 of every 89 records once
+P = 2, because each record holds its slot for about 1,230 cycles while it waits for its
+answers.
 
 If a payload burst returns SLVERR or DECERR, the record becomes a header-only stub: its
 header, with flag 5 set, no payload promised and the TOA and statistics words zero, is
@@ -851,10 +855,12 @@ gives up capture 1, and so on. Captures 0 to 40 are published with flag 6, and c
 A capture is held for at most about 1,220 cycles when the estimator keeps up with its own
 limits (8 cycles of correlation at N = 15, the 1,200 cycles of the latest answer, and the
 header). At N = 15, K = 1, P = 2, the shortest captures at the gap-free limit, that is 83
-captures, so no code is given up at or below the gap-free limit. Give-up is there for answers
-that come later than that, and it keeps a late answer from ever holding the tap stream. Note
-that captures faster than the gap-free limit are dropped at the accumulator whatever the
-readout does.
+captures. With more codes the last answer can come later (see First path), but the captures
+last K times as long, so at most about 60 captures are held (K = 2 at N = 15, with captures of
+30 cycles and answers up to 1,729 cycles late). No code is therefore given up at or below the
+gap-free limit. Give-up is there for answers that come later than that, and it keeps a late
+answer from ever holding the tap stream. Note that captures faster than the gap-free limit are
+dropped at the accumulator whatever the readout does.
 
 Once the ring has halted after a failed header write, no header will be written, so every
 record that waits is given up as soon as its last beat is in. The readout is then idle once
