@@ -350,8 +350,9 @@ fix column says why.
        fill in 240 cycles and about 73 of every 89 records are discarded at the ring.
      - major
      - Not changed in the RTL. The specification gives the ring size that keeps every
-       record at the run's shortest captures (as many slots as captures finish in 1,800
-       cycles, 120 at N = 15, P = 2) and says that a smaller ring discards records. A give-up
+       record at the run's shortest captures (as many slots as captures finish in 1,600
+       cycles for one-code captures, 107 at N = 15, P = 2, and up to 2,700 cycles for three
+       or four codes) and says that a smaller ring discards records. A give-up
        driven by ring occupancy would hang on the cycle in which software moves the consumer,
        so no model could tell which records lose their TOA.
      - ``readout`` (``period_change_in_run`` with a 200-slot ring,

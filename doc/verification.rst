@@ -494,11 +494,12 @@ ring stride have suites of their own, described in the next section.
 The continuous runs at the gap-free limit (``top_limit_*``, ``top_gap_free_rule_*``,
 ``top_gap_free_long_*``, ``top_spacing_limit_*`` and ``top_bus_rule_*``) are stopped as soon as
 ``CAPTURES_STARTED`` shows that their captures have started, and their records are read after the
-STOP. A record is published up to about 1,800 cycles after its capture ends, which at these shapes
-can be 20 or more captures later. The converter stream holds at least six captures beyond those
-waited for, so it carries the capture that is open at the STOP to its end. A stream that ended
-sooner would leave the block in STOPPING, because a cycle with ``adc_valid`` low advances no
-capture, and the test then says so when it fails.
+STOP. A record can be published as late as the ring-size rule's 1,600 to 2,700 cycles after its
+capture ends, by its number of codes, which at these shapes can be 20 or more captures later. The
+converter stream holds at least six captures beyond those waited for, so it carries the capture
+that is open at the STOP to its end. A stream that ended sooner would leave the block in STOPPING,
+because a cycle with ``adc_valid`` low advances no capture, and the test then says so when it
+fails.
 
 .. list-table::
    :header-rows: 1
