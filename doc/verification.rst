@@ -1237,13 +1237,13 @@ them, while the sets a run takes never go back.
 Long runs at the gap-free limit
 -------------------------------
 
-At the rule's W share the bus has almost nothing to spare. Per-tap float at N = 15, K = 4,
-P = 8 needs 22 beats every 60 cycles, 93.9 in every 256, and W is ready in 94. A ready W cycle
-that carries nothing while a beat could legally go is lost for good, and every later record then
+At the rule's W share the bus has almost nothing to spare. Per-tap float at N = 15, K = 4, P = 8
+needs 22 beats every 60 cycles, 93.9 in every 256, and W is ready in 94. A ready W cycle that
+carries nothing while a beat could legally go is lost for good, and every later record then
 waits a little longer for publication while it holds its ring slot and its readout entries,
 until one of them runs out and a capture is dropped. A loss of a few cycles in a thousand shows
 only over thousands of captures, so the entries below run that long, at the top level and at the
-readout's ports. W, AW and B keep the rule exactly as in the previous section: W is ready in
+readout's ports. W, AW and B keep the rule exactly, as in the previous section. W is ready in
 ceil(256 f) consecutive cycles of every 256, AW is always ready, and every B response comes 64
 cycles after its burst's last W beat.
 
@@ -1264,9 +1264,9 @@ published between the issue of the last ``RING_PRODUCER`` read that did not show
 answer of the first read that did, and it fails only when even the earlier of those cycles is
 past the bound. The test logs the longest delay of every 100 and every 500 records and the
 delay's slope over the run. For the first late record and the worst one it splits the delay at
-the ports: the cycles from the capture's end to the record's last payload beat and to its last
-header beat, the ready W cycles with no beat and the beats of any record between those two, and
-the cycles from the header's B response to publication. A run stops at the first drop or
+the ports into the cycles from the capture's end to the record's last payload beat and to its
+last header beat, the ready W cycles with no beat and the beats of any record between those two,
+and the cycles from the header's B response to publication. A run stops at the first drop or
 discard unless the plusarg ``keep_going`` is set, and the plusargs ``captures`` and
 ``samples_seed`` change its length and its converter samples.
 
@@ -1305,12 +1305,12 @@ spacing, with up to four idle cycles drawn between codes in some entries. It cou
 cycles that carry nothing while a payload beat has been in the readout for four cycles or more,
 or while a header could go, which is six cycles after its build and nine after the last B
 response of its own and every earlier record's payload (the pipelines from there to W). Those
-must be none. Two kinds of idle cycle are counted apart and allowed: W waiting inside a payload
+must be none. Two kinds of idle cycle are counted apart and allowed, W waiting inside a payload
 burst planned on its first beat, which the readout does only once 16 bursts are planned and not
 yet answered, and up to two cycles after a header piece of one or two beats, because the header
-scheduler takes three cycles from one header burst to the next. The long entries run into a
-ring of the specification's size and fail when the delay from a capture's last payload beat to
-its publication grows by more than 0.05 cycles a record over the second half of the run, as a
+scheduler takes three cycles from one header burst to the next. The long entries run into a ring
+of the specification's size and fail when the delay from a capture's last payload beat to its
+publication grows by more than 0.05 cycles a record over the second half of the run, as a
 least-squares slope. At case B's share, W idle in half a ready cycle of every 256 makes it grow
 by about 0.17.
 
