@@ -87,7 +87,9 @@ fixed in the plan before the RTL was written.
      - ``readout`` (``sustained_rate``, ``sustained_rate_window``, ``header_bursts_at_rate``),
        ``top_limit_15``, ``top_limit_15_four_codes``, ``top_limit_127`` and
        ``top_limit_15_long``, ``top_limit_15_long_seed2`` and ``top_limit_15_long_seed3`` (600
-       captures at each of three seeds, with the burstiest W pattern the guarantee allows)
+       captures at each of three seeds, with the burstiest W pattern the guarantee allows),
+       ``top_gap_free_long_*`` and ``readout_pace_*`` (up to 10,000 captures at exactly that
+       W share with B 64 cycles after the last W beat, the long ones under ``make test-long``)
    * - 8
      - N = 31, K = 2. Filling a full 128-chip shadow window takes 52 cycles against a
        16-cycle pass, so every code switch was late.
@@ -348,8 +350,9 @@ fix column says why.
        fill in 240 cycles and about 73 of every 89 records are discarded at the ring.
      - major
      - Not changed in the RTL. The specification gives the ring size that keeps every
-       record at the run's shortest captures (as many slots as captures finish in 1,500
-       cycles, 100 at N = 15, P = 2) and says that a smaller ring discards records. A give-up
+       record at the run's shortest captures (as many slots as captures finish in 1,600
+       cycles for one-code captures, 107 at N = 15, P = 2, and up to 2,700 cycles for three
+       or four codes) and says that a smaller ring discards records. A give-up
        driven by ring occupancy would hang on the cycle in which software moves the consumer,
        so no model could tell which records lose their TOA.
      - ``readout`` (``period_change_in_run`` with a 200-slot ring,

@@ -657,17 +657,21 @@ needs, so some codes are refused there. A refused code is never given a wrong TO
 come one trigger at a time, the estimator is idle when each arrives, so every code of every
 capture is answered whatever K, P and N are.
 
-A computed code of a one-code capture is answered at most 1,200 cycles after its last tap, which
-happens when it arrives while another code of an earlier capture is a two-path code still in the
-estimator. The older code has the array and the search back first, so the bound is the 64-cycle
-noise wait plus two lone latencies (64 + 2 x 555 = 1,174 cycles). A later code of a capture can
-also wait for the earlier codes of its own capture. No bound is given for that case, but a
-capture of K codes at the gap-free limit lasts K times as long, so fewer records wait behind it.
-Because answers leave in code order, the answers of later codes wait as well. The readout keeps
-the headers of records that wait for answers apart from their payload (see Records and the
-ring), so a late answer delays only the publication of records and never holds the correlator.
-The readout also gives a code up when too many records wait (see Waiting for first-path
-answers), and it then carries flag 6 and TOA word 0 like a refused code.
+A computed code of a one-code capture is answered at most 1,200 cycles after its last tap,
+which happens when it arrives while another code of an earlier capture is a two-path code still
+in the estimator. The older code has the array and the search back first, so the bound is the
+64-cycle noise wait plus two lone latencies (64 + 2 x 555 = 1,174 cycles). A later code of a
+capture can also wait for the earlier codes of its own capture. A code is given room only while
+at most one snapshot is held by codes of earlier captures, and there are four snapshots, so at
+most min(K + 1, 4) codes, the capture's last code included, take the array before that code's
+answer leaves. The last answer of a capture of K codes therefore comes at most
+64 + 555 x min(K + 1, 4) cycles after the capture's last tap, which is 1,729 cycles for K = 2
+and 2,284 for K = 3 and 4. A capture of K codes at the gap-free limit lasts K times as long, so
+fewer records wait behind it. Because answers leave in code order, the answers of later codes
+wait as well. The readout keeps the headers of records that wait for answers apart from their
+payload (see Records and the ring), so a late answer delays only the publication of records and
+never holds the correlator. The readout also gives a code up when too many records wait (see
+Waiting for first-path answers), and it then carries flag 6 and TOA word 0 like a refused code.
 
 A code with no path over the threshold before its strongest one gets the strongest path's
 TOA. A header-only stub carries flag 6, since it holds no TOA.
@@ -795,15 +799,19 @@ header and in ``RECORDS_DISCARDED``, and ``IRQ_STATUS.DISCARD`` is set. A record
 the stride in force is discarded in the same way. The commit and RING_INIT checks keep every
 committed record within the stride, so this happens only to a run on the reset configuration,
 which no commit has checked, after a RING_INIT to a stride below its 2,352 bytes. A consumer
-write that frees a slot is seen by the next record's decision. A slot is held from that beat until the
-record is published, which includes the wait for its first-path answers (up to about 1,200
-cycles), so a ring of a few slots can discard records even when software keeps up with the
-captures. For example, at N = 31, P = 8 a ring of 4 slots keeps about half the records. A ring
-should hold at least as many slots as captures finish in 1,500 cycles at the shortest captures
-of the run, which at N = 15, P = 2 is 100 slots. A ring sized for long captures discards
-records after a change of P to shorter ones. For example, a ring of 16 slots that suits P = 200
-at N = 15 keeps only about 16 of every 89 records once P = 2, because each record holds its
-slot for about 1,230 cycles while it waits for its answers.
+write that frees a slot is seen by the next record's decision. A slot is held from that beat
+until software frees it after the record is published, which includes the wait for its
+first-path answers, so a ring of a few slots can discard records even when software keeps up
+with the captures. For example, at N = 31, P = 8 a ring of 4 slots keeps about half the
+records. A ring should hold at least as many slots as captures finish, at the shortest captures
+of the run, in 1,600 cycles for K = 1, 2,200 for K = 2 and 2,700 for K = 3 or 4. These cover
+the last first-path answer of a capture (1,174, 1,729 and 2,284 cycles after its last tap, see
+First path) and 400 cycles for the header's build, one refusal of W, the B response and
+publication. At N = 15, P = 2 that is 107 slots, and at N = 15, K = 4, P = 8 it is 45. A ring
+sized for long captures discards records after a change of P to shorter ones. For example, a
+ring of 16 slots that suits P = 200 at N = 15 keeps only about 16 of every 89 records once
+P = 2, because each record holds its slot for about 1,230 cycles while it waits for its
+answers.
 
 If a payload burst returns SLVERR or DECERR, the record becomes a header-only stub: its
 header, with flag 5 set, no payload promised and the TOA and statistics words zero, is
@@ -847,10 +855,12 @@ gives up capture 1, and so on. Captures 0 to 40 are published with flag 6, and c
 A capture is held for at most about 1,220 cycles when the estimator keeps up with its own
 limits (8 cycles of correlation at N = 15, the 1,200 cycles of the latest answer, and the
 header). At N = 15, K = 1, P = 2, the shortest captures at the gap-free limit, that is 83
-captures, so no code is given up at or below the gap-free limit. Give-up is there for answers
-that come later than that, and it keeps a late answer from ever holding the tap stream. Note
-that captures faster than the gap-free limit are dropped at the accumulator whatever the
-readout does.
+captures. With more codes the last answer can come later (see First path), but the captures
+last K times as long, so at most about 60 captures are held (K = 2 at N = 15, with captures of
+30 cycles and answers up to 1,729 cycles late). No code is therefore given up at or below the
+gap-free limit. Give-up is there for answers that come later than that, and it keeps a late
+answer from ever holding the tap stream. Note that captures faster than the gap-free limit are
+dropped at the accumulator whatever the readout does.
 
 Once the ring has halted after a failed header write, no header will be written, so every
 record that waits is given up as soon as its last beat is in. The readout is then idle once
@@ -871,6 +881,8 @@ Capture has no gaps, so no period is dropped, whenever all of the following hold
   cycles, where ``f = B / (P_min * N / 2)``.
 * Every B response returns within 64 cycles of its burst's last W beat.
 * Software keeps at least one slot free.
+* Where records are 10 beats or fewer, no record crosses a 4 KB boundary. Those are the records
+  of one code in chip spacing, in per-tap float at N up to 28 and in block float at N up to 16.
 
 A capture at the limit lasts ``P_min * N / 2`` cycles and leaves one record, so f is the share
 of cycles the W channel must take on average. For example, raw output at N = 127, K = 1 in chip
@@ -974,6 +986,17 @@ come faster than the average, up to one a cycle for a float record in half-chip 
 refusal then fills the FIFO and holds the tap stream, and the correlator catches up later
 within the same window, because it needs only the share of the capture that the correlator
 bound leaves it.
+
+The last condition is there for the burst IDs. Where a 4 KB boundary cuts a record, each part
+goes as a burst of its own. With at most 16 bursts outstanding, W at most six bursts ahead of
+AW and B as late as 64 cycles after a burst's last beat, a burst can start on W only about 71
+cycles after the burst 22 places before it ended. At the limit W must carry a beat in nearly
+every ready cycle, so any 22 bursts in a row must carry about 71 beats, 3.3 on average. A
+record of one code in block float at N = 16 has a header of 3 beats and a payload of 4. With
+every header cut, it goes as bursts of 2, 1 and 4 beats, 2.3 on average, so W carries only
+about 51 beats in 71 cycles and falls further behind with every capture. A record of 11 beats
+or more keeps the average above 3.3 even when it is cut. For example, a ring base and a stride
+that are both multiples of 256 bytes keep every record of up to 256 bytes within its page.
 
 The first-path answers set no further condition. A record waits for them in a wait entry
 that holds no bus resource, and 83 of the 120 entries cover the latest answers at N = 15,
