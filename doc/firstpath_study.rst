@@ -303,17 +303,21 @@ snapshot is busy:
      - 447
      - 455
 
-The older code has the array and the scan first, so a code behind another waits at most for
-the other code's noise mean and work and then its own work. Twice the worst lone latency plus
-the 64-cycle noise wait bounds that at 64 + 2 x 555 = 1,174 cycles, and we budget 1,200. The
-readout keeps the headers that wait for answers apart from the records on the bus, so a slow
-answer costs no capture, and the estimator refuses a code only when two codes of earlier
-captures, or four codes in all, are held as the code's first tap arrives. A capture that finds
-the estimator idle has every code answered, whatever K, P and N are. The bound above is for a
-code behind one code of another capture. A later code of a capture can also wait for the
-earlier codes of its own capture, and we give no bound for that. Captures of four two-path
-codes, each alone, are answered at most 767 cycles after a code's taps in the unit bench
-(entry ``firstpath_lone_captures``, N = 15 to 255).
+The older code has the array and the scan first, so a code behind another waits at most for the
+other code's noise mean and work and then its own work. Twice the worst lone latency plus the
+64-cycle noise wait bounds that at 64 + 2 x 555 = 1,174 cycles, and we budget 1,200. The readout
+keeps the headers that wait for answers apart from the records on the bus, so a slow answer
+costs no capture, and the estimator refuses a code only when two codes of earlier captures, or
+four codes in all, are held as the code's first tap arrives. A capture that finds the estimator
+idle has every code answered, whatever K, P and N are. The bound above is for a code behind one
+code of another capture. A later code of a capture can also wait for the earlier codes of its
+own capture. At most three other codes hold snapshots ahead of it (one of an earlier capture and
+up to K - 1 of its own), so we bound its answer at 64 + 555 x min(K + 1, 4) cycles after its
+capture's last tap, 2,284 cycles for K of 3 or 4. The bound counts only codes that hold
+snapshots, and it is argued rather than measured. The longest such wait in the block's long runs
+at N = 15, K = 4 was 1,463 cycles. Captures of four two-path codes, each alone, are answered at
+most 767 cycles after a code's taps in the unit bench (entry ``firstpath_lone_captures``, N = 15
+to 255).
 
 The entries ``firstpath_limit_short`` (N = 15, 31 and 127) and ``firstpath_limit`` (N = 129
 and 255) measure the outcome at the limit with K = 1 to 4 (30 codes of each length, random

@@ -1257,7 +1257,7 @@ and no flag 3 or 4 in any header, ``CAPTURES_DROPPED``, ``RECORDS_DISCARDED`` an
 equal to the records read. At the ports it checks that every window of 256 cycles held exactly
 the quota and every B response came exactly 64 cycles after its last W beat. It also checks that
 every record is published within the cycles of the ring-size rule under Records and the ring
-after its capture ends, because the specification gives that delay no bound of its own.
+after its capture ends, which is the time the specification sizes the ring for.
 
 We take a capture's end from its header, as its timestamp in cycles plus P N / 2. A record was
 published between the issue of the last ``RING_PRODUCER`` read that did not show it and the

@@ -90,7 +90,7 @@ class CaptureTest(TopTest):
         """Wait until a continuous run has started `captures` captures.
 
         A run is stopped once this returns rather than once its records are read. A record is
-        published up to about 1,500 cycles after its capture ends, and the stream must still carry
+        published up to 1,600 to 2,700 cycles after its capture ends (the ring-size rule), and the stream must still carry
         the capture that is open at the STOP to its end, or the run stays in STOPPING.
         """
         env = self.env
