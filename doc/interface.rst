@@ -881,8 +881,9 @@ Capture has no gaps, so no period is dropped, whenever all of the following hold
   cycles, where ``f = B / (P_min * N / 2)``.
 * Every B response returns within 64 cycles of its burst's last W beat.
 * Software keeps at least one slot free.
-* Where records are 10 beats or fewer, no record crosses a 4 KB boundary. Those are the records
-  of one code in chip spacing, in per-tap float at N up to 28 and in block float at N up to 16.
+* Where a record has one code and at most 11 beats, ``RING_STRIDE`` is not a multiple of
+  512 bytes, or no header crosses a 4 KB boundary. Those are the one-code records in per-tap
+  and block float at N up to 32 in chip spacing and up to 16 in half-chip spacing.
 
 A capture at the limit lasts ``P_min * N / 2`` cycles and leaves one record, so f is the share
 of cycles the W channel must take on average. For example, raw output at N = 127, K = 1 in chip
@@ -994,9 +995,11 @@ cycles after the burst 22 places before it ended. At the limit W must carry a be
 every ready cycle, so any 22 bursts in a row must carry about 71 beats, 3.3 on average. A
 record of one code in block float at N = 16 has a header of 3 beats and a payload of 4. With
 every header cut, it goes as bursts of 2, 1 and 4 beats, 2.3 on average, so W carries only
-about 51 beats in 71 cycles and falls further behind with every capture. A record of 11 beats
-or more keeps the average above 3.3 even when it is cut. For example, a ring base and a stride
-that are both multiples of 256 bytes keep every record of up to 256 bytes within its page.
+about 51 beats in 71 cycles and falls further behind with every capture. Every header is cut
+only when the stride is a multiple of 4 KB and the base puts the header across the boundary.
+A stride that is not a multiple of 512 bytes cuts at most one header in 16 at any base, which
+keeps the average above 3.3. Records of 12 beats or more, and records of two or more codes,
+keep up at the limit even with every header cut.
 
 The first-path answers set no further condition. A record waits for them in a wait entry
 that holds no bus resource, and 83 of the 120 entries cover the latest answers at N = 15,
