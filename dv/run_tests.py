@@ -268,7 +268,7 @@ def parse_results(path):
     return cases
 
 
-EXCUSABLE_KINDS = ("assertion", "watchdog", "checker", "error")
+EXCUSABLE_KINDS = ("assertion", "watchdog", "checker")
 
 
 def failure_kind(error_type):

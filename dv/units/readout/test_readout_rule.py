@@ -393,11 +393,13 @@ async def rule_sweep_half_chip(dut):
 
 async def long_run(dut, seed, base, fmt, length, codes, captures, stride=None, pause=(0, 4)):
     """A run of `captures` at the limit in chip spacing with a ring of the specification's size,
-    as many slots as captures finish in 1,500 cycles. The delay from a capture's end to its
+    as many slots as captures finish in 1,600 cycles for K = 1, 2,200 for K = 2 and 2,700 for
+    K = 3 or 4 (Records and the ring). The delay from a capture's end to its
     publication must stay bounded: it is logged at every tenth of the run, and over the second
     half it may grow by no more than MAX_TREND cycles a record."""
     periods, _ = gap_free_limit(fmt, length, codes, CHIP)
-    slots = 1500 // (periods * length // 2)
+    window = {1: 1600, 2: 2200}.get(codes, 2700)
+    slots = -(-window // (periods * length // 2))
     bench, line, problems = await run_rule(dut, seed, base, fmt, length, codes, CHIP, captures,
                                            code_pause=pause, stride=stride, slots=slots)
     delays = bench.delays()
