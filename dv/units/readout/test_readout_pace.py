@@ -5,6 +5,7 @@ import math
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import SimTimeoutError
 
 from axi_write_slave import OKAY, PAGE
 from record_model import BLOCK_FLOAT, CHIP, TAP_FLOAT, Capture, gap_free_limit, record_beats
@@ -23,12 +24,16 @@ HEADER_AFTER_ANSWER = 9
 # Records per block of the reported delay trend. The delay is called unbounded when the worst
 # delay of the last third of the records exceeds that of the middle third by TREND_MARGIN. Each
 # third must span the estimator trace, so that both hold its slowest answers; shorter runs are
-# judged by their discards and holds alone.
+# judged by their discards and holds alone. Without a trace the answers come within
+# SHORT_ANSWER cycles and a third of SHORT_THIRD records is enough.
 TREND_BLOCK = 500
 TREND_MARGIN = 100
+SHORT_THIRD = 100
 
 RING_BASE = 0x20_0000_0000
 REPORT_STRIDE = 352
+# Latest answer after a code's last beat for shapes with no estimator trace
+SHORT_ANSWER = 20
 
 
 def beat_cycles(fmt, length, codes, spacing=CHIP):
@@ -57,14 +62,35 @@ def beat_cycles(fmt, length, codes, spacing=CHIP):
     return [cycle - cycles[0] for cycle in cycles]
 
 
-def estimator_trace(fmt, length, codes):
+def estimator_trace(fmt, length, codes, required=True):
     """Delays (after the code's last beat, as the bench counts them) and computed flags of every
-    code of a few hundred consecutive captures, replayed in turn."""
+    code of a few hundred consecutive captures, replayed in turn. A shape with no trace gets None
+    unless the trace is required."""
     traces = json.loads(ESTIMATOR_DELAYS.read_text())["shapes"]
     key = f"{FORMAT_NAMES[fmt]} N={length} K={codes}"
     if key not in traces:
-        raise KeyError(f"no estimator trace for {key}")
+        if required:
+            raise KeyError(f"no estimator trace for {key}")
+        return None
     return traces[key]
+
+
+def header_cuts(base, stride, header_bytes, slots=4096):
+    """Slots of the first `slots` whose header crosses a 4 KB boundary."""
+    return sum(1 for slot in range(slots)
+               if (base + slot * stride) % PAGE > PAGE - header_bytes)
+
+
+def worst_base(stride, header_bytes, page_end=2):
+    """The lowest ring base above RING_BASE whose slots cut the most headers at a 4 KB boundary.
+    The slots' offsets in a page step by the stride's greatest common divisor with 4 KB, so a
+    base at `page_end` beats before a page end, less a multiple of it, puts one slot in every
+    4096 / gcd there. A gcd under the header's length would cut more, which no stride of a
+    whole record does."""
+    step = math.gcd(stride, PAGE)
+    if step < header_bytes:
+        raise ValueError(f"stride {stride} steps by {step} bytes, under a header of {header_bytes}")
+    return RING_BASE + (PAGE - 16 * page_end) % step
 
 
 class PaceBench(RuleBench):
@@ -81,6 +107,7 @@ class PaceBench(RuleBench):
 
     def __init__(self, dut, seed, fmt, length, codes, trace):
         super().__init__(dut, seed)
+        self.result_delay = (0, SHORT_ANSWER)
         self.gaps = [b - a for a, b in zip(beat_cycles(fmt, length, codes)[:-1],
                                            beat_cycles(fmt, length, codes)[1:])]
         self.trace = trace
@@ -125,7 +152,11 @@ class PaceBench(RuleBench):
 
     def _schedule_results(self, capture):
         """Each code's answer comes the traced number of cycles after the code's last beat, with
-        the traced computed flag, and the estimator keeps capture and code order."""
+        the traced computed flag, and the estimator keeps capture and code order. Shapes with no
+        trace get the common bench's short answers."""
+        if self.trace is None:
+            super()._schedule_results(capture)
+            return
         entry = self.trace["captures"][capture.sequence % len(self.trace["captures"])]
         capture.results = [(computed, toa) for (_, computed), (_, toa) in zip(entry, capture.results)]
         # The trace counts edges from the beat to the answer, the bench one less
@@ -220,24 +251,27 @@ def spec_ring(pace, codes):
 
 
 async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE, slots=1024,
-                   page_end=0, b_cycles=64, phase=None):
+                   page_end=0, b_cycles=64, phase=None, base=RING_BASE, traced=True):
     """A continuous run of `captures` captures of one shape at P_min, chip spacing, each starting
     P_min N / 2 cycles after the one before. W is ready in ceil(256 f) consecutive cycles of every
     256 and refused in the rest, every B response comes `b_cycles` after its burst's last W beat,
     and software frees each slot as soon as it is published. With `page_end` every slot starts
-    that many beats before the end of a 4 KB page. The window's phase is drawn unless `phase` is given. Returns the bench, a summary and the problems
+    that many beats before the end of a 4 KB page. The window's phase is drawn unless `phase` is
+    given. First-path answers replay the shape's estimator trace, which `traced` requires, or come
+    within SHORT_ANSWER cycles where there is none. Returns the bench, a summary and the problems
     found."""
     periods, share = gap_free_limit(fmt, length, codes, CHIP)
     pace = periods * length // 2
     high = math.ceil(WINDOW * share - 1e-9)
     beats = record_beats(fmt, length, codes, CHIP)
-    trace = estimator_trace(fmt, length, codes)
+    trace = estimator_trace(fmt, length, codes, required=traced)
     bench = PaceBench(dut, seed, fmt, length, codes, trace)
     await bench.start()
-    base = RING_BASE
     if page_end:
         stride = PAGE
         base = RING_BASE + PAGE - 16 * page_end
+    cuts = header_cuts(base, stride, 16 * (2 + codes), min(slots, captures))
+    bench.planned_cuts = cuts
     bench.ring_init(base, stride, slots)
     phase = bench.rng.randrange(WINDOW) if phase is None else phase
     bench.slave.w_ready_pattern = lambda cycle: (cycle + phase) % WINDOW >= WINDOW - high
@@ -250,10 +284,17 @@ async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE
         bench.add(capture)
     bench.not_before = 3
     bench.stream_end = 3 + captures * pace
-    await stream_at_pace(bench, limit=captures * pace + 4000)
-    await bench.run_until_idle(40000)
-    bench.final_checks()
-    late = late_starts(bench, list(range(captures)))
+    # A shape the readout cannot carry ends at a watchdog, which is reported with the figures
+    # gathered up to it
+    stopped = None
+    try:
+        await stream_at_pace(bench, limit=captures * pace + 4000)
+        await bench.run_until_idle(40000)
+    except (AssertionError, SimTimeoutError) as error:
+        stopped = f"{str(error).splitlines()[0]} in cycle {bench.cycle}"
+    if stopped is None:
+        bench.final_checks()
+    late = late_starts(bench, sorted(bench.started_at))
 
     discarded = [c.sequence for c in bench.captures if c.fate == "discarded"]
     trend = bench.trend()
@@ -262,7 +303,8 @@ async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE
     lost = bench.lost_payload + bench.lost_header
     summary = (f"{FORMAT_NAMES[fmt]} N = {length}, K = {codes}, P = {periods}: {beats} beats every "
                f"{pace} cycles, W {high} of {WINDOW} at phase {phase}, B {b_cycles}, ring of {slots} slots of "
-               f"{stride} bytes{f' {page_end} beats before a page end' if page_end else ''}; {captures} "
+               f"{stride} bytes at {base:#x}, {cuts} of the first {min(slots, captures)} headers cut by a "
+               f"4 KB boundary{'' if trace else ', short answers'}; {captures} "
                f"captures in {bench.cycle} cycles. W lost {lost} ready cycles ({bench.lost_payload} "
                f"with payload waiting, {bench.lost_header} with only a header waiting, "
                f"{bench.lost_lead_bound} at the lead bound), first at {bench.lost_at[:6]}, slack "
@@ -271,13 +313,13 @@ async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE
                f"cycles. Stream held {bench.held} ({bench.held_with_room} with room), {len(late)} late, "
                f"{len(discarded)} discarded. Worst delay from last payload beat to publication per "
                f"{TREND_BLOCK} records: {trend}")
-    problems = []
+    problems = [stopped] if stopped else []
     if min(bench.header_latency, default=0) < 0:
         problems.append(f"a header reached W {-min(bench.header_latency)} cycles sooner than the "
                         f"bench allows, so its lost cycles are overcounted")
     if discarded:
         problems.append(f"{len(discarded)} records discarded, first {discarded[:6]}")
-    if len(bench.published) != captures - len(discarded):
+    if stopped is None and len(bench.published) != captures - len(discarded):
         problems.append(f"{len(bench.published)} of {captures} published")
     if bench.held_with_room:
         problems.append(f"stream held {bench.held_with_room} cycles with room in the FIFO, first at "
@@ -285,7 +327,7 @@ async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE
     if late:
         problems.append(f"captures {late[:8]} started late, so the readout held a capture past its time")
     third = captures // 3
-    if third >= len(trace["captures"]):
+    if third >= (len(trace["captures"]) if trace else SHORT_THIRD):
         middle = max((delay for sequence, delay in bench.delays.items()
                       if third <= sequence < 2 * third), default=0)
         last = max((delay for sequence, delay in bench.delays.items() if sequence >= 2 * third),
@@ -363,3 +405,4 @@ async def pace_page_end_spec_ring(dut):
 async def pace_short_check(dut):
     """The first shape for 300 captures, quick enough for every run."""
     await expect_pace(dut, 4108, TAP_FLOAT, 15, 4, 300)
+
