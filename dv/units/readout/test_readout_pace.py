@@ -406,3 +406,37 @@ async def pace_short_check(dut):
     """The first shape for 300 captures, quick enough for every run."""
     await expect_pace(dut, 4108, TAP_FLOAT, 15, 4, 300)
 
+
+async def expect_page_cuts(dut, seed, stride, captures):
+    """Per-tap float N = 15, K = 1, P = 2 (7 beats every 15 cycles, W 120 of 256) in a ring of
+    `stride` bytes at the base that cuts the most headers at a 4 KB boundary. Its header is
+    split in two bursts there, and with the payload's one burst the record's bursts then carry
+    2.33 beats on average, too few for 16 IDs whose B responses come 64 cycles after the burst.
+    The estimator's answers come within SHORT_ANSWER cycles, as no trace of this shape exists."""
+    header_bytes = 16 * 3
+    base = worst_base(stride, header_bytes)
+    bench, summary, problems = await run_pace(dut, seed, TAP_FLOAT, 15, 1, captures, stride=stride,
+                                              base=base, traced=False)
+    dut._log.info(summary)
+    # The layout cuts as many headers as the stride's divisor allows, and each reaches the bus
+    # as two bursts
+    slots = min(1024, captures)
+    assert bench.planned_cuts * PAGE >= slots * math.gcd(stride, PAGE), (
+        f"{bench.planned_cuts} of {slots} headers cut")
+    cut = sum(1 for capture in bench.published
+              if (base + capture.slot * stride) % PAGE > PAGE - header_bytes)
+    assert not problems, "; ".join(problems)
+    assert bench.header_tails == cut, f"{bench.header_tails} header tails on the bus, {cut} cut headers"
+
+
+@cocotb.test()
+async def pace_page_cut_sixteenth(dut):
+    """A stride of 256 bytes cuts one header in 16, 6,000 captures."""
+    await expect_page_cuts(dut, 4110, 256, 6000)
+
+
+@cocotb.test()
+async def pace_page_cut_every_header(dut):
+    """A stride of 4 KB with every slot two beats before a page end cuts every header, 1,500
+    captures."""
+    await expect_page_cuts(dut, 4111, PAGE, 1500)
