@@ -10,16 +10,10 @@ from cocotb.triggers import SimTimeoutError
 from axi_write_slave import OKAY, PAGE
 from record_model import BLOCK_FLOAT, CHIP, TAP_FLOAT, Capture, gap_free_limit, record_beats
 from test_readout import CONTEXTS, late_starts, stream_at_pace
-from test_readout_rule import BEAT_TO_W, FORMAT_NAMES, WINDOW, RuleBench
+from test_readout_rule import BEAT_TO_W, BUILT_TO_W, DONE_TO_W, FORMAT_NAMES, WINDOW, RuleBench
 
 # First-path answers as tbs_top gives them at these shapes, per code after its code's last beat
 ESTIMATOR_DELAYS = Path(__file__).with_name("estimator_delays.json")
-
-# Cycles from a header's build to the first edge at which W can carry it (the header load and
-# sizing, the burst plan, the fetch register and the W queue), and from its record's last payload
-# B response (the B register, the entry's count and the done queue and its hold register besides)
-HEADER_AFTER_BUILD = 6
-HEADER_AFTER_ANSWER = 9
 
 # Records per block of the reported delay trend. The delay is called unbounded when the worst
 # delay of the last third of the records exceeds that of the middle third by TREND_MARGIN. Each
@@ -99,22 +93,22 @@ class PaceBench(RuleBench):
     for publication.
 
     A ready W cycle is lost when it carries nothing while a payload beat has been in the readout
-    for BEAT_TO_W cycles, or while a header is legal. A header is legal HEADER_AFTER_BUILD cycles
-    after it is built (the tracker's intake_tracker_header_done, in allocation order) and
-    HEADER_AFTER_ANSWER cycles after the last payload B response of its record (seen at the B
-    port). W beats are told apart by their data: a payload beat matches the oldest payload beat not yet on W, and any
-    other beat belongs to the oldest record whose header is not all on W."""
+    for BEAT_TO_W cycles, or while a header is legal. A header is legal BUILT_TO_W cycles after
+    it is built (the rule bench's build cycles, in allocation order) and DONE_TO_W cycles after
+    the last payload B response of its record. W beats are told apart by their data: a payload
+    beat matches the oldest payload beat not yet on W, and any other beat belongs to the oldest
+    record whose header is not all on W. The rule bench paces the payload from beat_times and
+    keeps the records, header builds, payload beats on their way and publication cycles, which
+    this bench reads. Its own counts have names of their own."""
 
     def __init__(self, dut, seed, fmt, length, codes, trace):
         super().__init__(dut, seed)
         self.result_delay = (0, SHORT_ANSWER)
-        self.gaps = [b - a for a, b in zip(beat_cycles(fmt, length, codes)[:-1],
-                                           beat_cycles(fmt, length, codes)[1:])]
+        cycles = beat_cycles(fmt, length, codes)
+        self.beat_times = lambda capture: cycles
         self.trace = trace
         self.headers = []           # allocated records whose header is not all on W, in order
-        self.built = 0              # headers built so far, in allocation order
-        self.allocated = []
-        self.delays = {}            # sequence -> cycles from its last payload beat to publication
+        self.builds_matched = 0     # header builds given to their records
         self.lost_payload = 0
         self.lost_header = 0
         self.lost_lead_bound = 0    # lost cycles in which the tracker had no lead room
@@ -124,31 +118,23 @@ class PaceBench(RuleBench):
         self.stream_end = None      # first cycle after the last capture's span
         counted = self.slave.sample
 
+        # W is classified ahead of the rule bench's hook, which takes a payload beat off
+        # waiting_beats once it is on W
         def sample_and_classify(dut, cycle):
-            self._count_built(dut, cycle)
             self._count_w(dut, cycle)
             sent = counted(dut, cycle)
-            if sent is not None and sent.capture is not None and not sent.header:
-                capture = sent.capture
-                capture.payload_answered = getattr(capture, "payload_answered", 0) + sent.length
-                if capture.payload_answered == capture.payload_beats:
-                    capture.answered_at = cycle
+            self._match_builds(cycle)
             return sent
 
         self.slave.sample = sample_and_classify
 
     # Stimulus
     def _sample_stream(self):
-        capture, index = self.current, getattr(self, "beat_index", 0)
+        allocated = len(self.allocated)
         super()._sample_stream()
-        if capture is None or (self.current is capture and self.beat_index == index):
-            return
-        if index == 0 and capture.fate == "allocated":
+        for capture in self.allocated[allocated:]:
             capture.header_sent = 0
-            self.allocated.append(capture)
             self.headers.append(capture)
-        if index < len(self.gaps):
-            self.next_offer = self.cycle + self.gaps[index]
 
     def _schedule_results(self, capture):
         """Each code's answer comes the traced number of cycles after the code's last beat, with
@@ -169,29 +155,21 @@ class PaceBench(RuleBench):
         # which grows with the run, is not needed
         return OKAY
 
-    def _check_publication(self, producer):
-        count = len(self.published)
-        super()._check_publication(producer)
-        if len(self.published) > count:
-            capture = self.published[-1]
-            self.delays[capture.sequence] = self.cycle - capture.last_beat_at
-
     # W accounting
-    def _count_built(self, dut, cycle):
-        if not int(dut.u_tracker.intake_tracker_header_done.value):
-            return
-        if self.built >= len(self.allocated):
-            self.errors.append(f"header built in cycle {cycle} with no allocated record left")
-            return
-        self.allocated[self.built].built_at = cycle
-        self.built += 1
+    def _match_builds(self, cycle):
+        for number in range(self.builds_matched, len(self.built)):
+            if number < len(self.allocated):
+                self.allocated[number].built_at = self.built[number]
+            else:
+                self.errors.append(f"header built in cycle {cycle} with no allocated record left")
+        self.builds_matched = len(self.built)
 
     def _header_legal_at(self, capture):
         built = getattr(capture, "built_at", None)
-        answered = getattr(capture, "answered_at", None)
+        answered = getattr(capture, "payload_done_at", None)
         if built is None or answered is None:
             return None
-        return max(built + HEADER_AFTER_BUILD, answered + HEADER_AFTER_ANSWER)
+        return max(built + BUILT_TO_W, answered + DONE_TO_W)
 
     def _count_w(self, dut, cycle):
         if not self.slave.w_ready:
@@ -232,10 +210,14 @@ class PaceBench(RuleBench):
                 self.lost_at.append(cycle)
 
     # Figures
+    def delays_by_sequence(self):
+        """Cycles from each published record's last payload beat to its publication."""
+        return {capture.sequence: delay for capture, delay in zip(self.published, self.delays())}
+
     def trend(self):
         """Worst publication delay of each block of TREND_BLOCK records, by sequence number."""
         blocks = {}
-        for sequence, delay in self.delays.items():
+        for sequence, delay in self.delays_by_sequence().items():
             block = sequence // TREND_BLOCK
             blocks[block] = max(blocks.get(block, 0), delay)
         return [blocks[block] for block in sorted(blocks)]
@@ -328,9 +310,10 @@ async def run_pace(dut, seed, fmt, length, codes, captures, stride=REPORT_STRIDE
         problems.append(f"captures {late[:8]} started late, so the readout held a capture past its time")
     third = captures // 3
     if third >= (len(trace["captures"]) if trace else SHORT_THIRD):
-        middle = max((delay for sequence, delay in bench.delays.items()
+        delays = bench.delays_by_sequence()
+        middle = max((delay for sequence, delay in delays.items()
                       if third <= sequence < 2 * third), default=0)
-        last = max((delay for sequence, delay in bench.delays.items() if sequence >= 2 * third),
+        last = max((delay for sequence, delay in delays.items() if sequence >= 2 * third),
                    default=0)
         if last > middle + TREND_MARGIN:
             problems.append(f"publication delay grows: worst {middle} cycles in records {third} to "
