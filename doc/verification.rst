@@ -2052,20 +2052,24 @@ guard periods in ``scramble_next``. M111 inverts the pick of the summed counts, 
 ``control_drop_order`` sees a wrong drop count in a context. Both are killed.
 
 The readout's burst plan by beats that are in replaced the line of M106 and M107, so both are
-dropped. M115 and M116 put their faults on the rule that replaced it. M115 lets full payload bursts
-go only at the lull and never while headers are crowded, which the script's ``||`` to ``&&`` gives
-on the full-burst pick. M116 never takes a header turn, and ``w_ahead_of_aw`` publishes 35 of its
-60 records. M115 keeps M106's ``top_bus_rule_late_answers``, which drops a capture on the unchanged
-RTL of this plan, so the row is a known issue until that test passes again. On
-``readout_rule_block_float_16_k1`` its stream stops and the watchdog fires.
+dropped. M115 and M116 put their faults on the rule that replaced it, and M120 took a header turn
+after every payload burst. The turn was then limited to payload bursts under eight beats, which
+rewrote those lines, so the three rows are dropped as well and M124 to M127 carry their faults on
+the final lines. M124 lets full payload bursts go only at the lull and never while headers take
+turns, the script's ``||`` to ``&&`` on the full-burst pick, and keeps M115's
+``top_bus_rule_late_answers``, which sees captures dropped. M125 never takes a header turn, and
+``w_ahead_of_aw`` publishes 35 of its 60 records. M126 takes a turn whenever headers crowd or the
+last burst was payload, and the block-float rule case with B at 64 cycles sees a ready W cycle
+left idle with a payload beat waiting. M127 lets
+turns happen behind long payload bursts too, and ``top_bus_rule_late_answers`` drops a capture.
+All four are killed.
 
 The new plan got M117 to M123. M117 marks a burst complete after every full burst that is not a
 record's last, and the page checker's ``payload_last_ends_a`` sees a payload burst planned right
 after a record's last one. M118 drops the flight limit of the short bursts, and M119 moves it from
 16 to 17 bursts. M118 leaves W idle with a payload beat waiting in the case with B at 64 cycles of
 ``readout_rule_block_float_16_k1``, and the plan checker's ``short_room_ahead_a`` kills M119 in
-``random_backpressure``. M120 takes a header turn after every payload burst, crowded or not, and
-the same rule case sees one lost cycle. M122 adds the writer's tail count to its burst count in the
+``random_backpressure``. M122 adds the writer's tail count to its burst count in the
 lull flag, and the checker's ``writer_lull_ahead_a`` kills it in ``page_boundaries``. M123 makes
 the tail count grow on every pop. The lull assertion reads that same count, so the ``readout``
 entry does not see it, and the row moved to ``readout_rule_sweep_chip``, where the lull never comes
