@@ -2075,14 +2075,12 @@ the tail count grow on every pop. The lull assertion reads that same count, so t
 entry does not see it, and the row moved to ``readout_rule_sweep_chip``, where the lull never comes
 back and the watchdog fires.
 
-Two rows survive. M121 never sets the header continuation flag, and ``readout_rule_long_page_end``
+One row survives. M121 never sets the header continuation flag, and ``readout_rule_long_page_end``
 loses no W cycle and shows the same delays without it, so no test yet checks that the rest of a cut
 header goes right behind its first part. An assertion on the order of the planned bursts would.
-M096 survives on this RTL because ``ring_wraps_address_space`` no longer reaches the wrong carry.
-We have not traced it, but the likely cause is that the previous record's last burst now waits for
-all its beats, so the slot whose header ends at the top of the address space no longer starts from
-the idle readout. A test that ends a header exactly at a page end while the readout is idle would
-catch it again.
+M096 survived ``ring_wraps_address_space`` on the RTL one commit before the final one, but in the
+CI run on the final RTL the checker caught its wrong burst attributes in
+``half_chip_float_at_limit``, so it is killed, by a different test than before.
 
 Cover points
 ------------
@@ -2198,15 +2196,14 @@ target, so the file cannot go stale. The report writes ``build/coverage/report.t
 and per unit), ``unhit.txt`` (every unhit point with its source line), ``cover_points.txt``
 (every bin and its hits) and ``units.rst`` (the per-unit table of the README).
 
-In the CI run on the final RTL ``make coverage`` took 1,295 s for the 274 entries of ``make
-test`` on 8 jobs, with every model built from scratch and long entries running at low priority
-on the same machine. Most of the time goes into building, while a top-level test then runs in
-seconds to a few minutes. The block reached 99.6% of lines (8,627 of 8,660) and 99.5% of branches
-(3,031 of 3,046), and no unit fell below 96.9% of lines and 97.1% of branches (the per-unit table
+In the CI run on the final RTL ``make coverage`` took 2,230 s for the 285 entries of ``make
+test`` on 8 jobs, with every model built from scratch. Most of the time goes into building, while a top-level test then runs in
+seconds to a few minutes. The block reached 99.7% of lines (8,681 of 8,708) and 99.5% of branches
+(3,044 of 3,058), and no unit fell below 96.9% of lines and 97.1% of branches (the per-unit table
 is in the README's measured results). 154 of the 159 cover bins were hit. The five listed in the
 exclusion file are P = 65,536 and the slips, which only the long entries reach, and a slip with
-chips slower than two a cycle, which cannot happen. Every entry passed but the known issue
-``firstpath_limit_every_code``, and the target was met.
+chips slower than two a cycle, which cannot happen. Every entry passed but the known issues ``firstpath_limit_every_code`` and
+``readout_pace_page_cut_every_header``, and the target was met.
 
 The unhit points that remain are reachable, and no exclusion covers them. They include the
 saturation of the statistics and slip counters, which takes more traffic than a test carries,
