@@ -5,7 +5,8 @@
 // pairs of lanes for the phase-referenced taps (Y), two 17-lane sums for the delay search
 // (EVAL), one 35-lane sum divided by the pulse energy for an amplitude (AMP), and per-lane
 // rounding, aligned onto the other path's window, for a path removal (REM). Results go back
-// tagged with their context.
+// tagged with their context. Path removal (tbs_firstpath_array_removal) and amplitude scaling
+// (tbs_firstpath_array_scale) are modules of their own.
 module tbs_firstpath_array
   import tbs_pkg::*;
   import tbs_firstpath_pkg::*;
@@ -39,13 +40,6 @@ module tbs_firstpath_array
   localparam int unsigned GROUPS = 5;
   localparam int unsigned GROUP_HI_W = PRODUCT_HI_W + 4;
   localparam int unsigned GROUP_LO_W = PRODUCT_LO_W + 4;
-  localparam int unsigned ROUND_SHIFT = 14;
-  localparam logic [ROUND_SHIFT-1:0] HALF_UNIT = {1'b1, (ROUND_SHIFT - 1)'(0)};
-  localparam int unsigned CHUNK_W = 16;
-  localparam int unsigned CHUNKS = RECIP_W / CHUNK_W;
-  localparam int unsigned CHUNK_PROD_W = TOTAL_W + CHUNK_W + 1;
-  localparam int unsigned SCALED_W = TOTAL_W + RECIP_W + 1;
-  localparam int unsigned ALIGN_LANES = WIN_TAPS + ALIGN_MAX - ALIGN_MIN;
 
   // Lane groups of the sums: an evaluation covers two, an amplitude all five
   function automatic int unsigned group_of(input int unsigned lane);
@@ -236,132 +230,28 @@ module tbs_firstpath_array
     end
   end
 
-  // Removal: each lane rounded to nearest, ties to even
-  logic r_valid_q;
-  op_tag_t r_tag_q;
-  logic [AMP_TAPS-1:0][REM_W-1:0] r_value_q;
+  // Path removal and amplitude scaling
+  tbs_firstpath_array_removal u_removal (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lanes_valid  (t_valid_q && t_tag_q.info.kind == OP_REM),
+      .lanes_tag    (t_tag_q),
+      .lanes        (t_lane_q),
+      .removal_valid(array_rem_valid),
+      .removal_tag  (array_rem_tag),
+      .removal_value(array_rem_value)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_valid_q <= 1'b0;
-    end else begin
-      r_valid_q <= t_valid_q && (t_tag_q.info.kind == OP_REM);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (t_valid_q && t_tag_q.info.kind == OP_REM) begin
-      r_tag_q <= t_tag_q;
-      for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
-        logic signed [LANE_PRODUCT_W-1:0] value;
-        logic signed [LANE_PRODUCT_W-1:0] whole;
-        logic [ROUND_SHIFT-1:0] rest;
-        logic up;
-        value = $signed(t_lane_q[lane]);
-        whole = value >>> ROUND_SHIFT;
-        rest = value[ROUND_SHIFT-1:0];
-        up = (rest > HALF_UNIT) || (rest == HALF_UNIT && whole[0]);
-        r_value_q[lane] <= REM_W'(whole + LANE_PRODUCT_W'(up));
-      end
-    end
-  end
-
-  // Alignment: window lane k takes removal lane k - align, zero outside
-  logic [ALIGN_LANES-1:0][REM_W-1:0] align_source;
-  logic [ALIGN_LANES-1:0][REM_W-1:0] align_moved;
-  logic [ALIGN_W-1:0] align_shift;
-
-  always_comb begin
-    align_source = '0;
-    for (int lane = 0; lane < int'(AMP_TAPS); lane++) begin
-      align_source[lane+ALIGN_MAX] = r_value_q[lane];
-    end
-    align_shift = ALIGN_W'(ALIGN_MAX) - ALIGN_W'(r_tag_q.info.align);
-    align_moved = align_source >> (int'(align_shift) * int'(REM_W));
-    for (int k = 0; k < int'(WIN_TAPS); k++) begin
-      array_rem_value[k] = align_moved[k];
-    end
-  end
-
-  assign array_rem_valid = r_valid_q;
-  assign array_rem_tag   = r_tag_q;
-
-  // Amplitude: total * RECIP >> RECIP_SHIFT, rounded, in three 16-bit chunks of the reciprocal
-  logic a_valid_q;
-  op_tag_t a_tag_q;
-  logic [TOTAL_W-1:0] a_total_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_valid_q <= 1'b0;
-    end else begin
-      a_valid_q <= t_valid_q && (t_tag_q.info.kind == OP_AMP);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (t_valid_q && t_tag_q.info.kind == OP_AMP) begin
-      a_tag_q   <= t_tag_q;
-      a_total_q <= TOTAL_W'(group_total(t_high_q, t_low_q, 0, GROUPS - 1));
-    end
-  end
-
-  logic p_valid_q;
-  op_tag_t p_tag_q;
-  logic [CHUNKS-1:0][CHUNK_PROD_W-1:0] p_chunk_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p_valid_q <= 1'b0;
-    end else begin
-      p_valid_q <= a_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (a_valid_q) begin
-      p_tag_q <= a_tag_q;
-      for (int c = 0; c < int'(CHUNKS); c++) begin
-        logic signed [CHUNK_W:0] chunk;
-        logic signed [CHUNK_PROD_W-1:0] product;
-        chunk   = $signed({1'b0, RECIP[c*CHUNK_W+:CHUNK_W]});
-        product = $signed(a_total_q) * chunk;
-        p_chunk_q[c] <= product;
-      end
-    end
-  end
-
-  logic s_valid_q;
-  op_tag_t s_tag_q;
-  logic [SCALED_W-RECIP_SHIFT-1:0] s_whole_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_valid_q <= 1'b0;
-    end else begin
-      s_valid_q <= p_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p_valid_q) begin
-      logic signed [SCALED_W-1:0] scaled;
-      s_tag_q <= p_tag_q;
-      scaled = SCALED_W'(1) <<< (RECIP_SHIFT - 1);
-      for (int c = 0; c < int'(CHUNKS); c++) begin
-        scaled = scaled + (SCALED_W'($signed(p_chunk_q[c])) <<< (c * CHUNK_W));
-      end
-      s_whole_q <= scaled[SCALED_W-1:RECIP_SHIFT];
-    end
-  end
-
-  logic signed [SCALED_W-RECIP_SHIFT-1:0] amp_whole;
-
-  assign amp_whole = $signed(s_whole_q);
-  assign array_amp_valid = s_valid_q;
-  assign array_amp_tag = s_tag_q;
-  assign array_amp_value = AMP_W'(amp_whole);
-  assign array_amp_overflow = !(&amp_whole[SCALED_W-RECIP_SHIFT-1:AMP_W-1])
-      && (|amp_whole[SCALED_W-RECIP_SHIFT-1:AMP_W-1]);
+  tbs_firstpath_array_scale u_scale (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .total_valid   (t_valid_q && t_tag_q.info.kind == OP_AMP),
+      .total_tag     (t_tag_q),
+      .total         (TOTAL_W'(group_total(t_high_q, t_low_q, 0, GROUPS - 1))),
+      .scale_valid   (array_amp_valid),
+      .scale_tag     (array_amp_tag),
+      .scale_value   (array_amp_value),
+      .scale_overflow(array_amp_overflow)
+  );
 
 endmodule
