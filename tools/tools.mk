@@ -60,20 +60,26 @@ define layout_run
 endef
 
 # equiv_run DESIGN: the routed netlist of layout_run against the RTL
-# The compressor, post-correlator, first-path estimator and readout are proven part by part: each
-# part of EQUIV_PARTS_<unit> against its RTL, the unit's top with those parts as boxes, and the
-# routed netlist against the synthesized one with registers paired. EQUIV_BUDGET is the wall
-# limit of each checker run and EQUIV_RUN_BUDGET that of the whole unit, both in seconds.
+# The compressor, post-correlator, first-path estimator, readout and keystream generator are
+# proven part by part: each part of EQUIV_PARTS_<unit> against its RTL, the unit's top with
+# those parts as boxes, and the routed netlist against the synthesized one with registers paired.
+# EQUIV_BUDGET is the wall limit of each checker run and EQUIV_RUN_BUDGET that of the whole unit,
+# both in seconds.
 EQUIV_PARTS_tbs_compressor := tbs_compressor_front tbs_compressor_stats tbs_compressor_round \
   tbs_compressor_packer
 EQUIV_PARTS_tbs_postcorr := tbs_postcorr_sequencer tbs_postcorr_codeload tbs_postcorr_lane_array \
   tbs_postcorr_dc tbs_postcorr_holding
-# The estimator's multiplier array is proven with its lanes as boxes, and one lane alone.
+# The estimator's multiplier array is proven with its lanes, path removal and amplitude scaling
+# as boxes, and each of those alone.
 EQUIV_PARTS_tbs_firstpath := tbs_firstpath_intake tbs_firstpath_snapshot tbs_firstpath_context \
-  tbs_firstpath_array tbs_firstpath_array_lane tbs_firstpath_scan
+  tbs_firstpath_array tbs_firstpath_array_removal tbs_firstpath_array_scale \
+  tbs_firstpath_array_lane tbs_firstpath_scan
 
 # The readout's top holds the payload FIFO and the register-file wrappers beside its parts.
 EQUIV_PARTS_tbs_readout := tbs_readout_intake tbs_readout_tracker tbs_readout_writer
+
+# The keystream generator's AES engine is kept apart, because the flat unit gave no answer.
+EQUIV_PARTS_tbs_keystream := tbs_keystream_aes
 
 # Units whose registers all stay apart in synthesis, one to one with the RTL's
 EQUIV_SEPARATE_REGISTERS := tbs_compressor tbs_postcorr tbs_readout
