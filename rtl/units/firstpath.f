@@ -4,6 +4,7 @@
 ../tbs_firstpath_intake.sv
 ../tbs_firstpath_snapshot.sv
 ../tbs_firstpath_array_lane.sv
+../tbs_firstpath_array_issue.sv
 ../tbs_firstpath_array_removal.sv
 ../tbs_firstpath_array_scale.sv
 ../tbs_firstpath_array.sv
