@@ -69,11 +69,11 @@ EQUIV_PARTS_tbs_compressor := tbs_compressor_front tbs_compressor_stats tbs_comp
   tbs_compressor_packer
 EQUIV_PARTS_tbs_postcorr := tbs_postcorr_sequencer tbs_postcorr_codeload tbs_postcorr_lane_array \
   tbs_postcorr_dc tbs_postcorr_holding
-# The estimator's multiplier array is proven with its lanes, path removal and amplitude scaling
-# as boxes, and each of those alone.
+# The estimator's multiplier array is proven with its issue stage, lanes, path removal and
+# amplitude scaling as boxes, and each of those alone.
 EQUIV_PARTS_tbs_firstpath := tbs_firstpath_intake tbs_firstpath_snapshot tbs_firstpath_context \
-  tbs_firstpath_array tbs_firstpath_array_removal tbs_firstpath_array_scale \
-  tbs_firstpath_array_lane tbs_firstpath_scan
+  tbs_firstpath_array tbs_firstpath_array_issue tbs_firstpath_array_removal \
+  tbs_firstpath_array_scale tbs_firstpath_array_lane tbs_firstpath_scan
 
 # The readout's top holds the payload FIFO and the register-file wrappers beside its parts.
 EQUIV_PARTS_tbs_readout := tbs_readout_intake tbs_readout_tracker tbs_readout_writer
