@@ -3,12 +3,16 @@
 
 usage: check_layout.py FLOW_DIR DESIGN
 
-Fails on a router DRC violation, an unrouted net, a negative setup or hold slack at any corner,
-a port without both a minimum and a maximum delay, a missing report or section, and any line
-of the sign-off report that it cannot parse. The figures go to FLOW_DIR/layout_summary.txt.
+Fails on a router DRC violation (counted or not), an antenna violation, a max slew or max
+capacitance violation, an unrouted net, a negative setup or hold slack at any corner, a port
+without both a minimum and a maximum delay, a missing report, section or metric, a figure that
+is not finite or beyond 1e20 in size, a key given twice in a section of the sign-off report or
+twice with different values in a metrics file, and any line of the sign-off report that it
+cannot parse. The figures go to FLOW_DIR/layout_summary.txt.
 """
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -24,9 +28,61 @@ SECTIONS = {
 }
 CLOCK_PORTS = {"clk"}
 
+# Slack of a design with no constrained path comes out near 1e30, so no figure may pass 1e20
+LARGEST_FIGURE = 1e20
+
+# Electrical violation counts as the final report gives them, and their metric names. Fanout
+# is counted but never fails, because neither the requirements nor the platform set a limit.
+ELECTRICAL = {
+    "slew": ("max slew violation count", "finish__timing__drv__max_slew"),
+    "cap": ("max cap violation count", "finish__timing__drv__max_cap"),
+    "fanout": ("max fanout violation count", "finish__timing__drv__max_fanout"),
+}
+
 
 class CheckError(Exception):
     pass
+
+
+def figure(text, where):
+    """A reported number, refused if it is not finite or absurdly large."""
+    value = float(text)
+    if not math.isfinite(value) or abs(value) > LARGEST_FIGURE:
+        raise CheckError(f"{where}: figure {text} is not finite or beyond {LARGEST_FIGURE:g}")
+    return value
+
+
+def read_metrics(path):
+    """A flow metrics file as {key: [values]}, since the flow writes some keys once per corner."""
+    if not path.exists():
+        raise CheckError(f"no metrics file {path}")
+
+    def gathered(pairs):
+        values = {}
+        for key, value in pairs:
+            values.setdefault(key, []).append(value)
+        return values
+
+    try:
+        return json.loads(path.read_text(), object_pairs_hook=gathered)
+    except json.JSONDecodeError as error:
+        raise CheckError(f"{path.name}: not readable as JSON: {error}") from None
+
+
+def metric_count(metrics, key, path):
+    """A violation count from a metrics file; it must be there, once or with one value."""
+    if key not in metrics:
+        raise CheckError(f"{path.name} has no {key}")
+    values = metrics[key]
+    if len(set(map(repr, values))) != 1:
+        raise CheckError(f"{path.name} gives {key} {len(values)} times, as {values}")
+    value = values[0]
+    if isinstance(value, bool) or not isinstance(value, (int, float)):
+        raise CheckError(f"{path.name}: {key} is {value!r}, not a count")
+    figure(repr(value), f"{path.name} {key}")
+    if value < 0 or value != int(value):
+        raise CheckError(f"{path.name}: {key} is {value!r}, not a count")
+    return int(value)
 
 
 def read_signoff(path):
@@ -49,7 +105,10 @@ def read_signoff(path):
                 raise CheckError(f"{path.name}:{number}: unexpected section {current!r}")
             sections[current] = {}
         elif value and current is not None and value.group(1) in SECTIONS[current]:
-            sections[current][value.group(1)] = float(value.group(2))
+            if value.group(1) in sections[current]:
+                raise CheckError(f"{path.name}:{number}: {value.group(1)} given twice "
+                                 f"in {current!r}")
+            sections[current][value.group(1)] = figure(value.group(2), f"{path.name}:{number}")
         else:
             raise CheckError(f"{path.name}:{number}: unparsed line {line!r}")
     if not ended:
@@ -63,15 +122,12 @@ def read_signoff(path):
     return sections
 
 
-def router_drc_count(logs, reports):
+def router_drc_count(metrics, metrics_path, reports):
     """Violations left by the detailed router, from its metrics and its DRC report."""
-    metrics_path = logs / "5_2_route.json"
-    if not metrics_path.exists():
-        raise CheckError(f"no router metrics {metrics_path}")
-    metrics = json.loads(metrics_path.read_text())
-    if "detailedroute__route__drc_errors" not in metrics:
-        raise CheckError(f"{metrics_path.name} has no DRC count")
-    count = int(metrics["detailedroute__route__drc_errors"])
+    count = metric_count(metrics, "detailedroute__route__drc_errors", metrics_path)
+
+    # Violations the router found but left out of its count
+    uncounted = metric_count(metrics, "detailedroute__route__drc_errors_not_counted", metrics_path)
     report_path = reports / "5_route_drc.rpt"
     if not report_path.exists():
         raise CheckError(f"no router DRC report {report_path}")
@@ -79,7 +135,37 @@ def router_drc_count(logs, reports):
                  if line.strip().startswith("violation type"))
     if count == 0 and report_path.stat().st_size:
         raise CheckError(f"{report_path.name} is not empty although the count is 0")
-    return max(count, listed)
+    return max(count, listed), uncounted
+
+
+def antenna_count(metrics, metrics_path, reports):
+    """Nets and pins over the antenna ratio after detailed routing."""
+    nets = metric_count(metrics, "detailedroute__antenna__violating__nets", metrics_path)
+    pins = metric_count(metrics, "detailedroute__antenna__violating__pins", metrics_path)
+    report_path = reports / "drt_antennas.log"
+    if not report_path.exists():
+        raise CheckError(f"no antenna report {report_path}")
+    if nets == 0 and pins == 0 and report_path.stat().st_size:
+        raise CheckError(f"{report_path.name} is not empty although the counts are 0")
+    return nets, pins
+
+
+def electrical_counts(finish_path, metrics_path):
+    """Max slew, capacitance and fanout violations; the report and the metrics must agree."""
+    if not finish_path.exists():
+        raise CheckError(f"no final report {finish_path}")
+    text = finish_path.read_text()
+    metrics = read_metrics(metrics_path)
+    counts = {}
+    for name, (label, key) in ELECTRICAL.items():
+        found = re.findall(rf"^{label} (\S+)$", text, re.M)
+        if len(found) != 1 or not found[0].isdigit():
+            raise CheckError(f"{finish_path.name}: expected one line '{label} N', found {found}")
+        counts[name] = metric_count(metrics, key, metrics_path)
+        if counts[name] != int(found[0]):
+            raise CheckError(f"{finish_path.name} gives {label} {found[0]} but "
+                             f"{metrics_path.name} gives {counts[name]}")
+    return counts
 
 
 def netlist_ports(netlist_path, design):
@@ -120,7 +206,7 @@ def port_delays(sdc_path):
         if match is None:
             raise CheckError(f"{sdc_path.name}:{number}: unparsed port delay {line!r}")
         kind, value, min_max, port = match.groups()
-        delays[(kind, min_max, port.lstrip("\\"))] = float(value)
+        delays[(kind, min_max, port.lstrip("\\"))] = figure(value, f"{sdc_path.name}:{number}")
     return delays
 
 
@@ -150,7 +236,11 @@ def main():
     problems = []
     try:
         signoff = read_signoff(reports / "6_signoff.rpt")
-        drc = router_drc_count(logs, reports)
+        route_metrics_path = logs / "5_2_route.json"
+        route_metrics = read_metrics(route_metrics_path)
+        drc, uncounted = router_drc_count(route_metrics, route_metrics_path, reports)
+        antenna_nets, antenna_pins = antenna_count(route_metrics, route_metrics_path, reports)
+        electrical = electrical_counts(reports / "6_finish.rpt", logs / "6_report.json")
         ports = netlist_ports(results / "6_final.v", design)
         delays = port_delays(results / "6_final.sdc")
     except CheckError as error:
@@ -159,6 +249,13 @@ def main():
 
     if drc:
         problems.append(f"{drc} router DRC violations")
+    if uncounted:
+        problems.append(f"{uncounted} router DRC violations left out of the router's count")
+    if antenna_nets or antenna_pins:
+        problems.append(f"antenna violations on {antenna_nets} nets, {antenna_pins} pins")
+    for name, label in (("slew", "max slew"), ("cap", "max capacitance")):
+        if electrical[name]:
+            problems.append(f"{electrical[name]} {label} violations")
     unrouted = int(signoff["routing"]["unrouted_nets"])
     if unrouted:
         problems.append(f"{unrouted} of {int(signoff['routing']['nets'])} nets unrouted")
@@ -175,7 +272,10 @@ def main():
         f"utilization_percent {design_figures['utilization_percent']:.1f} "
         f"setup_wns_wc_ps {wc['setup_wns_ps']:.1f} setup_tns_wc_ps {wc['setup_tns_ps']:.1f} "
         f"hold_wns_bc_ps {bc['hold_wns_ps']:.1f} setup_wns_bc_ps {bc['setup_wns_ps']:.1f} "
-        f"hold_wns_wc_ps {wc['hold_wns_ps']:.1f} drc {drc} unrouted {unrouted} "
+        f"hold_wns_wc_ps {wc['hold_wns_ps']:.1f} drc {drc} drc_not_counted {uncounted} "
+        f"antenna_nets {antenna_nets} antenna_pins {antenna_pins} "
+        f"slew_violations {electrical['slew']} cap_violations {electrical['cap']} "
+        f"fanout_violations {electrical['fanout']} unrouted {unrouted} "
         f"ports {len(ports)} power_wc_mw {signoff['power WC']['total_mw']:.2f} "
         f"result {'fail' if problems else 'pass'}")
     (flow / "layout_summary.txt").write_text(summary + "\n")
