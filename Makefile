@@ -39,7 +39,9 @@ help:
 	@echo "make coverage  line and branch coverage under Verilator (build/coverage)"
 	@echo "make synth     full-size synthesis of tbs_top at the slow corner (build/synth)"
 	@echo "make synth-U   synthesis of unit U alone, such as synth-tbs_derotator"
-	@echo "make pnr       layout and equivalence unit by unit (build/pnr, PNR_DESIGNS=...)"
+	@echo "make pnr       after make synth: layout and equivalence of every unit, the gate-level"
+	@echo "               tests, then a table of results (build/pnr, build/equiv, build/gate)"
+	@echo "make pnr-U     layout and equivalence of unit U alone, such as pnr-tbs_ingress"
 	@echo "make layout-U  layout and checks of unit U alone; make equiv-U its equivalence"
 	@echo "make gate      gate-level tests of the synthesized block (run make synth first)"
 	@echo "make study     first-path, Farrow, acquisition, tracking and lock studies"
@@ -137,6 +139,18 @@ PNR_DESIGNS ?= tbs_ingress tbs_control tbs_codegen tbs_compressor tbs_derotator 
   tbs_accumulator tbs_readout tbs_acquisition tbs_resampler tbs_postcorr tbs_firstpath \
   tbs_keystream tbs_livecorr
 
+# Every unit that the top instantiates must be laid out. The reset synchronizer is a wrapper.
+UNIT_INSTANCE := s/^ *tbs_([a-z0-9_]+) u_\1 \($$/tbs_\1/p
+TOP_UNITS := $(filter-out tbs_reset_sync,$(shell sed -n -E '$(UNIT_INSTANCE)' rtl/$(TOP).sv))
+PNR_MISSING := $(filter-out $(PNR_DESIGNS),$(TOP_UNITS))
+
+# Result files of make pnr. A unit's equivalence result is written only when its proof passed.
+EQUIV_RESULT = $(BUILD_DIR)/equiv/$(1)/result.txt
+GATE_RESULT := $(BUILD_DIR)/gate/result.txt
+PARTS_UNITS = $(foreach unit,$(PNR_DESIGNS),$(if $(EQUIV_PARTS_$(unit)),$(unit)))
+EQUIV_STEPS = import json, sys; steps = json.load(open(sys.argv[1])); \
+  print(sum(step["exit"] == 0 for step in steps), "of", len(steps), "steps")
+
 synth:
 	$(call synth_run,$(TOP))
 
@@ -144,22 +158,77 @@ synth:
 synth-%:
 	$(call synth_run,$*)
 
-pnr: $(addprefix pnr-,$(PNR_DESIGNS))
+# Every unit, each to the end even where another fails, then the gate-level tests and the table.
+# Units run in parallel under make -jN.
+pnr:
+	$(if $(TOP_UNITS),,$(error pnr: no unit instance found in rtl/$(TOP).sv))
+	$(if $(PNR_MISSING),$(error pnr: PNR_DESIGNS lacks $(PNR_MISSING), which $(TOP) instantiates))
+	@rm -f $(GATE_RESULT)
+	@$(MAKE) -k --no-print-directory $(addprefix pnr-,$(PNR_DESIGNS)) \
+	  || echo "pnr: at least one unit failed"
+	@$(MAKE) --no-print-directory gate || echo "pnr: the gate-level tests failed"
+	@$(pnr_table)
+
+# Table of make pnr: a unit passes with a passing layout check and a proven equivalence
+define pnr_table
+failed=0; \
+echo; \
+printf '%-18s%-12s%10s%10s  %-32s%s\n' unit layout "setup WC" "hold BC" equivalence result; \
+for unit in $(PNR_DESIGNS); do \
+  summary=$(BUILD_DIR)/pnr/$$unit/layout_summary.txt; \
+  equiv=$(BUILD_DIR)/equiv/$$unit; \
+  layout="no summary"; setup=-; hold=-; \
+  if [ -f $$summary ]; then \
+    field() { \
+      awk -v key=$$1 '{for (i = 1; i < NF; i++) if ($$i == key) print $$(i + 1)}' $$summary; }; \
+    layout=$$(field result); setup=$$(field setup_wns_wc_ps); hold=$$(field hold_wns_bc_ps); \
+  fi; \
+  proof="not run"; \
+  if [ -f $$equiv/result.txt ]; then proof=proven; \
+  elif [ -d $$equiv ]; then proof="not proven"; fi; \
+  case "$$proof: $(PARTS_UNITS) " in "not run:"*) ;; \
+    *" $$unit "*) [ -f $$equiv/summary.json ] || proof="not proven, no summary";; esac; \
+  if [ -f $$equiv/summary.json ]; then \
+    steps=$$($(PYTHON) -c '$(EQUIV_STEPS)' $$equiv/summary.json 2> /dev/null) \
+      || steps="unreadable summary"; \
+    proof="$$proof, $$steps"; \
+    case "$$steps" in "0 of 0 steps"|unreadable*) proof="not proven, $$steps";; \
+      *) set -- $$steps; [ "$$1" = "$$3" ] || proof="not proven, $$steps";; esac; \
+  fi; \
+  result=fail; \
+  if [ "$$layout" = pass ] && [ "$${proof%%,*}" = proven ]; then result=pass; else failed=1; fi; \
+  printf '%-18s%-12s%10s%10s  %-32s%s\n' $$unit "$$layout" "$$setup" "$$hold" "$$proof" $$result; \
+done; \
+gate="failed"; \
+if [ -f $(GATE_RESULT) ]; then gate=passed; \
+elif [ ! -f $(BUILD_DIR)/synth/$(TOP)/$(TOP).v ]; then \
+  gate="not run, no netlist of make synth"; fi; \
+[ "$$gate" = passed ] || failed=1; \
+echo "gate-level tests  $$gate"; \
+if [ $$failed = 0 ]; then echo "pnr: every unit and the gate-level tests pass"; \
+else echo "pnr: FAIL"; exit 1; fi
+endef
 
 # Gate-level tests of the netlist that make synth wrote
 gate:
+	@rm -f $(GATE_RESULT)
 	$(call gate_run,$(TOP))
+	@echo pass > $(GATE_RESULT)
 
 # One unit: layout and checks, then equivalence. Each half also runs alone.
 pnr-%:
+	@rm -rf $(BUILD_DIR)/pnr/$*/layout_summary.txt $(BUILD_DIR)/equiv/$*
 	$(call layout_run,$*)
 	$(call equiv_run,$*)
+	@echo pass > $(call EQUIV_RESULT,$*)
 
 layout-%:
 	$(call layout_run,$*)
 
 equiv-%:
+	@rm -f $(call EQUIV_RESULT,$*) $(BUILD_DIR)/equiv/$*/summary.txt $(BUILD_DIR)/equiv/$*/summary.json
 	$(call equiv_run,$*)
+	@echo pass > $(call EQUIV_RESULT,$*)
 
 study:
 	$(PYTHON) dv/study/firstpath_study.py
