@@ -9,6 +9,20 @@ needs its own floorplan) and one constraint file (``syn/constraints.sdc``). The 
 synthesized and timed as one netlist by ``make synth``, and that netlist is the one the
 gate-level tests run on (``make gate``).
 
+A release runs ``make synth`` and then ``make pnr``. ``make pnr`` first compares
+``PNR_DESIGNS`` with the units that ``tbs_top`` instantiates (every ``tbs_<name> u_<name>``
+except the reset synchronizer) and stops at once if one is left out. It then runs
+``make pnr-<unit>`` for every unit with ``make -k``, so a unit that fails does not keep the
+others from running, and under ``make -jN`` the units run in parallel. The gate-level tests
+come last, on the netlist of ``make synth``, and fail with "no netlist of tbs_top" if there is
+none. Finally a table gives each unit's layout result, setup slack at WC, hold slack at BC and
+equivalence result, and the gate-level result. A unit without a layout summary or an
+equivalence result is listed as failed. ``make pnr`` fails if any row does.
+
+An equivalence result counts only when the unit's proof exited with success, and for a unit
+proven part by part every step of its ``summary.json`` must have passed. A single unit still
+runs alone as ``make pnr-<unit>``.
+
 Constraints
 -----------
 
@@ -94,11 +108,24 @@ power at the slow corner from the extracted parasitics. The layout check then fa
 on any of the following:
 
 * a negative setup or hold slack at WC or BC,
-* a router DRC violation in the router's metrics or its DRC report,
+* a router DRC violation in the router's metrics or its DRC report, or one that the router
+  found but left out of its count (``detailedroute__route__drc_errors_not_counted``),
+* an antenna violation on a net or pin after detailed routing, or an antenna report that is
+  not empty although both counts are zero,
+* a max slew or max capacitance violation in the final report, whose counts must match the
+  flow's final metrics,
 * a signal net of two or more pins without wire,
 * a port of the final netlist without both a minimum and a maximum delay in the final SDC, or
   with a minimum not below its maximum,
-* a missing report or section, or a line of the sign-off report it cannot read.
+* a figure that is not finite or is larger than 1e20 in size, which is what the timer gives
+  for a design with no constrained path,
+* a key given twice in one section of the sign-off report, or a metric that the check reads
+  given twice with different values,
+* a missing report, section or metric, or a line of the sign-off report it cannot read.
+
+The flow writes some metrics once per corner, so a metric that repeats with one value is
+accepted. Max fanout violations are counted in ``layout_summary.txt`` but never fail a unit,
+because neither the requirements nor the platform set a fanout limit.
 
 Equivalence
 -----------
