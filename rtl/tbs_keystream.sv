@@ -37,6 +37,7 @@ module tbs_keystream
 
   localparam int unsigned BANKS = 3;
   localparam int unsigned BANK_W = 2;
+  localparam int unsigned BANK_SLOTS = 2 ** BANK_W;
   localparam int unsigned EPOCHS = 2;
   localparam int unsigned COUNT_W = 3;
   localparam int unsigned CHIPS_W = KS_CHIPS_PER_CYCLE;
@@ -276,14 +277,14 @@ module tbs_keystream
   // The bank that a swap hands back still names the start of a stream that it has partly given
   // out, so it is emptied unless it restarts. A preparing bank whose name goes is emptied too,
   // but the current bank keeps giving out its stream whatever happens to its name.
-  logic [BANKS-1:0]                 bank_late;
-  logic [BANKS-1:0]                 bank_restart;
-  logic [BANKS-1:0]                 bank_clear;
-  logic [BANKS-1:0][KS_BLOCK_W-1:0] bank_restart_block;
-  logic [BANKS-1:0][  KS_BIT_W-1:0] bank_restart_bit;
-  logic [BANKS-1:0][KS_BLOCK_W-1:0] bank_restart_key;
-  logic [BANKS-1:0][  KS_POS_W-1:0] bank_restart_position;
-  tag_t [BANKS-1:0]                 bank_restart_tag;
+  logic [     BANKS-1:0]                 bank_late;
+  logic [BANK_SLOTS-1:0]                 bank_restart;
+  logic [BANK_SLOTS-1:0]                 bank_clear;
+  logic [     BANKS-1:0][KS_BLOCK_W-1:0] bank_restart_block;
+  logic [     BANKS-1:0][  KS_BIT_W-1:0] bank_restart_bit;
+  logic [     BANKS-1:0][KS_BLOCK_W-1:0] bank_restart_key;
+  logic [     BANKS-1:0][  KS_POS_W-1:0] bank_restart_position;
+  tag_t [     BANKS-1:0]                 bank_restart_tag;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_role
     assign bank_late[bank] = pulse_late && current_q == BANK_W'(bank);
@@ -358,16 +359,16 @@ module tbs_keystream
   end
 
   // Banks
-  logic  [     BANKS-1:0]                 bank_request;
-  logic  [     BANKS-1:0][KS_BLOCK_W-1:0] bank_request_block;
-  logic  [     BANKS-1:0][KS_BLOCK_W-1:0] bank_request_key;
-  logic  [     BANKS-1:0]                 bank_request_slot;
+  logic  [BANK_SLOTS-1:0]                 bank_request;
+  logic  [BANK_SLOTS-1:0][KS_BLOCK_W-1:0] bank_request_block;
+  logic  [BANK_SLOTS-1:0][KS_BLOCK_W-1:0] bank_request_key;
+  logic  [BANK_SLOTS-1:0]                 bank_request_slot;
   logic  [     BANKS-1:0]                 bank_grant;
   logic  [     BANKS-1:0]                 bank_result;
-  logic  [     BANKS-1:0][           2:0] bank_available;
-  logic  [     BANKS-1:0][   CHIPS_W-1:0] bank_chips;
+  logic  [BANK_SLOTS-1:0][           2:0] bank_available;
+  logic  [BANK_SLOTS-1:0][   CHIPS_W-1:0] bank_chips;
   logic  [     BANKS-1:0][           2:0] bank_read_count;
-  logic  [     BANKS-1:0]                 bank_full;
+  logic  [BANK_SLOTS-1:0]                 bank_full;
 
   logic                                   engine_idle;
   logic                                   engine_result;
@@ -405,20 +406,35 @@ module tbs_keystream
     );
   end
 
+  // Spare bank number
+  // A bank number of BANKS or more reads as an idle, empty bank. Only the engine's tag could
+  // carry one, and only from a state that reset never reaches, but the read stays defined.
+  for (genvar bank = BANKS; bank < BANK_SLOTS; bank++) begin : g_spare
+    assign bank_restart[bank] = 1'b0;
+    assign bank_clear[bank] = 1'b0;
+    assign bank_request[bank] = 1'b0;
+    assign bank_request_block[bank] = '0;
+    assign bank_request_key[bank] = '0;
+    assign bank_request_slot[bank] = 1'b0;
+    assign bank_available[bank] = '0;
+    assign bank_chips[bank] = '0;
+    assign bank_full[bank] = 1'b0;
+  end
+
   // Engine arbitration
   // The current stream goes first, then a claimed or kept stream, whose start comes before the
   // committed set's next slot. A block in flight for a bank that restarts or empties is dropped,
   // and the engine is free again in the same cycle, so a new position does not wait for a stale
   // block.
-  logic  [BANKS-1:0] bank_eligible;
-  logic  [BANKS-1:0] bank_urgent;
-  logic              engine_abort;
-  logic              engine_free;
-  logic              issue_valid;
-  bank_t             issue_bank;
+  logic  [BANK_SLOTS-1:0] bank_eligible;
+  logic  [     BANKS-1:0] bank_urgent;
+  logic                   engine_abort;
+  logic                   engine_free;
+  logic                   issue_valid;
+  bank_t                  issue_bank;
 
   assign bank_eligible = bank_request & ~bank_restart & ~bank_clear;
-  assign bank_urgent   = bank_eligible & protect;
+  assign bank_urgent   = bank_eligible[BANKS-1:0] & protect;
   assign engine_abort  = !engine_idle && (bank_restart[engine_bank] || bank_clear[engine_bank]);
   assign engine_free   = engine_idle || engine_result || engine_abort;
 
