@@ -47,3 +47,9 @@ export POST_FINAL_REPORT_TCL = $(TBS_SYN_DIR)signoff.tcl
 ifeq ($(DESIGN_NAME),tbs_control)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+
+# The first-path estimator's contexts and snapshots drive long nets that left up to 18 ps over
+# the 320 ps slew limit after routing, so its repair aims 20% inside the limit
+ifeq ($(DESIGN_NAME),tbs_firstpath)
+export SLEW_MARGIN = 20
+endif
