@@ -48,8 +48,8 @@ ifeq ($(DESIGN_NAME),tbs_control)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# The first-path estimator's contexts and snapshots drive long nets that left up to 18 ps over
-# the 320 ps slew limit after routing, so its repair aims 20% inside the limit
+# The first-path estimator's layout kept nets over the slew limit after detailed routing, where
+# the timing repair on the global routes had split them (syn/slew_repair.tcl)
 ifeq ($(DESIGN_NAME),tbs_firstpath)
-export SLEW_MARGIN = 20
+export POST_GLOBAL_ROUTE_TCL = $(TBS_SYN_DIR)slew_repair.tcl
 endif
