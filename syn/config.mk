@@ -47,9 +47,3 @@ export POST_FINAL_REPORT_TCL = $(TBS_SYN_DIR)signoff.tcl
 ifeq ($(DESIGN_NAME),tbs_control)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-
-# The first-path estimator's layout kept nets over the slew limit after detailed routing, where
-# the timing repair on the global routes had split them (syn/slew_repair.tcl)
-ifeq ($(DESIGN_NAME),tbs_firstpath)
-export POST_GLOBAL_ROUTE_TCL = $(TBS_SYN_DIR)slew_repair.tcl
-endif
