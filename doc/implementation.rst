@@ -135,12 +135,14 @@ equivalence checker, with the register-file macros compared at their pins. The r
 two clocks of ``rst_n``, and only a proof counts, so an undecided run fails like a
 counterexample. ``make equiv-<unit>`` repeats the proof of a unit that is already laid out.
 
-Ten units are proven whole in one run. The compressor, the post-correlator, the first-path
+Nine units are proven whole in one run. The compressor, the post-correlator, the first-path
 estimator and the readout give no answer within an hour that way (the readout's flat netlist
 stopped undecided after 3,121 s with 1,267 registers unmatched), and in the post-correlator 990
-registers of the netlist find no partner in the RTL. Flat synthesis joins equal registers (824 in the
+registers of the netlist find no partner in the RTL. The keystream generator was proven whole
+in earlier releases, but on the current flow its flat run found no relation between the
+registers within its share of the hour (2,829 s). Flat synthesis joins equal registers (824 in the
 post-correlator), drops constant ones and optimizes across the submodules, so the checker has
-to find the state mapping of a large unit by itself. We therefore prove these four units part
+to find the state mapping of a large unit by itself. We therefore prove these five units part
 by part. Their layout is synthesized with the unit's main submodules kept as hierarchy, with the
 ports of the RTL and no logic moved across them. ``make synth-<unit>`` stays flat, because the
 synthesis table gives its figures. The proof then takes three kinds of run, each with a wall
@@ -156,7 +158,9 @@ unit):
   register. The layout only buffers, resizes and adds the clock tree, so every register keeps
   its name and this run takes seconds.
 
-Together these prove the routed netlist equal to the RTL. The runs can fail. With one AND gate
+Together these show that the routed netlist can stand in for the RTL. The checker's claim is
+one-way and starts from reset: whatever state the netlist powers up in, after two clocks of
+``rst_n`` it behaves as the RTL does from some power-up state of its own. The runs can fail. With one AND gate
 of the compressor's statistics changed to an OR in a copy of its synthesized netlist, the
 statistics run and the run against the routed netlist both end not equivalent (exit 1), and the
 other parts still pass. Every part takes the unit's own ``rst_n``, so a reset of the unit is a
@@ -185,14 +189,31 @@ open value, so their netlists must agree with them on every value.
 
 Keeping the parts costs area, because synthesis can no longer prune or share logic across
 their borders or join registers. The compressor grows from 6,707 um2 flat to 6,999 um2, the
-post-correlator from 37,215 um2 to 37,747 um2, the estimator from 59,998 um2 to 74,476 um2 and
-the readout from 9,961 um2 to 10,048 um2 (``make synth-<unit>`` against the synthesis of
-``make pnr-<unit>``). Before placement the kept netlists miss the clock by 173 ps, 325 ps, 368 ps
-and 145 ps, and every layout meets it at both corners.
+post-correlator from 37,215 um2 to 37,747 um2, the estimator from 59,908 um2 to 74,995 um2 and
+the readout from 9,961 um2 to 10,077 um2 (``make synth-<unit>`` against the synthesis of
+``make pnr-<unit>``). The keystream generator's kept netlist comes out slightly smaller than its
+flat one (2,234 um2 against 2,315 um2). Before placement the kept netlists miss the clock by
+173 ps, 325 ps, 429 ps, 158 ps and 164 ps, and every layout meets it at both corners.
 Leaving the four snapshots in the top's proof saved less than 900 um2 when we tried it, so they
-stay apart. The multiplier array's 35
-lanes are a module of their own (``tbs_firstpath_array_lane``), so the array is proven with its
-lanes as boxes and the lane once, alone.
+stay apart.
+
+The estimator's multiplier array is proven in five parts: its issue stage (the grant, the
+coefficient lookup and the issue registers), the 35 lanes (one module), path removal, amplitude
+scaling and the array itself with those as boxes. Proven in one piece with only its lanes as
+boxes, the array gave no answer in 30 minutes in every release since 1.1. Cut into stages, each proved
+within about five minutes except the amplitude's product of the 35-lane total by the
+reciprocal's three constant 16-bit chunks, which gave no answer in ten minutes even alone
+(1,512 cells). We therefore write each chunk's product as the sum of the total shifted to
+each set bit of the chunk. That is the same arithmetic, synthesis builds it in slightly fewer
+cells (1,438), and the checker proves this form alone in 152 s. The removal and scaling stages alone,
+with the product in this form, still left the rest of the array undecided after 13 minutes, so
+the issue stage became a part as well. Synthesized alone with these parts kept, the array's
+top then proved in 44 s and the issue stage in 148 s. In the estimator's own synthesis for
+layout every part proves, the scaling in 59 s, but the array's top over them still gives no
+answer within its 1,800 s, with four compare points left open. The parts of the estimator were
+proven on the synthesis of one layout run, and the routed netlist of the layout in the table
+below against the synthesis of its own run, which is the same file byte for byte. The
+keystream generator keeps its AES engine (``tbs_keystream_aes``) as its one part.
 
 .. list-table::
    :header-rows: 1
@@ -205,27 +226,34 @@ lanes as boxes and the lane once, alone.
    * - ``tbs_compressor``
      - front, statistics, rounding (eight instances, one module), packer
      - routed
-     - every run exit 0, 17 s in all (statistics 11 s). Layout of 54,811 cells, setup
+     - every run exit 0, 100 s in all (statistics 81 s). Layout of 54,811 cells, setup
        slack 429.8 ps at WC, hold slack 14.9 ps at BC, no router DRC
    * - ``tbs_postcorr``
      - sequencer, code loader, lane array (128 lanes), DC lane, holding buffer
      - routed
-     - every run exit 0, 124 s in all (lane array 86 s, routed netlist 14 s). Layout of
+     - every run exit 0, 310 s in all (lane array 188 s, routed netlist 52 s). Layout of
        290,391 cells, setup slack 250.9 ps at WC, hold slack 9.9 ps at BC, no router DRC
    * - ``tbs_firstpath``
      - intake, snapshot (four instances, one module), context (two variants), multiplier
-       array with its lanes as boxes, array lane (35 instances, one module), scan
-     - routed, but for the array
-     - top 4 s, intake 486 s, snapshot 9 s, contexts 7 s and 8 s, array lane 2 s, scan 72 s
-       and routed netlist 17 s, each exit 0 (2,403 s in all). The array without its lanes
-       gives no answer (1,789 s). Layout of 799,961 cells, setup slack 184.1 ps at WC, hold
-       slack 11.9 ps at BC, no router DRC
+       array with its issue stage, lanes, removal and scaling as boxes, issue stage, array lane
+       (35 instances, one module), removal, scaling, scan
+     - routed, but for the array's own top
+     - top 37 s (x open), intake 1,498 s, snapshot 16 s, contexts 14 s each, array issue
+       stage 46 s, removal 11 s, scaling 59 s, array lane 2 s, scan 116 s and routed netlist
+       38 s, each exit 0. The array over its proven parts gives no answer (1,795 s, four
+       compare points open). Layout of 774,336 cells, setup slack 283.2 ps at WC, hold slack
+       14.1 ps at BC, no router DRC, 12 slew violations
    * - ``tbs_readout``
      - intake, tracker, writer (the payload FIFO and the register-file wrappers stay in the
        top)
      - routed
-     - every run exit 0, 15 s in all (intake 5 s). Layout of 53,418 cells, setup slack
-       726.9 ps at WC, hold slack 11.6 ps at BC, no router DRC
+     - every run exit 0, 30 s in all (intake and tracker 9 s each). Layout of 51,845 cells,
+       setup slack 599.5 ps at WC, hold slack 5.1 ps at BC, no router DRC
+   * - ``tbs_keystream``
+     - AES engine
+     - routed
+     - every run exit 0, 22 s in all (top 12 s, AES engine 7 s, routed netlist 2 s). Layout
+       of 24,025 cells, setup slack 323.8 ps at WC, hold slack 23.1 ps at BC, no router DRC
 
 Macros
 ------
@@ -289,7 +317,7 @@ the router's own checker found no violation.
 On the RTL as it stands, with synthesis aimed at 90% of the period, ``make pnr-tbs_accumulator``
 and ``make pnr-tbs_readout`` route both units with no router fault and prove both routed
 netlists equal to their RTL. The accumulator passes the layout check with 748 ps of setup slack
-at WC and 13.3 ps of hold slack at BC, the readout with 727 ps of setup slack at WC and 11.6 ps
+at WC and 13.3 ps of hold slack at BC, the readout with 600 ps of setup slack at WC and 5.1 ps
 of hold slack at BC. The full DRC check has not been run on these layouts.
 
 Gate-level tests
@@ -307,7 +335,8 @@ Every register and memory starts unknown.
 * ``gate_bring_up`` is the top-level ``BringUp`` test unchanged: a raw shared-reference capture
   of a 15-chip m-sequence through a two-path channel, checked bit for bit against the model.
 
-The netlist has about 1,075,000 cells. The simulator then needs up to 18.3 GB and runs about
-5.7 ns of simulated time a second with four threads (``TBS_SIM_THREADS=4``), and the two
-entries take about 22 minutes in all, run one at a time. ``gate_bring_up`` alone simulates
-4,688 ns in 828 s.
+On the final RTL the netlist has 1,289,848 cells. Both entries pass. The simulator took up to
+14.3 GB (18.3 GB on an earlier netlist of about 1,075,000 cells) and, with four threads
+(``TBS_SIM_THREADS=4``) on a machine shared with a proof, simulated 3,394 ns of
+``gate_reset_from_unknown`` in 768 s and 4,688 ns of ``gate_bring_up`` in 1,188 s, about 33
+minutes in all, run one at a time.

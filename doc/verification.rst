@@ -2196,10 +2196,10 @@ target, so the file cannot go stale. The report writes ``build/coverage/report.t
 and per unit), ``unhit.txt`` (every unhit point with its source line), ``cover_points.txt``
 (every bin and its hits) and ``units.rst`` (the per-unit table of the README).
 
-In the CI run on the final RTL ``make coverage`` took 2,230 s for the 285 entries of ``make
+In the CI run on the final RTL ``make coverage`` took 2,032 s for the 285 entries of ``make
 test`` on 8 jobs, with every model built from scratch. Most of the time goes into building, while a top-level test then runs in
-seconds to a few minutes. The block reached 99.7% of lines (8,681 of 8,708) and 99.5% of branches
-(3,044 of 3,058), and no unit fell below 96.9% of lines and 97.1% of branches (the per-unit table
+seconds to a few minutes. The block reached 99.7% of lines (8,682 of 8,709) and 99.5% of branches
+(3,046 of 3,060), and no unit fell below 96.9% of lines and 97.1% of branches (the per-unit table
 is in the README's measured results). 154 of the 159 cover bins were hit. The five listed in the
 exclusion file are P = 65,536 and the slips, which only the long entries reach, and a slip with
 chips slower than two a cycle, which cannot happen. Every entry passed but the known issues ``firstpath_limit_every_code`` and
